@@ -1,0 +1,26 @@
+// Simulation model of the 64x256 single-port SRAM macro.
+module fakeram7_64x256 (
+  input logic clk,
+  input logic ce_in,
+  input logic we_in,
+  input logic [5:0] addr_in,
+  input logic [255:0] wd_in,
+  output logic [255:0] rd_out
+);
+
+  logic [255:0] mem[64];
+
+  // Read data after a write is undefined on the macro, so the model drives X to catch
+  // a reader that relies on it.
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
