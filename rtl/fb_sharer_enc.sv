@@ -1,0 +1,141 @@
+// Sharer field operations: add, remove, lookup and expansion.
+module fb_sharer_enc
+  import fb_pkg::*;
+(
+  input sharer_t sharers_i,
+  input agent_t agent_i,
+  output sharer_t add_o,
+  output sharer_t remove_o,  // precise removal, a coarse group bit stays
+  output logic named_o,  // agent named precisely
+  output logic covered_o,  // named, or inside a coarse group
+  output logic empty_o,
+  output agent_mask_t expand_o  // every agent covered
+);
+
+  if (IsLarge) begin : gen_large
+    localparam int unsigned GroupW = $clog2(CoarseGroups);
+
+    sharer_large_t sharers;
+    sharer_large_t added;
+    sharer_large_t removed;
+    logic [NumPointers-1:0][AgentW-1:0] pointers;
+    logic [NumPointers-1:0] match;
+    logic [NumPointers-1:0] free;
+    logic [NumPointers-1:0] first_free;
+    logic [CoarseGroups-1:0] groups;
+    logic [CoarseGroups-1:0] pointer_groups;
+    logic [GroupW-1:0] agent_group;
+    logic [CoarseGroups-1:0] agent_group_bit;
+
+    assign sharers         = sharer_large_t'(sharers_i);
+    assign pointers        = sharers.payload;
+    assign groups          = sharers.payload[CoarseGroups-1:0];
+    assign agent_group     = agent_i[AgentW-1-:GroupW];
+    assign agent_group_bit = CoarseGroups'(1) << agent_group;
+
+    // Pointer match and free slots
+    always_comb begin
+      for (int unsigned index = 0; index < NumPointers; index++) begin
+        match[index] = sharers.ptr_valid[index] && (pointers[index] == agent_i);
+      end
+    end
+
+    assign free = ~sharers.ptr_valid;
+    assign first_free = free & ~(free - 1'b1);
+
+    // Groups of the four pointers, for the overflow to coarse mode
+    always_comb begin
+      pointer_groups = '0;
+      for (int unsigned index = 0; index < NumPointers; index++) begin
+        if (sharers.ptr_valid[index]) begin
+          pointer_groups[pointers[index][AgentW-1-:GroupW]] = 1'b1;
+        end
+      end
+    end
+
+    // Add
+    always_comb begin
+      added = sharers;
+      if (sharers.coarse) begin
+        added.ptr_valid = '0;
+        added.payload = '0;
+        added.payload[CoarseGroups-1:0] = groups | agent_group_bit;
+      end else if (!(|match)) begin
+        if (|free) begin
+          added.ptr_valid = sharers.ptr_valid | first_free;
+          for (int unsigned index = 0; index < NumPointers; index++) begin
+            if (first_free[index]) begin
+              added.payload[index*AgentW+:AgentW] = agent_i;
+            end
+          end
+        end else begin
+          added.coarse = 1'b1;
+          added.ptr_valid = '0;
+          added.payload = '0;
+          added.payload[CoarseGroups-1:0] = pointer_groups | agent_group_bit;
+        end
+      end
+    end
+
+    // Remove
+    always_comb begin
+      removed = sharers;
+      if (!sharers.coarse) begin
+        removed.ptr_valid = sharers.ptr_valid & ~match;
+        for (int unsigned index = 0; index < NumPointers; index++) begin
+          if (match[index]) begin
+            removed.payload[index*AgentW+:AgentW] = '0;
+          end
+        end
+      end
+    end
+
+    // Expand
+    always_comb begin
+      expand_o = '0;
+      if (sharers.coarse) begin
+        for (int unsigned group = 0; group < CoarseGroups; group++) begin
+          expand_o[group*GroupSize+:GroupSize] = {GroupSize{groups[group]}};
+        end
+      end else begin
+        for (int unsigned index = 0; index < NumPointers; index++) begin
+          if (sharers.ptr_valid[index]) begin
+            expand_o[pointers[index]] = 1'b1;
+          end
+        end
+      end
+    end
+
+    assign add_o     = sharer_t'(added);
+    assign remove_o  = sharer_t'(removed);
+    assign named_o   = !sharers.coarse && (|match);
+    assign covered_o = sharers.coarse ? groups[agent_group] : (|match);
+    assign empty_o   = sharers.coarse ? !(|groups) : !(|sharers.ptr_valid);
+
+  end else begin : gen_small
+    always_comb begin
+      add_o = sharers_i;
+      add_o[agent_i] = 1'b1;
+      remove_o = sharers_i;
+      remove_o[agent_i] = 1'b0;
+    end
+
+    assign named_o   = sharers_i[agent_i];
+    assign covered_o = sharers_i[agent_i];
+    assign empty_o   = !(|sharers_i);
+    assign expand_o  = agent_mask_t'(sharers_i);
+  end
+
+  // ASSERTIONS
+  // X checks would trip synthesis, so these sit outside it
+`ifndef SYNTHESIS
+  always_comb begin
+    if (!$isunknown({sharers_i, agent_i})) begin
+      assert final (covered_o == expand_o[agent_i]);
+      assert final (!named_o || covered_o);
+      assert final (empty_o == (expand_o == '0));
+    end
+  end
+`endif
+
+endmodule
