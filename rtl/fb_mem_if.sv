@@ -1,0 +1,691 @@
+// AXI4 master with speculative reads, cancel and the write table.
+module fb_mem_if
+  import fb_pkg::*;
+(
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  // Reads from the tracker
+  input  logic rd_valid_i,
+  input  mem_read_t rd_i,
+  output logic rd_ready_o,
+  input  logic cancel_valid_i,
+  input  slot_t cancel_slot_i,
+  output logic rd_done_valid_o,
+  output slot_t rd_done_slot_o,
+  output logic rd_done_err_o,
+  output logic rd_done_dropped_o,
+
+  // Read data to the data buffer, always accepted
+  output logic buf_wr_valid_o,
+  output slot_t buf_wr_slot_o,
+  output logic buf_wr_beat_o,
+  output data_t buf_wr_data_o,
+
+  // Writes from the tracker (0) and the back-invalidation unit (1)
+  input  logic [1:0] wr_valid_i,
+  input  mem_write_t [1:0] wr_i,
+  output logic [1:0] wr_ready_o,
+  output logic wr_done_valid_o,  // both W beats of the slot accepted
+  output slot_t wr_done_slot_o,
+
+  // Write data from the data buffer
+  output logic buf_rd_valid_o,
+  output slot_t buf_rd_slot_o,
+  output logic buf_rd_beat_o,
+  input  logic buf_rd_ready_i,
+  input  logic buf_rd_data_valid_i,
+  input  data_t buf_rd_data_i,
+  input  be_t buf_rd_strb_i,
+
+  // AXI4 master
+  output logic [AxiIdW-1:0] m_axi_awid_o,
+  output logic [AxiAddrW-1:0] m_axi_awaddr_o,
+  output logic [7:0] m_axi_awlen_o,
+  output logic [2:0] m_axi_awsize_o,
+  output logic [1:0] m_axi_awburst_o,
+  output logic m_axi_awlock_o,
+  output logic [3:0] m_axi_awcache_o,
+  output logic [2:0] m_axi_awprot_o,
+  output logic [3:0] m_axi_awqos_o,
+  output logic m_axi_awvalid_o,
+  input  logic m_axi_awready_i,
+  output logic [AxiDataW-1:0] m_axi_wdata_o,
+  output logic [AxiStrbW-1:0] m_axi_wstrb_o,
+  output logic m_axi_wlast_o,
+  output logic m_axi_wvalid_o,
+  input  logic m_axi_wready_i,
+  input  logic [AxiIdW-1:0] m_axi_bid_i,
+  input  logic [1:0] m_axi_bresp_i,
+  input  logic m_axi_bvalid_i,
+  output logic m_axi_bready_o,
+  output logic [AxiIdW-1:0] m_axi_arid_o,
+  output logic [AxiAddrW-1:0] m_axi_araddr_o,
+  output logic [7:0] m_axi_arlen_o,
+  output logic [2:0] m_axi_arsize_o,
+  output logic [1:0] m_axi_arburst_o,
+  output logic m_axi_arlock_o,
+  output logic [3:0] m_axi_arcache_o,
+  output logic [2:0] m_axi_arprot_o,
+  output logic [3:0] m_axi_arqos_o,
+  output logic m_axi_arvalid_o,
+  input  logic m_axi_arready_i,
+  input  logic [AxiIdW-1:0] m_axi_rid_i,
+  input  logic [AxiDataW-1:0] m_axi_rdata_i,
+  input  logic [1:0] m_axi_rresp_i,
+  input  logic m_axi_rlast_i,
+  input  logic m_axi_rvalid_i,
+  output logic m_axi_rready_o,
+
+  output logic idle_o,
+  output err_event_t err_o,
+  output perf_vec_t perf_o
+);
+
+  localparam int unsigned ParkEntries = 4;
+  localparam int unsigned WriteJobDepth = 4;
+  localparam int unsigned WriteBeatDepth = 4;
+  localparam int unsigned BeatCountW = 3;
+
+  // AXI attributes, the same on every burst
+  localparam logic [7:0] BurstLen = 8'd1;  // two beats
+  localparam logic [2:0] BurstSize = 3'd5;  // 32 bytes
+  localparam logic [1:0] BurstIncr = 2'b01;
+  localparam logic [3:0] CacheAttr = 4'b0011;  // normal non-cacheable bufferable
+  localparam logic [2:0] ProtAttr = 3'b000;  // unprivileged, secure, data
+  localparam logic [3:0] QosAttr = 4'd0;
+
+  typedef logic [WriteTableW-1:0] wt_index_t;
+
+  typedef struct packed {
+    slot_t slot;
+    logic strobed;
+  } write_job_t;
+
+  typedef struct packed {
+    data_t data;
+    be_t strb;
+    logic last;
+    slot_t slot;
+  } write_beat_t;
+
+  localparam int unsigned SlotIndexW = $clog2(TrkEntries);
+  localparam int unsigned SlotSpan = 2 ** SlotIndexW;
+
+  // Reads use tracker slots only, so the Small build drops the top slot bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SlotIndexW-1:0] slot_index(slot_t slot);
+    return SlotIndexW'(slot);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [AxiAddrW-1:0] line_addr(line_t line);
+    return {line, {LineOffW{1'b0}}};
+  endfunction
+
+  // ==========================================================================
+  // READ REQUESTS
+  // ==========================================================================
+
+  // Per-slot read state
+  logic [TrkEntries-1:0] rd_pending_q;
+  logic [TrkEntries-1:0] rd_cancel_q;
+  logic [TrkEntries-1:0] rd_beat_q;
+  logic [TrkEntries-1:0] rd_err_q;
+  line_t rd_line_q[TrkEntries];
+
+  // Read views padded to a power of two, so that a slot index past the tracker reads zero
+  logic [SlotSpan-1:0] rd_pending_view;
+  logic [SlotSpan-1:0] rd_cancel_view;
+  logic [SlotSpan-1:0] rd_beat_view;
+  logic [SlotSpan-1:0] rd_err_view;
+  line_t rd_line_view[SlotSpan];
+
+  always_comb begin
+    for (int s = 0; s < SlotSpan; s++) begin
+      rd_pending_view[s] = (s < TrkEntries) ? rd_pending_q[s] : 1'b0;
+      rd_cancel_view[s]  = (s < TrkEntries) ? rd_cancel_q[s] : 1'b0;
+      rd_beat_view[s]    = (s < TrkEntries) ? rd_beat_q[s] : 1'b0;
+      rd_err_view[s]     = (s < TrkEntries) ? rd_err_q[s] : 1'b0;
+      rd_line_view[s]    = (s < TrkEntries) ? rd_line_q[s] : '0;
+    end
+  end
+
+  // AR queue of slot ids
+  logic queue_in_ready;
+  logic queue_valid;
+  slot_t queue_slot;
+  logic queue_pop;
+  logic rd_accept;
+
+  assign rd_accept  = rd_valid_i && rd_ready_o;
+  assign rd_ready_o = queue_in_ready;
+
+  fb_fifo #(
+      .T    (slot_t),
+      .Depth(SlotSpan)
+  ) u_ar_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (rd_accept),
+    .in_ready_o (queue_in_ready),
+    .in_data_i  (rd_i.slot),
+    .out_valid_o(queue_valid),
+    .out_ready_i(queue_pop),
+    .out_data_o (queue_slot)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (rd_accept) begin
+      rd_line_q[slot_index(rd_i.slot)] <= rd_i.line;
+    end
+  end
+
+  // Parked reads wait for the B of the write they collided with
+  logic [ParkEntries-1:0] park_valid_q;
+  logic [ParkEntries-1:0] park_released_q;
+  slot_t [ParkEntries-1:0] park_slot_q;
+  wt_index_t [ParkEntries-1:0] park_wait_q;
+  logic [ParkEntries-1:0] park_cancel;
+  logic [ParkEntries-1:0] park_ready;
+  logic [ParkEntries-1:0] park_free_onehot;
+  logic [ParkEntries-1:0] park_pick_onehot;
+  logic [$clog2(ParkEntries)-1:0] park_pick;
+  logic [$clog2(ParkEntries)-1:0] park_free;
+  logic park_any_ready;
+  logic park_has_free;
+
+  // B response
+  logic b_fire;
+  wt_index_t b_index;
+
+  assign b_fire  = m_axi_bvalid_i;
+  assign b_index = m_axi_bid_i[WriteTableW-1:0];
+
+  always_comb begin
+    for (int i = 0; i < ParkEntries; i++) begin
+      park_cancel[i] = rd_cancel_view[slot_index(park_slot_q[i])];
+      park_ready[i]  = park_valid_q[i] && (park_released_q[i] || park_cancel[i]);
+    end
+    park_pick_onehot = park_ready & ~(park_ready - 1'b1);
+    park_free_onehot = ~park_valid_q & ~(~park_valid_q - 1'b1);
+    park_any_ready   = |park_ready;
+    park_has_free    = |park_free_onehot;
+    park_pick        = '0;
+    park_free        = '0;
+    for (int i = 0; i < ParkEntries; i++) begin
+      if (park_pick_onehot[i]) park_pick = i[$clog2(ParkEntries)-1:0];
+      if (park_free_onehot[i]) park_free = i[$clog2(ParkEntries)-1:0];
+    end
+  end
+
+  // Candidate check
+  logic cand_valid;
+  logic cand_from_park;
+  slot_t cand_slot;
+  line_t cand_line;
+  logic cand_cancel;
+  logic cand_hit;
+  wt_index_t cand_hit_index;
+
+  assign cand_from_park = park_any_ready;
+  assign cand_valid     = park_any_ready || queue_valid;
+  assign cand_slot      = park_any_ready ? park_slot_q[park_pick] : queue_slot;
+  assign cand_line      = rd_line_view[slot_index(cand_slot)];
+
+  // A cancel that arrives in the cycle the read is loaded into AR is too late to stop it,
+  // so that read's data is dropped on return instead.
+  assign cand_cancel = rd_cancel_view[slot_index(cand_slot)];
+
+  // AR register
+  logic ar_valid_q;
+  slot_t ar_slot_q;
+  line_t ar_line_q;
+  logic ar_free;
+  logic ar_load;
+
+  assign ar_free = !ar_valid_q || m_axi_arready_i;
+
+  // Completion of reads, from R beats or from cancelled reads leaving the queue
+  logic r_done;
+  logic cancel_done;
+  logic park_store;
+  logic park_rearm;
+  logic cand_consume;
+
+  always_comb begin
+    ar_load      = 1'b0;
+    cancel_done  = 1'b0;
+    park_store   = 1'b0;
+    park_rearm   = 1'b0;
+    cand_consume = 1'b0;
+    if (cand_valid) begin
+      if (cand_cancel) begin
+        cancel_done  = !r_done;
+        cand_consume = !r_done;
+      end else if (cand_hit) begin
+        park_rearm   = cand_from_park;
+        park_store   = !cand_from_park && park_has_free;
+        cand_consume = park_store;
+      end else begin
+        ar_load      = ar_free;
+        cand_consume = ar_free;
+      end
+    end
+  end
+
+  assign queue_pop = cand_consume && !cand_from_park;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q    <= '0;
+      park_released_q <= '0;
+      park_slot_q     <= '0;
+      park_wait_q     <= '0;
+    end else begin
+      for (int i = 0; i < ParkEntries; i++) begin
+        if (b_fire && park_valid_q[i] && park_wait_q[i] == b_index) begin
+          park_released_q[i] <= 1'b1;
+        end
+      end
+      if (cand_from_park && cand_consume) begin
+        park_valid_q[park_pick] <= 1'b0;
+      end
+      if (park_rearm) begin
+        park_wait_q[park_pick]     <= cand_hit_index;
+        park_released_q[park_pick] <= b_fire && b_index == cand_hit_index;
+      end
+      if (park_store) begin
+        park_valid_q[park_free]    <= 1'b1;
+        park_slot_q[park_free]     <= cand_slot;
+        park_wait_q[park_free]     <= cand_hit_index;
+        park_released_q[park_free] <= b_fire && b_index == cand_hit_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_slot_q  <= '0;
+      ar_line_q  <= '0;
+    end else if (ar_free) begin
+      ar_valid_q <= ar_load;
+      if (ar_load) begin
+        ar_slot_q <= cand_slot;
+        ar_line_q <= cand_line;
+      end
+    end
+  end
+
+  assign m_axi_arid_o    = AxiIdW'(ar_slot_q);
+  assign m_axi_araddr_o  = line_addr(ar_line_q);
+  assign m_axi_arlen_o   = BurstLen;
+  assign m_axi_arsize_o  = BurstSize;
+  assign m_axi_arburst_o = BurstIncr;
+  assign m_axi_arlock_o  = 1'b0;
+  assign m_axi_arcache_o = CacheAttr;
+  assign m_axi_arprot_o  = ProtAttr;
+  assign m_axi_arqos_o   = QosAttr;
+  assign m_axi_arvalid_o = ar_valid_q;
+
+  // ==========================================================================
+  // READ DATA
+  // ==========================================================================
+
+  logic r_valid_q;
+  slot_t r_slot_q;
+  data_t r_data_q;
+  logic r_err_q;
+  logic r_last_q;
+
+  assign m_axi_rready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+      r_slot_q  <= '0;
+      r_err_q   <= 1'b0;
+      r_last_q  <= 1'b0;
+    end else begin
+      r_valid_q <= m_axi_rvalid_i;
+      if (m_axi_rvalid_i) begin
+        r_slot_q <= m_axi_rid_i[SlotW-1:0];
+        r_err_q  <= m_axi_rresp_i[1];
+        r_last_q <= m_axi_rlast_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_rvalid_i) begin
+      r_data_q <= m_axi_rdata_i;
+    end
+  end
+
+  logic r_beat;
+  logic r_dropped;
+
+  assign r_beat    = rd_beat_view[slot_index(r_slot_q)];
+  assign r_dropped = rd_cancel_view[slot_index(r_slot_q)];
+  assign r_done    = r_valid_q && r_beat;
+
+  assign buf_wr_valid_o = r_valid_q && !r_dropped;
+  assign buf_wr_slot_o  = r_slot_q;
+  assign buf_wr_beat_o  = r_beat;
+  assign buf_wr_data_o  = r_data_q;
+
+  assign rd_done_valid_o   = r_done || cancel_done;
+  assign rd_done_slot_o    = r_done ? r_slot_q : cand_slot;
+  assign rd_done_err_o     = r_done && (r_err_q || rd_err_view[slot_index(r_slot_q)]);
+  assign rd_done_dropped_o = r_done ? r_dropped : 1'b1;
+
+  // Per-slot state update
+  logic cancel_hits;
+  logic cancel_pending;
+  logic cancel_completes;
+
+  assign cancel_pending   = rd_pending_view[slot_index(cancel_slot_i)];
+  assign cancel_completes = rd_done_valid_o && rd_done_slot_o == cancel_slot_i;
+  assign cancel_hits      = cancel_valid_i && cancel_pending && !cancel_completes;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_pending_q <= '0;
+      rd_cancel_q  <= '0;
+      rd_beat_q    <= '0;
+      rd_err_q     <= '0;
+    end else begin
+      if (r_valid_q && !r_beat) begin
+        rd_beat_q[slot_index(r_slot_q)] <= 1'b1;
+        rd_err_q[slot_index(r_slot_q)]  <= r_err_q;
+      end
+      if (cancel_hits) begin
+        rd_cancel_q[slot_index(cancel_slot_i)] <= 1'b1;
+      end
+      if (rd_done_valid_o) begin
+        rd_pending_q[slot_index(rd_done_slot_o)] <= 1'b0;
+        rd_cancel_q[slot_index(rd_done_slot_o)]  <= 1'b0;
+        rd_beat_q[slot_index(rd_done_slot_o)]    <= 1'b0;
+        rd_err_q[slot_index(rd_done_slot_o)]     <= 1'b0;
+      end
+      if (rd_accept) begin
+        rd_pending_q[slot_index(rd_i.slot)] <= 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // WRITE REQUESTS
+  // ==========================================================================
+
+  logic job_in_valid;
+  write_job_t job_in;
+  logic job_in_ready;
+  logic wtable_idle;
+  wt_index_t aw_index;
+  line_t aw_line;
+  line_t b_line;
+
+  fb_mem_wtable u_wtable (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .wr_valid_i      (wr_valid_i),
+    .wr_i            (wr_i),
+    .wr_ready_o      (wr_ready_o),
+    .job_valid_o     (job_in_valid),
+    .job_slot_o      (job_in.slot),
+    .job_strobed_o   (job_in.strobed),
+    .job_ready_i     (job_in_ready),
+    .read_line_i     (cand_line),
+    .read_issue_i    (ar_load),
+    .read_hit_o      (cand_hit),
+    .read_hit_index_o(cand_hit_index),
+    .aw_valid_o      (m_axi_awvalid_o),
+    .aw_index_o      (aw_index),
+    .aw_line_o       (aw_line),
+    .aw_ready_i      (m_axi_awready_i),
+    .b_valid_i       (b_fire),
+    .b_index_i       (b_index),
+    .b_line_o        (b_line),
+    .idle_o          (wtable_idle)
+  );
+
+  assign m_axi_awid_o    = AxiIdW'(aw_index);
+  assign m_axi_awaddr_o  = line_addr(aw_line);
+  assign m_axi_awlen_o   = BurstLen;
+  assign m_axi_awsize_o  = BurstSize;
+  assign m_axi_awburst_o = BurstIncr;
+  assign m_axi_awlock_o  = 1'b0;
+  assign m_axi_awcache_o = CacheAttr;
+  assign m_axi_awprot_o  = ProtAttr;
+  assign m_axi_awqos_o   = QosAttr;
+
+  assign m_axi_bready_o  = 1'b1;
+
+  // ==========================================================================
+  // WRITE DATA
+  // ==========================================================================
+
+  write_job_t job;
+  logic job_valid;
+  logic job_pop;
+
+  fb_fifo #(
+      .T    (write_job_t),
+      .Depth(WriteJobDepth)
+  ) u_job_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (job_in_valid),
+    .in_ready_o (job_in_ready),
+    .in_data_i  (job_in),
+    .out_valid_o(job_valid),
+    .out_ready_i(job_pop),
+    .out_data_o (job)
+  );
+
+  // Buffer reads, limited to the room left in the beat queue
+  logic read_beat_q;
+  logic [BeatCountW-1:0] beats_reserved_q;
+  logic buf_read;
+  logic beat_valid;
+  logic beat_pop;
+  logic beat_in_ready;
+  write_beat_t beat;
+  write_beat_t beat_in;
+  logic inflight_valid_q;
+  write_job_t inflight_job_q;
+  logic inflight_last_q;
+
+  assign buf_rd_valid_o = job_valid && (beats_reserved_q < BeatCountW'(WriteBeatDepth));
+  assign buf_rd_slot_o  = job.slot;
+  assign buf_rd_beat_o  = read_beat_q;
+  assign buf_read       = buf_rd_valid_o && buf_rd_ready_i;
+  assign job_pop        = buf_read && read_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_beat_q      <= 1'b0;
+      beats_reserved_q <= '0;
+      inflight_valid_q <= 1'b0;
+      inflight_job_q   <= '0;
+      inflight_last_q  <= 1'b0;
+    end else begin
+      if (buf_read) begin
+        read_beat_q <= !read_beat_q;
+      end
+      if (buf_read && !beat_pop) begin
+        beats_reserved_q <= beats_reserved_q + 1'b1;
+      end else if (!buf_read && beat_pop) begin
+        beats_reserved_q <= beats_reserved_q - 1'b1;
+      end
+      inflight_valid_q <= buf_read;
+      if (buf_read) begin
+        inflight_job_q  <= job;
+        inflight_last_q <= read_beat_q;
+      end
+    end
+  end
+
+  assign beat_in.data = buf_rd_data_i;
+  assign beat_in.strb = inflight_job_q.strobed ? buf_rd_strb_i : '1;
+  assign beat_in.last = inflight_last_q;
+  assign beat_in.slot = inflight_job_q.slot;
+
+  fb_fifo #(
+      .T    (write_beat_t),
+      .Depth(WriteBeatDepth)
+  ) u_beat_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (buf_rd_data_valid_i),
+    .in_ready_o (beat_in_ready),
+    .in_data_i  (beat_in),
+    .out_valid_o(beat_valid),
+    .out_ready_i(m_axi_wready_i),
+    .out_data_o (beat)
+  );
+
+  assign beat_pop       = beat_valid && m_axi_wready_i;
+  assign m_axi_wvalid_o = beat_valid;
+  assign m_axi_wdata_o  = beat.data;
+  assign m_axi_wstrb_o  = beat.strb;
+  assign m_axi_wlast_o  = beat.last;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_done_valid_o <= 1'b0;
+      wr_done_slot_o  <= '0;
+    end else begin
+      wr_done_valid_o <= beat_pop && beat.last;
+      if (beat_pop && beat.last) begin
+        wr_done_slot_o <= beat.slot;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ERRORS, COUNTERS, IDLE
+  // ==========================================================================
+
+  // One event per cycle: a write error goes first and a read error waits in a one-entry hold.
+  // A read error that finds the hold full while a write error goes out replaces the held one.
+  logic b_err;
+  logic r_err_event;
+  logic read_err_hold_q;
+  line_t read_err_line_q;
+  err_event_t err_d;
+
+  assign b_err       = b_fire && m_axi_bresp_i[1];
+  assign r_err_event = r_done && (r_err_q || rd_err_view[slot_index(r_slot_q)]);
+
+  always_comb begin
+    err_d = '0;
+    if (b_err) begin
+      err_d.valid = 1'b1;
+      err_d.code  = ERR_AXI_WRITE;
+      err_d.irq   = 1'b1;
+      err_d.line  = b_line;
+    end else if (read_err_hold_q || r_err_event) begin
+      err_d.valid = 1'b1;
+      err_d.code  = ERR_AXI_READ;
+      err_d.line  = read_err_hold_q ? read_err_line_q : rd_line_view[slot_index(r_slot_q)];
+    end
+    err_d.set = line_set(err_d.line);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o           <= '0;
+      read_err_hold_q <= 1'b0;
+      read_err_line_q <= '0;
+    end else begin
+      err_o <= err_d;
+      if (r_err_event && (b_err || read_err_hold_q)) begin
+        read_err_hold_q <= 1'b1;
+        read_err_line_q <= rd_line_view[slot_index(r_slot_q)];
+      end else if (!b_err) begin
+        read_err_hold_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_o <= '0;
+    end else begin
+      perf_o                   <= '0;
+      perf_o[PERF_AXI_READ]    <= m_axi_arvalid_o && m_axi_arready_i;
+      perf_o[PERF_AXI_WRITE]   <= m_axi_awvalid_o && m_axi_awready_i;
+      perf_o[PERF_SPEC_READ]   <= rd_accept && rd_i.spec;
+      perf_o[PERF_SPEC_CANCEL] <= cancel_hits;
+    end
+  end
+
+  assign idle_o = !(|rd_pending_q) && wtable_idle && !job_valid && (beats_reserved_q == '0) && !ar_valid_q;
+
+  // Upper id bits, the OKAY/EXOKAY bit and the beat queue ready (room is reserved before each read)
+  logic unused_inputs;
+
+  assign unused_inputs = ^{m_axi_rid_i, m_axi_bid_i, m_axi_rresp_i[0], m_axi_bresp_i[0], beat_in_ready};
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+
+  // Handshake stability
+  logic ar_stall;
+  logic aw_stall;
+  logic w_stall;
+  logic buf_rd_stall;
+
+  assign ar_stall     = m_axi_arvalid_o && !m_axi_arready_i;
+  assign aw_stall     = m_axi_awvalid_o && !m_axi_awready_i;
+  assign w_stall      = m_axi_wvalid_o && !m_axi_wready_i;
+  assign buf_rd_stall = buf_rd_valid_o && !buf_rd_ready_i;
+
+  logic [AxiAddrW+AxiIdW-1:0] ar_payload;
+  logic [AxiAddrW+AxiIdW-1:0] aw_payload;
+  write_beat_t w_payload;
+  logic [SlotW:0] buf_rd_payload;
+
+  assign ar_payload     = {m_axi_araddr_o, m_axi_arid_o};
+  assign aw_payload     = {m_axi_awaddr_o, m_axi_awid_o};
+  assign w_payload      = beat;
+  assign buf_rd_payload = {buf_rd_slot_o, buf_rd_beat_o};
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stall |=> m_axi_arvalid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stall |=> $stable(ar_payload));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_stall |=> m_axi_awvalid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_stall |=> $stable(aw_payload));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_stall |=> m_axi_wvalid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_stall |=> $stable(w_payload));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_stall |=> buf_rd_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_stall |=> $stable(buf_rd_payload));
+
+  // Reads: tracker slots only, one per slot, R beats only for issued reads
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> rd_i.slot < slot_t'(TrkEntries));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> rd_ready_o);
+
+  logic accept_busy_slot;
+  logic r_unknown_slot;
+
+  assign accept_busy_slot = rd_accept && rd_pending_view[slot_index(rd_i.slot)];
+  assign r_unknown_slot   = m_axi_rvalid_i && (m_axi_rid_i >= AxiIdW'(TrkEntries) ||
+                                              !rd_pending_view[slot_index(m_axi_rid_i[SlotW-1:0])]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !accept_busy_slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !r_unknown_slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_last_q == r_beat);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_load |-> !cand_cancel);
+
+  // B ids name write-table entries
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> m_axi_bid_i < AxiIdW'(WriteTableEntries));
+
+  // Write data path
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_data_valid_i |-> inflight_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_data_valid_i |-> beat_in_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beats_reserved_q <= BeatCountW'(WriteBeatDepth));
+
+endmodule

@@ -1,0 +1,278 @@
+// Write table of the memory interface: line writes from request to B response.
+module fb_mem_wtable
+  import fb_pkg::*;
+(
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  // Writes from the tracker (0) and the back-invalidation unit (1)
+  input  logic [1:0] wr_valid_i,
+  input  mem_write_t [1:0] wr_i,
+  output logic [1:0] wr_ready_o,
+
+  // Data job of each write sent on AW
+  output logic job_valid_o,
+  output slot_t job_slot_o,
+  output logic job_strobed_o,
+  input  logic job_ready_i,
+
+  // Line hazard seen by the read path
+  input  line_t read_line_i,
+  input  logic read_issue_i,  // read_line_i is loaded into AR this cycle
+  output logic read_hit_o,
+  output logic [WriteTableW-1:0] read_hit_index_o,
+
+  // AW and B
+  output logic aw_valid_o,
+  output logic [WriteTableW-1:0] aw_index_o,
+  output line_t aw_line_o,
+  input  logic aw_ready_i,
+  input  logic b_valid_i,
+  input  logic [WriteTableW-1:0] b_index_i,
+  output line_t b_line_o,
+
+  output logic idle_o
+);
+
+  localparam int unsigned QueueDepth = 2;
+  localparam int unsigned ParkEntries = 4;
+  localparam int unsigned ParkW = $clog2(ParkEntries);
+
+  typedef logic [WriteTableW-1:0] wt_index_t;
+
+  // TABLE
+  logic [WriteTableEntries-1:0] valid_q;
+  line_t line_q[WriteTableEntries];
+
+  assign b_line_o = line_q[b_index_i];
+
+  // ==========================================================================
+  // WRITE QUEUE
+  // ==========================================================================
+
+  logic [1:0] port_grant;
+  logic queue_in_ready;
+  logic queue_push;
+  mem_write_t queue_in;
+  logic queue_valid;
+  mem_write_t queue_head;
+  logic queue_pop;
+
+  assign queue_push = |(wr_valid_i & port_grant) && queue_in_ready;
+  assign queue_in   = port_grant[1] ? wr_i[1] : wr_i[0];
+  assign wr_ready_o = port_grant & {2{queue_in_ready}};
+
+  fb_rr_arb #(
+      .N(2)
+  ) u_port_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (wr_valid_i),
+    .gnt_o    (port_grant),
+    .advance_i(queue_push)
+  );
+
+  fb_fifo #(
+      .T    (mem_write_t),
+      .Depth(QueueDepth)
+  ) u_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (queue_push),
+    .in_ready_o (queue_in_ready),
+    .in_data_i  (queue_in),
+    .out_valid_o(queue_valid),
+    .out_ready_i(queue_pop),
+    .out_data_o (queue_head)
+  );
+
+  // ==========================================================================
+  // PARKED WRITES
+  // ==========================================================================
+
+  // A second write to a line waits here for the B of the first, so writes to other lines pass it
+  logic [ParkEntries-1:0] park_valid_q;
+  logic [ParkEntries-1:0] park_released_q;
+  mem_write_t [ParkEntries-1:0] park_write_q;
+  wt_index_t [ParkEntries-1:0] park_wait_q;
+  logic [ParkEntries-1:0] park_ready;
+  logic [ParkEntries-1:0] park_pick_onehot;
+  logic [ParkEntries-1:0] park_free_onehot;
+  logic [ParkW-1:0] park_pick;
+  logic [ParkW-1:0] park_free;
+
+  always_comb begin
+    park_ready       = park_valid_q & park_released_q;
+    park_pick_onehot = park_ready & ~(park_ready - 1'b1);
+    park_free_onehot = ~park_valid_q & ~(~park_valid_q - 1'b1);
+    park_pick        = '0;
+    park_free        = '0;
+    for (int i = 0; i < ParkEntries; i++) begin
+      if (park_pick_onehot[i]) park_pick = ParkW'(i);
+      if (park_free_onehot[i]) park_free = ParkW'(i);
+    end
+  end
+
+  // ==========================================================================
+  // LOOKUP AND ALLOCATION
+  // ==========================================================================
+
+  logic cand_from_park;
+  logic cand_valid;
+  mem_write_t cand;
+  logic cand_hit;
+  wt_index_t cand_hit_index;
+  logic [WriteTableEntries-1:0] free_onehot;
+  logic has_free;
+  wt_index_t alloc_index;
+  logic aw_free;
+  logic alloc;
+  logic park_store;
+  logic park_rearm;
+
+  assign cand_from_park = |park_ready;
+  assign cand_valid     = cand_from_park || queue_valid;
+  assign cand           = cand_from_park ? park_write_q[park_pick] : queue_head;
+  assign free_onehot    = ~valid_q & ~(~valid_q - 1'b1);
+  assign has_free       = |free_onehot;
+  assign aw_free        = !aw_valid_o || aw_ready_i;
+
+  always_comb begin
+    cand_hit       = 1'b0;
+    cand_hit_index = '0;
+    alloc_index    = '0;
+    for (int i = 0; i < WriteTableEntries; i++) begin
+      if (valid_q[i] && line_q[i] == cand.line) begin
+        cand_hit       = 1'b1;
+        cand_hit_index = WriteTableW'(i);
+      end
+      if (free_onehot[i]) alloc_index = WriteTableW'(i);
+    end
+  end
+
+  assign alloc      = cand_valid && !cand_hit && has_free && aw_free && job_ready_i;
+  assign park_rearm = cand_valid && cand_hit && cand_from_park;
+  assign park_store = cand_valid && cand_hit && !cand_from_park && (|park_free_onehot);
+  assign queue_pop  = !cand_from_park && (alloc || park_store);
+
+  assign job_valid_o   = alloc;
+  assign job_slot_o    = cand.slot;
+  assign job_strobed_o = cand.strobed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q    <= '0;
+      park_released_q <= '0;
+      park_write_q    <= '0;
+      park_wait_q     <= '0;
+    end else begin
+      for (int i = 0; i < ParkEntries; i++) begin
+        if (b_valid_i && park_wait_q[i] == b_index_i) park_released_q[i] <= 1'b1;
+      end
+      if (alloc && cand_from_park) begin
+        park_valid_q[park_pick] <= 1'b0;
+      end
+      if (park_rearm) begin
+        park_wait_q[park_pick]     <= cand_hit_index;
+        park_released_q[park_pick] <= b_valid_i && b_index_i == cand_hit_index;
+      end
+      if (park_store) begin
+        park_valid_q[park_free]    <= 1'b1;
+        park_write_q[park_free]    <= cand;
+        park_wait_q[park_free]     <= cand_hit_index;
+        park_released_q[park_free] <= b_valid_i && b_index_i == cand_hit_index;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      if (b_valid_i) begin
+        valid_q[b_index_i] <= 1'b0;
+      end
+      if (alloc) begin
+        valid_q[alloc_index] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      line_q[alloc_index] <= cand.line;
+    end
+  end
+
+  // AW register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_o <= 1'b0;
+      aw_index_o <= '0;
+      aw_line_o  <= '0;
+    end else if (aw_free) begin
+      aw_valid_o <= alloc;
+      if (alloc) begin
+        aw_index_o <= alloc_index;
+        aw_line_o  <= cand.line;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // READ HAZARD
+  // ==========================================================================
+
+  // The write allocated in this cycle counts as well, because the read and its AW would
+  // otherwise leave in the same cycle.
+  always_comb begin
+    read_hit_o       = 1'b0;
+    read_hit_index_o = '0;
+    for (int i = 0; i < WriteTableEntries; i++) begin
+      if (valid_q[i] && line_q[i] == read_line_i) begin
+        read_hit_o       = 1'b1;
+        read_hit_index_o = WriteTableW'(i);
+      end
+    end
+    if (alloc && cand.line == read_line_i) begin
+      read_hit_o       = 1'b1;
+      read_hit_index_o = alloc_index;
+    end
+  end
+
+  assign idle_o = !(|valid_q) && !queue_valid && !(|park_valid_q) && !aw_valid_o;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Reference compares, written apart from the lookup above
+  logic read_line_busy;
+  logic aw_line_busy;
+  logic [WriteTableW:0] occupancy;
+
+  always_comb begin
+    read_line_busy = alloc && cand.line == read_line_i;
+    aw_line_busy   = 1'b0;
+    occupancy      = '0;
+    for (int i = 0; i < WriteTableEntries; i++) begin
+      if (valid_q[i] && line_q[i] == read_line_i) read_line_busy = 1'b1;
+      if (valid_q[i] && i != int'(aw_index_o) && line_q[i] == aw_line_o) aw_line_busy = 1'b1;
+      occupancy = occupancy + (WriteTableW + 1)'(valid_q[i]);
+    end
+  end
+`endif
+
+  // No read and no second write to a line with a write outstanding
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_issue_i |-> !read_line_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_valid_o |-> !aw_line_busy);
+
+  // Occupancy bounds
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupancy <= (WriteTableW + 1)'(WriteTableEntries));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_valid_i |-> valid_q[b_index_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !valid_q[alloc_index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !(b_valid_i && b_index_i == alloc_index));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) park_store |-> park_valid_q != '1);
+
+endmodule
