@@ -1,0 +1,432 @@
+Register map
+------------
+
+Every register is 32 bits wide at a word-aligned offset. Bits not listed read
+as 0 and ignore writes. An access to an offset not listed here, or to an offset
+that is not word aligned, completes with ``pslverr_o`` and has no effect. A
+write to a register marked RO also completes with ``pslverr_o`` and has no
+effect. Writes to RW registers honour ``pstrb_i``. The C header
+``include/fb_home_slice_regs.h`` holds the same offsets, shifts and masks.
+
+Access types:
+
+* RO: read only.
+* RW: read and write.
+* WO: write only, reads as 0.
+* W1C: writing 1 to a bit clears it, writing 0 has no effect.
+* WC: any write clears the register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 24 8 16 42
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - 0x46420001
+     - Block id 0x4642 in [31:16], register map version 1 in [15:0].
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - Sizes of the build, see below.
+   * - 0x010
+     - CFG_WAY_ENABLE
+     - RW
+     - all ways
+     - Shadow way enables, one bit per SF way ([15:0], Small [7:0]).
+   * - 0x014
+     - CFG_AGENT_ONLINE0
+     - RW
+     - all agents
+     - Shadow online bits of agents 0 to 31 (Small [15:0] only).
+   * - 0x018
+     - CFG_AGENT_ONLINE1
+     - RW
+     - all agents
+     - Shadow online bits of agents 32 to 63 (Small reads 0).
+   * - 0x01C
+     - CFG_CONTROL
+     - RW
+     - 0x00000321
+     - Shadow speculation, migratory and sweep fields, see below.
+   * - 0x020
+     - CFG_RESERVE
+     - RW
+     - 0
+     - Shadow tracker reservations of the four QoS classes, see below.
+   * - 0x030
+     - COMMIT
+     - WO
+     - 0
+     - Writing 1 to bit 0 commits the shadow configuration.
+   * - 0x034
+     - STATUS
+     - RO
+     - 0x00000001
+     - Commit state, see below.
+   * - 0x040
+     - ACT_WAY_ENABLE
+     - RO
+     - all ways
+     - Way enables of the last accepted commit.
+   * - 0x044
+     - ACT_AGENT_ONLINE0
+     - RO
+     - all agents
+     - Active online bits of agents 0 to 31.
+   * - 0x048
+     - ACT_AGENT_ONLINE1
+     - RO
+     - all agents
+     - Active online bits of agents 32 to 63.
+   * - 0x04C
+     - ACT_CONTROL
+     - RO
+     - 0x00000321
+     - Active copy of CFG_CONTROL.
+   * - 0x050
+     - ACT_RESERVE
+     - RO
+     - 0
+     - Active copy of CFG_RESERVE.
+   * - 0x054
+     - WAY_STATE
+     - RO
+     - all ways
+     - Live ways in [15:0], allocatable ways in [31:16].
+   * - 0x058
+     - WAY_DRAINED
+     - RO
+     - 0
+     - Drained ways, the same bits as ``way_drained_o``.
+   * - 0x05C
+     - INIT
+     - RO
+     - 0
+     - Bit 0 is set once SF initialization after reset is done.
+   * - 0x080
+     - ERR_STATUS
+     - W1C
+     - 0
+     - First logged error and the overflow count, see below.
+   * - 0x084
+     - ERR_LINE0
+     - RO
+     - 0
+     - Line address bits [31:0] of the logged error.
+   * - 0x088
+     - ERR_LINE1
+     - RO
+     - 0
+     - Line address bits [41:32] of the logged error, in [9:0].
+   * - 0x08C
+     - ERR_LOCATION
+     - RO
+     - 0
+     - SF set in [10:0] and way in [19:16] of the logged error.
+   * - 0x090
+     - ECC_CORRECTED
+     - WC
+     - 0
+     - Number of corrected directory errors, saturating at 0xFFFFFFFF.
+   * - 0x0A0
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt causes, see below.
+   * - 0x0A4
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Enables of the IRQ_STATUS bits, same layout.
+   * - 0x100 to 0x13C
+     - PERF0 to PERF15
+     - WC
+     - 0
+     - Performance counters, see below.
+
+Configuration fields
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Register
+     - Bits
+     - Field
+   * - BUILD
+     - [7:0]
+     - Number of agents (64, Small 16).
+   * -
+     - [15:8]
+     - Number of SF ways (16, Small 8).
+   * -
+     - [23:16]
+     - Tracker entries (96, Small 48).
+   * -
+     - [24]
+     - 1 in the Small build.
+   * - CFG_CONTROL
+     - [0]
+     - Speculative memory reads enabled (reset 1).
+   * -
+     - [1]
+     - Migratory mode enabled (reset 0).
+   * -
+     - [5:4]
+     - Migratory threshold, 1 to 3 (reset 2).
+   * -
+     - [11:8]
+     - Sweep share: one sweep slot in every N pipe cycles while lookups wait
+       (reset 3).
+   * - CFG_RESERVE
+     - [6:0], [14:8], [22:16], [30:24]
+     - Tracker entries reserved for QoS classes 0, 1, 2 and 3.
+
+Commit
+~~~~~~
+
+Software writes the shadow registers and then writes 1 to COMMIT. The shadow
+registers can be written at any time, and the slice uses only the active copy.
+A commit is rejected, and changes nothing, when:
+
+* another commit is still in flight (STATUS.BUSY),
+* CFG_WAY_ENABLE is 0,
+* the four class reservations add up to more than the tracker entries,
+* the migratory threshold is 0.
+
+An accepted commit copies the whole shadow configuration into the active copy,
+which the units see from the next cycle. The migratory fields, the reservations,
+the speculation enable and the sweep share take effect at once. Each way and
+agent change then proceeds as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Change
+     - Sequence
+   * - Way disable
+     - The way leaves the allocatable set at once and stays live (it still
+       hits). A drain sweep removes its entries. When the sweep and its
+       back-invalidations are done, the way stops being live and its
+       WAY_DRAINED bit is set.
+   * - Way enable
+     - The WAY_DRAINED bit is cleared at once. Once ``way_power_good_i`` of the
+       way is high, an initialization sweep writes the way invalid in every
+       set. When that sweep is done, the way is live and allocatable.
+   * - Agent offline
+     - The agent leaves the active online set at once, so its new requests
+       other than evictions get an error response. It stays snoopable and may
+       still evict. Once the agent has no transaction in flight, an offline
+       sweep removes it from every entry. When that sweep is done, the agent
+       is no longer snoopable and its evictions are refused too.
+   * - Agent online
+     - At once, the agent is online and snoopable.
+
+Sweeps start only after SF initialization is done and while no other sweep
+runs. Changes that are ready at the same time share one sweep. Note that a way
+enable stays in flight until its power-good input is high, and no later commit
+is accepted meanwhile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - STATUS field
+     - Bits
+     - Meaning
+   * - IDLE
+     - [0]
+     - No commit in flight.
+   * - BUSY
+     - [1]
+     - A commit is in flight.
+   * - DONE
+     - [2]
+     - The last accepted commit has finished. Cleared when a commit with a way
+       or agent-offline change is accepted.
+   * - REJECTED
+     - [3]
+     - The last commit write was rejected. Cleared by the next accepted commit.
+   * - WAY_PENDING
+     - [4]
+     - A way disable or enable is in progress.
+   * - AGENT_PENDING
+     - [5]
+     - An agent offline change is in progress.
+   * - MIGRATORY_PENDING
+     - [6]
+     - A migratory change is being applied (one cycle after the commit).
+   * - RESERVE_PENDING
+     - [7]
+     - A reservation change is being applied (one cycle after the commit).
+   * - REJECT_CAUSE
+     - [11:8]
+     - Causes of the last rejection: [8] busy, [9] no way enabled,
+       [10] reservations too large, [11] threshold 0.
+
+Error log
+~~~~~~~~~
+
+The units report error events, and several can arrive in one cycle. While the
+log is empty, the first event is logged. Within one cycle the source with the
+lowest number wins, in this order: 0 ingress, 1 tracker, 2 snoop unit, 3 SF
+pipe 0, 4 SF pipe 1, 5 memory interface, 6 data buffer. Every other event, in
+that cycle and later, adds 1 to the overflow count, which saturates at 0xFFFF.
+Writing 1 to ERR_STATUS bit 0 clears the log and the overflow count. An event
+that arrives in the cycle of that write is logged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - ERR_STATUS field
+     - Bits
+     - Meaning
+   * - VALID
+     - [0]
+     - An error is logged (W1C).
+   * - FATAL
+     - [1]
+     - The logged error is fatal.
+   * - CODE
+     - [7:4]
+     - Error code, see below.
+   * - AGENT
+     - [15:8]
+     - Agent of the logged error, where the event names one.
+   * - OVERFLOW
+     - [31:16]
+     - Events not logged since the log was last cleared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Code
+     - Name
+     - Event
+   * - 1
+     - REQ_OFFLINE
+     - Request from an agent that is not online.
+   * - 2
+     - REQ_MALFORMED
+     - Malformed request.
+   * - 3
+     - CREDIT_OVERRUN
+     - Flit received without a credit.
+   * - 4
+     - UNEXPECTED_MSG
+     - Response or data that no slot expects.
+   * - 5
+     - ECC_CORRECTED
+     - Correctable directory error, fixed in place.
+   * - 6
+     - ECC_BODY_UNCORR
+     - Uncorrectable error in an entry body.
+   * - 7
+     - ECC_TAG_UNCORR
+     - Uncorrectable error in an entry tag.
+   * - 8
+     - AXI_READ
+     - RRESP error on a memory read.
+   * - 9
+     - AXI_WRITE
+     - BRESP error on a memory write.
+
+ECC_CORRECTED counts every event with code 5, whether or not it was logged.
+
+Interrupts
+~~~~~~~~~~
+
+``irq_o`` is high while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set.
+The output is registered, so it follows a status change by one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - IRQ_STATUS field
+     - Bits
+     - Set when
+   * - ERROR
+     - [0]
+     - An error event arrives whose unit raises an interrupt for it (credit
+       overrun, unexpected message, uncorrectable ECC errors, AXI write error).
+   * - COMMIT_DONE
+     - [1]
+     - An accepted commit has finished.
+   * - COMMIT_REJECTED
+     - [2]
+     - A commit was rejected.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+PERFn is at offset 0x100 + 4n. Each counter is 32 bits and wraps. In every
+cycle it adds the number of units that report its event in that cycle, and a
+write to it clears it (an event in the same cycle starts the new count).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - n
+     - Event
+     - Meaning
+   * - 0
+     - REQ_ACCEPTED
+     - Requests admitted.
+   * - 1
+     - RETRY
+     - RetryAck responses sent.
+   * - 2
+     - SF_HIT
+     - Lookups that hit in the SF.
+   * - 3
+     - SF_MISS
+     - Lookups that missed.
+   * - 4
+     - SNP_SENT
+     - SNP flits sent.
+   * - 5
+     - FWD_SNP
+     - Forwarding snoops sent.
+   * - 6
+     - SPEC_READ
+     - Speculative memory reads queued (memory interface).
+   * - 7
+     - SPEC_CANCEL
+     - Memory reads cancelled while still pending (memory interface).
+   * - 8
+     - AXI_READ
+     - AR handshakes (memory interface).
+   * - 9
+     - AXI_WRITE
+     - AW handshakes (memory interface).
+   * - 10
+     - BACKINV
+     - Back-invalidations started.
+   * - 11
+     - MIG_GRANT
+     - Migratory exclusive grants.
+   * - 12
+     - MIG_DECAY
+     - Migratory counter decrements.
+   * - 13
+     - REPLAY
+     - Pipe replays.
+   * - 14
+     - ATOMIC
+     - Far atomics.
+   * - 15
+     - ECC_CORRECTED
+     - Corrected directory errors.

@@ -1,0 +1,637 @@
+// APB4 registers, shadow and active configuration, error log and counters.
+module fb_cfg
+  import fb_pkg::*;
+(
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  // APB4 slave
+  input  logic psel_i,
+  input  logic penable_i,
+  input  logic pwrite_i,
+  input  logic [ApbAddrW-1:0] paddr_i,
+  input  logic [ApbDataW-1:0] pwdata_i,
+  input  logic [ApbDataW/8-1:0] pstrb_i,
+  input  logic [2:0] pprot_i,
+  output logic [ApbDataW-1:0] prdata_o,
+  output logic pready_o,
+  output logic pslverr_o,
+
+  // Active configuration and derived masks
+  output fb_cfg_t cfg_o,
+  output way_mask_t way_live_o,
+  output way_mask_t way_alloc_o,
+  output agent_mask_t agent_snoopable_o,
+  output agent_mask_t agent_evict_ok_o,
+
+  // Reconfiguration
+  output logic sweep_cmd_valid_o,
+  output sweep_cmd_t sweep_cmd_o,
+  input  logic sweep_busy_i,
+  input  logic sweep_done_i,
+  input  agent_mask_t agent_busy_i,
+  input  logic init_done_i,
+
+  // Way power
+  output way_mask_t way_drained_o,
+  input  way_mask_t way_power_good_i,
+
+  // Errors, counters, interrupt
+  input  err_event_t [NumErrSources-1:0] err_i,
+  input  perf_vec_t [NumErrSources-1:0] perf_i,
+  output logic irq_o
+);
+
+  typedef logic [ApbDataW-1:0] word_t;
+  typedef logic [ApbAddrW-1:0] reg_addr_t;
+
+  // REGISTER OFFSETS
+  localparam reg_addr_t RegId = 12'h000;
+  localparam reg_addr_t RegBuild = 12'h004;
+  localparam reg_addr_t RegCfgWayEnable = 12'h010;
+  localparam reg_addr_t RegCfgAgentOnline0 = 12'h014;
+  localparam reg_addr_t RegCfgAgentOnline1 = 12'h018;
+  localparam reg_addr_t RegCfgControl = 12'h01C;
+  localparam reg_addr_t RegCfgReserve = 12'h020;
+  localparam reg_addr_t RegCommit = 12'h030;
+  localparam reg_addr_t RegStatus = 12'h034;
+  localparam reg_addr_t RegActWayEnable = 12'h040;
+  localparam reg_addr_t RegActAgentOnline0 = 12'h044;
+  localparam reg_addr_t RegActAgentOnline1 = 12'h048;
+  localparam reg_addr_t RegActControl = 12'h04C;
+  localparam reg_addr_t RegActReserve = 12'h050;
+  localparam reg_addr_t RegWayState = 12'h054;
+  localparam reg_addr_t RegWayDrained = 12'h058;
+  localparam reg_addr_t RegInit = 12'h05C;
+  localparam reg_addr_t RegErrStatus = 12'h080;
+  localparam reg_addr_t RegErrLine0 = 12'h084;
+  localparam reg_addr_t RegErrLine1 = 12'h088;
+  localparam reg_addr_t RegErrLocation = 12'h08C;
+  localparam reg_addr_t RegEccCorrected = 12'h090;
+  localparam reg_addr_t RegIrqStatus = 12'h0A0;
+  localparam reg_addr_t RegIrqEnable = 12'h0A4;
+  localparam reg_addr_t RegPerfBase = 12'h100;
+
+  localparam logic [15:0] BlockId = 16'h4642;
+  localparam logic [15:0] BlockVersion = 16'h0001;
+  localparam int unsigned OverflowW = 16;
+  localparam int unsigned IrqW = 3;
+  localparam int unsigned IrqError = 0;
+  localparam int unsigned IrqCommitDone = 1;
+  localparam int unsigned IrqCommitRejected = 2;
+  localparam int unsigned ReserveSumW = TrkCountW + 2;
+  localparam int unsigned PerfSumW = $clog2(NumErrSources + 1);
+
+  function automatic word_t apply_strobe(word_t old_value, word_t new_value,
+                                         logic [ApbDataW/8-1:0] strobe);
+    word_t result;
+    for (int b = 0; b < ApbDataW / 8; b++) begin
+      result[b*8+:8] = strobe[b] ? new_value[b*8+:8] : old_value[b*8+:8];
+    end
+    return result;
+  endfunction
+
+  // Control register layout, shared by the shadow and active copies
+  function automatic word_t control_word(logic speculation, logic migratory, logic [1:0] threshold,
+                                         logic [3:0] share);
+    word_t value;
+    value       = '0;
+    value[0]    = speculation;
+    value[1]    = migratory;
+    value[5:4]  = threshold;
+    value[11:8] = share;
+    return value;
+  endfunction
+
+  function automatic word_t reserve_word(logic [NumClasses-1:0][TrkCountW-1:0] reserve);
+    word_t value;
+    value = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      value[c*8+:TrkCountW] = reserve[c];
+    end
+    return value;
+  endfunction
+
+
+  // ==========================================================================
+  // APB DECODE
+  // ==========================================================================
+
+  logic access;
+  logic write;
+  word_t wmask;  // byte strobes as a bit mask
+  word_t read_data;
+  logic mapped;
+  logic read_only;
+
+  assign access   = psel_i && penable_i;
+  assign write    = access && pwrite_i;
+  assign pready_o = 1'b1;
+
+  always_comb begin
+    for (int b = 0; b < ApbDataW / 8; b++) begin
+      wmask[b*8+:8] = {8{pstrb_i[b]}};
+    end
+  end
+
+  // Register state
+  fb_cfg_t shadow_q;
+  fb_cfg_t active_q;
+  way_mask_t way_live_q;
+  way_mask_t way_alloc_q;
+  way_mask_t way_drained_q;
+  agent_mask_t snoopable_q;
+  agent_mask_t evict_ok_q;
+
+  way_mask_t pend_drain_q;
+  way_mask_t pend_init_q;
+  agent_mask_t pend_offline_q;
+  logic sweep_active_q;
+  way_mask_t sweep_drain_q;
+  way_mask_t sweep_init_q;
+  agent_mask_t sweep_offline_q;
+  logic pend_mig_q;
+  logic pend_reserve_q;
+
+  logic status_done_q;
+  logic status_rejected_q;
+  logic [3:0] reject_cause_q;  // busy, no way, reservations, threshold
+
+  logic err_valid_q;
+  err_event_t err_log_q;
+  logic [OverflowW-1:0] err_overflow_q;
+  logic [ApbDataW-1:0] ecc_count_q;
+  logic [IrqW-1:0] irq_status_q;
+  logic [IrqW-1:0] irq_enable_q;
+  logic [NumPerfEvents-1:0][ApbDataW-1:0] perf_count_q;
+
+  logic busy;
+  logic [63:0] shadow_online;  // agent masks widened to two registers
+  logic [63:0] active_online;
+
+  word_t shadow_control;
+  word_t active_control;
+  word_t shadow_reserve;
+  word_t active_reserve;
+
+  assign shadow_online  = 64'(shadow_q.agent_online);
+  assign active_online  = 64'(active_q.agent_online);
+  assign shadow_control = control_word(shadow_q.speculation_enable, shadow_q.migratory_enable,
+                                       shadow_q.migratory_threshold, shadow_q.sweep_share);
+  assign active_control = control_word(active_q.speculation_enable, active_q.migratory_enable,
+                                       active_q.migratory_threshold, active_q.sweep_share);
+  assign shadow_reserve = reserve_word(shadow_q.class_reserve);
+  assign active_reserve = reserve_word(active_q.class_reserve);
+
+  assign busy = (|pend_drain_q) || (|pend_init_q) || (|pend_offline_q) || sweep_active_q;
+
+  // Read mux and address check
+  always_comb begin
+    read_data = '0;
+    mapped    = 1'b1;
+    read_only = 1'b0;
+    unique case (paddr_i)
+      RegId: begin
+        read_data = {BlockId, BlockVersion};
+        read_only = 1'b1;
+      end
+      RegBuild: begin
+        read_data[7:0]   = 8'(NumAgents);
+        read_data[15:8]  = 8'(SfWays);
+        read_data[23:16] = 8'(TrkEntries);
+        read_data[24]    = !IsLarge;
+        read_only        = 1'b1;
+      end
+      RegCfgWayEnable: read_data = ApbDataW'(shadow_q.way_enable);
+      RegCfgAgentOnline0: read_data = shadow_online[31:0];
+      RegCfgAgentOnline1: read_data = shadow_online[63:32];
+      RegCfgControl: read_data = shadow_control;
+      RegCfgReserve: read_data = shadow_reserve;
+      RegCommit: read_data = '0;
+      RegStatus: begin
+        read_data[0]    = !busy;
+        read_data[1]    = busy;
+        read_data[2]    = status_done_q;
+        read_data[3]    = status_rejected_q;
+        read_data[4]    = (|pend_drain_q) || (|pend_init_q) || (|sweep_drain_q) || (|sweep_init_q);
+        read_data[5]    = (|pend_offline_q) || (|sweep_offline_q);
+        read_data[6]    = pend_mig_q;
+        read_data[7]    = pend_reserve_q;
+        read_data[11:8] = reject_cause_q;
+        read_only       = 1'b1;
+      end
+      RegActWayEnable: begin
+        read_data = ApbDataW'(active_q.way_enable);
+        read_only = 1'b1;
+      end
+      RegActAgentOnline0: begin
+        read_data = active_online[31:0];
+        read_only = 1'b1;
+      end
+      RegActAgentOnline1: begin
+        read_data = active_online[63:32];
+        read_only = 1'b1;
+      end
+      RegActControl: begin
+        read_data = active_control;
+        read_only = 1'b1;
+      end
+      RegActReserve: begin
+        read_data = active_reserve;
+        read_only = 1'b1;
+      end
+      RegWayState: begin
+        read_data[15:0]  = 16'(way_live_q);
+        read_data[31:16] = 16'(way_alloc_q);
+        read_only        = 1'b1;
+      end
+      RegWayDrained: begin
+        read_data = ApbDataW'(way_drained_q);
+        read_only = 1'b1;
+      end
+      RegInit: begin
+        read_data[0] = init_done_i;
+        read_only    = 1'b1;
+      end
+      RegErrStatus: begin
+        read_data[0]     = err_valid_q;
+        read_data[1]     = err_log_q.fatal;
+        read_data[7:4]   = err_log_q.code;
+        read_data[15:8]  = 8'(err_log_q.agent);
+        read_data[31:16] = err_overflow_q;
+      end
+      RegErrLine0: begin
+        read_data = err_log_q.line[31:0];
+        read_only = 1'b1;
+      end
+      RegErrLine1: begin
+        read_data = ApbDataW'(err_log_q.line[LineW-1:32]);
+        read_only = 1'b1;
+      end
+      RegErrLocation: begin
+        read_data[SetW-1:0]    = err_log_q.set;
+        read_data[16+:WayW]    = err_log_q.way;
+        read_only              = 1'b1;
+      end
+      RegEccCorrected: read_data = ecc_count_q;
+      RegIrqStatus: read_data = ApbDataW'(irq_status_q);
+      RegIrqEnable: read_data = ApbDataW'(irq_enable_q);
+      default: begin
+        mapped = 1'b0;
+        if (paddr_i >= RegPerfBase && paddr_i < RegPerfBase + reg_addr_t'(4 * NumPerfEvents) &&
+            paddr_i[1:0] == 2'b00) begin
+          mapped    = 1'b1;
+          read_data = perf_count_q[paddr_i[5:2]];
+        end
+      end
+    endcase
+  end
+
+  assign prdata_o  = read_data;
+  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
+
+  logic reg_write;  // a write that hits a writable register
+
+  assign reg_write = write && mapped && !read_only;
+
+  function automatic logic write_to(logic enable, reg_addr_t address, reg_addr_t offset);
+    return enable && address == offset;
+  endfunction
+
+  // ==========================================================================
+  // SHADOW CONFIGURATION
+  // ==========================================================================
+
+  word_t shadow_way_word;
+  word_t shadow_online0_word;
+  word_t shadow_online1_word;
+  word_t shadow_control_word;
+  word_t shadow_reserve_word;
+
+  assign shadow_way_word     = apply_strobe(ApbDataW'(shadow_q.way_enable), pwdata_i, pstrb_i);
+  assign shadow_online0_word = apply_strobe(shadow_online[31:0], pwdata_i, pstrb_i);
+  assign shadow_online1_word = apply_strobe(shadow_online[63:32], pwdata_i, pstrb_i);
+  assign shadow_control_word = apply_strobe(shadow_control, pwdata_i, pstrb_i);
+  assign shadow_reserve_word = apply_strobe(shadow_reserve, pwdata_i, pstrb_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= cfg_default();
+    end else begin
+      if (write_to(reg_write, paddr_i, RegCfgWayEnable)) begin
+        shadow_q.way_enable <= shadow_way_word[SfWays-1:0];
+      end
+      if (write_to(reg_write, paddr_i, RegCfgAgentOnline0)) begin
+        shadow_q.agent_online <= agent_mask_t'({shadow_online[63:32], shadow_online0_word});
+      end
+      if (write_to(reg_write, paddr_i, RegCfgAgentOnline1)) begin
+        shadow_q.agent_online <= agent_mask_t'({shadow_online1_word, shadow_online[31:0]});
+      end
+      if (write_to(reg_write, paddr_i, RegCfgControl)) begin
+        shadow_q.speculation_enable  <= shadow_control_word[0];
+        shadow_q.migratory_enable    <= shadow_control_word[1];
+        shadow_q.migratory_threshold <= shadow_control_word[5:4];
+        shadow_q.sweep_share         <= shadow_control_word[11:8];
+      end
+      if (write_to(reg_write, paddr_i, RegCfgReserve)) begin
+        for (int c = 0; c < NumClasses; c++) begin
+          shadow_q.class_reserve[c] <= shadow_reserve_word[c*8+:TrkCountW];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // COMMIT
+  // ==========================================================================
+
+  logic commit;
+  logic [ReserveSumW-1:0] reserve_sum;
+  logic [3:0] reject_cause;
+  logic commit_accept;
+  logic commit_reject;
+
+  assign commit = write_to(reg_write, paddr_i, RegCommit) && pstrb_i[0] && pwdata_i[0];
+
+  always_comb begin
+    reserve_sum = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      reserve_sum = reserve_sum + ReserveSumW'(shadow_q.class_reserve[c]);
+    end
+  end
+
+  assign reject_cause[0] = busy;
+  assign reject_cause[1] = shadow_q.way_enable == '0;
+  assign reject_cause[2] = reserve_sum > ReserveSumW'(TrkEntries);
+  assign reject_cause[3] = shadow_q.migratory_threshold == 2'd0;
+
+  assign commit_accept = commit && (reject_cause == '0);
+  assign commit_reject = commit && (reject_cause != '0);
+
+  way_mask_t ways_off;
+  way_mask_t ways_on;
+  agent_mask_t agents_off;
+  agent_mask_t agents_on;
+
+  assign ways_off   = active_q.way_enable & ~shadow_q.way_enable;
+  assign ways_on    = ~active_q.way_enable & shadow_q.way_enable;
+  assign agents_off = active_q.agent_online & ~shadow_q.agent_online;
+  assign agents_on  = ~active_q.agent_online & shadow_q.agent_online;
+
+  // Sweep launch: drains at once, enabled ways once powered, offline agents once idle
+  way_mask_t launch_drain;
+  way_mask_t launch_init;
+  agent_mask_t launch_offline;
+  logic launch;
+
+  assign launch_drain   = pend_drain_q;
+  assign launch_init    = pend_init_q & way_power_good_i;
+  assign launch_offline = pend_offline_q & ~agent_busy_i;
+  assign launch = !sweep_active_q && !sweep_busy_i && init_done_i &&
+                  ((|launch_drain) || (|launch_init) || (|launch_offline));
+
+  logic sweep_finish;
+
+  assign sweep_finish = sweep_active_q && sweep_done_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q          <= cfg_default();
+      way_live_q        <= '1;
+      way_alloc_q       <= '1;
+      way_drained_q     <= '0;
+      snoopable_q       <= '1;
+      evict_ok_q        <= '1;
+      pend_drain_q      <= '0;
+      pend_init_q       <= '0;
+      pend_offline_q    <= '0;
+      sweep_active_q    <= 1'b0;
+      sweep_drain_q     <= '0;
+      sweep_init_q      <= '0;
+      sweep_offline_q   <= '0;
+      sweep_cmd_valid_o <= 1'b0;
+      sweep_cmd_o       <= '0;
+      pend_mig_q        <= 1'b0;
+      pend_reserve_q    <= 1'b0;
+      status_done_q     <= 1'b0;
+      status_rejected_q <= 1'b0;
+      reject_cause_q    <= '0;
+    end else begin
+      sweep_cmd_valid_o <= 1'b0;
+      pend_mig_q        <= 1'b0;
+      pend_reserve_q    <= 1'b0;
+
+      // Sweep finished
+      if (sweep_finish) begin
+        sweep_active_q  <= 1'b0;
+        way_live_q      <= (way_live_q & ~sweep_drain_q) | sweep_init_q;
+        way_alloc_q     <= way_alloc_q | sweep_init_q;
+        way_drained_q   <= way_drained_q | sweep_drain_q;
+        snoopable_q     <= snoopable_q & ~sweep_offline_q;
+        evict_ok_q      <= evict_ok_q & ~sweep_offline_q;
+        sweep_drain_q   <= '0;
+        sweep_init_q    <= '0;
+        sweep_offline_q <= '0;
+        if (pend_drain_q == '0 && pend_init_q == '0 && pend_offline_q == '0) begin
+          status_done_q <= 1'b1;
+        end
+      end
+
+      // Sweep start
+      if (launch) begin
+        sweep_active_q             <= 1'b1;
+        sweep_cmd_valid_o          <= 1'b1;
+        sweep_cmd_o.drain_ways     <= launch_drain;
+        sweep_cmd_o.init_ways      <= launch_init;
+        sweep_cmd_o.offline_agents <= launch_offline;
+        sweep_drain_q              <= launch_drain;
+        sweep_init_q               <= launch_init;
+        sweep_offline_q            <= launch_offline;
+        pend_drain_q               <= pend_drain_q & ~launch_drain;
+        pend_init_q                <= pend_init_q & ~launch_init;
+        pend_offline_q             <= pend_offline_q & ~launch_offline;
+      end
+
+      // Commit
+      if (commit_reject) begin
+        status_rejected_q <= 1'b1;
+        reject_cause_q    <= reject_cause;
+      end
+      if (commit_accept) begin
+        active_q          <= shadow_q;
+        way_alloc_q       <= way_alloc_q & ~ways_off;
+        way_drained_q     <= way_drained_q & ~ways_on;
+        snoopable_q       <= snoopable_q | agents_on;
+        evict_ok_q        <= evict_ok_q | agents_on;
+        pend_drain_q      <= ways_off;
+        pend_init_q       <= ways_on;
+        pend_offline_q    <= agents_off;
+        pend_mig_q        <= (shadow_q.migratory_enable != active_q.migratory_enable) ||
+                             (shadow_q.migratory_threshold != active_q.migratory_threshold);
+        pend_reserve_q    <= shadow_q.class_reserve != active_q.class_reserve;
+        status_rejected_q <= 1'b0;
+        reject_cause_q    <= '0;
+        status_done_q     <= (ways_off == '0) && (ways_on == '0) && (agents_off == '0);
+      end
+    end
+  end
+
+  assign cfg_o             = active_q;
+  assign way_live_o        = way_live_q;
+  assign way_alloc_o       = way_alloc_q;
+  assign way_drained_o     = way_drained_q;
+  assign agent_snoopable_o = snoopable_q;
+  assign agent_evict_ok_o  = evict_ok_q;
+
+  // ==========================================================================
+  // ERROR LOG AND INTERRUPTS
+  // ==========================================================================
+
+  logic [NumErrSources-1:0] err_valid;
+  logic [NumErrSources-1:0] err_first_onehot;
+  logic [PerfSumW-1:0] err_count;
+  logic [PerfSumW-1:0] ecc_events;
+  logic err_irq_event;
+  err_event_t err_first;
+  logic err_clear;
+  logic log_free;
+  logic [PerfSumW-1:0] overflow_add;
+  logic [OverflowW:0] overflow_sum;
+
+  always_comb begin
+    err_count     = '0;
+    ecc_events    = '0;
+    err_irq_event = 1'b0;
+    err_first     = '0;
+    for (int s = 0; s < NumErrSources; s++) begin
+      err_valid[s] = err_i[s].valid;
+      err_count    = err_count + PerfSumW'(err_i[s].valid);
+      ecc_events   = ecc_events + PerfSumW'(err_i[s].valid && err_i[s].code == ERR_ECC_CORRECTED);
+      if (err_i[s].valid && err_i[s].irq) err_irq_event = 1'b1;
+    end
+    err_first_onehot = err_valid & ~(err_valid - 1'b1);
+    for (int s = 0; s < NumErrSources; s++) begin
+      if (err_first_onehot[s]) err_first = err_i[s];
+    end
+  end
+
+  assign err_clear    = write_to(reg_write, paddr_i, RegErrStatus) && pstrb_i[0] && pwdata_i[0];
+  assign log_free     = !err_valid_q || err_clear;
+  assign overflow_add = (log_free && err_count != '0) ? err_count - 1'b1 : err_count;
+  assign overflow_sum = (err_clear ? '0 : {1'b0, err_overflow_q}) + (OverflowW + 1)'(overflow_add);
+
+  word_t irq_enable_word;
+  logic [IrqW-1:0] irq_set;
+  logic [IrqW-1:0] irq_clear;
+  logic commit_complete;
+
+  assign commit_complete = (commit_accept && ways_off == '0 && ways_on == '0 && agents_off == '0) ||
+                           (sweep_finish && pend_drain_q == '0 && pend_init_q == '0 &&
+                            pend_offline_q == '0);
+
+  assign irq_enable_word = apply_strobe(ApbDataW'(irq_enable_q), pwdata_i, pstrb_i);
+
+  always_comb begin
+    irq_set                    = '0;
+    irq_set[IrqError]          = err_irq_event;
+    irq_set[IrqCommitDone]     = commit_complete;
+    irq_set[IrqCommitRejected] = commit_reject;
+    irq_clear                  = '0;
+    if (write_to(reg_write, paddr_i, RegIrqStatus)) begin
+      irq_clear = pwdata_i[IrqW-1:0] & wmask[IrqW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q    <= 1'b0;
+      err_log_q      <= '0;
+      err_overflow_q <= '0;
+      ecc_count_q    <= '0;
+      irq_status_q   <= '0;
+      irq_enable_q   <= '0;
+    end else begin
+      if (err_clear) begin
+        err_valid_q <= 1'b0;
+        err_log_q   <= '0;
+      end
+      if (log_free && err_count != '0) begin
+        err_valid_q <= 1'b1;
+        err_log_q   <= err_first;
+      end
+      err_overflow_q <= overflow_sum[OverflowW] ? '1 : overflow_sum[OverflowW-1:0];
+
+      if (write_to(reg_write, paddr_i, RegEccCorrected)) begin
+        ecc_count_q <= ApbDataW'(ecc_events);
+      end else if (ecc_count_q != '1) begin
+        ecc_count_q <= ecc_count_q + ApbDataW'(ecc_events);
+      end
+
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      if (write_to(reg_write, paddr_i, RegIrqEnable)) begin
+        irq_enable_q <= irq_enable_word[IrqW-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_o <= 1'b0;
+    end else begin
+      irq_o <= |(((irq_status_q & ~irq_clear) | irq_set) & irq_enable_q);
+    end
+  end
+
+  // ==========================================================================
+  // PERFORMANCE COUNTERS
+  // ==========================================================================
+
+  logic [NumPerfEvents-1:0][PerfSumW-1:0] perf_add;
+
+  always_comb begin
+    for (int e = 0; e < NumPerfEvents; e++) begin
+      perf_add[e] = '0;
+      for (int s = 0; s < NumErrSources; s++) begin
+        perf_add[e] = perf_add[e] + PerfSumW'(perf_i[s][e]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_count_q <= '0;
+    end else begin
+      for (int e = 0; e < NumPerfEvents; e++) begin
+        if (write_to(reg_write, paddr_i, RegPerfBase + reg_addr_t'(4 * e))) begin
+          perf_count_q[e] <= ApbDataW'(perf_add[e]);
+        end else begin
+          perf_count_q[e] <= perf_count_q[e] + ApbDataW'(perf_add[e]);
+        end
+      end
+    end
+  end
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{pprot_i, wmask, shadow_way_word, shadow_control_word, irq_enable_word,
+                           err_log_q.valid, err_log_q.irq};
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i |-> !$isunknown(paddr_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i |-> !$isunknown(penable_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i |-> !$isunknown(pwrite_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (way_alloc_o & ~way_live_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (way_drained_o & way_live_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (cfg_o.agent_online & ~agent_snoopable_o) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) agent_snoopable_o == agent_evict_ok_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_done_i |-> sweep_active_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_cmd_valid_o |=> sweep_active_q || sweep_done_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_accept |-> !busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.way_enable != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.migratory_threshold != 2'd0);
+
+endmodule
