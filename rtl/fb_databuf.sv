@@ -1,0 +1,650 @@
+// Line buffer per slot, DAT in and DAT out, merge of partial writes.
+module fb_databuf
+  import fb_pkg::*;
+#(
+  parameter type dat_flit_t = fb_dat_flit_t
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input logic init_done_i, // credits may be returned
+
+  // DAT in and DAT out channels
+  input logic dat_in_valid_i,
+  input dat_flit_t dat_in_flit_i,
+  output logic dat_in_credit_o,
+  output logic dat_out_valid_o,
+  output dat_flit_t dat_out_flit_o,
+  input logic dat_out_credit_i,
+
+  // Arrival of every DAT in flit once written to its slot
+  output logic arrival_valid_o,
+  output dat_arrival_t arrival_o,
+
+  // Slot allocation from the tracker (0) and the back-invalidation unit (1)
+  input logic  [1:0] clear_valid_i,
+  input slot_t [1:0] clear_slot_i,
+
+  // Data egress commands from the tracker
+  input logic send_valid_i,
+  input dat_send_t send_i,
+  output logic send_ready_o,
+  output logic sent_valid_o,
+  output slot_t sent_slot_o,
+
+  // Memory read data, always accepted
+  input logic  mem_wr_valid_i,
+  input slot_t mem_wr_slot_i,
+  input logic  mem_wr_beat_i,
+  input data_t mem_wr_data_i,
+
+  // Memory write data
+  input  logic  mem_rd_valid_i,
+  input  slot_t mem_rd_slot_i,
+  input  logic  mem_rd_beat_i,
+  output logic  mem_rd_ready_o,
+  output logic  mem_rd_data_valid_o,
+  output data_t mem_rd_data_o,
+  output be_t   mem_rd_strb_o,
+
+  // Far-atomic access
+  input  logic  atom_rd_valid_i,
+  input  slot_t atom_rd_slot_i,
+  input  logic  atom_rd_flit_i,
+  output logic  atom_rd_ready_o,
+  output logic  atom_rd_data_valid_o,
+  output data_t atom_rd_data_o,
+  input  logic  atom_wr_valid_i,
+  input  slot_t atom_wr_slot_i,
+  input  logic  atom_wr_flit_i,
+  input  data_t atom_wr_data_i,
+  output logic  atom_wr_ready_o,
+
+  output err_event_t err_o
+);
+
+  localparam int unsigned NumBanks = 4;
+  localparam int unsigned BankRows = 64;
+  localparam int unsigned RowW = 6;
+  localparam int unsigned InCountW = $clog2(DatInCredits + 1);
+  localparam int unsigned SendDepth = 2;
+  localparam int unsigned SlotIndexW = $clog2(NumSlots);
+
+  typedef logic [1:0] bank_t;
+  typedef logic [RowW-1:0] row_t;
+  typedef logic [SlotIndexW-1:0] slot_index_t;
+
+  typedef enum logic [1:0] {
+    IN_IDLE,
+    IN_MERGE_READ,  // old flit on the bank output
+    IN_MERGE_WRITE
+  } in_state_e;
+
+  // ==========================================================================
+  // AXI R STAGE
+  // ==========================================================================
+
+  // R data waits one cycle in a register and then takes its bank, which no other user
+  // can hold against it, so the register never needs a second entry.
+  logic  r_valid_q;
+  slot_t r_slot_q;
+  logic  r_beat_q;
+  data_t r_data_q;
+  bank_t r_bank;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= mem_wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_wr_valid_i) begin
+      r_slot_q <= mem_wr_slot_i;
+      r_beat_q <= mem_wr_beat_i;
+      r_data_q <= mem_wr_data_i;
+    end
+  end
+
+  assign r_bank = {r_slot_q[0], r_beat_q};
+
+  // ==========================================================================
+  // DAT IN CREDITS AND SKID BUFFER
+  // ==========================================================================
+
+  logic [CreditW-1:0] in_sender_credits_q;  // credits the fabric holds
+  logic [CreditW-1:0] in_returns_q;  // credits owed to the fabric
+  logic [InCountW-1:0] in_held_q;  // flits accepted and not yet written
+  logic in_credit_pulse;
+  logic in_credit_q;
+  logic in_has_credit;
+  logic in_known;
+  logic in_push;
+  logic in_drop;
+  logic in_overrun;
+  logic in_fifo_ready;
+  logic head_valid;
+  logic head_pop;
+  // The target and transaction id of an incoming flit are not needed once it is in its slot
+  /* verilator lint_off UNUSEDSIGNAL */
+  dat_flit_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign in_has_credit = (in_sender_credits_q != '0);
+  assign in_known = (dat_in_flit_i.opcode inside {DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_SNP_RESP_DATA,
+                                                  DAT_ATOMIC_DATA})
+      && (32'(dat_in_flit_i.slot) < NumSlots);
+  assign in_push = dat_in_valid_i && in_has_credit && in_known;
+  assign in_drop = dat_in_valid_i && in_has_credit && !in_known;
+  assign in_overrun = dat_in_valid_i && !in_has_credit;
+  assign in_credit_pulse = init_done_i && (in_returns_q != '0);
+
+  // The reset value of the owed count is the initial grant, held back until init_done_i
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_sender_credits_q <= '0;
+      in_returns_q <= CreditW'(DatInCredits);
+      in_held_q <= '0;
+      in_credit_q <= 1'b0;
+    end else begin
+      in_sender_credits_q <= in_sender_credits_q + CreditW'(in_credit_pulse)
+          - CreditW'(in_push || in_drop);
+      in_returns_q <= in_returns_q + CreditW'(head_pop) + CreditW'(in_drop)
+          - CreditW'(in_credit_pulse);
+      in_held_q <= in_held_q + InCountW'(in_push) - InCountW'(head_pop);
+      in_credit_q <= in_credit_pulse;
+    end
+  end
+
+  assign dat_in_credit_o = in_credit_q;
+
+  fb_fifo #(
+    .T    (dat_flit_t),
+    .Depth(DatInCredits)
+  ) u_in_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (in_push),
+    .in_ready_o (in_fifo_ready),
+    .in_data_i  (dat_in_flit_i),
+    .out_valid_o(head_valid),
+    .out_ready_i(head_pop),
+    .out_data_o (head)
+  );
+
+  // ==========================================================================
+  // DAT IN WRITE AND MERGE
+  // ==========================================================================
+
+  in_state_e in_state_q;
+  logic in_idle;
+  logic in_merge_write;
+  data_t merged_q;
+  data_t head_byte_mask;
+  bank_t head_bank;
+  row_t head_row;
+  logic head_full;
+  logic head_empty;
+  logic in_req;
+  logic in_write;
+  logic in_gnt;
+  data_t in_wdata;
+  data_t [NumBanks-1:0] bank_rdata;
+
+  assign head_bank  = {head.slot[0], head.flit_idx};
+  assign head_row   = head.slot[SlotW-1:1];
+  assign head_full  = &head.be;
+  assign head_empty = !(|head.be);
+
+  always_comb begin
+    for (int unsigned byte_index = 0; byte_index < BeW; byte_index++) begin
+      head_byte_mask[byte_index*8+:8] = {8{head.be[byte_index]}};
+    end
+  end
+
+  // A flit with no byte enable writes nothing and only reports its arrival
+  assign in_idle = (in_state_q == IN_IDLE);
+  assign in_merge_write = (in_state_q == IN_MERGE_WRITE);
+  assign in_req = head_valid && ((in_idle && !head_empty) || in_merge_write);
+  assign in_write = head_full || in_merge_write;
+  assign in_wdata = in_merge_write ? merged_q : head.data;
+  assign in_gnt = in_req && !(r_valid_q && (r_bank == head_bank));
+  assign head_pop = head_valid
+      && ((in_idle && (head_empty || (head_full && in_gnt))) || (in_merge_write && in_gnt));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_state_q <= IN_IDLE;
+    end else begin
+      unique case (in_state_q)
+        IN_IDLE: begin
+          if (in_gnt && !head_full) begin
+            in_state_q <= IN_MERGE_READ;
+          end
+        end
+        IN_MERGE_READ: begin
+          in_state_q <= IN_MERGE_WRITE;
+        end
+        IN_MERGE_WRITE: begin
+          if (in_gnt) begin
+            in_state_q <= IN_IDLE;
+          end
+        end
+        default: begin
+          in_state_q <= IN_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_state_q == IN_MERGE_READ) begin
+      merged_q <= (bank_rdata[head_bank] & ~head_byte_mask) | (head.data & head_byte_mask);
+    end
+  end
+
+  // ==========================================================================
+  // DAT OUT COMMANDS AND CREDITS
+  // ==========================================================================
+
+  logic cmd_valid;
+  logic cmd_pop;
+  dat_send_t cmd;
+  logic out_flit_q;  // next flit of the head command
+  logic [CreditW-1:0] out_credits_q;
+  bank_t out_bank;
+  row_t out_row;
+  logic out_req;
+  logic out_gnt;
+
+  fb_fifo #(
+    .T    (dat_send_t),
+    .Depth(SendDepth)
+  ) u_send_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (send_valid_i),
+    .in_ready_o (send_ready_o),
+    .in_data_i  (send_i),
+    .out_valid_o(cmd_valid),
+    .out_ready_i(cmd_pop),
+    .out_data_o (cmd)
+  );
+
+  assign out_bank = {cmd.slot[0], out_flit_q};
+  assign out_row  = cmd.slot[SlotW-1:1];
+  assign out_req  = cmd_valid && (out_credits_q != '0);
+  assign cmd_pop  = out_gnt && out_flit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_flit_q <= 1'b0;
+      out_credits_q <= '0;
+    end else begin
+      if (out_gnt) begin
+        out_flit_q <= !out_flit_q;
+      end
+      out_credits_q <= out_credits_q + CreditW'(dat_out_credit_i) - CreditW'(out_gnt);
+    end
+  end
+
+  // ==========================================================================
+  // BANK ARBITRATION
+  // ==========================================================================
+
+  // Order: AXI R, DAT in, atomic write, atomic read, then DAT out and AXI W, which take
+  // turns when they meet on one bank so that neither stream stalls for long.
+  bank_t atom_wr_bank;
+  bank_t atom_rd_bank;
+  bank_t w_bank;
+  logic [NumBanks-1:0] r_use;
+  logic [NumBanks-1:0] in_use;
+  logic [NumBanks-1:0] atom_wr_use;
+  logic [NumBanks-1:0] atom_rd_use;
+  logic [NumBanks-1:0] out_use;
+  logic [NumBanks-1:0] w_use;
+  logic [NumBanks-1:0] taken;
+  logic atom_wr_gnt;
+  logic atom_rd_gnt;
+  logic w_gnt;
+  logic out_free;
+  logic w_free;
+  logic stream_conflict;
+  logic prefer_w_q;
+
+  assign atom_wr_bank = {atom_wr_slot_i[0], atom_wr_flit_i};
+  assign atom_rd_bank = {atom_rd_slot_i[0], atom_rd_flit_i};
+  assign w_bank = {mem_rd_slot_i[0], mem_rd_beat_i};
+
+  always_comb begin
+    r_use = '0;
+    in_use = '0;
+    atom_wr_use = '0;
+    atom_rd_use = '0;
+    out_use = '0;
+    w_use = '0;
+
+    r_use[r_bank] = r_valid_q;
+    in_use[head_bank] = in_gnt;
+    taken = r_use | in_use;
+
+    atom_wr_gnt = atom_wr_valid_i && !taken[atom_wr_bank];
+    atom_wr_use[atom_wr_bank] = atom_wr_gnt;
+    taken |= atom_wr_use;
+
+    atom_rd_gnt = atom_rd_valid_i && !taken[atom_rd_bank];
+    atom_rd_use[atom_rd_bank] = atom_rd_gnt;
+    taken |= atom_rd_use;
+
+    out_free = out_req && !taken[out_bank];
+    w_free = mem_rd_valid_i && !taken[w_bank];
+    stream_conflict = out_free && w_free && (out_bank == w_bank);
+    out_gnt = out_free && !(stream_conflict && prefer_w_q);
+    w_gnt = w_free && !(stream_conflict && !prefer_w_q);
+    out_use[out_bank] = out_gnt;
+    w_use[w_bank] = w_gnt;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefer_w_q <= 1'b0;
+    end else if (stream_conflict) begin
+      prefer_w_q <= !prefer_w_q;
+    end
+  end
+
+  assign atom_wr_ready_o = atom_wr_gnt;
+  assign atom_rd_ready_o = atom_rd_gnt;
+  assign mem_rd_ready_o  = w_gnt;
+
+  // ==========================================================================
+  // BANKS
+  // ==========================================================================
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
+    logic  ce;
+    logic  we;
+    row_t  addr;
+    data_t wdata;
+
+    always_comb begin
+      ce = r_use[bank] || in_use[bank] || atom_wr_use[bank] || atom_rd_use[bank] || out_use[bank]
+          || w_use[bank];
+      we = r_use[bank] || (in_use[bank] && in_write) || atom_wr_use[bank];
+      if (r_use[bank]) begin
+        addr  = r_slot_q[SlotW-1:1];
+        wdata = r_data_q;
+      end else if (in_use[bank]) begin
+        addr  = head_row;
+        wdata = in_wdata;
+      end else if (atom_wr_use[bank]) begin
+        addr  = atom_wr_slot_i[SlotW-1:1];
+        wdata = atom_wr_data_i;
+      end else begin
+        wdata = atom_wr_data_i;
+        if (atom_rd_use[bank]) begin
+          addr = atom_rd_slot_i[SlotW-1:1];
+        end else if (out_use[bank]) begin
+          addr = out_row;
+        end else begin
+          addr = mem_rd_slot_i[SlotW-1:1];
+        end
+      end
+    end
+
+    fb_ram_sp #(
+      .Depth     (BankRows),
+      .Width     (DataW),
+      .ForceMacro(1'b1)
+    ) u_ram (
+      .clk_i  (clk_i),
+      .ce_i   (ce),
+      .we_i   (we),
+      .addr_i (addr),
+      .wdata_i(wdata),
+      .rdata_o(bank_rdata[bank])
+    );
+  end
+
+  // ==========================================================================
+  // READ RETURNS
+  // ==========================================================================
+
+  logic [NumSlots-1:0][FlitsPerLine-1:0][BeW-1:0] be_mask_q;
+  be_t w_strb;
+  logic out_stage_valid_q;
+  dat_send_t out_stage_cmd_q;
+  logic out_stage_flit_q;
+  bank_t out_stage_bank_q;
+  logic w_stage_valid_q;
+  bank_t w_stage_bank_q;
+  be_t w_stage_strb_q;
+  logic atom_stage_valid_q;
+  bank_t atom_stage_bank_q;
+  logic dat_out_valid_q;
+  dat_flit_t dat_out_flit_q;
+  logic sent_valid_q;
+  slot_t sent_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_stage_valid_q <= 1'b0;
+      w_stage_valid_q <= 1'b0;
+      atom_stage_valid_q <= 1'b0;
+      dat_out_valid_q <= 1'b0;
+      sent_valid_q <= 1'b0;
+    end else begin
+      out_stage_valid_q <= out_gnt;
+      w_stage_valid_q <= w_gnt;
+      atom_stage_valid_q <= atom_rd_gnt;
+      dat_out_valid_q <= out_stage_valid_q;
+      sent_valid_q <= out_stage_valid_q && out_stage_flit_q;
+    end
+  end
+
+  // Slot lookups are written as muxes over the slots that exist, because a 7-bit slot
+  // can point past the end of the Large build's 112 entries.
+  always_comb begin
+    w_strb = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (32'(mem_rd_slot_i) == slot) begin
+        w_strb = be_mask_q[slot][mem_rd_beat_i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_gnt) begin
+      out_stage_cmd_q  <= cmd;
+      out_stage_flit_q <= out_flit_q;
+      out_stage_bank_q <= out_bank;
+    end
+    if (w_gnt) begin
+      w_stage_bank_q <= w_bank;
+      w_stage_strb_q <= w_strb;
+    end
+    if (atom_rd_gnt) begin
+      atom_stage_bank_q <= atom_rd_bank;
+    end
+    if (out_stage_valid_q) begin
+      dat_out_flit_q <= '0;
+      dat_out_flit_q.opcode <= out_stage_cmd_q.opcode;
+      dat_out_flit_q.tgt <= out_stage_cmd_q.tgt;
+      dat_out_flit_q.txn_id <= out_stage_cmd_q.txn_id;
+      dat_out_flit_q.slot <= out_stage_cmd_q.slot;
+      dat_out_flit_q.flit_idx <= out_stage_flit_q;
+      dat_out_flit_q.state <= out_stage_cmd_q.state;
+      dat_out_flit_q.fwd_state <= ST_I;
+      dat_out_flit_q.err <= out_stage_cmd_q.err;
+      dat_out_flit_q.be <= '1;
+      dat_out_flit_q.data <= bank_rdata[out_stage_bank_q];
+      sent_slot_q <= out_stage_cmd_q.slot;
+    end
+  end
+
+  assign dat_out_valid_o = dat_out_valid_q;
+  assign dat_out_flit_o = dat_out_flit_q;
+  assign sent_valid_o = sent_valid_q;
+  assign sent_slot_o = sent_slot_q;
+
+  assign mem_rd_data_valid_o = w_stage_valid_q;
+  assign mem_rd_data_o = bank_rdata[w_stage_bank_q];
+  assign mem_rd_strb_o = w_stage_strb_q;
+
+  assign atom_rd_data_valid_o = atom_stage_valid_q;
+  assign atom_rd_data_o = bank_rdata[atom_stage_bank_q];
+
+  // ==========================================================================
+  // SLOT STATE AND ARRIVALS
+  // ==========================================================================
+
+  logic [NumSlots-1:0][FlitsPerLine-1:0] arrived_q;  // flits of the current line written
+  logic [NumSlots-1:0] line_be_any_q;
+  slot_index_t head_index;
+  logic [FlitsPerLine-1:0] head_arrived;
+  logic head_line_be_any;
+  be_t head_be_mask;
+  logic head_last;
+  logic head_be_any;
+  logic arrival_valid_q;
+  dat_arrival_t arrival_q;
+
+  always_comb begin
+    head_arrived = '0;
+    head_line_be_any = 1'b0;
+    head_be_mask = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (32'(head.slot) == slot) begin
+        head_arrived = arrived_q[slot];
+        head_line_be_any = line_be_any_q[slot];
+        head_be_mask = be_mask_q[slot][head.flit_idx];
+      end
+    end
+  end
+
+  assign head_index  = slot_index_t'(head.slot);
+  assign head_last   = head_arrived[!head.flit_idx];
+  assign head_be_any = head_line_be_any || !head_empty;
+
+  // A clear of the slot in the same cycle as a flit completes wins, because the
+  // allocation that clears a slot comes before any data for it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrived_q <= '0;
+      line_be_any_q <= '0;
+    end else begin
+      if (head_pop) begin
+        if (head_last) begin
+          arrived_q[head_index] <= '0;
+          line_be_any_q[head_index] <= 1'b0;
+        end else begin
+          arrived_q[head_index][head.flit_idx] <= 1'b1;
+          line_be_any_q[head_index] <= head_be_any;
+        end
+      end
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (clear_valid_i[port]) begin
+          arrived_q[slot_index_t'(clear_slot_i[port])] <= '0;
+          line_be_any_q[slot_index_t'(clear_slot_i[port])] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Byte enables are data: every slot is cleared at allocation before use
+  always_ff @(posedge clk_i) begin
+    if (head_pop) begin
+      be_mask_q[head_index][head.flit_idx] <= head_be_mask | head.be;
+    end
+    for (int unsigned port = 0; port < 2; port++) begin
+      if (clear_valid_i[port]) begin
+        be_mask_q[slot_index_t'(clear_slot_i[port])] <= '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arrival_valid_q <= 1'b0;
+    end else begin
+      arrival_valid_q <= head_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_pop) begin
+      arrival_q.slot <= head.slot;
+      arrival_q.opcode <= head.opcode;
+      arrival_q.src <= head.src;
+      arrival_q.flit_idx <= head.flit_idx;
+      arrival_q.last <= head_last;
+      arrival_q.state <= head.state;
+      arrival_q.fwd_state <= head.fwd_state;
+      arrival_q.be_any <= head_be_any;
+      arrival_q.err <= head.err;
+    end
+  end
+
+  assign arrival_valid_o = arrival_valid_q;
+  assign arrival_o = arrival_q;
+
+  // ==========================================================================
+  // ERRORS
+  // ==========================================================================
+
+  err_event_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= '0;
+      if (in_overrun || in_drop) begin
+        err_q.valid <= 1'b1;
+        err_q.code  <= in_overrun ? ERR_CREDIT_OVERRUN : ERR_UNEXPECTED_MSG;
+        err_q.irq   <= 1'b1;
+        err_q.agent <= dat_in_flit_i.src;
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+        {
+          r_use[bank],
+          in_use[bank],
+          atom_wr_use[bank],
+          atom_rd_use[bank],
+          out_use[bank],
+          w_use[bank]
+        }
+    ));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(in_sender_credits_q) + 32'(in_held_q) + 32'(in_returns_q) == DatInCredits);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_push |-> in_fifo_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(out_credits_q) <= OutCreditMax);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dat_out_credit_i |-> (32'(out_credits_q) < OutCreditMax) || out_gnt);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_wr_valid_i |-> 32'(mem_wr_slot_i) < NumSlots);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rd_valid_i |-> 32'(mem_rd_slot_i) < NumSlots);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_valid_i |-> 32'(send_i.slot) < NumSlots);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_valid_i[0] && clear_valid_i[1] |-> clear_slot_i[0] != clear_slot_i[1]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_pop |-> !(clear_valid_i[0] && clear_slot_i[0] == head.slot)
+                   && !(clear_valid_i[1] && clear_slot_i[1] == head.slot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_state_q != IN_IDLE |-> head_valid);
+
+endmodule
