@@ -1,0 +1,437 @@
+// REQ channel credits, decode, admission and retry with credit grant.
+module fb_req_ingress
+  import fb_pkg::*;
+#(
+  parameter type req_flit_t = fb_req_flit_t,
+  parameter type rsp_flit_t = fb_rsp_flit_t
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  input  fb_cfg_t cfg_i,
+  input  logic init_done_i,  // SF initialized, credits may be returned
+  input  agent_mask_t agent_evict_ok_i,  // evictions still accepted (online or going offline)
+
+  // REQ channel
+  input  logic req_valid_i,
+  input  req_flit_t req_flit_i,
+  output logic req_credit_o,
+
+  // Admission to the tracker
+  input  logic trk_free_i,  // tracker can allocate an entry this cycle
+  output logic admit_valid_o,
+  output req_info_t admit_req_o,
+  input  logic release_valid_i,  // a tracker entry was freed
+  input  class_t release_class_i,
+
+  // Retry, credit grant and error responses, merged into RSP out by the tracker
+  output logic rsp_valid_o,
+  output rsp_flit_t rsp_flit_o,
+  input  logic rsp_ready_i,
+
+  output err_event_t err_o,
+  output perf_vec_t perf_o
+);
+
+  localparam int unsigned ReqCreditW = $clog2(ReqCredits + 1);
+  localparam int unsigned RetryCountW = 3;  // retried requests of one agent in one class
+  localparam int unsigned OccupancyW = TrkCountW + 1;
+  localparam int unsigned ReserveSumW = TrkCountW + ClassW;
+
+  typedef logic [ReqCreditW-1:0] req_credit_t;
+  typedef logic [RetryCountW-1:0] retry_count_t;
+  typedef logic [OccupancyW-1:0] occupancy_t;
+  typedef logic [ReserveSumW-1:0] reserve_sum_t;
+
+  // ==========================================================================
+  // LINK CREDITS AND PORT QUEUE
+  // ==========================================================================
+
+  req_credit_t credit_owed_q;  // credits not yet returned to the link
+  req_credit_t link_credits_q;  // credits the sender holds
+  logic credit_return;
+  logic overrun;
+  logic flit_push;
+  logic queue_ready;
+  logic head_valid;
+  logic head_pop;
+  req_flit_t head;
+
+  assign credit_return = init_done_i && (credit_owed_q != '0);
+  assign overrun = req_valid_i && (link_credits_q == '0);
+  assign flit_push = req_valid_i && !overrun;
+  assign req_credit_o = credit_return;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_owed_q  <= req_credit_t'(ReqCredits);
+      link_credits_q <= '0;
+    end else begin
+      credit_owed_q  <= credit_owed_q - req_credit_t'(credit_return) + req_credit_t'(head_pop);
+      link_credits_q <= link_credits_q + req_credit_t'(credit_return) - req_credit_t'(flit_push);
+    end
+  end
+
+  // The queue is the port register: a flit pushed in cycle 0 is decoded at the head in cycle 1.
+  fb_fifo #(
+    .T    (req_flit_t),
+    .Depth(ReqCredits)
+  ) u_port_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (flit_push),
+    .in_ready_o (queue_ready),
+    .in_data_i  (req_flit_i),
+    .out_valid_o(head_valid),
+    .out_ready_i(head_pop),
+    .out_data_o (head)
+  );
+
+  // ==========================================================================
+  // DECODE
+  // ==========================================================================
+
+  logic opcode_bad;
+  logic atomic_bad;
+  logic source_bad;
+  logic is_evict;
+  logic offline;
+  logic resend;
+  logic resend_granted;
+  logic malformed;
+  logic head_error;
+  req_info_t head_info;
+
+  retry_count_t [NumClasses-1:0][NumAgents-1:0] retried_q;
+  retry_count_t [NumClasses-1:0][NumAgents-1:0] granted_q;
+
+  assign opcode_bad = (head.opcode > REQ_ATOMIC);
+  assign atomic_bad = (head.opcode == REQ_ATOMIC) && (head.atomic_op > ATOMIC_UMAX);
+  assign source_bad = (32'(head.src) >= NumAgents);
+  assign is_evict = (head.opcode == REQ_EVICT_CLEAN) || (head.opcode == REQ_EVICT_DIRTY);
+  assign offline = !cfg_i.agent_online[head.src] && !(is_evict && agent_evict_ok_i[head.src]);
+  assign resend = !head.allow_retry;
+  assign resend_granted = (granted_q[head.qos][head.src] != '0);
+  assign malformed = opcode_bad || atomic_bad || source_bad || (resend && !resend_granted);
+  assign head_error = malformed || offline;
+
+  always_comb begin
+    head_info = '0;
+    head_info.opcode = head.opcode;
+    head_info.src = head.src;
+    head_info.txn_id = head.txn_id;
+    head_info.line = paddr_line(head.addr);
+    head_info.offset = head.addr[LineOffW-1:0];
+    head_info.qos = head.qos;
+    head_info.atomic_op = head.atomic_op;
+    head_info.atomic_dword = head.atomic_dword;
+  end
+
+  // ==========================================================================
+  // CLASS OCCUPANCY
+  // ==========================================================================
+
+  occupancy_t [NumClasses-1:0] used_q;  // tracker entries held
+  occupancy_t [NumClasses-1:0] reserved_q;  // credit grants not yet used
+  occupancy_t [NumClasses-1:0] occupancy;
+  occupancy_t [NumClasses-1:0] reserve;
+  occupancy_t [NumClasses-1:0] overflow;
+  reserve_sum_t reserve_sum;
+  reserve_sum_t shared_size;
+  reserve_sum_t shared_used;
+  logic [NumClasses-1:0] room;
+
+  always_comb begin
+    reserve_sum = '0;
+    shared_used = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      reserve[c] = occupancy_t'(cfg_i.class_reserve[c]);
+      occupancy[c] = used_q[c] + reserved_q[c];
+      overflow[c] = (occupancy[c] > reserve[c]) ? occupancy[c] - reserve[c] : '0;
+      reserve_sum = reserve_sum + reserve_sum_t'(reserve[c]);
+      shared_used = shared_used + reserve_sum_t'(overflow[c]);
+    end
+    shared_size = (reserve_sum < reserve_sum_t'(TrkEntries)) ?
+        reserve_sum_t'(TrkEntries) - reserve_sum : '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      room[c] = (occupancy[c] < reserve[c]) || (shared_used < shared_size);
+    end
+  end
+
+  // ==========================================================================
+  // CREDIT GRANTS
+  // ==========================================================================
+
+  // Retried requests of an agent that is offline and no longer evicting are forgotten, so no grant
+  // goes to an agent that cannot resend.
+  agent_mask_t [NumClasses-1:0] waiting;
+  logic [NumClasses-1:0] class_waiting;
+  logic [NumClasses-1:0] class_grant;
+  agent_mask_t [NumClasses-1:0] agent_grant;
+  logic [NumClasses-1:0] agent_advance;
+  logic grant_candidate;
+  logic grant_fire;
+  class_t grant_class;
+  agent_t grant_agent;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        waiting[c][a] = (retried_q[c][a] != '0) && (cfg_i.agent_online[a] || agent_evict_ok_i[a]);
+      end
+      class_waiting[c] = |waiting[c];
+    end
+  end
+
+  // Each class keeps the next agent to grant in a candidate register, chosen a cycle ahead, which keeps
+  // the agent search out of the response and counter paths. The agent arbiter moves on when its
+  // candidate is granted or no longer waits, so a class that loses its room keeps its place in the
+  // round-robin order.
+  logic [NumClasses-1:0] cand_valid_q;
+  agent_t [NumClasses-1:0] cand_agent_q;
+  logic [NumClasses-1:0] cand_ready;
+  logic [NumClasses-1:0] cand_load;
+  agent_t [NumClasses-1:0] pick_agent;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      cand_ready[c] = cand_valid_q[c] && waiting[c][cand_agent_q[c]] && room[c];
+      cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) ||
+          (grant_fire && class_grant[c]);
+      agent_advance[c] = cand_load[c] && class_waiting[c];
+    end
+  end
+
+  assign grant_candidate = |cand_ready;
+
+  fb_rr_arb #(
+    .N(NumClasses)
+  ) u_class_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (cand_ready),
+    .gnt_o    (class_grant),
+    .advance_i(grant_fire)
+  );
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_agent_arb
+    fb_rr_arb #(
+      .N(NumAgents)
+    ) u_agent_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (waiting[c]),
+      .gnt_o    (agent_grant[c]),
+      .advance_i(agent_advance[c])
+    );
+  end
+
+  always_comb begin
+    grant_class = '0;
+    grant_agent = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      pick_agent[c] = '0;
+      for (int a = 0; a < NumAgents; a++) begin
+        if (agent_grant[c][a]) begin
+          pick_agent[c] = agent_t'(a);
+        end
+      end
+      if (class_grant[c]) begin
+        grant_class = class_t'(c);
+        grant_agent = cand_agent_q[c];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= '0;
+      cand_agent_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (cand_load[c]) begin
+          cand_valid_q[c] <= class_waiting[c];
+          cand_agent_q[c] <= pick_agent[c];
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ADMISSION
+  // ==========================================================================
+
+  // A fresh request waits while a grant is pending, so grants take free entries first. It also waits
+  // when its class has room but the tracker has not yet shown the freed entry, which avoids a
+  // needless retry.
+  logic fresh;
+  logic fresh_room;
+  logic fresh_admit;
+  logic resend_admit;
+  logic admit;
+  logic retry_fire;
+  logic error_fire;
+  logic error_frees_grant;
+
+  assign fresh = head_valid && !head_error && !resend;
+  assign fresh_room = room[head.qos] && !class_waiting[head.qos];
+  assign fresh_admit = fresh && !grant_candidate && fresh_room && trk_free_i;
+  assign resend_admit = head_valid && !head_error && resend && trk_free_i;
+  assign admit = fresh_admit || resend_admit;
+  assign retry_fire = fresh && !grant_candidate && !fresh_room && rsp_ready_i;
+  assign error_fire = head_valid && head_error && rsp_ready_i;
+  assign grant_fire = grant_candidate && !(head_valid && head_error) && rsp_ready_i;
+  assign head_pop = admit || retry_fire || error_fire;
+  assign error_frees_grant = error_fire && resend && !source_bad && resend_granted;
+
+  assign admit_valid_o = admit;
+  assign admit_req_o = head_info;
+
+  // Responses
+  always_comb begin
+    rsp_flit_o = '0;
+    rsp_valid_o = 1'b0;
+    if (head_valid && head_error) begin
+      rsp_valid_o = 1'b1;
+      rsp_flit_o.opcode = RSP_COMP;
+      rsp_flit_o.tgt = head.src;
+      rsp_flit_o.txn_id = head.txn_id;
+      rsp_flit_o.qos = head.qos;
+      rsp_flit_o.err = 1'b1;
+    end else if (grant_candidate) begin
+      rsp_valid_o = 1'b1;
+      rsp_flit_o.opcode = RSP_CREDIT_GRANT;
+      rsp_flit_o.tgt = grant_agent;
+      rsp_flit_o.qos = grant_class;
+    end else if (fresh && !fresh_room) begin
+      rsp_valid_o = 1'b1;
+      rsp_flit_o.opcode = RSP_RETRY_ACK;
+      rsp_flit_o.tgt = head.src;
+      rsp_flit_o.txn_id = head.txn_id;
+      rsp_flit_o.qos = head.qos;
+    end
+  end
+
+  // Occupancy and retry bookkeeping
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+      reserved_q <= '0;
+      retried_q <= '0;
+      granted_q <= '0;
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        used_q[c] <= used_q[c] + occupancy_t'(admit && (head.qos == class_t'(c))) -
+            occupancy_t'(release_valid_i && (release_class_i == class_t'(c)));
+        reserved_q[c] <= reserved_q[c] + occupancy_t'(grant_fire && (grant_class == class_t'(c))) -
+            occupancy_t'((resend_admit || error_frees_grant) && (head.qos == class_t'(c)));
+      end
+      for (int c = 0; c < NumClasses; c++) begin
+        for (int a = 0; a < NumAgents; a++) begin
+          if (!cfg_i.agent_online[a] && !agent_evict_ok_i[a]) begin
+            retried_q[c][a] <= '0;
+          end
+        end
+      end
+      if (retry_fire) begin
+        retried_q[head.qos][head.src] <= retried_q[head.qos][head.src] + 1'b1;
+      end
+      if (grant_fire) begin
+        retried_q[grant_class][grant_agent] <= retried_q[grant_class][grant_agent] - 1'b1;
+      end
+      if (grant_fire && !((resend_admit || error_frees_grant) &&
+                          grant_class == head.qos && grant_agent == head.src)) begin
+        granted_q[grant_class][grant_agent] <= granted_q[grant_class][grant_agent] + 1'b1;
+      end
+      if ((resend_admit || error_frees_grant) &&
+          !(grant_fire && grant_class == head.qos && grant_agent == head.src)) begin
+        granted_q[head.qos][head.src] <= granted_q[head.qos][head.src] - 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ERRORS AND EVENTS
+  // ==========================================================================
+
+  // A decode error is logged at once. An overrun waits in a one-deep slot for a free cycle, and
+  // overruns that meet a full slot are merged into one event.
+  err_event_t overrun_event;
+  err_event_t overrun_q;
+  err_event_t err_q;
+
+  always_comb begin
+    overrun_event = '0;
+    overrun_event.valid = 1'b1;
+    overrun_event.code = ERR_CREDIT_OVERRUN;
+    overrun_event.irq = 1'b1;
+    overrun_event.agent = req_flit_i.src;
+    overrun_event.line = paddr_line(req_flit_i.addr);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overrun_q <= '0;
+      err_q <= '0;
+    end else begin
+      err_q <= '0;
+      if (error_fire) begin
+        err_q.valid <= 1'b1;
+        err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;
+        err_q.agent <= head.src;
+        err_q.line <= head_info.line;
+        err_q.set <= line_set(head_info.line);
+      end else if (overrun_q.valid) begin
+        err_q <= overrun_q;
+      end
+      if (overrun) begin
+        overrun_q <= overrun_event;
+      end else if (!error_fire) begin
+        overrun_q <= '0;
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // Fields of the configuration that admission does not use
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.way_enable, cfg_i.migratory_enable, cfg_i.migratory_threshold,
+                        cfg_i.sweep_share, cfg_i.speculation_enable};
+
+  always_comb begin
+    perf_o = '0;
+    perf_o[PERF_REQ_ACCEPTED] = admit;
+    perf_o[PERF_RETRY] = retry_fire;
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+
+  logic [OccupancyW+1:0] total_occupancy;
+
+  always_comb begin
+    total_occupancy = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      total_occupancy = total_occupancy + (OccupancyW + 2)'(occupancy[c]);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(credit_owed_q) + 32'(link_credits_q) <= ReqCredits);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_push |-> queue_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> trk_free_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(total_occupancy) <= TrkEntries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+    {admit, retry_fire, error_fire}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retry_fire |-> retried_q[head.qos][head.src] != '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_fire |-> granted_q[grant_class][grant_agent] != '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i |-> used_q[release_class_i] != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({req_valid_i, rsp_ready_i}));
+
+endmodule
