@@ -1,0 +1,710 @@
+// Point-of-coherence transaction tracker with per-line chains.
+module fb_tracker
+  import fb_pkg::*;
+  import fb_trk_pkg::*;
+#(
+  parameter type rsp_flit_t = fb_rsp_flit_t
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+  input  fb_cfg_t cfg_i,
+
+  // Admission
+  output logic free_o,
+  input  logic admit_valid_i,
+  input  req_info_t admit_req_i,
+  output logic release_valid_o,
+  output class_t release_class_o,
+
+  // Hazard sources outside the tracker
+  input  logic [BiEntries-1:0] bi_line_valid_i,
+  input  line_t [BiEntries-1:0] bi_line_i,
+  input  logic bi_release_valid_i,
+  input  line_t bi_release_line_i,
+  input  logic [NumPipes-1:0] p5_victim_valid_i,
+  input  line_t [NumPipes-1:0] p5_victim_line_i,
+  input  logic [NumPipes-1:0] victim_query_valid_i,
+  input  line_t [NumPipes-1:0] victim_query_line_i,
+
+  // Pipe issue and results
+  output logic [NumPipes-1:0] pipe_hi_valid_o,
+  output pipe_op_t [NumPipes-1:0] pipe_hi_op_o,
+  input  logic [NumPipes-1:0] pipe_hi_ready_i,
+  output logic [NumPipes-1:0] pipe_lo_valid_o,
+  output pipe_op_t [NumPipes-1:0] pipe_lo_op_o,
+  input  logic [NumPipes-1:0] pipe_lo_ready_i,
+  input  logic [NumPipes-1:0] pipe_result_valid_i,
+  input  pipe_result_t [NumPipes-1:0] pipe_result_i,
+  input  set_t [NumPipes-1:0] busy_query_set_i,
+  output way_mask_t [NumPipes-1:0] busy_ways_o,
+  input  logic [NumPipes-1:0] sweep_flag_valid_i,  // sweep found this slot's way busy
+  input  slot_t [NumPipes-1:0] sweep_flag_slot_i,
+  input  logic [NumPipes-1:0] sweep_passed_valid_i,  // sweep operation for the set passed P4
+  input  set_t [NumPipes-1:0] sweep_passed_set_i,
+
+  // Snoop completion and CompAck
+  input  logic snp_done_valid_i,
+  input  slot_t snp_done_slot_i,
+  input  snp_summary_t snp_done_summary_i,
+  input  logic comp_ack_valid_i,
+  input  slot_t comp_ack_slot_i,
+
+  // Data buffer
+  input  logic dat_arrival_valid_i,
+  input  dat_arrival_t dat_arrival_i,
+  output logic dat_send_valid_o,
+  output dat_send_t dat_send_o,
+  input  logic dat_send_ready_i,
+  input  logic dat_sent_valid_i,
+  input  slot_t dat_sent_slot_i,
+  output logic buf_clear_valid_o,  // slot allocated, clear its byte enables
+  output slot_t buf_clear_slot_o,
+
+  // Memory interface
+  output logic mem_rd_valid_o,
+  output mem_read_t mem_rd_o,
+  input  logic mem_rd_ready_i,
+  output logic mem_cancel_valid_o,
+  output slot_t mem_cancel_slot_o,
+  input  logic mem_rd_done_valid_i,
+  input  slot_t mem_rd_done_slot_i,
+  input  logic mem_rd_done_err_i,
+  input  logic mem_rd_done_dropped_i,
+  output logic mem_wr_valid_o,
+  output mem_write_t mem_wr_o,
+  input  logic mem_wr_ready_i,
+  input  logic mem_wr_done_valid_i,
+  input  slot_t mem_wr_done_slot_i,
+
+  // Far atomics
+  output logic atom_cmd_valid_o,
+  output slot_t atom_cmd_slot_o,
+  output atomic_op_e atom_cmd_op_o,
+  output logic atom_cmd_dword_o,
+  output logic [LineOffW-1:0] atom_cmd_offset_o,
+  input  logic atom_done_valid_i,
+  input  slot_t atom_done_slot_i,
+
+  // RSP out, with the ingress responses merged in
+  input  logic ing_rsp_valid_i,
+  input  rsp_flit_t ing_rsp_flit_i,
+  output logic ing_rsp_ready_o,
+  output logic rsp_valid_o,
+  output rsp_flit_t rsp_flit_o,
+  input  logic rsp_credit_i,
+
+  output agent_mask_t agent_busy_o,  // agent has a transaction in flight
+  output logic idle_o,
+  output err_event_t err_o,
+  output perf_vec_t perf_o
+);
+
+  localparam int unsigned N = TrkEntries;
+  localparam int unsigned IndexW = $clog2(N);
+
+  typedef trk_mask_t entry_mask_t;
+  typedef logic [IndexW-1:0] index_t;
+
+  // Tracker slots sit below the back-invalidation slots, so the top slot bit is dropped in the Small build
+  function automatic index_t index_of(slot_t slot);
+    slot_t unused_slot;
+    unused_slot = slot;
+    return index_t'(unused_slot);
+  endfunction
+
+  // Slot-addressed reads stay inside the tracker: slots past the last entry read as zero
+  function automatic logic slot_bit(entry_mask_t mask, slot_t slot);
+    logic bit_value;
+    bit_value = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      bit_value |= mask[i] && (slot == slot_t'(i));
+    end
+    return bit_value;
+  endfunction
+
+  function automatic logic reads_data(req_op_e opcode);
+    return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_EXCL, REQ_ATOMIC};
+  endfunction
+
+  function automatic logic slot_hit(logic valid, slot_t slot, slot_t index);
+    return valid && (slot == index);
+  endfunction
+
+  trk_entry_t [N-1:0] entry;
+  trk_want_t [N-1:0] want;
+  entry_mask_t entry_valid;
+  entry_mask_t entry_tail;
+  entry_mask_t entry_first_done;
+  entry_mask_t entry_sweep_flag;
+  entry_mask_t entry_rd_out;
+  entry_mask_t entry_wr_out;
+  entry_mask_t entry_bi_wait;
+  line_t [N-1:0] entry_line;
+  way_t [N-1:0] entry_way;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      entry_valid[i] = entry[i].valid;
+      entry_tail[i] = entry[i].tail;
+      entry_first_done[i] = entry[i].first_done;
+      entry_sweep_flag[i] = entry[i].sweep_flag;
+      entry_rd_out[i] = entry[i].rd_out;
+      entry_wr_out[i] = entry[i].wr_out;
+      entry_bi_wait[i] = entry[i].bi_wait;
+      entry_line[i] = entry[i].req.line;
+      entry_way[i] = entry[i].way;
+    end
+  end
+
+  // ==========================================================================
+  // ALLOCATION
+  // ==========================================================================
+
+  // The next free entry is chosen a cycle ahead, so the admission cycle only selects between two
+  // precomputed candidates.
+  slot_t alloc_slot_q;
+  logic free_q;
+  entry_mask_t free_mask;
+  entry_mask_t free_after_admit;
+  entry_mask_t alloc_onehot;
+  entry_mask_t alloc_slot_onehot;
+
+  always_comb begin
+    free_mask = ~entry_valid;
+    free_after_admit = free_mask;
+    free_after_admit[index_of(alloc_slot_q)] = 1'b0;
+    alloc_slot_onehot = '0;
+    alloc_slot_onehot[index_of(alloc_slot_q)] = 1'b1;
+    alloc_onehot = admit_valid_i ? alloc_slot_onehot : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_slot_q <= '0;
+      free_q <= 1'b0;
+    end else if (admit_valid_i) begin
+      alloc_slot_q <= first_slot(free_after_admit);
+      free_q <= |free_after_admit;
+    end else begin
+      alloc_slot_q <= first_slot(free_mask);
+      free_q <= |free_mask;
+    end
+  end
+
+  assign free_o = free_q;
+
+  // ==========================================================================
+  // HAZARD COMPARE
+  // ==========================================================================
+
+  entry_mask_t admit_tail;
+  entry_mask_t victim_hit;
+  entry_mask_t bi_release_hit;
+  entry_mask_t sweep_passed_hit;
+  logic admit_bi;
+  logic admit_victim;
+  entry_mask_t release_onehot;
+  slot_t release_slot;
+  logic release_any;
+
+  fb_trk_cam u_cam (
+    .entry_valid_i       (entry_valid),
+    .entry_tail_i        (entry_tail),
+    .entry_first_done_i  (entry_first_done),
+    .entry_line_i        (entry_line),
+    .entry_way_i         (entry_way),
+    .admit_line_i        (admit_req_i.line),
+    .bi_line_valid_i     (bi_line_valid_i),
+    .bi_line_i           (bi_line_i),
+    .p5_victim_valid_i   (p5_victim_valid_i),
+    .p5_victim_line_i    (p5_victim_line_i),
+    .admit_tail_o        (admit_tail),
+    .admit_bi_o          (admit_bi),
+    .admit_victim_o      (admit_victim),
+    .victim_query_valid_i(victim_query_valid_i),
+    .victim_query_line_i (victim_query_line_i),
+    .victim_hit_o        (victim_hit),
+    .bi_release_valid_i  (bi_release_valid_i),
+    .bi_release_line_i   (bi_release_line_i),
+    .bi_release_hit_o    (bi_release_hit),
+    .sweep_passed_valid_i(sweep_passed_valid_i),
+    .sweep_passed_set_i  (sweep_passed_set_i),
+    .sweep_passed_hit_o  (sweep_passed_hit),
+    .busy_query_set_i    (busy_query_set_i),
+    .busy_ways_o         (busy_ways_o)
+  );
+
+  // A tail that frees in the admission cycle passes its line on as if the new entry had been chained.
+  entry_mask_t chain_tail;
+  logic chain;
+  logic tail_freeing;
+  logic admit_sweep_passed;
+  logic admit_sweep_hold;
+  logic admit_wait_bi;
+  logic admit_clear;
+
+  assign chain_tail = admit_tail & ~release_onehot;
+  assign chain = |chain_tail;
+  assign tail_freeing = |(admit_tail & release_onehot);
+
+  always_comb begin
+    admit_sweep_passed = 1'b0;
+    for (int p = 0; p < NumPipes; p++) begin
+      admit_sweep_passed |= sweep_passed_valid_i[p] &&
+        sweep_passed_set_i[p] == line_set(admit_req_i.line);
+    end
+  end
+
+  assign admit_sweep_hold = tail_freeing && slot_bit(entry_sweep_flag, release_slot) && !admit_sweep_passed;
+  assign admit_wait_bi = admit_bi || admit_victim;
+  assign admit_clear = !chain && !admit_wait_bi && !admit_sweep_hold;
+
+  // ==========================================================================
+  // SPECULATIVE READ
+  // ==========================================================================
+
+  logic spec_fire;
+  logic rd_hold_q;
+  logic rd_port_valid;
+  logic rd_port_ready;
+  mem_read_t rd_port_data;
+  mem_read_t spec_read;
+
+  // A demand read left waiting at the port keeps it, so the request never changes under a stall. A
+  // speculative read that finds the port busy is not sent, and the request reads on demand after its
+  // lookup.
+  assign spec_fire = admit_valid_i && admit_clear && cfg_i.speculation_enable &&
+      reads_data(admit_req_i.opcode) && mem_rd_ready_i && !rd_hold_q;
+  assign rd_port_ready = mem_rd_ready_i && !spec_fire;
+
+  always_comb begin
+    spec_read = '0;
+    spec_read.slot = alloc_slot_q;
+    spec_read.line = admit_req_i.line;
+    spec_read.spec = 1'b1;
+  end
+
+  assign mem_rd_valid_o = spec_fire || rd_port_valid;
+  assign mem_rd_o = spec_fire ? spec_read : rd_port_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_hold_q <= 1'b0;
+    end else begin
+      rd_hold_q <= rd_port_valid && !rd_port_ready;
+    end
+  end
+
+  // ==========================================================================
+  // PIPE ISSUE
+  // ==========================================================================
+
+  pipe_op_t [N-1:0] entry_op;
+  entry_mask_t [NumPipes-1:0] lo_req;
+  entry_mask_t [NumPipes-1:0] hi_req;
+  entry_mask_t [NumPipes-1:0] lo_take;
+  entry_mask_t [NumPipes-1:0] hi_take;
+  logic [NumPipes-1:0] lo_bypass_valid;
+  logic [NumPipes-1:0] lo_bypass_taken;
+  logic [NumPipes-1:0] lo_flush;
+  logic [NumPipes-1:0] hi_flush;
+  logic [NumPipes-1:0] lo_pending;
+  logic [NumPipes-1:0] hi_pending;
+  pipe_op_t [NumPipes-1:0] lo_held;
+  pipe_op_t [NumPipes-1:0] hi_held;
+  entry_mask_t flush_mask;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      entry_op[i] = '0;
+      entry_op[i].kind = entry[i].first_done ? PIPE_COMPLETE : PIPE_LOOKUP;
+      entry_op[i].slot = slot_t'(i);
+      entry_op[i].req = entry[i].req;
+      entry_op[i].way = entry[i].way;
+      entry_op[i].snp = entry[i].snp;
+    end
+  end
+
+  logic [NumPipes-1:0] unused_hi_bypass;
+  entry_mask_t [NumPipes-1:0] unused_lo_winner;
+  entry_mask_t [NumPipes-1:0] unused_hi_winner;
+
+  for (genvar p = 0; p < NumPipes; p++) begin : g_issue
+    always_comb begin
+      for (int i = 0; i < N; i++) begin
+        lo_req[p][i] = want[i].lookup_lo && (line_pipe(entry[i].req.line) == 1'(p));
+        hi_req[p][i] = want[i].pipe_hi && (line_pipe(entry[i].req.line) == 1'(p));
+      end
+    end
+
+    assign lo_bypass_valid[p] = admit_valid_i && admit_clear &&
+        (line_pipe(admit_req_i.line) == 1'(p));
+
+    // A lookup whose line was victimized after it was picked is never offered. The mark is a registered
+    // one, which keeps the victim compare out of the arbiter.
+    assign lo_flush[p] = lo_pending[p] && slot_bit(entry_bi_wait, lo_held[p].slot);
+    assign hi_flush[p] = hi_pending[p] && slot_bit(entry_bi_wait, hi_held[p].slot);
+    assign pipe_lo_op_o[p] = lo_held[p];
+    assign pipe_hi_op_o[p] = hi_held[p];
+
+    fb_trk_port #(
+      .T(pipe_op_t),
+      .N(N)
+    ) u_lo_port (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_i          (lo_req[p]),
+      .data_i         (entry_op),
+      .take_o         (lo_take[p]),
+      .bypass_valid_i (lo_bypass_valid[p]),
+      .bypass_onehot_i(alloc_slot_onehot),
+      .bypass_taken_o (lo_bypass_taken[p]),
+      .flush_i        (lo_flush[p]),
+      .pending_o      (lo_pending[p]),
+      .winner_o       (unused_lo_winner[p]),
+      .valid_o        (pipe_lo_valid_o[p]),
+      .data_o         (lo_held[p]),
+      .ready_i        (pipe_lo_ready_i[p])
+    );
+
+    fb_trk_port #(
+      .T(pipe_op_t),
+      .N(N)
+    ) u_hi_port (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .req_i          (hi_req[p]),
+      .data_i         (entry_op),
+      .take_o         (hi_take[p]),
+      .bypass_valid_i (1'b0),
+      .bypass_onehot_i('0),
+      .bypass_taken_o (unused_hi_bypass[p]),
+      .flush_i        (hi_flush[p]),
+      .pending_o      (hi_pending[p]),
+      .winner_o       (unused_hi_winner[p]),
+      .valid_o        (pipe_hi_valid_o[p]),
+      .data_o         (hi_held[p]),
+      .ready_i        (pipe_hi_ready_i[p])
+    );
+  end
+
+  always_comb begin
+    flush_mask = '0;
+    for (int p = 0; p < NumPipes; p++) begin
+      if (lo_flush[p]) begin
+        flush_mask[index_of(lo_held[p].slot)] = 1'b1;
+      end
+      if (hi_flush[p]) begin
+        flush_mask[index_of(hi_held[p].slot)] = 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // MEMORY, DATA AND RESPONSE PORTS
+  // ==========================================================================
+
+  entry_mask_t read_take;
+  entry_mask_t cancel_take;
+  entry_mask_t write_take;
+  entry_mask_t data_take;
+  entry_mask_t atom_take;
+  entry_mask_t rsp_take;
+  logic out_busy;
+
+  fb_trk_out #(
+    .rsp_flit_t(rsp_flit_t)
+  ) u_out (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .entry_i           (entry),
+    .want_i            (want),
+    .rd_port_valid_o   (rd_port_valid),
+    .rd_port_o         (rd_port_data),
+    .rd_port_ready_i   (rd_port_ready),
+    .read_take_o       (read_take),
+    .mem_cancel_valid_o(mem_cancel_valid_o),
+    .mem_cancel_slot_o (mem_cancel_slot_o),
+    .cancel_take_o     (cancel_take),
+    .mem_wr_valid_o    (mem_wr_valid_o),
+    .mem_wr_o          (mem_wr_o),
+    .mem_wr_ready_i    (mem_wr_ready_i),
+    .write_take_o      (write_take),
+    .dat_send_valid_o  (dat_send_valid_o),
+    .dat_send_o        (dat_send_o),
+    .dat_send_ready_i  (dat_send_ready_i),
+    .data_take_o       (data_take),
+    .atom_cmd_valid_o  (atom_cmd_valid_o),
+    .atom_cmd_slot_o   (atom_cmd_slot_o),
+    .atom_cmd_op_o     (atom_cmd_op_o),
+    .atom_cmd_dword_o  (atom_cmd_dword_o),
+    .atom_cmd_offset_o (atom_cmd_offset_o),
+    .atom_take_o       (atom_take),
+    .ing_rsp_valid_i   (ing_rsp_valid_i),
+    .ing_rsp_flit_i    (ing_rsp_flit_i),
+    .ing_rsp_ready_o   (ing_rsp_ready_o),
+    .rsp_valid_o       (rsp_valid_o),
+    .rsp_flit_o        (rsp_flit_o),
+    .rsp_credit_i      (rsp_credit_i),
+    .rsp_take_o        (rsp_take),
+    .busy_o            (out_busy)
+  );
+
+  // ==========================================================================
+  // RELEASE
+  // ==========================================================================
+
+  // The entry to free is chosen a cycle ahead and freed from a register, which keeps the release
+  // search out of the admission compare. The chosen entry stays done for that cycle and is masked.
+  entry_mask_t done_req;
+  entry_mask_t release_grant;
+  entry_mask_t release_onehot_q;
+  logic release_any_q;
+  slot_t release_slot_q;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      done_req[i] = want[i].done && !release_onehot_q[i];
+    end
+  end
+
+  fb_rr_arb #(
+    .N(N)
+  ) u_release_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (done_req),
+    .gnt_o    (release_grant),
+    .advance_i(|done_req)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_onehot_q <= '0;
+      release_any_q <= 1'b0;
+      release_slot_q <= '0;
+    end else begin
+      release_onehot_q <= release_grant;
+      release_any_q <= |done_req;
+      release_slot_q <= first_slot(release_grant);
+    end
+  end
+
+  assign release_onehot = release_onehot_q;
+  assign release_any = release_any_q;
+  assign release_slot = release_slot_q;
+  assign release_valid_o = release_any_q;
+
+  always_comb begin
+    release_class_o = '0;
+    for (int i = 0; i < N; i++) begin
+      if (release_onehot_q[i]) begin
+        release_class_o = entry[i].req.qos;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // ENTRIES
+  // ==========================================================================
+
+  localparam int unsigned TickW = $clog2(ReplayWaitCycles);
+
+  logic [TickW-1:0] tick_q;
+  logic replay_tick;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_q <= '0;
+    end else begin
+      tick_q <= tick_q + 1'b1;
+    end
+  end
+
+  assign replay_tick = (tick_q == '1);
+
+  for (genvar i = 0; i < N; i++) begin : g_entry
+    logic result_valid;
+    pipe_result_t result;
+    logic sweep_flag;
+
+    always_comb begin
+      result_valid = 1'b0;
+      result = pipe_result_i[0];
+      sweep_flag = 1'b0;
+      for (int p = NumPipes - 1; p >= 0; p--) begin
+        if (slot_hit(pipe_result_valid_i[p], pipe_result_i[p].slot, slot_t'(i))) begin
+          result_valid = 1'b1;
+          result = pipe_result_i[p];
+        end
+        sweep_flag |= slot_hit(sweep_flag_valid_i[p], sweep_flag_slot_i[p], slot_t'(i));
+      end
+    end
+
+    fb_trk_entry u_entry (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_i            (alloc_onehot[i]),
+      .alloc_req_i        (admit_req_i),
+      .alloc_chain_i      (chain),
+      .alloc_pred_i       (first_slot(chain_tail)),
+      .alloc_bi_wait_i    (admit_wait_bi),
+      .alloc_sweep_hold_i (admit_sweep_hold),
+      .alloc_victim_i     (admit_victim),
+      .alloc_issued_i     (|lo_bypass_taken),
+      .alloc_spec_i       (spec_fire),
+      .release_i          (release_onehot[i]),
+      .lost_tail_i        (admit_valid_i && chain_tail[i]),
+      .pred_free_valid_i  (release_any),
+      .pred_free_slot_i   (release_slot),
+      .pred_free_flagged_i(slot_bit(entry_sweep_flag, release_slot)),
+      .bi_release_i       (bi_release_hit[i]),
+      .bi_release_any_i   (bi_release_valid_i),
+      .replay_tick_i      (replay_tick),
+      .victim_hit_i       (victim_hit[i]),
+      .sweep_flag_i       (sweep_flag),
+      .sweep_passed_i     (sweep_passed_hit[i]),
+      .issue_i            (lo_take[0][i] || lo_take[1][i] || hi_take[0][i] || hi_take[1][i]),
+      .flush_i            (flush_mask[i]),
+      .result_valid_i     (result_valid),
+      .result_i           (result),
+      .snp_done_i         (slot_hit(snp_done_valid_i, snp_done_slot_i, slot_t'(i))),
+      .snp_summary_i      (snp_done_summary_i),
+      .comp_ack_i         (slot_hit(comp_ack_valid_i, comp_ack_slot_i, slot_t'(i))),
+      .dat_arrival_i      (slot_hit(dat_arrival_valid_i, dat_arrival_i.slot, slot_t'(i))),
+      .dat_arrival_info_i (dat_arrival_i),
+      .rd_issue_i         (read_take[i]),
+      .rd_done_i          (slot_hit(mem_rd_done_valid_i, mem_rd_done_slot_i, slot_t'(i))),
+      .rd_dropped_i       (mem_rd_done_dropped_i),
+      .rd_err_i           (mem_rd_done_err_i),
+      .cancel_issue_i     (cancel_take[i]),
+      .wr_issue_i         (write_take[i]),
+      .wr_done_i          (slot_hit(mem_wr_done_valid_i, mem_wr_done_slot_i, slot_t'(i))),
+      .dat_issue_i        (data_take[i]),
+      .dat_sent_i         (slot_hit(dat_sent_valid_i, dat_sent_slot_i, slot_t'(i))),
+      .rsp_issue_i        (rsp_take[i]),
+      .atom_issue_i       (atom_take[i]),
+      .atom_done_i        (slot_hit(atom_done_valid_i, atom_done_slot_i, slot_t'(i))),
+      .entry_o            (entry[i]),
+      .want_o             (want[i])
+    );
+  end
+
+  // ==========================================================================
+  // STATUS, ERRORS AND EVENTS
+  // ==========================================================================
+
+  agent_mask_t agent_busy_q;
+  logic buf_clear_valid_q;
+  slot_t buf_clear_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      agent_busy_q <= '0;
+      buf_clear_valid_q <= 1'b0;
+      buf_clear_slot_q <= '0;
+    end else begin
+      agent_busy_q <= '0;
+      for (int i = 0; i < N; i++) begin
+        if (entry[i].valid) begin
+          agent_busy_q[entry[i].req.src] <= 1'b1;
+        end
+      end
+      buf_clear_valid_q <= admit_valid_i;
+      buf_clear_slot_q <= alloc_slot_q;
+    end
+  end
+
+  assign agent_busy_o = agent_busy_q;
+  assign buf_clear_valid_o = buf_clear_valid_q;
+  assign buf_clear_slot_o = buf_clear_slot_q;
+  assign idle_o = !(|entry_valid) && !(|pipe_lo_valid_o) && !(|pipe_hi_valid_o) && !out_busy;
+
+  // Messages for a slot that does not expect them are logged and otherwise ignored
+  logic tracker_slot_ack;
+  logic unexpected_ack;
+  logic unexpected_read;
+  logic unexpected_write;
+  err_event_t err_q;
+
+  assign tracker_slot_ack = comp_ack_valid_i && !slot_is_backinv(comp_ack_slot_i);
+  assign unexpected_ack = tracker_slot_ack && !slot_bit(entry_valid, comp_ack_slot_i);
+  assign unexpected_read = mem_rd_done_valid_i && !slot_is_backinv(mem_rd_done_slot_i) &&
+      !slot_bit(entry_rd_out, mem_rd_done_slot_i);
+  assign unexpected_write = mem_wr_done_valid_i && !slot_is_backinv(mem_wr_done_slot_i) &&
+      !slot_bit(entry_wr_out, mem_wr_done_slot_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= '0;
+      if (unexpected_ack || unexpected_read || unexpected_write) begin
+        err_q.valid <= 1'b1;
+        err_q.code <= ERR_UNEXPECTED_MSG;
+        err_q.irq <= 1'b1;
+      end
+    end
+  end
+
+  assign err_o = err_q;
+
+  // Configuration fields the tracker does not use
+  logic unused_cfg;
+
+  assign unused_cfg = ^{cfg_i.way_enable, cfg_i.agent_online, cfg_i.migratory_enable,
+                        cfg_i.migratory_threshold, cfg_i.class_reserve, cfg_i.sweep_share};
+
+  always_comb begin
+    perf_o = '0;
+    perf_o[PERF_SPEC_READ] = spec_fire;
+    perf_o[PERF_SPEC_CANCEL] = mem_cancel_valid_o;
+    for (int p = 0; p < NumPipes; p++) begin
+      perf_o[PERF_REPLAY] |= pipe_result_valid_i[p] && (pipe_result_i[p].replay != REPLAY_NONE);
+    end
+  end
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid_i |-> free_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid_i |-> !entry_valid[index_of(
+    alloc_slot_q
+  )]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_onehot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(admit_tail));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_onehot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lo_bypass_taken));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_any |-> !slot_bit(
+    entry_rd_out, release_slot
+  ) && !slot_bit(
+    entry_wr_out, release_slot
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spec_fire |-> admit_valid_i && !chain && !admit_wait_bi);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rd_valid_o && !mem_rd_ready_i |=> mem_rd_valid_o && $stable(
+    mem_rd_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+    {admit_valid_i, pipe_result_valid_i, snp_done_valid_i, comp_ack_valid_i}
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+    {dat_arrival_valid_i, mem_rd_done_valid_i, mem_wr_done_valid_i, dat_sent_valid_i}
+  ));
+
+  // Chain integrity: a waiting entry sits right behind an older entry of its own line
+  for (genvar i = 0; i < N; i++) begin : g_chain_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry[i].valid && entry[i].pred_wait |->
+        entry[index_of(
+      entry[i].pred
+    )].valid && !entry[index_of(
+      entry[i].pred
+    )].tail && entry[index_of(
+      entry[i].pred
+    )].req.line == entry[i].req.line);
+  end
+
+endmodule

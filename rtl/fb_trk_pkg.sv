@@ -1,0 +1,78 @@
+// Tracker entry record shared by the tracker and its entry controller.
+package fb_trk_pkg;
+
+  import fb_pkg::*;
+
+  localparam int unsigned ReplayWaitCycles = 8;  // backoff of a busy or no-BI replay
+
+  typedef logic [TrkEntries-1:0] trk_mask_t;
+
+  typedef struct packed {
+    logic valid;
+    req_info_t req;
+    logic tail;  // youngest entry of its line
+    logic pred_wait;  // waits for the entry ahead in its line
+    slot_t pred;
+    logic bi_wait;  // waits for the back-invalidation of its line
+    logic sweep_flag;  // a sweep found its way busy
+    logic sweep_hold;  // waits for the sweep to pass its set
+    logic replay_wait;
+    logic lookup_hi;  // next lookup goes to the hi port
+    logic issued;  // operation in an issue register or in the pipe
+    logic first_done;
+    logic comp_pass;  // completion pass owed
+    logic final_seen;  // result that fixes the response is in
+    way_t way;
+    snp_summary_t snp;
+    logic snp_wait;
+    logic ack_need;
+    logic ack_seen;
+    data_src_e data_src;
+    rsp_op_e rsp_op;
+    line_state_e grant;
+    logic rsp_err;
+    logic write_memory;
+    logic strobed;
+    logic rsp_pending;
+    logic dbid_sent;
+    logic dat_pending;
+    logic dat_busy;
+    logic rd_out;  // memory read asked for and not yet done
+    logic rd_cancelled;
+    logic cancel_pending;
+    logic mem_data;  // usable memory data in the slot
+    logic rd_err;
+    logic snoop_data;  // a snoop response wrote data into the slot
+    logic req_data;  // both requester flits in
+    logic req_be_any;
+    logic wr_pending;
+    logic wr_out;
+    logic atom_busy;
+    logic atom_done;
+  } trk_entry_t;
+
+  // Requests of one entry towards the shared ports
+  typedef struct packed {
+    logic lookup_lo;
+    logic pipe_hi;
+    logic read;
+    logic cancel;
+    logic write;
+    logic data;
+    logic rsp;
+    logic atom;
+    logic done;
+  } trk_want_t;
+
+  function automatic slot_t first_slot(trk_mask_t mask);
+    slot_t index;
+    index = '0;
+    for (int i = TrkEntries - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = slot_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+endpackage

@@ -1,0 +1,86 @@
+// Registered issue port that picks one tracker entry per cycle in round-robin order.
+module fb_trk_port #(
+  parameter type T = logic,
+  parameter int unsigned N = 4
+) (
+  input  logic clk_i,
+  input  logic rst_ni,
+
+  input  logic [N-1:0] req_i,
+  input  T [N-1:0] data_i,  // stable while the entry waits in the register
+  output logic [N-1:0] take_o,  // entry loaded into the register
+
+  // New entry that skips the arbiter when nothing else waits
+  input  logic bypass_valid_i,
+  input  logic [N-1:0] bypass_onehot_i,
+  output logic bypass_taken_o,
+
+  input  logic flush_i,  // drop the register instead of offering it
+
+  output logic pending_o,  // the register holds an entry, offered or not
+  output logic [N-1:0] winner_o,  // entry in the register
+  output logic valid_o,
+  output T data_o,
+  input  logic ready_i
+);
+
+  // Only the winner is registered. Its payload is selected after the register, which keeps the wide
+  // selection out of the arbiter path.
+  logic valid_q;
+  logic [N-1:0] winner_q;
+  logic load;
+  logic any_req;
+  logic [N-1:0] grant;
+
+  assign load = !valid_q || ready_i || flush_i;
+  assign any_req = |req_i;
+
+  fb_rr_arb #(
+    .N(N)
+  ) u_arb (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .req_i    (req_i),
+    .gnt_o    (grant),
+    .advance_i(load && any_req)
+  );
+
+  assign take_o = load ? grant : '0;
+  assign bypass_taken_o = load && !any_req && bypass_valid_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= 1'b0;
+      winner_q <= '0;
+    end else if (load) begin
+      valid_q <= any_req || bypass_valid_i;
+      winner_q <= any_req ? grant : bypass_onehot_i;
+    end
+  end
+
+  always_comb begin
+    data_o = '0;
+    for (int i = 0; i < N; i++) begin
+      if (winner_q[i]) begin
+        data_o = data_o | data_i[i];
+      end
+    end
+  end
+
+  assign pending_o = valid_q;
+  assign winner_o = valid_q ? winner_q : '0;
+  assign valid_o = valid_q && !flush_i;
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_o && !ready_i |=> pending_o && $stable(
+    data_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i |-> valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_q |-> $onehot(winner_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bypass_valid_i |-> $onehot(
+    bypass_onehot_i
+  ));
+
+endmodule
