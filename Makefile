@@ -1,0 +1,100 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+# DESIGN
+TOP := fb_home_slice
+BUILDS := large small  # file lists rtl/fb_<build>.f
+MACRO_LIST := rtl/fb_macros_sim.f
+MACRO_MODELS = $(shell test -f $(MACRO_LIST) && grep -v -e '^\s*$$' -e '^\s*//' $(MACRO_LIST))
+MACRO_NAMES = $(basename $(notdir $(MACRO_MODELS)))
+MACRO_FILES = $(if $(wildcard $(MACRO_LIST)),-f $(MACRO_LIST))
+
+# TESTS
+UNITS := sharer_enc migratory secded atomic_alu sf_pipe
+TEST_TIMEOUT ?= 300
+RUN_TESTS = python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --units '$(UNITS)'
+
+# Verilator builds every testbench too, for coverage
+VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-initial unique --x-assign unique -O1 -j $(JOBS) --top-module {top} -Mdir {dir} -o sim {sources}
+VERILATOR_RUN := {dir}/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+100 {plusargs}
+
+.PHONY: help versions lint elab test test-verilator model coverage formal mutants synth pnr clean
+
+help:
+	@echo "targets: lint elab test test-verilator model mutants versions (coverage formal synth pnr not built yet)"
+
+versions:
+	@$(TOOL_VERSIONS)
+
+# LINT
+# The four runs go in parallel, and every log is shown, so that one report holds all that fails.
+lint:
+	@mkdir -p $(BUILD)/lint
+	@for build in $(BUILDS); do \
+	  ( verilator --lint-only -Wall lint/verilator.vlt -f rtl/fb_$$build.f $(MACRO_FILES) --top-module $(TOP) \
+	      > $(BUILD)/lint/verilator_$$build.log 2>&1; echo $$? > $(BUILD)/lint/verilator_$$build.rc ) & \
+	  ( slang -Werror --error-limit=0 -f rtl/fb_$$build.f $(MACRO_FILES) --top $(TOP) \
+	      > $(BUILD)/lint/slang_$$build.log 2>&1; echo $$? > $(BUILD)/lint/slang_$$build.rc ) & \
+	done; \
+	wait; \
+	status=0; \
+	for build in $(BUILDS); do \
+	  for tool in verilator slang; do \
+	    echo "lint: $$tool, $$build build"; \
+	    cat $(BUILD)/lint/$${tool}_$$build.log; \
+	    [ "$$(cat $(BUILD)/lint/$${tool}_$$build.rc)" = 0 ] || status=1; \
+	  done; \
+	done; \
+	if [ $$status = 0 ]; then echo "lint: clean in both builds"; else echo "lint: FAILED"; fi; \
+	exit $$status
+
+# ELABORATION IN SYNTHESIS
+elab:
+	@mkdir -p $(BUILD)/elab
+	@status=0; \
+	for build in $(BUILDS); do \
+	  echo "elab: $$build build"; \
+	  $(call SYNTH_LINT,$(TOP),rtl/fb_$$build.f,$(MACRO_MODELS),$(MACRO_NAMES)) \
+	    > $(BUILD)/elab/$$build.log 2>&1 || status=1; \
+	  cat $(BUILD)/elab/$$build.log; \
+	done; \
+	if [ $$status = 0 ]; then echo "elab: no latch, loop, undriven or multiply driven net in both builds"; \
+	else echo "elab: FAILED"; fi; \
+	exit $$status
+
+# SIMULATION
+test:
+	$(RUN_TESTS) --out $(BUILD)/test --build '$(SIM_BUILD)' --run '$(SIM_RUN)'
+
+test-verilator:
+	$(RUN_TESTS) --out $(BUILD)/test_verilator --build '$(VERILATOR_BUILD)' --run '$(VERILATOR_RUN)'
+
+# PROTOCOL MODELS
+ifneq ($(wildcard model/model.mk),)
+include model/model.mk
+else
+model:
+	@echo "model: model/model.mk is missing, so the protocol models cannot run" >&2
+	@exit 1
+endif
+
+# MUTANTS
+mutants:
+	python3 scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) \
+	  --build '$(SIM_BUILD)' --run '$(SIM_RUN)'
+
+# NOT BUILT YET
+coverage formal synth pnr:
+	@echo "$@: not built yet" >&2
+	@exit 1
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test_verilator $(BUILD)/mutants
