@@ -1,0 +1,475 @@
+package sf_pipe_tb_pkg;
+  import fb_pkg::*;
+
+  // DIRECTORY MODEL
+  // The functions here are kept out of line in Verilator, which otherwise copies them into every
+  // caller and needs many minutes to compile the bench.
+  typedef struct {
+    logic valid;
+    tag_t tag;
+    dir_state_e state;
+    agent_t owner;
+    logic coarse;
+    agent_mask_t precise;
+    logic [CoarseGroups-1:0] groups;
+    logic [1:0] counter;
+    logic dirty_read;
+    logic mig_grant;
+  } entry_t;
+
+  function automatic entry_t empty_entry();
+    /* verilator no_inline_task */
+    entry_t entry;
+    entry.valid = 1'b0;
+    entry.tag = '0;
+    entry.state = DIR_I;
+    entry.owner = '0;
+    entry.coarse = 1'b0;
+    entry.precise = '0;
+    entry.groups = '0;
+    entry.counter = '0;
+    entry.dirty_read = 1'b0;
+    entry.mig_grant = 1'b0;
+    return entry;
+  endfunction
+
+  function automatic agent_mask_t agent_bit(agent_t agent);
+    /* verilator no_inline_task */
+    agent_mask_t mask = '0;
+    mask[agent] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic int unsigned group_of(agent_t agent);
+    /* verilator no_inline_task */
+    return int'(agent) / GroupSize;
+  endfunction
+
+  function automatic agent_mask_t group_agents(logic [CoarseGroups-1:0] groups);
+    /* verilator no_inline_task */
+    agent_mask_t mask = '0;
+    for (int agent = 0; agent < NumAgents; agent++) begin
+      if (groups[agent / GroupSize]) mask[agent] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  function automatic agent_mask_t sharer_agents(entry_t entry);
+    /* verilator no_inline_task */
+    return entry.coarse ? group_agents(entry.groups) : entry.precise;
+  endfunction
+
+  function automatic agent_mask_t holders(entry_t entry);
+    /* verilator no_inline_task */
+    agent_mask_t mask = sharer_agents(entry);
+    if (entry.state inside {DIR_SD, DIR_UX}) mask |= agent_bit(entry.owner);
+    return mask;
+  endfunction
+
+  function automatic logic sharer_named(entry_t entry, agent_t agent);
+    /* verilator no_inline_task */
+    return !entry.coarse && entry.precise[agent];
+  endfunction
+
+  // Owner, pointer or precise vector bit
+  function automatic logic named(entry_t entry, agent_t agent);
+    /* verilator no_inline_task */
+    if (entry.state inside {DIR_SD, DIR_UX} && entry.owner == agent) return 1'b1;
+    return sharer_named(entry, agent);
+  endfunction
+
+  function automatic logic covered(entry_t entry, agent_t agent);
+    /* verilator no_inline_task */
+    return holders(entry)[agent];
+  endfunction
+
+  // The Large build overflows from four pointers to 4-agent groups, and the Small build is precise
+  function automatic entry_t add_sharer(entry_t entry, agent_t agent);
+    /* verilator no_inline_task */
+    if (entry.coarse) begin
+      entry.groups[group_of(agent)] = 1'b1;
+    end else if (entry.precise[agent]) begin
+      return entry;
+    end else if (IsLarge && $countones(entry.precise) >= NumPointers) begin
+      entry.coarse = 1'b1;
+      entry.groups = '0;
+      for (int member = 0; member < NumAgents; member++) begin
+        if (entry.precise[member]) entry.groups[member / GroupSize] = 1'b1;
+      end
+      entry.groups[group_of(agent)] = 1'b1;
+      entry.precise = '0;
+    end else begin
+      entry.precise[agent] = 1'b1;
+    end
+    return entry;
+  endfunction
+
+  function automatic entry_t remove_sharer(entry_t entry, agent_t agent);
+    /* verilator no_inline_task */
+    if (!entry.coarse) entry.precise[agent] = 1'b0;
+    return entry;
+  endfunction
+
+  function automatic logic sharers_empty(entry_t entry);
+    /* verilator no_inline_task */
+    return entry.coarse ? (entry.groups == '0) : (entry.precise == '0);
+  endfunction
+
+  function automatic entry_t set_state(entry_t entry, dir_state_e state);
+    /* verilator no_inline_task */
+    entry.state = state;
+    entry.valid = (state != DIR_I);
+    if (state == DIR_I) begin
+      entry.coarse = 1'b0;
+      entry.precise = '0;
+      entry.groups = '0;
+    end
+    return entry;
+  endfunction
+
+  // Sharer field as the pipe encodes it
+  function automatic agent_mask_t decode_sharers(sharer_t sharers);
+    /* verilator no_inline_task */
+    agent_mask_t mask = '0;
+    if (IsLarge) begin
+      sharer_large_t encoded;
+      encoded = sharer_large_t'(sharers);
+      if (encoded.coarse) begin
+        mask = group_agents(encoded.payload[CoarseGroups-1:0]);
+      end else begin
+        for (int pointer = 0; pointer < NumPointers; pointer++) begin
+          if (encoded.ptr_valid[pointer]) mask[encoded.payload[pointer*6+:6]] = 1'b1;
+        end
+      end
+    end else begin
+      mask = agent_mask_t'(sharers);
+    end
+    return mask;
+  endfunction
+
+  function automatic agent_mask_t job_targets(snoop_job_t job);
+    /* verilator no_inline_task */
+    agent_mask_t mask = '0;
+    if (job.broadcast) begin
+      mask = '1;
+    end else begin
+      if (job.include_owner) mask |= agent_bit(job.owner);
+      if (job.include_sharers) mask |= decode_sharers(job.sharers);
+    end
+    if (job.exclude_valid) mask &= ~agent_bit(job.exclude);
+    return mask;
+  endfunction
+
+  // EXPECTED OUTCOME OF ONE PASS
+  typedef struct {
+    logic allocate;  // a miss that takes a way
+    logic change;  // the entry is written
+    entry_t next;
+    logic snoop;
+    snp_op_e snoop_op;
+    agent_mask_t targets;
+    logic forward;
+    data_src_e data_src;
+    logic check_data;
+    rsp_op_e rsp_op;
+    logic check_rsp;
+    line_state_e grant;
+    logic check_grant;
+    logic comp_ack;
+    logic check_comp_ack;
+    logic comp_pass;
+    logic write_memory;
+    logic check_write_memory;
+    mon_update_e mon_kind;
+  } expect_t;
+
+  function automatic expect_t no_action();
+    /* verilator no_inline_task */
+    expect_t outcome;
+    outcome.allocate = 1'b0;
+    outcome.change = 1'b0;
+    outcome.next = empty_entry();
+    outcome.snoop = 1'b0;
+    outcome.snoop_op = SNP_SHARED;
+    outcome.targets = '0;
+    outcome.forward = 1'b0;
+    outcome.data_src = DATA_NONE;
+    outcome.check_data = 1'b1;
+    outcome.rsp_op = RSP_COMP;
+    outcome.check_rsp = 1'b1;
+    outcome.grant = ST_I;
+    outcome.check_grant = 1'b0;
+    outcome.comp_ack = 1'b0;
+    outcome.check_comp_ack = 1'b1;
+    outcome.comp_pass = 1'b0;
+    outcome.write_memory = 1'b0;
+    outcome.check_write_memory = 1'b1;
+    outcome.mon_kind = MON_NONE;
+    return outcome;
+  endfunction
+
+  function automatic entry_t unique_entry(tag_t tag, agent_t owner, logic [1:0] counter);
+    /* verilator no_inline_task */
+    entry_t entry = empty_entry();
+    entry.tag = tag;
+    entry = set_state(entry, DIR_UX);
+    entry.owner = owner;
+    entry.counter = counter;
+    return entry;
+  endfunction
+
+  // An Upgrade by a non-owner in SD with the dirty-read flag counts, however it is served
+  function automatic logic [1:0] upgrade_counter(entry_t entry, req_info_t req);
+    /* verilator no_inline_task */
+    if (req.opcode == REQ_UPGRADE && entry.state == DIR_SD && entry.dirty_read && entry.owner != req.src &&
+        entry.counter != 2'd3) begin
+      return entry.counter + 2'd1;
+    end
+    return entry.counter;
+  endfunction
+
+  function automatic expect_t read_unique(entry_t entry, logic hit, req_info_t req, tag_t tag);
+    /* verilator no_inline_task */
+    expect_t outcome = no_action();
+    agent_mask_t others;
+    outcome.comp_ack = 1'b1;
+    outcome.mon_kind = MON_CLEAR_LINE;
+    outcome.change = 1'b1;
+    outcome.check_grant = 1'b1;
+    outcome.grant = ST_E;
+    if (!hit) begin
+      outcome.allocate = 1'b1;
+      outcome.next = unique_entry(tag, req.src, 2'd0);
+      outcome.data_src = DATA_MEMORY;
+      return outcome;
+    end
+
+    outcome.next = unique_entry(tag, req.src, upgrade_counter(entry, req));
+    outcome.check_write_memory = 1'b0;
+    others = holders(entry) & ~agent_bit(req.src);
+    outcome.snoop = 1'b1;
+    outcome.targets = holders(entry);
+    if (entry.state inside {DIR_SD, DIR_UX} && others == agent_bit(entry.owner) && !covered(entry, req.src)) begin
+      outcome.snoop_op = SNP_UNIQUE_FWD;
+      outcome.forward = 1'b1;
+      outcome.data_src = DATA_FORWARD;
+      outcome.check_grant = 1'b0;  // the owner passes M or E
+    end else begin
+      outcome.snoop_op = SNP_UNIQUE;
+      outcome.data_src = DATA_HOME_AFTER_SNOOP;
+    end
+    return outcome;
+  endfunction
+
+  function automatic expect_t first_pass(entry_t entry, logic hit, req_info_t req, tag_t tag,
+                                         fb_cfg_t cfg, logic armed = 1'b0);
+    /* verilator no_inline_task */
+    expect_t outcome = no_action();
+    agent_t requester = req.src;
+    case (req.opcode)
+      REQ_READ_SHARED: begin
+        outcome.comp_ack = 1'b1;
+        outcome.check_grant = 1'b1;
+        if (!hit) begin
+          outcome.allocate = 1'b1;
+          outcome.change = 1'b1;
+          outcome.next = unique_entry(tag, requester, 2'd0);
+          outcome.data_src = DATA_MEMORY;
+          outcome.grant = ST_E;
+          outcome.mon_kind = MON_CLEAR_LINE;
+        end else if (entry.state == DIR_SC) begin
+          outcome.change = 1'b1;
+          outcome.next = add_sharer(entry, requester);
+          outcome.data_src = DATA_MEMORY;
+          outcome.grant = ST_S;
+        end else if (cfg.migratory_enable && entry.counter >= cfg.migratory_threshold) begin
+          outcome.change = 1'b1;
+          outcome.next = unique_entry(tag, requester, entry.counter);
+          outcome.next.mig_grant = 1'b1;
+          outcome.snoop = 1'b1;
+          outcome.targets = holders(entry);
+          outcome.grant = ST_E;
+          outcome.mon_kind = MON_CLEAR_LINE;
+          outcome.check_write_memory = 1'b0;
+          if (holders(entry) == agent_bit(entry.owner)) begin
+            outcome.snoop_op = SNP_UNIQUE_FWD_CLEAN;
+            outcome.forward = 1'b1;
+            outcome.data_src = DATA_FORWARD;
+          end else begin
+            outcome.snoop_op = SNP_UNIQUE;
+            outcome.data_src = DATA_HOME_AFTER_SNOOP;
+          end
+        end else begin
+          outcome.change = 1'b1;
+          outcome.next = add_sharer(set_state(entry, DIR_SD), requester);
+          outcome.snoop = 1'b1;
+          outcome.snoop_op = SNP_SHARED_FWD;
+          outcome.targets = agent_bit(entry.owner);
+          outcome.forward = 1'b1;
+          outcome.data_src = DATA_FORWARD;
+          outcome.grant = ST_S;
+          outcome.comp_pass = 1'b1;
+          outcome.check_write_memory = 1'b0;
+        end
+      end
+
+      REQ_READ_UNIQUE: outcome = read_unique(entry, hit, req, tag);
+
+      REQ_STORE_EXCL, REQ_UPGRADE: begin
+        if (req.opcode == REQ_STORE_EXCL && !armed) begin
+          outcome.rsp_op = RSP_EXCL_FAIL;
+        end else if (hit && named(entry, requester)) begin
+          agent_mask_t others = holders(entry) & ~agent_bit(requester);
+          logic owner_upgrade = entry.state inside {DIR_SD, DIR_UX} && entry.owner == requester;
+          outcome.change = 1'b1;
+          outcome.next = unique_entry(tag, requester, upgrade_counter(entry, req));
+          outcome.snoop = (others != '0);
+          outcome.snoop_op = SNP_UNIQUE;
+          outcome.targets = others;
+          outcome.check_write_memory = !outcome.snoop;  // a snooped owner may send dirty data
+          outcome.comp_ack = 1'b1;
+          outcome.check_grant = 1'b1;
+          outcome.grant = owner_upgrade ? ST_M : ST_E;
+          outcome.mon_kind = MON_CLEAR_LINE;
+        end else begin
+          outcome = read_unique(entry, hit, req, tag);
+        end
+      end
+
+      REQ_EVICT_CLEAN: begin
+        if (hit && named(entry, requester)) begin
+          outcome.change = 1'b1;
+          outcome.next = remove_named(entry, requester);
+        end
+      end
+
+      REQ_EVICT_DIRTY: begin
+        if (hit && entry.state inside {DIR_SD, DIR_UX} && entry.owner == requester) begin
+          outcome.change = 1'b1;
+          outcome.next = remove_named(entry, requester);
+          outcome.rsp_op = RSP_COMP_DBID;
+          outcome.data_src = DATA_FROM_REQUESTER;
+          outcome.write_memory = 1'b1;
+        end else if (hit && named(entry, requester)) begin
+          outcome.change = 1'b1;
+          outcome.next = remove_named(entry, requester);
+        end
+      end
+
+      REQ_READ_EXCL: begin
+        outcome.comp_ack = 1'b1;
+        outcome.check_grant = 1'b1;
+        outcome.grant = ST_S;
+        outcome.mon_kind = MON_ARM;
+        outcome.change = 1'b1;
+        if (!hit) begin
+          outcome.allocate = 1'b1;
+          outcome.next = add_sharer(set_state(empty_entry(), DIR_SC), requester);
+          outcome.next.tag = tag;
+          outcome.data_src = DATA_MEMORY;
+        end else if (entry.state == DIR_SC) begin
+          outcome.next = add_sharer(entry, requester);
+          outcome.data_src = DATA_MEMORY;
+        end else if (entry.owner != requester) begin
+          outcome.next = add_sharer(set_state(entry, DIR_SD), requester);
+          outcome.snoop = 1'b1;
+          outcome.snoop_op = SNP_SHARED_FWD;
+          outcome.targets = agent_bit(entry.owner);
+          outcome.forward = 1'b1;
+          outcome.data_src = DATA_FORWARD;
+          outcome.comp_pass = 1'b1;
+          outcome.check_write_memory = 1'b0;
+        end else begin
+          outcome.next = add_sharer(set_state(entry, DIR_SC), requester);
+          outcome.snoop = 1'b1;
+          outcome.snoop_op = SNP_SHARED;
+          outcome.targets = agent_bit(requester);
+          outcome.data_src = DATA_HOME_AFTER_SNOOP;
+          outcome.check_write_memory = 1'b0;
+        end
+      end
+
+      REQ_READ_ONCE, REQ_CLEAN_SHARED: begin
+        if (req.opcode == REQ_READ_ONCE) begin
+          outcome.check_grant = 1'b1;
+          outcome.grant = ST_I;
+        end
+        if (hit && entry.state inside {DIR_SD, DIR_UX}) begin
+          outcome.snoop = 1'b1;
+          outcome.snoop_op = SNP_CLEAN_SHARED;
+          outcome.targets = agent_bit(entry.owner);
+          outcome.comp_pass = 1'b1;
+          outcome.check_write_memory = 1'b0;
+          outcome.data_src = (req.opcode == REQ_READ_ONCE) ? DATA_HOME_AFTER_SNOOP : DATA_NONE;
+        end else begin
+          outcome.data_src = (req.opcode == REQ_READ_ONCE) ? DATA_MEMORY : DATA_NONE;
+        end
+      end
+
+      REQ_CLEAN_INVALID, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_ATOMIC: begin
+        logic write = (req.opcode != REQ_CLEAN_INVALID);
+        outcome.check_data = (req.opcode != REQ_ATOMIC);  // old line and operand both come to the slot
+        outcome.check_write_memory = 1'b0;
+        outcome.check_rsp = 1'b1;
+        outcome.rsp_op = write ? RSP_COMP_DBID : RSP_COMP;
+        outcome.data_src = write ? DATA_FROM_REQUESTER : DATA_NONE;
+        outcome.mon_kind = write ? MON_CLEAR_LINE : MON_NONE;
+        if (hit) begin
+          outcome.change = 1'b1;
+          outcome.next = set_state(entry, DIR_I);
+          outcome.snoop = 1'b1;
+          outcome.snoop_op = write ? SNP_UNIQUE : SNP_CLEAN_INVALID;
+          outcome.targets = holders(entry);
+        end
+      end
+
+      default: begin
+        outcome.check_rsp = 1'b0;
+        outcome.check_comp_ack = 1'b0;
+        outcome.check_write_memory = 1'b0;
+      end
+    endcase
+    return outcome;
+  endfunction
+
+  // Removal of an agent the entry names: the owner, or a sharer pointer or vector bit
+  function automatic entry_t remove_named(entry_t entry, agent_t agent);
+    /* verilator no_inline_task */
+    if (entry.state inside {DIR_SD, DIR_UX} && entry.owner == agent) begin
+      return set_state(entry, sharers_empty(entry) ? DIR_I : DIR_SC);
+    end
+    entry = remove_sharer(entry, agent);
+    if (entry.state == DIR_SC && sharers_empty(entry)) entry = set_state(entry, DIR_I);
+    return entry;
+  endfunction
+
+  // Completion pass, from what the snooped owner answered
+  function automatic expect_t completion_pass(entry_t entry, req_op_e opcode, snp_summary_t summary);
+    /* verilator no_inline_task */
+    expect_t outcome = no_action();
+    outcome.check_rsp = 1'b0;
+    outcome.check_comp_ack = 1'b0;
+    outcome.check_write_memory = 1'b0;
+    outcome.change = 1'b1;
+    outcome.next = entry;
+    if (opcode inside {REQ_READ_ONCE, REQ_CLEAN_SHARED}) begin
+      if (summary.owner_kept == ST_S) begin
+        outcome.next = add_sharer(set_state(entry, DIR_SC), entry.owner);
+      end else if (summary.owner_kept == ST_I) begin
+        outcome.next = set_state(entry, sharers_empty(entry) ? DIR_I : DIR_SC);
+      end
+    end else if (summary.forwarded && summary.owner_kept == ST_S) begin
+      outcome.next = add_sharer(set_state(entry, DIR_SC), entry.owner);
+    end else if (summary.forwarded && summary.owner_kept == ST_O) begin
+      outcome.next.dirty_read = 1'b1;
+    end else begin
+      outcome.next = set_state(entry, DIR_SC);
+    end
+    if (entry.mig_grant) begin
+      outcome.next.mig_grant = 1'b0;
+      if (!summary.dirty && outcome.next.counter != 0) outcome.next.counter--;
+    end
+    return outcome;
+  endfunction
+
+endpackage
