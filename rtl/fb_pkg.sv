@@ -308,7 +308,7 @@ package fb_pkg;
     way_t way;
   } err_event_t;
 
-  localparam int unsigned NumErrSources = 6;  // ingress, tracker, snoop, pipe 0, pipe 1, mem_if
+  localparam int unsigned NumErrSources = 7;  // ingress, tracker, snoop, pipe 0, pipe 1, mem_if, databuf
 
   // PERFORMANCE EVENTS
   localparam int unsigned NumPerfEvents = 16;
