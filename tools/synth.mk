@@ -1,0 +1,79 @@
+# SYNTHESIS
+SYNTH_BUILD ?= large
+SYNTH_FILES = rtl/fb_$(SYNTH_BUILD).f
+SYNTH_DIR ?= $(BUILD)/synth
+SYNTH_THREADS ?= $(JOBS)
+SYNTH_EFFORT ?= medium
+# The flow refuses a memory of flops over 4,096 bits, and so does this step
+SYNTH_MEMORY_MAX_BITS ?= 4096
+SYNTH_SDC := syn/fb_home_slice.sdc
+SYNTH_UNIT_SDC := syn/unit.sdc
+
+SYNTH_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+# Standard cells go first because the first library sets the time unit (ps), and the fakeram
+# files are in ns
+SYNTH_STD_LIBS = \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYNTH_MACRO_LIBS = \
+  $(SYNTH_LIB_DIR)/fakeram_256x128.lib \
+  $(SYNTH_LIB_DIR)/fakeram7_256x32.lib \
+  $(SYNTH_LIB_DIR)/fakeram7_64x256.lib
+# The same cells the platform keeps out of its own flow
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+SYNTH_UNITS ?= fb_sf_pipe fb_tracker fb_snoop fb_mem_if fb_databuf fb_req_ingress fb_backinv \
+  fb_cfg fb_atomic
+
+# $(1) top, $(2) file list, $(3) constraints, $(4) output folder
+SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) \
+  -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) \
+  -memory_max_bits $(SYNTH_MEMORY_MAX_BITS) \
+  $(foreach lib,$(SYNTH_STD_LIBS) $(SYNTH_MACRO_LIBS),-lib $(lib)) \
+  $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)')
+
+# A run that stops early leaves a summary without "timing: met", so the verdict fails.
+SYNTH_VERDICT = grep -q '^timing: met$$' $(1)/summary.txt || \
+  { echo "$(2): timing missed or not measured, see $(1)" >&2; exit 1; }
+
+.PHONY: synth-unit synth-units
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	@rm -rf $(SYNTH_DIR)/$(TOP)_$(SYNTH_BUILD)
+	@mkdir -p $(SYNTH_DIR)/$(TOP)_$(SYNTH_BUILD)
+	@echo "synth: $(TOP), $(SYNTH_BUILD) build, log in $(SYNTH_DIR)/$(TOP)_$(SYNTH_BUILD)/synth.log"
+	@$(call SYNTH_RUN,$(TOP),$(SYNTH_FILES),$(SYNTH_SDC),$(SYNTH_DIR)/$(TOP)_$(SYNTH_BUILD)) \
+	  > $(SYNTH_DIR)/$(TOP)_$(SYNTH_BUILD)/synth.log 2>&1 || \
+	  { tail -20 $(SYNTH_DIR)/$(TOP)_$(SYNTH_BUILD)/synth.log >&2; exit 1; }
+	@cat $(SYNTH_DIR)/$(TOP)_$(SYNTH_BUILD)/summary.txt
+	@$(call SYNTH_VERDICT,$(SYNTH_DIR)/$(TOP)_$(SYNTH_BUILD),$(TOP))
+
+# Each unit run keeps going after a failure so that every unit gets a summary
+synth-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
+	@rm -rf $(SYNTH_DIR)/unit/$*
+	@mkdir -p $(SYNTH_DIR)/unit/$*
+	@echo "synth: $*, log in $(SYNTH_DIR)/unit/$*/synth.log"
+	@$(call SYNTH_RUN,$*,$(SYNTH_FILES),$(SYNTH_UNIT_SDC),$(SYNTH_DIR)/unit/$*) \
+	  > $(SYNTH_DIR)/unit/$*/synth.log 2>&1 || \
+	  { tail -5 $(SYNTH_DIR)/unit/$*/synth.log >&2; \
+	    echo "timing: not measured, synthesis stopped" >> $(SYNTH_DIR)/unit/$*/summary.txt; }
+	@cat $(SYNTH_DIR)/unit/$*/summary.txt
+
+synth-unit: $(addprefix synth-unit-,$(UNIT))
+	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=name" >&2; exit 1; }
+	@$(call SYNTH_VERDICT,$(SYNTH_DIR)/unit/$(UNIT),$(UNIT))
+
+synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+	@failed=0; \
+	for unit in $(SYNTH_UNITS); do \
+	  verdict=$$(grep -h '^timing:' $(SYNTH_DIR)/unit/$$unit/summary.txt 2>/dev/null || \
+	    echo 'timing: no summary'); \
+	  printf '%-16s %s\n' $$unit "$$verdict"; \
+	  test "$$verdict" = 'timing: met' || failed=1; \
+	done; \
+	exit $$failed
