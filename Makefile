@@ -3,6 +3,7 @@ SHELL := bash
 .DEFAULT_GOAL := help
 
 include tools/tools.mk
+include tools/synth.mk
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
@@ -29,7 +30,7 @@ VERILATOR_RUN := {dir}/sim +verilator+seed+{seed} +verilator+rand+reset+2 +veril
 .PHONY: help versions lint elab test test-verilator model coverage formal mutants synth pnr clean
 
 help:
-	@echo "targets: lint elab test test-verilator model mutants versions (coverage formal synth pnr not built yet)"
+	@echo "targets: lint elab test test-verilator model mutants versions synth synth-unit (coverage formal pnr not built yet)"
 
 versions:
 	@$(TOOL_VERSIONS)
@@ -92,7 +93,7 @@ mutants:
 	  --build '$(SIM_BUILD)' --run '$(SIM_RUN)'
 
 # NOT BUILT YET
-coverage formal synth pnr:
+coverage formal pnr:
 	@echo "$@: not built yet" >&2
 	@exit 1
 

@@ -1,0 +1,26 @@
+export PLATFORM          = asap7
+export DESIGN_NAME      ?= fb_home_slice
+export DESIGN_NICKNAME   = $(DESIGN_NAME)
+
+export SYN_DIR          := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+# A unit laid out alone takes the unit constraints
+export SDC_FILE          = $(SYN_DIR)$(if $(filter fb_home_slice,$(DESIGN_NAME)),fb_home_slice.sdc,unit.sdc)
+
+# Macros of the snoop filter, PLRU state and data buffer
+export ADDITIONAL_LEFS   = $(PLATFORM_DIR)/lef/fakeram_256x128.lef \
+                           $(PLATFORM_DIR)/lef/fakeram7_256x32.lef \
+                           $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
+                           $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
+                           $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+
+export CORNER            = WC
+export CORNERS           = WC BC
+export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export MACRO_PLACE_HALO  = 2 2
+export GDS_ALLOW_EMPTY   = fake.*
+export CORE_UTILIZATION  = 45
+export PLACE_DENSITY     = 0.55
+export SYNTH_HIERARCHICAL = 1
