@@ -42,7 +42,7 @@ module fb_mem_wtable
 
   // TABLE
   logic [WriteTableEntries-1:0] valid_q;
-  line_t line_q[WriteTableEntries];
+  line_t [WriteTableEntries-1:0] line_q;  // a CAM, so flops with one enable each, never a memory
 
   assign b_line_o = line_q[b_index_i];
 
@@ -199,8 +199,10 @@ module fb_mem_wtable
   end
 
   always_ff @(posedge clk_i) begin
-    if (alloc) begin
-      line_q[alloc_index] <= cand.line;
+    for (int unsigned entry = 0; entry < WriteTableEntries; entry++) begin
+      if (alloc && alloc_index == entry) begin
+        line_q[entry] <= cand.line;
+      end
     end
   end
 
