@@ -233,7 +233,7 @@ package fb_pkg;
     DAT_WRITE_DATA   = 3'd1,  // agent: write-unique data
     DAT_EVICT_DATA   = 3'd2,  // agent: dirty eviction data
     DAT_SNP_RESP_DATA = 3'd3,  // agent: snoop response with data to the home
-    DAT_ATOMIC_DATA  = 3'd4,  // agent: atomic operand (compare value in the upper half for CAS)
+    DAT_ATOMIC_DATA  = 3'd4,  // agent: atomic operand (CAS: compare value at the address, swap value just above)
     DAT_ATOMIC_RESULT = 3'd5  // home: old value of a far atomic
   } dat_op_e;
 
@@ -360,7 +360,7 @@ package fb_pkg;
   // Summary of snoop responses for a slot
   typedef struct packed {
     logic data_to_home;  // at least one response carried data to the home
-    logic dirty;  // that data was dirty
+    logic dirty;  // owner was dirty: data to the home, forwarded M, or kept O
     logic forwarded;  // the owner forwarded the line to the requester
     line_state_e owner_kept;  // state the owner or target kept
     logic [AgentW:0] count;  // responses received
