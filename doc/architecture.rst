@@ -1,0 +1,428 @@
+Slice architecture
+==================
+
+A Firebrat-HN slice is the point of coherence for the lines that hash to it. It
+keeps an inclusive snoop filter (SF) over the private caches of the agents, orders
+every request per line, snoops and forwards, and is the only AXI4 master for its
+lines. Everything runs on one clock (``clk_i``, about 384 MHz, 2.6 ns) and one
+active-low reset, released through ``fb_rst_sync``. The ports are described in
+the interface notes and the message rules in the protocol notes.
+
+Builds
+------
+
+One package parameter in ``fb_pkg`` selects the build, and every size derives
+from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - 
+     - Large
+     - Small
+   * - Agents
+     - 64 (6-bit id)
+     - 16 (4-bit id)
+   * - SF geometry
+     - 16 ways x 2,048 sets
+     - 8 ways x 2,048 sets
+   * - Tracker entries
+     - 96
+     - 48
+   * - Back-invalidation entries
+     - 16
+     - 16
+   * - Sharer field
+     - owner pointer, four 6-bit pointers, overflow to 16 group bits of 4 agents
+     - owner pointer, precise 16-bit vector
+   * - Data buffer slots
+     - 112
+     - 64
+
+A line address is 42 bits. The set index is line bits [10:0] and the tag the
+remaining 31 bits. Set bit 0 selects the pipe and set bits [2:1] the bank.
+
+Units
+-----
+
+::
+
+   APB4 <--> fb_cfg ---- fb_cfg_t and masks to every unit       fb_mem_if <--> AXI4
+               ^ | sweep_cmd_t                          mem_read_t ^    | R data
+               | v                                     mem_write_t |    v
+   REQ in --> fb_req_ingress -- req_info_t --> fb_tracker ---------+   fb_databuf --> DAT out
+   RSP out <------------ retry, grant, RSP ---- |   ^   dat_send_t ---->  ^  |
+                                      pipe_op_t |   | pipe_result_t       |  | dat_arrival_t
+                                                v   |                     |  v
+                          fb_sf_pipe[0], fb_sf_pipe[1] <-- pipe_op_t -- fb_backinv
+                                |  backinv_req_t ------------------------>  |
+                    snoop_job_t v                                           | snoop_job_t
+   SNP out <----------------- fb_snoop <------------------------------------+
+   RSP in  -----------------> fb_snoop --> snp_summary_t to tracker and backinv, CompAck to tracker
+   DAT in  -----------------> fb_databuf <--> fb_atomic (ALU, exclusive monitors)
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Job
+   * - fb_req_ingress
+     - Takes REQ flits and returns their credits, decodes (``req_info_t``),
+       refuses offline and malformed requests, applies the per-class admission
+       check, answers RSP_RETRY_ACK and later RSP_CREDIT_GRANT.
+   * - fb_tracker
+     - One entry per transaction (the entry index is its slot). Compares each
+       admitted line with every active entry, every back-invalidation entry and
+       the registered P5 victims, chains same-line requests, issues pipe
+       operations (``pipe_op_t``), acts on ``pipe_result_t``, queues memory
+       reads and writes, sends data (``dat_send_t``) and drives RSP out.
+   * - fb_sf_pipe
+     - Two instances, even and odd sets. Reads, corrects, compares and updates
+       the SF, decides each request by the protocol tables, and sends snoop
+       jobs, victims and monitor updates.
+   * - fb_snoop
+     - Expands ``snoop_job_t`` target sets, sends one SNP flit per cycle, counts
+       responses per slot and reports ``snp_summary_t``. Passes CompAck to the
+       tracker.
+   * - fb_backinv
+     - Sixteen back-invalidation entries and the reconfiguration sweep engine.
+   * - fb_mem_if
+     - AXI4 master with the speculative read queue, read cancel and the
+       128-entry write table.
+   * - fb_databuf
+     - One line per slot, partial-write merge, DAT out and AXI W data.
+   * - fb_atomic
+     - Far-atomic ALU and one exclusive monitor per agent.
+   * - fb_cfg
+     - APB registers, shadow and active ``fb_cfg_t``, commit, error log,
+       counters and interrupt.
+
+Directory entry
+---------------
+
+Each entry is two SECDED codewords, so an uncorrectable error in the body still
+leaves a trusted tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 60 24
+
+   * - Codeword
+     - Fields (Large)
+     - Bits
+   * - tag
+     - tag 31, state 3 (``dir_state_e``)
+     - 34 + 7 check
+   * - body
+     - owner 6, sharer field 29 (``sharer_large_t``), ``mig_t`` 4
+     - 39 + 7 check
+
+In the Small build the body holds a 4-bit owner, a 16-bit vector and ``mig_t``,
+24 data bits and 6 check bits. A way of a bank is one 256x128 macro with one
+entry per row (tag codeword in the low bits, then the body codeword). The tree
+PLRU state of a bank (15 bits Large, 7 Small) and three copies of the tag-lost
+mark sit in one 256x32 macro, forced to a macro by the RAM wrapper. The PLRU
+state has no ECC, because a corrupted value only changes the victim choice. The
+tag-lost mark is read by majority vote.
+
+A way is live while it is enabled, and after it is disabled until its drain
+sweep completes. Only live ways are selected, compared, corrected and checked.
+A newly enabled way becomes live when its initialization sweep completes.
+
+SF pipe
+-------
+
+Each pipe accepts one operation per cycle from three sources, highest priority
+first: completion passes and replays, sweep operations within their share (one
+slot in every ``sweep_share`` cycles while lookups wait, every idle slot
+otherwise), and new lookups.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - P0
+     - Arbitrate, check the bank conflict, drive address and chip enable to every
+       live way and the PLRU macro of the bank.
+   * - P1
+     - SRAM read, outputs registered.
+   * - P2
+     - SECDED decode of every tag and body codeword. Busy query to the tracker
+       (``busy_query_set_o``). P3-entry bypass.
+   * - P3
+     - Tag compare against live ways, hit vector, candidate masks, monitor
+       query. P4-entry bypass.
+   * - P4
+     - Victim select, decision table with ``fb_sharer_enc`` and
+       ``fb_migratory``, monitor update, result to the tracker, snoop job,
+       victim to ``fb_backinv``, victim line to the tracker compare.
+   * - P5
+     - Encode and write the changed ways and the PLRU state. Write back any way
+       that had a corrected error. Registered victim line for the admission
+       compare.
+   * - P6
+     - Write history, one cycle. Holds the P5 result for the bypass.
+
+Stalls and bypasses are exactly these.
+
+* P0 never issues a read to the bank that P5 writes in the same cycle. There is
+  no other stall.
+* The P3-entry bypass is a mux in front of the P3 register, so it acts in the
+  cycle in which the operation is in P2. For each way, and for the PLRU state,
+  it takes the value of the youngest older operation on the same set that is in
+  P4 (its result at the end of that cycle), in P5 or in P6, else the operation's
+  own read.
+* The P4-entry bypass is a mux in front of the P4 register, acting while the
+  operation is in P3. It takes the result of the operation one cycle ahead
+  (then in P4) when that operation is on the same set.
+* Victim candidates exclude every way that an older operation on the same set
+  in P5 or P6 hits, allocates or victimizes, and every way in the busy mask.
+  The busy mask is queried at P2 and shows every tracker entry whose first pass
+  ended at least one cycle earlier, so P5 and P6 cover the two operations it
+  cannot yet show.
+* A lookup is replayed when its P3 hit way was victimized by the operation one
+  cycle ahead, when every candidate way is busy or excluded, or when
+  ``fb_backinv`` has no free entry for a needed victim. The tracker reissues a
+  replay on the high-priority port once the cause clears.
+
+With these rules an operation sees every older write on its set: the
+operations one to four cycles ahead through the bypasses, the one five cycles
+ahead through the stall (it writes in the cycle the newer one would read), and
+anything older through the SRAM. The pipe model in the protocol notes checks
+this cycle by cycle. Reading the P3-entry bypass as a mux in the P3 cycle
+misses the operation four cycles ahead, which the model showed.
+
+The candidates are the live, allocatable ways that are neither busy nor
+excluded. Victim selection takes an invalid candidate first, else the PLRU
+choice among candidates in UX state, else the PLRU choice among all
+candidates. A way is busy while a tracker entry that hit or allocated it at its
+first pass has not completed, whether or not the way is still valid.
+
+Per-line serialization
+----------------------
+
+The tracker compares each admitted line, in the admission cycle, against every
+active entry, every valid back-invalidation entry and the P5 victim registers of
+both pipes.
+
+* A line that matches an active entry becomes the tail of that line's chain and
+  waits until the entry ahead completes. Chained requests never read
+  speculatively.
+* A line that matches a back-invalidation entry or a P5 victim waits for the
+  release of that back-invalidation.
+* A line that matches nothing issues to its pipe in the next cycle and, if it
+  reads data and speculation is on, queues a speculative read at once.
+* The victim line chosen at P4 is compared in the same cycle with every entry
+  that has not done its first pass, the request being admitted included. A match
+  waits for the back-invalidation, drops any speculative read data, and looks up
+  again. From the next cycle the victim is in the admission compare as a P5
+  victim and then as a back-invalidation entry.
+
+A tracker entry and its data buffer slot live until the transaction is
+complete: every snoop response in, all data sent, the CompAck received where one
+is due, every memory read returned (or dropped), and both W beats of every write
+accepted. The first pass writes an entry that names a superset of the holders
+once the transaction ends. Where the snoop responses change that (owner found
+clean, dirty-read flag, migratory decay, owner answered from its eviction
+buffer), the transaction makes a completion pass through its pipe.
+
+Snoops and direct transfer
+--------------------------
+
+``fb_snoop`` takes jobs from both pipes and from ``fb_backinv``, one job per
+slot at a time, and expands the target set (owner pointer, sharer pointers or
+vector, coarse groups, or every agent for a broadcast). It removes the excluded
+agent (the requester of an Upgrade served as an Upgrade) and agents that are no
+longer snoopable, and sends one SNP flit per cycle, so a broadcast takes 64
+cycles in the Large build. A job has one opcode. A forwarding opcode is only
+used when the owner is the single target, so the rest of a job never forwards.
+
+The summary per slot records whether any response carried data, whether the
+owner was dirty (dirty data, a forward in M, or kept O), whether the owner
+forwarded, and the state the owner kept. A forwarding snoop answered without a
+forward makes the tracker send the data itself.
+
+Back-invalidation and sweeps
+----------------------------
+
+A back-invalidation entry takes a line, a target set and a reason
+(``bi_reason_e``). It sends SNP_CLEAN_INVALID through ``fb_snoop``, collects
+dirty data into its own slot, writes it with the byte enables as strobes, and
+frees after both W beats are accepted.
+
+The sweep engine walks all 2,048 sets once per reconfiguration, one
+``PIPE_SWEEP`` operation per set into the pipe that owns it, and revisits a set
+until the pipe reports it complete. A sweep operation takes at most one
+back-invalidation entry. It drains valid entries of disabled ways, removes an
+offline agent from every entry that covers it, and writes newly enabled ways
+invalid. A busy way is left pending, even when it is invalid, its tracker entry
+is flagged, and the line's next chained request is held until the sweep
+operation for the set has passed P4. An invalid way can be busy because a
+CleanInvalid, WriteUnique, atomic or eviction writes its entry I at the first
+pass while its snoops may still be on their way.
+
+For the offline sweep, ``pipe_op_t.sweep_done_ways`` holds the ways already
+handled in the set. Each way is handled once, busy ways stay pending, and the
+sweep moves on once the mask is full, because an entry whose coarse group bit
+still covers the agent would otherwise be found again forever.
+
+Reconfiguration points:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Change
+     - Applied
+     - Complete when
+   * - Migratory mode, threshold
+     - next operation entering P4, both pipes
+     - at once
+   * - Class reservations
+     - next admission decision
+     - at once
+   * - Way disable
+     - allocation mask at once, the way still hits until drained
+     - drain sweep and its back-invalidations done, ``way_drained_o`` set
+   * - Way enable
+     - ``way_drained_o`` cleared, wait for ``way_power_good_i``, then the
+       initialization sweep
+     - sweep done, the way is live and allocates
+   * - Agent offline
+     - new non-eviction requests refused, monitor cleared, wait for the agent's
+       line-installing transactions, then the offline sweep
+     - sweep done, every back-invalidation in flight at its end freed, no
+       transaction of the agent left. Evictions accepted until then.
+   * - Agent online
+     - next admission, included in snoops
+     - at once
+
+A commit while another is in flight, or of an invalid configuration, is
+rejected.
+
+Memory interface and ordering
+-----------------------------
+
+Speculative and demand reads share one AR queue. A queued read can be
+cancelled, and the data of a cancelled read already issued is dropped on
+return. Every read reports its completion to the tracker, dropped or not.
+
+The write table holds the line of every write until its B response. No read and
+no second write to a line is issued while a write to it is outstanding, so a
+later read of the line returns the written data. With 128 entries the table
+covers 0.64 line writes per cycle at a 200-cycle memory, more than the
+0.5 lines per cycle that AXI W carries.
+
+Snoop data replaces memory read data in a slot, whichever arrives first, so
+the requester always gets the snoop data when a snoop returned data.
+
+Data buffer
+-----------
+
+``fb_databuf`` keeps one 64-byte line per tracker and back-invalidation slot in
+four single-port 64x256 macros, banked by slot bit 0 and flit index, so both
+flits of a line sit in different banks. Writers are AXI R, DAT in and
+``fb_atomic``, readers are DAT out, AXI W and ``fb_atomic``. AXI R and DAT in pass
+through small skid buffers and are always accepted. A partial write merges by
+reading the old flit, replacing the enabled bytes and writing the whole flit,
+because the macros have no write mask.
+
+The data buffer id for a WriteUnique or an atomic is sent only after every
+snoop response is in, and for an atomic only after the old line is in the slot,
+so incoming bytes always land on top of the data they replace. A WriteUniquePtl
+with no dirty copy on chip is written to memory with its byte strobes, without a
+merge.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Action
+   * - Request from an offline agent, malformed request
+     - RSP_COMP with err set, no state change, logged.
+   * - Flit without a credit, unexpected response or data
+     - Dropped, logged, interrupt.
+   * - Correctable directory error in a live way
+     - Corrected in place at P5, counted, location logged.
+   * - Any error in a way that is not live
+     - Ignored.
+   * - Uncorrectable body error
+     - Entry goes to a broadcast back-invalidation (SA), logged, interrupt. On
+       a busy way the entry is written SA and the broadcast follows when the
+       transaction completes.
+   * - Uncorrectable tag error
+     - Way invalidated, set marked tag-lost until reset, logged as fatal with
+       set and way, interrupt.
+   * - AXI read error
+     - Data delivered with err set, logged.
+   * - AXI write error
+     - Logged, interrupt.
+
+Reset and initialization
+------------------------
+
+Reset clears all control state. After reset every entry of every enabled way is
+written invalid and the PLRU state cleared, all banks in parallel, in 256 cycles.
+Input credits are returned only after that. APB works from the first cycle
+after reset.
+
+Budgets
+-------
+
+These are calculations. The targets are measured by the top-level tests
+``top_latency`` and ``top_stream`` of ``make test``, and by a way-disable test
+that does not exist yet.
+
+Latency from the REQ flit at the port (cycle 0) to the first SNP flit or AR at
+the port, target at most 8 cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Work
+   * - 0
+     - REQ flit registered at the port.
+   * - 1
+     - Decode, admission, tracker write, hazard compare, speculative read
+       queued.
+   * - 2
+     - P0. AR valid at the port in cycle 3 for a speculative read.
+   * - 3 to 6
+     - P1 to P4.
+   * - 7
+     - Snoop generation, first target registered.
+   * - 8
+     - SNP flit at the port.
+
+There is no spare cycle on the snoop path.
+
+Streaming read misses from 64 agents against a 120-cycle memory, target 0.45
+lines per cycle. REQ in then carries about 0.9 flits per cycle (reads and
+evictions), each pipe about 0.45 operations per cycle, and AXI R and DAT out
+about 0.9 beats per cycle. About 70 of the 96 tracker entries are busy (about
+140 cycles per read and 10 per eviction). REQ in, AXI R and DAT out must run at
+full rate with no bubble per line. Each operation writes its bank at P5, so a
+P0 issue is held one cycle when it meets a P5 write to the same bank. With four
+banks per pipe and 0.45 operations per cycle this holds roughly one issue in
+nine for a cycle, which the pipe absorbs.
+
+Way disable under random traffic, target 6,000 cycles with at least 70 percent
+of the undisturbed throughput. One sweep per pipe covers 1,024 sets, about
+3,100 cycles of slots at the default share of one slot in three. A drained way
+holds 1,024 to 2,048 valid entries, perhaps half of them dirty, so the drain
+needs 0.09 to 0.17 line writes per cycle on top of about 0.2 for live traffic,
+within the 0.5 lines per cycle of AXI W. A back-invalidation entry lives for one
+snoop round trip plus its two W beats, so 16 entries give about 0.5 per cycle.
+
+Macros in the Large build: 128 fakeram 256x128 and 8 fakeram 256x32 for the SF,
+and 4 fakeram 64x256 for the data buffer, about 0.19 mm2 in all.

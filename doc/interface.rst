@@ -1,0 +1,500 @@
+Slice interface
+===============
+
+The slice (``fb_home_slice``) has one clock, one reset, six agent channel ports,
+an AXI4 master toward memory, an APB4 slave for configuration, a per-way power
+handshake and one interrupt. Every port is synchronous to ``clk_i``. The
+protocol that runs over the agent channels is given in the protocol notes, and
+this document covers what is seen at the pins.
+
+Widths below are for the Large build, with the Small build in parentheses where
+it differs. The flit types are the default values of the type parameters
+``req_flit_t``, ``snp_flit_t``, ``rsp_flit_t`` and ``dat_flit_t``.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - Slice clock, about 384 MHz.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous active-low reset.
+   * - ``req_valid_i``, ``req_flit_i``
+     - in
+     - 1, 73 (71)
+     - REQ channel from the fabric.
+   * - ``req_credit_o``
+     - out
+     - 1
+     - REQ credit return, one credit per cycle asserted.
+   * - ``snp_valid_o``, ``snp_flit_o``
+     - out
+     - 1, 72 (68)
+     - SNP channel to the fabric.
+   * - ``snp_credit_i``
+     - in
+     - 1
+     - SNP credit return from the fabric.
+   * - ``rsp_out_valid_o``, ``rsp_out_flit_o``
+     - out
+     - 1, 40 (36)
+     - RSP channel to the fabric.
+   * - ``rsp_out_credit_i``
+     - in
+     - 1
+     - RSP out credit return.
+   * - ``rsp_in_valid_i``, ``rsp_in_flit_i``
+     - in
+     - 1, 40 (36)
+     - RSP channel from the fabric.
+   * - ``rsp_in_credit_o``
+     - out
+     - 1
+     - RSP in credit return.
+   * - ``dat_in_valid_i``, ``dat_in_flit_i``
+     - in
+     - 1, 326 (322)
+     - DAT channel from the fabric.
+   * - ``dat_in_credit_o``
+     - out
+     - 1
+     - DAT in credit return.
+   * - ``dat_out_valid_o``, ``dat_out_flit_o``
+     - out
+     - 1, 326 (322)
+     - DAT channel to the fabric.
+   * - ``dat_out_credit_i``
+     - in
+     - 1
+     - DAT out credit return.
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 master, see AXI4 master.
+   * - ``psel_i`` ... ``pslverr_o``
+     - 
+     - 
+     - APB4 slave, see APB4 slave.
+   * - ``way_drained_o``
+     - out
+     - 16 (8)
+     - Way is drained and may be powered down.
+   * - ``way_power_good_i``
+     - in
+     - 16 (8)
+     - Way SRAMs are powered and usable.
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, see the register map.
+
+Clock and reset
+---------------
+
+``rst_ni`` is asserted asynchronously and released through a two-flop
+synchronizer. Reset ends at the second rising edge of ``clk_i`` at which
+``rst_ni`` is high, and the cycle that starts at that edge is the first cycle
+after reset.
+
+The slice has one clock domain, so a reset always resets the whole slice,
+APB and AXI included. Reset clears all control state. The SF contents, the data
+buffer and every transaction in flight are lost, so the agents, the fabric and
+the memory controller's outstanding transactions must be reset with the slice.
+While reset is asserted, and in the first cycle after it, every valid and credit
+output is low and ``irq_o`` is low. No port accepts a transfer in reset. Credit
+returns and valid flits that arrive while the slice is in reset are ignored.
+
+After reset the slice initializes the SF. It writes every entry of every enabled
+way invalid and clears the replacement state, all banks in parallel, in 256
+cycles. During initialization no agent channel accepts a flit, because no input
+credit has been returned yet. The configuration after reset is the default of
+``fb_cfg_t`` (every way enabled, every agent online, migratory mode off with
+threshold 2, no class reservations, sweep share 3, speculation on).
+
+From the first cycle after reset:
+
+* APB accesses are accepted and complete normally.
+* Output credit returns (``snp_credit_i``, ``rsp_out_credit_i``,
+  ``dat_out_credit_i``) are counted.
+* ``way_drained_o`` is zero.
+
+Agent channels
+--------------
+
+Credits
+~~~~~~~
+
+Each channel is one valid bit and one flit per cycle, with a one-bit credit
+return in the opposite direction. A sender may send one flit for each credit it
+holds, and each cycle with the credit bit asserted returns one credit.
+
+* Input channels. After initialization the slice returns ``ReqCredits`` (8) on
+  REQ in, ``RspInCredits`` (8) on RSP in and ``DatInCredits`` (8) on DAT in, one
+  per cycle, the first no earlier than the cycle after initialization ends.
+  After that it returns one credit for each flit it has consumed. A flit that
+  arrives without a credit is dropped and logged as ERR_CREDIT_OVERRUN.
+* Output channels. The slice starts with no credits and counts the credits the
+  fabric returns, at most ``OutCreditMax`` (15) per channel. The fabric must not
+  return more than that. The slice never sends a flit without a credit.
+* RSP in and DAT in are consumed at one flit per cycle without depending on any
+  other channel. REQ in may be held back only by withheld credits and retry.
+* The fabric and the agents sink SNP, RSP out and DAT out without condition, and
+  return their credits without depending on any slice input.
+
+Flit fields
+~~~~~~~~~~~
+
+Fields are listed from the most significant end of each packed struct.
+
+.. list-table:: REQ flit (``fb_req_flit_t``)
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Field
+     - Width
+     - Content
+   * - ``opcode``
+     - 4
+     - ``req_op_e``, values 0 to 12. Others are malformed.
+   * - ``src``
+     - 6 (4)
+     - Requesting agent.
+   * - ``txn_id``
+     - 8
+     - Agent's transaction id, returned in every answer.
+   * - ``addr``
+     - 48
+     - Physical byte address. Bits [47:6] are the line. Bits [5:0] are used
+       only by Atomic.
+   * - ``qos``
+     - 2
+     - QoS class, used for admission and retry.
+   * - ``allow_retry``
+     - 1
+     - Set on a first send, clear on a resend after RSP_CREDIT_GRANT.
+   * - ``atomic_op``
+     - 3
+     - ``atomic_op_e`` for Atomic, values 0 to 6. Zero otherwise.
+   * - ``atomic_dword``
+     - 1
+     - Atomic operand size, set for 64 bits. Zero otherwise.
+
+.. list-table:: SNP flit (``fb_snp_flit_t``)
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Field
+     - Width
+     - Content
+   * - ``opcode``
+     - 3
+     - ``snp_op_e``.
+   * - ``tgt``
+     - 6 (4)
+     - Snooped agent.
+   * - ``slot``
+     - 7
+     - Home slot to answer to, a tracker slot (below 96 (48)) or a
+       back-invalidation slot (96 (48) and up).
+   * - ``line``
+     - 42
+     - Line address.
+   * - ``fwd_agent``
+     - 6 (4)
+     - Forwarding snoops only: the requester. Zero otherwise.
+   * - ``fwd_txn_id``
+     - 8
+     - Forwarding snoops only: the requester's ``txn_id``. Zero otherwise.
+
+.. list-table:: RSP flit (``fb_rsp_flit_t``), both directions
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Field
+     - Width
+     - Content
+   * - ``opcode``
+     - 4
+     - ``rsp_op_e``.
+   * - ``src``
+     - 6 (4)
+     - Responding agent on RSP in. Zero on RSP out.
+   * - ``tgt``
+     - 6 (4)
+     - Agent addressed on RSP out. Ignored on RSP in.
+   * - ``txn_id``
+     - 8
+     - RSP out: the request's ``txn_id``. RSP_COMP_ACK: the request's
+       ``txn_id``. Ignored on snoop responses.
+   * - ``slot``
+     - 7
+     - RSP out: the home slot (for CompAck) or the data buffer id
+       (RSP_COMP_DBID). RSP in: the snoop's or the grant's slot.
+   * - ``state``
+     - 3
+     - Granted state, or the state kept after a snoop (``line_state_e``).
+   * - ``fwd_state``
+     - 3
+     - RSP_SNP_RESP_FWDED: the state passed to the requester. Else I.
+   * - ``qos``
+     - 2
+     - RSP_RETRY_ACK and RSP_CREDIT_GRANT: the class. Else the request's
+       class on RSP out, ignored on RSP in.
+   * - ``err``
+     - 1
+     - RSP_COMP: the request was refused. Zero otherwise.
+
+.. list-table:: DAT flit (``fb_dat_flit_t``), both directions
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Field
+     - Width
+     - Content
+   * - ``opcode``
+     - 3
+     - ``dat_op_e``.
+   * - ``src``
+     - 6 (4)
+     - Sending agent. Zero from the slice.
+   * - ``tgt``
+     - 6 (4)
+     - Receiving agent on DAT out and on forwards. Ignored on DAT in.
+   * - ``txn_id``
+     - 8
+     - DAT out: the request's ``txn_id``. Forward: ``fwd_txn_id``. Ignored on
+       DAT in.
+   * - ``slot``
+     - 7
+     - DAT out and forwards: the home slot for the CompAck. DAT in: the data
+       buffer id or the snoop's slot.
+   * - ``flit_idx``
+     - 1
+     - 0 for bytes 0 to 31 of the line, 1 for bytes 32 to 63. Flit 0 is sent
+       first.
+   * - ``state``
+     - 3
+     - DAT_COMP_DATA: granted state. DAT_SNP_RESP_DATA: state kept. Else I.
+   * - ``fwd_state``
+     - 3
+     - DAT_SNP_RESP_DATA: state forwarded, or I. Else I.
+   * - ``err``
+     - 1
+     - DAT out: memory read error on this line. Zero otherwise.
+   * - ``be``
+     - 32
+     - Byte enables. All set for DAT_COMP_DATA and snoop data. Write,
+       eviction and operand data carry their own.
+   * - ``data``
+     - 256
+     - Data, byte 0 of the flit in bits [7:0].
+
+Messages at the ports
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Message
+     - Port
+     - Fields used
+   * - Any request
+     - REQ in
+     - every field of the REQ flit
+   * - Any snoop
+     - SNP out
+     - ``opcode``, ``tgt``, ``slot``, ``line``, and ``fwd_agent`` with
+       ``fwd_txn_id`` for SNP_SHARED_FWD, SNP_UNIQUE_FWD and
+       SNP_UNIQUE_FWD_CLEAN
+   * - RSP_COMP
+     - RSP out
+     - ``tgt``, ``txn_id``, ``slot``, ``state`` (Upgrade, StoreExcl), ``err``
+   * - RSP_COMP_DBID
+     - RSP out
+     - ``tgt``, ``txn_id``, ``slot`` = data buffer id
+   * - RSP_RETRY_ACK
+     - RSP out
+     - ``tgt`` = the request's ``src``, ``txn_id``, ``qos``
+   * - RSP_CREDIT_GRANT
+     - RSP out
+     - ``tgt``, ``qos``
+   * - RSP_EXCL_FAIL
+     - RSP out
+     - ``tgt``, ``txn_id``
+   * - RSP_SNP_RESP
+     - RSP in
+     - ``src``, ``slot``, ``state``
+   * - RSP_SNP_RESP_FWDED
+     - RSP in
+     - ``src``, ``slot``, ``state``, ``fwd_state``
+   * - RSP_COMP_ACK
+     - RSP in
+     - ``src``, ``txn_id``, ``slot`` of the grant
+   * - DAT_COMP_DATA
+     - DAT out
+     - ``tgt``, ``txn_id``, ``slot``, ``flit_idx``, ``state``, ``err``,
+       ``be``, ``data``
+   * - DAT_ATOMIC_RESULT
+     - DAT out
+     - ``tgt``, ``txn_id``, ``slot``, ``flit_idx``, ``err``, ``be``,
+       ``data``
+   * - DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_ATOMIC_DATA
+     - DAT in
+     - ``src``, ``slot`` = data buffer id, ``flit_idx``, ``be``, ``data``
+   * - DAT_SNP_RESP_DATA
+     - DAT in
+     - ``src``, ``slot`` of the snoop, ``flit_idx``, ``state``,
+       ``fwd_state``, ``be``, ``data``
+
+A forwarded DAT_COMP_DATA travels from the owner to the requester through the
+fabric and never appears at a slice port. Fields that a message does not use
+are zero when the slice sends them and are ignored when it receives them.
+
+AXI4 master
+-----------
+
+The slice is the only master of its lines toward the memory controller.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Value
+   * - Data width
+     - 256 bits, strobes 32 bits.
+   * - Address
+     - 48 bits, the line address shifted left by 6.
+   * - Bursts
+     - Every read and write is one 64-byte line: ``AxLEN`` 1 (two beats),
+       ``AxSIZE`` 5, ``AxBURST`` INCR.
+   * - Read id
+     - The tracker slot of the transaction (0 to 95, Small 0 to 47).
+   * - Write id
+     - The write-table index (0 to 127).
+   * - ``AxLOCK``, ``AxCACHE``, ``AxPROT``, ``AxQOS``
+     - Constant 0, 4'b0011, 3'b000 and 0.
+   * - ``WSTRB``
+     - The byte enables the line arrived with in the data buffer. Memory data,
+       merged lines and atomic results are written with every strobe set.
+   * - ``RREADY``, ``BREADY``
+     - Always high after reset.
+
+Ordering and errors:
+
+* A read is issued for one slot at a time. A read can be cancelled before it is
+  issued. The data of a cancelled read that was already issued is taken and
+  dropped.
+* No read and no second write to a line is issued while a write to that line
+  has not received its B response. A read that follows a write therefore always
+  returns the written data.
+* Reads and writes to different lines are in free order. R responses may return
+  in any order across ids, and the slice accepts them.
+* An RRESP error (SLVERR or DECERR) on either beat sets ``err`` on the data sent
+  to the requester and is logged as ERR_AXI_READ. A BRESP error is logged as
+  ERR_AXI_WRITE and raises the interrupt. No agent is told.
+
+APB4 slave
+----------
+
+The APB4 slave has a 12-bit address and 32-bit data. It answers every access
+with zero wait states (``pready_o`` high in the access phase) and sets
+``pslverr_o`` for an unmapped address or a write to a read-only register.
+``pprot_i`` is ignored and ``pstrb_i`` selects the bytes written. The slave is
+usable from the first cycle after reset, including during SF initialization.
+
+.. include:: registers.rst
+
+Way power
+---------
+
+Each SF way has its own SRAM macros, which a power controller may switch off
+once the slice reports the way drained.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Behaviour
+   * - Way disable committed
+     - The way stops allocating at once and still hits until it is drained.
+       ``way_drained_o`` for the way is set when its drain sweep and the
+       back-invalidations it caused are done.
+   * - Drained way
+     - The slice never selects the way's SRAMs and ignores their contents.
+       ``way_power_good_i`` for the way is ignored.
+   * - Way enable committed
+     - ``way_drained_o`` for the way is cleared. The slice waits until
+       ``way_power_good_i`` for the way is high, then runs the initialization
+       sweep. The way hits and allocates only after that sweep is done.
+
+``way_power_good_i`` must stay high for every way that is not drained. At reset
+the slice treats every way as powered and enabled.
+
+Interrupt
+---------
+
+``irq_o`` is a level output, high while any enabled interrupt status bit is set.
+Its sources and their clearing are given in the register map.
+
+Where requests meet
+-------------------
+
+Same line
+~~~~~~~~~
+
+* Requests to one line are served one at a time, in the order their REQ flits
+  were taken from the port. A request waits while an earlier transaction on the
+  line is in flight, and while a back-invalidation of the line is in flight.
+* A transaction on a line closes only when all its snoop responses are in, all
+  its data is sent, its CompAck has arrived (where one is due), all its memory
+  reads are back and both W beats of its writes are accepted.
+* A request taken in the same cycle in which the SF chooses its line as a
+  victim waits for that back-invalidation and then misses.
+* A retried request has no place in the line's order. Its resend is ordered by
+  the cycle in which the resend is taken.
+* Snoop and request crossings of one agent on one line have the outcomes listed
+  in the protocol notes under Crossings.
+
+Same set, same bank, same resource
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Requests to different lines are in free order, whether or not they share a
+  set, a bank or a pipe. They may complete in any order.
+* A line in the same set may be chosen as a victim while another line of the
+  set has a transaction in flight. A way held by a transaction in flight is
+  never chosen.
+* Tracker entries per QoS class follow the class reservations. The order in
+  which retried agents of one class get credit grants is round-robin, and the
+  order between classes is free.
+* Snoops of different transactions may be interleaved on SNP out. A broadcast
+  takes one flit per agent and one cycle per flit.
+* The order of DAT out flits of different transactions is free. The two flits of
+  one line are sent in order, not always back to back.
+* The order of RSP out messages of different transactions is free.
+
+Configuration
+~~~~~~~~~~~~~
+
+* A commit while another commit is in flight is rejected, reported in the
+  status register and changes nothing. It is not queued.
+* A commit of an invalid configuration (no enabled way, class reservations
+  above the tracker size, threshold 0) is rejected the same way.
+* An agent offline commit refuses the agent's new requests other than
+  evictions from the next request on. Requests admitted before it finish
+  normally.
+* Requests never fail or are retried because of a way commit. They only see
+  the capacity change.

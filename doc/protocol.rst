@@ -1,0 +1,1122 @@
+Coherence protocol
+==================
+
+Firebrat-HN is the home of every line that hashes to its slice. The home keeps
+an inclusive snoop filter (SF) over the private caches of the agents and
+serializes all requests to a line in the order they arrive at the REQ port.
+Agents hold lines in MOESI states. The home answers each request after it has
+looked up the SF, snooped the agents that may hold the line, and collected or
+forwarded the data. Messages travel on four credited channels (REQ, SNP, RSP,
+DAT), whose ports and fields are given in the interface notes.
+
+The decisions below are binding for the RTL, the reference model and the agent
+bus-functional models.
+
+Line states
+-----------
+
+Agent states
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - State
+     - Meaning
+     - May do without asking the home
+   * - I
+     - No copy.
+     - Nothing.
+   * - S
+     - Clean or dirty copy that other agents may share. Not responsible for
+       the data.
+     - Read. Evict with EvictClean.
+   * - E
+     - Only copy, equal to memory.
+     - Read, write (becomes M). Evict with EvictClean.
+   * - M
+     - Only copy, dirty.
+     - Read, write. Evict with EvictDirty.
+   * - O
+     - Dirty copy, shared. Responsible for writing it back.
+     - Read. Evict with EvictDirty.
+
+An agent that evicts a line moves it into an eviction buffer (EB) and keeps it
+there until the home answers the eviction. The EB state is the line state at
+eviction (EB_M, EB_O, EB_E or EB_S), or EB_I once the EB has answered a snoop.
+An EB in EB_I holds no data that the home needs.
+
+Directory states
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - State
+     - Meaning
+   * - I
+     - Entry free. A line with no entry (a miss) is held by no agent, except in
+       a tag-lost set.
+   * - SC
+     - Clean sharers, memory current. The sharer field names them.
+   * - SD
+     - An owner that may hold the line dirty (O), plus sharers in S. The owner
+       pointer names the owner, which is the designated forwarder.
+   * - UX
+     - One unique owner in E or M, named by the owner pointer.
+   * - SA
+     - Shared by all. Written after an uncorrectable error in the entry body.
+       Any agent may hold the line, and dirty data may be anywhere.
+
+An entry *names* an agent precisely when the agent is the owner pointer, one of
+the four sharer pointers (Large build) or a bit of the precise sharer vector
+(Small build). An entry *covers* an agent when it names it or when a coarse
+group bit includes it (Large build after pointer overflow). The *holders* of an
+entry are every agent it covers. SA covers every agent.
+
+The SF entry and the tracker entry of a transaction in flight together name a
+superset of the agents that hold the line. Once a transaction completes, the
+entry alone does.
+
+Messages
+--------
+
+Requests
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 14 46
+
+   * - Request (opcode)
+     - Agent state when sent
+     - CompAck
+     - Answers the requester can get
+   * - ReadShared (REQ_READ_SHARED)
+     - I
+     - yes
+     - DAT_COMP_DATA with S or E
+   * - ReadUnique (REQ_READ_UNIQUE)
+     - I
+     - yes
+     - DAT_COMP_DATA with E or M
+   * - Upgrade (REQ_UPGRADE)
+     - S, O
+     - yes
+     - RSP_COMP with E or M (the agent keeps its data), or DAT_COMP_DATA with
+       E or M
+   * - EvictClean (REQ_EVICT_CLEAN)
+     - S, E (line moves to the EB)
+     - no
+     - RSP_COMP
+   * - EvictDirty (REQ_EVICT_DIRTY)
+     - M, O (line moves to the EB)
+     - no
+     - RSP_COMP, or RSP_COMP_DBID followed by two DAT_EVICT_DATA flits from
+       the agent
+   * - ReadOnce (REQ_READ_ONCE)
+     - I
+     - no
+     - DAT_COMP_DATA with I
+   * - WriteUniqueFull (REQ_WRITE_UNIQUE_FULL)
+     - I
+     - no
+     - RSP_COMP_DBID followed by two DAT_WRITE_DATA flits, every byte enable
+       set
+   * - WriteUniquePtl (REQ_WRITE_UNIQUE_PTL)
+     - I
+     - no
+     - RSP_COMP_DBID followed by two DAT_WRITE_DATA flits
+   * - CleanShared (REQ_CLEAN_SHARED)
+     - any
+     - no
+     - RSP_COMP
+   * - CleanInvalid (REQ_CLEAN_INVALID)
+     - any
+     - no
+     - RSP_COMP
+   * - ReadExcl (REQ_READ_EXCL)
+     - any
+     - yes
+     - DAT_COMP_DATA with S
+   * - StoreExcl (REQ_STORE_EXCL)
+     - any
+     - on success
+     - RSP_EXCL_FAIL, RSP_COMP with E or M, or DAT_COMP_DATA with E or M
+   * - Atomic (REQ_ATOMIC)
+     - any
+     - no
+     - RSP_COMP_DBID, two DAT_ATOMIC_DATA flits from the agent, then two
+       DAT_ATOMIC_RESULT flits
+
+Every request can also be answered with RSP_RETRY_ACK (not admitted, see
+Retry) or with RSP_COMP and err set (refused, nothing changed).
+
+Snoops
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Snoop (opcode)
+     - Purpose
+   * - SNP_SHARED
+     - Keep at most a shared copy. Dirty data goes to the home.
+   * - SNP_CLEAN_SHARED
+     - Keep the line but clean it. Dirty data goes to the home.
+   * - SNP_UNIQUE
+     - Invalidate. Dirty data goes to the home.
+   * - SNP_CLEAN_INVALID
+     - Invalidate. Dirty data goes to the home. Used by back-invalidations,
+       broadcasts and CleanInvalid.
+   * - SNP_SHARED_FWD
+     - Forward a shared copy to the requester (fwd_agent, fwd_txn_id).
+   * - SNP_UNIQUE_FWD
+     - Forward the line to the requester, M if dirty and E if clean, and keep
+       nothing.
+   * - SNP_UNIQUE_FWD_CLEAN
+     - Migratory grant. Forward the line to the requester as E, keep nothing,
+       send dirty data to the home.
+
+Responses and data
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 16 56
+
+   * - Message
+     - Direction
+     - Use
+   * - RSP_COMP
+     - home to agent
+     - Request done without data. ``state`` is the granted state for an
+       Upgrade or StoreExcl. With ``err`` set, the request was refused.
+   * - RSP_COMP_DBID
+     - home to agent
+     - Send the write, eviction or operand data to ``slot``.
+   * - RSP_RETRY_ACK
+     - home to agent
+     - Request not admitted. Wait for a credit grant of class ``qos``.
+   * - RSP_CREDIT_GRANT
+     - home to agent
+     - Resend one retried request of class ``qos``.
+   * - RSP_EXCL_FAIL
+     - home to agent
+     - StoreExcl failed, nothing changed.
+   * - RSP_SNP_RESP
+     - agent to home
+     - Snoop answered without data. ``state`` is the state kept.
+   * - RSP_SNP_RESP_FWDED
+     - agent to home
+     - Snoop answered, line forwarded to the requester. ``state`` is the
+       state kept, ``fwd_state`` the state passed.
+   * - RSP_COMP_ACK
+     - agent to home
+     - The requester has its grant. ``slot`` is the home slot of the grant.
+   * - DAT_COMP_DATA
+     - home or owner to requester
+     - Grant with data, two flits. ``state`` is the granted state.
+   * - DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_ATOMIC_DATA
+     - agent to home
+     - Data after RSP_COMP_DBID, two flits, byte enables in ``be``.
+   * - DAT_SNP_RESP_DATA
+     - agent to home
+     - Snoop answered with dirty data, two flits. ``state`` is the state kept,
+       ``fwd_state`` is S or E when the agent also forwarded and I otherwise.
+   * - DAT_ATOMIC_RESULT
+     - home to agent
+     - Old value of a far atomic, two flits.
+
+Every data message is two flits, ``flit_idx`` 0 then 1. A snoop response is one
+RSP flit or one two-flit DAT message, never both.
+
+Agent rules
+-----------
+
+The home relies on these rules, and the agent models of the testbench follow
+them.
+
+* An agent sinks SNP, RSP and DAT flits without condition. It never waits for
+  one of its own requests to finish before it answers a snoop.
+* An agent has at most one request outstanding per line, evictions included.
+* An agent never drops a line silently. S and E lines leave by EvictClean, M and
+  O lines by EvictDirty.
+* An agent keeps an evicted line in its EB until the home answers the eviction,
+  and answers snoops for that line from the EB.
+* Once the EB has answered a snoop, it is EB_I. If the home then asks for the
+  eviction data (RSP_COMP_DBID), the agent sends both DAT_EVICT_DATA flits with
+  every byte enable clear, so the home writes nothing.
+* An agent that receives DAT_COMP_DATA takes its data and granted state,
+  whatever it held before. An agent that sent Upgrade or StoreExcl therefore
+  accepts data when the home serves the request as a ReadUnique.
+* An agent that receives RSP_COMP for an Upgrade or StoreExcl keeps its own
+  data and takes the granted state.
+* The requester answers every grant of ReadShared, ReadUnique, Upgrade, ReadExcl
+  and a successful StoreExcl with RSP_COMP_ACK carrying the grant's ``slot``, and
+  only after it has taken the data or state. No CompAck follows an error, a
+  retry, RSP_EXCL_FAIL or any other request.
+* After RSP_COMP_DBID the agent sends both data flits to ``slot``, flit 0 first.
+* An agent resends a request refused with RSP_RETRY_ACK only after a credit
+  grant of its class, with ``allow_retry`` clear, and at most one resend per
+  grant.
+* Each StoreExcl is preceded by a ReadExcl to the same line. A ReadExcl arms the
+  monitor, and a StoreExcl without one fails or succeeds as the monitor stands.
+
+Agent transitions
+-----------------
+
+Requests and grants
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 62
+
+   * - Event
+     - From
+     - Outcome at the agent
+   * - Load miss
+     - I
+     - Send ReadShared. DAT_COMP_DATA gives S or E. Send CompAck.
+   * - Store miss
+     - I
+     - Send ReadUnique. DAT_COMP_DATA gives E or M. Send CompAck, then write
+       (M).
+   * - Store hit
+     - S, O
+     - Send Upgrade. RSP_COMP or DAT_COMP_DATA gives E or M. Send CompAck, then
+       write (M).
+   * - Store hit
+     - E, M
+     - Write, M. No message.
+   * - Evict
+     - S, E
+     - Send EvictClean, line to the EB, state I. RSP_COMP frees the EB.
+   * - Evict
+     - M, O
+     - Send EvictDirty, line to the EB, state I. RSP_COMP frees the EB.
+       RSP_COMP_DBID makes the agent send the EB data (byte enables set for
+       EB_M and EB_O, clear for EB_I) and free the EB.
+   * - Error response
+     - any
+     - Nothing changes. The request is over.
+
+Snoops on a cached line
+~~~~~~~~~~~~~~~~~~~~~~~
+
+"data" means DAT_SNP_RESP_DATA to the home with the kept state, and "resp"
+means RSP_SNP_RESP with the kept state. A forward is DAT_COMP_DATA sent to
+``fwd_agent`` with ``txn_id`` = ``fwd_txn_id`` and ``slot`` = the snoop's slot,
+answered to the home with RSP_SNP_RESP_FWDED.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 16 16 16 14
+
+   * - Snoop
+     - M
+     - O
+     - E
+     - S
+     - I
+   * - SNP_SHARED
+     - S, data
+     - S, data
+     - S, resp
+     - S, resp
+     - resp I
+   * - SNP_CLEAN_SHARED
+     - E, data
+     - S, data
+     - E, resp
+     - S, resp
+     - resp I
+   * - SNP_UNIQUE, SNP_CLEAN_INVALID
+     - I, data
+     - I, data
+     - I, resp
+     - I, resp
+     - resp I
+   * - SNP_SHARED_FWD
+     - O, forward S
+     - O, forward S
+     - S, forward S
+     - S, forward S
+     - resp I
+   * - SNP_UNIQUE_FWD
+     - I, forward M
+     - I, forward M
+     - I, forward E
+     - I, forward E
+     - resp I
+   * - SNP_UNIQUE_FWD_CLEAN
+     - I, forward E, data (fwd_state E)
+     - I, forward E, data (fwd_state E)
+     - I, forward E
+     - I, forward E
+     - resp I
+
+An agent in I never forwards. The home then supplies the data itself.
+
+Snoops on an eviction buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every snoop answered from an EB leaves the EB in EB_I and reports kept state I.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 24 22
+
+   * - Snoop
+     - EB_M, EB_O
+     - EB_E, EB_S
+     - EB_I
+   * - SNP_SHARED, SNP_CLEAN_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID
+     - data (I)
+     - resp I
+     - resp I
+   * - SNP_SHARED_FWD
+     - forward S, data (I, fwd_state S)
+     - forward S, fwded (I, S)
+     - resp I
+   * - SNP_UNIQUE_FWD, SNP_UNIQUE_FWD_CLEAN
+     - forward E, data (I, fwd_state E)
+     - forward E, fwded (I, E)
+     - resp I
+
+The forwarded copy from an EB is always clean, because the dirty data goes to
+the home in the same answer.
+
+Home rules
+----------
+
+Serialization
+~~~~~~~~~~~~~
+
+Requests to one line are served one at a time, in the order in which they were
+admitted at the REQ port. A request whose line has a transaction in flight
+waits in that line's chain. A request whose line is under back-invalidation
+waits until that back-invalidation has written its data and freed. A
+transaction completes when every snoop response is in, all data is delivered,
+the CompAck has arrived where one is due, every memory read it issued has
+returned and both W beats of every memory write it made are accepted. Only then
+does the next request of the chain look up the SF.
+
+Snoop targets
+~~~~~~~~~~~~~
+
+* Shared-type requests (ReadShared, ReadExcl, ReadOnce, CleanShared) snoop only
+  the owner of an SD or UX entry. Sharers are clean and keep their copies.
+* Unique-type requests (ReadUnique, Upgrade served as a ReadUnique, StoreExcl,
+  WriteUniqueFull, WriteUniquePtl, CleanInvalid, Atomic) snoop every holder.
+* The requester is a holder like any other. It is left out of the targets only
+  for an Upgrade (or StoreExcl) served as an Upgrade. In every other case an
+  entry that names or covers the requester gets it snooped, so dirty data the
+  requester holds reaches the home before the request is served.
+* A forwarding snoop is sent only when its target is the owner, the owner is
+  not the requester, and the owner is the only target. Otherwise the job uses
+  the non-forwarding opcode (SNP_SHARED for SNP_SHARED_FWD, SNP_UNIQUE for
+  SNP_UNIQUE_FWD and SNP_UNIQUE_FWD_CLEAN) for every target, and the home
+  supplies the data after all responses are in.
+* Broadcasts (tag-lost misses, SA entries) go to every snoopable agent, the
+  requester included.
+
+Data and grants
+~~~~~~~~~~~~~~~
+
+* Every data message that reaches the home in a snoop response is written to
+  memory with its byte enables as strobes. The slot of the snooping
+  transaction always accepts it.
+* When the home supplies data after snoops, it sends the snoop data if a snoop
+  returned data and the memory data otherwise. Snoop data replaces memory data
+  in the slot, whichever arrives first.
+* A grant with data from the home is never M, because the home has written any
+  dirty data to memory. Only an owner forwarding on SNP_UNIQUE_FWD passes M.
+* The home sends a unique grant (ReadUnique, Upgrade, StoreExcl) only after
+  every snoop response of the transaction is in. A forwarded unique grant comes
+  from the only other holder, which gives up the line as it forwards.
+* If a forwarding snoop comes back without a forward (the owner answered I),
+  the home supplies the data itself, with the state the forward would have
+  given (S for SNP_SHARED_FWD, E for the unique forwards).
+* A requester that got E or M by a unique forward may write before the old
+  owner's dirty data reaches the home. The home still writes that older data to
+  memory. This is safe, because the requester now holds the line dirty and the
+  line's chain stays closed until the snoop response is in.
+
+Home transitions
+----------------
+
+R is the requester and O the owner pointer of an SD or UX entry. "Holders" are
+all agents the entry covers (the requester included where it is covered). Each
+table row gives the snoop the first pass sends, where the data comes from, the
+granted state and the entry the first pass writes. Where a completion pass
+follows, the entry is adjusted again from the snoop summary (see Completion
+pass). A request that allocates on a miss may victimize another line (see
+Victims). SA entries and tag-lost sets follow their own rules and are not
+repeated in these tables.
+
+ReadShared and ReadExcl
+~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 16 10 28
+
+   * - Entry
+     - Snoop
+     - Data to R
+     - Grant
+     - Entry after the first pass
+   * - miss
+     - none
+     - memory
+     - E (ReadExcl S)
+     - UX, owner R (ReadExcl SC {R})
+   * - SC
+     - none
+     - memory
+     - S
+     - SC, sharers + R
+   * - SD or UX, O not R
+     - SNP_SHARED_FWD to O
+     - forwarded by O
+     - S
+     - SD, owner O, sharers + R, then completion pass
+   * - SD or UX, O not R, migratory grant, holders other than R = {O}, R not
+       covered
+     - SNP_UNIQUE_FWD_CLEAN to O
+     - forwarded by O
+     - E
+     - UX, owner R, mig_grant set
+   * - SD, O not R, migratory grant, any other case
+     - SNP_UNIQUE to every holder
+     - home after responses
+     - E
+     - UX, owner R, mig_grant set
+   * - SD or UX, O = R (ReadExcl from an owner)
+     - SNP_SHARED to R
+     - home after responses
+     - S
+     - SC, sharers + R
+
+The migratory grant applies to ReadShared only, when migratory mode is on and
+the entry counter has reached the threshold. ReadExcl never grants E, so every
+agent that writes after a ReadExcl goes through an Upgrade or StoreExcl and
+clears the other monitors. ReadExcl arms the requester's monitor (MON_ARM) at
+its first pass. A ReadShared that grants E clears every other monitor on the
+line (MON_CLEAR_LINE).
+
+ReadUnique
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 20 10 20
+
+   * - Entry
+     - Snoop
+     - Data to R
+     - Grant
+     - Entry after the first pass
+   * - miss
+     - none
+     - memory
+     - E
+     - UX, owner R
+   * - SC
+     - SNP_UNIQUE to every holder
+     - memory, after responses
+     - E
+     - UX, owner R
+   * - SD or UX, holders other than R = {O}, R not covered
+     - SNP_UNIQUE_FWD to O
+     - forwarded by O
+     - M or E (owner)
+     - UX, owner R
+   * - SD or UX, any other case
+     - SNP_UNIQUE to every holder
+     - home after responses
+     - E
+     - UX, owner R
+
+ReadUnique clears every other monitor on the line.
+
+Upgrade and StoreExcl
+~~~~~~~~~~~~~~~~~~~~~
+
+An Upgrade is served as an Upgrade only when the entry names R precisely (owner,
+sharer pointer or precise vector bit). A requester covered only by a coarse
+group bit, a miss and an SA entry all make it a ReadUnique, answered with data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 12 12 20
+
+   * - Entry
+     - Snoop
+     - Answer
+     - Grant
+     - Entry after the first pass
+   * - names R precisely
+     - SNP_UNIQUE to every holder except R
+     - RSP_COMP after responses
+     - M if O = R, else E
+     - UX, owner R
+   * - any other case
+     - as ReadUnique
+     - DAT_COMP_DATA
+     - as ReadUnique
+     - UX, owner R
+
+A StoreExcl first checks the requester's monitor. If the monitor is not armed
+on this line, the home answers RSP_EXCL_FAIL and changes nothing (no snoop, no
+entry write, no monitor change, no CompAck). If it is armed, the StoreExcl is
+served exactly as an Upgrade by the table above. Upgrade and a successful
+StoreExcl clear every other monitor on the line. The requester's own monitor
+stays armed.
+
+EvictClean and EvictDirty
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Request and entry
+     - Answer
+     - Entry after the first pass
+   * - EvictClean, entry names R
+     - RSP_COMP
+     - R removed. UX becomes I. SD with O = R becomes SC, or I without
+       sharers. SC without sharers becomes I.
+   * - EvictClean, any other case
+     - RSP_COMP
+     - unchanged
+   * - EvictDirty, O = R (SD or UX)
+     - RSP_COMP_DBID, then two DAT_EVICT_DATA flits written to memory with
+       their byte enables as strobes
+     - R removed as owner. UX becomes I. SD becomes SC, or I without sharers.
+   * - EvictDirty, entry names R but O is not R
+     - RSP_COMP, no data
+     - R removed
+   * - EvictDirty, any other case (stale after a crossing snoop, coarse cover,
+       miss)
+     - RSP_COMP, no data
+     - unchanged
+
+Data is asked for only when the owner pointer names the evicting agent. A
+coarse group bit or a sharer pointer never makes the home take eviction data,
+because an agent in M or O is always the owner. Evictions never snoop, never
+allocate and send no CompAck.
+
+ReadOnce and CleanShared
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 30 20
+
+   * - Entry
+     - Snoop
+     - Answer
+     - Entry after the first pass
+   * - miss
+     - none
+     - ReadOnce: DAT_COMP_DATA I from memory. CleanShared: RSP_COMP.
+     - no entry
+   * - SC
+     - none
+     - as for a miss
+     - unchanged
+   * - SD or UX
+     - SNP_CLEAN_SHARED to O (also when O = R)
+     - ReadOnce: DAT_COMP_DATA I, snoop data or memory. CleanShared: RSP_COMP
+       after responses and after the W beats of any collected data.
+     - unchanged, then completion pass
+
+CleanInvalid, WriteUniqueFull, WriteUniquePtl and Atomic
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These requests leave no cached copy. None of them allocates an entry. On a hit
+the first pass writes the entry I, and the tracker entry covers the holders
+until their snoop responses are in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 24 58
+
+   * - Request
+     - Snoop on a hit
+     - Answer
+   * - CleanInvalid
+     - SNP_CLEAN_INVALID to every holder
+     - RSP_COMP after all responses and after both W beats of any collected
+       data. On a miss RSP_COMP at once.
+   * - WriteUniqueFull, WriteUniquePtl
+     - SNP_UNIQUE to every holder
+     - RSP_COMP_DBID after all responses (at once on a miss). The write data is
+       merged over any snoop data in the slot and the whole line is written. If
+       no snoop returned data, the write goes to memory with the flits' byte
+       enables as strobes.
+   * - Atomic
+     - SNP_UNIQUE to every holder
+     - RSP_COMP_DBID once all responses are in and the old line (snoop data,
+       else memory) is in the slot. The operand flits are applied to the old
+       line, DAT_ATOMIC_RESULT returns the old value and the new line is
+       written to memory.
+
+WriteUniqueFull, WriteUniquePtl and Atomic clear every other monitor on the
+line. CleanInvalid changes no monitor.
+
+Completion pass
+~~~~~~~~~~~~~~~
+
+The tracker sends a transaction through its pipe a second time, after its snoop
+summary is complete, in these cases only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 46
+
+   * - First pass
+     - Summary
+     - Entry update
+   * - SNP_SHARED_FWD (ReadShared, ReadExcl)
+     - owner kept S
+     - SC. The owner becomes a sharer, R stays a sharer.
+   * -
+     - owner kept O
+     - SD unchanged, dirty-read flag set.
+   * -
+     - owner kept I
+     - Owner removed, SC with the sharers and R. Any data was written to
+       memory. If nothing was forwarded, the home sends R the data with S.
+   * - SNP_CLEAN_SHARED (ReadOnce, CleanShared)
+     - owner kept E
+     - UX unchanged.
+   * -
+     - owner kept S
+     - SC. The owner becomes a sharer.
+   * -
+     - owner kept I
+     - Owner removed. SC with the remaining sharers, or I without any.
+   * - Any snoop of the owner of a UX entry with mig_grant set, for a
+       requester other than that owner
+     - owner was clean
+     - Counter decremented (saturating at 0). mig_grant cleared, unless the
+       request was itself a new migratory grant.
+   * -
+     - owner was dirty
+     - mig_grant cleared, unless the request was itself a new migratory grant.
+
+The owner was dirty when it sent data to the home, forwarded M, or kept O.
+fb_snoop reports this in ``snp_summary_t.dirty``.
+
+SA entries
+~~~~~~~~~~
+
+An uncorrectable error in an entry body makes the entry SA, because its holders
+are no longer known.
+
+* If the way is not busy, the entry goes at once to a back-invalidation entry
+  with a broadcast SNP_CLEAN_INVALID (reason BI_UNCORR), and the way is freed.
+  A lookup that hit the way waits for that back-invalidation and looks up
+  again, so it then misses.
+* If the way is busy, the way is written SA with its tag kept. The transaction
+  holding it finishes with what its first pass decided, and a completion pass
+  that finds SA leaves it SA. When the transaction completes, the tracker issues
+  PIPE_BI_RETIRE for the line before it releases the chain, and the entry moves
+  to a broadcast back-invalidation as above.
+* A lookup that hits an SA entry is handled like a lookup that found the error.
+
+Every agent answers the broadcast per the snoop tables, and all dirty data is
+written to memory, so no line is lost.
+
+Tag-lost sets
+~~~~~~~~~~~~~
+
+An uncorrectable tag error loses the line address. The way is invalidated, the
+set is marked tag-lost until reset, and agents may still hold lines of that set
+that no entry covers.
+
+* Every request that misses in a tag-lost set, apart from EvictClean and
+  EvictDirty, first broadcasts SNP_CLEAN_INVALID for its own line (the requester
+  included). Dirty data is written to memory. The request is then served as a
+  miss, with the snoop data, else memory, as its data.
+* An EvictDirty that misses in a tag-lost set gets RSP_COMP_DBID, and its data
+  is written with its byte enables as strobes. If a broadcast had already
+  reached the agent's EB, the byte enables are clear and nothing is written.
+* An EvictClean that misses gets RSP_COMP as anywhere else.
+
+An Upgrade from a dirty owner whose entry was lost is thus served as a
+ReadUnique, and the broadcast collects the requester's own dirty data before the
+home supplies the line.
+
+A weakness remains, found by reasoning and not covered by any check. The offline
+sweep works from entries, so it cannot find a line whose tag was lost. An agent
+taken offline after an uncorrectable tag error may therefore still hold such a
+line. The error is logged as fatal, and the slice and its agents must be reset.
+
+Victims and back-invalidation
+-----------------------------
+
+ReadShared, ReadExcl, ReadUnique and an Upgrade or StoreExcl served as a
+ReadUnique allocate an entry on a miss. If the set has no free live way, a
+victim is chosen (see the architecture notes) and its entry moves to a
+back-invalidation entry. The back-invalidation sends SNP_CLEAN_INVALID to every
+holder of the victim (a broadcast for SA), writes any dirty data to memory and
+frees after both W beats are accepted. A request to the victim line waits until
+then. The allocating request does not wait for its victim.
+
+Sweeps
+~~~~~~
+
+The sweep engine visits every set once per reconfiguration. For each live way it
+does one of the following, taking one back-invalidation entry per visit.
+
+* Way drain. A valid entry in a disabled way moves to a back-invalidation entry
+  (BI_DRAIN) with all its holders, and the way is written I.
+* Agent offline. An entry that covers the agent gets a back-invalidation of that
+  agent alone (BI_OFFLINE, SNP_CLEAN_INVALID). The agent is removed from the
+  entry where it is named. A coarse group bit stays, so the entry still names a
+  superset.
+* Way initialization. The newly enabled way is written I in every set.
+
+A busy way is left pending, the tracker entry holding it is flagged, and the
+next request of that line's chain is held until the sweep operation for the set
+has passed P4. A transaction holds the way it hit or allocated until it
+completes, also when its first pass wrote the entry I (CleanInvalid, WriteUnique,
+Atomic, EvictClean, EvictDirty). The sweep leaves such a way pending although it
+is invalid, because the transaction may still be snooping agents that its first
+pass removed from the entry. For the offline sweep, the sweep operation carries a mask of the
+ways already handled in the current set (``pipe_op_t.sweep_done_ways``). Each
+way is handled once per offline sweep, busy ways stay pending, and the sweep
+moves to the next set once the mask holds every live way. Without the mask an
+entry whose coarse bit still covers the agent would be visited forever.
+
+Crossings
+---------
+
+A crossing is a snoop and a request of the same agent for the same line, in
+flight at the same time. Agents answer snoops from what they hold when the
+snoop arrives. These crossings are legal, with these outcomes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Crossing
+     - Outcome
+   * - Any snoop meets the agent's pending EvictClean or EvictDirty
+     - Answered from the EB (state I, dirty data to the home). The eviction
+       later gets RSP_COMP without data, because the entry no longer names the
+       agent as owner. In a tag-lost set it may get RSP_COMP_DBID, and the
+       data goes with every byte enable clear.
+   * - SNP_SHARED_FWD meets the owner's EvictDirty (a ReadShared racing the
+       writeback)
+     - The owner forwards a clean S copy to the requester and sends its dirty
+       data to the home (DAT_SNP_RESP_DATA, state I, fwd_state S). The
+       completion pass removes the owner, the entry becomes SC.
+   * - SNP_UNIQUE_FWD_CLEAN meets the owner's EvictDirty (a migratory grant
+       racing the writeback)
+     - The owner forwards E and sends its dirty data to the home. The entry is
+       UX with the requester as owner, and the eviction gets RSP_COMP.
+   * - SNP_UNIQUE or SNP_CLEAN_INVALID meets the agent's pending Upgrade
+     - The agent goes to I. The Upgrade no longer finds itself named and is
+       served as a ReadUnique, answered with DAT_COMP_DATA.
+   * - SNP_SHARED_FWD meets the pending Upgrade of the owner (O)
+     - The owner forwards S and stays O. Its Upgrade is then served as an
+       Upgrade with grant M.
+   * - Any snoop meets a pending request sent from I
+     - The agent answers RSP_SNP_RESP with I. This happens when a coarse group
+       bit or a broadcast covers the agent.
+   * - Any snoop meets a pending CleanShared, CleanInvalid, ReadExcl, StoreExcl
+       or Atomic sent from a cached state
+     - The agent answers from its current state. The request is then served
+       against the entry as it stands.
+   * - A snoop of a later transaction overtakes the RSP_COMP of a CleanShared,
+       EvictClean or EvictDirty on the way to the agent
+     - The agent answers from its current state or EB. The late RSP_COMP
+       changes nothing else.
+
+No other crossing can occur. A grant that needs CompAck keeps the line's chain
+closed until the CompAck arrives, so no snoop of a later transaction can reach
+the requester before its grant. After RSP_COMP_DBID no snoop for the line is in
+flight, because every earlier transaction has collected its responses and no
+later one has started.
+
+Unexpected messages
+-------------------
+
+The home drops a message that no transaction expects and logs
+ERR_UNEXPECTED_MSG. Nothing else changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Message
+     - Dropped when
+   * - RSP_SNP_RESP, RSP_SNP_RESP_FWDED
+     - the slot has no snoop response outstanding
+   * - DAT_SNP_RESP_DATA
+     - the slot has no snoop response outstanding, or the flit index repeats
+   * - RSP_COMP_ACK
+     - the slot is not waiting for a CompAck
+   * - DAT_EVICT_DATA, DAT_WRITE_DATA, DAT_ATOMIC_DATA
+     - the slot has not sent RSP_COMP_DBID for a request of that type, or both
+       flits are already in
+   * - RSP_COMP, RSP_COMP_DBID, RSP_RETRY_ACK, RSP_CREDIT_GRANT, RSP_EXCL_FAIL,
+       DAT_COMP_DATA, DAT_ATOMIC_RESULT, or an undefined opcode, arriving at
+       the slice
+     - always
+
+The home does not check which agent answered a snoop or whether its kept state
+fits the snoop table. A flit that arrives without a credit is dropped and logged
+as ERR_CREDIT_OVERRUN instead. Agents treat an unexpected message as a fatal
+error.
+
+Migratory detection
+-------------------
+
+Each entry has a 2-bit counter, a dirty-read flag and a migratory-grant flag
+(``mig_t``). They are zero when the entry is allocated and are kept as long as
+the entry is valid.
+
+* A ReadShared answered by an owner that kept O (it was dirty) sets the
+  dirty-read flag in the completion pass.
+* An Upgrade from an agent other than the owner, in SD with the dirty-read flag
+  set, increments the counter (saturating at 3) and clears the flag. This
+  counts whether the Upgrade is served as an Upgrade or as a ReadUnique.
+* When migratory mode is on and the counter has reached the threshold (1 to 3),
+  a ReadShared that finds an owner other than the requester gets the migratory
+  grant (SNP_UNIQUE_FWD_CLEAN, or SNP_UNIQUE when there are other holders). The
+  requester gets E, the entry becomes UX with mig_grant set.
+* When a later request of another agent snoops the grantee and finds it clean,
+  the grant was wasted and the counter decrements (see Completion pass).
+
+Because the prior owner forwards E and writes its dirty data back through the
+home, the grantee is clean until it writes. A grantee that only reads is
+therefore found clean, and the counter decays on read-mostly lines.
+
+Exclusive monitors
+------------------
+
+The home keeps one monitor per agent, a line address and a valid bit.
+
+* ReadExcl arms the requester's monitor on its line at the first pass.
+* StoreExcl succeeds only if the requester's monitor is armed on its line.
+* Every grant of E or M to an agent (ReadShared granting E, ReadUnique, Upgrade,
+  a successful StoreExcl, a migratory grant) and every write of the line at the
+  home (WriteUniqueFull, WriteUniquePtl, every Atomic) clears the monitors of
+  all other agents on that line.
+* Taking an agent offline clears its monitor.
+
+Monitors are checked and updated at P4, so the order between a StoreExcl and a
+clearing request on the same line is the order of the line's chain.
+
+Far atomics
+-----------
+
+The request carries the operation (``atomic_op``), the operand size
+(``atomic_dword`` set for 64 bits) and the byte address of the operand, which
+must be naturally aligned. Compare-swap must be aligned to twice the operand
+size. A misaligned atomic is malformed and gets RSP_COMP with err set.
+
+* The agent sends two DAT_ATOMIC_DATA flits. The operand sits in its own byte
+  lanes of the flit that holds the address (flit 0 for offsets 0 to 31). For
+  compare-swap the compare value sits at the address and the swap value in the
+  operand-sized lanes just above it. The other flit carries every byte enable
+  clear.
+* The home applies the operation to the old line. Add wraps. Swap writes the
+  operand. Compare-swap writes the swap value when the old value equals the
+  compare value. Minimum and maximum compare signed (ATOMIC_SMIN, ATOMIC_SMAX)
+  or unsigned (ATOMIC_UMIN, ATOMIC_UMAX).
+* The home returns two DAT_ATOMIC_RESULT flits. The old operand-sized value sits
+  in its own byte lanes of the flit that holds the address, with exactly those
+  byte enables set. Every other lane is undefined and its byte enables are
+  clear.
+* The new line is written to memory in every case, including a compare-swap
+  that does not match.
+
+A memory read error on the old line sets ``err`` on the result. The operation is
+still performed.
+
+Retry and errors
+----------------
+
+* When the request's QoS class cannot get a tracker entry, the home answers
+  RSP_RETRY_ACK (``tgt`` = ``src``, ``txn_id``, ``qos``) and admits nothing.
+  Later it sends RSP_CREDIT_GRANT (``tgt``, ``qos``) to the agents it retried in
+  that class, in round-robin order, each time with an entry reserved. The agent
+  resends one retried request of that class with ``allow_retry`` clear, which
+  is always admitted. A resend with ``allow_retry`` clear and no grant
+  outstanding is malformed.
+* A request from an agent that is offline gets RSP_COMP with err set and is
+  logged (ERR_REQ_OFFLINE). While the agent's offline operation runs, its
+  EvictClean and EvictDirty are still accepted and served normally.
+* A malformed request (opcode or atomic operation out of range, misaligned
+  atomic, unexpected ``allow_retry`` clear) gets RSP_COMP with err set and is
+  logged (ERR_REQ_MALFORMED).
+* A memory read error sets ``err`` on the DAT_COMP_DATA or DAT_ATOMIC_RESULT of
+  that transaction. The state change happens as without the error.
+
+Reconfiguration seen by agents
+------------------------------
+
+* Agent offline. From the commit on, the agent's new requests other than
+  evictions get RSP_COMP with err set, and its monitor is cleared. The home then
+  waits until every admitted transaction of the agent that can install a line
+  has completed, and only then starts the offline sweep. The sweep sends the
+  agent SNP_CLEAN_INVALID for every line whose entry covers it.
+* The offline operation completes when the sweep has passed every set, every
+  back-invalidation that was in flight when the sweep passed its last set has
+  freed (victims and drains included, not only those the sweep caused), and no
+  transaction of the agent is left. The agent then holds nothing. A victim
+  back-invalidation allocated before the sweep reached its set may still be
+  snooping the agent, and without this wait the agent could be retired while it
+  holds a dirty line.
+* Evictions are accepted until the operation completes, and refused with an
+  error after that. An eviction that arrives after the operation has completed
+  lost nothing, because the sweep already took its line from the EB.
+* Agent online. The agent must hold nothing. Its requests are accepted and it
+  is snooped from the commit on.
+* Way disable. Other agents see SNP_CLEAN_INVALID for every line held in the
+  drained way. Requests to those lines wait for the back-invalidation and then
+  miss.
+* Way enable, migratory mode and threshold, class reservations. Nothing is
+  seen at the agent ports apart from timing and retry behaviour.
+
+Model checking
+--------------
+
+Two Murphi models are checked with rumur by ``make model``, which fails on any
+error and on a run past 300 s. The results below come from one run of that
+target on a shared 8-core machine with a load average of about 40 from other
+jobs, so the times are wall-clock figures under load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 14 10 16
+
+   * - Model
+     - Size
+     - States
+     - Time
+     - Result
+   * - fb_protocol.m
+     - 3 agents, 2 lines, one SF way, at most 4 requests per run
+     - 1,771,198
+     - 118 s
+     - no error
+   * - fb_sf_pipe.m
+     - P0 to P6, 2 ways, 3 lines in one set and 1 in another set of the same
+       bank
+     - 3,272,267
+     - 75 s
+     - no error
+
+Message model
+~~~~~~~~~~~~~
+
+The model (``model/fb_protocol.m``) has three agents and two lines that share
+one SF way, so every allocation victimizes the other line. The sharers are a
+precise vector. Agents load, store, write silently in E, and evict at any time,
+and one agent may be taken offline and brought online again once per run.
+
+* Requests covered: ReadShared, ReadUnique, Upgrade, EvictClean, EvictDirty
+  and CleanInvalid (sent from any state, so the requester may be snooped). The
+  home follows the tables above, with victim back-invalidation and the offline
+  sweep.
+* Channels. Each channel holds at most one message per agent and line, and the
+  slots are delivered in any order. The model asserts that a slot is free
+  whenever a message is sent, which also checks that the protocol never puts two
+  messages of one channel for one agent and line in flight. A request is
+  admitted in the step that sends it, because the REQ port order is the
+  admission order.
+* Bounds. At most 4 requests per run and 3 outstanding at once. A run with 5
+  requests went past 300 s on this machine and was not completed.
+* Data. Each copy, buffer, message and the memory carry a bit that says whether
+  they hold the latest written value. A write clears the bit everywhere else.
+* Properties. Single writer or multiple readers, at most one O copy, inclusion
+  (every valid copy or dirty EB is named by the entry, has a snoop on its way,
+  or is an EB whose eviction answer is on its way), every cached copy, dirty EB
+  and data message holds the latest value, memory holds it when no dirty copy
+  exists, an offline agent holds nothing, and a message that a state does not
+  expect fails an assertion at the agent or at the home.
+* Progress. Every rule apart from the end-of-run rule consumes a message,
+  advances a transaction or spends a request, so the state graph has no cycle.
+  The model is run with stuck-state detection, and no state other than the quiet
+  end of a run is stuck, so every admitted request completes in a bounded
+  number of steps.
+
+The model leaves out ReadOnce, WriteUnique, CleanShared, ReadExcl,
+StoreExcl, atomics, migratory detection, coarse sharer groups, SA entries,
+tag-lost sets, way drain and enable sweeps, retry, link credits and every error
+other than offline refusal. Their rows were worked through by reading only.
+
+Pipe model
+~~~~~~~~~~
+
+The model (``model/fb_sf_pipe.m``) runs one bank of one pipe cycle by cycle.
+Lookups hit (and change the entry and the PLRU bit) or allocate with victim
+selection, completion passes change the entry of a held way, transactions end
+at any time between cycles, and a lookup replays as the architecture says. The
+stall and bypasses are exactly those of the architecture notes.
+
+* At P4 every operation's view of its set, ways and PLRU bit, must equal a
+  sequential reference of all older operations in issue order.
+* No way holds two lines, a held way keeps its line, no victim is a way that a
+  transaction holds, no read is issued to the bank that P5 writes, and the SRAM
+  equals the reference whenever the pipe drains.
+
+The model leaves out ECC, sweeps, initialization, the UX preference in victim
+selection, more than two ways and the tracker's victim compare. To confirm
+that the checks bite, we ran copies of the model (not kept) with the P6 history,
+the P5 and P6 victim exclusion, the P0 stall or the P4-entry bypass removed. Each
+copy failed within a second.
+
+Findings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Counterexample
+     - Rule adopted
+     - Directed case
+   * - An agent's offline operation completed while a victim back-invalidation
+       allocated before the sweep was still snooping it, so the agent could be
+       retired holding the line.
+     - The offline operation also waits for every back-invalidation in flight
+       when the sweep passes its last set (Reconfiguration seen by agents).
+     - model_offline_victim_snoop
+   * - Read as a mux in the P3 cycle, the P3-entry bypass misses an operation
+       on the same set four cycles ahead.
+     - The bypass into the P3 register is taken in the P2 cycle, and the P4-entry
+       bypass in the P3 cycle (architecture notes, SF pipe).
+     - model_pipe_bypass_distance4
+   * - An agent's offline sweep passed a way that another agent's CleanInvalid
+       had just written I, while that CleanInvalid still had a snoop on its way
+       to the agent. The offline operation completed with the agent holding the
+       line.
+     - A transaction holds its way until it completes, and the sweep leaves a
+       busy way pending even when it is invalid (Sweeps).
+     - model_offline_cleaninvalid_snoop
+   * - A requester that got E by a unique forward wrote before the old dirty
+       data reached the home.
+     - Memory may hold older data while the line is held dirty (Data and
+       grants). This was a property of the model, not a protocol fault.
+     - none
+   * - Copies of the model with one rule removed: the sweep started at the
+       commit, evictions refused from the commit, an Upgrade served as one on
+       any hit, the requester of a CleanInvalid left out of its snoops.
+     - Confirms the rules for the offline start, for evictions during offline,
+       for Upgrade and for snooping the requester.
+     - model_offline_install, model_offline_evict,
+       model_upgrade_after_invalidation, model_clean_invalid_requester
