@@ -1,0 +1,1086 @@
+const
+  NumAgents: 3;
+  NumLines: 2;
+  ChainMax: 3;
+  MaxPending: 3;               -- requests outstanding at once, over all agents and lines
+  MaxRequests: 4;              -- requests sent in one run
+
+type
+  Agent: scalarset(NumAgents);
+  Line: scalarset(NumLines);
+  ChainIndex: 0..ChainMax - 1;
+  ChainCount: 0..ChainMax;
+
+  AgentState: enum {AS_I, AS_S, AS_E, AS_M, AS_O};
+  EbState: enum {EB_NONE, EB_M, EB_O, EB_E, EB_S, EB_I};
+  ReqOp: enum {RQ_NONE, RQ_READ_SHARED, RQ_READ_UNIQUE, RQ_UPGRADE, RQ_EVICT_CLEAN, RQ_EVICT_DIRTY,
+              RQ_CLEAN_INVALID};
+  DirState: enum {DIR_SC, DIR_SD, DIR_UX};
+  SnpOp: enum {SNP_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_SHARED_FWD, SNP_UNIQUE_FWD};
+  SnpSource: enum {FROM_TRACKER, FROM_VICTIM, FROM_OFFLINE};
+  AnsOp: enum {ANS_NONE, ANS_COMP, ANS_COMP_DBID, ANS_COMP_ERR, ANS_COMP_DATA};
+  UpOp: enum {UP_NONE, UP_SNP_RESP, UP_SNP_RESP_FWDED, UP_SNP_RESP_DATA, UP_COMP_ACK, UP_EVICT_DATA};
+  Mode: enum {MODE_ONLINE, MODE_DRAINING, MODE_SWEEP, MODE_OFFLINE};
+  Phase: enum {PH_IDLE, PH_LOOKUP, PH_WAIT};
+  Finish: enum {FIN_NONE, FIN_DATA_S, FIN_DATA_E, FIN_COMP_UPGRADE, FIN_COMP};
+
+  AgentLine: record
+    state: AgentState;
+    fresh: boolean;             -- data equals the latest written value
+    pending: ReqOp;
+    eb: EbState;
+    eb_fresh: boolean;
+  end;
+
+  SnpMsg: record
+    valid: boolean;
+    op: SnpOp;
+    source: SnpSource;
+    fwd: Agent;
+  end;
+
+  AnsMsg: record
+    op: AnsOp;
+    state: AgentState;
+    fresh: boolean;
+  end;
+
+  UpMsg: record
+    op: UpOp;
+    source: SnpSource;
+    kept: AgentState;
+    forwarded: boolean;
+    has_data: boolean;
+    fresh: boolean;
+  end;
+
+  Entry: record
+    valid: boolean;
+    line: Line;
+    state: DirState;
+    owner: Agent;
+    sharers: array [Agent] of boolean;
+  end;
+
+  Txn: record
+    phase: Phase;
+    op: ReqOp;
+    requester: Agent;
+    holds_way: boolean;
+    waiting: array [Agent] of boolean;
+    fwd_sent: boolean;
+    forwarded: boolean;
+    shared_fwd: boolean;        -- completion pass after SNP_SHARED_FWD
+    owner_kept: AgentState;
+    snoop_data: boolean;
+    snoop_fresh: boolean;
+    finish: Finish;
+    grant: AgentState;
+    need_ack: boolean;
+    need_evict_data: boolean;
+  end;
+
+  ChainSlot: record
+    requester: Agent;
+    op: ReqOp;
+  end;
+
+  BackInv: record
+    active: boolean;
+    waiting: array [Agent] of boolean;
+  end;
+
+var
+  agent: array [Agent] of array [Line] of AgentLine;
+  snp_net: array [Agent] of array [Line] of SnpMsg;
+  ans_net: array [Agent] of array [Line] of AnsMsg;
+  up_net: array [Agent] of array [Line] of UpMsg;
+
+  sf: Entry;
+  mem_fresh: array [Line] of boolean;
+  txn: array [Line] of Txn;
+  chain: array [Line] of array [ChainIndex] of ChainSlot;
+  chain_count: array [Line] of ChainCount;
+  victim_bi: array [Line] of BackInv;
+  offline_bi: array [Line] of BackInv;
+
+  requests_left: 0..MaxRequests;
+  offline_used: boolean;
+  mode: array [Agent] of Mode;
+  sweep_handled: boolean;
+  sweep_wait_victim: array [Line] of boolean;  -- victim back-invalidations older than the sweep's last set
+
+-- DIRECTORY FUNCTIONS
+
+function Hit(l: Line): boolean;
+begin
+  return sf.valid & sf.line = l;
+end;
+
+function IsOwner(a: Agent): boolean;
+begin
+  return sf.valid & (sf.state = DIR_SD | sf.state = DIR_UX) & sf.owner = a;
+end;
+
+function Named(a: Agent): boolean;
+begin
+  return sf.valid & (IsOwner(a) | sf.sharers[a]);
+end;
+
+function NoSharers(): boolean;
+begin
+  for a: Agent do
+    if sf.sharers[a] then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+function OnlyOwner(): boolean;
+begin
+  for a: Agent do
+    if sf.sharers[a] & a != sf.owner then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+function Busy(v: Line): boolean;
+begin
+  return txn[v].phase = PH_WAIT & txn[v].holds_way;
+end;
+
+function Snoopable(a: Agent): boolean;
+begin
+  return mode[a] != MODE_OFFLINE;
+end;
+
+procedure ClearEntry();
+begin
+  sf.valid := false;
+  undefine sf.line;
+  undefine sf.state;
+  undefine sf.owner;
+  for a: Agent do
+    sf.sharers[a] := false;
+  endfor;
+end;
+
+procedure SetUnique(r: Agent);
+begin
+  sf.state := DIR_UX;
+  sf.owner := r;
+  for a: Agent do
+    sf.sharers[a] := false;
+  endfor;
+end;
+
+procedure RemoveAgent(a: Agent);
+begin
+  if IsOwner(a) then
+    if sf.state = DIR_UX then
+      ClearEntry();
+    else
+      sf.state := DIR_SC;
+      undefine sf.owner;
+    endif;
+  endif;
+  if sf.valid then
+    sf.sharers[a] := false;
+    if sf.state = DIR_SC & NoSharers() then
+      ClearEntry();
+    endif;
+  endif;
+end;
+
+-- MESSAGE SENDS
+
+procedure SendSnoop(a: Agent; l: Line; op: SnpOp; source: SnpSource; fwd: Agent);
+begin
+  assert !snp_net[a][l].valid "two snoops for one agent and line in flight";
+  snp_net[a][l].valid := true;
+  snp_net[a][l].op := op;
+  snp_net[a][l].source := source;
+  if op = SNP_SHARED_FWD | op = SNP_UNIQUE_FWD then
+    snp_net[a][l].fwd := fwd;
+  endif;
+end;
+
+procedure SendAnswer(a: Agent; l: Line; op: AnsOp; state: AgentState; fresh: boolean);
+begin
+  assert ans_net[a][l].op = ANS_NONE "two answers for one agent and line in flight";
+  ans_net[a][l].op := op;
+  if op = ANS_COMP_DATA then
+    ans_net[a][l].state := state;
+    ans_net[a][l].fresh := fresh;
+  elsif op = ANS_COMP & state != AS_I then
+    ans_net[a][l].state := state;
+  endif;
+end;
+
+procedure SendUp(a: Agent; l: Line; op: UpOp; source: SnpSource; kept: AgentState;
+                 forwarded: boolean; has_data: boolean; fresh: boolean);
+begin
+  assert up_net[a][l].op = UP_NONE "two messages from one agent and line in flight";
+  up_net[a][l].op := op;
+  if op = UP_SNP_RESP | op = UP_SNP_RESP_FWDED | op = UP_SNP_RESP_DATA then
+    up_net[a][l].source := source;
+    up_net[a][l].kept := kept;
+    up_net[a][l].forwarded := forwarded;
+  endif;
+  if op = UP_SNP_RESP_DATA | op = UP_EVICT_DATA then
+    up_net[a][l].has_data := has_data;
+    if has_data then
+      up_net[a][l].fresh := fresh;
+    endif;
+  endif;
+end;
+
+-- HOME: LOOKUP
+
+function Allocates(op: ReqOp): boolean;
+begin
+  return op = RQ_READ_SHARED | op = RQ_READ_UNIQUE | op = RQ_UPGRADE;
+end;
+
+function CanLookup(l: Line): boolean;
+var v: Line;
+begin
+  if txn[l].phase != PH_LOOKUP | victim_bi[l].active | offline_bi[l].active then
+    return false;
+  endif;
+  if Allocates(txn[l].op) & sf.valid & sf.line != l then
+    v := sf.line;
+    -- a busy way is never a victim, so the request replays
+    if Busy(v) | victim_bi[v].active then
+      return false;
+    endif;
+  endif;
+  return true;
+end;
+
+procedure Allocate(l: Line);
+var v: Line;
+begin
+  if sf.valid then
+    v := sf.line;
+    for a: Agent do
+      if Named(a) & Snoopable(a) then
+        SendSnoop(a, v, SNP_CLEAN_INVALID, FROM_VICTIM, a);
+        victim_bi[v].waiting[a] := true;
+        victim_bi[v].active := true;
+      endif;
+    endfor;
+  endif;
+  ClearEntry();
+  sf.valid := true;
+  sf.line := l;
+end;
+
+procedure SnoopTracker(a: Agent; l: Line; op: SnpOp; fwd: Agent);
+begin
+  SendSnoop(a, l, op, FROM_TRACKER, fwd);
+  txn[l].waiting[a] := true;
+end;
+
+procedure LookupDecide(l: Line; r: Agent; op: ReqOp);
+var o: Agent;
+begin
+  txn[l].holds_way := Hit(l) | Allocates(op);
+
+  if op = RQ_EVICT_CLEAN then
+    if Hit(l) & Named(r) then
+      RemoveAgent(r);
+    endif;
+    SendAnswer(r, l, ANS_COMP, AS_I, false);
+
+  elsif op = RQ_EVICT_DIRTY then
+    if Hit(l) & IsOwner(r) then
+      SendAnswer(r, l, ANS_COMP_DBID, AS_I, false);
+      txn[l].need_evict_data := true;
+      RemoveAgent(r);
+    else
+      if Hit(l) & Named(r) then
+        RemoveAgent(r);
+      endif;
+      SendAnswer(r, l, ANS_COMP, AS_I, false);
+    endif;
+
+  elsif op = RQ_CLEAN_INVALID then
+    if Hit(l) then
+      for a: Agent do
+        if Named(a) & Snoopable(a) then
+          SnoopTracker(a, l, SNP_CLEAN_INVALID, a);
+        endif;
+      endfor;
+      ClearEntry();
+      txn[l].finish := FIN_COMP;
+    else
+      SendAnswer(r, l, ANS_COMP, AS_I, false);
+    endif;
+
+  elsif op = RQ_READ_SHARED then
+    txn[l].need_ack := true;
+    if !Hit(l) then
+      Allocate(l);
+      SetUnique(r);
+      SendAnswer(r, l, ANS_COMP_DATA, AS_E, mem_fresh[l]);
+    elsif sf.state = DIR_SC then
+      sf.sharers[r] := true;
+      SendAnswer(r, l, ANS_COMP_DATA, AS_S, mem_fresh[l]);
+    else
+      o := sf.owner;
+      assert o != r "ReadShared from the owner";
+      SnoopTracker(o, l, SNP_SHARED_FWD, r);
+      txn[l].fwd_sent := true;
+      txn[l].shared_fwd := true;
+      txn[l].finish := FIN_DATA_S;
+      sf.state := DIR_SD;
+      sf.sharers[r] := true;
+    endif;
+
+  elsif op = RQ_UPGRADE & Hit(l) & Named(r) then
+    txn[l].need_ack := true;
+    if IsOwner(r) then
+      txn[l].grant := AS_M;
+    else
+      txn[l].grant := AS_E;
+    endif;
+    for a: Agent do
+      if a != r & Named(a) & Snoopable(a) then
+        SnoopTracker(a, l, SNP_UNIQUE, a);
+      endif;
+    endfor;
+    txn[l].finish := FIN_COMP_UPGRADE;
+    SetUnique(r);
+
+  else
+    -- ReadUnique, or an Upgrade whose requester is not named
+    txn[l].need_ack := true;
+    if !Hit(l) then
+      Allocate(l);
+      SetUnique(r);
+      SendAnswer(r, l, ANS_COMP_DATA, AS_E, mem_fresh[l]);
+    else
+      if (sf.state = DIR_SD | sf.state = DIR_UX) & sf.owner != r & OnlyOwner() & !Named(r) then
+        SnoopTracker(sf.owner, l, SNP_UNIQUE_FWD, r);
+        txn[l].fwd_sent := true;
+      else
+        for a: Agent do
+          if Named(a) & Snoopable(a) then
+            SnoopTracker(a, l, SNP_UNIQUE, a);
+          endif;
+        endfor;
+      endif;
+      txn[l].finish := FIN_DATA_E;
+      SetUnique(r);
+    endif;
+  endif;
+end;
+
+-- HOME: COMPLETION
+
+function SnoopsDone(l: Line): boolean;
+begin
+  for a: Agent do
+    if txn[l].waiting[a] then
+      return false;
+    endif;
+  endfor;
+  return true;
+end;
+
+procedure HomeData(l: Line; state: AgentState);
+var fresh: boolean;
+begin
+  if txn[l].snoop_data then
+    fresh := txn[l].snoop_fresh;
+  else
+    fresh := mem_fresh[l];
+  endif;
+  SendAnswer(txn[l].requester, l, ANS_COMP_DATA, state, fresh);
+end;
+
+procedure CompletionPass(l: Line);
+var o: Agent;
+begin
+  o := sf.owner;
+  switch txn[l].owner_kept
+  case AS_S:
+    sf.state := DIR_SC;
+    undefine sf.owner;
+    sf.sharers[o] := true;
+  case AS_O:
+  case AS_I:
+    RemoveAgent(o);
+  else
+    error "owner kept a state SNP_SHARED_FWD does not allow";
+  endswitch;
+end;
+
+procedure Finalize(l: Line);
+begin
+  if txn[l].shared_fwd then
+    assert Hit(l) & sf.state = DIR_SD "completion pass lost its entry";
+    CompletionPass(l);
+    txn[l].shared_fwd := false;
+  endif;
+  switch txn[l].finish
+  case FIN_DATA_S:
+    if !txn[l].forwarded then
+      HomeData(l, AS_S);
+    endif;
+  case FIN_DATA_E:
+    if !(txn[l].fwd_sent & txn[l].forwarded) then
+      HomeData(l, AS_E);
+    endif;
+  case FIN_COMP_UPGRADE:
+    SendAnswer(txn[l].requester, l, ANS_COMP, txn[l].grant, false);
+  case FIN_COMP:
+    SendAnswer(txn[l].requester, l, ANS_COMP, AS_I, false);
+  endswitch;
+  txn[l].finish := FIN_NONE;
+end;
+
+procedure ClearTxn(l: Line);
+begin
+  undefine txn[l];
+  txn[l].phase := PH_IDLE;
+end;
+
+procedure StartTxn(l: Line; r: Agent; op: ReqOp);
+begin
+  undefine txn[l];
+  txn[l].phase := PH_LOOKUP;
+  txn[l].op := op;
+  txn[l].requester := r;
+  txn[l].holds_way := false;
+  for a: Agent do
+    txn[l].waiting[a] := false;
+  endfor;
+  txn[l].fwd_sent := false;
+  txn[l].forwarded := false;
+  txn[l].shared_fwd := false;
+  txn[l].snoop_data := false;
+  txn[l].finish := FIN_NONE;
+  txn[l].need_ack := false;
+  txn[l].need_evict_data := false;
+end;
+
+procedure CompleteTxn(l: Line);
+begin
+  ClearTxn(l);
+  if chain_count[l] > 0 then
+    StartTxn(l, chain[l][0].requester, chain[l][0].op);
+    for i: ChainIndex do
+      if i < chain_count[l] - 1 then
+        chain[l][i] := chain[l][i + 1];
+      endif;
+    endfor;
+    undefine chain[l][chain_count[l] - 1];
+    chain_count[l] := chain_count[l] - 1;
+  endif;
+end;
+
+procedure Lookup(l: Line);
+var r: Agent;
+    op: ReqOp;
+begin
+  r := txn[l].requester;
+  op := txn[l].op;
+  txn[l].phase := PH_WAIT;
+  LookupDecide(l, r, op);
+  if SnoopsDone(l) & (txn[l].finish != FIN_NONE | txn[l].shared_fwd) then
+    Finalize(l);
+  endif;
+end;
+
+-- AGENT: SNOOPS
+
+procedure Forward(a: Agent; l: Line; target: Agent; state: AgentState; fresh: boolean);
+begin
+  SendAnswer(target, l, ANS_COMP_DATA, state, fresh);
+end;
+
+procedure AgentSnoop(a: Agent; l: Line);
+var s: SnpMsg;
+    dirty: boolean;
+    fresh: boolean;
+begin
+  s := snp_net[a][l];
+  undefine snp_net[a][l];
+  snp_net[a][l].valid := false;
+
+  if agent[a][l].eb != EB_NONE then
+    -- answer from the eviction buffer, which ends in EB_I
+    dirty := agent[a][l].eb = EB_M | agent[a][l].eb = EB_O;
+    fresh := agent[a][l].eb_fresh;
+    if agent[a][l].eb = EB_I then
+      SendUp(a, l, UP_SNP_RESP, s.source, AS_I, false, false, false);
+    elsif s.op = SNP_SHARED_FWD | s.op = SNP_UNIQUE_FWD then
+      if s.op = SNP_SHARED_FWD then
+        Forward(a, l, s.fwd, AS_S, fresh);
+      else
+        Forward(a, l, s.fwd, AS_E, fresh);
+      endif;
+      if dirty then
+        SendUp(a, l, UP_SNP_RESP_DATA, s.source, AS_I, true, true, fresh);
+      else
+        SendUp(a, l, UP_SNP_RESP_FWDED, s.source, AS_I, true, false, false);
+      endif;
+    elsif dirty then
+      SendUp(a, l, UP_SNP_RESP_DATA, s.source, AS_I, false, true, fresh);
+    else
+      SendUp(a, l, UP_SNP_RESP, s.source, AS_I, false, false, false);
+    endif;
+    agent[a][l].eb := EB_I;
+    undefine agent[a][l].eb_fresh;
+    return;
+  endif;
+
+  fresh := agent[a][l].fresh;
+  switch agent[a][l].state
+  case AS_I:
+    SendUp(a, l, UP_SNP_RESP, s.source, AS_I, false, false, false);
+  case AS_M, AS_O:
+    switch s.op
+    case SNP_SHARED:
+      agent[a][l].state := AS_S;
+      SendUp(a, l, UP_SNP_RESP_DATA, s.source, AS_S, false, true, fresh);
+    case SNP_UNIQUE, SNP_CLEAN_INVALID:
+      agent[a][l].state := AS_I;
+      undefine agent[a][l].fresh;
+      SendUp(a, l, UP_SNP_RESP_DATA, s.source, AS_I, false, true, fresh);
+    case SNP_SHARED_FWD:
+      agent[a][l].state := AS_O;
+      Forward(a, l, s.fwd, AS_S, fresh);
+      SendUp(a, l, UP_SNP_RESP_FWDED, s.source, AS_O, true, false, false);
+    case SNP_UNIQUE_FWD:
+      agent[a][l].state := AS_I;
+      undefine agent[a][l].fresh;
+      Forward(a, l, s.fwd, AS_M, fresh);
+      SendUp(a, l, UP_SNP_RESP_FWDED, s.source, AS_I, true, false, false);
+    endswitch;
+  case AS_E, AS_S:
+    switch s.op
+    case SNP_SHARED:
+      agent[a][l].state := AS_S;
+      SendUp(a, l, UP_SNP_RESP, s.source, AS_S, false, false, false);
+    case SNP_UNIQUE, SNP_CLEAN_INVALID:
+      agent[a][l].state := AS_I;
+      undefine agent[a][l].fresh;
+      SendUp(a, l, UP_SNP_RESP, s.source, AS_I, false, false, false);
+    case SNP_SHARED_FWD:
+      agent[a][l].state := AS_S;
+      Forward(a, l, s.fwd, AS_S, fresh);
+      SendUp(a, l, UP_SNP_RESP_FWDED, s.source, AS_S, true, false, false);
+    case SNP_UNIQUE_FWD:
+      agent[a][l].state := AS_I;
+      undefine agent[a][l].fresh;
+      Forward(a, l, s.fwd, AS_E, fresh);
+      SendUp(a, l, UP_SNP_RESP_FWDED, s.source, AS_I, true, false, false);
+    endswitch;
+  endswitch;
+end;
+
+-- AGENT: WRITE
+
+procedure MakeOthersStale(w: Agent; l: Line);
+begin
+  mem_fresh[l] := false;
+  if txn[l].phase != PH_IDLE & txn[l].snoop_data then
+    txn[l].snoop_fresh := false;
+  endif;
+  for a: Agent do
+    if a != w then
+      if agent[a][l].state != AS_I then
+        agent[a][l].fresh := false;
+      endif;
+      if agent[a][l].eb != EB_NONE & agent[a][l].eb != EB_I then
+        agent[a][l].eb_fresh := false;
+      endif;
+    endif;
+    if ans_net[a][l].op = ANS_COMP_DATA then
+      ans_net[a][l].fresh := false;
+    endif;
+    if (up_net[a][l].op = UP_SNP_RESP_DATA | up_net[a][l].op = UP_EVICT_DATA) & up_net[a][l].has_data then
+      up_net[a][l].fresh := false;
+    endif;
+  endfor;
+end;
+
+-- HOME: ADMISSION
+
+-- The REQ port order is the admission order, so a request is admitted as it is sent.
+procedure Admit(a: Agent; l: Line; op: ReqOp);
+var evict: boolean;
+begin
+  requests_left := requests_left - 1;
+  evict := op = RQ_EVICT_CLEAN | op = RQ_EVICT_DIRTY;
+  if mode[a] = MODE_OFFLINE | (mode[a] != MODE_ONLINE & !evict) then
+    SendAnswer(a, l, ANS_COMP_ERR, AS_I, false);
+  elsif txn[l].phase = PH_IDLE then
+    StartTxn(l, a, op);
+  else
+    assert chain_count[l] < ChainMax "line chain overflow";
+    chain[l][chain_count[l]].requester := a;
+    chain[l][chain_count[l]].op := op;
+    chain_count[l] := chain_count[l] + 1;
+  endif;
+end;
+
+-- START
+
+startstate
+  for a: Agent do
+    for l: Line do
+      undefine agent[a][l];
+      agent[a][l].state := AS_I;
+      agent[a][l].pending := RQ_NONE;
+      agent[a][l].eb := EB_NONE;
+      undefine snp_net[a][l];
+      snp_net[a][l].valid := false;
+      undefine ans_net[a][l];
+      ans_net[a][l].op := ANS_NONE;
+      undefine up_net[a][l];
+      up_net[a][l].op := UP_NONE;
+    endfor;
+    mode[a] := MODE_ONLINE;
+  endfor;
+  undefine sf;
+  ClearEntry();
+  for l: Line do
+    mem_fresh[l] := true;
+    ClearTxn(l);
+    undefine chain[l];
+    chain_count[l] := 0;
+    undefine victim_bi[l];
+    undefine offline_bi[l];
+    victim_bi[l].active := false;
+    offline_bi[l].active := false;
+    sweep_wait_victim[l] := false;
+    for a: Agent do
+      victim_bi[l].waiting[a] := false;
+      offline_bi[l].waiting[a] := false;
+    endfor;
+  endfor;
+  undefine sweep_handled;
+  requests_left := MaxRequests;
+  offline_used := false;
+end;
+
+-- AGENT RULES
+
+function CanIssue(): boolean;
+var n: 0..NumAgents * NumLines;
+begin
+  n := 0;
+  for a: Agent do
+    for l: Line do
+      if agent[a][l].pending != RQ_NONE then
+        n := n + 1;
+      endif;
+    endfor;
+  endfor;
+  return n < MaxPending & requests_left > 0;
+end;
+
+-- a retired agent sends nothing until it is brought online again
+function Quiet(a: Agent): boolean;
+begin
+  return mode[a] = MODE_OFFLINE;
+end;
+
+ruleset a: Agent; l: Line do
+
+  rule "agent load miss"
+    agent[a][l].state = AS_I & agent[a][l].pending = RQ_NONE & agent[a][l].eb = EB_NONE
+    & CanIssue() & !Quiet(a)
+  ==>
+  begin
+    agent[a][l].pending := RQ_READ_SHARED;
+    Admit(a, l, RQ_READ_SHARED);
+  end;
+
+  rule "agent store miss"
+    agent[a][l].state = AS_I & agent[a][l].pending = RQ_NONE & agent[a][l].eb = EB_NONE
+    & CanIssue() & !Quiet(a)
+  ==>
+  begin
+    agent[a][l].pending := RQ_READ_UNIQUE;
+    Admit(a, l, RQ_READ_UNIQUE);
+  end;
+
+  rule "agent upgrade"
+    (agent[a][l].state = AS_S | agent[a][l].state = AS_O) & agent[a][l].pending = RQ_NONE
+    & CanIssue() & !Quiet(a)
+  ==>
+  begin
+    agent[a][l].pending := RQ_UPGRADE;
+    Admit(a, l, RQ_UPGRADE);
+  end;
+
+  rule "agent write"
+    (agent[a][l].state = AS_E | (agent[a][l].state = AS_M & mem_fresh[l]))
+    & agent[a][l].pending = RQ_NONE
+  ==>
+  begin
+    agent[a][l].state := AS_M;
+    agent[a][l].fresh := true;
+    MakeOthersStale(a, l);
+  end;
+
+  rule "agent evict"
+    agent[a][l].state != AS_I & agent[a][l].pending = RQ_NONE
+    & CanIssue() & !Quiet(a)
+  ==>
+  begin
+    switch agent[a][l].state
+    case AS_S:
+      agent[a][l].eb := EB_S;
+      agent[a][l].pending := RQ_EVICT_CLEAN;
+    case AS_E:
+      agent[a][l].eb := EB_E;
+      agent[a][l].pending := RQ_EVICT_CLEAN;
+    case AS_M:
+      agent[a][l].eb := EB_M;
+      agent[a][l].pending := RQ_EVICT_DIRTY;
+    case AS_O:
+      agent[a][l].eb := EB_O;
+      agent[a][l].pending := RQ_EVICT_DIRTY;
+    endswitch;
+    agent[a][l].eb_fresh := agent[a][l].fresh;
+    agent[a][l].state := AS_I;
+    undefine agent[a][l].fresh;
+    Admit(a, l, agent[a][l].pending);
+  end;
+
+  rule "agent clean invalid"
+    agent[a][l].pending = RQ_NONE & agent[a][l].eb = EB_NONE
+    & CanIssue() & !Quiet(a)
+  ==>
+  begin
+    agent[a][l].pending := RQ_CLEAN_INVALID;
+    Admit(a, l, RQ_CLEAN_INVALID);
+  end;
+
+  rule "agent takes snoop"
+    snp_net[a][l].valid
+  ==>
+  begin
+    AgentSnoop(a, l);
+  end;
+
+  rule "agent takes answer"
+    ans_net[a][l].op != ANS_NONE
+  ==>
+  var m: AnsMsg;
+  begin
+    m := ans_net[a][l];
+    undefine ans_net[a][l];
+    ans_net[a][l].op := ANS_NONE;
+    switch m.op
+    case ANS_COMP_DATA:
+      assert agent[a][l].pending = RQ_READ_SHARED | agent[a][l].pending = RQ_READ_UNIQUE
+             | agent[a][l].pending = RQ_UPGRADE "data without a read or upgrade";
+      agent[a][l].state := m.state;
+      agent[a][l].fresh := m.fresh;
+      agent[a][l].pending := RQ_NONE;
+      SendUp(a, l, UP_COMP_ACK, FROM_TRACKER, AS_I, false, false, false);
+    case ANS_COMP:
+      if agent[a][l].pending = RQ_UPGRADE then
+        assert agent[a][l].state = AS_S | agent[a][l].state = AS_O "upgrade granted without a copy";
+        agent[a][l].state := m.state;
+        agent[a][l].pending := RQ_NONE;
+        SendUp(a, l, UP_COMP_ACK, FROM_TRACKER, AS_I, false, false, false);
+      elsif agent[a][l].pending = RQ_CLEAN_INVALID then
+        agent[a][l].pending := RQ_NONE;
+      else
+        assert agent[a][l].pending = RQ_EVICT_CLEAN | agent[a][l].pending = RQ_EVICT_DIRTY
+               "completion without a request";
+        agent[a][l].eb := EB_NONE;
+        undefine agent[a][l].eb_fresh;
+        agent[a][l].pending := RQ_NONE;
+      endif;
+    case ANS_COMP_DBID:
+      assert agent[a][l].pending = RQ_EVICT_DIRTY "data buffer id without EvictDirty";
+      if agent[a][l].eb = EB_M | agent[a][l].eb = EB_O then
+        SendUp(a, l, UP_EVICT_DATA, FROM_TRACKER, AS_I, false, true, agent[a][l].eb_fresh);
+      else
+        assert agent[a][l].eb = EB_I "eviction data asked from a clean buffer";
+        SendUp(a, l, UP_EVICT_DATA, FROM_TRACKER, AS_I, false, false, false);
+      endif;
+      agent[a][l].eb := EB_NONE;
+      undefine agent[a][l].eb_fresh;
+      agent[a][l].pending := RQ_NONE;
+    case ANS_COMP_ERR:
+      assert agent[a][l].pending != RQ_NONE "error without a request";
+      agent[a][l].eb := EB_NONE;
+      undefine agent[a][l].eb_fresh;
+      agent[a][l].pending := RQ_NONE;
+    endswitch;
+  end;
+
+end;
+
+-- HOME RULES
+
+ruleset a: Agent; l: Line do
+
+  rule "home takes agent message"
+    up_net[a][l].op != UP_NONE
+  ==>
+  var m: UpMsg;
+  begin
+    m := up_net[a][l];
+    undefine up_net[a][l];
+    up_net[a][l].op := UP_NONE;
+    switch m.op
+    case UP_COMP_ACK:
+      assert txn[l].phase = PH_WAIT & txn[l].requester = a & txn[l].need_ack "unexpected CompAck";
+      txn[l].need_ack := false;
+    case UP_EVICT_DATA:
+      assert txn[l].phase = PH_WAIT & txn[l].requester = a & txn[l].need_evict_data "unexpected eviction data";
+      if m.has_data then
+        mem_fresh[l] := m.fresh;
+      endif;
+      txn[l].need_evict_data := false;
+    else
+      if m.op = UP_SNP_RESP_DATA & m.has_data then
+        mem_fresh[l] := m.fresh;
+      endif;
+      switch m.source
+      case FROM_TRACKER:
+        assert txn[l].phase = PH_WAIT & txn[l].waiting[a] "unexpected snoop response";
+        txn[l].waiting[a] := false;
+        if m.forwarded then
+          txn[l].forwarded := true;
+        endif;
+        if m.op = UP_SNP_RESP_DATA & m.has_data then
+          txn[l].snoop_data := true;
+          txn[l].snoop_fresh := m.fresh;
+        endif;
+        if txn[l].shared_fwd then
+          txn[l].owner_kept := m.kept;
+        endif;
+        if SnoopsDone(l) then
+          Finalize(l);
+        endif;
+      case FROM_VICTIM:
+        assert victim_bi[l].active & victim_bi[l].waiting[a] "unexpected victim response";
+        victim_bi[l].waiting[a] := false;
+        victim_bi[l].active := exists b: Agent do victim_bi[l].waiting[b] endexists;
+        if !victim_bi[l].active then
+          sweep_wait_victim[l] := false;
+        endif;
+      case FROM_OFFLINE:
+        assert offline_bi[l].active & offline_bi[l].waiting[a] "unexpected offline response";
+        offline_bi[l].waiting[a] := false;
+        offline_bi[l].active := exists b: Agent do offline_bi[l].waiting[b] endexists;
+      endswitch;
+    endswitch;
+  end;
+
+end;
+
+ruleset l: Line do
+
+  rule "home lookup"
+    CanLookup(l)
+  ==>
+  begin
+    Lookup(l);
+  end;
+
+  rule "home completes"
+    txn[l].phase = PH_WAIT & SnoopsDone(l) & txn[l].finish = FIN_NONE & !txn[l].shared_fwd
+    & !txn[l].need_ack & !txn[l].need_evict_data
+  ==>
+  begin
+    CompleteTxn(l);
+  end;
+
+end;
+
+-- RECONFIGURATION
+
+function AgentInstalling(a: Agent): boolean;
+begin
+  for l: Line do
+    if txn[l].phase != PH_IDLE & txn[l].requester = a & Allocates(txn[l].op) then
+      return true;
+    endif;
+    for i: ChainIndex do
+      if i < chain_count[l] then
+        if chain[l][i].requester = a & Allocates(chain[l][i].op) then
+          return true;
+        endif;
+      endif;
+    endfor;
+  endfor;
+  return false;
+end;
+
+function AgentBusy(a: Agent): boolean;
+begin
+  for l: Line do
+    if txn[l].phase != PH_IDLE & txn[l].requester = a then
+      return true;
+    endif;
+    for i: ChainIndex do
+      if i < chain_count[l] then
+        if chain[l][i].requester = a then
+          return true;
+        endif;
+      endif;
+    endfor;
+  endfor;
+  return false;
+end;
+
+function OfflineBusy(): boolean;
+begin
+  for a: Agent do
+    if mode[a] = MODE_DRAINING | mode[a] = MODE_SWEEP then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+ruleset a: Agent do
+
+  rule "commit agent offline"
+    mode[a] = MODE_ONLINE & !OfflineBusy() & !offline_used
+  ==>
+  begin
+    mode[a] := MODE_DRAINING;
+    offline_used := true;
+  end;
+
+  rule "offline sweep starts"
+    mode[a] = MODE_DRAINING & !AgentInstalling(a)
+  ==>
+  begin
+    mode[a] := MODE_SWEEP;
+    sweep_handled := false;
+  end;
+
+  rule "offline sweep visits the set"
+    mode[a] = MODE_SWEEP & !sweep_handled
+    -- a busy way stays pending even when it is invalid, because its transaction may still snoop
+    & !(exists v: Line do Busy(v) endexists)
+    & !(sf.valid & offline_bi[sf.line].active)
+  ==>
+  var v: Line;
+  begin
+    for l: Line do
+      sweep_wait_victim[l] := victim_bi[l].active;
+    endfor;
+    if Named(a) then
+      v := sf.line;
+      SendSnoop(a, v, SNP_CLEAN_INVALID, FROM_OFFLINE, a);
+      offline_bi[v].waiting[a] := true;
+      offline_bi[v].active := true;
+      RemoveAgent(a);
+    endif;
+    sweep_handled := true;
+  end;
+
+  rule "offline operation completes"
+    mode[a] = MODE_SWEEP & sweep_handled & !AgentBusy(a)
+    & !(exists l: Line do offline_bi[l].active | sweep_wait_victim[l] endexists)
+  ==>
+  begin
+    mode[a] := MODE_OFFLINE;
+    undefine sweep_handled;
+  end;
+
+  rule "commit agent online"
+    mode[a] = MODE_OFFLINE
+  ==>
+  begin
+    mode[a] := MODE_ONLINE;
+  end;
+
+end;
+
+-- END OF A RUN
+
+-- The run ends quiet once its requests are spent. This rule keeps that state from counting as stuck.
+rule "run over"
+  requests_left = 0 & !OfflineBusy()
+  & forall l: Line do txn[l].phase = PH_IDLE endforall
+  & forall a: Agent do forall l: Line do
+      agent[a][l].pending = RQ_NONE & !snp_net[a][l].valid
+      & ans_net[a][l].op = ANS_NONE & up_net[a][l].op = UP_NONE
+    endforall endforall
+==>
+begin
+end;
+
+-- PROPERTIES
+
+function ValidCopy(s: AgentState): boolean;
+begin
+  return s != AS_I;
+end;
+
+ruleset l: Line do
+
+  invariant "single writer or multiple readers"
+    forall a: Agent do
+      (agent[a][l].state = AS_E | agent[a][l].state = AS_M) ->
+        forall b: Agent do b != a -> !ValidCopy(agent[b][l].state) endforall
+    endforall;
+
+  invariant "at most one owner"
+    forall a: Agent do
+      agent[a][l].state = AS_O ->
+        forall b: Agent do b != a -> agent[b][l].state != AS_O endforall
+    endforall;
+
+  invariant "inclusion"
+    forall a: Agent do
+      (ValidCopy(agent[a][l].state) | (agent[a][l].eb != EB_NONE & agent[a][l].eb != EB_I)) ->
+        ((Hit(l) & Named(a)) | snp_net[a][l].valid
+         | (agent[a][l].eb != EB_NONE & ans_net[a][l].op != ANS_NONE))
+    endforall;
+
+  invariant "cached data is the latest"
+    forall a: Agent do
+      ValidCopy(agent[a][l].state) -> agent[a][l].fresh
+    endforall;
+
+  invariant "dirty eviction buffer is the latest"
+    forall a: Agent do
+      (agent[a][l].eb = EB_M | agent[a][l].eb = EB_O) -> agent[a][l].eb_fresh
+    endforall;
+
+  invariant "data in flight is the latest"
+    forall a: Agent do
+      (ans_net[a][l].op = ANS_COMP_DATA -> ans_net[a][l].fresh)
+      & ((up_net[a][l].op = UP_EVICT_DATA & up_net[a][l].has_data) -> up_net[a][l].fresh)
+      -- a requester that got E by a unique forward may write before the old dirty data reaches the home
+      & ((up_net[a][l].op = UP_SNP_RESP_DATA & !up_net[a][l].forwarded) -> up_net[a][l].fresh)
+    endforall;
+
+  invariant "memory is the latest when no dirty copy exists"
+    (forall a: Agent do
+       agent[a][l].state != AS_M & agent[a][l].state != AS_O
+       & agent[a][l].eb != EB_M & agent[a][l].eb != EB_O
+       & !((up_net[a][l].op = UP_SNP_RESP_DATA | up_net[a][l].op = UP_EVICT_DATA) & up_net[a][l].has_data)
+       & !(ans_net[a][l].op = ANS_COMP_DATA & ans_net[a][l].state = AS_M)
+     endforall) -> mem_fresh[l];
+
+end;
+
+invariant "offline agent holds nothing"
+  forall a: Agent do
+    mode[a] = MODE_OFFLINE ->
+      forall l: Line do
+        agent[a][l].state = AS_I & agent[a][l].eb != EB_M & agent[a][l].eb != EB_O
+      endforall
+  endforall;
