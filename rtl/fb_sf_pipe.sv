@@ -1,0 +1,914 @@
+// Snoop-filter lookup pipe, P0 to P5, for the sets of one parity.
+module fb_sf_pipe
+  import fb_pkg::*;
+#(
+  parameter int unsigned PipeIndex = 0
+) (
+  input logic clk_i,
+  input logic rst_ni,
+  input fb_cfg_t cfg_i,
+  input way_mask_t way_live_i,  // enabled, or disabled and not yet drained
+  input way_mask_t way_alloc_i,  // enabled and initialized
+  output logic init_done_o,
+
+  // Operations in, highest priority first
+  input logic hi_valid_i,
+  input pipe_op_t hi_op_i,
+  output logic hi_ready_o,
+  input logic sweep_valid_i,
+  input pipe_op_t sweep_op_i,
+  output logic sweep_ready_o,
+  input logic lo_valid_i,
+  input pipe_op_t lo_op_i,
+  output logic lo_ready_o,
+
+  // Results to the tracker
+  output logic result_valid_o,
+  output pipe_result_t result_o,
+  output set_t busy_query_set_o,  // P2 set, answered combinationally
+  input way_mask_t busy_ways_i,
+  output logic victim_query_valid_o,  // P4 victim line for the tracker compare
+  output line_t victim_query_line_o,
+  output logic p5_victim_valid_o,
+  output line_t p5_victim_line_o,
+  output logic sweep_flag_valid_o,
+  output slot_t sweep_flag_slot_o,
+  output logic sweep_passed_valid_o,
+  output set_t sweep_passed_set_o,
+
+  // Snoop jobs and back-invalidations
+  output logic snoop_job_valid_o,
+  output snoop_job_t snoop_job_o,
+  input logic bi_free_i,
+  output logic bi_req_valid_o,
+  output backinv_req_t bi_req_o,
+
+  // Sweep progress to the sweep engine
+  output logic sweep_result_valid_o,
+  output set_t sweep_result_set_o,
+  output way_mask_t sweep_result_done_ways_o,  // ways handled in this set so far
+  output logic sweep_result_complete_o,  // nothing left in the set
+
+  // Exclusive monitors
+  output logic mon_query_valid_o,  // P3
+  output agent_t mon_query_agent_o,
+  output line_t mon_query_line_o,
+  input logic mon_armed_i,  // next cycle, at P4
+  output logic mon_update_valid_o,  // P4
+  output mon_update_t mon_update_o,
+
+  output err_event_t err_o,
+  output perf_vec_t  perf_o
+);
+
+  localparam int unsigned ShareCountW = 4;
+
+  typedef logic [BankW-1:0] bank_t;
+  typedef logic [BankRowW-1:0] row_t;
+  typedef dir_entry_t [SfWays-1:0] set_entries_t;
+
+  typedef struct packed {
+    row_t  row;
+    bank_t bank;
+    logic  parity;
+  } set_fields_t;
+
+  function automatic logic is_tracker_op(pipe_kind_e kind);
+    return (kind == PIPE_LOOKUP) || (kind == PIPE_COMPLETE) || (kind == PIPE_BI_RETIRE);
+  endfunction
+
+  // ==========================================================================
+  // STAGE SIGNALS
+  // ==========================================================================
+
+  // P0
+  logic init_done;
+  logic p0_valid;
+  pipe_op_t p0_op;
+  set_t p0_set;
+
+  // P1
+  logic p1_valid_q;
+  pipe_op_t p1_op_q;
+  set_t p1_set_q;
+  way_mask_t p1_read_q;
+
+  // P2
+  logic p2_valid_q;
+  pipe_op_t p2_op_q;
+  set_t p2_set_q;
+  way_mask_t p2_read_q;
+
+  // P3
+  logic p3_valid_q;
+  pipe_op_t p3_op_q;
+  set_t p3_set_q;
+  set_entries_t p3_entries_q;
+  plru_t p3_plru_q;
+  logic p3_tag_lost_q;
+  logic p3_plru_fix_q;
+  way_mask_t p3_fix_q;
+  way_mask_t p3_corrected_q;
+  way_mask_t p3_tag_err_q;
+  way_mask_t p3_body_err_q;
+  way_mask_t p3_live_q;
+  way_mask_t p3_alloc_q;
+  way_mask_t p3_busy_q;
+  way_mask_t p3_held_q;  // touched by an older operation on the set
+  logic p3_lost_q;  // line back-invalidated by an older operation
+  way_mask_t p3_hit;
+  way_mask_t p3_invalid;
+  way_mask_t p3_unique;
+  way_mask_t p3_other;
+
+  // P4
+  logic p4_valid_q;
+  pipe_op_t p4_op_q;
+  set_t p4_set_q;
+  set_entries_t p4_entries_q;
+  plru_t p4_plru_q;
+  logic p4_tag_lost_q;
+  logic p4_plru_fix_q;
+  way_mask_t p4_fix_q;
+  way_mask_t p4_corrected_q;
+  way_mask_t p4_tag_err_q;
+  way_mask_t p4_body_err_q;
+  way_mask_t p4_live_q;
+  way_mask_t p4_hit_q;
+  way_mask_t p4_invalid_q;
+  way_mask_t p4_unique_q;
+  way_mask_t p4_other_q;
+  way_mask_t p4_blocked_q;
+  logic p4_lost_q;
+  set_entries_t p4_entries;  // end-of-cycle result
+  plru_t p4_plru;
+  logic p4_tag_lost;
+  way_mask_t p4_change;
+  way_mask_t p4_write;
+  way_mask_t p4_touch;
+  logic p4_plru_write;
+  logic p4_bi_valid;
+  tag_t p4_bi_tag;
+
+  // P5
+  logic p5_valid_q;
+  set_t p5_set_q;
+  set_entries_t p5_entries_q;
+  plru_t p5_plru_q;
+  logic p5_tag_lost_q;
+  way_mask_t p5_write_q;
+  way_mask_t p5_touch_q;
+  logic p5_plru_write_q;
+  logic p5_bi_valid_q;
+  line_t p5_bi_line_q;
+  logic p5_write;
+  bank_t p5_bank;
+
+  // P6 write history
+  logic p6_valid_q;
+  set_t p6_set_q;
+  set_entries_t p6_entries_q;
+  plru_t p6_plru_q;
+  logic p6_tag_lost_q;
+  way_mask_t p6_touch_q;
+  logic p6_bi_valid_q;
+  tag_t p6_bi_tag_q;
+
+  // ==========================================================================
+  // P0 ARBITRATION
+  // ==========================================================================
+
+  set_fields_t hi_fields;
+  set_fields_t sweep_fields;
+  set_fields_t lo_fields;
+  set_fields_t p5_fields;
+
+  assign hi_fields    = set_fields_t'(line_set(hi_op_i.req.line));
+  assign sweep_fields = set_fields_t'(line_set(sweep_op_i.req.line));
+  assign lo_fields    = set_fields_t'(line_set(lo_op_i.req.line));
+  assign p5_fields    = set_fields_t'(p5_set_q);
+
+  logic hi_open;
+  logic sweep_open;
+  logic lo_open;
+  logic sweep_turn;
+  logic [ShareCountW-1:0] share_count_q;
+
+  assign hi_open = init_done && !(p5_write && (hi_fields.bank == p5_bank));
+  assign sweep_open = init_done && !(p5_write && (sweep_fields.bank == p5_bank));
+  assign lo_open = init_done && !(p5_write && (lo_fields.bank == p5_bank));
+
+  // The sweep goes ahead of waiting lookups once sweep_share cycles have passed
+  // since its last slot, so a share of 0 or 1 lets it win every time.
+  assign sweep_turn = ({1'b0, share_count_q} + 1'b1) >= {1'b0, cfg_i.sweep_share};
+
+  assign hi_ready_o = hi_valid_i && hi_open;
+  assign sweep_ready_o = !hi_ready_o && sweep_valid_i && sweep_open &&
+                         (sweep_turn || !(lo_valid_i && lo_open));
+  assign lo_ready_o = !hi_ready_o && !sweep_ready_o && lo_valid_i && lo_open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      share_count_q <= '0;
+    end else if (sweep_ready_o) begin
+      share_count_q <= '0;
+    end else if (share_count_q != '1) begin
+      share_count_q <= share_count_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    p0_op = lo_op_i;
+    if (hi_ready_o) begin
+      p0_op = hi_op_i;
+    end else if (sweep_ready_o) begin
+      p0_op = sweep_op_i;
+    end
+  end
+
+  assign p0_valid = hi_ready_o || sweep_ready_o || lo_ready_o;
+  assign p0_set   = line_set(p0_op.req.line);
+
+  // ==========================================================================
+  // SF ARRAY, P1 AND P2
+  // ==========================================================================
+
+  way_mask_t p2_live;
+  set_entries_t p2_entries;
+  way_mask_t p2_fix;
+  way_mask_t p2_corrected;
+  way_mask_t p2_tag_err;
+  way_mask_t p2_body_err;
+  plru_t p2_plru;
+  logic p2_tag_lost;
+  logic p2_plru_fix;
+
+  fb_sf_array u_array (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .init_done_o    (init_done),
+    .read_valid_i   (p0_valid),
+    .read_set_i     (p0_set),
+    .read_ways_i    (way_live_i),
+    .live_i         (p2_live),
+    .entries_o      (p2_entries),
+    .fix_o          (p2_fix),
+    .corrected_o    (p2_corrected),
+    .tag_err_o      (p2_tag_err),
+    .body_err_o     (p2_body_err),
+    .plru_o         (p2_plru),
+    .tag_lost_o     (p2_tag_lost),
+    .plru_fix_o     (p2_plru_fix),
+    .write_valid_i  (p5_write),
+    .write_set_i    (p5_set_q),
+    .write_ways_i   (p5_write_q),
+    .write_entries_i(p5_entries_q),
+    .write_plru_i   (p5_plru_write_q),
+    .plru_i         (p5_plru_q),
+    .tag_lost_i     (p5_tag_lost_q)
+  );
+
+  assign init_done_o = init_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p1_read_q  <= '0;
+      p2_read_q  <= '0;
+    end else begin
+      p1_valid_q <= p0_valid;
+      p2_valid_q <= p1_valid_q;
+      p1_read_q  <= p0_valid ? way_live_i : '0;
+      p2_read_q  <= p1_read_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p1_op_q  <= p0_op;
+    p1_set_q <= p0_set;
+    p2_op_q  <= p1_op_q;
+    p2_set_q <= p1_set_q;
+  end
+
+  // A way is checked only if it is live now and was read at P0.
+  assign p2_live = way_live_i & p2_read_q;
+
+  assign busy_query_set_o = p2_set_q;
+
+  // ==========================================================================
+  // P3 ENTRY BYPASS
+  // ==========================================================================
+
+  logic p2_same4;
+  logic p2_same5;
+  logic p2_same6;
+  logic p2_lost4;
+  logic p2_lost5;
+  logic p2_lost6;
+  tag_t p2_tag;
+
+  assign p2_tag   = line_tag(p2_op_q.req.line);
+  assign p2_same4 = p4_valid_q && (p4_set_q == p2_set_q);
+  assign p2_same5 = p5_valid_q && (p5_set_q == p2_set_q);
+  assign p2_same6 = p6_valid_q && (p6_set_q == p2_set_q);
+  assign p2_lost4 = p2_same4 && p4_bi_valid && (p4_bi_tag == p2_tag);
+  assign p2_lost5 = p2_same5 && p5_bi_valid_q && (line_tag(p5_bi_line_q) == p2_tag);
+  assign p2_lost6 = p2_same6 && p6_bi_valid_q && (p6_bi_tag_q == p2_tag);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p3_valid_q <= 1'b0;
+    end else begin
+      p3_valid_q <= p2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p3_op_q <= p2_op_q;
+    p3_set_q <= p2_set_q;
+    p3_live_q <= p2_live;
+    p3_alloc_q <= way_alloc_i & p2_live;
+    p3_busy_q <= busy_ways_i;
+    p3_held_q <= (p2_same4 ? p4_touch : '0) | (p2_same5 ? p5_touch_q : '0) |
+                 (p2_same6 ? p6_touch_q : '0);
+    p3_lost_q <= p2_lost4 || p2_lost5 || p2_lost6;
+
+    // The youngest older operation on the set supplies the whole set, and it has
+    // already corrected and reported what this read found.
+    if (p2_same4 || p2_same5 || p2_same6) begin
+      p3_fix_q       <= '0;
+      p3_corrected_q <= '0;
+      p3_tag_err_q   <= '0;
+      p3_body_err_q  <= '0;
+      p3_plru_fix_q  <= 1'b0;
+    end else begin
+      p3_fix_q       <= p2_fix;
+      p3_corrected_q <= p2_corrected;
+      p3_tag_err_q   <= p2_tag_err;
+      p3_body_err_q  <= p2_body_err;
+      p3_plru_fix_q  <= p2_plru_fix;
+    end
+
+    if (p2_same4) begin
+      p3_entries_q  <= p4_entries;
+      p3_plru_q     <= p4_plru;
+      p3_tag_lost_q <= p4_tag_lost;
+    end else if (p2_same5) begin
+      p3_entries_q  <= p5_entries_q;
+      p3_plru_q     <= p5_plru_q;
+      p3_tag_lost_q <= p5_tag_lost_q;
+    end else if (p2_same6) begin
+      p3_entries_q  <= p6_entries_q;
+      p3_plru_q     <= p6_plru_q;
+      p3_tag_lost_q <= p6_tag_lost_q;
+    end else begin
+      p3_entries_q  <= p2_entries;
+      p3_plru_q     <= p2_plru;
+      p3_tag_lost_q <= p2_tag_lost;
+    end
+  end
+
+  // ==========================================================================
+  // P3 TAG COMPARE
+  // ==========================================================================
+
+  tag_t p3_tag;
+
+  assign p3_tag = line_tag(p3_op_q.req.line);
+
+  always_comb begin
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      dir_state_e state;
+      state = p3_entries_q[way].tag.state;
+      p3_hit[way] = p3_live_q[way] && (state != DIR_I) && (p3_entries_q[way].tag.tag == p3_tag);
+      p3_invalid[way] = p3_alloc_q[way] && (state == DIR_I);
+      p3_unique[way] = p3_alloc_q[way] && (state == DIR_UX);
+      p3_other[way] = p3_alloc_q[way] &&
+                      ((state == DIR_SC) || (state == DIR_SD) || (state == DIR_SA));
+    end
+  end
+
+  assign mon_query_valid_o = p3_valid_q && (p3_op_q.kind == PIPE_LOOKUP) &&
+                             (p3_op_q.req.opcode == REQ_STORE_EXCL);
+  assign mon_query_agent_o = p3_op_q.req.src;
+  assign mon_query_line_o = p3_op_q.req.line;
+
+  // ==========================================================================
+  // P4 ENTRY BYPASS
+  // ==========================================================================
+
+  logic p3_same4;
+  way_mask_t p3_ahead_touch;
+  way_mask_t p3_ahead_change;
+  way_mask_t p3_rehit;
+
+  assign p3_same4 = p4_valid_q && (p4_set_q == p3_set_q);
+  assign p3_ahead_touch = p3_same4 ? p4_touch : '0;
+  assign p3_ahead_change = p3_same4 ? p4_change : '0;
+
+  // Ways that the operation one cycle ahead rewrites are compared again on its result.
+  always_comb begin
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      p3_rehit[way] = p3_ahead_change[way] ?
+                      (p3_live_q[way] && (p4_entries[way].tag.state != DIR_I) &&
+                       (p4_entries[way].tag.tag == p3_tag)) :
+                      p3_hit[way];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p4_valid_q <= 1'b0;
+    end else begin
+      p4_valid_q <= p3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p4_op_q      <= p3_op_q;
+    p4_set_q     <= p3_set_q;
+    p4_live_q    <= p3_live_q;
+    p4_hit_q     <= p3_rehit;
+    p4_invalid_q <= p3_invalid & ~p3_ahead_touch;
+    p4_unique_q  <= p3_unique & ~p3_ahead_touch;
+    p4_other_q   <= p3_other & ~p3_ahead_touch;
+    p4_blocked_q <= p3_busy_q | p3_held_q | p3_ahead_touch;
+    p4_lost_q    <= p3_lost_q || (p3_same4 && p4_bi_valid && (p4_bi_tag == p3_tag));
+    if (p3_same4) begin
+      p4_entries_q   <= p4_entries;
+      p4_plru_q      <= p4_plru;
+      p4_tag_lost_q  <= p4_tag_lost;
+      p4_fix_q       <= '0;
+      p4_corrected_q <= '0;
+      p4_tag_err_q   <= '0;
+      p4_body_err_q  <= '0;
+      p4_plru_fix_q  <= 1'b0;
+    end else begin
+      p4_entries_q   <= p3_entries_q;
+      p4_plru_q      <= p3_plru_q;
+      p4_tag_lost_q  <= p3_tag_lost_q;
+      p4_fix_q       <= p3_fix_q;
+      p4_corrected_q <= p3_corrected_q;
+      p4_tag_err_q   <= p3_tag_err_q;
+      p4_body_err_q  <= p3_body_err_q;
+      p4_plru_fix_q  <= p3_plru_fix_q;
+    end
+  end
+
+  // ==========================================================================
+  // P4 DECISION
+  // ==========================================================================
+
+  logic tracker_op;
+  logic sweep_op;
+  logic hit;
+  way_t hit_way;
+  dir_entry_t hit_entry;
+  logic act;
+  replay_e replay;
+
+  assign tracker_op = p4_valid_q && is_tracker_op(p4_op_q.kind);
+  assign sweep_op   = p4_valid_q && (p4_op_q.kind == PIPE_SWEEP);
+  assign hit        = |p4_hit_q;
+
+  // The hit vector is one-hot, so the selects are plain AND-OR.
+  always_comb begin
+    hit_way   = '0;
+    hit_entry = '0;
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      hit_way |= p4_hit_q[way] ? way_t'(way) : '0;
+      hit_entry |= p4_hit_q[way] ? p4_entries_q[way] : '0;
+    end
+  end
+
+  // Decision table
+  logic dec_write;
+  logic dec_alloc;
+  logic dec_bi_hit;
+  dir_entry_t dec_entry;
+  data_src_e dec_data_src;
+  logic dec_snoop_requester;
+  logic dec_need_comp_pass;
+  logic dec_need_comp_ack;
+  logic dec_cancel_spec;
+  logic dec_write_memory;
+  logic dec_strobed_write;
+  rsp_op_e dec_rsp_op;
+  line_state_e dec_grant;
+  logic dec_rsp_err;
+  logic dec_snoop_valid;
+  snoop_job_t dec_snoop_job;
+  logic dec_mon_valid;
+  mon_update_t dec_mon_update;
+  logic dec_mig_grant;
+  logic dec_mig_decay;
+
+  fb_sf_decide u_decide (
+    .op_i                 (p4_op_q),
+    .hit_i                (hit),
+    .entry_i              (hit_entry),
+    .tag_lost_i           (p4_tag_lost),
+    .mon_armed_i          (mon_armed_i),
+    .migratory_enable_i   (cfg_i.migratory_enable),
+    .migratory_threshold_i(cfg_i.migratory_threshold),
+    .write_o              (dec_write),
+    .alloc_o              (dec_alloc),
+    .bi_hit_o             (dec_bi_hit),
+    .entry_o              (dec_entry),
+    .data_src_o           (dec_data_src),
+    .snoop_requester_o    (dec_snoop_requester),
+    .need_comp_pass_o     (dec_need_comp_pass),
+    .need_comp_ack_o      (dec_need_comp_ack),
+    .cancel_spec_o        (dec_cancel_spec),
+    .write_memory_o       (dec_write_memory),
+    .strobed_write_o      (dec_strobed_write),
+    .rsp_op_o             (dec_rsp_op),
+    .grant_o              (dec_grant),
+    .rsp_err_o            (dec_rsp_err),
+    .snoop_valid_o        (dec_snoop_valid),
+    .snoop_job_o          (dec_snoop_job),
+    .mon_update_valid_o   (dec_mon_valid),
+    .mon_update_o         (dec_mon_update),
+    .mig_grant_o          (dec_mig_grant),
+    .mig_decay_o          (dec_mig_decay)
+  );
+
+  // Victim select
+  logic victim_found;
+  way_t victim_way;
+  logic victim_free;
+  logic need_victim;
+  way_mask_t victim_pick;
+  dir_entry_t victim_entry;
+
+  fb_sf_victim u_victim (
+    .invalid_i     (p4_invalid_q & ~p4_blocked_q),
+    .unique_i      (p4_unique_q & ~p4_blocked_q),
+    .other_i       (p4_other_q & ~p4_blocked_q),
+    .plru_i        (p4_plru_q),
+    .found_o       (victim_found),
+    .way_o         (victim_way),
+    .pick_o        (victim_pick),
+    .way_invalid_o (victim_free),
+    .touch_hit_i   (act && hit),
+    .hit_way_i     (hit_way),
+    .touch_victim_i(act && dec_alloc),
+    .plru_o        (p4_plru)
+  );
+
+  always_comb begin
+    victim_entry = '0;
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      victim_entry |= victim_pick[way] ? p4_entries_q[way] : '0;
+    end
+  end
+  assign need_victim = dec_alloc && victim_found && !victim_free;
+
+  // Sweep work
+  way_mask_t sweep_change;
+  dir_entry_t sweep_entry;
+  way_mask_t sweep_done;
+  logic sweep_complete;
+  logic sweep_flag;
+  logic sweep_bi_valid;
+  way_t sweep_bi_way;
+  backinv_req_t sweep_bi_req;
+
+  fb_sf_sweep u_sweep (
+    .cmd_i         (p4_op_q.sweep),
+    .set_i         (p4_set_q),
+    .done_i        (p4_op_q.sweep_done_ways),
+    .entries_i     (p4_entries_q),
+    .live_i        (p4_live_q),
+    .blocked_i     (p4_blocked_q),
+    .bi_free_i     (bi_free_i),
+    .change_o      (sweep_change),
+    .change_entry_o(sweep_entry),
+    .done_o        (sweep_done),
+    .complete_o    (sweep_complete),
+    .flag_o        (sweep_flag),
+    .bi_valid_o    (sweep_bi_valid),
+    .bi_way_o      (sweep_bi_way),
+    .bi_req_o      (sweep_bi_req)
+  );
+
+  // Replay
+  always_comb begin
+    replay = REPLAY_NONE;
+    if (p4_lost_q) begin
+      replay = REPLAY_HIT_VICTIMIZED;
+    end else if (dec_alloc && !victim_found) begin
+      replay = REPLAY_ALL_BUSY;
+    end else if ((need_victim || dec_bi_hit) && !bi_free_i) begin
+      replay = REPLAY_NO_BI;
+    end
+  end
+
+  assign act = tracker_op && (replay == REPLAY_NONE);
+
+  // An uncorrectable body in a way that no transaction holds goes to a broadcast
+  // back-invalidation at once when the port is not taken, else it stays SA.
+  way_mask_t uncorr_ways;
+  way_mask_t uncorr_pick;
+  logic uncorr_bi;
+  tag_t uncorr_tag;
+
+  assign uncorr_ways = p4_body_err_q & ~p4_blocked_q & ~p4_hit_q;
+  assign uncorr_pick = uncorr_ways & ~(uncorr_ways - 1'b1);
+  assign uncorr_bi = p4_valid_q && (|uncorr_ways) && bi_free_i &&
+                     !(act && (need_victim || dec_bi_hit)) && !(sweep_op && sweep_bi_valid);
+
+  always_comb begin
+    uncorr_tag = '0;
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      uncorr_tag |= uncorr_pick[way] ? p4_entries_q[way].tag.tag : '0;
+    end
+  end
+
+  // ==========================================================================
+  // P4 SET UPDATE
+  // ==========================================================================
+
+  always_comb begin
+    way_t write_way;
+    p4_entries = p4_entries_q;
+    p4_change  = p4_tag_err_q | p4_body_err_q;
+    write_way  = hit ? hit_way : victim_way;
+
+    if (act && dec_write && (hit || victim_found)) begin
+      p4_entries[write_way] = dec_entry;
+      p4_change[write_way]  = 1'b1;
+    end
+
+    if (act && dec_bi_hit) begin
+      p4_entries[hit_way] = '0;
+      p4_change[hit_way]  = 1'b1;
+    end
+
+    if (sweep_op) begin
+      for (int unsigned way = 0; way < SfWays; way++) begin
+        if (sweep_change[way]) begin
+          p4_entries[way] = (sweep_bi_valid && (sweep_bi_way == way_t'(way))) ? sweep_entry : '0;
+        end
+      end
+      p4_change = p4_change | sweep_change;
+    end
+
+    if (uncorr_bi) begin
+      for (int unsigned way = 0; way < SfWays; way++) begin
+        if (uncorr_pick[way]) begin
+          p4_entries[way] = '0;
+        end
+      end
+    end
+  end
+
+  assign p4_tag_lost = p4_tag_lost_q || (|p4_tag_err_q);
+  assign p4_write = p4_valid_q ? (p4_change | p4_fix_q) : '0;
+  assign p4_touch = p4_change | (tracker_op ? p4_hit_q : '0);
+  assign p4_plru_write = p4_valid_q && ((p4_plru != p4_plru_q) ||
+                                        (p4_tag_lost != p4_tag_lost_q) || p4_plru_fix_q);
+
+  // Back-invalidation, its content chosen ahead of the replay decision
+  always_comb begin
+    bi_req_o = sweep_bi_req;
+    if (tracker_op && need_victim) begin
+      bi_req_o = '0;
+      bi_req_o.line = {victim_entry.tag.tag, p4_set_q};
+      bi_req_o.reason = BI_VICTIM;
+      bi_req_o.state = victim_entry.tag.state;
+      bi_req_o.broadcast = (victim_entry.tag.state == DIR_SA);
+      bi_req_o.owner = victim_entry.body.owner;
+      bi_req_o.sharers = victim_entry.body.sharers;
+    end else if (tracker_op && dec_bi_hit) begin
+      bi_req_o = '0;
+      bi_req_o.line = p4_op_q.req.line;
+      bi_req_o.reason = BI_UNCORR;
+      bi_req_o.state = DIR_SA;
+      bi_req_o.broadcast = 1'b1;
+    end else if (!(sweep_op && sweep_bi_valid)) begin
+      bi_req_o = '0;
+      bi_req_o.line = {uncorr_tag, p4_set_q};
+      bi_req_o.reason = BI_UNCORR;
+      bi_req_o.state = DIR_SA;
+      bi_req_o.broadcast = 1'b1;
+    end
+  end
+
+  assign p4_bi_valid = (act && (need_victim || dec_bi_hit)) || (sweep_op && sweep_bi_valid) ||
+                       uncorr_bi;
+
+  assign p4_bi_tag = line_tag(bi_req_o.line);
+  assign bi_req_valid_o = p4_bi_valid;
+  assign victim_query_valid_o = p4_bi_valid;
+  assign victim_query_line_o = bi_req_o.line;
+
+  // ==========================================================================
+  // P4 ACTIONS
+  // ==========================================================================
+
+  always_comb begin
+    result_o = '0;
+    result_o.slot = p4_op_q.slot;
+    result_o.kind = p4_op_q.kind;
+    result_o.replay = replay;
+    result_o.tag_lost_set = p4_tag_lost;
+    result_o.prior_state = hit ? hit_entry.tag.state : DIR_I;
+    if (act) begin
+      result_o.hit = (hit && !dec_bi_hit) || (dec_alloc && victim_found);
+      result_o.way = hit ? hit_way : (dec_alloc ? victim_way : '0);
+      result_o.data_src = dec_data_src;
+      result_o.snoop_sent = dec_snoop_valid;
+      result_o.snoop_requester = dec_snoop_requester;
+      result_o.need_comp_pass = dec_need_comp_pass;
+      result_o.need_comp_ack = dec_need_comp_ack;
+      result_o.cancel_spec = dec_cancel_spec;
+      result_o.write_memory = dec_write_memory;
+      result_o.strobed_write = dec_strobed_write;
+      result_o.rsp_op = dec_rsp_op;
+      result_o.grant = dec_grant;
+      result_o.rsp_err = dec_rsp_err;
+      result_o.wait_backinv = dec_bi_hit && (p4_op_q.kind == PIPE_LOOKUP);
+    end
+  end
+
+  assign result_valid_o           = tracker_op;
+  assign snoop_job_valid_o        = act && dec_snoop_valid;
+  assign snoop_job_o              = dec_snoop_job;
+  assign mon_update_valid_o       = act && dec_mon_valid;
+  assign mon_update_o             = dec_mon_update;
+
+  // Sweep progress
+  assign sweep_result_valid_o     = sweep_op;
+  assign sweep_result_set_o       = p4_set_q;
+  assign sweep_result_done_ways_o = sweep_done;
+  assign sweep_result_complete_o  = sweep_complete;
+  assign sweep_passed_valid_o     = sweep_op;
+  assign sweep_passed_set_o       = p4_set_q;
+
+  // The pipe cannot name the tracker slot that holds a busy way, and a wrong slot would
+  // hold an unrelated chain, so the flag stays low until the port carries the way.
+  assign sweep_flag_valid_o       = 1'b0;
+  assign sweep_flag_slot_o        = '0;
+
+  // ==========================================================================
+  // ERRORS AND COUNTERS
+  // ==========================================================================
+
+  err_event_t p4_err;
+  perf_vec_t  p4_perf;
+  err_event_t err_q;
+  perf_vec_t  perf_q;
+
+  always_comb begin
+    p4_err = '0;
+    p4_err.set = p4_set_q;
+    if (p4_valid_q) begin
+      for (int way = SfWays - 1; way >= 0; way--) begin
+        if (p4_corrected_q[way]) begin
+          p4_err.valid = 1'b1;
+          p4_err.code  = ERR_ECC_CORRECTED;
+          p4_err.way   = way_t'(way);
+          p4_err.line  = {p4_entries_q[way].tag.tag, p4_set_q};
+        end
+      end
+      for (int way = SfWays - 1; way >= 0; way--) begin
+        if (p4_body_err_q[way]) begin
+          p4_err.valid = 1'b1;
+          p4_err.code  = ERR_ECC_BODY_UNCORR;
+          p4_err.irq   = 1'b1;
+          p4_err.way   = way_t'(way);
+          p4_err.line  = {p4_entries_q[way].tag.tag, p4_set_q};
+        end
+      end
+      for (int way = SfWays - 1; way >= 0; way--) begin
+        if (p4_tag_err_q[way]) begin
+          p4_err.valid = 1'b1;
+          p4_err.code  = ERR_ECC_TAG_UNCORR;
+          p4_err.fatal = 1'b1;
+          p4_err.irq   = 1'b1;
+          p4_err.way   = way_t'(way);
+          p4_err.line  = '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    p4_perf = '0;
+    p4_perf[PERF_SF_HIT] = act && (p4_op_q.kind == PIPE_LOOKUP) && hit;
+    p4_perf[PERF_SF_MISS] = act && (p4_op_q.kind == PIPE_LOOKUP) && !hit;
+    p4_perf[PERF_REPLAY] = tracker_op && (replay != REPLAY_NONE);
+    p4_perf[PERF_MIG_GRANT] = act && dec_mig_grant;
+    p4_perf[PERF_MIG_DECAY] = act && dec_mig_decay;
+    p4_perf[PERF_ECC_CORRECTED] = p4_valid_q && (|p4_corrected_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q  <= '0;
+      perf_q <= '0;
+    end else begin
+      err_q  <= p4_err;
+      perf_q <= p4_perf;
+    end
+  end
+
+  assign err_o  = err_q;
+  assign perf_o = perf_q;
+
+  // ==========================================================================
+  // P5 WRITE AND P6 HISTORY
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p5_valid_q      <= 1'b0;
+      p5_write_q      <= '0;
+      p5_plru_write_q <= 1'b0;
+      p5_bi_valid_q   <= 1'b0;
+      p6_valid_q      <= 1'b0;
+      p6_bi_valid_q   <= 1'b0;
+    end else begin
+      p5_valid_q      <= p4_valid_q;
+      p5_write_q      <= p4_write;
+      p5_plru_write_q <= p4_plru_write;
+      p5_bi_valid_q   <= p4_bi_valid;
+      p6_valid_q      <= p5_valid_q;
+      p6_bi_valid_q   <= p5_bi_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    p5_set_q      <= p4_set_q;
+    p5_entries_q  <= p4_entries;
+    p5_plru_q     <= p4_plru;
+    p5_tag_lost_q <= p4_tag_lost;
+    p5_touch_q    <= p4_touch;
+    p5_bi_line_q  <= bi_req_o.line;
+    p6_set_q      <= p5_set_q;
+    p6_entries_q  <= p5_entries_q;
+    p6_plru_q     <= p5_plru_q;
+    p6_tag_lost_q <= p5_tag_lost_q;
+    p6_touch_q    <= p5_touch_q;
+    p6_bi_tag_q   <= line_tag(p5_bi_line_q);
+  end
+
+  assign p5_write = p5_valid_q && ((|p5_write_q) || p5_plru_write_q);
+  assign p5_bank = p5_fields.bank;
+
+  assign p5_victim_valid_o = p5_bi_valid_q;
+  assign p5_victim_line_o = p5_bi_line_q;
+
+  // ==========================================================================
+  // UNUSED
+  // ==========================================================================
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{cfg_i.way_enable, cfg_i.agent_online, cfg_i.class_reserve,
+                           cfg_i.speculation_enable,
+                           p4_op_q.way, p4_op_q.req.offset, p4_op_q.req.qos,
+                           p4_op_q.req.atomic_op, p4_op_q.req.atomic_dword,
+                           p4_op_q.snp.data_to_home, p4_op_q.snp.dirty,
+                           p4_op_q.snp.forwarded, p4_op_q.snp.count, hi_fields.row,
+                           hi_fields.parity, sweep_fields.row, sweep_fields.parity,
+                           lo_fields.row, lo_fields.parity, p5_fields.row, p5_fields.parity,
+                           sweep_flag};
+
+  // ==========================================================================
+  // ASSERTIONS
+  // ==========================================================================
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {hi_ready_o, sweep_ready_o, lo_ready_o}
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !init_done |-> !(hi_ready_o || sweep_ready_o || lo_ready_o));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !(hi_ready_o && !hi_valid_i) && !(sweep_ready_o && !sweep_valid_i) &&
+                   !(lo_ready_o && !lo_valid_i));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p0_valid |-> (line_pipe(
+      p0_op.req.line
+  ) == PipeIndex[0]));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tracker_op |-> $onehot0(p4_hit_q));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_o |-> is_tracker_op(
+      result_o.kind
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (snoop_job_valid_o || mon_update_valid_o) |->
+                   (result_valid_o && (result_o.replay == REPLAY_NONE)));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bi_req_valid_o |-> bi_free_i);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   p4_valid_q |-> !(|(p4_write & ~(p4_live_q | sweep_change))));
+
+endmodule
