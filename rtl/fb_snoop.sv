@@ -7,6 +7,7 @@ module fb_snoop
 ) (
   input  logic clk_i,
   input  logic rst_ni,
+  input  logic init_done_i,  // SF initialized, credits may be returned
   input  agent_mask_t agent_snoopable_i,
 
   // Jobs from pipe 0, pipe 1 and the back-invalidation unit, always accepted
@@ -313,7 +314,7 @@ module fb_snoop
 
   assign rsp_accept = rsp_valid_i && (rsp_credit_held_q != '0);
   assign rsp_overrun = rsp_valid_i && (rsp_credit_held_q == '0);
-  assign rsp_credit_issue = rsp_credit_owed_q != '0;
+  assign rsp_credit_issue = init_done_i && (rsp_credit_owed_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
