@@ -1,0 +1,795 @@
+#include <stdarg.h>
+#include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "fb_ref_model.h"
+
+/* ENCODINGS (as in the shared package) */
+enum { ST_I = 0, ST_S = 1, ST_E = 2, ST_M = 3, ST_O = 4 };
+
+enum {
+  REQ_READ_SHARED = 0,
+  REQ_READ_UNIQUE = 1,
+  REQ_UPGRADE = 2,
+  REQ_EVICT_CLEAN = 3,
+  REQ_EVICT_DIRTY = 4,
+  REQ_READ_ONCE = 5,
+  REQ_WRITE_UNIQUE_FULL = 6,
+  REQ_WRITE_UNIQUE_PTL = 7,
+  REQ_CLEAN_SHARED = 8,
+  REQ_CLEAN_INVALID = 9,
+  REQ_READ_EXCL = 10,
+  REQ_STORE_EXCL = 11,
+  REQ_ATOMIC = 12
+};
+
+enum {
+  RSP_COMP = 0,
+  RSP_COMP_DBID = 1,
+  RSP_RETRY_ACK = 2,
+  RSP_CREDIT_GRANT = 3,
+  RSP_EXCL_FAIL = 4
+};
+
+enum {
+  SNP_SHARED = 0,
+  SNP_UNIQUE = 1,
+  SNP_CLEAN_INVALID = 2,
+  SNP_SHARED_FWD = 3,
+  SNP_UNIQUE_FWD = 4,
+  SNP_UNIQUE_FWD_CLEAN = 5,
+  SNP_CLEAN_SHARED = 6
+};
+
+/* Eviction buffer states */
+enum { EVB_NONE = 0, EVB_CLEAN = 1, EVB_DIRTY = 2, EVB_SNOOPED = 3 };
+
+enum { DATA_SNOOP = 0, DATA_EVICT = 1, DATA_FORWARD = 2 };
+
+enum { ATOMIC_ADD = 0, ATOMIC_SWAP = 1, ATOMIC_CAS = 2, ATOMIC_SMIN = 3, ATOMIC_SMAX = 4, ATOMIC_UMIN = 5, ATOMIC_UMAX = 6 };
+
+#define MAX_AGENTS 64
+#define NUM_TXN 256
+#define NUM_CLASSES 4
+#define LINE_WORDS 16
+#define HASH_BITS 16
+
+typedef struct line_rec {
+  long long line;
+  uint32_t cur[LINE_WORDS];
+  uint32_t mem[LINE_WORDS];
+  uint8_t state[MAX_AGENTS];
+  uint8_t evb[MAX_AGENTS];
+  struct line_rec *next;
+  struct line_rec *all_next;
+} line_rec_t;
+
+typedef struct {
+  int valid;
+  int op;
+  long long line;
+  int qos;
+  int allow_retry;
+  int retried;   /* answered with RetryAck, waiting for a credit grant */
+  int granted;   /* grant seen, CompAck may follow */
+  int dbid;      /* write data requested */
+  int offline;   /* sent while the agent was offline */
+  int malformed; /* the home must refuse it */
+  int atomic_op;
+  int atomic_dword;
+  int offset;
+  int result_due; /* operand sent, DAT_ATOMIC_RESULT expected */
+  uint64_t old_value;
+} txn_rec_t;
+
+static line_rec_t *table[1 << HASH_BITS];
+static line_rec_t *all_lines;
+static txn_rec_t txns[MAX_AGENTS][NUM_TXN];
+static int credit_wait[MAX_AGENTS][NUM_CLASSES];
+static int grants_open[MAX_AGENTS][NUM_CLASSES];
+static int online[MAX_AGENTS];
+static int monitor_valid[MAX_AGENTS];
+static long long monitor_line[MAX_AGENTS];
+static int num_agents = MAX_AGENTS;
+static int verbose_level;
+static int error_count;
+static char first_error[512] = "";
+
+static const char *state_name[] = {"I", "S", "E", "M", "O", "?", "?", "?"};
+
+/* ERRORS */
+static int model_error(const char *fmt, ...) {
+  va_list args;
+  va_start(args, fmt);
+  if (error_count == 0) {
+    vsnprintf(first_error, sizeof(first_error), fmt, args);
+  }
+  va_end(args);
+  va_start(args, fmt);
+  printf("MODEL ERROR: ");
+  vprintf(fmt, args);
+  printf("\n");
+  fflush(stdout);
+  va_end(args);
+  error_count++;
+  return 1;
+}
+
+/* INITIAL MEMORY PATTERN */
+static uint64_t mix64(uint64_t x) {
+  x += 0x9e3779b97f4a7c15ULL;
+  x = (x ^ (x >> 30)) * 0xbf58476d1ce4e5b9ULL;
+  x = (x ^ (x >> 27)) * 0x94d049bb133111ebULL;
+  return x ^ (x >> 31);
+}
+
+static line_rec_t *find_line(long long line) {
+  unsigned idx = (unsigned)(mix64((uint64_t)line) & ((1u << HASH_BITS) - 1));
+  line_rec_t *rec;
+  int word;
+  for (rec = table[idx]; rec; rec = rec->next) {
+    if (rec->line == line) return rec;
+  }
+  rec = (line_rec_t *)calloc(1, sizeof(line_rec_t));
+  if (!rec) {
+    fprintf(stderr, "MODEL ERROR: out of memory\n");
+    exit(2);
+  }
+  rec->line = line;
+  for (word = 0; word < LINE_WORDS; word += 2) {
+    uint64_t value = mix64(((uint64_t)line << 4) | (uint64_t)word);
+    rec->mem[word] = (uint32_t)value;
+    rec->mem[word + 1] = (uint32_t)(value >> 32);
+  }
+  memcpy(rec->cur, rec->mem, sizeof(rec->cur));
+  rec->next = table[idx];
+  table[idx] = rec;
+  rec->all_next = all_lines;
+  all_lines = rec;
+  return rec;
+}
+
+static int agent_ok(int agent) { return agent >= 0 && agent < num_agents; }
+
+/* SETUP */
+void fbm_init(int agents, int verbose) {
+  int agent;
+  num_agents = agents > MAX_AGENTS ? MAX_AGENTS : agents;
+  verbose_level = verbose;
+  memset(txns, 0, sizeof(txns));
+  memset(credit_wait, 0, sizeof(credit_wait));
+  memset(grants_open, 0, sizeof(grants_open));
+  for (agent = 0; agent < MAX_AGENTS; agent++) online[agent] = 1;
+  memset(monitor_valid, 0, sizeof(monitor_valid));
+}
+
+/* Agents are reset with the slice, so dirty data they held is gone and memory is the truth again. */
+void fbm_reset(void) {
+  line_rec_t *rec;
+  for (rec = all_lines; rec; rec = rec->all_next) {
+    memset(rec->state, 0, sizeof(rec->state));
+    memset(rec->evb, 0, sizeof(rec->evb));
+    memcpy(rec->cur, rec->mem, sizeof(rec->cur));
+  }
+  memset(txns, 0, sizeof(txns));
+  memset(credit_wait, 0, sizeof(credit_wait));
+  memset(grants_open, 0, sizeof(grants_open));
+  memset(monitor_valid, 0, sizeof(monitor_valid));
+}
+
+/* Taking an agent offline clears its monitor */
+void fbm_set_online(int agent, int value) {
+  if (!agent_ok(agent)) return;
+  online[agent] = value;
+  if (!value) monitor_valid[agent] = 0;
+}
+
+/* EXCLUSIVE MONITORS */
+static int monitor_armed(int agent, long long line) { return monitor_valid[agent] && monitor_line[agent] == line; }
+
+static void monitor_clear_others(int agent, long long line) {
+  int other;
+  for (other = 0; other < MAX_AGENTS; other++) {
+    if (other != agent && monitor_valid[other] && monitor_line[other] == line) monitor_valid[other] = 0;
+  }
+}
+
+/* MEMORY IMAGE */
+void fbm_mem_read(long long line, int beat, svBitVecVal *data) {
+  line_rec_t *rec = find_line(line);
+  int word;
+  for (word = 0; word < 8; word++) data[word] = rec->mem[beat * 8 + word];
+}
+
+void fbm_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb) {
+  line_rec_t *rec = find_line(line);
+  int byte;
+  for (byte = 0; byte < 32; byte++) {
+    if ((strb >> byte) & 1u) {
+      int word = beat * 8 + byte / 4;
+      int shift = (byte % 4) * 8;
+      uint32_t mask = 0xffu << shift;
+      rec->mem[word] = (rec->mem[word] & ~mask) | (data[byte / 4] & mask);
+    }
+  }
+}
+
+/* COHERENCE INVARIANT */
+static int check_swmr(line_rec_t *rec, const char *when) {
+  int agent, unique = -1, owners = 0, holders = 0;
+  for (agent = 0; agent < num_agents; agent++) {
+    int st = rec->state[agent];
+    if (st != ST_I) holders++;
+    if (st == ST_E || st == ST_M) unique = agent;
+    if (st == ST_M || st == ST_O) owners++;
+  }
+  if (owners > 1) {
+    return model_error("line 0x%llx: %d owners (M or O) after %s", rec->line, owners, when);
+  }
+  if (unique >= 0 && holders > 1) {
+    return model_error("line 0x%llx: agent %d holds %s while %d agents hold copies, after %s", rec->line,
+                       unique, state_name[rec->state[unique]], holders, when);
+  }
+  return 0;
+}
+
+static int data_equal(const uint32_t *a, const svBitVecVal *b) {
+  int word;
+  for (word = 0; word < LINE_WORDS; word++) {
+    if (a[word] != (uint32_t)b[word]) return 0;
+  }
+  return 1;
+}
+
+static int first_diff(const uint32_t *a, const svBitVecVal *b) {
+  int word;
+  for (word = 0; word < LINE_WORDS; word++) {
+    if (a[word] != (uint32_t)b[word]) return word;
+  }
+  return -1;
+}
+
+/* PORT EVENTS */
+static int is_eviction(int op) { return op == REQ_EVICT_CLEAN || op == REQ_EVICT_DIRTY; }
+
+static int is_write(int op) { return op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL || op == REQ_ATOMIC; }
+
+/* Operand size and alignment as the request carries them */
+static int atomic_misaligned(int op, int dword, int offset) {
+  int size = dword ? 8 : 4;
+  int align = op == ATOMIC_CAS ? 2 * size : size;
+  if (op > ATOMIC_UMAX) return 1;
+  return offset % align != 0;
+}
+
+int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry, int atomic_op, int atomic_dword,
+                 int offset) {
+  txn_rec_t *rec;
+  int other;
+  if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN) return model_error("request from bad agent %d txn %d", agent, txn);
+  rec = &txns[agent][txn];
+
+  /* Resend of a retried request */
+  if (rec->valid && rec->retried) {
+    if (allow_retry) return model_error("agent %d txn %d resent with allow_retry set", agent, txn);
+    if (rec->line != line || rec->op != op) return model_error("agent %d txn %d resent with other fields", agent, txn);
+    if (grants_open[agent][rec->qos] == 0) {
+      return model_error("agent %d txn %d resent without a credit grant", agent, txn);
+    }
+    grants_open[agent][rec->qos]--;
+    credit_wait[agent][rec->qos]--;
+    rec->retried = 0;
+    rec->allow_retry = 0;
+    rec->offline = !online[agent];
+    return 0;
+  }
+  if (rec->valid) return model_error("agent %d reuses txn %d while it is outstanding", agent, txn);
+
+  for (other = 0; other < NUM_TXN; other++) {
+    if (txns[agent][other].valid && txns[agent][other].line == line) {
+      return model_error("agent %d sends a second request to line 0x%llx (txn %d and %d)", agent, line, other, txn);
+    }
+  }
+  memset(rec, 0, sizeof(*rec));
+  rec->valid = 1;
+  rec->op = op;
+  rec->line = line;
+  rec->qos = qos & (NUM_CLASSES - 1);
+  rec->allow_retry = allow_retry;
+  rec->offline = !online[agent];
+  rec->atomic_op = atomic_op;
+  rec->atomic_dword = atomic_dword;
+  rec->offset = offset;
+  rec->malformed = op > REQ_ATOMIC || (op == REQ_ATOMIC && atomic_misaligned(atomic_op, atomic_dword, offset));
+  if (verbose_level > 1) printf("MODEL: agent %d txn %d op %d line 0x%llx\n", agent, txn, op, line);
+  return 0;
+}
+
+static void txn_close(int agent, int txn) { txns[agent][txn].valid = 0; }
+
+/* A request that must be refused may only get RSP_COMP with err */
+static int refusal_due(txn_rec_t *rec) { return rec->malformed || (rec->offline && !is_eviction(rec->op)); }
+
+static int nobody_holds(line_rec_t *line, const char *what, int agent) {
+  int other;
+  for (other = 0; other < num_agents; other++) {
+    if (line->state[other] != ST_I) {
+      return model_error("%s to agent %d line 0x%llx while agent %d still holds %s", what, agent, line->line, other,
+                         state_name[line->state[other]]);
+    }
+  }
+  return 0;
+}
+
+/* Upgrade or StoreExcl answered without data */
+static int upgrade_done(int agent, txn_rec_t *rec, line_rec_t *line, int state) {
+  int other;
+  int held = line->state[agent];
+  if (state != ST_E && state != ST_M) {
+    return model_error("op %d of agent %d line 0x%llx completed with state %s", rec->op, agent, rec->line, state_name[state & 7]);
+  }
+  if (held == ST_I || (rec->op == REQ_UPGRADE && held != ST_S && held != ST_O)) {
+    return model_error("op %d of agent %d line 0x%llx completed without data, but the agent holds %s", rec->op, agent,
+                       rec->line, state_name[held]);
+  }
+  for (other = 0; other < num_agents; other++) {
+    if (other != agent && line->state[other] != ST_I) {
+      return model_error("op %d of agent %d line 0x%llx completed while agent %d still holds %s", rec->op, agent, rec->line,
+                         other, state_name[line->state[other]]);
+    }
+  }
+  /* An owner that upgrades keeps its dirty data */
+  line->state[agent] = (held == ST_O || held == ST_M || state == ST_M) ? ST_M : ST_E;
+  monitor_clear_others(agent, rec->line);
+  return 0;
+}
+
+int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
+  txn_rec_t *rec;
+  line_rec_t *line;
+  if (!agent_ok(agent)) return model_error("response to bad agent %d", agent);
+
+  if (opcode == RSP_CREDIT_GRANT) {
+    qos &= NUM_CLASSES - 1;
+    if (credit_wait[agent][qos] <= grants_open[agent][qos]) {
+      return model_error("credit grant to agent %d class %d without a retried request waiting", agent, qos);
+    }
+    grants_open[agent][qos]++;
+    return 0;
+  }
+
+  if (txn < 0 || txn >= NUM_TXN || !txns[agent][txn].valid) {
+    return model_error("response opcode %d to agent %d txn %d, which has no request outstanding", opcode, agent, txn);
+  }
+  rec = &txns[agent][txn];
+  if (rec->retried) return model_error("response opcode %d to agent %d txn %d while it waits for a credit grant", opcode, agent, txn);
+  line = find_line(rec->line);
+
+  if (err) {
+    if (opcode == RSP_COMP && (refusal_due(rec) || !online[agent])) {
+      if (is_eviction(rec->op)) {
+        if (line->evb[agent] == EVB_DIRTY) {
+          return model_error("EvictDirty of agent %d line 0x%llx refused while its buffer holds the only dirty copy", agent,
+                             rec->line);
+        }
+        line->evb[agent] = EVB_NONE;
+      }
+      txn_close(agent, txn);
+      return 0;
+    }
+    return model_error("error response (opcode %d) to agent %d txn %d op %d line 0x%llx", opcode, agent, txn, rec->op, rec->line);
+  }
+  if (opcode != RSP_RETRY_ACK && refusal_due(rec)) {
+    return model_error("agent %d txn %d op %d line 0x%llx was served (opcode %d) but must be refused (%s)", agent, txn,
+                       rec->op, rec->line, opcode, rec->malformed ? "malformed" : "agent offline");
+  }
+
+  switch (opcode) {
+    case RSP_RETRY_ACK:
+      if (!rec->allow_retry) return model_error("RetryAck to agent %d txn %d sent with allow_retry clear", agent, txn);
+      rec->retried = 1;
+      credit_wait[agent][rec->qos]++;
+      return 0;
+
+    case RSP_COMP:
+      if (rec->op == REQ_EVICT_CLEAN) {
+        line->evb[agent] = EVB_NONE;
+        txn_close(agent, txn);
+        return 0;
+      }
+      if (rec->op == REQ_EVICT_DIRTY) {
+        if (line->evb[agent] == EVB_DIRTY) {
+          return model_error("EvictDirty of agent %d line 0x%llx completed without data while the line was dirty and never snooped",
+                             agent, rec->line);
+        }
+        line->evb[agent] = EVB_NONE;
+        txn_close(agent, txn);
+        return 0;
+      }
+      if (rec->op == REQ_UPGRADE || rec->op == REQ_STORE_EXCL) {
+        if (rec->op == REQ_STORE_EXCL && !monitor_armed(agent, rec->line)) {
+          return model_error("StoreExcl of agent %d line 0x%llx succeeded, but its monitor was cleared", agent, rec->line);
+        }
+        if (upgrade_done(agent, rec, line, state)) return 1;
+        rec->granted = 1;
+        txn_close(agent, txn);
+        return check_swmr(line, "an upgrade");
+      }
+      if (rec->op == REQ_CLEAN_INVALID) {
+        if (line->state[agent] != ST_I) {
+          return model_error("CleanInvalid of agent %d line 0x%llx completed while the requester holds %s", agent, rec->line,
+                             state_name[line->state[agent]]);
+        }
+        txn_close(agent, txn);
+        return 0;
+      }
+      if (rec->op == REQ_CLEAN_SHARED) {
+        if (line->state[agent] == ST_M || line->state[agent] == ST_O) {
+          return model_error("CleanShared of agent %d line 0x%llx completed while the requester holds %s", agent, rec->line,
+                             state_name[line->state[agent]]);
+        }
+        txn_close(agent, txn);
+        return 0;
+      }
+      return model_error("Comp without data to agent %d txn %d op %d line 0x%llx", agent, txn, rec->op, rec->line);
+
+    case RSP_COMP_DBID:
+      if (rec->dbid) return model_error("second CompDBID to agent %d txn %d", agent, txn);
+      if (rec->op == REQ_EVICT_DIRTY) {
+        if (line->evb[agent] != EVB_DIRTY && line->evb[agent] != EVB_SNOOPED) {
+          return model_error("CompDBID to agent %d line 0x%llx without a dirty eviction pending", agent, rec->line);
+        }
+        rec->dbid = 1;
+        return 0;
+      }
+      if (is_write(rec->op)) {
+        if (nobody_holds(line, "CompDBID of a write", agent)) return 1;
+        monitor_clear_others(agent, rec->line);
+        rec->dbid = 1;
+        return 0;
+      }
+      return model_error("CompDBID to agent %d txn %d op %d", agent, txn, rec->op);
+
+    case RSP_EXCL_FAIL:
+      if (rec->op != REQ_STORE_EXCL) return model_error("ExclFail to agent %d txn %d op %d", agent, txn, rec->op);
+      if (monitor_armed(agent, rec->line)) {
+        return model_error("StoreExcl of agent %d line 0x%llx failed, but its monitor is armed on the line", agent, rec->line);
+      }
+      txn_close(agent, txn);
+      return 0;
+
+    default:
+      return model_error("unexpected response opcode %d to agent %d txn %d op %d", opcode, agent, txn, rec->op);
+  }
+}
+
+/* Eviction data sent after a CompDBID closes the eviction */
+static void evict_data_sent(int agent, line_rec_t *line) {
+  int txn;
+  for (txn = 0; txn < NUM_TXN; txn++) {
+    if (txns[agent][txn].valid && txns[agent][txn].line == line->line && txns[agent][txn].op == REQ_EVICT_DIRTY) {
+      txn_close(agent, txn);
+    }
+  }
+  line->evb[agent] = EVB_NONE;
+}
+
+int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, int forwarded) {
+  txn_rec_t *rec;
+  line_rec_t *line;
+  int other, ok_state;
+  if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN || !txns[agent][txn].valid) {
+    return model_error("data grant to agent %d txn %d, which has no request outstanding", agent, txn);
+  }
+  rec = &txns[agent][txn];
+  if (rec->retried) return model_error("data grant to agent %d txn %d while it waits for a credit grant", agent, txn);
+  if (refusal_due(rec)) {
+    return model_error("agent %d txn %d op %d line 0x%llx got data but must be refused (%s)", agent, txn, rec->op, rec->line,
+                       rec->malformed ? "malformed" : "agent offline");
+  }
+  line = find_line(rec->line);
+
+  switch (rec->op) {
+    case REQ_READ_SHARED: ok_state = state == ST_S || state == ST_E; break;
+    case REQ_READ_UNIQUE:
+    case REQ_UPGRADE:
+    case REQ_STORE_EXCL: ok_state = state == ST_E || state == ST_M; break;
+    case REQ_READ_ONCE: ok_state = state == ST_I; break;
+    case REQ_READ_EXCL: ok_state = state == ST_S; break;
+    default: return model_error("data grant to agent %d txn %d op %d", agent, txn, rec->op);
+  }
+  if (!ok_state) {
+    return model_error("agent %d op %d line 0x%llx granted state %s (%s)", agent, rec->op, rec->line, state_name[state & 7],
+                       forwarded ? "forwarded" : "from home");
+  }
+  if (rec->op == REQ_STORE_EXCL && !monitor_armed(agent, rec->line)) {
+    return model_error("StoreExcl of agent %d line 0x%llx succeeded with data, but its monitor was cleared", agent, rec->line);
+  }
+  if (state == ST_M && !forwarded) {
+    return model_error("agent %d op %d line 0x%llx granted M with data from the home", agent, rec->op, rec->line);
+  }
+  if (err) {
+    if (verbose_level) printf("MODEL: agent %d line 0x%llx got data with error status\n", agent, rec->line);
+  } else if (!data_equal(line->cur, data)) {
+    int word = first_diff(line->cur, data);
+    return model_error("agent %d op %d line 0x%llx got stale data (%s): word %d is 0x%08x, current value 0x%08x", agent, rec->op,
+                       rec->line, forwarded ? "forwarded" : "from home", word, (unsigned)data[word], line->cur[word]);
+  }
+  for (other = 0; other < num_agents; other++) {
+    if (other == agent) continue;
+    if ((state == ST_E || state == ST_M) && line->state[other] != ST_I) {
+      return model_error("agent %d line 0x%llx granted %s while agent %d holds %s", agent, rec->line, state_name[state], other,
+                         state_name[line->state[other]]);
+    }
+    if (state == ST_S && (line->state[other] == ST_E || line->state[other] == ST_M)) {
+      return model_error("agent %d line 0x%llx granted S while agent %d holds %s", agent, rec->line, other,
+                         state_name[line->state[other]]);
+    }
+  }
+  line->state[agent] = (uint8_t)state;
+  if (state == ST_E || state == ST_M) monitor_clear_others(agent, rec->line);
+  if (rec->op == REQ_READ_EXCL) {
+    monitor_valid[agent] = 1;
+    monitor_line[agent] = rec->line;
+  }
+  rec->granted = 1;
+  txn_close(agent, txn);
+  return check_swmr(line, "a data grant");
+}
+
+/* WRITES AND ATOMICS */
+static uint64_t line_get(const uint32_t *words, int offset, int size) {
+  uint64_t value = 0;
+  int byte;
+  for (byte = size - 1; byte >= 0; byte--) {
+    int at = offset + byte;
+    value = (value << 8) | ((words[at / 4] >> ((at % 4) * 8)) & 0xffu);
+  }
+  return value;
+}
+
+static void line_put(uint32_t *words, int offset, int size, uint64_t value) {
+  int byte;
+  for (byte = 0; byte < size; byte++) {
+    int at = offset + byte;
+    uint32_t mask = 0xffu << ((at % 4) * 8);
+    words[at / 4] = (words[at / 4] & ~mask) | ((uint32_t)((value >> (8 * byte)) & 0xffu) << ((at % 4) * 8));
+  }
+}
+
+static int64_t sign_extend(uint64_t value, int size) {
+  if (size == 8) return (int64_t)value;
+  return (int64_t)(int32_t)(uint32_t)value;
+}
+
+/* Write data after CompDBID: the enabled bytes become the line's value */
+int fbm_write_data(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be) {
+  txn_rec_t *rec;
+  line_rec_t *line;
+  int byte;
+  if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN || !txns[agent][txn].valid) {
+    return model_error("write data from agent %d txn %d, which has no request outstanding", agent, txn);
+  }
+  rec = &txns[agent][txn];
+  if (!rec->dbid || (rec->op != REQ_WRITE_UNIQUE_FULL && rec->op != REQ_WRITE_UNIQUE_PTL)) {
+    return model_error("write data from agent %d txn %d op %d without a CompDBID", agent, txn, rec->op);
+  }
+  line = find_line(rec->line);
+  for (byte = 0; byte < 64; byte++) {
+    if ((be[byte / 32] >> (byte % 32)) & 1u) {
+      line_put(line->cur, byte, 1, (data[byte / 4] >> ((byte % 4) * 8)) & 0xffu);
+    } else if (rec->op == REQ_WRITE_UNIQUE_FULL) {
+      return model_error("WriteUniqueFull from agent %d txn %d with byte %d disabled", agent, txn, byte);
+    }
+  }
+  txn_close(agent, txn);
+  return 0;
+}
+
+/* Operand data after CompDBID. The old value is the line's current value, every other copy is gone by now. */
+int fbm_atomic_data(int agent, int txn, long long operand, long long swap) {
+  txn_rec_t *rec;
+  line_rec_t *line;
+  int size;
+  uint64_t old_value, new_value, mask;
+  if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN || !txns[agent][txn].valid) {
+    return model_error("atomic data from agent %d txn %d, which has no request outstanding", agent, txn);
+  }
+  rec = &txns[agent][txn];
+  if (!rec->dbid || rec->op != REQ_ATOMIC) return model_error("atomic data from agent %d txn %d without a CompDBID", agent, txn);
+  line = find_line(rec->line);
+  size = rec->atomic_dword ? 8 : 4;
+  mask = size == 8 ? ~0ULL : 0xffffffffULL;
+  old_value = line_get(line->cur, rec->offset, size);
+  new_value = old_value;
+  switch (rec->atomic_op) {
+    case ATOMIC_ADD: new_value = (old_value + (uint64_t)operand) & mask; break;
+    case ATOMIC_SWAP: new_value = (uint64_t)operand & mask; break;
+    case ATOMIC_CAS:
+      if (old_value == ((uint64_t)operand & mask)) new_value = (uint64_t)swap & mask;
+      break;
+    case ATOMIC_SMIN:
+      new_value = sign_extend((uint64_t)operand & mask, size) < sign_extend(old_value, size) ? ((uint64_t)operand & mask) : old_value;
+      break;
+    case ATOMIC_SMAX:
+      new_value = sign_extend((uint64_t)operand & mask, size) > sign_extend(old_value, size) ? ((uint64_t)operand & mask) : old_value;
+      break;
+    case ATOMIC_UMIN: new_value = ((uint64_t)operand & mask) < old_value ? ((uint64_t)operand & mask) : old_value; break;
+    case ATOMIC_UMAX: new_value = ((uint64_t)operand & mask) > old_value ? ((uint64_t)operand & mask) : old_value; break;
+    default: return model_error("atomic op %d from agent %d txn %d", rec->atomic_op, agent, txn);
+  }
+  line_put(line->cur, rec->offset, size, new_value);
+  rec->old_value = old_value;
+  rec->result_due = 1;
+  return 0;
+}
+
+/* DAT_ATOMIC_RESULT: the old value in its own lanes, exactly those byte enables set */
+int fbm_atomic_result(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be, int err) {
+  txn_rec_t *rec;
+  int size, byte;
+  uint64_t seen;
+  if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN || !txns[agent][txn].valid) {
+    return model_error("atomic result to agent %d txn %d, which has no request outstanding", agent, txn);
+  }
+  rec = &txns[agent][txn];
+  if (!rec->result_due) return model_error("atomic result to agent %d txn %d before its operand was sent", agent, txn);
+  size = rec->atomic_dword ? 8 : 4;
+  for (byte = 0; byte < 64; byte++) {
+    int want = byte >= rec->offset && byte < rec->offset + size;
+    int got = (be[byte / 32] >> (byte % 32)) & 1u;
+    /* Counted, and the value is still checked */
+    if (want != got) {
+      model_error("atomic result to agent %d txn %d line 0x%llx op %d size %d offset %d: byte enable %d is %d, "
+                         "expected %d (byte enables 0x%08x%08x)", agent, txn, rec->line, rec->atomic_op, size,
+                         rec->offset, byte, got, want, (unsigned)be[1], (unsigned)be[0]);
+      break;
+    }
+  }
+  seen = line_get((const uint32_t *)data, rec->offset, size);
+  if (!err && seen != rec->old_value) {
+    model_error("atomic result to agent %d txn %d line 0x%llx op %d offset %d: old value 0x%llx, expected 0x%llx",
+                       agent, txn, rec->line, rec->atomic_op, rec->offset, (unsigned long long)seen,
+                       (unsigned long long)rec->old_value);
+  }
+  txn_close(agent, txn);
+  return 0;
+}
+
+int fbm_snoop(int agent, int opcode, long long line_addr, int fwd_agent, int fwd_txn) {
+  txn_rec_t *rec;
+  int fwd = opcode == SNP_SHARED_FWD || opcode == SNP_UNIQUE_FWD || opcode == SNP_UNIQUE_FWD_CLEAN;
+  if (!agent_ok(agent)) return model_error("snoop to bad agent %d", agent);
+  if (opcode > SNP_CLEAN_SHARED) return model_error("snoop with bad opcode %d to agent %d", opcode, agent);
+  if (!fwd) return 0;
+  if (!agent_ok(fwd_agent) || fwd_txn < 0 || fwd_txn >= NUM_TXN) {
+    return model_error("forwarding snoop to agent %d names bad requester %d txn %d", agent, fwd_agent, fwd_txn);
+  }
+  if (fwd_agent == agent) return model_error("forwarding snoop to agent %d names itself as requester", agent);
+  rec = &txns[fwd_agent][fwd_txn];
+  if (!rec->valid || rec->line != line_addr) {
+    return model_error("forwarding snoop (opcode %d) to agent %d line 0x%llx names agent %d txn %d, which has no request to that line",
+                       opcode, agent, line_addr, fwd_agent, fwd_txn);
+  }
+  if (opcode == SNP_SHARED_FWD && rec->op != REQ_READ_SHARED && rec->op != REQ_READ_EXCL) {
+    return model_error("SnpSharedFwd for agent %d txn %d op %d", fwd_agent, fwd_txn, rec->op);
+  }
+  if (opcode == SNP_UNIQUE_FWD && rec->op != REQ_READ_UNIQUE && rec->op != REQ_UPGRADE && rec->op != REQ_STORE_EXCL) {
+    return model_error("SnpUniqueFwd for agent %d txn %d op %d", fwd_agent, fwd_txn, rec->op);
+  }
+  if (opcode == SNP_UNIQUE_FWD_CLEAN && rec->op != REQ_READ_SHARED) {
+    return model_error("SnpUniqueFwdClean for agent %d txn %d op %d", fwd_agent, fwd_txn, rec->op);
+  }
+  return 0;
+}
+
+int fbm_data_out(int agent, long long line_addr, int kind, const svBitVecVal *data, int be_all) {
+  line_rec_t *line;
+  if (!agent_ok(agent)) return model_error("data from bad agent %d", agent);
+  line = find_line(line_addr);
+  if (kind == DATA_EVICT) {
+    if (be_all && line->evb[agent] != EVB_DIRTY) {
+      return model_error("agent %d sends eviction data for line 0x%llx with byte enables set after a snoop took it", agent, line_addr);
+    }
+    if (!be_all && line->evb[agent] != EVB_SNOOPED) {
+      return model_error("agent %d sends eviction data for line 0x%llx with byte enables clear", agent, line_addr);
+    }
+    if (be_all && !data_equal(line->cur, data)) {
+      return model_error("agent %d eviction data for line 0x%llx differs from the current value", agent, line_addr);
+    }
+    evict_data_sent(agent, line);
+    return 0;
+  }
+  if (!data_equal(line->cur, data)) {
+    return model_error("agent %d %s data for line 0x%llx differs from the current value", agent,
+                       kind == DATA_FORWARD ? "forwarded" : "snoop response", line_addr);
+  }
+  if (kind == DATA_SNOOP && line->evb[agent] == EVB_DIRTY) line->evb[agent] = EVB_SNOOPED;
+  return 0;
+}
+
+/* AGENT EVENTS */
+int fbm_state(int agent, long long line_addr, int state) {
+  line_rec_t *line;
+  int old;
+  if (!agent_ok(agent)) return model_error("state change of bad agent %d", agent);
+  line = find_line(line_addr);
+  old = line->state[agent];
+  if (state == ST_M && old != ST_E && old != ST_M) {
+    return model_error("agent %d line 0x%llx moves %s to M without a grant", agent, line_addr, state_name[old]);
+  }
+  if (state == ST_E && old != ST_E && old != ST_M) {
+    return model_error("agent %d line 0x%llx moves %s to E without a grant", agent, line_addr, state_name[old]);
+  }
+  if (state == ST_O && old != ST_M && old != ST_O) {
+    return model_error("agent %d line 0x%llx moves %s to O", agent, line_addr, state_name[old]);
+  }
+  line->state[agent] = (uint8_t)state;
+  return check_swmr(line, "a state change");
+}
+
+int fbm_store(int agent, long long line_addr, int word, long long value) {
+  line_rec_t *line;
+  int other;
+  if (!agent_ok(agent) || word < 0 || word > 7) return model_error("bad store by agent %d", agent);
+  line = find_line(line_addr);
+  if (line->state[agent] != ST_M) {
+    return model_error("agent %d stores to line 0x%llx in state %s", agent, line_addr, state_name[line->state[agent]]);
+  }
+  for (other = 0; other < num_agents; other++) {
+    if (other != agent && line->state[other] != ST_I) {
+      return model_error("agent %d stores to line 0x%llx while agent %d holds %s", agent, line_addr, other,
+                         state_name[line->state[other]]);
+    }
+  }
+  line->cur[word * 2] = (uint32_t)(unsigned long long)value;
+  line->cur[word * 2 + 1] = (uint32_t)((unsigned long long)value >> 32);
+  return 0;
+}
+
+int fbm_evict(int agent, long long line_addr, int dirty) {
+  line_rec_t *line;
+  int old;
+  if (!agent_ok(agent)) return model_error("eviction by bad agent %d", agent);
+  line = find_line(line_addr);
+  old = line->state[agent];
+  if (old == ST_I) return model_error("agent %d evicts line 0x%llx that it does not hold", agent, line_addr);
+  if (dirty != (old == ST_M || old == ST_O)) {
+    return model_error("agent %d evicts line 0x%llx in %s as %s", agent, line_addr, state_name[old], dirty ? "dirty" : "clean");
+  }
+  line->state[agent] = ST_I;
+  line->evb[agent] = dirty ? EVB_DIRTY : EVB_CLEAN;
+  return 0;
+}
+
+/* RESULTS */
+int fbm_final(void) {
+  line_rec_t *rec;
+  int bad = 0, lines = 0, agent, word;
+  for (rec = all_lines; rec; rec = rec->all_next) {
+    lines++;
+    for (agent = 0; agent < num_agents; agent++) {
+      if (rec->state[agent] != ST_I || rec->evb[agent] != EVB_NONE) {
+        bad++;
+        model_error("final: agent %d still holds line 0x%llx (%s, eviction buffer %d)", agent, rec->line,
+                    state_name[rec->state[agent]], rec->evb[agent]);
+      }
+    }
+    for (word = 0; word < LINE_WORDS; word++) {
+      if (rec->mem[word] != rec->cur[word]) {
+        bad++;
+        model_error("final: memory line 0x%llx word %d is 0x%08x, expected 0x%08x", rec->line, word, rec->mem[word],
+                    rec->cur[word]);
+        break;
+      }
+    }
+  }
+  printf("MODEL: final image of %d lines checked, %d mismatches\n", lines, bad);
+  return bad;
+}
+
+int fbm_errors(void) { return error_count; }
+
+const char *fbm_first_error(void) { return first_error; }

@@ -1,0 +1,44 @@
+#ifndef FB_REF_MODEL_H
+#define FB_REF_MODEL_H
+
+#include "svdpi.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* SETUP */
+void fbm_init(int agents, int verbose);
+void fbm_reset(void);
+void fbm_set_online(int agent, int online);
+
+/* MEMORY IMAGE */
+void fbm_mem_read(long long line, int beat, svBitVecVal *data);
+void fbm_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb);
+
+/* PORT EVENTS */
+int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry, int atomic_op, int atomic_dword,
+            int offset);
+int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos);
+int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, int forwarded);
+int fbm_snoop(int agent, int opcode, long long line, int fwd_agent, int fwd_txn);
+int fbm_data_out(int agent, long long line, int kind, const svBitVecVal *data, int be_all);
+int fbm_write_data(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be);
+int fbm_atomic_data(int agent, int txn, long long operand, long long swap);
+int fbm_atomic_result(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be, int err);
+
+/* AGENT EVENTS */
+int fbm_state(int agent, long long line, int state);
+int fbm_store(int agent, long long line, int word, long long value);
+int fbm_evict(int agent, long long line, int dirty);
+
+/* RESULTS */
+int fbm_final(void);
+int fbm_errors(void);
+const char *fbm_first_error(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,5 @@
++incdir+dv/tb
+dv/tb/fb_tb_if.sv
+dv/tb/fb_tb_pkg.sv
+dv/tb/fb_tb_checks.sv
+dv/tb/tb_top.sv

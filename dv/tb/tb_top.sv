@@ -1,0 +1,144 @@
+module tb_top;
+  import fb_pkg::*;
+  import fb_tb_pkg::*;
+
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  fb_tb_if bus (.clk(clk));
+
+  // DUT
+  fb_home_slice dut (
+    .clk_i(clk),
+    .rst_ni(bus.rst_n),
+    .req_valid_i(bus.req_valid),
+    .req_flit_i(bus.req_flit),
+    .req_credit_o(bus.req_credit),
+    .snp_valid_o(bus.snp_valid),
+    .snp_flit_o(bus.snp_flit),
+    .snp_credit_i(bus.snp_credit),
+    .rsp_out_valid_o(bus.rsp_out_valid),
+    .rsp_out_flit_o(bus.rsp_out_flit),
+    .rsp_out_credit_i(bus.rsp_out_credit),
+    .rsp_in_valid_i(bus.rsp_in_valid),
+    .rsp_in_flit_i(bus.rsp_in_flit),
+    .rsp_in_credit_o(bus.rsp_in_credit),
+    .dat_in_valid_i(bus.dat_in_valid),
+    .dat_in_flit_i(bus.dat_in_flit),
+    .dat_in_credit_o(bus.dat_in_credit),
+    .dat_out_valid_o(bus.dat_out_valid),
+    .dat_out_flit_o(bus.dat_out_flit),
+    .dat_out_credit_i(bus.dat_out_credit),
+    .m_axi_awid_o(bus.awid),
+    .m_axi_awaddr_o(bus.awaddr),
+    .m_axi_awlen_o(bus.awlen),
+    .m_axi_awsize_o(bus.awsize),
+    .m_axi_awburst_o(bus.awburst),
+    .m_axi_awlock_o(bus.awlock),
+    .m_axi_awcache_o(bus.awcache),
+    .m_axi_awprot_o(bus.awprot),
+    .m_axi_awqos_o(bus.awqos),
+    .m_axi_awvalid_o(bus.awvalid),
+    .m_axi_awready_i(bus.awready),
+    .m_axi_wdata_o(bus.wdata),
+    .m_axi_wstrb_o(bus.wstrb),
+    .m_axi_wlast_o(bus.wlast),
+    .m_axi_wvalid_o(bus.wvalid),
+    .m_axi_wready_i(bus.wready),
+    .m_axi_bid_i(bus.bid),
+    .m_axi_bresp_i(bus.bresp),
+    .m_axi_bvalid_i(bus.bvalid),
+    .m_axi_bready_o(bus.bready),
+    .m_axi_arid_o(bus.arid),
+    .m_axi_araddr_o(bus.araddr),
+    .m_axi_arlen_o(bus.arlen),
+    .m_axi_arsize_o(bus.arsize),
+    .m_axi_arburst_o(bus.arburst),
+    .m_axi_arlock_o(bus.arlock),
+    .m_axi_arcache_o(bus.arcache),
+    .m_axi_arprot_o(bus.arprot),
+    .m_axi_arqos_o(bus.arqos),
+    .m_axi_arvalid_o(bus.arvalid),
+    .m_axi_arready_i(bus.arready),
+    .m_axi_rid_i(bus.rid),
+    .m_axi_rdata_i(bus.rdata),
+    .m_axi_rresp_i(bus.rresp),
+    .m_axi_rlast_i(bus.rlast),
+    .m_axi_rvalid_i(bus.rvalid),
+    .m_axi_rready_o(bus.rready),
+    .psel_i(bus.psel),
+    .penable_i(bus.penable),
+    .pwrite_i(bus.pwrite),
+    .paddr_i(bus.paddr),
+    .pwdata_i(bus.pwdata),
+    .pstrb_i(bus.pstrb),
+    .pprot_i(bus.pprot),
+    .prdata_o(bus.prdata),
+    .pready_o(bus.pready),
+    .pslverr_o(bus.pslverr),
+    .way_drained_o(bus.way_drained),
+    .way_power_good_i(bus.way_power_good),
+    .irq_o(bus.irq)
+  );
+
+  fb_tb_checks checks (.bus(bus));
+
+  // SF MACRO BACKDOOR
+  for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_sf_pipe
+    for (genvar bank = 0; bank < BanksPerPipe; bank++) begin : g_sf_bank
+      for (genvar way = 0; way < SfWays; way++) begin : g_sf_way
+        always @(fb_tb_pkg::sf_poke) begin
+          if (sf_pipe_sel == pipe && sf_bank_sel == bank && sf_way_sel == way) begin
+            if (sf_write) begin
+              dut.g_pipe[pipe].u_sf_pipe.u_array.g_bank[bank].g_way[way].u_way_ram.gen_macro.gen_256x128.u_macro.mem[
+                  sf_row_sel] = sf_wdata;
+            end
+            sf_rdata = dut.g_pipe[pipe].u_sf_pipe.u_array.g_bank[bank].g_way[way].u_way_ram.gen_macro.gen_256x128.u_macro.mem[
+                sf_row_sel];
+            sf_hits++;
+          end
+        end
+      end
+    end
+  end
+
+  // TEST
+  fb_knobs knobs;
+  fb_env env;
+  fb_tests_cases tests;
+
+  initial begin
+    bus.rst_n = 1'b0;
+    bus.way_power_good = '1;
+    bus.req_valid = 1'b0;
+    bus.req_flit = '0;
+    bus.rsp_in_valid = 1'b0;
+    bus.rsp_in_flit = '0;
+    bus.dat_in_valid = 1'b0;
+    bus.dat_in_flit = '0;
+
+    knobs = new();
+    knobs.read_plusargs();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "top_rs_basic";
+    fb_rand::seed(knobs.seed);
+    fbm_init(int'(knobs.agents), int'(knobs.verbose));
+    $display("INFO: test %s seed %0d, %s build, %0d agents", test_name, knobs.seed, IsLarge ? "Large" : "Small",
+             knobs.agents);
+
+    env = new(bus, knobs);
+    tests = new(env);
+    fork
+      env.run();
+    join_none
+
+    repeat (10) @(negedge clk);
+    bus.rst_n = 1'b1;
+
+    tests.run(test_name);
+
+    if (soft_errors != 0) tb_fail($sformatf("%0d port rule errors, first: %s", soft_errors, first_soft_error));
+    if (fbm_errors() != 0) tb_fail({"reference model: ", fbm_first_error()});
+    $display("TEST PASSED: %s (%0d cycles)", test_name, now);
+    $finish;
+  end
+endmodule
