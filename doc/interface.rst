@@ -142,8 +142,12 @@ holds, and each cycle with the credit bit asserted returns one credit.
 * Input channels. After initialization the slice returns ``ReqCredits`` (8) on
   REQ in, ``RspInCredits`` (8) on RSP in and ``DatInCredits`` (8) on DAT in, one
   per cycle, the first no earlier than the cycle after initialization ends.
-  After that it returns one credit for each flit it has consumed. A flit that
-  arrives without a credit is dropped and logged as ERR_CREDIT_OVERRUN.
+  After that it returns one credit for each flit it has consumed. On REQ in it
+  withholds a credit while the flits that the link can still carry, together
+  with those queued in the slice, would not each find a free tracker entry
+  (entries reserved for credit grants count as free). A full tracker therefore
+  holds requests in the fabric rather than answering them with retries. A flit
+  that arrives without a credit is dropped and logged as ERR_CREDIT_OVERRUN.
 * Output channels. The slice starts with no credits and counts the credits the
   fabric returns, at most ``OutCreditMax`` (15) per channel. The fabric must not
   return more than that. The slice never sends a flit without a credit.

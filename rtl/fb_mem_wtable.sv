@@ -200,7 +200,7 @@ module fb_mem_wtable
 
   always_ff @(posedge clk_i) begin
     for (int unsigned entry = 0; entry < WriteTableEntries; entry++) begin
-      if (alloc && alloc_index == entry) begin
+      if (alloc && alloc_index == wt_index_t'(entry)) begin
         line_q[entry] <= cand.line;
       end
     end

@@ -33,7 +33,7 @@ module fb_req_ingress
 );
 
   localparam int unsigned ReqCreditW = $clog2(ReqCredits + 1);
-  localparam int unsigned RetryCountW = 3;  // retried requests of one agent in one class
+  localparam int unsigned RetryCountW = TxnW + 1;  // every transaction id of one agent can be retried
   localparam int unsigned OccupancyW = TrkCountW + 1;
   localparam int unsigned ReserveSumW = TrkCountW + ClassW;
 
@@ -46,9 +46,11 @@ module fb_req_ingress
   // LINK CREDITS AND PORT QUEUE
   // ==========================================================================
 
+  occupancy_t used_total_q;  // tracker entries held over all classes
   req_credit_t credit_owed_q;  // credits not yet returned to the link
   req_credit_t link_credits_q;  // credits the sender holds
   logic credit_return;
+  logic credit_room;
   logic overrun;
   logic flit_push;
   logic queue_ready;
@@ -56,7 +58,13 @@ module fb_req_ingress
   logic head_pop;
   req_flit_t head;
 
-  assign credit_return = init_done_i && (credit_owed_q != '0);
+  // A credit is withheld unless every flit on the link or in the queue would still find a tracker entry.
+  // A full tracker otherwise retries each later request, and the resends wait behind fresh requests while
+  // their reserved entries stay idle. Reserved entries count as free here, because their resends need
+  // credits too.
+  assign credit_room = (occupancy_t'(ReqCredits) - occupancy_t'(credit_owed_q)) <
+      (occupancy_t'(TrkEntries) - used_total_q);
+  assign credit_return = init_done_i && (credit_owed_q != '0) && credit_room;
   assign overrun = req_valid_i && (link_credits_q == '0);
   assign flit_push = req_valid_i && !overrun;
   assign req_credit_o = credit_return;
@@ -315,10 +323,12 @@ module fb_req_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
+      used_total_q <= '0;
       reserved_q <= '0;
       retried_q <= '0;
       granted_q <= '0;
     end else begin
+      used_total_q <= used_total_q + occupancy_t'(admit) - occupancy_t'(release_valid_i);
       for (int c = 0; c < NumClasses; c++) begin
         used_q[c] <= used_q[c] + occupancy_t'(admit && (head.qos == class_t'(c))) -
             occupancy_t'(release_valid_i && (release_class_i == class_t'(c)));
@@ -410,11 +420,14 @@ module fb_req_ingress
   // ==========================================================================
 
   logic [OccupancyW+1:0] total_occupancy;
+  logic [OccupancyW+1:0] used_sum;
 
   always_comb begin
     total_occupancy = '0;
+    used_sum = '0;
     for (int c = 0; c < NumClasses; c++) begin
       total_occupancy = total_occupancy + (OccupancyW + 2)'(occupancy[c]);
+      used_sum = used_sum + (OccupancyW + 2)'(used_q[c]);
     end
   end
 
@@ -423,6 +436,7 @@ module fb_req_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni) flit_push |-> queue_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> trk_free_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(total_occupancy) <= TrkEntries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(used_total_q) == 32'(used_sum));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
     {admit, retry_fire, error_fire}
   ));
