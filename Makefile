@@ -18,7 +18,7 @@ MACRO_NAMES = $(basename $(notdir $(MACRO_MODELS)))
 MACRO_FILES = $(if $(wildcard $(MACRO_LIST)),-f $(MACRO_LIST))
 
 # TESTS
-UNITS := sharer_enc migratory secded atomic_alu sf_pipe
+UNITS := sharer_enc migratory secded atomic_alu sf_pipe tracker
 TEST_TIMEOUT ?= 300
 RUN_TESTS = python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --units '$(UNITS)'
 

@@ -1,0 +1,2058 @@
+module tb_tracker;
+  import fb_pkg::*;
+  import tracker_tb_pkg::*;
+
+  localparam int unsigned PipeLatency = 4;  // P0 accept to P4 result
+  localparam int unsigned MaxErrors = 40;
+  localparam int unsigned TxnTimeout = 4000;
+
+  // CLOCK AND RESET
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  longint now = 0;  // last rising edge
+
+  always #5 clk_i = ~clk_i;
+
+  // DUT PORTS
+  fb_cfg_t cfg_i;
+  logic free_o;
+  logic admit_valid_i;
+  req_info_t admit_req_i;
+  logic release_valid_o;
+  class_t release_class_o;
+  logic [BiEntries-1:0] bi_line_valid_i;
+  line_t [BiEntries-1:0] bi_line_i;
+  logic bi_release_valid_i;
+  line_t bi_release_line_i;
+  logic [NumPipes-1:0] p5_victim_valid_i;
+  line_t [NumPipes-1:0] p5_victim_line_i;
+  logic [NumPipes-1:0] victim_query_valid_i;
+  line_t [NumPipes-1:0] victim_query_line_i;
+  logic [NumPipes-1:0] pipe_hi_valid_o;
+  pipe_op_t [NumPipes-1:0] pipe_hi_op_o;
+  logic [NumPipes-1:0] pipe_hi_ready_i;
+  logic [NumPipes-1:0] pipe_lo_valid_o;
+  pipe_op_t [NumPipes-1:0] pipe_lo_op_o;
+  logic [NumPipes-1:0] pipe_lo_ready_i;
+  logic [NumPipes-1:0] pipe_result_valid_i;
+  pipe_result_t [NumPipes-1:0] pipe_result_i;
+  set_t [NumPipes-1:0] busy_query_set_i;
+  way_mask_t [NumPipes-1:0] busy_ways_o;
+  logic [NumPipes-1:0] sweep_flag_valid_i;
+  slot_t [NumPipes-1:0] sweep_flag_slot_i;
+  logic [NumPipes-1:0] sweep_passed_valid_i;
+  set_t [NumPipes-1:0] sweep_passed_set_i;
+  logic snp_done_valid_i;
+  slot_t snp_done_slot_i;
+  snp_summary_t snp_done_summary_i;
+  logic comp_ack_valid_i;
+  slot_t comp_ack_slot_i;
+  logic dat_arrival_valid_i;
+  dat_arrival_t dat_arrival_i;
+  logic dat_send_valid_o;
+  dat_send_t dat_send_o;
+  logic dat_send_ready_i;
+  logic dat_sent_valid_i;
+  slot_t dat_sent_slot_i;
+  logic buf_clear_valid_o;
+  slot_t buf_clear_slot_o;
+  logic mem_rd_valid_o;
+  mem_read_t mem_rd_o;
+  logic mem_rd_ready_i;
+  logic mem_cancel_valid_o;
+  slot_t mem_cancel_slot_o;
+  logic mem_rd_done_valid_i;
+  slot_t mem_rd_done_slot_i;
+  logic mem_rd_done_err_i;
+  logic mem_rd_done_dropped_i;
+  logic mem_wr_valid_o;
+  mem_write_t mem_wr_o;
+  logic mem_wr_ready_i;
+  logic mem_wr_done_valid_i;
+  slot_t mem_wr_done_slot_i;
+  logic atom_cmd_valid_o;
+  slot_t atom_cmd_slot_o;
+  atomic_op_e atom_cmd_op_o;
+  logic atom_cmd_dword_o;
+  logic [LineOffW-1:0] atom_cmd_offset_o;
+  logic atom_done_valid_i;
+  slot_t atom_done_slot_i;
+  logic ing_rsp_valid_i;
+  fb_rsp_flit_t ing_rsp_flit_i;
+  logic ing_rsp_ready_o;
+  logic rsp_valid_o;
+  fb_rsp_flit_t rsp_flit_o;
+  logic rsp_credit_i;
+  agent_mask_t agent_busy_o;
+  logic idle_o;
+  err_event_t err_o;
+  perf_vec_t perf_o;
+
+  // The pipe takes one op per cycle, a completion pass or replay ahead of a lookup
+  logic [NumPipes-1:0] hi_allow;
+  logic [NumPipes-1:0] lo_allow;
+
+  assign pipe_hi_ready_i = hi_allow;
+  for (genvar p = 0; p < NumPipes; p++) begin : g_lo_ready
+    assign pipe_lo_ready_i[p] = lo_allow[p] && !(pipe_hi_valid_o[p] && hi_allow[p]);
+  end
+
+  fb_tracker #(
+    .rsp_flit_t(fb_rsp_flit_t)
+  ) u_dut (
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .cfg_i(cfg_i),
+    .free_o(free_o),
+    .admit_valid_i(admit_valid_i),
+    .admit_req_i(admit_req_i),
+    .release_valid_o(release_valid_o),
+    .release_class_o(release_class_o),
+    .bi_line_valid_i(bi_line_valid_i),
+    .bi_line_i(bi_line_i),
+    .bi_release_valid_i(bi_release_valid_i),
+    .bi_release_line_i(bi_release_line_i),
+    .p5_victim_valid_i(p5_victim_valid_i),
+    .p5_victim_line_i(p5_victim_line_i),
+    .victim_query_valid_i(victim_query_valid_i),
+    .victim_query_line_i(victim_query_line_i),
+    .pipe_hi_valid_o(pipe_hi_valid_o),
+    .pipe_hi_op_o(pipe_hi_op_o),
+    .pipe_hi_ready_i(pipe_hi_ready_i),
+    .pipe_lo_valid_o(pipe_lo_valid_o),
+    .pipe_lo_op_o(pipe_lo_op_o),
+    .pipe_lo_ready_i(pipe_lo_ready_i),
+    .pipe_result_valid_i(pipe_result_valid_i),
+    .pipe_result_i(pipe_result_i),
+    .busy_query_set_i(busy_query_set_i),
+    .busy_ways_o(busy_ways_o),
+    .sweep_flag_valid_i(sweep_flag_valid_i),
+    .sweep_flag_slot_i(sweep_flag_slot_i),
+    .sweep_passed_valid_i(sweep_passed_valid_i),
+    .sweep_passed_set_i(sweep_passed_set_i),
+    .snp_done_valid_i(snp_done_valid_i),
+    .snp_done_slot_i(snp_done_slot_i),
+    .snp_done_summary_i(snp_done_summary_i),
+    .comp_ack_valid_i(comp_ack_valid_i),
+    .comp_ack_slot_i(comp_ack_slot_i),
+    .dat_arrival_valid_i(dat_arrival_valid_i),
+    .dat_arrival_i(dat_arrival_i),
+    .dat_send_valid_o(dat_send_valid_o),
+    .dat_send_o(dat_send_o),
+    .dat_send_ready_i(dat_send_ready_i),
+    .dat_sent_valid_i(dat_sent_valid_i),
+    .dat_sent_slot_i(dat_sent_slot_i),
+    .buf_clear_valid_o(buf_clear_valid_o),
+    .buf_clear_slot_o(buf_clear_slot_o),
+    .mem_rd_valid_o(mem_rd_valid_o),
+    .mem_rd_o(mem_rd_o),
+    .mem_rd_ready_i(mem_rd_ready_i),
+    .mem_cancel_valid_o(mem_cancel_valid_o),
+    .mem_cancel_slot_o(mem_cancel_slot_o),
+    .mem_rd_done_valid_i(mem_rd_done_valid_i),
+    .mem_rd_done_slot_i(mem_rd_done_slot_i),
+    .mem_rd_done_err_i(mem_rd_done_err_i),
+    .mem_rd_done_dropped_i(mem_rd_done_dropped_i),
+    .mem_wr_valid_o(mem_wr_valid_o),
+    .mem_wr_o(mem_wr_o),
+    .mem_wr_ready_i(mem_wr_ready_i),
+    .mem_wr_done_valid_i(mem_wr_done_valid_i),
+    .mem_wr_done_slot_i(mem_wr_done_slot_i),
+    .atom_cmd_valid_o(atom_cmd_valid_o),
+    .atom_cmd_slot_o(atom_cmd_slot_o),
+    .atom_cmd_op_o(atom_cmd_op_o),
+    .atom_cmd_dword_o(atom_cmd_dword_o),
+    .atom_cmd_offset_o(atom_cmd_offset_o),
+    .atom_done_valid_i(atom_done_valid_i),
+    .atom_done_slot_i(atom_done_slot_i),
+    .ing_rsp_valid_i(ing_rsp_valid_i),
+    .ing_rsp_flit_i(ing_rsp_flit_i),
+    .ing_rsp_ready_o(ing_rsp_ready_o),
+    .rsp_valid_o(rsp_valid_o),
+    .rsp_flit_o(rsp_flit_o),
+    .rsp_credit_i(rsp_credit_i),
+    .agent_busy_o(agent_busy_o),
+    .idle_o(idle_o),
+    .err_o(err_o),
+    .perf_o(perf_o)
+  );
+
+  // TEST CONTROL
+  string test_name;
+  string label;
+  int unsigned seed;
+  logic verbose;
+  longint max_cycles;
+  int unsigned errors = 0;
+  string first_error = "";
+  string only_case;  // run one case of a directed test
+  int unsigned repeats[string];
+  logic running = 1'b0;
+  event stepped;
+
+  // Handshake and delay knobs
+  int unsigned ready_pct = 100;  // pipe, memory and data buffer ready
+  int unsigned admit_pct = 100;
+  int unsigned admit_gap = 0;  // idle cycles forced between admissions
+  logic skip_unique_eb;  // leave out a case with a known failure, to look past it
+  logic stale_replay = 1'b1;  // a victimized lookup is answered with a replay, else as a plain miss
+  longint last_admit = -100;
+  int unsigned credit_pct = 100;
+  int unsigned victim_pct = 0;
+  int unsigned ing_pct = 0;
+  int unsigned delay_max = 20;
+  int unsigned ack_delay = 4;
+  int unsigned rd_latency = 12;
+  int unsigned wr_latency = 6;
+  longint hold_wr_until = 0;  // no write completes before this edge
+
+  // MODEL STATE
+  txn_c live[$];  // admitted and not yet released
+  txn_c all_txns[$];
+  txn_c recent[$];  // released in the last two cycles
+  txn_c slot_owner[int];
+  txn_c adm_queue[$];
+  longint adm_at[$];
+  txn_c line_txns[line_t][$];
+  int line_way[line_t];
+  flight_c flights[NumPipes][$];
+  read_c reads[$];
+  read_c slot_data[int];
+  bi_c bis[BiEntries];
+  line_t pool[$];
+  int unsigned next_txn_id[int];
+  int unsigned txn_count = 0;
+  int unsigned read_count = 0;
+
+  // Input port queues, one item driven per cycle each
+  item_c snp_q[$];
+  item_c ack_q[$];
+  item_c sent_q[$];
+  item_c wr_q[$];
+  item_c arr_q[$];
+
+  // Scheduled hazard inputs
+  typedef struct {
+    longint at;
+    int pipe;
+    line_t line;
+  } line_event_t;
+  line_event_t victim_plan[$];
+  line_event_t p5_plan[$];
+
+  // RSP out
+  int credits_avail = 0;
+  int credits_owed = OutCreditMax;
+  longint credit_start = 0;
+  longint credit_return_at[$];
+  fb_rsp_flit_t ing_expect[$];
+  fb_rsp_flit_t ing_offer[$];
+  logic ing_busy = 1'b0;
+  int unsigned rsp_flits = 0;
+  int unsigned ing_flits = 0;
+  int unsigned credits_given = 0;
+
+  // Inputs driven for the coming edge and what they stand for
+  txn_c d_admit;
+  flight_c d_result[NumPipes];
+  item_c d_snp;
+  item_c d_ack;
+  item_c d_sent;
+  read_c d_rd;
+  item_c d_wr;
+  item_c d_arr;
+  int d_bi_release;
+
+  // Statistics
+  int unsigned seen_victims = 0;
+  int unsigned seen_marks = 0;
+  int unsigned seen_stale = 0;
+  int unsigned seen_cancels = 0;
+  int unsigned seen_replays = 0;
+  int unsigned seen_chained = 0;
+  int unsigned seen_hazard = 0;
+  int unsigned busy_checks = 0;
+
+  // Sampled at the rising edge, before the DUT updates
+  logic s_free;
+  logic s_admit_valid;
+  logic s_release_valid;
+  class_t s_release_class;
+  logic [NumPipes-1:0] s_hi_valid, s_hi_ready, s_lo_valid, s_lo_ready;
+  pipe_op_t [NumPipes-1:0] s_hi_op, s_lo_op;
+  set_t [NumPipes-1:0] s_busy_set;
+  way_mask_t [NumPipes-1:0] s_busy_ways;
+  logic s_dat_send_valid, s_dat_send_ready;
+  dat_send_t s_dat_send;
+  logic s_buf_clear_valid;
+  slot_t s_buf_clear_slot;
+  logic s_mem_rd_valid, s_mem_rd_ready;
+  mem_read_t s_mem_rd;
+  logic s_cancel_valid;
+  slot_t s_cancel_slot;
+  logic s_mem_wr_valid, s_mem_wr_ready;
+  mem_write_t s_mem_wr;
+  logic s_ing_valid, s_ing_ready;
+  fb_rsp_flit_t s_ing_flit;
+  logic s_rsp_valid;
+  fb_rsp_flit_t s_rsp_flit;
+  logic s_rsp_credit;
+  agent_mask_t s_agent_busy;
+  logic s_idle;
+  err_event_t s_err;
+  logic s_atom_valid;
+
+  always @(posedge clk_i) begin
+    s_free = free_o;
+    s_admit_valid = admit_valid_i;
+    s_release_valid = release_valid_o;
+    s_release_class = release_class_o;
+    s_hi_valid = pipe_hi_valid_o;
+    s_hi_ready = pipe_hi_ready_i;
+    s_lo_valid = pipe_lo_valid_o;
+    s_lo_ready = pipe_lo_ready_i;
+    s_hi_op = pipe_hi_op_o;
+    s_lo_op = pipe_lo_op_o;
+    s_busy_set = busy_query_set_i;
+    s_busy_ways = busy_ways_o;
+    s_dat_send_valid = dat_send_valid_o;
+    s_dat_send_ready = dat_send_ready_i;
+    s_dat_send = dat_send_o;
+    s_buf_clear_valid = buf_clear_valid_o;
+    s_buf_clear_slot = buf_clear_slot_o;
+    s_mem_rd_valid = mem_rd_valid_o;
+    s_mem_rd_ready = mem_rd_ready_i;
+    s_mem_rd = mem_rd_o;
+    s_cancel_valid = mem_cancel_valid_o;
+    s_cancel_slot = mem_cancel_slot_o;
+    s_mem_wr_valid = mem_wr_valid_o;
+    s_mem_wr_ready = mem_wr_ready_i;
+    s_mem_wr = mem_wr_o;
+    s_ing_valid = ing_rsp_valid_i;
+    s_ing_ready = ing_rsp_ready_o;
+    s_ing_flit = ing_rsp_flit_i;
+    s_rsp_valid = rsp_valid_o;
+    s_rsp_flit = rsp_flit_o;
+    s_rsp_credit = rsp_credit_i;
+    s_agent_busy = agent_busy_o;
+    s_idle = idle_o;
+    s_err = err_o;
+    s_atom_valid = atom_cmd_valid_o;
+    now = now + 1;
+  end
+
+  // HELPERS
+  function automatic void fail(string message);
+    errors++;
+    if (first_error == "") first_error = message;
+    $display("ERROR cycle %0d: %s", now, message);
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED: %s: %0d errors, first: %s", label, errors, first_error);
+      $fatal(1, "stopping after %0d errors", errors);
+    end
+  endfunction
+
+  // A fault that repeats on every transaction is reported once and counted
+  function automatic void fail_kind(string kind, string message);
+    if (repeats.exists(kind)) begin
+      repeats[kind]++;
+      return;
+    end
+    repeats[kind] = 1;
+    fail(message);
+  endfunction
+
+  function automatic string txn_text(txn_c txn);
+    return $sformatf("txn %0d (%s from %0d, line %h, class %0d, slot %0d, %s)", txn.id,
+                     txn.req.opcode.name(), txn.req.src, txn.req.line, txn.req.qos, txn.slot,
+                     txn.plan.name());
+  endfunction
+
+  function automatic int unsigned rand_delay(int unsigned low, int unsigned high);
+    return (high > low) ? $urandom_range(high, low) : low;
+  endfunction
+
+  function automatic logic chance(int unsigned pct);
+    return $urandom_range(99) < pct;
+  endfunction
+
+  function automatic line_t make_line(int unsigned tag, set_t set);
+    return {tag_t'(tag), set};
+  endfunction
+
+  function automatic logic reads_data(req_op_e opcode);
+    return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_EXCL};
+  endfunction
+
+  function automatic logic never_reads(req_op_e opcode);
+    return opcode inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
+                          REQ_WRITE_UNIQUE_FULL};
+  endfunction
+
+  function automatic logic bi_active(line_t line, longint at);
+    foreach (bis[index]) begin
+      if (bis[index] != null && bis[index].line == line && bis[index].shown <= at &&
+          bis[index].release_edge > at)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic bi_pending(line_t line);
+    foreach (bis[index]) if (bis[index] != null && bis[index].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic int bi_count();
+    int count = 0;
+    foreach (bis[index]) if (bis[index] != null) count++;
+    return count;
+  endfunction
+
+  function automatic logic release_edge_taken(longint at);
+    foreach (bis[index]) if (bis[index] != null && bis[index].release_edge == at) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A back-invalidation entry for line, seen by the tracker from shown until it is released
+  function automatic void add_bi(line_t line, longint shown, longint life);
+    bi_c entry = new();
+    longint release_edge = shown + life;
+    while (release_edge_taken(release_edge)) release_edge++;
+    entry.line = line;
+    entry.created = now;
+    entry.shown = shown;
+    entry.release_edge = release_edge;
+    foreach (bis[index]) begin
+      if (bis[index] == null) begin
+        bis[index] = entry;
+        return;
+      end
+    end
+    fail("testbench ran out of back-invalidation entries");
+  endfunction
+
+  function automatic txn_c new_txn(req_op_e opcode, line_t line, int agent, plan_e plan, int qos);
+    txn_c txn = new();
+    int unsigned id;
+    agent = agent % NumAgents;
+    if (!next_txn_id.exists(agent)) next_txn_id[agent] = 0;
+    id = next_txn_id[agent];
+    next_txn_id[agent] = (id + 1) % 200;
+    txn.id = txn_count++;
+    txn.req = '0;
+    txn.req.opcode = opcode;
+    txn.req.src = agent_t'(agent);
+    txn.req.txn_id = txn_t'(id);
+    txn.req.line = line;
+    txn.req.qos = class_t'(qos);
+    txn.plan = plan;
+    txn.fresh_after = 0;
+    return txn;
+  endfunction
+
+  function automatic logic req_same(req_info_t a, req_info_t b);
+    return a == b;
+  endfunction
+
+  function automatic txn_c owner_of(int slot, string what);
+    if (!slot_owner.exists(slot) || slot_owner[slot] == null) begin
+      fail($sformatf("%s for slot %0d, which holds no transaction", what, slot));
+      return null;
+    end
+    if (slot_owner[slot].released) begin
+      fail($sformatf("%s for slot %0d after its entry was freed (%s)", what, slot, txn_text(
+                     slot_owner[slot])));
+      return null;
+    end
+    return slot_owner[slot];
+  endfunction
+
+  // Give a transaction its slot, checking that the slot was free
+  function automatic void bind_slot(txn_c txn, int slot, string how);
+    if (txn.slot >= 0) begin
+      if (txn.slot != slot)
+        fail($sformatf("%s slot %0d for %s, which already has slot %0d", how, slot, txn_text(txn),
+                       txn.slot));
+      return;
+    end
+    if (slot >= TrkEntries) fail($sformatf("slot %0d is not a tracker slot", slot));
+    if (slot_owner.exists(slot) && slot_owner[slot] != null && !slot_owner[slot].complete)
+      fail($sformatf("slot %0d given to %s while %s is not complete", slot, txn_text(txn), txn_text(
+                     slot_owner[slot])));
+    txn.slot = slot;
+    slot_owner[slot] = txn;
+    if (slot_data.exists(slot)) slot_data.delete(slot);
+  endfunction
+
+  function automatic txn_c find_unbound(req_info_t req);
+    foreach (live[index]) if (live[index].slot < 0 && req_same(live[index].req, req)) return live[index];
+    return null;
+  endfunction
+
+  // Way of a line in its set, kept stable while the line has an entry
+  function automatic way_t way_for(line_t line);
+    logic [SfWays-1:0] used = '0;
+    if (line_way.exists(line)) return way_t'(line_way[line]);
+    foreach (line_way[other]) if (line_set(other) == line_set(line)) used[line_way[other]] = 1'b1;
+    for (int way = 0; way < SfWays; way++) begin
+      if (!used[way]) begin
+        line_way[line] = way;
+        return way_t'(way);
+      end
+    end
+    line_way[line] = 0;
+    return '0;
+  endfunction
+
+  // PIPE MODEL
+  function automatic pipe_result_t answer(txn_c txn, pipe_kind_e kind, logic stale);
+    pipe_result_t result = '0;
+    result.slot = slot_t'(txn.slot);
+    result.kind = kind;
+    result.grant = ST_I;
+    result.rsp_op = RSP_COMP;
+    if (kind == PIPE_COMPLETE) begin
+      result.hit = 1'b1;
+      result.way = txn.way;
+      result.prior_state = DIR_SD;
+      result.write_memory = txn.summary.data_to_home;
+      result.strobed_write = txn.summary.data_to_home;
+      return result;
+    end
+    if (txn.replays.size() != 0) begin
+      result.replay = txn.replays.pop_front();
+      return result;
+    end
+
+    // A lookup behind an op that victimized its line finds its hit way gone
+    if (stale && stale_replay) begin
+      result.replay = REPLAY_HIT_VICTIMIZED;
+      return result;
+    end
+    if (txn.wait_result) begin
+      result.wait_backinv = 1'b1;
+      return result;
+    end
+    case (txn.plan)
+      PLAN_MISS: begin
+        result.hit = 1'b1;
+        result.prior_state = DIR_I;
+        result.data_src = DATA_MEMORY;
+        result.grant = ST_E;
+        result.need_comp_ack = 1'b1;
+      end
+      PLAN_SC: begin
+        result.hit = 1'b1;
+        result.prior_state = DIR_SC;
+        result.data_src = DATA_MEMORY;
+        result.grant = ST_S;
+        result.need_comp_ack = 1'b1;
+      end
+      PLAN_FWD, PLAN_FWD_EB: begin
+        result.hit = 1'b1;
+        result.prior_state = DIR_UX;
+        result.data_src = DATA_FORWARD;
+        result.snoop_sent = 1'b1;
+        result.need_comp_pass = 1'b1;
+        result.need_comp_ack = 1'b1;
+        result.cancel_spec = 1'b1;
+        result.grant = ST_S;
+      end
+      PLAN_UNIQUE_FWD_EB: begin
+        result.hit = 1'b1;
+        result.prior_state = DIR_UX;
+        result.data_src = DATA_FORWARD;
+        result.snoop_sent = 1'b1;
+        result.need_comp_ack = 1'b1;
+        result.cancel_spec = 1'b1;
+        result.grant = ST_E;
+      end
+      PLAN_UNIQUE_SNOOP: begin
+        result.hit = 1'b1;
+        result.prior_state = DIR_SC;
+        result.data_src = DATA_MEMORY;
+        result.snoop_sent = 1'b1;
+        result.need_comp_ack = 1'b1;
+        result.grant = ST_E;
+      end
+      PLAN_UPGRADE: begin
+        result.hit = 1'b1;
+        result.prior_state = DIR_SC;
+        result.data_src = DATA_NONE;
+        result.snoop_sent = 1'b1;
+        result.need_comp_ack = 1'b1;
+        result.cancel_spec = 1'b1;
+        result.grant = ST_E;
+      end
+      PLAN_EVICT_DIRTY: begin
+        result.hit = 1'b1;
+        result.prior_state = DIR_UX;
+        result.data_src = DATA_FROM_REQUESTER;
+        result.rsp_op = RSP_COMP_DBID;
+        result.write_memory = 1'b1;
+        result.strobed_write = 1'b1;
+      end
+      PLAN_EVICT_CLEAN: begin
+        result.hit = 1'b1;
+        result.prior_state = DIR_UX;
+      end
+      default: begin  // PLAN_EVICT_STALE
+        result.hit = 1'b0;
+        result.prior_state = DIR_I;
+      end
+    endcase
+    if (result.hit) result.way = way_for(txn.req.line);
+    return result;
+  endfunction
+
+  function automatic snp_summary_t summary_for(txn_c txn);
+    snp_summary_t summary = '0;
+    summary.count = 1;
+    case (txn.plan)
+      PLAN_FWD: begin
+        summary.forwarded = 1'b1;
+        summary.owner_kept = ST_S;
+      end
+      PLAN_FWD_EB, PLAN_UNIQUE_FWD_EB: begin
+        summary.forwarded = 1'b1;
+        summary.data_to_home = 1'b1;
+        summary.dirty = 1'b1;
+        summary.owner_kept = ST_I;
+      end
+      default: begin
+        summary.count = 2;
+        summary.owner_kept = ST_I;
+      end
+    endcase
+    return summary;
+  endfunction
+
+  // Mark every transaction on line that has not done its first pass to wait for its back-invalidation
+  function automatic void mark_line(line_t line, longint at, string why);
+    txn_c chain[$];
+    if (!line_txns.exists(line)) return;
+    chain = line_txns[line];
+    foreach (chain[index]) begin
+      txn_c txn = chain[index];
+      if (txn.released || txn.first_done) continue;
+      if (!txn.waiting) txn.mark_edge = at;
+      txn.waiting = 1'b1;
+      txn.fresh_after = 64'h7fff_ffff_ffff_ffff;
+      seen_marks++;
+      for (int p = 0; p < NumPipes; p++) begin
+        for (int f = 0; f < flights[p].size(); f++) begin
+          if (flights[p][f].txn == txn && flights[p][f].accepted <= at) flights[p][f].stale = 1'b1;
+        end
+      end
+      if (txn.spec_read != null && !txn.spec_read.done && !txn.spec_read.cancelled) begin
+        txn.cancel_check = 1'b1;
+        txn.cancel_due = at + 3;
+      end
+      if (verbose) $display("%0d: %s waits for back-invalidation (%s)", now, txn_text(txn), why);
+    end
+  endfunction
+
+  // ADMISSION
+  function automatic void commit_admission();
+    txn_c txn;
+    if (!s_admit_valid) return;
+    if (!s_free) begin
+      fail("admission driven while free_o was low");
+      return;
+    end
+    txn = d_admit;
+    void'(adm_queue.pop_front());
+    void'(adm_at.pop_front());
+    txn.admitted = now;
+    live.push_back(txn);
+    all_txns.push_back(txn);
+    if (!line_txns.exists(txn.req.line)) line_txns[txn.req.line] = {};
+    for (int index = 0; index < line_txns[txn.req.line].size(); index++) begin
+      if (!line_txns[txn.req.line][index].complete) txn.pred_live = 1'b1;
+    end
+    if (line_txns[txn.req.line].size() != 0) seen_chained++;
+    line_txns[txn.req.line].push_back(txn);
+    for (int p = 0; p < NumPipes; p++) begin
+      if (p5_victim_valid_i[p] && p5_victim_line_i[p] == txn.req.line) txn.hazard = 1'b1;
+    end
+    if (bi_active(txn.req.line, now)) txn.hazard = 1'b1;
+    if (txn.hazard) begin
+      seen_hazard++;
+      txn.waiting = 1'b1;
+      txn.mark_edge = now;
+      txn.fresh_after = 64'h7fff_ffff_ffff_ffff;
+    end
+    if (verbose)
+      $display("%0d: admit %s%s%s", now, txn_text(txn), txn.pred_live ? " chained" : "",
+               txn.hazard ? " behind a back-invalidation" : "");
+  endfunction
+
+  // INPUTS TAKEN AT THIS EDGE
+  function automatic void commit_inputs();
+    for (int p = 0; p < NumPipes; p++) begin
+      if (victim_query_valid_i[p]) begin
+        seen_victims++;
+        mark_line(victim_query_line_i[p], now, "victim query");
+      end
+    end
+
+    if (d_bi_release >= 0) begin
+      bi_c entry = bis[d_bi_release];
+      bis[d_bi_release] = null;
+      if (!bi_pending(entry.line) && line_txns.exists(entry.line)) begin
+        txn_c chain[$] = line_txns[entry.line];
+        foreach (chain[index]) begin
+          txn_c txn = chain[index];
+          if (txn.waiting) begin
+            txn.waiting = 1'b0;
+            txn.fresh_after = now;
+          end
+        end
+      end
+    end
+
+    for (int p = 0; p < NumPipes; p++) if (d_result[p] != null) apply_result(d_result[p], pipe_result_i[p]);
+
+    if (d_snp != null) begin
+      d_snp.txn.snp_done = 1'b1;
+      d_snp.txn.snp_done_edge = now;
+    end
+    if (d_ack != null) d_ack.txn.ack_done = 1'b1;
+    if (d_sent != null) begin
+      txn_c txn = d_sent.txn;
+      txn.dat_sent = 1'b1;
+      if (txn.need_ack) queue_ack(txn, now + rand_delay(2, 2 + ack_delay));
+    end
+    if (d_rd != null) begin
+      read_c read = d_rd;
+      read.done = 1'b1;
+      read.done_edge = now;
+      if (slot_owner.exists(read.slot) && slot_owner[read.slot] != null &&
+          slot_owner[read.slot].id == read.txn_id) begin
+        slot_owner[read.slot].reads_out--;
+        if (!read.cancelled) slot_data[read.slot] = read;
+      end
+    end
+    if (d_wr != null) d_wr.txn.writes_done++;
+    if (d_arr != null) begin
+      d_arr.txn.arrivals++;
+      if (d_arr.arrival.last) d_arr.txn.data_edge = now;
+    end
+  endfunction
+
+  function automatic void queue_ack(txn_c txn, longint due);
+    item_c item;
+    if (txn.ack_queued) return;
+    item = new();
+    item.txn = txn;
+    item.due = due;
+    txn.ack_queued = 1'b1;
+    ack_q.push_back(item);
+  endfunction
+
+  function automatic void apply_result(flight_c flight, pipe_result_t result);
+    txn_c txn = flight.txn;
+    txn.in_flight--;
+    if (flight.stale) begin
+      txn.stale_results++;
+      seen_stale++;
+      if (result.hit && result.replay == REPLAY_NONE && !result.wait_backinv) begin
+        txn.stale_hold = 1'b1;
+        txn.stale_way = result.way;
+      end
+      return;
+    end
+    if (flight.kind == PIPE_COMPLETE) begin
+      txn.comp_done = 1'b1;
+      return;
+    end
+    if (result.replay != REPLAY_NONE) begin
+      seen_replays++;
+      txn.replay_pending = 1'b1;
+      return;
+    end
+    if (result.wait_backinv) begin
+      txn.wait_result = 1'b0;
+      txn.waiting = 1'b1;
+      txn.mark_edge = now;
+      txn.fresh_after = 64'h7fff_ffff_ffff_ffff;
+      add_bi(txn.req.line, now + 1, rand_delay(10, 40));
+      return;
+    end
+
+    // First pass
+    txn.first_done = 1'b1;
+    txn.first = result;
+    txn.first_edge = now;
+    txn.holds = result.hit;
+    txn.way = result.way;
+    txn.stale_hold = 1'b0;
+    txn.snoop = result.snoop_sent;
+    txn.expect_dat = (result.data_src == DATA_MEMORY);
+    txn.expect_rsp = result.data_src inside {DATA_NONE, DATA_FROM_REQUESTER};
+    txn.rsp_op = result.rsp_op;
+    txn.dbid = (result.rsp_op == RSP_COMP_DBID);
+    txn.need_ack = result.need_comp_ack;
+    txn.expect_wr = result.write_memory;
+    if (result.cancel_spec && txn.spec_read != null && !txn.spec_read.done &&
+        !txn.spec_read.cancelled) begin
+      txn.cancel_check = 1'b1;
+      txn.cancel_due = now + 3;
+    end
+    if (result.snoop_sent) begin
+      item_c item = new();
+      txn.summary = summary_for(txn);
+      txn.data_home = txn.summary.data_to_home;
+      if (txn.data_home) begin
+        txn.expect_wr = 1'b1;
+        for (int flit = 0; flit < 2; flit++) begin
+          item_c arrival = new();
+          arrival.txn = txn;
+          arrival.due = now + rand_delay(4, 4 + delay_max);
+          arrival.arrival = '0;
+          arrival.arrival.slot = slot_t'(txn.slot);
+          arrival.arrival.opcode = DAT_SNP_RESP_DATA;
+          arrival.arrival.src = txn.req.src + 1'b1;
+          arrival.arrival.flit_idx = flit[0];
+          arrival.arrival.last = (flit == 1);
+          arrival.arrival.state = ST_I;
+          arrival.arrival.fwd_state = ST_S;
+          arrival.arrival.be_any = 1'b1;
+          arr_q.push_back(arrival);
+        end
+      end
+      item.txn = txn;
+      item.due = now + rand_delay(5, 5 + delay_max);
+      snp_q.push_back(item);
+    end
+    if (result.data_src == DATA_FORWARD && txn.need_ack)
+      queue_ack(txn, now + rand_delay(6, 6 + delay_max));
+  endfunction
+
+  // OUTPUTS SEEN AT THIS EDGE
+  function automatic void take_buf_clear();
+    txn_c txn = null;
+    if (!s_buf_clear_valid) return;
+
+    // A clear one cycle after admission, for a request already bound by its speculative read
+    if (slot_owner.exists(s_buf_clear_slot) && slot_owner[s_buf_clear_slot] != null &&
+        !slot_owner[s_buf_clear_slot].released && !slot_owner[s_buf_clear_slot].cleared &&
+        now - slot_owner[s_buf_clear_slot].admitted <= 1) begin
+      slot_owner[s_buf_clear_slot].cleared = 1'b1;
+      return;
+    end
+    foreach (live[index]) begin
+      if (live[index].slot < 0 && live[index].admitted <= now) begin
+        txn = live[index];
+        break;
+      end
+    end
+    if (txn == null) begin
+      fail_kind("clear", $sformatf("buf_clear for slot %0d with no admission waiting for a slot",
+                                   s_buf_clear_slot));
+      return;
+    end
+    if (now - txn.admitted > 1)
+      fail_kind("clear_late", $sformatf("buf_clear for %s %0d cycles after admission", txn_text(txn),
+                                        now - txn.admitted));
+    bind_slot(txn, s_buf_clear_slot, "buf_clear");
+    txn.cleared = 1'b1;
+  endfunction
+
+  function automatic logic chain_clear(txn_c txn);
+    txn_c chain[$] = line_txns[txn.req.line];
+    foreach (chain[index]) begin
+      txn_c other = chain[index];
+      if (other == txn) return 1'b1;
+      if (!other.complete) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void take_pipe_op(int p, logic hi, pipe_op_t op);
+    txn_c txn;
+    flight_c flight;
+    string port = hi ? "hi" : "lo";
+    if (!slot_owner.exists(op.slot) || slot_owner[op.slot] == null || slot_owner[op.slot].released ||
+        (slot_owner[op.slot].complete && !req_same(slot_owner[op.slot].req, op.req))) begin
+      txn_c found = find_unbound(op.req);
+      if (found != null) bind_slot(found, op.slot, "pipe op");
+    end
+    txn = owner_of(op.slot, $sformatf("pipe %0d %s op", p, port));
+    if (txn == null) return;
+    if (!req_same(op.req, txn.req))
+      fail($sformatf("pipe op for slot %0d carries a request other than %s", op.slot, txn_text(txn)));
+    if (p != int'(line_pipe(txn.req.line)))
+      fail($sformatf("%s issued to pipe %0d, line bit 0 is %0d", txn_text(txn), p, line_pipe(
+                     txn.req.line)));
+
+    if (op.kind == PIPE_LOOKUP) begin
+      if (txn.first_done) fail($sformatf("%s looked up again after its first pass", txn_text(txn)));
+      if (txn.in_flight != 0)
+        fail($sformatf("%s issued a second lookup while one is in the pipe", txn_text(txn)));
+      if (txn.waiting && now > txn.mark_edge)
+        fail($sformatf("%s looked up while it waits for the back-invalidation of its line",
+                       txn_text(txn)));
+      if (!chain_clear(txn))
+        fail($sformatf("%s looked up before the transaction ahead of it on the line completed",
+                       txn_text(txn)));
+      if (txn.replay_pending && !hi)
+        fail_kind("replay_lo", $sformatf("%s replayed on the lo port", txn_text(txn)));
+      txn.replay_pending = 1'b0;
+      if (txn.lo_first_edge < 0) txn.lo_first_edge = now;
+      txn.lookups++;
+    end else if (op.kind == PIPE_COMPLETE) begin
+      if (!hi) fail($sformatf("completion pass of %s on the lo port", txn_text(txn)));
+      if (!txn.first_done || !txn.first.need_comp_pass)
+        fail($sformatf("completion pass of %s that did not ask for one", txn_text(txn)));
+      else if (!txn.snp_done)
+        fail($sformatf("completion pass of %s before its snoops were done", txn_text(txn)));
+      if (txn.comp_issued) fail($sformatf("second completion pass of %s", txn_text(txn)));
+      if (op.way != txn.way)
+        fail($sformatf("completion pass of %s carries way %0d, first pass way %0d", txn_text(txn),
+                       op.way, txn.way));
+      if (txn.snp_done && op.snp != txn.summary)
+        fail($sformatf("completion pass of %s carries a snoop summary other than snp_done's",
+                       txn_text(txn)));
+      txn.comp_issued = 1'b1;
+    end else begin
+      fail($sformatf("tracker issued a %s op", op.kind.name()));
+      return;
+    end
+
+    flight = new();
+    flight.txn = txn;
+    flight.kind = op.kind;
+    flight.accepted = now;
+    flight.hi = hi;
+    flight.stale = txn.waiting;
+    flights[p].push_back(flight);
+    txn.in_flight++;
+    if (verbose) $display("%0d: pipe %0d %s %s %s", now, p, port, op.kind.name(), txn_text(txn));
+  endfunction
+
+  function automatic void take_mem_read();
+    read_c read;
+    txn_c txn;
+    if (!(s_mem_rd_valid && s_mem_rd_ready)) return;
+    if (!slot_owner.exists(s_mem_rd.slot) || slot_owner[s_mem_rd.slot] == null ||
+        slot_owner[s_mem_rd.slot].released) begin
+      foreach (live[index]) begin
+        if (live[index].slot < 0 && live[index].req.line == s_mem_rd.line &&
+            live[index].admitted == now) begin
+          bind_slot(live[index], s_mem_rd.slot, "mem_rd");
+          break;
+        end
+      end
+    end
+    txn = owner_of(s_mem_rd.slot, "memory read");
+    if (txn == null) return;
+    if (s_mem_rd.line != txn.req.line)
+      fail($sformatf("memory read of line %h for %s", s_mem_rd.line, txn_text(txn)));
+    if (txn.reads_out != 0)
+      fail($sformatf("second memory read for slot %0d while one is outstanding", txn.slot));
+    if (s_mem_rd.spec) begin
+      if (txn.spec_read != null) fail($sformatf("second speculative read for %s", txn_text(txn)));
+      if (txn.pred_live) fail($sformatf("speculative read for chained %s", txn_text(txn)));
+      if (txn.hazard)
+        fail($sformatf("speculative read for %s, admitted behind a back-invalidation", txn_text(
+                       txn)));
+      else if (txn.waiting && now > txn.mark_edge)
+        fail($sformatf("speculative read for %s while it waits for a back-invalidation", txn_text(
+                       txn)));
+      if (never_reads(txn.req.opcode)) fail($sformatf("speculative read for %s", txn_text(txn)));
+      if (!cfg_i.speculation_enable)
+        fail($sformatf("speculative read for %s with speculation off", txn_text(txn)));
+      if (txn.first_done)
+        fail_kind("late_spec", $sformatf("speculative read for %s after its first pass", txn_text(
+                                         txn)));
+      txn.spec_edge = now;
+    end else begin
+      if (!txn.first_done || !txn.expect_dat)
+        fail($sformatf("demand read for %s, which has no memory data to send", txn_text(txn)));
+    end
+    read = new();
+    read.id = read_count++;
+    read.slot = txn.slot;
+    read.line = s_mem_rd.line;
+    read.spec = s_mem_rd.spec;
+    read.accepted = now;
+    read.due = now + rand_delay(rd_latency, rd_latency + delay_max);
+    read.txn_id = txn.id;
+    if (s_mem_rd.spec) txn.spec_read = read;
+    txn.reads_out++;
+    txn.reads_total++;
+    reads.push_back(read);
+  endfunction
+
+  function automatic void take_cancel();
+    if (!s_cancel_valid) return;
+    foreach (reads[index]) begin
+      read_c read = reads[index];
+      if (read.slot == s_cancel_slot && !read.done && !read.cancelled) begin
+        read.cancelled = 1'b1;
+        if (read.due > now + 3 && read.accepted + 2 > now) read.due = now + 2;
+        seen_cancels++;
+        if (slot_owner.exists(read.slot) && slot_owner[read.slot] != null)
+          slot_owner[read.slot].cancelled = 1'b1;
+      end
+    end
+  endfunction
+
+  function automatic void take_mem_write();
+    txn_c txn;
+    item_c item;
+    if (!(s_mem_wr_valid && s_mem_wr_ready)) return;
+    txn = owner_of(s_mem_wr.slot, "memory write");
+    if (txn == null) return;
+    if (s_mem_wr.line != txn.req.line)
+      fail($sformatf("memory write of line %h for %s", s_mem_wr.line, txn_text(txn)));
+    if (!txn.first_done || !txn.expect_wr)
+      fail($sformatf("memory write for %s, which has nothing to write", txn_text(txn)));
+    else if (txn.arrivals < 2)
+      fail($sformatf("memory write for %s before its data was complete (%0d of 2 flits)", txn_text(
+                     txn), txn.arrivals));
+    else if (txn.data_home && !txn.snp_done)
+      fail($sformatf("memory write of snoop data for %s before the snoops were done", txn_text(txn)));
+    if (txn.writes != 0) fail($sformatf("second memory write for %s", txn_text(txn)));
+    if (!s_mem_wr.strobed)
+      fail_kind("strobed", $sformatf("memory write for %s without strobes", txn_text(txn)));
+    txn.writes++;
+    item = new();
+    item.txn = txn;
+    item.due = now + rand_delay(wr_latency, wr_latency + delay_max);
+    if (item.due < hold_wr_until) item.due = hold_wr_until;
+    wr_q.push_back(item);
+  endfunction
+
+  function automatic void take_dat_send();
+    txn_c txn;
+    item_c item;
+    read_c data;
+    if (!(s_dat_send_valid && s_dat_send_ready)) return;
+    txn = owner_of(s_dat_send.slot, "dat_send");
+    if (txn == null) return;
+    if (!txn.first_done || !txn.expect_dat) begin
+      fail($sformatf("data sent for %s, which has no memory data to send", txn_text(txn)));
+      return;
+    end
+    if (txn.dat_sent_req) fail($sformatf("data sent twice for %s", txn_text(txn)));
+    if (txn.snoop && !txn.snp_done)
+      fail($sformatf("data granted to %s before all snoop responses were in", txn_text(txn)));
+    data = slot_data.exists(txn.slot) ? slot_data[txn.slot] : null;
+    if (data == null || data.txn_id != txn.id)
+      fail($sformatf("data sent for %s before any memory data reached its slot", txn_text(txn)));
+    else if (data.accepted < txn.fresh_after)
+      fail($sformatf("data sent for %s from a read issued at %0d, before the back-invalidation of its line freed at %0d",
+                     txn_text(txn), data.accepted, txn.fresh_after));
+    if (s_dat_send.opcode != DAT_COMP_DATA || s_dat_send.tgt != txn.req.src ||
+        s_dat_send.txn_id != txn.req.txn_id || s_dat_send.state != txn.first.grant ||
+        s_dat_send.err)
+      fail($sformatf("dat_send %s to %0d txn %0d state %s err %0b for %s, expected DAT_COMP_DATA state %s",
+                     s_dat_send.opcode.name(), s_dat_send.tgt, s_dat_send.txn_id,
+                     s_dat_send.state.name(), s_dat_send.err, txn_text(txn), txn.first.grant.name()));
+    txn.dat_sent_req = 1'b1;
+    item = new();
+    item.txn = txn;
+    item.due = now + rand_delay(2, 2 + delay_max / 2);
+    sent_q.push_back(item);
+  endfunction
+
+  function automatic void take_rsp();
+    txn_c txn = null;
+    if (!s_rsp_valid) return;
+    rsp_flits++;
+    if (credits_avail <= 0) fail("RSP flit sent without a credit");
+    credits_avail--;
+    credit_return_at.push_back(now + rand_delay(1, 1 + delay_max));
+
+    foreach (ing_expect[index]) begin
+      if (ing_expect[index] == s_rsp_flit) begin
+        ing_expect.delete(index);
+        return;
+      end
+    end
+
+    foreach (all_txns[index]) begin
+      txn_c other = all_txns[index];
+      if (other.expect_rsp && other.rsp_seen == 0 && other.req.src == s_rsp_flit.tgt &&
+          other.req.txn_id == s_rsp_flit.txn_id) begin
+        txn = other;
+        break;
+      end
+    end
+    if (txn == null) begin
+      foreach (all_txns[index]) begin
+        txn_c other = all_txns[index];
+        if (other.first_done && other.first.data_src == DATA_FORWARD &&
+            other.req.src == s_rsp_flit.tgt && other.req.txn_id == s_rsp_flit.txn_id) begin
+          fail_kind("fwd_rsp", $sformatf("RSP flit %s state %s sent to the requester of forwarded %s",
+                                         s_rsp_flit.opcode.name(), s_rsp_flit.state.name(),
+                                         txn_text(other)));
+          return;
+        end
+      end
+      fail($sformatf("unexpected RSP flit %s to %0d txn %0d slot %0d", s_rsp_flit.opcode.name(),
+                     s_rsp_flit.tgt, s_rsp_flit.txn_id, s_rsp_flit.slot));
+      return;
+    end
+    txn.rsp_seen++;
+    txn.rsp_edge = now;
+    if (s_rsp_flit.opcode != txn.rsp_op || s_rsp_flit.slot != slot_t'(txn.slot) || s_rsp_flit.err ||
+        s_rsp_flit.src != '0 || (s_rsp_flit.opcode == RSP_COMP && s_rsp_flit.state != txn.first.grant))
+      fail($sformatf("RSP flit %s slot %0d state %s err %0b src %0d for %s, expected %s slot %0d state %s",
+                     s_rsp_flit.opcode.name(), s_rsp_flit.slot, s_rsp_flit.state.name(),
+                     s_rsp_flit.err, s_rsp_flit.src, txn_text(txn), txn.rsp_op.name(), txn.slot,
+                     txn.first.grant.name()));
+    if (s_rsp_flit.qos != txn.req.qos || s_rsp_flit.fwd_state != ST_I)
+      fail_kind("rsp_fields", $sformatf("RSP flit for %s has qos %0d fwd_state %s", txn_text(txn),
+                                        s_rsp_flit.qos, s_rsp_flit.fwd_state.name()));
+    if (txn.snoop && !txn.snp_done)
+      fail($sformatf("RSP for %s sent before all snoop responses were in", txn_text(txn)));
+
+    if (txn.dbid) begin
+      longint due = now + rand_delay(3, 3 + delay_max);
+      for (int flit = 0; flit < 2; flit++) begin
+        item_c arrival = new();
+        arrival.txn = txn;
+        arrival.due = due + flit;
+        arrival.arrival = '0;
+        arrival.arrival.slot = slot_t'(txn.slot);
+        arrival.arrival.opcode = DAT_EVICT_DATA;
+        arrival.arrival.src = txn.req.src;
+        arrival.arrival.flit_idx = flit[0];
+        arrival.arrival.last = (flit == 1);
+        arrival.arrival.be_any = 1'b1;
+        arr_q.push_back(arrival);
+      end
+    end
+    if (txn.need_ack) queue_ack(txn, now + rand_delay(2, 2 + ack_delay));
+  endfunction
+
+  function automatic void take_ingress();
+    if (s_ing_valid && s_ing_ready) begin
+      ing_expect.push_back(s_ing_flit);
+      ing_flits++;
+      ing_busy = 1'b0;
+      void'(ing_offer.pop_front());
+    end
+  endfunction
+
+  function automatic logic is_complete(txn_c txn);
+    return txn.first_done && txn.in_flight == 0 && (!txn.first.need_comp_pass || txn.comp_done) &&
+        (!txn.snoop || txn.snp_done) && (!txn.expect_dat || txn.dat_sent) &&
+        (!txn.need_ack || txn.ack_done) && txn.reads_out == 0 &&
+        (!txn.expect_wr || txn.writes_done != 0) && (!txn.dbid || txn.arrivals == 2);
+  endfunction
+
+  function automatic void update_complete();
+    foreach (live[index]) begin
+      txn_c txn = live[index];
+      if (!txn.complete && is_complete(txn)) begin
+        txn.complete = 1'b1;
+        txn.complete_edge = now;
+      end
+    end
+  endfunction
+
+  // release_valid_o names only a class, so it is matched to the oldest complete transaction of that class
+  function automatic void take_release();
+    txn_c txn = null;
+    int position = -1;
+    if (!s_release_valid) return;
+    foreach (live[index]) begin
+      txn_c other = live[index];
+      if (other.complete && other.req.qos == s_release_class) begin
+        if (txn == null || other.complete_edge < txn.complete_edge) begin
+          txn = other;
+          position = index;
+        end
+      end
+    end
+    if (txn == null) begin
+      txn_c early = null;
+      foreach (live[index]) begin
+        if (live[index].req.qos == s_release_class && live[index].slot >= 0) begin
+          if (early == null || (live[index].first_done && !early.first_done)) early = live[index];
+          if (verbose) $display("%0d: class %0d candidate %s", now, s_release_class, txn_text(live[index]));
+        end
+      end
+      if (early != null)
+        fail($sformatf("entry of class %0d freed while no transaction of that class is complete, for example %s: first pass %0b snoops %0b/%0b data %0b/%0b ack %0b/%0b reads out %0d write %0b/%0d comp pass %0b/%0b",
+                       s_release_class, txn_text(early), early.first_done, early.snoop,
+                       early.snp_done, early.expect_dat, early.dat_sent, early.need_ack,
+                       early.ack_done, early.reads_out, early.expect_wr, early.writes_done,
+                       early.first.need_comp_pass, early.comp_done));
+      else
+        fail($sformatf("entry of class %0d freed with no transaction of that class", s_release_class));
+      return;
+    end
+    txn.released = 1'b1;
+    txn.release_edge = now;
+    live.delete(position);
+    recent.push_back(txn);
+    for (int index = 0; index < line_txns[txn.req.line].size(); index++) begin
+      if (line_txns[txn.req.line][index] == txn) begin
+        line_txns[txn.req.line].delete(index);
+        break;
+      end
+    end
+    if (verbose) $display("%0d: release %s", now, txn_text(txn));
+  endfunction
+
+  // busy_ways_o against the entries that hold a way after their first pass
+  function automatic void check_busy();
+    for (int p = 0; p < NumPipes; p++) begin
+      way_mask_t must = '0;
+      way_mask_t may = '0;
+      set_t set = s_busy_set[p];
+      txn_c candidates[$] = {live, recent};
+      foreach (candidates[index]) begin
+        txn_c txn = candidates[index];
+        if (line_set(txn.req.line) != set) continue;
+        if (txn.released && txn.release_edge + 1 < now) continue;
+        // A first pass that missed still carries a way, which the tracker may count as held
+        if (txn.first_done) begin
+          may[txn.way] = 1'b1;
+          if (txn.holds && txn.first_edge < now && !txn.complete) must[txn.way] = 1'b1;
+        end
+        if (txn.stale_hold) may[txn.stale_way] = 1'b1;
+      end
+      busy_checks++;
+      if ((must & ~s_busy_ways[p]) != '0)
+        fail_kind($sformatf("busy_miss_%0d", p), $sformatf(
+                  "pipe %0d set %h: busy mask %h misses ways %h held by first-passed entries", p,
+                  set, s_busy_ways[p], must & ~s_busy_ways[p]));
+      if ((s_busy_ways[p] & ~may) != '0)
+        fail_kind($sformatf("busy_extra_%0d", p), $sformatf(
+                  "pipe %0d set %h: busy mask %h shows ways %h that no first-passed entry holds", p,
+                  set, s_busy_ways[p], s_busy_ways[p] & ~may));
+    end
+  endfunction
+
+  function automatic void prune_recent();
+    while (recent.size() != 0 && recent[0].release_edge + 1 < now) void'(recent.pop_front());
+  endfunction
+
+  function automatic void check_agents();
+    agent_mask_t must = '0;
+    foreach (live[index]) if (!live[index].complete && live[index].admitted + 2 <= now) must[live[index].req.src] = 1'b1;
+    if ((must & ~s_agent_busy) != '0)
+      fail_kind("agent_busy", $sformatf("agent_busy_o %h misses agents %h with transactions in flight",
+                                        s_agent_busy, must & ~s_agent_busy));
+  endfunction
+
+  function automatic void check_timers();
+    foreach (live[index]) begin
+      txn_c txn = live[index];
+      if (txn.cancel_check && now >= txn.cancel_due) begin
+        txn.cancel_check = 1'b0;
+        if (txn.spec_read != null && !txn.spec_read.done && !txn.spec_read.cancelled)
+          fail($sformatf("speculative read of %s not cancelled", txn_text(txn)));
+      end
+      if (now - txn.admitted == TxnTimeout)
+        fail($sformatf("%s not released %0d cycles after admission: first pass %0b waiting %0b lookups %0d snoops %0b/%0b data %0b/%0b ack %0b/%0b reads out %0d write %0b/%0d complete %0b",
+                       txn_text(txn), TxnTimeout, txn.first_done, txn.waiting, txn.lookups,
+                       txn.snoop, txn.snp_done, txn.expect_dat, txn.dat_sent, txn.need_ack,
+                       txn.ack_done, txn.reads_out, txn.expect_wr, txn.writes_done, txn.complete));
+    end
+    if (s_err.valid)
+      fail_kind($sformatf("err_%s", s_err.code.name()), $sformatf("error event %s agent %0d line %h",
+                                                                  s_err.code.name(), s_err.agent,
+                                                                  s_err.line));
+    if (s_atom_valid) fail_kind("atom", "atomic command without an atomic request");
+  endfunction
+
+  // DRIVE THE NEXT EDGE
+  function automatic item_c pop_due(ref item_c queue[$], input logic in_order);
+    foreach (queue[index]) begin
+      if (queue[index].due <= now + 1) begin
+        item_c item = queue[index];
+        queue.delete(index);
+        return item;
+      end
+      if (in_order) break;
+    end
+    return null;
+  endfunction
+
+  function automatic void pick_victim(int p, flight_c flight, pipe_result_t result);
+    line_t choices[$];
+    line_t own = flight.txn.req.line;
+    if (victim_pct == 0 || flight.stale || flight.kind != PIPE_LOOKUP) return;
+    if (!(result.hit && result.prior_state == DIR_I && result.replay == REPLAY_NONE)) return;
+    if (!chance(victim_pct) || bi_count() >= BiEntries - 1) return;
+    foreach (pool[index]) begin
+      line_t line = pool[index];
+      logic taken = 1'b0;
+      if (line == own || line_set(line) != line_set(own) || bi_pending(line)) continue;
+      if (line_txns.exists(line)) begin
+        txn_c chain[$] = line_txns[line];
+        foreach (chain[t]) if (chain[t].first_done) taken = 1'b1;
+      end
+      if (!taken) choices.push_back(line);
+    end
+    if (choices.size() == 0) return;
+    begin
+      line_t victim = choices[$urandom_range(choices.size() - 1)];
+      line_event_t p5;
+      victim_query_valid_i[p] = 1'b1;
+      victim_query_line_i[p] = victim;
+      p5.at = now + 2;
+      p5.pipe = p;
+      p5.line = victim;
+      p5_plan.push_back(p5);
+      add_bi(victim, now + 2 + $urandom_range(1), rand_delay(8, 8 + 3 * delay_max));
+      if (line_way.exists(victim)) line_way.delete(victim);
+    end
+  endfunction
+
+  // The pipe only asks about its own sets
+  function automatic set_t random_set(int p);
+    line_t mine[$];
+    foreach (pool[index]) if (line_pipe(pool[index]) == p) mine.push_back(pool[index]);
+    if (mine.size() == 0) return set_t'(p);
+    return line_set(mine[$urandom_range(mine.size() - 1)]);
+  endfunction
+
+  function automatic void drive();
+    longint next = now + 1;
+
+    // Admission
+    admit_valid_i = 1'b0;
+    admit_req_i = '0;
+    d_admit = null;
+    if (adm_queue.size() != 0 && adm_at[0] <= next && free_o && chance(admit_pct) &&
+        next > last_admit + longint'(admit_gap)) begin
+      last_admit = next;
+      admit_valid_i = 1'b1;
+      admit_req_i = adm_queue[0].req;
+      d_admit = adm_queue[0];
+    end
+
+    // Ingress responses, held until taken
+    if (!ing_busy && ing_offer.size() != 0 && chance(ing_pct)) ing_busy = 1'b1;
+    ing_rsp_valid_i = ing_busy;
+    ing_rsp_flit_i = ing_busy ? ing_offer[0] : '0;
+
+    // Pipe handshakes and results
+    for (int p = 0; p < NumPipes; p++) begin
+      hi_allow[p] = chance(ready_pct);
+      lo_allow[p] = chance(ready_pct);
+      pipe_result_valid_i[p] = 1'b0;
+      pipe_result_i[p] = '0;
+      victim_query_valid_i[p] = 1'b0;
+      victim_query_line_i[p] = '0;
+      p5_victim_valid_i[p] = 1'b0;
+      p5_victim_line_i[p] = '0;
+      d_result[p] = null;
+      busy_query_set_i[p] = random_set(p);
+      for (int f = 0; f < flights[p].size(); f++) begin
+        if (flights[p][f].accepted + 2 == next) busy_query_set_i[p] = line_set(flights[p][f].txn.req.line);
+      end
+      if (flights[p].size() != 0 && flights[p][0].accepted + PipeLatency == next) begin
+        flight_c flight = flights[p].pop_front();
+        pipe_result_t result = answer(flight.txn, flight.kind, flight.stale);
+        pipe_result_valid_i[p] = 1'b1;
+        pipe_result_i[p] = result;
+        d_result[p] = flight;
+        pick_victim(p, flight, result);
+      end
+    end
+    foreach (victim_plan[index]) begin
+      if (victim_plan[index].at == next) begin
+        victim_query_valid_i[victim_plan[index].pipe] = 1'b1;
+        victim_query_line_i[victim_plan[index].pipe] = victim_plan[index].line;
+      end
+    end
+    foreach (p5_plan[index]) begin
+      if (p5_plan[index].at == next) begin
+        p5_victim_valid_i[p5_plan[index].pipe] = 1'b1;
+        p5_victim_line_i[p5_plan[index].pipe] = p5_plan[index].line;
+      end
+    end
+
+    // Back-invalidation entries
+    bi_release_valid_i = 1'b0;
+    bi_release_line_i = '0;
+    d_bi_release = -1;
+    foreach (bis[index]) begin
+      bi_line_valid_i[index] = 1'b0;
+      bi_line_i[index] = '0;
+      if (bis[index] == null) continue;
+      if (bis[index].release_edge == next) begin
+        bi_release_valid_i = 1'b1;
+        bi_release_line_i = bis[index].line;
+        d_bi_release = index;
+      end else if (bis[index].shown <= next) begin
+        bi_line_valid_i[index] = 1'b1;
+        bi_line_i[index] = bis[index].line;
+      end
+    end
+
+    // Snoop completion, but not before the snoop data is in the slot
+    snp_done_valid_i = 1'b0;
+    snp_done_slot_i = '0;
+    snp_done_summary_i = '0;
+    d_snp = null;
+    foreach (snp_q[index]) begin
+      item_c item = snp_q[index];
+      if (item.due <= next && (!item.txn.data_home || item.txn.arrivals == 2)) begin
+        snp_q.delete(index);
+        snp_done_valid_i = 1'b1;
+        snp_done_slot_i = slot_t'(item.txn.slot);
+        snp_done_summary_i = item.txn.summary;
+        d_snp = item;
+        break;
+      end
+    end
+
+    d_ack = pop_due(ack_q, 1'b0);
+    comp_ack_valid_i = (d_ack != null);
+    comp_ack_slot_i = (d_ack != null) ? slot_t'(d_ack.txn.slot) : '0;
+
+    d_sent = pop_due(sent_q, 1'b0);
+    dat_sent_valid_i = (d_sent != null);
+    dat_sent_slot_i = (d_sent != null) ? slot_t'(d_sent.txn.slot) : '0;
+
+    d_wr = pop_due(wr_q, 1'b0);
+    mem_wr_done_valid_i = (d_wr != null);
+    mem_wr_done_slot_i = (d_wr != null) ? slot_t'(d_wr.txn.slot) : '0;
+
+    d_arr = pop_due(arr_q, 1'b1);
+    dat_arrival_valid_i = (d_arr != null);
+    dat_arrival_i = (d_arr != null) ? d_arr.arrival : '0;
+
+    // Memory read completion
+    mem_rd_done_valid_i = 1'b0;
+    mem_rd_done_slot_i = '0;
+    mem_rd_done_dropped_i = 1'b0;
+    mem_rd_done_err_i = 1'b0;
+    d_rd = null;
+    foreach (reads[index]) begin
+      if (!reads[index].done && reads[index].due <= next) begin
+        d_rd = reads[index];
+        reads.delete(index);
+        mem_rd_done_valid_i = 1'b1;
+        mem_rd_done_slot_i = slot_t'(d_rd.slot);
+        mem_rd_done_dropped_i = d_rd.cancelled;
+        break;
+      end
+    end
+
+    // RSP out credits from the fabric
+    rsp_credit_i = 1'b0;
+    foreach (credit_return_at[index]) begin
+      if (credit_return_at[index] <= next) begin
+        credit_return_at.delete(index);
+        credits_owed++;
+        break;
+      end
+    end
+    if (next >= credit_start && credits_owed > 0 && chance(credit_pct)) begin
+      rsp_credit_i = 1'b1;
+      credits_owed--;
+    end
+
+    dat_send_ready_i = chance(ready_pct);
+    mem_rd_ready_i = chance(ready_pct);
+    mem_wr_ready_i = chance(ready_pct);
+  endfunction
+
+  function automatic void cycle_work();
+    if (s_rsp_credit) begin
+      credits_avail++;
+      credits_given++;
+    end
+    commit_admission();
+    commit_inputs();
+    take_buf_clear();
+    for (int p = 0; p < NumPipes; p++) begin
+      if (s_hi_valid[p] && s_hi_ready[p]) take_pipe_op(p, 1'b1, s_hi_op[p]);
+      if (s_lo_valid[p] && s_lo_ready[p]) take_pipe_op(p, 1'b0, s_lo_op[p]);
+    end
+    take_mem_read();
+    take_cancel();
+    take_mem_write();
+    take_dat_send();
+    take_ingress();
+    take_rsp();
+    update_complete();
+    take_release();
+    prune_recent();
+    check_busy();
+    check_agents();
+    check_timers();
+    drive();
+  endfunction
+
+  always @(negedge clk_i) begin
+    if (running) begin
+      cycle_work();
+      ->stepped;
+    end
+  end
+
+  // SEQUENCES
+  task automatic step();
+    @(stepped);
+  endtask
+
+  task automatic run_cycles(int unsigned count);
+    repeat (count) step();
+  endtask
+
+  function automatic void admit_at(txn_c txn, longint at);
+    adm_queue.push_back(txn);
+    adm_at.push_back(at);
+  endfunction
+
+  function automatic logic quiet();
+    return live.size() == 0 && adm_queue.size() == 0 && bi_count() == 0 && reads.size() == 0 &&
+        ing_offer.size() == 0 && ing_expect.size() == 0 && snp_q.size() == 0 && ack_q.size() == 0 &&
+        sent_q.size() == 0 && wr_q.size() == 0 && arr_q.size() == 0;
+  endfunction
+
+  task automatic drain(int unsigned limit);
+    longint start = now;
+    while (!quiet() && now - start < limit && now < max_cycles) step();
+    run_cycles(8);
+  endtask
+
+  // Checks that close a test
+  task automatic final_checks();
+    foreach (all_txns[index]) begin
+      txn_c txn = all_txns[index];
+      if (!txn.released) fail($sformatf("%s never released", txn_text(txn)));
+      if (txn.expect_rsp && txn.rsp_seen != 1)
+        fail($sformatf("%s got %0d RSP flits, expected one", txn_text(txn), txn.rsp_seen));
+      if (txn.expect_dat && !txn.dat_sent_req) fail($sformatf("%s never got its data", txn_text(txn)));
+      if (txn.first_done && txn.first.need_comp_pass && !txn.comp_done)
+        fail($sformatf("%s never had its completion pass", txn_text(txn)));
+    end
+    foreach (adm_queue[index]) fail($sformatf("%s was never admitted", txn_text(adm_queue[index])));
+    foreach (ing_expect[index])
+      fail($sformatf("ingress response %s to %0d never left on RSP out", ing_expect[index].opcode.name(),
+                     ing_expect[index].tgt));
+    if (ing_offer.size() != 0) fail($sformatf("%0d ingress responses never taken", ing_offer.size()));
+    if (!idle_o) fail("idle_o low with no transaction left");
+    if (agent_busy_o != '0) fail($sformatf("agent_busy_o %h with no transaction left", agent_busy_o));
+    if (!free_o) fail("free_o low with every entry free");
+    for (int p = 0; p < NumPipes; p++) begin
+      if (busy_ways_o[p] != '0)
+        fail($sformatf("pipe %0d busy mask %h with no transaction left", p, busy_ways_o[p]));
+    end
+  endtask
+
+  // TESTS
+  task automatic test_basic();
+    txn_c odd, even, nospec, unique_miss, evict;
+    line_t odd_line = make_line(5, 11'h013);
+    line_t even_line = make_line(6, 11'h020);
+    pool = {odd_line, even_line};
+
+    odd = new_txn(REQ_READ_SHARED, odd_line, 3, PLAN_MISS, 1);
+    admit_at(odd, now + 3);
+    drain(2000);
+    even = new_txn(REQ_READ_SHARED, even_line, 5, PLAN_SC, 2);
+    admit_at(even, now + 3);
+    drain(2000);
+    unique_miss = new_txn(REQ_READ_UNIQUE, make_line(7, 11'h013), 9, PLAN_MISS, 3);
+    admit_at(unique_miss, now + 3);
+    drain(2000);
+    evict = new_txn(REQ_EVICT_CLEAN, odd_line, 3, PLAN_EVICT_CLEAN, 0);
+    admit_at(evict, now + 3);
+    drain(2000);
+
+    cfg_i.speculation_enable = 1'b0;
+    run_cycles(2);
+    nospec = new_txn(REQ_READ_SHARED, make_line(8, 11'h055), 4, PLAN_MISS, 1);
+    admit_at(nospec, now + 3);
+    drain(2000);
+    cfg_i.speculation_enable = 1'b1;
+
+    foreach (all_txns[index]) begin
+      txn_c txn = all_txns[index];
+      logic spec_wanted = reads_data(txn.req.opcode) && txn != nospec;
+      if (txn.lo_first_edge < 0 || txn.lo_first_edge > txn.admitted + 1)
+        fail($sformatf("%s admitted at %0d first issued on the lo port at %0d, expected by %0d",
+                       txn_text(txn), txn.admitted, txn.lo_first_edge, txn.admitted + 1));
+      if (spec_wanted && txn.spec_edge != txn.admitted)
+        fail($sformatf("%s admitted at %0d: speculative read at %0d, expected in the admission cycle",
+                       txn_text(txn), txn.admitted, txn.spec_edge));
+      if (!spec_wanted && txn.spec_read != null)
+        fail($sformatf("%s has a speculative read", txn_text(txn)));
+      if (txn.released && txn.need_ack && !txn.ack_done)
+        fail($sformatf("%s freed before its CompAck", txn_text(txn)));
+    end
+    if (nospec.reads_total != 1 || nospec.spec_read != null)
+      fail($sformatf("with speculation off %s made %0d reads", txn_text(nospec), nospec.reads_total));
+  endtask
+
+  task automatic test_chain();
+    line_t hot = make_line(1, 11'h101);
+    line_t other = make_line(2, 11'h101);
+    line_t far = make_line(3, 11'h200);
+    txn_c head, second, third, fourth, overtake, overtake_far;
+    longint base;
+    pool = {hot, other, far};
+    ack_delay = 60;
+
+    base = now + 3;
+    head = new_txn(REQ_READ_SHARED, hot, 1, PLAN_MISS, 0);
+    second = new_txn(REQ_READ_SHARED, hot, 2, PLAN_FWD, 1);
+    overtake = new_txn(REQ_READ_SHARED, other, 1, PLAN_MISS, 2);
+    third = new_txn(REQ_READ_UNIQUE, hot, 3, PLAN_UNIQUE_SNOOP, 3);
+    overtake_far = new_txn(REQ_EVICT_CLEAN, far, 4, PLAN_EVICT_CLEAN, 0);
+    fourth = new_txn(REQ_EVICT_CLEAN, hot, 5, PLAN_EVICT_CLEAN, 1);
+    admit_at(head, base);
+    admit_at(second, base + 1);
+    admit_at(overtake, base + 2);
+    admit_at(third, base + 3);
+    admit_at(overtake_far, base + 4);
+    admit_at(fourth, base + 5);
+    drain(4000);
+
+    if (!(head.lo_first_edge < second.lo_first_edge && second.lo_first_edge < third.lo_first_edge &&
+          third.lo_first_edge < fourth.lo_first_edge))
+      fail($sformatf("line %h looked up out of order: %0d %0d %0d %0d", hot, head.lo_first_edge,
+                     second.lo_first_edge, third.lo_first_edge, fourth.lo_first_edge));
+    if (overtake.lo_first_edge > overtake.admitted + 2 || overtake_far.lo_first_edge >
+        overtake_far.admitted + 2)
+      fail("a request to another line waited behind the chain");
+    if (second.first_edge >= 0 && second.lo_first_edge < head.complete_edge)
+      fail("second request looked up before the head completed");
+
+    // Longer chains from several agents on two lines
+    ack_delay = 10;
+    delay_max = 10;
+    for (int index = 0; index < 24; index++) begin
+      line_t line = index % 3 == 2 ? other : hot;
+      plan_e plan = index % 4 == 0 ? PLAN_FWD : (index % 4 == 1 ? PLAN_SC : PLAN_MISS);
+      admit_at(new_txn(REQ_READ_SHARED, line, 8 + index, plan, index % 4), now + 3 + index);
+    end
+    drain(8000);
+  endtask
+
+  // A request on a fresh line with a victim query on the same line at offset from its admission
+  task automatic victim_case(string name, line_t line, int offset, logic with_query, int show,
+                             int life, output txn_c txn);
+    longint admit_edge = now + 6;
+    line_event_t event_at;
+    txn = new_txn(REQ_READ_SHARED, line, 7, PLAN_MISS, 2);
+    if (only_case != "" && only_case != name) return;
+    admit_at(txn, admit_edge);
+    if (with_query) begin
+      event_at.at = admit_edge + offset;
+      event_at.pipe = line_pipe(line);
+      event_at.line = line;
+      victim_plan.push_back(event_at);
+    end
+    event_at.at = admit_edge + offset + 1;
+    event_at.pipe = line_pipe(line);
+    event_at.line = line;
+    p5_plan.push_back(event_at);
+    add_bi(line, admit_edge + offset + show, life);
+    drain(3000);
+    if (txn.admitted != admit_edge)
+      fail($sformatf("%s: request admitted at %0d, planned %0d", name, txn.admitted, admit_edge));
+    if (txn.first_edge >= 0 && txn.fresh_after > txn.first_edge)
+      fail($sformatf("%s: first pass at %0d before the back-invalidation freed", name, txn.first_edge));
+    if (verbose)
+      $display("%s: admitted %0d lookups %0d stale %0d first pass %0d spec %0d cancel %0b", name,
+               txn.admitted, txn.lookups, txn.stale_results, txn.first_edge, txn.spec_edge,
+               txn.cancelled);
+  endtask
+
+  function automatic logic want(string name);
+    return only_case == "" || only_case == name;
+  endfunction
+
+  task automatic test_same_cycle_victim();
+    txn_c same, one_before, one_after, after_p2, after_miss, p5_only, bi_only, bi_edge, bi_gone,
+        waited, chained_head, chained_tail;
+    line_t base_line;
+    longint admit_edge;
+    pool = {};
+    ack_delay = 4;
+    rd_latency = 30;
+
+    // Victim query in the admission cycle, one before and one after
+    victim_case("same cycle", make_line(21, 11'h031), 0, 1'b1, 2, 40, same);
+    victim_case("one cycle before", make_line(22, 11'h033), -1, 1'b1, 2, 40, one_before);
+    victim_case("one cycle after", make_line(23, 11'h035), 1, 1'b1, 1, 40, one_after);
+    victim_case("three cycles after", make_line(24, 11'h037), 3, 1'b1, 1, 40, after_p2);
+    stale_replay = 1'b0;
+    victim_case("one cycle after, plain miss", make_line(31, 11'h039), 1, 1'b1, 1, 40, after_miss);
+    stale_replay = 1'b1;
+    if (want("same cycle") && same.spec_read != null && !same.cancelled)
+      fail("same cycle: speculative read was neither withheld nor cancelled");
+    if (want("one cycle after") && one_after.spec_read != null && !one_after.cancelled)
+      fail("one cycle after: speculative read was not cancelled");
+    if (want("one cycle after, plain miss") && after_miss.lookups < 2)
+      fail("one cycle after, plain miss: the request did not look up again");
+    if (want("one cycle after") && one_after.lookups < 2)
+      fail("one cycle after: the request did not look up again");
+
+    // P5 victim alone, then a back-invalidation entry alone
+    victim_case("P5 victim only", make_line(25, 11'h041), -1, 1'b0, 2, 30, p5_only);
+    if (want("BI entry only")) begin
+      base_line = make_line(26, 11'h043);
+      admit_edge = now + 6;
+      add_bi(base_line, now + 2, 60);
+      bi_only = new_txn(REQ_READ_SHARED, base_line, 8, PLAN_MISS, 1);
+      admit_at(bi_only, admit_edge);
+      drain(3000);
+    end
+
+    // Release in the admission cycle, and one cycle after it
+    if (want("BI release in the admission cycle")) begin
+      base_line = make_line(27, 11'h045);
+      admit_edge = now + 8;
+      add_bi(base_line, now + 2, admit_edge - now - 2);
+      bi_gone = new_txn(REQ_READ_SHARED, base_line, 8, PLAN_MISS, 1);
+      admit_at(bi_gone, admit_edge);
+      drain(3000);
+      if (bi_gone.hazard) fail("testbench: release-cycle case saw the line as busy");
+    end
+    if (want("BI release after admission")) begin
+      base_line = make_line(28, 11'h047);
+      admit_edge = now + 8;
+      add_bi(base_line, now + 2, admit_edge - now - 1);
+      bi_edge = new_txn(REQ_READ_SHARED, base_line, 8, PLAN_MISS, 1);
+      admit_at(bi_edge, admit_edge);
+      drain(3000);
+    end
+
+    // A chain behind a back-invalidation
+    if (want("chain behind BI")) begin
+      base_line = make_line(29, 11'h049);
+      admit_edge = now + 6;
+      add_bi(base_line, now + 2, 50);
+      chained_head = new_txn(REQ_READ_SHARED, base_line, 10, PLAN_MISS, 0);
+      chained_tail = new_txn(REQ_READ_UNIQUE, base_line, 11, PLAN_MISS, 1);
+      admit_at(chained_head, admit_edge);
+      admit_at(chained_tail, admit_edge + 3);
+      drain(3000);
+    end
+
+    // A lookup answered with wait_backinv
+    if (want("wait_backinv")) begin
+      waited = new_txn(REQ_READ_SHARED, make_line(30, 11'h04b), 12, PLAN_MISS, 3);
+      waited.wait_result = 1'b1;
+      admit_at(waited, now + 4);
+      drain(3000);
+      if (waited.lookups < 2) fail("wait_backinv: the request did not look up again");
+    end
+  endtask
+
+  task automatic test_completion();
+    txn_c fwd, fwd_eb, evict, replayed, unique_snoop, unique_eb, upgrade, stale;
+    line_t line = make_line(40, 11'h061);
+    pool = {line};
+
+    fwd = new_txn(REQ_READ_SHARED, make_line(41, 11'h061), 2, PLAN_FWD, 1);
+    admit_at(fwd, now + 3);
+    drain(3000);
+    fwd_eb = new_txn(REQ_READ_SHARED, make_line(42, 11'h062), 3, PLAN_FWD_EB, 2);
+    admit_at(fwd_eb, now + 3);
+    drain(3000);
+
+    // The write completes long after the data, so the entry must stay
+    hold_wr_until = now + 300;
+    evict = new_txn(REQ_EVICT_DIRTY, make_line(43, 11'h063), 4, PLAN_EVICT_DIRTY, 3);
+    admit_at(evict, now + 3);
+    drain(3000);
+    if (evict.writes != 1) fail($sformatf("EvictDirty made %0d memory writes", evict.writes));
+    hold_wr_until = 0;
+
+    replayed = new_txn(REQ_READ_SHARED, make_line(44, 11'h064), 5, PLAN_MISS, 0);
+    replayed.replays = {REPLAY_ALL_BUSY, REPLAY_HIT_VICTIMIZED, REPLAY_NO_BI};
+    admit_at(replayed, now + 3);
+    drain(3000);
+    if (replayed.lookups != 4) fail($sformatf("replayed request looked up %0d times, expected 4",
+                                               replayed.lookups));
+
+    unique_snoop = new_txn(REQ_READ_UNIQUE, make_line(45, 11'h065), 6, PLAN_UNIQUE_SNOOP, 1);
+    admit_at(unique_snoop, now + 3);
+    drain(3000);
+    unique_eb = new_txn(REQ_READ_UNIQUE, make_line(48, 11'h068), 9, PLAN_UNIQUE_FWD_EB, 0);
+    admit_at(unique_eb, now + 3);
+    drain(3000);
+    upgrade = new_txn(REQ_UPGRADE, make_line(46, 11'h066), 7, PLAN_UPGRADE, 2);
+    admit_at(upgrade, now + 3);
+    drain(3000);
+    stale = new_txn(REQ_EVICT_DIRTY, make_line(47, 11'h067), 8, PLAN_EVICT_STALE, 3);
+    admit_at(stale, now + 3);
+    drain(3000);
+    if (stale.writes != 0) fail("stale EvictDirty wrote memory");
+  endtask
+
+  task automatic test_rsp_merge();
+    line_t lines[$];
+    credit_start = now + 60;
+    credit_pct = 15;
+    ing_pct = 60;
+    ready_pct = 70;
+    for (int index = 0; index < 8; index++) lines.push_back(make_line(60 + index, set_t'(index * 5)));
+    pool = lines;
+    for (int index = 0; index < 40; index++) begin
+      fb_rsp_flit_t flit = '0;
+      case (index % 3)
+        0: flit.opcode = RSP_RETRY_ACK;
+        1: flit.opcode = RSP_CREDIT_GRANT;
+        default: begin
+          flit.opcode = RSP_COMP;
+          flit.err = 1'b1;
+        end
+      endcase
+      flit.tgt = agent_t'($urandom_range(NumAgents - 1));
+      flit.txn_id = txn_t'(200 + index);
+      flit.qos = class_t'($urandom);
+      ing_offer.push_back(flit);
+      admit_at(new_txn(REQ_EVICT_CLEAN, lines[index % 8], index % NumAgents, PLAN_EVICT_CLEAN,
+                      index % 4), now + 2 + index);
+    end
+    while (now < credit_start) begin
+      step();
+      if (rsp_flits != 0) fail("RSP flit before any credit was returned");
+    end
+    drain(20000);
+    if (ing_flits != 40) fail($sformatf("%0d of 40 ingress responses taken", ing_flits));
+    if (rsp_flits != 80) fail($sformatf("%0d RSP flits, expected 80", rsp_flits));
+  endtask
+
+  function automatic plan_e random_plan(req_op_e opcode);
+    case (opcode)
+      REQ_READ_SHARED: begin
+        int unsigned pick = $urandom_range(3);
+        return pick == 0 ? PLAN_MISS : (pick == 1 ? PLAN_SC : (pick == 2 ? PLAN_FWD : PLAN_FWD_EB));
+      end
+      REQ_READ_UNIQUE: begin
+        int unsigned pick = $urandom_range(2);
+        if (skip_unique_eb && pick == 2) pick = 0;
+        return pick == 0 ? PLAN_MISS : (pick == 1 ? PLAN_UNIQUE_SNOOP : PLAN_UNIQUE_FWD_EB);
+      end
+      REQ_UPGRADE: return PLAN_UPGRADE;
+      REQ_EVICT_DIRTY: return chance(70) ? PLAN_EVICT_DIRTY : PLAN_EVICT_STALE;
+      default: return PLAN_EVICT_CLEAN;
+    endcase
+  endfunction
+
+  function automatic logic agent_on_line(int agent, line_t line);
+    foreach (live[index]) if (live[index].req.src == agent && live[index].req.line == line) return 1'b1;
+    foreach (adm_queue[index])
+      if (adm_queue[index].req.src == agent && adm_queue[index].req.line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task automatic test_random(int unsigned count);
+    req_op_e kinds[5] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_EVICT_DIRTY, REQ_EVICT_CLEAN};
+    set_t sets[3];
+    sets[0] = set_t'($urandom_range(SfSets - 1)) | 11'h1;
+    sets[1] = set_t'($urandom_range(SfSets - 1)) & ~11'h1;
+    sets[2] = sets[0] ^ 11'h2;
+    pool = {};
+    foreach (sets[s]) for (int tag = 1; tag <= 3; tag++) pool.push_back(make_line(tag + 16 * s, sets[s]));
+    ready_pct = 75;
+    admit_pct = 60;
+    credit_pct = 50;
+    victim_pct = 25;
+    ing_pct = 20;
+    delay_max = 30;
+    ack_delay = 20;
+    rd_latency = 8;
+    for (int index = 0; index < count; index++) begin
+      req_op_e opcode = kinds[$urandom_range(4)];
+      line_t line = pool[$urandom_range(pool.size() - 1)];
+      int agent = $urandom_range(NumAgents - 1);
+      txn_c txn;
+      while (agent_on_line(agent, line)) agent = $urandom_range(NumAgents - 1);
+      txn = new_txn(opcode, line, agent, random_plan(opcode), $urandom_range(NumClasses - 1));
+      if (chance(10)) begin
+        replay_e choice[3] = '{REPLAY_ALL_BUSY, REPLAY_HIT_VICTIMIZED, REPLAY_NO_BI};
+        txn.replays.push_back(choice[$urandom_range(2)]);
+      end
+      admit_at(txn, now + 1);
+      if (chance(10)) begin
+        fb_rsp_flit_t flit = '0;
+        flit.opcode = RSP_RETRY_ACK;
+        flit.tgt = agent_t'($urandom_range(NumAgents - 1));
+        flit.txn_id = txn_t'(200 + $urandom_range(55));
+        flit.qos = class_t'($urandom);
+        ing_offer.push_back(flit);
+      end
+      while (adm_queue.size() > 4 || live.size() > 40) step();
+      if (now >= max_cycles) break;
+    end
+    drain(30000);
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tracker_basic";
+    if (!$value$plusargs("label=%s", label)) label = test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
+    if (!$value$plusargs("admit_gap=%d", admit_gap)) admit_gap = 0;
+    if (!$value$plusargs("only=%s", only_case)) only_case = "";
+    verbose = $test$plusargs("verbose");
+    skip_unique_eb = $test$plusargs("skip_unique_eb");
+    void'($urandom(seed));
+
+    cfg_i = cfg_default();
+    admit_valid_i = 1'b0;
+    admit_req_i = '0;
+    bi_line_valid_i = '0;
+    bi_line_i = '0;
+    bi_release_valid_i = 1'b0;
+    bi_release_line_i = '0;
+    p5_victim_valid_i = '0;
+    p5_victim_line_i = '0;
+    victim_query_valid_i = '0;
+    victim_query_line_i = '0;
+    hi_allow = '0;
+    lo_allow = '0;
+    pipe_result_valid_i = '0;
+    pipe_result_i = '0;
+    busy_query_set_i = '0;
+    sweep_flag_valid_i = '0;
+    sweep_flag_slot_i = '0;
+    sweep_passed_valid_i = '0;
+    sweep_passed_set_i = '0;
+    snp_done_valid_i = 1'b0;
+    snp_done_slot_i = '0;
+    snp_done_summary_i = '0;
+    comp_ack_valid_i = 1'b0;
+    comp_ack_slot_i = '0;
+    dat_arrival_valid_i = 1'b0;
+    dat_arrival_i = '0;
+    dat_send_ready_i = 1'b0;
+    dat_sent_valid_i = 1'b0;
+    dat_sent_slot_i = '0;
+    mem_rd_ready_i = 1'b0;
+    mem_rd_done_valid_i = 1'b0;
+    mem_rd_done_slot_i = '0;
+    mem_rd_done_err_i = 1'b0;
+    mem_rd_done_dropped_i = 1'b0;
+    mem_wr_ready_i = 1'b0;
+    mem_wr_done_valid_i = 1'b0;
+    mem_wr_done_slot_i = '0;
+    atom_done_valid_i = 1'b0;
+    atom_done_slot_i = '0;
+    ing_rsp_valid_i = 1'b0;
+    ing_rsp_flit_i = '0;
+    rsp_credit_i = 1'b0;
+    d_bi_release = -1;
+    foreach (bis[index]) bis[index] = null;
+    for (int p = 0; p < NumPipes; p++) d_result[p] = null;
+
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+    if (release_valid_o || rsp_valid_o || pipe_lo_valid_o != '0 || pipe_hi_valid_o != '0 ||
+        mem_rd_valid_o || mem_wr_valid_o || dat_send_valid_o)
+      fail("valid output right after reset");
+    if (!free_o) fail("free_o low after reset");
+    running = 1'b1;
+
+    case (test_name)
+      "tracker_basic": test_basic();
+      "tracker_chain": test_chain();
+      "tracker_same_cycle_victim": test_same_cycle_victim();
+      "tracker_completion": test_completion();
+      "tracker_rsp_merge": test_rsp_merge();
+      "tracker_random": test_random(600);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    final_checks();
+    running = 1'b0;
+
+    $display("%0d transactions, %0d chained, %0d behind a back-invalidation, %0d victim queries, %0d marks, %0d stale results, %0d replays, %0d cancels, %0d RSP flits, %0d busy checks",
+             all_txns.size(), seen_chained, seen_hazard, seen_victims, seen_marks, seen_stale,
+             seen_replays, seen_cancels, rsp_flits, busy_checks);
+    foreach (repeats[kind]) if (repeats[kind] > 1) $display("%s: %0d times in all", kind, repeats[kind]);
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", label);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s: %0d errors, first: %s", label, errors, first_error);
+      $fatal(1, "test failed");
+    end
+  end
+
+  // Cycle watchdog
+  always @(posedge clk_i) begin
+    if (now > max_cycles) begin
+      $display("TEST FAILED: %s: cycle watchdog at %0d cycles, first error: %s", label, now,
+               first_error);
+      $fatal(1, "cycle watchdog");
+    end
+  end
+
+  // HANDSHAKE ASSERTIONS
+  // An op whose line is picked as a victim in the same cycle may be withdrawn, because its entry must
+  // now wait for the back-invalidation instead of looking up.
+  logic [NumPipes-1:0] hi_victimized;
+  logic [NumPipes-1:0] lo_victimized;
+
+  always_comb begin
+    hi_victimized = '0;
+    lo_victimized = '0;
+    for (int p = 0; p < NumPipes; p++) begin
+      for (int q = 0; q < NumPipes; q++) begin
+        if (victim_query_valid_i[q] && victim_query_line_i[q] == pipe_hi_op_o[p].req.line)
+          hi_victimized[p] = 1'b1;
+        if (victim_query_valid_i[q] && victim_query_line_i[q] == pipe_lo_op_o[p].req.line)
+          lo_victimized[p] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NumPipes; p++) begin : g_pipe_checks
+    a_hi_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pipe_hi_valid_o[p] && !pipe_hi_ready_i[p] && !hi_victimized[p]
+        |=> pipe_hi_valid_o[p] && $stable(pipe_hi_op_o[p]))
+    else fail($sformatf("pipe %0d hi op dropped or changed before it was taken", p));
+
+    a_lo_hold :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pipe_lo_valid_o[p] && !pipe_lo_ready_i[p] && !lo_victimized[p]
+        |=> pipe_lo_valid_o[p] && $stable(pipe_lo_op_o[p]))
+    else fail($sformatf("pipe %0d lo op dropped or changed before it was taken", p));
+  end
+
+  a_dat_send_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dat_send_valid_o && !dat_send_ready_i |=> dat_send_valid_o && $stable(dat_send_o))
+  else fail("dat_send dropped or changed before it was taken");
+
+  a_mem_wr_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_wr_valid_o && !mem_wr_ready_i |=> mem_wr_valid_o && $stable(mem_wr_o))
+  else fail("mem_wr dropped or changed before it was taken");
+
+  a_mem_rd_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rd_valid_o && !mem_rd_ready_i |=> mem_rd_valid_o && $stable(mem_rd_o))
+  else fail_kind("rd_hold", "mem_rd dropped or changed before it was taken");
+
+  a_admit_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid_i |-> free_o)
+  else fail("testbench admitted while free_o was low");
+
+  a_ing_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_rsp_valid_i && !ing_rsp_ready_o |=> ing_rsp_valid_i && $stable(ing_rsp_flit_i))
+  else fail("testbench dropped an ingress response before it was taken");
+
+  a_outputs_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !$isunknown({free_o, release_valid_o, pipe_hi_valid_o, pipe_lo_valid_o, dat_send_valid_o,
+                   mem_rd_valid_o, mem_cancel_valid_o, mem_wr_valid_o, rsp_valid_o, ing_rsp_ready_o,
+                   buf_clear_valid_o, atom_cmd_valid_o, idle_o}))
+  else fail("a valid output of the tracker is unknown");
+
+endmodule
