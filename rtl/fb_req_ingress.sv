@@ -100,6 +100,8 @@ module fb_req_ingress
 
   logic opcode_bad;
   logic atomic_bad;
+  logic atomic_misaligned;
+  logic atomic_cas_misaligned;
   logic source_bad;
   logic is_evict;
   logic offline;
@@ -113,7 +115,12 @@ module fb_req_ingress
   retry_count_t [NumClasses-1:0][NumAgents-1:0] granted_q;
 
   assign opcode_bad = (head.opcode > REQ_ATOMIC);
-  assign atomic_bad = (head.opcode == REQ_ATOMIC) && (head.atomic_op > ATOMIC_UMAX);
+  // Misaligned operands, and a compare-swap pair not aligned to twice its size, are malformed
+  assign atomic_misaligned = head.atomic_dword ? (head.addr[2:0] != '0) : (head.addr[1:0] != '0);
+  assign atomic_cas_misaligned = (head.atomic_op == ATOMIC_CAS)
+      && (head.atomic_dword ? head.addr[3] : head.addr[2]);
+  assign atomic_bad = (head.opcode == REQ_ATOMIC)
+      && ((head.atomic_op > ATOMIC_UMAX) || atomic_misaligned || atomic_cas_misaligned);
   assign source_bad = (32'(head.src) >= NumAgents);
   assign is_evict = (head.opcode == REQ_EVICT_CLEAN) || (head.opcode == REQ_EVICT_DIRTY);
   assign offline = !cfg_i.agent_online[head.src] && !(is_evict && agent_evict_ok_i[head.src]);
