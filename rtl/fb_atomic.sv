@@ -20,8 +20,17 @@ module fb_atomic
   input  atomic_op_e cmd_op_i,
   input  logic cmd_dword_i,
   input  logic [LineOffW-1:0] cmd_offset_i,
-  output logic done_valid_o,
+  output logic done_valid_o,  // twice per command: old value saved, then new flit written
   output slot_t done_slot_o,
+
+  // Result flits for DAT out
+  input  logic result_query_valid_i,
+  input  slot_t result_query_slot_i,
+  input  logic result_query_flit_i,
+  output data_t result_data_o,
+  output be_t result_be_o,
+  input  logic sent_valid_i,
+  input  slot_t sent_slot_i,
 
   // Operand arrivals
   input  logic dat_arrival_valid_i,
@@ -41,7 +50,7 @@ module fb_atomic
   input  logic buf_wr_ready_i
 );
 
-  localparam int unsigned CmdEntries = 8;
+  localparam int unsigned CmdEntries = fb_trk_pkg::AtomEntries;
   localparam int unsigned CmdW = $clog2(CmdEntries);
   localparam int unsigned ChunkW = 128;
 
@@ -53,7 +62,8 @@ module fb_atomic
     CMD_WAIT    = 3'd2,  // old chunk held, operand not yet in the slot
     CMD_OPERAND = 3'd3,  // operand flit in the slot, to be read
     CMD_ALU     = 3'd4,  // operand read issued, result on its way to the slot
-    CMD_DONE    = 3'd5   // result written, completion to report
+    CMD_DONE    = 3'd5,  // result written, completion to report
+    CMD_RESULT  = 3'd6   // old value kept until DAT out has sent it
   } cmd_state_e;
 
   // ==========================================================================
@@ -133,6 +143,7 @@ module fb_atomic
   logic [CmdEntries-1:0] entry_operand;
   logic [CmdEntries-1:0] entry_done;
   logic [CmdEntries-1:0] entry_arrival;
+  logic [CmdEntries-1:0] entry_sent;
 
   always_comb begin
     for (int e = 0; e < CmdEntries; e++) begin
@@ -142,6 +153,7 @@ module fb_atomic
       entry_done[e]    = cmd_state_q[e] == CMD_DONE;
       entry_arrival[e] = dat_arrival_valid_i && dat_arrival_i.last && dat_arrival_i.opcode == DAT_ATOMIC_DATA &&
                          cmd_state_q[e] == CMD_WAIT && cmd_slot_q[e] == dat_arrival_i.slot;
+      entry_sent[e]    = sent_valid_i && cmd_state_q[e] == CMD_RESULT && cmd_slot_q[e] == sent_slot_i;
     end
   end
 
@@ -321,6 +333,53 @@ module fb_atomic
   end
 
   // ==========================================================================
+  // RESULT FLITS
+  // ==========================================================================
+
+  // DAT out asks while a result flit is at the head of its queue and takes the answer a cycle
+  // after its grant. Only the old operand-sized value is enabled.
+  logic [CmdEntries-1:0] result_hit;
+  cmd_index_t result_index;
+  logic [LineOffW-1:0] result_offset;
+  logic result_in_flit;
+  logic [7:0] size_mask;
+  be_t result_be;
+  data_t result_data;
+  data_t result_byte_mask;
+  logic [ChunkW-1:0] result_chunk;
+
+  always_comb begin
+    for (int e = 0; e < CmdEntries; e++) begin
+      result_hit[e] = cmd_state_q[e] == CMD_RESULT && cmd_slot_q[e] == result_query_slot_i;
+    end
+  end
+
+  assign result_index   = first_index(result_hit);
+  assign result_offset  = cmd_offset_q[result_index];
+  assign result_chunk   = cmd_old_q[result_index];
+  assign result_in_flit = (|result_hit) && (result_query_flit_i == result_offset[LineOffW-1]);
+  assign size_mask      = cmd_dword_q[result_index] ? 8'hff : 8'h0f;
+
+  always_comb begin
+    result_be = '0;
+    if (result_in_flit) begin
+      result_be = be_t'(size_mask) << result_offset[LineOffW-2:0];
+    end
+    for (int unsigned byte_index = 0; byte_index < BeW; byte_index++) begin
+      result_byte_mask[byte_index*8+:8] = {8{result_be[byte_index]}};
+    end
+    result_data = result_offset[4] ? {result_chunk, ChunkW'(0)} : {ChunkW'(0), result_chunk};
+    result_data &= result_byte_mask;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (result_query_valid_i) begin
+      result_data_o <= result_data;
+      result_be_o   <= result_be;
+    end
+  end
+
+  // ==========================================================================
   // COMMAND STATE AND REPORTS
   // ==========================================================================
 
@@ -365,8 +424,11 @@ module fb_atomic
         if (cmd_report_q[report_index]) begin
           cmd_report_q[report_index] <= 1'b0;
         end else begin
-          cmd_state_q[report_index] <= CMD_FREE;
+          cmd_state_q[report_index] <= CMD_RESULT;
         end
+      end
+      for (int e = 0; e < CmdEntries; e++) begin
+        if (entry_sent[e]) cmd_state_q[e] <= CMD_FREE;
       end
 
       if (cmd_valid_i) begin
@@ -413,6 +475,10 @@ module fb_atomic
   // The operand must not reach the slot before the old chunk is held
   assert property (@(posedge clk_i) disable iff (!rst_ni) early_arrival == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(entry_arrival));
+
+  // Results: every DAT_ATOMIC_RESULT finds its command, and a slot is sent once
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_query_valid_i |-> $onehot(result_hit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(entry_sent));
 
   // Buffer handshakes
   logic rd_stall;

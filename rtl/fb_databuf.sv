@@ -58,6 +58,11 @@ module fb_databuf
   input  logic  atom_wr_flit_i,
   input  data_t atom_wr_data_i,
   output logic  atom_wr_ready_o,
+  output logic  atom_result_valid_o,  // DAT_ATOMIC_RESULT at the head of the send queue
+  output slot_t atom_result_slot_o,
+  output logic  atom_result_flit_o,
+  input  data_t atom_result_data_i,  // a cycle after the request
+  input  be_t   atom_result_be_i,
 
   output err_event_t err_o
 );
@@ -90,14 +95,9 @@ module fb_databuf
   logic  r_beat_q;
   data_t r_data_q;
   bank_t r_bank;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-    end else begin
-      r_valid_q <= mem_wr_valid_i;
-    end
-  end
+  logic  r_after_snoop;
+  logic [NumSlots-1:0][FlitsPerLine-1:0] snoop_written_q;
+  logic snoop_write;
 
   always_ff @(posedge clk_i) begin
     if (mem_wr_valid_i) begin
@@ -192,10 +192,31 @@ module fb_databuf
   data_t in_wdata;
   data_t [NumBanks-1:0] bank_rdata;
 
+  assign snoop_write = head_pop && (head.opcode == DAT_SNP_RESP_DATA) && !head_empty;
   assign head_bank  = {head.slot[0], head.flit_idx};
   assign head_row   = head.slot[SlotW-1:1];
   assign head_full  = &head.be;
   assign head_empty = !(|head.be);
+
+  // Snoop data wins over memory data whichever comes first. A read that was cancelled too late
+  // can still return after the snoop data, so its beat is dropped here, also when the snoop flit
+  // is written in the same cycle.
+  always_comb begin
+    r_after_snoop = snoop_write && (head.slot == mem_wr_slot_i) && (head.flit_idx == mem_wr_beat_i);
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (32'(mem_wr_slot_i) == slot) begin
+        r_after_snoop |= snoop_written_q[slot][mem_wr_beat_i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= mem_wr_valid_i && !r_after_snoop;
+    end
+  end
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < BeW; byte_index++) begin
@@ -358,6 +379,13 @@ module fb_databuf
   assign atom_rd_ready_o = atom_rd_gnt;
   assign mem_rd_ready_o  = w_gnt;
 
+  // The slot holds the new line by now, so an atomic result takes its old value from the atomic unit.
+  // The request does not wait for the bank grant, which keeps the arbitration off this port, and the
+  // atomic unit registers an answer every cycle the request is up.
+  assign atom_result_valid_o = cmd_valid && (cmd.opcode == DAT_ATOMIC_RESULT);
+  assign atom_result_slot_o  = cmd.slot;
+  assign atom_result_flit_o  = out_flit_q;
+
   // ==========================================================================
   // BANKS
   // ==========================================================================
@@ -477,8 +505,13 @@ module fb_databuf
       dat_out_flit_q.state <= out_stage_cmd_q.state;
       dat_out_flit_q.fwd_state <= ST_I;
       dat_out_flit_q.err <= out_stage_cmd_q.err;
-      dat_out_flit_q.be <= '1;
-      dat_out_flit_q.data <= bank_rdata[out_stage_bank_q];
+      if (out_stage_cmd_q.opcode == DAT_ATOMIC_RESULT) begin
+        dat_out_flit_q.be <= atom_result_be_i;
+        dat_out_flit_q.data <= atom_result_data_i;
+      end else begin
+        dat_out_flit_q.be <= '1;
+        dat_out_flit_q.data <= bank_rdata[out_stage_bank_q];
+      end
       sent_slot_q <= out_stage_cmd_q.slot;
     end
   end
@@ -533,7 +566,11 @@ module fb_databuf
     if (!rst_ni) begin
       arrived_q <= '0;
       line_be_any_q <= '0;
+      snoop_written_q <= '0;
     end else begin
+      if (snoop_write) begin
+        snoop_written_q[head_index][head.flit_idx] <= 1'b1;
+      end
       if (head_pop) begin
         if (head_last) begin
           arrived_q[head_index] <= '0;
@@ -547,6 +584,7 @@ module fb_databuf
         if (clear_valid_i[port]) begin
           arrived_q[slot_index_t'(clear_slot_i[port])] <= '0;
           line_be_any_q[slot_index_t'(clear_slot_i[port])] <= 1'b0;
+          snoop_written_q[slot_index_t'(clear_slot_i[port])] <= '0;
         end
       end
     end

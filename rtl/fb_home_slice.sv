@@ -245,6 +245,11 @@ module fb_home_slice
   logic atom_buf_wr_flit;
   data_t atom_buf_wr_data;
   logic atom_buf_wr_ready;
+  logic atom_result_valid;
+  slot_t atom_result_slot;
+  logic atom_result_flit;
+  data_t atom_result_data;
+  be_t atom_result_be;
 
   // Status
   logic trk_idle;
@@ -624,39 +629,51 @@ module fb_home_slice
     .atom_wr_flit_i      (atom_buf_wr_flit),
     .atom_wr_data_i      (atom_buf_wr_data),
     .atom_wr_ready_o     (atom_buf_wr_ready),
+    .atom_result_valid_o (atom_result_valid),
+    .atom_result_slot_o  (atom_result_slot),
+    .atom_result_flit_o  (atom_result_flit),
+    .atom_result_data_i  (atom_result_data),
+    .atom_result_be_i    (atom_result_be),
     .err_o               (err[6])
   );
 
   fb_atomic u_atomic (
-    .clk_i              (clk_i),
-    .rst_ni             (rst_n),
-    .cfg_i              (cfg),
-    .mon_query_valid_i  (mon_query_valid),
-    .mon_query_agent_i  (mon_query_agent),
-    .mon_query_line_i   (mon_query_line),
-    .mon_armed_o        (mon_armed),
-    .mon_update_valid_i (mon_update_valid),
-    .mon_update_i       (mon_update),
-    .cmd_valid_i        (atom_cmd_valid),
-    .cmd_slot_i         (atom_cmd_slot),
-    .cmd_op_i           (atom_cmd_op),
-    .cmd_dword_i        (atom_cmd_dword),
-    .cmd_offset_i       (atom_cmd_offset),
-    .done_valid_o       (atom_done_valid),
-    .done_slot_o        (atom_done_slot),
-    .dat_arrival_valid_i(dat_arrival_valid),
-    .dat_arrival_i      (dat_arrival),
-    .buf_rd_valid_o     (atom_buf_rd_valid),
-    .buf_rd_slot_o      (atom_buf_rd_slot),
-    .buf_rd_flit_o      (atom_buf_rd_flit),
-    .buf_rd_ready_i     (atom_buf_rd_ready),
-    .buf_rd_data_valid_i(atom_buf_rd_data_valid),
-    .buf_rd_data_i      (atom_buf_rd_data),
-    .buf_wr_valid_o     (atom_buf_wr_valid),
-    .buf_wr_slot_o      (atom_buf_wr_slot),
-    .buf_wr_flit_o      (atom_buf_wr_flit),
-    .buf_wr_data_o      (atom_buf_wr_data),
-    .buf_wr_ready_i     (atom_buf_wr_ready)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_n),
+    .cfg_i               (cfg),
+    .mon_query_valid_i   (mon_query_valid),
+    .mon_query_agent_i   (mon_query_agent),
+    .mon_query_line_i    (mon_query_line),
+    .mon_armed_o         (mon_armed),
+    .mon_update_valid_i  (mon_update_valid),
+    .mon_update_i        (mon_update),
+    .cmd_valid_i         (atom_cmd_valid),
+    .cmd_slot_i          (atom_cmd_slot),
+    .cmd_op_i            (atom_cmd_op),
+    .cmd_dword_i         (atom_cmd_dword),
+    .cmd_offset_i        (atom_cmd_offset),
+    .done_valid_o        (atom_done_valid),
+    .done_slot_o         (atom_done_slot),
+    .result_query_valid_i(atom_result_valid),
+    .result_query_slot_i (atom_result_slot),
+    .result_query_flit_i (atom_result_flit),
+    .result_data_o       (atom_result_data),
+    .result_be_o         (atom_result_be),
+    .sent_valid_i        (dat_sent_valid),
+    .sent_slot_i         (dat_sent_slot),
+    .dat_arrival_valid_i (dat_arrival_valid),
+    .dat_arrival_i       (dat_arrival),
+    .buf_rd_valid_o      (atom_buf_rd_valid),
+    .buf_rd_slot_o       (atom_buf_rd_slot),
+    .buf_rd_flit_o       (atom_buf_rd_flit),
+    .buf_rd_ready_i      (atom_buf_rd_ready),
+    .buf_rd_data_valid_i (atom_buf_rd_data_valid),
+    .buf_rd_data_i       (atom_buf_rd_data),
+    .buf_wr_valid_o      (atom_buf_wr_valid),
+    .buf_wr_slot_o       (atom_buf_wr_slot),
+    .buf_wr_flit_o       (atom_buf_wr_flit),
+    .buf_wr_data_o       (atom_buf_wr_data),
+    .buf_wr_ready_i      (atom_buf_wr_ready)
   );
 
   // ASSERTIONS

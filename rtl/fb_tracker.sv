@@ -411,6 +411,17 @@ module fb_tracker
   entry_mask_t atom_take;
   entry_mask_t rsp_take;
   logic out_busy;
+  entry_mask_t entry_atomic;
+  logic atom_free;
+
+  // An atomic table entry frees when its result has left
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      entry_atomic[i] = entry[i].valid && (entry[i].req.opcode == REQ_ATOMIC);
+    end
+  end
+
+  assign atom_free = dat_sent_valid_i && slot_bit(entry_atomic, dat_sent_slot_i);
 
   fb_trk_out #(
     .rsp_flit_t(rsp_flit_t)
@@ -440,6 +451,7 @@ module fb_tracker
     .atom_cmd_dword_o  (atom_cmd_dword_o),
     .atom_cmd_offset_o (atom_cmd_offset_o),
     .atom_take_o       (atom_take),
+    .atom_free_i       (atom_free),
     .ing_rsp_valid_i   (ing_rsp_valid_i),
     .ing_rsp_flit_i    (ing_rsp_flit_i),
     .ing_rsp_ready_o   (ing_rsp_ready_o),

@@ -63,6 +63,8 @@ module fb_trk_entry
   trk_entry_t entry_d;
   logic done_now;
   logic done_q;  // registered, so the release arbiter starts from a flop
+  logic atom_ready;
+  logic atom_want_q;  // registered, so the atomic arbiter starts from a flop
 
   // ==========================================================================
   // REQUESTS
@@ -76,12 +78,14 @@ module fb_trk_entry
   logic write_ready;
   logic write_skip;
   logic data_ready;
+  logic slot_quiet;
 
   assign is_atomic = (entry_q.req.opcode == REQ_ATOMIC);
   assign old_line_needed = (entry_q.data_src == DATA_FROM_REQUESTER) &&
       (is_atomic || (entry_q.req.opcode == REQ_WRITE_UNIQUE_PTL && !entry_q.strobed));
   assign old_line_in = entry_q.snoop_data || entry_q.mem_data;
   assign settled = entry_q.final_seen && !entry_q.snp_wait;
+  assign slot_quiet = !entry_q.rd_out && !entry_q.cancel_pending;
 
   assign memory_needed = settled && !entry_q.snoop_data &&
       ((entry_q.data_src == DATA_MEMORY) || (entry_q.data_src == DATA_HOME_AFTER_SNOOP) ||
@@ -117,8 +121,11 @@ module fb_trk_entry
     want_o.write = write_ready && !entry_q.wr_out;
     want_o.data = entry_q.dat_pending && settled && !entry_q.cancel_pending && data_ready;
     want_o.rsp = entry_q.rsp_pending && settled &&
-        (entry_q.rsp_op != RSP_COMP_DBID || !old_line_needed || old_line_in);
-    want_o.atom = is_atomic && entry_q.dbid_sent && !entry_q.atom_busy && !entry_q.atom_done;
+        (entry_q.rsp_op != RSP_COMP_DBID || !old_line_needed ||
+         (is_atomic ? entry_q.atom_held : old_line_in));
+    atom_ready = is_atomic && old_line_needed && settled && old_line_in && slot_quiet &&
+        !entry_q.atom_busy && !entry_q.atom_held;
+    want_o.atom = atom_want_q;
     want_o.done = done_q;
     done_now = entry_q.valid && entry_q.first_done && settled && !entry_q.issued &&
         !entry_q.comp_pass && !(entry_q.ack_need && !entry_q.ack_seen) && !entry_q.rsp_pending &&
@@ -304,10 +311,15 @@ module fb_trk_entry
       end
 
       // Atomics
+      // The atomic unit reports twice on one port: first the old value saved, then the new flit
+      // written to the slot.
       if (atom_issue_i) begin
         entry_d.atom_busy = 1'b1;
       end
-      if (atom_done_i) begin
+      if (atom_done_i && !entry_q.atom_held) begin
+        entry_d.atom_held = 1'b1;
+      end
+      if (atom_done_i && entry_q.atom_held) begin
         entry_d.atom_busy = 1'b0;
         entry_d.atom_done = 1'b1;
         entry_d.dat_pending = 1'b1;
@@ -323,9 +335,11 @@ module fb_trk_entry
     if (!rst_ni) begin
       entry_q <= '0;
       done_q <= 1'b0;
+      atom_want_q <= 1'b0;
     end else begin
       entry_q <= entry_d;
       done_q <= done_now && !release_i;
+      atom_want_q <= atom_ready && !atom_issue_i && !alloc_i && !release_i;
     end
   end
 
@@ -353,6 +367,10 @@ module fb_trk_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue_i |-> !entry_q.wr_out);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_done_i |-> entry_q.rd_out);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i |-> entry_q.wr_out);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) atom_issue_i |-> !entry_q.atom_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) atom_done_i |-> entry_q.atom_busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_issue_i && is_atomic && entry_q.rsp_op == RSP_COMP_DBID |-> entry_q.atom_held);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_q.valid && entry_q.first_done |-> !entry_q.pred_wait && !entry_q.bi_wait);
 

@@ -38,6 +38,7 @@ module fb_trk_out
   output logic atom_cmd_dword_o,
   output logic [LineOffW-1:0] atom_cmd_offset_o,
   output trk_mask_t atom_take_o,
+  input  logic atom_free_i,
 
   // RSP out
   input  logic ing_rsp_valid_i,
@@ -207,17 +208,32 @@ module fb_trk_out
     .rsp_credit_i(rsp_credit_i)
   );
 
-  // Cancels and atomic commands have no back pressure
+  // Cancels have no back pressure. Atomic commands are counted against the atomic table, whose
+  // entries stay taken until the result has left.
+  localparam int unsigned AtomCountW = $clog2(AtomEntries + 1);
+
   trk_mask_t cancel_req;
   trk_mask_t atom_req;
   slot_t cancel_slot;
   slot_t atom_slot;
+  logic [AtomCountW-1:0] atom_credits_q;
+  logic atom_credit;
+
+  assign atom_credit = (atom_credits_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atom_credits_q <= AtomCountW'(AtomEntries);
+    end else begin
+      atom_credits_q <= atom_credits_q + AtomCountW'(atom_free_i) - AtomCountW'(|atom_req);
+    end
+  end
 
   // A read still in the port register has not reached the memory interface and cannot be cancelled yet.
   always_comb begin
     for (int i = 0; i < TrkEntries; i++) begin
       cancel_req[i] = want_i[i].cancel && !read_winner[i];
-      atom_req[i] = want_i[i].atom;
+      atom_req[i] = want_i[i].atom && atom_credit;
     end
   end
 
@@ -252,7 +268,23 @@ module fb_trk_out
   logic [LineOffW-1:0] atom_offset_q;
 
   assign cancel_slot = first_slot(cancel_take_o);
-  assign atom_slot = first_slot(atom_take_o);
+  // The atomic grant is one-hot, so its fields are gathered with an AND-OR tree rather than a priority chain
+  atomic_op_e atom_op;
+  logic atom_dword;
+  logic [LineOffW-1:0] atom_offset;
+
+  always_comb begin
+    atom_slot = '0;
+    atom_op = atomic_op_e'('0);
+    atom_dword = 1'b0;
+    atom_offset = '0;
+    for (int i = 0; i < TrkEntries; i++) begin
+      atom_slot |= slot_t'(i) & {SlotW{atom_take_o[i]}};
+      atom_op = atomic_op_e'(atom_op | (entry_i[i].req.atomic_op & {$bits(atomic_op_e){atom_take_o[i]}}));
+      atom_dword |= entry_i[i].req.atomic_dword & atom_take_o[i];
+      atom_offset |= entry_i[i].req.offset & {LineOffW{atom_take_o[i]}};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -268,12 +300,10 @@ module fb_trk_out
       cancel_slot_q <= cancel_slot;
       atom_valid_q <= |atom_req;
       atom_slot_q <= atom_slot;
-      for (int i = 0; i < TrkEntries; i++) begin
-        if (atom_take_o[i]) begin
-          atom_op_q <= entry_i[i].req.atomic_op;
-          atom_dword_q <= entry_i[i].req.atomic_dword;
-          atom_offset_q <= entry_i[i].req.offset;
-        end
+      if (|atom_req) begin
+        atom_op_q <= atom_op;
+        atom_dword_q <= atom_dword;
+        atom_offset_q <= atom_offset;
       end
     end
   end
@@ -291,6 +321,9 @@ module fb_trk_out
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(cancel_take_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(atom_take_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(atom_credits_q) <= AtomEntries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    atom_free_i |-> 32'(atom_credits_q) < AtomEntries || (|atom_req));
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_cancel_valid_o |-> !slot_is_backinv(
     mem_cancel_slot_o
   ));

@@ -4,6 +4,7 @@ package fb_trk_pkg;
   import fb_pkg::*;
 
   localparam int unsigned ReplayWaitCycles = 8;  // backoff of a busy or no-BI replay
+  localparam int unsigned AtomEntries = 8;  // far-atomic command table
 
   typedef logic [TrkEntries-1:0] trk_mask_t;
 
@@ -48,6 +49,7 @@ package fb_trk_pkg;
     logic wr_pending;
     logic wr_out;
     logic atom_busy;
+    logic atom_held;  // old value saved, the DBID may go
     logic atom_done;
   } trk_entry_t;
 
