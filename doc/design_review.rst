@@ -8,22 +8,30 @@ they could show with a failing case. A second review of the protocol rules
 reported six more cases, listed as SR-1 to SR-6. Every fix below is part of the
 architecture and protocol notes.
 
-The last column names the ``make test`` tests under ``dv/tests`` and
-``dv/unit`` that exercise each case, and ``make model`` where a protocol model
-checks it. Test results are in the ``make test`` report and are not repeated
-here. Of these checks, only ``make model`` was run for this table (both models
-passed, see the protocol notes). A test name that appears in the top-level test
-list but has no test body yet is not counted as covering.
+The covering tests are named as ``make test`` names them, and ``make model``
+stands for the two protocol models. We read the code of every test named here
+and list it only where it drives the failing case or checks the fix directly.
+Random traffic that may reach a case without a check that it did is not counted.
+
+The result column comes from one run of every unit and top-level test with the
+``make test`` runner and simulator commands (four jobs, 300 s per test), and
+from one run of ``make model``, both made for this table. RTL files were being
+edited while the run went on, and each test compiles the sources when it
+starts, so a failing result holds only for the sources of that moment and may
+already be out of date. "Known issue" marks a test that failed and is listed in
+``dv/tests/known_issues.txt``. The failure cases are those of the documents
+*Top-level test failures* (F) and *Tracker unit test failures* (T).
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 32 12 30 20
+   :widths: 5 24 10 22 23 16
 
    * - Id
      - Failing case
      - Severity
      - Fix
-     - Covering test or run
+     - Covering test
+     - Result
    * - DR-1
      - An EvictDirty hands its write to the memory interface and frees its
        tracker entry. A new request reuses the slot and its read data replaces
@@ -32,7 +40,11 @@ list but has no test body yet is not counted as covering.
      - data corruption
      - A tracker or back-invalidation entry and its slot live until both W beats
        of every write they made are accepted.
-     - top_victim_wready_hold
+     - top_victim_wready_hold (dirty victims and dirty evictions while AXI W is
+       held for 3,000 cycles and new reads take slots), tracker_completion
+       (EvictDirty whose write completes 300 cycles after its data)
+     - top_victim_wready_hold passed. tracker_completion failed (known issue,
+       T1 and T2), and its EvictDirty case reported no error.
    * - DR-2
      - An owner with EvictDirty pending gets a forwarding snoop for another
        agent's ReadShared and answers with data to the home. The transaction
@@ -42,8 +54,11 @@ list but has no test body yet is not counted as covering.
        home in the snoop response. Any snoop response may carry data, and the
        slot always takes it and writes it to memory.
      - top_evict_crossing (ReadShared and ReadUnique racing the EvictDirty),
-       make model (fb_protocol.m). Migratory grant racing the EvictDirty: no
-       covering test yet.
+       top_mig_grant (migratory grant racing the EvictDirty), sf_pipe_basic,
+       tracker_completion (forwarded ReadShared and ReadUnique answered from an
+       eviction buffer), make model
+     - All passed but tracker_completion, which failed on this case (known
+       issue, T2). 24 of 24 and 16 of 16 rounds crossed the eviction.
    * - DR-3
      - In the Large build with more than four sharers, an agent that lost its
        copy sends Upgrade. Its coarse group bit still covers it, it gets unique
@@ -51,8 +66,10 @@ list but has no test body yet is not counted as covering.
      - data corruption
      - An Upgrade is served as an Upgrade only when the entry names the
        requester precisely, otherwise as a ReadUnique with data.
-     - make model (precise vector only, case model_upgrade_after_invalidation).
-       Large-build coarse case: no covering test yet.
+     - top_ru_upgrade (Upgrade from an agent covered by a coarse group bit over
+       a dirty owner, two racing Upgrades), top_case_upgrade_after_invalidation,
+       sf_pipe_basic, make model
+     - all passed
    * - DR-4
      - Agent A arms its monitor with ReadExcl, agent B's far atomic updates the
        line at the home, and A's StoreExcl still succeeds and overwrites B's
@@ -60,14 +77,18 @@ list but has no test body yet is not counted as covering.
      - data corruption
      - WriteUniqueFull, WriteUniquePtl, every atomic and every grant of E or M
        clear the other agents' monitors on the line.
-     - no covering test yet
+     - top_excl, top_excl_small (StoreExcl after another agent's full write,
+       partial write, atomic, ReadUnique, Upgrade and E grant)
+     - both passed
    * - DR-5
      - Operation X hits a way and snoops. Operation Y, one cycle behind on the
        same set, does not yet see the way busy and picks it as a victim.
      - stale data, inclusion loss
      - Victim candidates exclude every way that an older operation on the same
        set in P5 or P6 hits, allocates or victimizes.
-     - sf_pipe_set_conflict, make model (fb_sf_pipe.m), top_rs_random_victims
+     - sf_pipe_set_conflict, sf_pipe_random (same-set issue at distances 1 to
+       4), top_case_pipe_bypass_distance4, top_rs_random_victims, make model
+     - all passed
    * - DR-6
      - A request is admitted in the cycle in which P4 picks its line as a
        victim, neither compare sees the other, and the request reads memory
@@ -75,7 +96,9 @@ list but has no test body yet is not counted as covering.
      - data corruption
      - The victim line is in the admission compare from the next cycle, and
        the victim compare includes the request admitted in the same cycle.
-     - tracker_same_cycle_victim
+     - tracker_same_cycle_victim (victim query from one cycle before to three
+       cycles after admission)
+     - failed on this case (known issue, T3 and T4)
    * - DR-7
      - WriteUniquePtl data arrives before the owner's dirty line or the memory
        data, and the later full line overwrites the merged bytes.
@@ -84,7 +107,10 @@ list but has no test body yet is not counted as covering.
        snoop response is in, and for an atomic only after the old line is in
        the slot. A partial write with no dirty copy goes to memory with its
        strobes.
-     - no covering test yet
+     - top_write_unique (partial writes over a dirty owner that answers 50 to
+       490 cycles late, and on a miss), top_atomic (atomics over a dirty owner)
+     - top_write_unique passed. top_atomic failed later, at its misaligned
+       operand step, and its atomics over a dirty owner reported no error.
    * - DR-8
      - A double-bit error hits the tag of a way that holds a modified line. The
        way is invalidated, another agent's read misses and gets stale memory,
@@ -93,7 +119,8 @@ list but has no test body yet is not counted as covering.
      - The set is marked tag-lost. There every miss first broadcasts
        SNP_CLEAN_INVALID for its own line, and an EvictDirty that misses is
        taken with its data.
-     - no covering test yet
+     - top_ecc_uncorrectable, top_ecc_uncorrectable_small
+     - both passed
    * - DR-9
      - A way is disabled while eight agents contend for a lock line in it. The
        sweep finds the way busy, the next chained request takes it again before
@@ -102,21 +129,25 @@ list but has no test body yet is not counted as covering.
      - The busy entry is flagged, and the line's next chained request waits
        until the sweep operation for the set has passed P4. A sweep operation
        takes one back-invalidation entry and the set is revisited until empty.
-     - no covering test yet
+     - top_way_disable (eight agents contend for the lines of a full set while
+       way 5 is disabled, with Upgrades in flight)
+     - passed
    * - DR-10
      - A powered-down way returns random codewords, which raise fatal errors or
        create SA entries for invented addresses.
      - false fatal errors, spurious invalidations
      - Only live ways are selected, corrected and checked. A way being enabled
        becomes live when its initialization sweep finishes.
-     - sf_pipe_dead_way (disabled way with random contents). Enable under
-       traffic: no covering test yet.
+     - sf_pipe_dead_way, top_way_enable (a drained way filled with noise beside
+       traffic, then enabled under traffic)
+     - both passed
    * - DR-11
      - With a 32-entry write table and a 200-cycle memory, writes reach only
        0.16 lines per cycle, below live traffic plus a way drain.
      - missed target
      - 128 entries, 0.64 lines per cycle, more than AXI W carries.
-     - no covering test yet (way-disable target at 200-cycle memory latency)
+     - top_way_disable (200-cycle memory)
+     - passed, 1,776 cycles at 97.5% of the undisturbed rate
    * - DR-12
      - A migratory grantee that gets dirty data is always in M, so a later snoop
        never finds it clean and the counter never decays. Read-mostly and
@@ -124,7 +155,9 @@ list but has no test body yet is not counted as covering.
      - missed target
      - The prior owner forwards the line clean (E) and writes its dirty data
        back through the home, so the grantee stays clean until it writes.
-     - no covering test yet
+     - top_mig_grant (clean grant by SNP_UNIQUE_FWD_CLEAN, then a decay),
+       top_mig_read_mostly, migratory
+     - all passed
    * - SR-1
      - A far atomic, CleanInvalid, ReadExcl, or an Upgrade by a dirty owner in a
        tag-lost set comes from an agent that holds the line dirty. The requester
@@ -134,9 +167,10 @@ list but has no test body yet is not counted as covering.
      - Every request except an Upgrade (or StoreExcl) served as an Upgrade
        snoops the requester like any other holder, without forwarding, when the
        entry covers it. Broadcasts include the requester.
-     - make model (fb_protocol.m, CleanInvalid only, case
-       model_clean_invalid_requester). Atomics, ReadExcl and tag-lost Upgrade:
-       no covering test yet.
+     - top_dirty_requester (atomic from M and from O, CleanInvalid, ReadExcl),
+       top_case_clean_invalid_requester, top_ecc_uncorrectable (the Upgrade),
+       make model (CleanInvalid only)
+     - all passed
    * - SR-2
      - On an offline commit the sweep passes a set before an admitted request of
        the agent installs a line there. The agent ends offline holding a line
@@ -145,23 +179,26 @@ list but has no test body yet is not counted as covering.
      - After the commit the agent's new requests other than evictions are
        refused. The sweep starts only when every admitted transaction of the
        agent that can install a line has completed.
-     - make model (fb_protocol.m, case model_offline_install)
+     - top_case_offline_install, top_agent_offline (a ReadUnique in flight at
+       the commit), make model
+     - all passed
    * - SR-3
      - A late EvictDirty is taken with its data while a coarse group bit still
        covers the agent, or in a tag-lost set, and overwrites newer data.
      - data corruption
-     - Eviction data is asked for only when the owner pointer names the evicting
-       agent. An agent whose eviction buffer has answered a snoop sends the data
-       with every byte enable clear, so the home writes nothing.
-     - no covering test yet (coarse groups and tag-lost sets are not in the
-       protocol model)
+     - Eviction data is asked for only when the owner pointer names the
+       evicting agent. An agent whose eviction buffer has answered a snoop sends
+       the data with every byte enable clear, so the home writes nothing.
+     - no covering test yet
+     -
    * - SR-4
      - A dirty eviction from an agent going offline is refused, and the agent
        drops the only copy.
      - data loss
      - EvictClean and EvictDirty from the agent are accepted until its offline
        operation completes. Only its other requests get errors meanwhile.
-     - make model (fb_protocol.m, case model_offline_evict)
+     - top_case_offline_evict, top_agent_offline, make model
+     - all passed
    * - SR-5
      - The offline sweep removes the agent from a coarse-vector entry, the group
        bit stays, and the sweep finds the same entry again forever.
@@ -170,7 +207,9 @@ list but has no test body yet is not counted as covering.
        (``pipe_op_t.sweep_done_ways``). Each way is handled once per offline
        sweep, busy ways stay pending, and the sweep moves on when the mask is
        full.
-     - no covering test yet (coarse groups are not in the protocol model)
+     - top_agent_offline (the agent is one of eight sharers of a coarse entry,
+       Large build)
+     - passed
    * - SR-6
      - Way enable starts the initialization sweep while the way's SRAMs are not
        yet powered, so the writes are lost and the way goes live with random
@@ -179,18 +218,28 @@ list but has no test body yet is not counted as covering.
      - A power-good input per way (``way_power_good_i``). On enable the drained
        output is cleared, the slice waits for power-good, and only then starts
        the initialization sweep.
-     - no covering test yet
+     - top_way_enable (power-good held low for 3,000 cycles after the commit)
+     - passed
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
 
 * The operation could complete while a victim back-invalidation allocated
   before the sweep was still snooping the agent. The operation now also waits
-  for every back-invalidation in flight when the sweep passes its last set
-  (directed case model_offline_victim_snoop).
+  for every back-invalidation in flight when the sweep passes its last set.
+  The directed test top_case_offline_victim_snoop passed in the run above,
+  although it is still listed as a known issue (F15).
 * The sweep could pass a way that another agent's CleanInvalid had just written
   I while its snoop to the offline agent was still on its way. A transaction now
   holds its way until it completes, and the sweep leaves a busy way pending even
-  when it is invalid (directed case model_offline_cleaninvalid_snoop).
+  when it is invalid. The directed test top_case_offline_cleaninvalid_snoop
+  failed in the run above (known issue, F14).
 
-Both are checked by ``make model``. The directed cases have no test body yet.
+Both are checked by ``make model``, which passed in the run above.
+
+SR-3 has no directed test, and the protocol model leaves out coarse groups and
+tag-lost sets. Random traffic with more than four holders of a line
+(top_rs_random, top_all_random) may send such an eviction, but no test checks
+that one was sent. The test we need makes an agent covered only by a coarse
+group bit, or an owner in a tag-lost set, evict a dirty line while a snoop
+crosses the eviction, and then checks memory and the next reader's data.

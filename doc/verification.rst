@@ -1,0 +1,420 @@
+Verification
+============
+
+We verify the slice at two levels. A top-level testbench drives the whole
+slice through its agent channels, AXI and APB ports and checks every message
+against a C reference model. Unit testbenches drive the SF pipe, the tracker
+and the small combinational blocks on their own ports. Two protocol models,
+run by ``make model``, check the message protocol and the SF pipe ordering
+and are described in the protocol notes.
+
+Every test runs in the simulator under ``make test`` and is built with
+Verilator under ``make test-verilator``. A test passes when the simulator
+exits 0 and the log holds ``TEST PASSED: <name>``. Tests that fail for a known
+reason are listed in ``dv/tests/known_issues.txt`` and keep running.
+
+Top-level testbench
+-------------------
+
+The testbench (``dv/tb``) instantiates ``fb_home_slice`` in the Large build, or
+in the Small build when the test line carries ``+define+FB_BUILD_SMALL``. The
+clock period is 10 time units, and reset is released after 10 cycles. Inputs
+change at the falling edge, and outputs are sampled one time unit later.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Part
+     - Role
+   * - Reference model (``dv/model/fb_ref_model.c``, over DPI-C)
+     - Keeps the current value and every agent's state of each line, the memory
+       image, the exclusive monitors and each outstanding request. It checks
+       every grant, forward, snoop, response, eviction and atomic result as it
+       happens, and the final memory image at the end.
+   * - Agent models (``fb_agent``, one per agent)
+     - A MOESI cache with an eviction buffer per line, following the agent
+       rules of the protocol notes. Agents answer snoops (after
+       ``snoop_delay`` cycles when a test sets it), send CompAck, resend retried
+       requests on a credit grant and write one 64-bit word per store. Traffic
+       modes are idle, random, streaming and mixed.
+   * - Fabric (``fb_fabric``)
+     - Carries the six channels with their credits, holds input flits back
+       (``+in_bp_pct``), delays output credit returns (``+out_bp_pct``) and can
+       withhold the credits of one channel. It carries the owner-to-requester
+       data of direct transfer after ``+fwd_delay`` cycles.
+   * - AXI memory model (``fb_axi_mem``)
+     - Answers reads and writes after ``+mem_lat_min`` to ``+mem_lat_max``
+       cycles, in any order across ids and in order within one id, with
+       ``+axi_ready_pct`` ready. It can hold WREADY and answer SLVERR on chosen
+       reads or writes. Completed bursts survive a slice reset.
+   * - APB driver (``fb_apb``)
+     - Reads and writes registers and counts wait states.
+   * - Port checks (``fb_tb_checks``)
+     - Concurrent assertions on the pins, listed below.
+   * - SF backdoor
+     - Reads and writes rows of the SF macro models by pipe, bank, way and row,
+       for error injection and for filling a drained way with noise.
+
+Checks
+~~~~~~
+
+The reference model fails the test on any of these:
+
+* data of a grant, a forward, a snoop response or an eviction that differs
+  from the line's current value,
+* a granted state that the request type does not allow, M from the home, or a
+  grant that breaks single writer or multiple readers,
+* a forwarding snoop that names no outstanding request of a fitting type,
+* a request served that must be refused (malformed, or from an offline agent),
+* a StoreExcl that succeeds after its monitor was cleared,
+* an atomic result with other byte enables than the old value's lanes, or a
+  wrong old value,
+* eviction data with byte enables set after a snoop took the line, or clear
+  when no snoop did,
+* at the end, after every agent has evicted everything, a line still held or a
+  memory line that differs from its current value.
+
+The port checks count every rule broken and fail the test at the end:
+
+* no valid or credit output during reset, and no input credit in the 256
+  cycles of SF initialization,
+* no flit without a credit in either direction, and never more input credits
+  out than ReqCredits, RspInCredits and DatInCredits,
+* no unknown control output after reset,
+* AXI AR, AW and W held stable until ready, and APB access phases in order.
+
+The memory model also fails a burst that is not one 64-byte line of two beats.
+A cycle watchdog ends a run with requests outstanding and no port activity for
+20,000 cycles (``+idle_limit``), and any run past 400,000 cycles
+(``+max_cycles``).
+
+Unit testbenches
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Directory
+     - Tests
+     - What the bench does
+   * - ``sf_pipe``
+     - sf_pipe_basic, sf_pipe_set_conflict, sf_pipe_random, sf_pipe_dead_way,
+       sf_pipe_ecc, sf_pipe_requests, and the Small build runs
+       sf_pipe_basic_small and sf_pipe_random_small
+     - Drives both lookup ports and plays the tracker, back-invalidation and
+       sweep engine around one pipe. A directory model checks each result (hit
+       way, prior state, victim class, replay cause, snoop targets, error
+       events), and an audit reads every entry back at the end.
+   * - ``tracker``
+     - tracker_basic, tracker_chain, tracker_same_cycle_victim,
+       tracker_completion, tracker_rsp_merge, tracker_random_11 to 13
+     - Plays every unit around the tracker, with planned pipe results, snoop
+       summaries, memory and credits. It checks chain order, speculative reads,
+       hazards against back-invalidation, slot reuse, the RSP out port and that
+       every entry is freed.
+   * - ``sharer_enc``
+     - sharer_enc
+     - Checks add, remove, named, covered and expand against a model of the
+       sharer field, on random fields and a 200,000-step random walk (Large
+       build only).
+   * - ``migratory``
+     - migratory
+     - Every counter state, mode and event combination against a reference.
+   * - ``secded``
+     - secded
+     - The check matrix, and every single and double flip of fixed and random
+       words at data widths 24, 34 and 39.
+   * - ``atomic_alu``
+     - atomic_alu
+     - Every operation, size and aligned offset on corner values, and 20,000
+       random cases.
+
+Tests by feature
+----------------
+
+Every top-level test below ends by flushing all agents and checking the memory
+image, so that check is not repeated in the table. Random tests run 3,000
+operations of 64 agents (16 for ``_s3``) over 24 lines in 3 sets unless the
+test line says otherwise.
+
+Reads, evictions and victims
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_rs_basic
+     - ReadShared on a miss (E, no snoop), on a UX line (one SnpSharedFwd,
+       forwarded S) and on an SC line (no snoop).
+   * - top_rs_states
+     - ReadShared from every entry state, and the owner's kept state (S or O).
+   * - top_evict
+     - EvictClean and EvictDirty from UX, from the SD owner and from SC
+       sharers, and that the next reader gets E.
+   * - top_evict_crossing
+     - 24 rounds of an EvictDirty crossing another agent's ReadShared or
+       ReadUnique, at spacings of 0 to 7 cycles. Fails if no round crossed.
+   * - top_victim
+     - Eight more dirty lines than the set has ways force back-invalidations,
+       then every line is read back.
+   * - top_victim_wready_hold
+     - As top_victim with WREADY held for 3,000 cycles while dirty evictions
+       and new reads reuse slots.
+   * - top_rs_random, top_rs_random_s2, top_rs_random_s3
+     - Random ReadShared, ReadUnique, Upgrade, stores and evictions with input,
+       output and AXI backpressure and 80 to 200 cycles of memory latency.
+   * - top_rs_random_victims
+     - The same traffic on 40 lines of one set, so victims are frequent.
+
+Request types
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_ru_upgrade
+     - ReadUnique on a miss, over a dirty owner and over sharers. Upgrade from
+       a sharer and from an O owner without data, two racing Upgrades, and an
+       Upgrade from an agent covered only by a coarse group bit, which must get
+       data (Large build).
+   * - top_read_once_clean
+     - ReadOnce on a miss and over M and O owners, CleanShared, CleanInvalid,
+       both on a miss, and ReadOnce or CleanShared chained behind a ReadUnique.
+   * - top_write_unique
+     - Full and partial WriteUnique on a miss, over a dirty owner and over
+       clean sharers, and 12 partial writes over an owner whose snoop answer
+       comes 50 to 490 cycles late.
+   * - top_excl, top_excl_small
+     - ReadExcl and StoreExcl success, one winner of two, a failed StoreExcl
+       after each clearing request of another agent, and a StoreExcl with data
+       after another agent's CleanInvalid.
+   * - top_atomic
+     - Every atomic operation at both sizes from a miss, over a dirty owner,
+       over a sharer and from a dirty requester, then two misaligned operands
+       that must be refused with ERR_REQ_MALFORMED.
+   * - top_dirty_requester
+     - Atomic, CleanInvalid and ReadExcl from an agent that holds the line in
+       M or O, followed by another agent's read.
+   * - top_all_random, top_all_random_s6, top_all_random_s7
+     - Mixed traffic of every request type on top of the random traffic.
+       top_all_random_s7 leaves out atomics.
+
+Migratory sharing
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_mig_grant
+     - Threshold 1: a migratory grant by SnpUniqueFwdClean, a clean grantee,
+       one decay, MIG_GRANT and MIG_DECAY counts, and 16 rounds of the grant
+       racing the owner's EvictDirty.
+   * - top_mig_lock_handoff, top_mig_lock_handoff_small
+     - Messages per handoff of a lock among 8 agents with the detector off and
+       on.
+   * - top_mig_read_mostly
+     - Messages on read-mostly lines and a spinning lock, same step list with
+       the detector off and on.
+
+Configuration, errors and credits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_way_disable
+     - Disables way 5 under traffic with Upgrades in flight and contended
+       lines in every way. A second commit is rejected as busy, and WAY_DRAINED,
+       WAY_STATE and ``way_drained_o`` follow.
+   * - top_way_enable
+     - Drains way 3, drops its power-good and fills it with noise. No error
+       beside it, the enable waits in WAY_PENDING while power-good is low, no
+       error after it, and the way allocates.
+   * - top_agent_offline, top_agent_offline_small
+     - Agent 5 goes offline holding a dirty line, a share of a line with eight
+       sharers and an armed monitor, with a read in flight. Its EvictDirty
+       during the operation is taken and its ReadShared refused. It ends with
+       nothing, is never snooped afterwards, and its old monitor fails after it
+       comes back.
+   * - top_cfg_retune
+     - Eight commits of migratory mode, threshold and class reservations under
+       mixed traffic, then three invalid commits rejected with their causes.
+   * - top_retry_grant
+     - Reservations leave six entries to class 0, so requests are retried and
+       resent on credit grants. Fails if nothing was retried.
+   * - top_ecc_correctable
+     - Single-bit errors in tag and body bits, ERR_LOCATION, ECC_CORRECTED and
+       PERF15 counts, one error in every way of a set, and no interrupt.
+   * - top_ecc_uncorrectable, top_ecc_uncorrectable_small
+     - Double-bit body errors on idle and busy entries (broadcast, data kept)
+       and double-bit tag errors (tag-lost set, an EvictDirty that misses, an
+       Upgrade from a dirty owner), FATAL and the interrupt.
+   * - top_axi_errors
+     - Read and write SLVERR, ERR_LINE0 and ERR_LINE1, the interrupt, log
+       overflow, and an atomic over a read error.
+   * - top_credit_overrun
+     - REQ, RSP and DAT flits sent with no credit during SF initialization are
+       dropped and logged as ERR_CREDIT_OVERRUN with an overflow count of 2.
+   * - top_reset_midtraffic
+     - Reset in mid-traffic, described below.
+
+Directed cases from the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each ``top_case_*`` test replays one counterexample of the protocol models
+(protocol notes, Model checking) on the slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test
+     - What it checks
+   * - top_case_clean_invalid_requester
+     - CleanInvalid from the dirty owner writes its data back.
+   * - top_case_offline_install
+     - A ReadUnique of the agent admitted before its offline commit installs
+       the line, and the sweep still removes it.
+   * - top_case_offline_evict
+     - An EvictDirty sent after the offline commit is taken, and a ReadShared
+       is refused.
+   * - top_case_offline_victim_snoop
+     - With snoops blocked, the offline operation stays busy while a victim
+       snoop of the agent waits.
+   * - top_case_offline_cleaninvalid_snoop
+     - The same while another agent's CleanInvalid snoop of the agent waits.
+   * - top_case_pipe_bypass_distance4
+     - Two misses on one set 3 to 5 cycles apart never take the same way.
+   * - top_case_upgrade_after_invalidation
+     - An Upgrade whose copy a racing ReadUnique invalidated gets data.
+
+Target tests
+------------
+
+Each target test prints its figure as a ``FIGURE`` line and fails when the
+figure misses the target. The figures below are from one run of the
+``make test`` tests with its runner and simulator commands, on a work tree
+whose RTL was still being edited, so they describe only that run and seed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 24 28
+
+   * - Test
+     - Figure
+     - Target
+     - ``make test``, seed 1
+   * - top_latency
+     - ``latency_cycles`` (the larger of ``latency_ar_cycles`` and
+       ``latency_snp_cycles``), from the REQ flit to AR valid for a miss and
+       to the SNP flit for a forwarded read, 100-cycle memory
+     - at most 8 cycles
+     - 8 (AR 3, SNP 8)
+   * - top_stream
+     - ``stream_lines_per_cycle`` over 6,000 cycles, 64 agents, 120-cycle memory
+     - at least 0.45
+     - 0.494
+   * - top_way_disable
+     - ``way_disable_cycles`` and ``way_disable_throughput_pct``, 200-cycle
+       memory
+     - within 6,000 cycles at 70% or more of the undisturbed rate
+     - 1,776 cycles, 97.5%
+   * - top_mig_lock_handoff
+     - ``mig_handoff_cut_pct``, 8 agents, 64 handoffs
+     - at least 30% fewer messages per handoff
+     - 50.0
+   * - top_mig_read_mostly
+     - ``mig_read_mostly_added_pct``, 800 steps
+     - at most 2% more messages
+     - -0.04
+
+top_mig_lock_handoff_small prints the same figure (50.0 in this run). top_stream
+checks its target in the Large build only, because the target is stated for
+64 agents.
+
+Cover points
+------------
+
+There are no covergroups and no cover properties in ``dv/``. The plan relies
+instead on counters in the tests, which fail the test when a scenario did not
+happen:
+
+* sf_pipe_basic needs a victim, a coarse sharer field (Large build), a
+  forwarding snoop and a migratory grant.
+* sf_pipe_random needs a victim, same-set issue at distances 1 to 4 and an
+  all-busy replay, and sf_pipe_set_conflict a back-to-back same-set issue.
+* sf_pipe_ecc needs a corrected error report for every injected flip.
+* top_evict_crossing and top_mig_grant need at least one round in which a
+  snoop crossed the pending eviction.
+* top_victim needs a back-invalidation for every line beyond the ways.
+* top_retry_grant needs at least one retried request.
+* top_way_enable needs the filled set to take no victim after the enable.
+
+The tracker bench prints counts of chained requests, waits behind a
+back-invalidation, victim queries, marks, stale results, replays and cancels,
+but a zero count does not fail it. Line and branch coverage from the
+Verilator builds is not built yet (``make coverage`` fails).
+
+Random initial state
+--------------------
+
+The simulator is four-state, so registers and RAM contents start unknown
+there. ``make test-verilator`` builds with ``--x-initial unique`` and runs with ``+verilator+rand+reset+2``,
+so every register and memory starts with random values there. The port checks
+flag any unknown control output after reset. top_way_enable and
+sf_pipe_dead_way fill a way with random codewords and check that no error is
+raised while the way is not live.
+
+Reset in mid-traffic
+--------------------
+
+top_reset_midtraffic runs random traffic for 1,500 to 2,000 cycles, asserts
+reset between clock edges for 20 cycles and releases it. Agents, fabric and
+reference model are cleared with the slice, and AXI bursts that completed
+before reset stay in memory. The test then checks that:
+
+* an APB access in the first cycle after reset completes with no wait state,
+* the first REQ credit comes at least 256 cycles after reset, and a waiting
+  request leaves in the next cycle and gets E,
+* a second round of random traffic runs and the memory image is correct.
+
+Not covered yet
+---------------
+
+* SR-3 of the design review (late EvictDirty under a coarse group bit or in a
+  tag-lost set) has no test.
+* The SF pipe bench raises no uncorrectable error, SA entry or tag-lost set,
+  sends no atomic and runs no way drain or offline sweep. These are reached
+  only at the top level.
+* The SF pipe bench checks the victim class but not the pseudo-LRU order.
+* Each test line runs one fixed seed, and no target repeats the tests over
+  new seeds.
+* Line, branch and functional coverage are not measured, and no formal proof is
+  run by ``make``.
+* ``make test-verilator`` was not run for this plan. Cases F12 and F13 of
+  *Top-level test failures* were seen only there.
+* In the ``make test`` run that gave the figures above, top_atomic failed
+  (misaligned operands were served instead of refused), top_all_random_s6 and
+  top_cfg_retune failed (a ReadOnce got stale data from the home),
+  top_ecc_correctable failed (F8) and top_case_offline_cleaninvalid_snoop
+  failed (F14). Those features are not shown to work until the tests pass.
+* In a run alongside it, ``make model`` took 289 s for the message model, close
+  to its 300 s limit, on a machine loaded by other jobs. A slower machine can
+  fail the target on time alone.
+* The unit tests of the tracker fail as listed in the known issues, so the
+  tracker's same-cycle victim, forwarded-read completion and RSP out handling
+  are not yet shown to work at unit level.
