@@ -68,7 +68,6 @@ module fb_backinv
     logic include_sharers;
     agent_t owner;
     sharer_t sharers;
-    logic sweep;  // caused by a sweep operation
   } entry_info_t;
 
   function automatic entry_t mask_index(entry_mask_t mask);
@@ -105,7 +104,6 @@ module fb_backinv
       info.include_owner   = (req.state == DIR_SD) || (req.state == DIR_UX);
       info.include_sharers = (req.state == DIR_SC) || (req.state == DIR_SD);
     end
-    info.sweep = (req.reason == BI_DRAIN) || (req.reason == BI_OFFLINE);
     return info;
   endfunction
 
@@ -354,21 +352,17 @@ module fb_backinv
   // SWEEP ENGINE
   // ==========================================================================
 
-  logic sweep_pending;
+  logic [BiEntries-1:0] entry_alloc;
 
-  always_comb begin
-    sweep_pending = 1'b0;
-    for (int e = 0; e < BiEntries; e++) begin
-      sweep_pending = sweep_pending || ((stage_q[e] != STAGE_FREE) && info_q[e].sweep);
-    end
-  end
+  assign entry_alloc = alloc_mask[0] | alloc_mask[1];
 
   fb_bi_sweep u_sweep (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .cmd_valid_i       (sweep_cmd_valid_i),
       .cmd_i             (sweep_cmd_i),
-      .backinv_pending_i (sweep_pending),
+      .entry_live_i      (line_valid_o),
+      .entry_alloc_i     (entry_alloc),
       .busy_o            (sweep_busy_o),
       .done_o            (sweep_done_o),
       .op_valid_o        (sweep_valid_o),

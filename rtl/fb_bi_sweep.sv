@@ -7,7 +7,8 @@ module fb_bi_sweep
 
   input  logic cmd_valid_i,
   input  sweep_cmd_t cmd_i,
-  input  logic backinv_pending_i,  // back-invalidations caused by the sweep still live
+  input  logic [BiEntries-1:0] entry_live_i,  // back-invalidation entries not free
+  input  logic [BiEntries-1:0] entry_alloc_i,
   output logic busy_o,
   output logic done_o,
 
@@ -35,6 +36,9 @@ module fb_bi_sweep
   logic done_q;
   sweep_cmd_t cmd_q;
   logic [NumPipes-1:0] idle;
+  logic passed;
+  logic [BiEntries-1:0] wait_q;  // entries live when the last set was passed
+  logic [BiEntries-1:0] waiting;
 
   // ==========================================================================
   // PER-PIPE WALK
@@ -124,14 +128,17 @@ module fb_bi_sweep
 
     assign idle[pipe] = walked_q && (outstanding_q == '0);
 
+    pipe_op_t op;
+
     always_comb begin
-      op_o[pipe] = '0;
-      op_o[pipe].kind = PIPE_SWEEP;
-      op_o[pipe].req.line = line_t'(out_set_q);
-      op_o[pipe].sweep = cmd_q;
-      op_o[pipe].sweep_done_ways = out_done_ways_q;
+      op = '0;
+      op.kind = PIPE_SWEEP;
+      op.req.line = line_t'(out_set_q);
+      op.sweep = cmd_q;
+      op.sweep_done_ways = out_done_ways_q;
     end
 
+    assign op_o[pipe] = op;
     assign op_valid_o[pipe] = out_valid_q;
 
     // Per-pipe assertions
@@ -147,20 +154,54 @@ module fb_bi_sweep
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       result_valid_i[pipe] |-> result_set_i[pipe][0] == 1'(pipe));
 
+`ifndef SYNTHESIS
+    // Registered here rather than sampled inside the properties, because Verilator took a
+    // different value of the pipe's ready than the flops did (that ready depends on this
+    // operation's bank)
     logic op_stall;
+    logic stall_q;
+    pipe_op_t stalled_op_q;
 
     assign op_stall = op_valid_o[pipe] && !op_ready_i[pipe];
 
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        stall_q <= 1'b0;
+        stalled_op_q <= '0;
+      end else begin
+        stall_q <= op_stall;
+        stalled_op_q <= op;
+      end
+    end
+
     a_op_held :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) op_stall |=> op_valid_o[pipe]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stall_q |-> op_valid_o[pipe]);
 
     a_op_stable :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) op_stall |=> $stable(op_o[pipe]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) stall_q |-> op == stalled_op_q);
+`endif
   end
 
   // ==========================================================================
   // START AND COMPLETION
   // ==========================================================================
+
+  assign passed = &idle;
+
+  // Until the last set is passed every live entry is collected, victims included, because a
+  // victim taken before the sweep reached its set may still be snooping an offline agent.
+  // Afterwards an entry leaves the set once it has been free for a cycle.
+  assign waiting = wait_q & entry_live_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (!passed) begin
+      wait_q <= entry_live_i | entry_alloc_i;
+    end else begin
+      wait_q <= waiting;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,7 +213,7 @@ module fb_bi_sweep
       if (cmd_valid_i && !busy_q) begin
         busy_q <= 1'b1;
         cmd_q  <= cmd_i;
-      end else if (busy_q && (&idle) && !backinv_pending_i) begin
+      end else if (busy_q && passed && (waiting == '0)) begin
         busy_q <= 1'b0;
         done_q <= 1'b1;
       end
@@ -188,5 +229,8 @@ module fb_bi_sweep
 
   a_cmd_when_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cmd_valid_i |-> !busy_q);
+
+  a_done_after_wait :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> $past(passed && (waiting == '0)));
 
 endmodule

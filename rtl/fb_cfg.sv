@@ -390,9 +390,12 @@ module fb_cfg
   assign launch = !sweep_active_q && !sweep_busy_i && init_done_i &&
                   ((|launch_drain) || (|launch_init) || (|launch_offline));
 
+  // An offline operation also waits for the agent's own transactions, evictions included
+  logic sweep_walked_q;
   logic sweep_finish;
 
-  assign sweep_finish = sweep_active_q && sweep_done_i;
+  assign sweep_finish = sweep_active_q && (sweep_done_i || sweep_walked_q) &&
+                        ((agent_busy_i & sweep_offline_q) == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -406,6 +409,7 @@ module fb_cfg
       pend_init_q       <= '0;
       pend_offline_q    <= '0;
       sweep_active_q    <= 1'b0;
+      sweep_walked_q    <= 1'b0;
       sweep_drain_q     <= '0;
       sweep_init_q      <= '0;
       sweep_offline_q   <= '0;
@@ -422,8 +426,12 @@ module fb_cfg
       pend_reserve_q    <= 1'b0;
 
       // Sweep finished
+      if (sweep_done_i && !sweep_finish) begin
+        sweep_walked_q <= 1'b1;
+      end
       if (sweep_finish) begin
         sweep_active_q  <= 1'b0;
+        sweep_walked_q  <= 1'b0;
         way_live_q      <= (way_live_q & ~sweep_drain_q) | sweep_init_q;
         way_alloc_q     <= way_alloc_q | sweep_init_q;
         way_drained_q   <= way_drained_q | sweep_drain_q;
