@@ -253,7 +253,11 @@ def apply_row(row, root):
         lines = handle.read().split("\n")
     number = int(row["line"])
     if number > len(lines) or lines[number - 1].strip() != row["old"].strip():
-        return False
+        # A line that moved is not gone: take the one place that still holds the old text
+        places = [index + 1 for index, text in enumerate(lines) if text.strip() == row["old"].strip()]
+        if len(places) != 1:
+            return False
+        number = places[0]
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new"].strip()
     with open(path, "w") as handle:
