@@ -264,7 +264,6 @@ module fb_mem_wtable
       occupancy = occupancy + (WriteTableW + 1)'(valid_q[i]);
     end
   end
-`endif
 
   // No read and no second write to a line with a write outstanding
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_issue_i |-> !read_line_busy);
@@ -276,5 +275,6 @@ module fb_mem_wtable
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !valid_q[alloc_index]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !(b_valid_i && b_index_i == alloc_index));
   assert property (@(posedge clk_i) disable iff (!rst_ni) park_store |-> park_valid_q != '1);
+`endif
 
 endmodule

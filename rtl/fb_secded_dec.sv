@@ -43,7 +43,7 @@ module fb_secded_dec #(
     end
   end
 
-  assign check_bit_error = $onehot(syndrome);
+  assign check_bit_error = (syndrome != '0) && ((syndrome & (syndrome - 1'b1)) == '0);
 
   // An odd syndrome that matches no column comes from three or more flips, so it is
   // reported as uncorrectable rather than trusted as a single error.
