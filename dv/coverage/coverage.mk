@@ -1,0 +1,22 @@
+# COVERAGE
+# Each test names its data file by a hash of its plusargs, which scripts/coverage.py
+# recomputes to keep the data of passing tests only. Builds stay between runs, so a
+# rebuild compiles only what changed.
+COVERAGE_OUT = $(BUILD)/coverage
+COVERAGE_BUILD = $(subst --assert,--assert --coverage-line --coverage-user,$(VERILATOR_BUILD))
+COVERAGE_RUN = $(VERILATOR_RUN) \
+  +verilator+coverage+file+{dir}/cov_$$(printf %s {plusargs} | md5sum | cut -c1-12).dat
+COVERAGE_MIN ?= 90
+
+coverage:
+	@mkdir -p $(COVERAGE_OUT)
+	@rm -f $(COVERAGE_OUT)/bench/*/cov_*.dat $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/results.json
+	@status=0; \
+	$(RUN_TESTS) --out $(COVERAGE_OUT) --json $(COVERAGE_OUT)/results.json \
+	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=1; \
+	$(RUN_TESTS) --out $(COVERAGE_OUT) --run true --list > $(COVERAGE_OUT)/tests.txt || status=1; \
+	python3 scripts/coverage.py --out $(COVERAGE_OUT) --results $(COVERAGE_OUT)/results.json \
+	  --tests $(COVERAGE_OUT)/tests.txt --rtl rtl/fb_large.f --exclusions dv/coverage/exclusions.txt \
+	  --min $(COVERAGE_MIN) || status=1; \
+	if [ $$status = 0 ]; then echo "coverage: passed"; else echo "coverage: FAILED"; fi; \
+	exit $$status
