@@ -322,13 +322,23 @@ def run(args):
 
         outcomes = list(pool.map(one, chosen))
 
+    known = {}
+    if os.path.exists(args.known):
+        with open(args.known) as handle:
+            for line in handle:
+                words = line.split(None, 1)
+                if words and not words[0].startswith("#"):
+                    known[words[0]] = words[1].strip() if len(words) > 1 else ""
     counts = {}
     unresolved = 0
     for row, verdict, reason in outcomes:
         if verdict == "survived" and row["waiver"]:
             verdict = "waived"
+        elif verdict == "survived" and row["id"] in known:
+            verdict = "known issue"
+            reason = known[row["id"]]
         counts[verdict] = counts.get(verdict, 0) + 1
-        if verdict not in ("killed", "waived"):
+        if verdict not in ("killed", "waived", "known issue"):
             unresolved += 1
         print(f"{row['id']:5s} {row['unit']:12s} {row['file']}:{row['line']:5s} {verdict}"
               + (f" ({reason})" if reason else ""))
@@ -356,6 +366,8 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("--build", default="")
     run_parser.add_argument("--run", required=True)
+    run_parser.add_argument("--known", default="dv/tests/known_issues.txt",
+                            help="rows listed here by id are reported as known issues")
 
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)

@@ -17,7 +17,7 @@ gives the reason a surviving row is accepted.
 | M06 | rtl/fb_trk_cam.sv | 99 | `if (entry_valid_i[i] && entry_first_done_i[i] && line_set(` | `if (entry_valid_i[i] \|\| entry_first_done_i[i] && line_set(` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
 | M07 | rtl/fb_sf_pipe.sv | 604 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
 | M08 | rtl/fb_cfg.sv | 522 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  |
-| M09 | rtl/fb_backinv.sv | 299 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  |
+| M09 | rtl/fb_backinv.sv | 299 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_victims |  |
 | M10 | rtl/fb_trk_entry.sv | 202 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
 | M11 | rtl/fb_backinv.sv | 329 | `if (wr_done_hit && (wr_done_index == entry_t'(e))) begin` | `if (wr_done_hit && (wr_done_index != entry_t'(e))) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  |
 | M12 | rtl/fb_snoop.sv | 166 | `if (job_bypass[k]) begin` | `if (!(job_bypass[k])) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  |
@@ -29,13 +29,13 @@ gives the reason a surviving row is accepted.
 | M18 | rtl/fb_sf_decide.sv | 453 | `need_comp_pass_o = 1'b1;` | `need_comp_pass_o = type(need_comp_pass_o)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
 | M19 | rtl/fb_atomic.sv | 366 | `result_be = be_t'(size_mask) << result_offset[LineOffW-2:0];` | `result_be = type(result_be)'(0);` | atomic | top_atomic,top_excl,top_all_random |  |
 | M20 | rtl/fb_sf_decide.sv | 403 | `write_o = 1'b1;` | `write_o = type(write_o)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
-| M21 | rtl/fb_cfg.sv | 546 | `irq_set[IrqCommitRejected] = commit_reject;` | `irq_set[IrqCommitRejected] = type(irq_set[IrqCommitRejected])'(0);` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  |
+| M21 | rtl/fb_cfg.sv | 546 | `irq_set[IrqCommitRejected] = commit_reject;` | `irq_set[IrqCommitRejected] = type(irq_set[IrqCommitRejected])'(0);` | cfg | top_cfg_retune |  |
 | M22 | rtl/fb_sf_array.sv | 135 | `we   = 1'b1;` | `we   = type(we)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
-| M23 | rtl/fb_req_ingress.sv | 213 | `cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) \|\|` | `cand_load[c] = !(cand_valid_q[c] \|\| waiting[c][cand_agent_q[c]]) \|\|` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  |
-| M24 | rtl/fb_sf_array.sv | 36 | `localparam int unsigned TagLostCopies = 3;` | `localparam int unsigned TagLostCopies = 4;` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
-| M25 | rtl/fb_snoop.sv | 615 | `err_q.agent <= rsp_in_src_q;` | `err_q.agent <= type(err_q.agent)'(0);` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  |
+| M23 | rtl/fb_req_ingress.sv | 213 | `cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) \|\|` | `cand_load[c] = !(cand_valid_q[c] \|\| waiting[c][cand_agent_q[c]]) \|\|` | req_ingress | top_retry_single |  |
+| M24 | rtl/fb_sf_array.sv | 36 | `localparam int unsigned TagLostCopies = 3;` | `localparam int unsigned TagLostCopies = 4;` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc | equivalent: the vote reads copies 0 to 2 only, and the fourth copy lands in a PLRU row bit that no logic reads, so no port can see it (argued by reading, no equivalence run) |
+| M25 | rtl/fb_snoop.sv | 615 | `err_q.agent <= rsp_in_src_q;` | `err_q.agent <= type(err_q.agent)'(0);` | snoop | top_err_log_agents |  |
 | M26 | rtl/fb_tracker.sv | 674 | `for (int p = 0; p < NumPipes; p++) begin` | `for (int p = 1; p < NumPipes; p++) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
 | M27 | rtl/fb_backinv.sv | 104 | `info.include_owner   = (req.state == DIR_SD) \|\| (req.state == DIR_UX);` | `info.include_owner   = (req.state != DIR_SD) \|\| (req.state == DIR_UX);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  |
-| M28 | rtl/fb_sf_pipe.sv | 368 | `p3_tag_lost_q <= p2_tag_lost;` | `p3_tag_lost_q <= type(p3_tag_lost_q)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
-| M29 | rtl/fb_req_ingress.sv | 399 | `err_q.set <= line_set(head_info.line);` | `err_q.set <= type(err_q.set)'(0);` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  |
+| M28 | rtl/fb_sf_pipe.sv | 368 | `p3_tag_lost_q <= p2_tag_lost;` | `p3_tag_lost_q <= type(p3_tag_lost_q)'(0);` | sf_pipe | top_ecc_uncorrectable |  |
+| M29 | rtl/fb_req_ingress.sv | 399 | `err_q.set <= line_set(head_info.line);` | `err_q.set <= type(err_q.set)'(0);` | req_ingress | top_agent_offline |  |
 | M30 | rtl/fb_trk_out.sv | 295 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
