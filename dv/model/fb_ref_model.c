@@ -82,6 +82,8 @@ typedef struct {
   int offset;
   int result_due; /* operand sent, DAT_ATOMIC_RESULT expected */
   uint64_t old_value;
+  int snooped;                   /* ReadOnce: an owner answered SNP_CLEAN_SHARED */
+  uint32_t at_snoop[LINE_WORDS]; /* ReadOnce: line value at that answer */
 } txn_rec_t;
 
 static line_rec_t *table[1 << HASH_BITS];
@@ -283,6 +285,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
     rec->retried = 0;
     rec->allow_retry = 0;
     rec->offline = !online[agent];
+    rec->snooped = 0;
     return 0;
   }
   if (rec->valid) return model_error("agent %d reuses txn %d while it is outstanding", agent, txn);
@@ -308,6 +311,20 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
 }
 
 static void txn_close(int agent, int txn) { txns[agent][txn].valid = 0; }
+
+/* An owner that keeps E after SNP_CLEAN_SHARED may store silently before the ReadOnce data arrives, so the
+   ReadOnce value is the one the owner had when it answered. A write through the home makes that value old. */
+static void read_once_note(line_rec_t *line, int snooped) {
+  int agent, txn;
+  for (agent = 0; agent < num_agents; agent++) {
+    for (txn = 0; txn < NUM_TXN; txn++) {
+      txn_rec_t *rec = &txns[agent][txn];
+      if (!rec->valid || rec->retried || rec->op != REQ_READ_ONCE || rec->line != line->line) continue;
+      rec->snooped = snooped;
+      if (snooped) memcpy(rec->at_snoop, line->cur, sizeof(rec->at_snoop));
+    }
+  }
+}
 
 /* A request that must be refused may only get RSP_COMP with err */
 static int refusal_due(txn_rec_t *rec) { return rec->malformed || (rec->offline && !is_eviction(rec->op)); }
@@ -512,6 +529,9 @@ int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, i
   }
   if (err) {
     if (verbose_level) printf("MODEL: agent %d line 0x%llx got data with error status\n", agent, rec->line);
+  } else if (rec->op == REQ_READ_ONCE && rec->snooped && data_equal(rec->at_snoop, data)) {
+    if (verbose_level > 1) printf("MODEL: agent %d ReadOnce line 0x%llx got the value at the owner's snoop answer\n", agent,
+                                  rec->line);
   } else if (!data_equal(line->cur, data)) {
     int word = first_diff(line->cur, data);
     return model_error("agent %d op %d line 0x%llx got stale data (%s): word %d is 0x%08x, current value 0x%08x", agent, rec->op,
@@ -584,6 +604,7 @@ int fbm_write_data(int agent, int txn, const svBitVecVal *data, const svBitVecVa
       return model_error("WriteUniqueFull from agent %d txn %d with byte %d disabled", agent, txn, byte);
     }
   }
+  read_once_note(line, 0);
   txn_close(agent, txn);
   return 0;
 }
@@ -621,6 +642,7 @@ int fbm_atomic_data(int agent, int txn, long long operand, long long swap) {
     default: return model_error("atomic op %d from agent %d txn %d", rec->atomic_op, agent, txn);
   }
   line_put(line->cur, rec->offset, size, new_value);
+  read_once_note(line, 0);
   rec->old_value = old_value;
   rec->result_due = 1;
   return 0;
@@ -663,6 +685,7 @@ int fbm_snoop(int agent, int opcode, long long line_addr, int fwd_agent, int fwd
   int fwd = opcode == SNP_SHARED_FWD || opcode == SNP_UNIQUE_FWD || opcode == SNP_UNIQUE_FWD_CLEAN;
   if (!agent_ok(agent)) return model_error("snoop to bad agent %d", agent);
   if (opcode > SNP_CLEAN_SHARED) return model_error("snoop with bad opcode %d to agent %d", opcode, agent);
+  if (opcode == SNP_CLEAN_SHARED) read_once_note(find_line(line_addr), 1);
   if (!fwd) return 0;
   if (!agent_ok(fwd_agent) || fwd_txn < 0 || fwd_txn >= NUM_TXN) {
     return model_error("forwarding snoop to agent %d names bad requester %d txn %d", agent, fwd_agent, fwd_txn);

@@ -63,6 +63,7 @@ class fb_agent;
   int unsigned grants = 0;
   int unsigned retries = 0;
   int unsigned buffer_snoops = 0;
+  int unsigned buffer_dbids = 0;  // CompDBID for an eviction whose buffer had answered a snoop
   line_state_e last_grant_state[line_t];
   bit last_grant_forwarded[line_t];
   bit last_grant_data[line_t];  // the last grant came with data
@@ -485,6 +486,7 @@ class fb_agent;
           send_atomic(txn, rsp.slot);
           return;
         end
+        if (evict_buf[line].snooped) buffer_dbids++;
         model_check(fbm_data_out(id, longint'(line), DataEvict, evict_buf[line].data, int'(!evict_buf[line].snooped)));
         send_line(DAT_EVICT_DATA, '0, txn, rsp.slot, ST_I, ST_I, evict_buf[line].data, !evict_buf[line].snooped, 1'b0);
         evict_buf.delete(line);

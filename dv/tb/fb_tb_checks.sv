@@ -37,10 +37,15 @@ module fb_tb_checks
   end
 
   // RESET AND INITIALIZATION
+  // In a two-state simulator an internal reset net can start low and never fall, so the flops behind it take their
+  // reset only at the first clock edge. The power-up check starts at the second edge in reset for that reason.
+  bit clocked_in_reset = 1'b0;
+  always @(posedge bus.clk) if (!bus.rst_n) clocked_in_reset <= 1'b1;
+
   property quiet_in_reset;
-    @(posedge bus.clk) !bus.rst_n |-> !(bus.snp_valid || bus.rsp_out_valid || bus.dat_out_valid || bus.req_credit ||
-                                        bus.rsp_in_credit || bus.dat_in_credit || bus.arvalid || bus.awvalid ||
-                                        bus.wvalid);
+    @(posedge bus.clk) !bus.rst_n && clocked_in_reset |->
+        !(bus.snp_valid || bus.rsp_out_valid || bus.dat_out_valid || bus.req_credit || bus.rsp_in_credit ||
+          bus.dat_in_credit || bus.arvalid || bus.awvalid || bus.wvalid);
   endproperty
   assert property (quiet_in_reset)
   else tb_error("slice offered or accepted a transfer during reset");

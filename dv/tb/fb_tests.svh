@@ -224,6 +224,7 @@ class fb_tests;
     int unsigned count = SfWays + 8;
     int unsigned set = 7;
     int unsigned backinv_before;
+    int reader = int'(knobs.agents) >= 24 ? 16 : 8;
     line_t line;
     start();
     for (int idx = 0; idx < 8; idx++) env.agents[idx].capacity = 8;
@@ -254,7 +255,7 @@ class fb_tests;
     // Re-read every line from memory
     for (int idx = 0; idx < int'(count); idx++) begin
       line = make_line(idx + 1, set);
-      if (env.agents[16 + idx % 8].read_shared(line)) env.wait_agent(16 + idx % 8);
+      if (env.agents[reader + idx % 8].read_shared(line)) env.wait_agent(reader + idx % 8);
     end
 
     env.flush_and_check();

@@ -1,4 +1,6 @@
-class fb_tests_cfg extends fb_tests_req;
+`include "fb_tests_mutants.svh"
+
+class fb_tests_cfg extends fb_tests_mutants;
   // SF row layout found at run time, the tag field offset and bits that only the body codeword uses
   int tag_offset = -1;
   int body_bits[$];
@@ -134,17 +136,22 @@ class fb_tests_cfg extends fb_tests_req;
     longint unsigned begin_cycle;
     logic [ApbDataW-1:0] status;
     bit accepted;
+    int group = int'(knobs.agents) / 8;  // 8 agents in the Large build, 2 in the Small build
+    int background_last = 4 * group - 1;
+    int upgrader = 4 * group;
+    int sharer = 5 * group;
+    int locker = 6 * group;
     start();
 
     // Shared lines and contended lines in every way
     fill_set(1000, 700, upgrade_lines);
     foreach (upgrade_lines[idx]) begin
-      request(32 + idx % 8, REQ_READ_SHARED, upgrade_lines[idx]);
-      request(40 + idx % 8, REQ_READ_SHARED, upgrade_lines[idx]);
+      request(upgrader + idx % group, REQ_READ_SHARED, upgrade_lines[idx]);
+      request(sharer + idx % group, REQ_READ_SHARED, upgrade_lines[idx]);
     end
     fill_set(1100, 701, lock_lines);
-    foreach (lock_lines[idx]) request(48 + idx % 8, REQ_READ_SHARED, lock_lines[idx]);
-    for (int agent = 48; agent < 56 && agent < int'(knobs.agents); agent++) begin
+    foreach (lock_lines[idx]) request(locker + idx % group, REQ_READ_SHARED, lock_lines[idx]);
+    for (int agent = locker; agent < locker + group; agent++) begin
       env.agents[agent].lines = lock_lines;
       env.agents[agent].mode = fb_agent::MODE_RANDOM;
       env.agents[agent].ops_left = 1000000;
@@ -153,16 +160,16 @@ class fb_tests_cfg extends fb_tests_req;
     end
 
     // Undisturbed rate
-    start_background(0, 31, 512, 100, 1200);
+    start_background(0, background_last, 512, 100, 1200);
     env.cycles(warmup);
-    grants_before = grants_of(0, 31);
+    grants_before = grants_of(0, background_last);
     env.cycles(window);
-    base_rate = real'(grants_of(0, 31) - grants_before) / real'(window);
+    base_rate = real'(grants_of(0, background_last) - grants_before) / real'(window);
 
     // Disable with upgrades in flight
-    foreach (upgrade_lines[idx]) void'(env.agents[32 + idx % 8].upgrade(upgrade_lines[idx]));
+    foreach (upgrade_lines[idx]) void'(env.agents[upgrader + idx % group].upgrade(upgrade_lines[idx]));
     reg_write(RegCfgWayEnable, ~(32'h1 << way) & ((32'h1 << SfWays) - 1));
-    grants_before = grants_of(0, 31);
+    grants_before = grants_of(0, background_last);
     begin_cycle = now;
     commit_expect(1'b1, "way disable");
     commit(accepted);
@@ -172,7 +179,7 @@ class fb_tests_cfg extends fb_tests_req;
                                                       status));
     wait_commit(20000, "way disable", cycles);
     cycles = now - begin_cycle;
-    disable_rate = real'(grants_of(0, 31) - grants_before) / real'(cycles);
+    disable_rate = real'(grants_of(0, background_last) - grants_before) / real'(cycles);
     pct = base_rate > 0.0 ? 100.0 * disable_rate / base_rate : 0.0;
     $display("INFO: undisturbed %0.4f grants per cycle, %0.4f while the way drained", base_rate, disable_rate);
     $display("FIGURE way_disable_cycles %0d", cycles);
@@ -181,7 +188,7 @@ class fb_tests_cfg extends fb_tests_req;
     expect_reg(RegWayDrained, 32'h1 << way, 32'h1 << way, "WAY_DRAINED after the disable");
     expect_reg(RegWayState, (32'h1 << way) | (32'h1 << (16 + way)), 32'h0, "WAY_STATE after the disable");
     expect_true(vif.way_drained[way], "way_drained_o not set for the drained way");
-    foreach (upgrade_lines[idx]) env.wait_agent(32 + idx % 8);
+    foreach (upgrade_lines[idx]) env.wait_agent(upgrader + idx % group);
     env.flush_and_check();
     env.report();
     expect_true(cycles <= 6000, $sformatf("way disable took %0d cycles, above the 6,000-cycle target", cycles));
@@ -288,6 +295,9 @@ class fb_tests_cfg extends fb_tests_req;
     expect_true(env.agents[target].state.num() == 0 && env.agents[target].evict_buf.num() == 0,
                 $sformatf("offline agent still holds %0d lines", env.agents[target].state.num()));
     expect_error(ErrReqOffline, "request of an offline agent", target);
+    expect_reg(RegErrLine0, '1, line_refused[31:0], "ERR_LINE0 of the refused request");
+    expect_reg(RegErrLine1, 32'h3ff, 32'(line_refused[LineW-1:32]), "ERR_LINE1 of the refused request");
+    expect_reg(RegErrLocation, 32'h0000_07ff, 32'(line_set(line_refused)), "ERR_LOCATION set of the refused request");
     expect_reg(RegActOnline0, 32'h1 << target, 32'h0, "ACT_AGENT_ONLINE0 after the offline commit");
 
     // Nobody snoops the agent once the operation is done

@@ -187,6 +187,7 @@ class fb_tests_req extends fb_tests;
   task automatic run(string name);
     case (name)
       "top_ru_upgrade": ru_upgrade();
+      "top_evict_coarse_late": evict_coarse_late();
       "top_read_once_clean": read_once_clean();
       "top_write_unique": write_unique();
       "top_excl": excl();
@@ -270,6 +271,68 @@ class fb_tests_req extends fb_tests;
       $display("INFO: the Small build has a precise sharer vector, so the coarse-cover Upgrade case does not apply");
     end
 
+    env.flush_and_check();
+  endtask
+
+  // An owner whose sharers went coarse evicts while another reader's snoop crosses the eviction. When the snoop
+  // takes the data from the eviction buffer, the entry drops the owner but the group bit of a sharer in the same
+  // group still covers it, and the late EvictDirty must be answered without asking for data.
+  task automatic evict_coarse_late();
+    int crossings = 0;
+    line_t line;
+    if (!IsLarge) begin
+      $display("INFO: the Small build has a precise sharer vector, so the coarse-cover eviction case does not apply");
+      return;
+    end
+    start();
+
+    for (int round = 0; round < 16; round++) begin
+      int owner = 4 * (round % 8);
+      int neighbour = owner + 1;
+      int reader = 52 + round % 4;
+      int writer = 56 + round % 4;
+      int last_reader = 60 + round % 4;
+      int spacing = round % 8;
+      bit write_ahead = round >= 8;
+      line = make_line(700 + round, 400 + round);
+
+      // Dirty owner with six sharers, one of them in the owner's group
+      make_dirty(owner, line);
+      request(neighbour, REQ_READ_SHARED, line);
+      for (int idx = 0; idx < 5; idx++) request(32 + 4 * idx + round % 4, REQ_READ_SHARED, line);
+      expect_state(owner, line, ST_O);
+
+      // Crossing
+      env.agents[owner].buffer_snoops = 0;
+      env.agents[owner].buffer_dbids = 0;
+      void'(env.agents[reader].read_shared(line));
+      if (write_ahead) begin
+        env.cycles(spacing / 2);
+        void'(env.agents[writer].read_unique(line));
+      end
+      env.cycles(spacing);
+      if (!env.agents[owner].evict(line)) tb_fail("owner could not evict");
+      env.wait_agent(owner);
+      env.wait_agent(reader);
+      if (write_ahead) begin
+        env.wait_agent(writer);
+        void'(env.agents[writer].store(line));
+        expect_state(writer, line, ST_M);
+      end
+      expect_state(owner, line, ST_I);
+      if (env.agents[owner].buffer_snoops != 0) begin
+        crossings++;
+        expect_true(env.agents[owner].buffer_dbids == 0,
+                    $sformatf("late EvictDirty of agent %0d line 0x%0h was asked for data after a snoop took it",
+                              owner, line));
+      end
+
+      // The next reader sees the newest value
+      request(last_reader, REQ_READ_SHARED, line);
+    end
+
+    $display("INFO: %0d of 16 rounds crossed a snoop with the pending eviction", crossings);
+    expect_true(crossings > 0, "no round produced a snoop crossing an eviction");
     env.flush_and_check();
   endtask
 
@@ -373,8 +436,8 @@ class fb_tests_req extends fb_tests;
 
     // Partial lines over a slow dirty owner
     for (int round = 0; round < 12; round++) begin
-      int owner = 16 + round % 8;
-      int writer = 24 + round % 8;
+      int owner = (16 + round % 8) % int'(knobs.agents);
+      int writer = (24 + round % 8) % int'(knobs.agents);
       line = make_line(60 + round, 130 + round);
       make_dirty(owner, line);
       env.agents[owner].snoop_delay = 50 + 40 * round;
@@ -462,6 +525,7 @@ class fb_tests_req extends fb_tests;
     int requester;
     bit [63:0] operand;
     bit [63:0] value;
+    int half = int'(knobs.agents) / 2;
     start();
 
     for (int op = 0; op < 7; op++) begin
@@ -470,8 +534,8 @@ class fb_tests_req extends fb_tests;
           size = dword ? 8 : 4;
           offset = (variant * 24 + op * 8) % 64;
           offset = offset - offset % (op == ATOMIC_CAS ? 2 * size : size);
-          requester = (op * 8 + dword * 4 + variant) % 32;
-          owner = 32 % int'(knobs.agents) + requester % 16;
+          requester = (op * 8 + dword * 4 + variant) % half;
+          owner = half + requester % 16;
           line = make_line(200 + op * 8 + dword * 4 + variant, 160 + op);
 
           // Where the old line is
@@ -490,7 +554,7 @@ class fb_tests_req extends fb_tests;
           else do_atomic(requester, line, atomic_op_e'(op), dword[0], offset, operand);
           expect_state(requester, line, ST_I);
           expect_state(owner, line, ST_I);
-          request((requester + 1) % 32, REQ_READ_SHARED, line);
+          request((requester + 1) % half, REQ_READ_SHARED, line);
         end
       end
     end

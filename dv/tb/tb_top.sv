@@ -108,7 +108,7 @@ module tb_top;
   fb_tests_cases tests;
 
   initial begin
-    bus.rst_n = 1'b0;
+    bus.rst_n = 1'b1;
     bus.way_power_good = '1;
     bus.req_valid = 1'b0;
     bus.req_flit = '0;
@@ -131,6 +131,10 @@ module tb_top;
       env.run();
     join_none
 
+    // Assert reset with a falling edge before the first clock edge, because a reset held low from time zero gives
+    // no edge when the simulator starts it at a random value.
+    #1;
+    bus.rst_n = 1'b0;
     repeat (10) @(negedge clk);
     bus.rst_n = 1'b1;
 

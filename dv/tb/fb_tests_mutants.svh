@@ -1,0 +1,128 @@
+class fb_tests_mutants extends fb_tests_req;
+  localparam int unsigned ErrUnexpectedMsg = 4;
+
+  function new(fb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic run(string name);
+    case (name)
+      "top_err_log_agents": err_log_agents();
+      "top_err_log_compack": err_log_compack();
+      "top_retry_single": retry_single();
+      "top_reset_victims": reset_midtraffic();
+      default: super.run(name);
+    endcase
+  endtask
+
+  // ERROR LOG AGENT FIELD
+  task automatic err_log_agents();
+    fb_rsp_flit_t rsp;
+    fb_dat_flit_t dat;
+    line_t line = make_line(2200, 540);
+
+    // Each overrun is sent alone during SF initialization, so it is the first event in the log
+    overrun_test = 1'b1;
+    env.cycles(40);
+    rsp = '0;
+    rsp.opcode = RSP_COMP_ACK;
+    rsp.src = agent_t'(6);
+    rsp.slot = slot_t'(3);
+    env.fabric.overrun_rsp.push_back(rsp);
+    env.cycles(5);
+    expect_error(ErrCreditOverrun, "RSP flit sent with no credit", 6);
+    expect_reg(RegErrStatus, 32'hffff_0000, 32'h0, "ERR_STATUS overflow after one RSP overrun");
+    clear_errors();
+
+    dat = '0;
+    dat.opcode = DAT_SNP_RESP_DATA;
+    dat.src = agent_t'(7);
+    dat.slot = slot_t'(4);
+    dat.be = '1;
+    env.fabric.overrun_dat.push_back(dat);
+    env.cycles(5);
+    expect_error(ErrCreditOverrun, "DAT flit sent with no credit", 7);
+    expect_true(env.fabric.first_credit_cycle == 0, "SF initialization ended before the overrun checks");
+    start();
+    overrun_test = 1'b0;
+    clear_errors();
+
+    // Credited message that no slot expects
+    rsp = '0;
+    rsp.opcode = RSP_SNP_RESP;
+    rsp.src = agent_t'(12);
+    rsp.slot = slot_t'(7);
+    env.fabric.send_rsp(rsp);
+    env.cycles(20);
+    expect_error(ErrUnexpectedMsg, "snoop response to an idle slot", 12);
+    clear_errors();
+
+    // Normal traffic afterwards
+    request(2, REQ_READ_SHARED, line);
+    expect_grant(2, line, ST_E, 1'b0);
+    request(3, REQ_READ_SHARED, line);
+    expect_no_error("traffic after the unexpected messages");
+    env.flush_and_check();
+  endtask
+
+  task automatic err_log_compack();
+    fb_rsp_flit_t rsp;
+    start();
+    clear_errors();
+    rsp = '0;
+    rsp.opcode = RSP_COMP_ACK;
+    rsp.src = agent_t'(9);
+    rsp.slot = slot_t'(5);
+    env.fabric.send_rsp(rsp);
+    env.cycles(20);
+    expect_error(ErrUnexpectedMsg, "CompAck to an idle slot", 9);
+    env.flush_and_check();
+  endtask
+
+  // ONE RETRIED AGENT AT A TIME
+  // Class 0 is left a small pool, six requests with a slow memory fill it, and then one more agent is retried
+  // while no other agent waits in the class. Every round must end with a credit grant to that agent.
+  task automatic retry_single();
+    logic [ApbDataW-1:0] reserve;
+    int unsigned fillers = 6;
+    int unsigned retried_rounds = 0;
+    int order[$] = '{0, 0, 1, 2, 3, 1, 4, 5, 6, 7, 8, 9, 0};
+    start();
+
+    reserve = {8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3), 8'(0)};
+    reg_write(RegCfgReserve, reserve);
+    commit_and_wait(200, "class reservations");
+    foreach (env.agents[agent]) env.agents[agent].random_qos = 1'b0;
+    knobs.mem_lat_min = 400;
+    knobs.mem_lat_max = 400;
+
+    foreach (order[round]) begin
+      int target = order[round];
+      int unsigned retries_before = env.agents[target].retries;
+      line_t line;
+
+      for (int idx = 0; idx < int'(fillers); idx++) begin
+        if (!env.agents[10 + idx].read_shared(make_line(2300 + round, 560 + idx))) begin
+          tb_fail($sformatf("round %0d: filler agent %0d could not issue", round, 10 + idx));
+        end
+        env.cycles(2);
+      end
+      env.cycles(30);
+
+      line = make_line(2400 + round, 580);
+      if (!env.agents[target].read_shared(line)) tb_fail($sformatf("round %0d: agent %0d could not issue", round, target));
+      env.wait_agent(target);
+      for (int idx = 0; idx < int'(fillers); idx++) env.wait_agent(10 + idx);
+      expect_grant(target, line, ST_E, 1'b0);
+      if (env.agents[target].retries != retries_before) retried_rounds++;
+      env.wait_quiet(50);
+    end
+
+    $display("INFO: %0d of %0d rounds retried the single agent", retried_rounds, order.size());
+    expect_true(retried_rounds == order.size(), $sformatf("only %0d of %0d rounds retried the single agent",
+                                                         retried_rounds, order.size()));
+    knobs.mem_lat_min = 100;
+    knobs.mem_lat_max = 100;
+    env.flush_and_check();
+  endtask
+endclass

@@ -54,6 +54,7 @@ released at cycle 10.
 - Expected: at least 0.45 lines per cycle over the 6,000-cycle window.
 - Seen: 0.164 lines per cycle. Every line value and the final memory image (1,469 lines) matched the reference
   model, so only the rate fails.
+- Status: not seen in the latest run of the suite, in which `top_stream` passes at 0.494 lines per cycle.
 
 ## F5. RTL immediate assertions fail at time zero
 
@@ -75,6 +76,7 @@ released at cycle 10.
 - Seen: REQ at cycle 286, RSP_COMP_DBID at 394, operand flits at 395 and 396, result flits at 404 and 405 with every
   byte enable set. Bytes 0 to 3 of flit 0 hold 0x87654321, the operand, and the other bytes the memory line, so the
   slice returns the new line instead of the old value.
+- Status: not seen in the latest run of the suite, in which the named tests pass.
 
 ## F7. A third DAT_ATOMIC_RESULT flit after the result
 
@@ -84,6 +86,7 @@ released at cycle 10.
 - Seen: after the flits of cycles 404 and 405, a further DAT_ATOMIC_RESULT flit 0 to agent 0, txn 0, slot 0 at
   cycle 411. The agent has no atomic outstanding by then. In `top_axi_errors` (read error on the old line) the extra
   flit comes at cycle 1081, six cycles after the result.
+- Status: not seen in the latest run of the suite, in which the named tests pass.
 
 ## F8. ECC_CORRECTED counts one error for a lookup that corrects many ways
 
@@ -106,6 +109,23 @@ released at cycle 10.
 - Seen: SNP_CLEAN_SHARED at cycle 464, DAT_SNP_RESP_DATA flits at 465 and 466, then DAT_COMP_DATA to agent 20 at
   485 and 486 holding the old memory line (word 6 is 0xda313df9, agent 39 wrote 0x00000002). No memory read was
   issued for that slot. A directed ReadOnce behind a ReadUnique in `top_read_once_clean` does not show it.
+- Ruling: the reference model was stricter than the protocol, and it has been corrected. Protocol, "ReadOnce and
+  CleanShared" answers a ReadOnce on an SD or UX entry with the snoop data or memory, and Protocol, "Snoops on a
+  cached line" lets the owner keep E after SNP_CLEAN_SHARED. An owner in E may write without asking the home
+  (Protocol, "Agent states"), so it can store again before the ReadOnce data reaches the requester. The model
+  compared the ReadOnce data with the line value at delivery. It now also records the line value at the moment an
+  owner answers SNP_CLEAN_SHARED and accepts either value. A write through the home (WriteUnique, atomic) after
+  that answer drops the recorded value.
+- Legal case that failed before the correction: `top_cfg_retune` seed 1, line 0x1201. Agent 36 gets E at cycle
+  2420 and stores sequence 5. SNP_CLEAN_SHARED reaches it at cycle 2433, and it answers with its dirty line
+  (kept E) at 2434 and 2435, then stores sequence 6 into word 10. The DAT_COMP_DATA to agent 43 at cycles 2451
+  and 2452 holds sequence 5 and the older word 10 (0x34933fc4), which is the value at the snoop answer. The
+  `top_all_random_s6` seed 6 failure of the previous run (line 0x8200, agent 29, cycle 14509, word 10 one store
+  behind) has the same form.
+- The trace above is still a failure under the corrected model, because agent 39 answered with dirty data that
+  already held its store, and agent 20 got the memory line without it.
+- Status: not seen in the latest run of the suite, in which `top_all_random_s6`, `top_all_random_s7` and
+  `top_cfg_retune` pass.
 
 ## F10. Assertion in fb_atomic fails under mixed traffic
 
@@ -114,6 +134,7 @@ released at cycle 10.
 - Expected: no RTL assertion fails.
 - Seen: the simulator reports a failed concurrent assertion at `rtl/fb_atomic.sv` line 414 in `tb_top.dut.u_atomic`,
   first at time 4145 (cycle 414) with seed 6, before the reference model stops the run on F6.
+- Status: not seen in the latest run of the suite, in which both tests pass.
 
 ## F11. An RSP flit sent during SF initialization is taken as credited
 
@@ -145,6 +166,19 @@ released at cycle 10.
 - Seen: the testbench check "slice offered or accepted a transfer during reset" fires once at cycle 0, while
   `rst_ni` is low from time 0. Whether an output is really high before the first clock edge or the check samples
   the random initial state has not been worked out.
+- Ruling: a testbench fault at power-up. With `rst_ni` low from time 0, a random initial value of 0 gives no
+  falling edge. Driving a falling edge at 1 ns was not enough. In Verilator with random initial state the slice
+  outputs stayed high from 2 ns to the first rising clock edge at 5 ns and were low from 6 ns, so the flops took
+  their reset only at that edge, which is the edge the check sampled. With every initial value set to 1, the same
+  falling edge cleared every output at once without a clock. We read this as an internal reset net that starts
+  low in a two-state simulator and never falls, and not as a synchronous reset. This was judged from the ports
+  only.
+- Correction: the testbench drives `rst_ni` high at time 0 and low at 1 ns, and the reset check starts at the
+  second rising edge with reset asserted. A reset asserted later, as in `top_reset_midtraffic`, is checked from
+  its first edge. Interface, "Clock and reset" still rules for the outputs.
+- Status: with the correction, `top_ru_upgrade`, `top_ecc_uncorrectable`, `top_rs_basic`, `top_reset_midtraffic`
+  and `top_evict_coarse_late` pass in Verilator 5.052 (`+verilator+seed+1`, `+verilator+rand+reset+2`), and
+  `top_rs_basic` passes with Verilator seeds 2 to 5. The rest of the suite was not run in Verilator.
 
 ## F14. Offline operation finishes while a CleanInvalid snoop of the agent waits
 
@@ -157,6 +191,7 @@ released at cycle 10.
   agents").
 - Seen: STATUS reads 0x00000005 (idle, done) by cycle 3501 while no snoop can leave the slice, so agent 0 still
   holds its dirty line when the operation reports done.
+- Status: not seen in the latest run of the suite, in which the test passes.
 
 ## F15. Offline operation finishes while a victim snoop of the agent waits
 
@@ -168,6 +203,7 @@ released at cycle 10.
   has freed.
 - Seen: agent 1 gets its line (CompAck at 4418), and STATUS reads 0x00000005 by cycle 5427 while SNP returns are
   still withheld and agent 0 still holds its dirty line.
+- Status: not seen in the latest run of the suite, in which the test passes.
 
 ## F16. One SNP credit left unused
 
@@ -178,3 +214,12 @@ released at cycle 10.
   for the last credit, so the case is recorded as an observation.
 - Seen: 14 SNP_UNIQUE flits (cycles 2265 to 2278 in the first test), then nothing while the fabric model counts
   one credit still held by the slice.
+
+## F17. Tracker CAM assertion fails at time 0 with every initial value set to 1
+
+- Test and seed: `top_rs_basic` seed 1 in Verilator 5.052 with `+verilator+rand+reset+1`, which is not the
+  `make test-verilator` setting. It was run only to study F13.
+- Stimulus: none, the failure comes before the first clock edge.
+- Expected: assertions are quiet before reset has acted, as for F5.
+- Seen: the immediate assertion at `rtl/fb_trk_cam.sv` line 119 in `tb_top.dut.u_tracker.u_cam` fails at time 0.
+  With `+verilator+error+limit+1000` the run goes on and the test passes.
