@@ -189,8 +189,8 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - Eviction data is asked for only when the owner pointer names the
        evicting agent. An agent whose eviction buffer has answered a snoop sends
        the data with every byte enable clear, so the home writes nothing.
-     - no covering test yet
-     -
+     - top_evict_coarse_late (coarse cover only; the tag-lost half has no test)
+     - passed in a later run of the simulator suite
    * - SR-4
      - A dirty eviction from an agent going offline is refused, and the agent
        drops the only copy.
@@ -237,9 +237,8 @@ agent offline operation.
 
 Both are checked by ``make model``, which passed in the run above.
 
-SR-3 has no directed test, and the protocol model leaves out coarse groups and
-tag-lost sets. Random traffic with more than four holders of a line
-(top_rs_random, top_all_random) may send such an eviction, but no test checks
-that one was sent. The test we need makes an agent covered only by a coarse
-group bit, or an owner in a tag-lost set, evict a dirty line while a snoop
-crosses the eviction, and then checks memory and the next reader's data.
+SR-3 is covered for the coarse group by top_evict_coarse_late, in which a
+reader's snoop crosses the EvictDirty of an owner whose sharer record has gone
+coarse, and the late eviction must get RSP_COMP with no data. The tag-lost half
+of the case has no directed test, and the protocol model leaves out coarse
+groups and tag-lost sets.
