@@ -160,7 +160,7 @@ module fb_home_slice
   set_t [NumPipes-1:0] busy_query_set;
   way_mask_t [NumPipes-1:0] busy_ways;
   logic [NumPipes-1:0] sweep_flag_valid;
-  slot_t [NumPipes-1:0] sweep_flag_slot;
+  way_mask_t [NumPipes-1:0] sweep_flag_ways;
   logic [NumPipes-1:0] sweep_passed_valid;
   set_t [NumPipes-1:0] sweep_passed_set;
   logic [NumPipes-1:0] bi_free;
@@ -345,7 +345,7 @@ module fb_home_slice
     .busy_query_set_i     (busy_query_set),
     .busy_ways_o          (busy_ways),
     .sweep_flag_valid_i   (sweep_flag_valid),
-    .sweep_flag_slot_i    (sweep_flag_slot),
+    .sweep_flag_ways_i    (sweep_flag_ways),
     .sweep_passed_valid_i (sweep_passed_valid),
     .sweep_passed_set_i   (sweep_passed_set),
     .snp_done_valid_i     (snp_done_valid),
@@ -423,7 +423,7 @@ module fb_home_slice
       .p5_victim_valid_o       (p5_victim_valid[pipe]),
       .p5_victim_line_o        (p5_victim_line[pipe]),
       .sweep_flag_valid_o      (sweep_flag_valid[pipe]),
-      .sweep_flag_slot_o       (sweep_flag_slot[pipe]),
+      .sweep_flag_ways_o       (sweep_flag_ways[pipe]),
       .sweep_passed_valid_o    (sweep_passed_valid[pipe]),
       .sweep_passed_set_o      (sweep_passed_set[pipe]),
       .snoop_job_valid_o       (job_valid[pipe]),

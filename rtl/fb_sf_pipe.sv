@@ -32,7 +32,7 @@ module fb_sf_pipe
   output logic p5_victim_valid_o,
   output line_t p5_victim_line_o,
   output logic sweep_flag_valid_o,
-  output slot_t sweep_flag_slot_o,
+  output way_mask_t sweep_flag_ways_o,  // busy ways with sweep work, in set sweep_passed_set_o
   output logic sweep_passed_valid_o,
   output set_t sweep_passed_set_o,
 
@@ -570,7 +570,7 @@ module fb_sf_pipe
   dir_entry_t sweep_entry;
   way_mask_t sweep_done;
   logic sweep_complete;
-  logic sweep_flag;
+  way_mask_t sweep_flag_ways;
   logic sweep_bi_valid;
   way_t sweep_bi_way;
   backinv_req_t sweep_bi_req;
@@ -587,7 +587,7 @@ module fb_sf_pipe
     .change_entry_o(sweep_entry),
     .done_o        (sweep_done),
     .complete_o    (sweep_complete),
-    .flag_o        (sweep_flag),
+    .flag_ways_o   (sweep_flag_ways),
     .bi_valid_o    (sweep_bi_valid),
     .bi_way_o      (sweep_bi_way),
     .bi_req_o      (sweep_bi_req)
@@ -747,10 +747,8 @@ module fb_sf_pipe
   assign sweep_passed_valid_o     = sweep_op;
   assign sweep_passed_set_o       = p4_set_q;
 
-  // The pipe cannot name the tracker slot that holds a busy way, and a wrong slot would
-  // hold an unrelated chain, so the flag stays low until the port carries the way.
-  assign sweep_flag_valid_o       = 1'b0;
-  assign sweep_flag_slot_o        = '0;
+  assign sweep_flag_valid_o       = sweep_op && (|sweep_flag_ways);
+  assign sweep_flag_ways_o        = sweep_flag_ways;
 
   // ==========================================================================
   // ERRORS AND COUNTERS
@@ -874,8 +872,7 @@ module fb_sf_pipe
                            p4_op_q.snp.data_to_home, p4_op_q.snp.dirty,
                            p4_op_q.snp.forwarded, p4_op_q.snp.count, hi_fields.row,
                            hi_fields.parity, sweep_fields.row, sweep_fields.parity,
-                           lo_fields.row, lo_fields.parity, p5_fields.row, p5_fields.parity,
-                           sweep_flag};
+                           lo_fields.row, lo_fields.parity, p5_fields.row, p5_fields.parity};
 
   // ==========================================================================
   // ASSERTIONS

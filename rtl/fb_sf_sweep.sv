@@ -14,7 +14,7 @@ module fb_sf_sweep
   output dir_entry_t change_entry_o,  // new content of the back-invalidated way
   output way_mask_t done_o,
   output logic complete_o,
-  output logic flag_o,  // a way with work is busy
+  output way_mask_t flag_ways_o,  // ways with work that are busy
   output logic bi_valid_o,
   output way_t bi_way_o,
   output backinv_req_t bi_req_o
@@ -78,8 +78,11 @@ module fb_sf_sweep
 
   always_comb begin
     for (int unsigned way = 0; way < SfWays; way++) begin
-      offline_work[way] = holds[way] && !cmd_i.drain_ways[way] && !done_i[way] &&
-                          (|offline_holders[way]);
+      // A busy way stays pending even when its entry no longer names the agent, because the
+      // transaction holding it may still be snooping that agent
+      offline_work[way] = !cmd_i.drain_ways[way] && !done_i[way] &&
+                          ((holds[way] && (|offline_holders[way])) ||
+                           (live_i[way] && blocked_i[way] && (|cmd_i.offline_agents)));
     end
   end
 
@@ -178,7 +181,7 @@ module fb_sf_sweep
   assign done_next = done_i | init_work | empty_drain | pick;
   assign done_o = done_next;
   assign complete_o = !(|((drain_work | offline_work) & ~done_next));
-  assign flag_o = |((drain_work & holds & blocked_i) | (offline_work & blocked_i));
+  assign flag_ways_o = (drain_work & holds & blocked_i) | (offline_work & blocked_i);
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -37,8 +37,8 @@ module fb_tracker
   input  pipe_result_t [NumPipes-1:0] pipe_result_i,
   input  set_t [NumPipes-1:0] busy_query_set_i,
   output way_mask_t [NumPipes-1:0] busy_ways_o,
-  input  logic [NumPipes-1:0] sweep_flag_valid_i,  // sweep found this slot's way busy
-  input  slot_t [NumPipes-1:0] sweep_flag_slot_i,
+  input  logic [NumPipes-1:0] sweep_flag_valid_i,  // sweep found ways with work busy
+  input  way_mask_t [NumPipes-1:0] sweep_flag_ways_i,  // in set sweep_passed_set_i
   input  logic [NumPipes-1:0] sweep_passed_valid_i,  // sweep operation for the set passed P4
   input  set_t [NumPipes-1:0] sweep_passed_set_i,
 
@@ -135,6 +135,7 @@ module fb_tracker
   entry_mask_t entry_valid;
   entry_mask_t entry_tail;
   entry_mask_t entry_first_done;
+  entry_mask_t entry_holds;
   entry_mask_t entry_sweep_flag;
   entry_mask_t entry_rd_out;
   entry_mask_t entry_wr_out;
@@ -147,6 +148,7 @@ module fb_tracker
       entry_valid[i] = entry[i].valid;
       entry_tail[i] = entry[i].tail;
       entry_first_done[i] = entry[i].first_done;
+      entry_holds[i] = entry[i].holds_way;
       entry_sweep_flag[i] = entry[i].sweep_flag;
       entry_rd_out[i] = entry[i].rd_out;
       entry_wr_out[i] = entry[i].wr_out;
@@ -201,6 +203,7 @@ module fb_tracker
   entry_mask_t victim_hit;
   entry_mask_t bi_release_hit;
   entry_mask_t sweep_passed_hit;
+  entry_mask_t sweep_flag_hit;
   logic admit_bi;
   logic admit_victim;
   entry_mask_t release_onehot;
@@ -211,6 +214,7 @@ module fb_tracker
     .entry_valid_i       (entry_valid),
     .entry_tail_i        (entry_tail),
     .entry_first_done_i  (entry_first_done),
+    .entry_holds_i       (entry_holds),
     .entry_line_i        (entry_line),
     .entry_way_i         (entry_way),
     .admit_line_i        (admit_req_i.line),
@@ -230,6 +234,9 @@ module fb_tracker
     .sweep_passed_valid_i(sweep_passed_valid_i),
     .sweep_passed_set_i  (sweep_passed_set_i),
     .sweep_passed_hit_o  (sweep_passed_hit),
+    .sweep_flag_valid_i  (sweep_flag_valid_i),
+    .sweep_flag_ways_i   (sweep_flag_ways_i),
+    .sweep_flag_hit_o    (sweep_flag_hit),
     .busy_query_set_i    (busy_query_set_i),
     .busy_ways_o         (busy_ways_o)
   );
@@ -538,18 +545,15 @@ module fb_tracker
   for (genvar i = 0; i < N; i++) begin : g_entry
     logic result_valid;
     pipe_result_t result;
-    logic sweep_flag;
 
     always_comb begin
       result_valid = 1'b0;
       result = pipe_result_i[0];
-      sweep_flag = 1'b0;
       for (int p = NumPipes - 1; p >= 0; p--) begin
         if (slot_hit(pipe_result_valid_i[p], pipe_result_i[p].slot, slot_t'(i))) begin
           result_valid = 1'b1;
           result = pipe_result_i[p];
         end
-        sweep_flag |= slot_hit(sweep_flag_valid_i[p], sweep_flag_slot_i[p], slot_t'(i));
       end
     end
 
@@ -574,7 +578,7 @@ module fb_tracker
       .bi_release_any_i   (bi_release_valid_i),
       .replay_tick_i      (replay_tick),
       .victim_hit_i       (victim_hit[i]),
-      .sweep_flag_i       (sweep_flag),
+      .sweep_flag_i       (sweep_flag_hit[i]),
       .sweep_passed_i     (sweep_passed_hit[i]),
       .issue_i            (lo_take[0][i] || lo_take[1][i] || hi_take[0][i] || hi_take[1][i]),
       .flush_i            (flush_mask[i]),
@@ -688,6 +692,8 @@ module fb_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(admit_tail));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_onehot));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lo_bypass_taken));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (sweep_flag_valid_i & ~sweep_passed_valid_i) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_any |-> !slot_bit(
     entry_rd_out, release_slot
   ) && !slot_bit(

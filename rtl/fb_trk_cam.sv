@@ -6,6 +6,7 @@ module fb_trk_cam
   input  logic [TrkEntries-1:0] entry_valid_i,
   input  logic [TrkEntries-1:0] entry_tail_i,
   input  logic [TrkEntries-1:0] entry_first_done_i,
+  input  logic [TrkEntries-1:0] entry_holds_i,  // first pass hit or allocated its way
   input  line_t [TrkEntries-1:0] entry_line_i,
   input  way_t [TrkEntries-1:0] entry_way_i,
 
@@ -31,6 +32,9 @@ module fb_trk_cam
   input  logic [NumPipes-1:0] sweep_passed_valid_i,
   input  set_t [NumPipes-1:0] sweep_passed_set_i,
   output logic [TrkEntries-1:0] sweep_passed_hit_o,
+  input  logic [NumPipes-1:0] sweep_flag_valid_i,
+  input  way_mask_t [NumPipes-1:0] sweep_flag_ways_i,  // in set sweep_passed_set_i
+  output logic [TrkEntries-1:0] sweep_flag_hit_o,
 
   // Busy ways
   input  set_t [NumPipes-1:0] busy_query_set_i,
@@ -83,11 +87,15 @@ module fb_trk_cam
       bi_release_hit_o[i] = bi_release_valid_i && entry_valid_i[i] &&
           (bi_release_line_i == entry_line_i[i]);
       sweep_passed_hit_o[i] = 1'b0;
+      sweep_flag_hit_o[i] = 1'b0;
       for (int p = 0; p < NumPipes; p++) begin
-        sweep_passed_hit_o[i] |= sweep_passed_valid_i[p] &&
-          (sweep_passed_set_i[p] == line_set(entry_line_i[i]));
+        if (sweep_passed_valid_i[p] && (sweep_passed_set_i[p] == line_set(entry_line_i[i]))) begin
+          sweep_passed_hit_o[i] = 1'b1;
+          sweep_flag_hit_o[i] |= sweep_flag_valid_i[p] && sweep_flag_ways_i[p][entry_way_i[i]];
+        end
       end
       sweep_passed_hit_o[i] = sweep_passed_hit_o[i] && entry_valid_i[i];
+      sweep_flag_hit_o[i] = sweep_flag_hit_o[i] && entry_valid_i[i] && entry_holds_i[i];
     end
   end
 
@@ -96,7 +104,7 @@ module fb_trk_cam
     for (int p = 0; p < NumPipes; p++) begin
       busy_ways_o[p] = '0;
       for (int i = 0; i < TrkEntries; i++) begin
-        if (entry_valid_i[i] && entry_first_done_i[i] && line_set(
+        if (entry_valid_i[i] && entry_holds_i[i] && line_set(
             entry_line_i[i]
           ) == busy_query_set_i[p]) begin
           busy_ways_o[p][entry_way_i[i]] = 1'b1;

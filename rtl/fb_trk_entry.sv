@@ -79,6 +79,7 @@ module fb_trk_entry
   logic write_skip;
   logic data_ready;
   logic slot_quiet;
+  logic stale_pass;
 
   assign is_atomic = (entry_q.req.opcode == REQ_ATOMIC);
   assign old_line_needed = (entry_q.data_src == DATA_FROM_REQUESTER) &&
@@ -86,6 +87,8 @@ module fb_trk_entry
   assign old_line_in = entry_q.snoop_data || entry_q.mem_data;
   assign settled = entry_q.final_seen && !entry_q.snp_wait;
   assign slot_quiet = !entry_q.rd_out && !entry_q.cancel_pending;
+  assign stale_pass = (result_i.kind == PIPE_LOOKUP) &&
+      (entry_q.bi_wait || (victim_hit_i && !entry_q.first_done));
 
   assign memory_needed = settled && !entry_q.snoop_data &&
       ((entry_q.data_src == DATA_MEMORY) || (entry_q.data_src == DATA_HOME_AFTER_SNOOP) ||
@@ -95,13 +98,15 @@ module fb_trk_entry
   assign data_ready = is_atomic ? entry_q.atom_done :
       (entry_q.data_src == DATA_MEMORY) ? entry_q.mem_data : old_line_in;
 
+  // Snoop data in the slot is written even when the requester's flits enable no byte
   always_comb begin
     write_ready = 1'b0;
     write_skip = 1'b0;
     if (entry_q.wr_pending && settled && !entry_q.cancel_pending) begin
       if (entry_q.data_src == DATA_FROM_REQUESTER) begin
-        write_ready = is_atomic ? entry_q.atom_done : entry_q.req_data && entry_q.req_be_any;
-        write_skip = !is_atomic && entry_q.req_data && !entry_q.req_be_any;
+        write_ready = is_atomic ? entry_q.atom_done :
+            entry_q.req_data && (entry_q.req_be_any || entry_q.snoop_data);
+        write_skip = !is_atomic && entry_q.req_data && !entry_q.req_be_any && !entry_q.snoop_data;
       end else begin
         write_ready = entry_q.snoop_data;
         write_skip = !entry_q.snoop_data;
@@ -205,38 +210,53 @@ module fb_trk_entry
             entry_d.lookup_hi = 1'b1;
           end
         end else if (result_i.wait_backinv) begin
-          // A wait for a victim the tracker did not see is retried after the replay backoff.
+          // The pipe moved the line to a back-invalidation at this P4, so its release is still to
+          // come even when no victim query named the line.
+          entry_d.bi_wait = 1'b1;
           entry_d.lookup_hi = 1'b1;
-          entry_d.replay_wait = !entry_d.bi_wait;
           entry_d.mem_data = 1'b0;
           if (entry_q.rd_out && !entry_q.rd_cancelled) begin
             entry_d.cancel_pending = 1'b1;
           end
+        end else if (stale_pass) begin
+          // A lookup that was already in the pipe when its line was victimized reads the set after
+          // the victim left and comes back as a plain miss. It is dropped and looked up again after
+          // the release, and its snoops, if any, are still waited for.
+          entry_d.lookup_hi = 1'b1;
+          entry_d.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
         end else begin
+          entry_d.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
+          entry_d.ack_need = entry_q.ack_need || result_i.need_comp_ack;
+          entry_d.rsp_err = entry_q.rsp_err || result_i.rsp_err;
+          entry_d.wr_pending = entry_q.wr_pending || result_i.write_memory;
+          if (result_i.cancel_spec && entry_q.rd_out && !entry_q.rd_cancelled) begin
+            entry_d.cancel_pending = 1'b1;
+          end
+
+          // The first pass fixes the answer to the requester. A completion pass only updates the
+          // entry, apart from a forward that did not happen.
           if (result_i.kind == PIPE_LOOKUP) begin
             entry_d.first_done = 1'b1;
             entry_d.way = result_i.way;
-          end
-          entry_d.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
-          entry_d.ack_need = entry_q.ack_need || result_i.need_comp_ack;
-          if (result_i.cancel_spec && entry_q.rd_out && !entry_q.rd_cancelled) begin
-            entry_d.cancel_pending = 1'b1;
+            entry_d.holds_way = result_i.hit;
+            entry_d.data_src = result_i.data_src;
+            entry_d.rsp_op = result_i.rsp_op;
+            entry_d.grant = result_i.grant;
+            entry_d.strobed = result_i.strobed_write ||
+                (result_i.data_src != DATA_FROM_REQUESTER);
           end
           if (result_i.kind == PIPE_LOOKUP && result_i.need_comp_pass) begin
             entry_d.comp_pass = 1'b1;
           end else begin
             entry_d.final_seen = 1'b1;
-            entry_d.data_src = result_i.data_src;
-            entry_d.rsp_op = result_i.rsp_op;
-            entry_d.grant = result_i.grant;
-            entry_d.rsp_err = result_i.rsp_err;
-            entry_d.write_memory = result_i.write_memory;
-            entry_d.strobed = result_i.strobed_write;
-            entry_d.wr_pending = result_i.write_memory;
-            entry_d.rsp_pending = (result_i.data_src == DATA_NONE) ||
-                (result_i.data_src == DATA_FROM_REQUESTER);
-            entry_d.dat_pending = !is_atomic && ((result_i.data_src == DATA_MEMORY) ||
-                (result_i.data_src == DATA_HOME_AFTER_SNOOP));
+            if (entry_d.data_src == DATA_FORWARD && result_i.kind == PIPE_COMPLETE &&
+                !entry_q.snp.forwarded) begin
+              entry_d.data_src = DATA_HOME_AFTER_SNOOP;
+            end
+            entry_d.rsp_pending = (entry_d.data_src == DATA_NONE) ||
+                (entry_d.data_src == DATA_FROM_REQUESTER);
+            entry_d.dat_pending = !is_atomic && ((entry_d.data_src == DATA_MEMORY) ||
+                (entry_d.data_src == DATA_HOME_AFTER_SNOOP));
           end
         end
       end
@@ -247,6 +267,12 @@ module fb_trk_entry
         entry_d.snp = snp_summary_i;
         if (snp_summary_i.data_to_home) begin
           entry_d.snoop_data = 1'b1;
+          entry_d.wr_pending = 1'b1;
+        end
+        // A forwarding snoop answered without a forward leaves the data to the home.
+        if (entry_d.final_seen && entry_d.data_src == DATA_FORWARD && !snp_summary_i.forwarded) begin
+          entry_d.data_src = DATA_HOME_AFTER_SNOOP;
+          entry_d.dat_pending = !is_atomic;
         end
       end
       if (comp_ack_i) begin
@@ -257,6 +283,7 @@ module fb_trk_entry
       if (dat_arrival_i) begin
         if (dat_arrival_info_i.opcode == DAT_SNP_RESP_DATA) begin
           entry_d.snoop_data = 1'b1;
+          entry_d.wr_pending = 1'b1;
           if (entry_q.rd_out && !entry_q.rd_cancelled) begin
             entry_d.cancel_pending = 1'b1;
           end
@@ -348,7 +375,7 @@ module fb_trk_entry
   // Result and arrival fields that other units act on
   logic unused_fields;
 
-  assign unused_fields = ^{result_i.slot, result_i.hit, result_i.prior_state, result_i.snoop_requester,
+  assign unused_fields = ^{result_i.slot, result_i.prior_state, result_i.snoop_requester,
                            result_i.tag_lost_set, dat_arrival_info_i.slot, dat_arrival_info_i.src,
                            dat_arrival_info_i.flit_idx, dat_arrival_info_i.state,
                            dat_arrival_info_i.fwd_state, dat_arrival_info_i.err};
@@ -374,9 +401,7 @@ module fb_trk_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_q.valid && entry_q.first_done |-> !entry_q.pred_wait && !entry_q.bi_wait);
 
-  // A lookup that the tracker marked for a victim must come back as a wait or a replay.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_i && result_i.kind == PIPE_LOOKUP && entry_q.bi_wait |->
-      result_i.wait_backinv || result_i.replay != REPLAY_NONE);
+      entry_q.valid && entry_q.holds_way |-> entry_q.first_done);
 
 endmodule

@@ -172,9 +172,12 @@ module fb_trk_out
     .ready_i        (dat_send_ready_i)
   );
 
+  // The response is built from the entry, which may free as soon as the response is taken, so this
+  // port keeps its own copy while RSP out credits are held back.
   fb_trk_port #(
-    .T(rsp_flit_t),
-    .N(TrkEntries)
+    .T      (rsp_flit_t),
+    .N      (TrkEntries),
+    .Capture(1'b1)
   ) u_rsp_port (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),

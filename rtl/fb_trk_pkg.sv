@@ -24,6 +24,7 @@ package fb_trk_pkg;
     logic comp_pass;  // completion pass owed
     logic final_seen;  // result that fixes the response is in
     way_t way;
+    logic holds_way;  // first pass hit or allocated its way
     snp_summary_t snp;
     logic snp_wait;
     logic ack_need;

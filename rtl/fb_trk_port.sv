@@ -1,13 +1,14 @@
 // Registered issue port that picks one tracker entry per cycle in round-robin order.
 module fb_trk_port #(
   parameter type T = logic,
-  parameter int unsigned N = 4
+  parameter int unsigned N = 4,
+  parameter bit Capture = 1'b0  // register the payload, so the entry may change once taken
 ) (
   input  logic clk_i,
   input  logic rst_ni,
 
   input  logic [N-1:0] req_i,
-  input  T [N-1:0] data_i,  // stable while the entry waits in the register
+  input  T [N-1:0] data_i,  // stable while the entry waits in the register, unless Capture
   output logic [N-1:0] take_o,  // entry loaded into the register
 
   // New entry that skips the arbiter when nothing else waits
@@ -24,8 +25,8 @@ module fb_trk_port #(
   input  logic ready_i
 );
 
-  // Only the winner is registered. Its payload is selected after the register, which keeps the wide
-  // selection out of the arbiter path.
+  // Without Capture only the winner is registered and its payload is selected after the register,
+  // which keeps the wide selection out of the arbiter path.
   logic valid_q;
   logic [N-1:0] winner_q;
   logic load;
@@ -58,11 +59,36 @@ module fb_trk_port #(
     end
   end
 
-  always_comb begin
-    data_o = '0;
-    for (int i = 0; i < N; i++) begin
-      if (winner_q[i]) begin
-        data_o = data_o | data_i[i];
+  if (Capture) begin : g_capture
+    T data_q;
+    T data_d;
+    logic [N-1:0] pick;
+
+    assign pick = any_req ? grant : bypass_onehot_i;
+
+    always_comb begin
+      data_d = '0;
+      for (int i = 0; i < N; i++) begin
+        if (pick[i]) begin
+          data_d = data_d | data_i[i];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        data_q <= data_d;
+      end
+    end
+
+    assign data_o = data_q;
+  end else begin : g_select
+    always_comb begin
+      data_o = '0;
+      for (int i = 0; i < N; i++) begin
+        if (winner_q[i]) begin
+          data_o = data_o | data_i[i];
+        end
       end
     end
   end

@@ -37,7 +37,7 @@ module tb_sf_pipe;
   logic p5_victim_valid_o;
   line_t p5_victim_line_o;
   logic sweep_flag_valid_o;
-  slot_t sweep_flag_slot_o;
+  way_mask_t sweep_flag_ways_o;
   logic sweep_passed_valid_o;
   set_t sweep_passed_set_o;
   logic snoop_job_valid_o;
@@ -90,7 +90,7 @@ module tb_sf_pipe;
     .p5_victim_valid_o(p5_victim_valid_o),
     .p5_victim_line_o(p5_victim_line_o),
     .sweep_flag_valid_o(sweep_flag_valid_o),
-    .sweep_flag_slot_o(sweep_flag_slot_o),
+    .sweep_flag_ways_o(sweep_flag_ways_o),
     .sweep_passed_valid_o(sweep_passed_valid_o),
     .sweep_passed_set_o(sweep_passed_set_o),
     .snoop_job_valid_o(snoop_job_valid_o),

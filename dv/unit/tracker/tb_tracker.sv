@@ -39,7 +39,7 @@ module tb_tracker;
   set_t [NumPipes-1:0] busy_query_set_i;
   way_mask_t [NumPipes-1:0] busy_ways_o;
   logic [NumPipes-1:0] sweep_flag_valid_i;
-  slot_t [NumPipes-1:0] sweep_flag_slot_i;
+  way_mask_t [NumPipes-1:0] sweep_flag_ways_i;
   logic [NumPipes-1:0] sweep_passed_valid_i;
   set_t [NumPipes-1:0] sweep_passed_set_i;
   logic snp_done_valid_i;
@@ -127,7 +127,7 @@ module tb_tracker;
     .busy_query_set_i(busy_query_set_i),
     .busy_ways_o(busy_ways_o),
     .sweep_flag_valid_i(sweep_flag_valid_i),
-    .sweep_flag_slot_i(sweep_flag_slot_i),
+    .sweep_flag_ways_i(sweep_flag_ways_i),
     .sweep_passed_valid_i(sweep_passed_valid_i),
     .sweep_passed_set_i(sweep_passed_set_i),
     .snp_done_valid_i(snp_done_valid_i),
@@ -1918,7 +1918,7 @@ module tb_tracker;
     pipe_result_i = '0;
     busy_query_set_i = '0;
     sweep_flag_valid_i = '0;
-    sweep_flag_slot_i = '0;
+    sweep_flag_ways_i = '0;
     sweep_passed_valid_i = '0;
     sweep_passed_set_i = '0;
     snp_done_valid_i = 1'b0;
