@@ -27,10 +27,13 @@ VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wn
   --x-initial unique --x-assign unique -O1 -j $(JOBS) --top-module {top} -Mdir {dir} -o sim {sources}
 VERILATOR_RUN := {dir}/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+100 {plusargs}
 
+include dv/coverage/coverage.mk
+include formal/formal.mk
+
 .PHONY: help versions lint elab test test-verilator model coverage formal mutants synth pnr clean
 
 help:
-	@echo "targets: lint elab test test-verilator model mutants versions synth synth-unit (coverage formal pnr not built yet)"
+	@echo "targets: lint elab test test-verilator model mutants versions coverage formal synth synth-unit (pnr not built yet)"
 
 versions:
 	@$(TOOL_VERSIONS)
@@ -93,7 +96,7 @@ mutants:
 	  --build '$(SIM_BUILD)' --run '$(SIM_RUN)'
 
 # NOT BUILT YET
-coverage formal pnr:
+pnr:
 	@echo "$@: not built yet" >&2
 	@exit 1
 
