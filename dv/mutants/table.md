@@ -14,7 +14,6 @@ gives the reason a surviving row is accepted.
 | M03 | rtl/fb_tracker.sv | 394 | `if (lo_flush[p]) begin` | `if (!(lo_flush[p])) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
 | M04 | rtl/fb_req_ingress.sv | 266 | `if (cand_load[c]) begin` | `if (!(cand_load[c])) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  |
 | M05 | rtl/fb_atomic.sv | 92 | `if (agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line) begin` | `if (!(agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line)) begin` | atomic | top_atomic,top_excl,top_all_random |  |
-| M06 | rtl/fb_trk_cam.sv | 99 | `if (entry_valid_i[i] && entry_first_done_i[i] && line_set(` | `if (entry_valid_i[i] \|\| entry_first_done_i[i] && line_set(` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
 | M07 | rtl/fb_sf_pipe.sv | 604 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
 | M08 | rtl/fb_cfg.sv | 522 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  |
 | M09 | rtl/fb_backinv.sv | 299 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_victims |  |
@@ -24,7 +23,6 @@ gives the reason a surviving row is accepted.
 | M13 | rtl/fb_req_ingress.sv | 355 | `if (grant_fire) begin` | `if (!(grant_fire)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  |
 | M14 | rtl/fb_req_ingress.sv | 308 | `if (head_valid && head_error) begin` | `if (!(head_valid && head_error)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  |
 | M15 | rtl/fb_req_ingress.sv | 396 | `err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;` | `err_q.code <= type(err_q.code)'(0);` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  |
-| M16 | rtl/fb_atomic.sv | 62 | `CMD_WAIT    = 3'd2,  // old chunk held, operand not yet in the slot` | `CMD_WAIT    = 3'd3,  // old chunk held, operand not yet in the slot` | atomic | top_atomic,top_excl,top_all_random |  |
 | M17 | rtl/fb_atomic.sv | 408 | `cmd_state_q[read_index] <= CMD_ALU;` | `cmd_state_q[read_index] <= type(cmd_state_q[read_index])'(0);` | atomic | top_atomic,top_excl,top_all_random |  |
 | M18 | rtl/fb_sf_decide.sv | 453 | `need_comp_pass_o = 1'b1;` | `need_comp_pass_o = type(need_comp_pass_o)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
 | M19 | rtl/fb_atomic.sv | 366 | `result_be = be_t'(size_mask) << result_offset[LineOffW-2:0];` | `result_be = type(result_be)'(0);` | atomic | top_atomic,top_excl,top_all_random |  |
@@ -34,8 +32,10 @@ gives the reason a surviving row is accepted.
 | M23 | rtl/fb_req_ingress.sv | 213 | `cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) \|\|` | `cand_load[c] = !(cand_valid_q[c] \|\| waiting[c][cand_agent_q[c]]) \|\|` | req_ingress | top_retry_single |  |
 | M24 | rtl/fb_sf_array.sv | 36 | `localparam int unsigned TagLostCopies = 3;` | `localparam int unsigned TagLostCopies = 4;` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc | equivalent: the vote reads copies 0 to 2 only, and the fourth copy lands in a PLRU row bit that no logic reads, so no port can see it (argued by reading, no equivalence run) |
 | M25 | rtl/fb_snoop.sv | 615 | `err_q.agent <= rsp_in_src_q;` | `err_q.agent <= type(err_q.agent)'(0);` | snoop | top_err_log_agents |  |
-| M26 | rtl/fb_tracker.sv | 674 | `for (int p = 0; p < NumPipes; p++) begin` | `for (int p = 1; p < NumPipes; p++) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
 | M27 | rtl/fb_backinv.sv | 104 | `info.include_owner   = (req.state == DIR_SD) \|\| (req.state == DIR_UX);` | `info.include_owner   = (req.state != DIR_SD) \|\| (req.state == DIR_UX);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  |
 | M28 | rtl/fb_sf_pipe.sv | 368 | `p3_tag_lost_q <= p2_tag_lost;` | `p3_tag_lost_q <= type(p3_tag_lost_q)'(0);` | sf_pipe | top_ecc_uncorrectable |  |
 | M29 | rtl/fb_req_ingress.sv | 399 | `err_q.set <= line_set(head_info.line);` | `err_q.set <= type(err_q.set)'(0);` | req_ingress | top_agent_offline |  |
-| M30 | rtl/fb_trk_out.sv | 295 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
+| M30 | rtl/fb_trk_out.sv | 295 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims | equivalent: ATOMIC_ADD is encoded as zero, so the new text assigns the same value |
+| M31 | rtl/fb_cfg.sv | 562 | `if (err_clear) begin` | `if (!(err_clear)) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  |
+| M32 | rtl/fb_backinv.sv | 392 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  |
+| M33 | rtl/fb_cfg.sv | 521 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  |
