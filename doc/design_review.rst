@@ -131,7 +131,8 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        takes one back-invalidation entry and the set is revisited until empty.
      - top_way_disable (eight agents contend for the lines of a full set while
        way 5 is disabled, with Upgrades in flight)
-     - passed
+     - passed, but in the seeds run the sweep never met the contended line in
+       the way being drained, so the hold itself was not exercised
    * - DR-10
      - A powered-down way returns random codewords, which raise fatal errors or
        create SA entries for invented addresses.
