@@ -78,6 +78,8 @@ Figures from the simulator runs of `make test` (seed 1, Large build), and from
 | Protocol model, 3 agents, 2 lines, 1-way SF | no error | 1,771,198 states, no error | `make model` |
 | SF pipe model | no error | 3,272,267 states, no error | `make model` |
 | Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +14 ps, Small +5 ps | `make synth` |
+| Line and branch coverage of the RTL | 90% each | 98.1% lines, 96.5% branches | `make coverage` |
+| Mutants | every row killed, at most two waived | 27 killed, 2 waived as equivalent, 1 listed as a known issue | `make mutants` |
 
 The way-disable figure was taken with background traffic of about 0.29 grants per
 cycle, which does not saturate the slice. The Small build streams at 0.309 lines
