@@ -20,7 +20,10 @@ MACRO_FILES = $(if $(wildcard $(MACRO_LIST)),-f $(MACRO_LIST))
 # TESTS
 UNITS := sharer_enc migratory secded atomic_alu sf_pipe tracker
 TEST_TIMEOUT ?= 300
-RUN_TESTS = python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --units '$(UNITS)'
+# ONLY narrows a run to the tests whose names match a regular expression
+ONLY ?=
+RUN_TESTS = python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --units '$(UNITS)' \
+  $(if $(ONLY),--only '$(ONLY)')
 
 # Verilator builds every testbench too, for coverage
 VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

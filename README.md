@@ -49,7 +49,7 @@ Each target writes only under `build/`. The test command is `make test`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `lint/verilator.vlt` |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | every unit test in `dv/unit/*/` and every top-level test in `dv/tests/top_tests.txt`, in the simulator, in parallel |
+| `make test` (`ONLY=regex` narrows it) | every unit test in `dv/unit/*/` and every top-level test in `dv/tests/top_tests.txt`, in the simulator, in parallel |
 | `make test-verilator` | the same tests built with Verilator |
 | `make coverage` | the tests in Verilator with line coverage, merged and reported per file against 90% |
 | `make formal` | SymbiYosys proofs of the units in `formal/`, and the same properties as concurrent assertions in the simulator |
