@@ -61,17 +61,8 @@ module fb_sf_pipe
   output perf_vec_t  perf_o
 );
 
-  localparam int unsigned ShareCountW = 4;
-
   typedef logic [BankW-1:0] bank_t;
-  typedef logic [BankRowW-1:0] row_t;
   typedef dir_entry_t [SfWays-1:0] set_entries_t;
-
-  typedef struct packed {
-    row_t  row;
-    bank_t bank;
-    logic  parity;
-  } set_fields_t;
 
   function automatic logic is_tracker_op(pipe_kind_e kind);
     return (kind == PIPE_LOOKUP) || (kind == PIPE_COMPLETE) || (kind == PIPE_BI_RETIRE);
@@ -178,56 +169,27 @@ module fb_sf_pipe
   // P0 ARBITRATION
   // ==========================================================================
 
-  set_fields_t hi_fields;
-  set_fields_t sweep_fields;
-  set_fields_t lo_fields;
-  set_fields_t p5_fields;
+  fb_sf_arb u_arb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .sweep_share_i(cfg_i.sweep_share),
+    .open_i       (init_done),
+    .bank_write_i (p5_write),
+    .bank_i       (p5_bank),
+    .hi_valid_i   (hi_valid_i),
+    .hi_op_i      (hi_op_i),
+    .hi_ready_o   (hi_ready_o),
+    .sweep_valid_i(sweep_valid_i),
+    .sweep_op_i   (sweep_op_i),
+    .sweep_ready_o(sweep_ready_o),
+    .lo_valid_i   (lo_valid_i),
+    .lo_op_i      (lo_op_i),
+    .lo_ready_o   (lo_ready_o),
+    .valid_o      (p0_valid),
+    .op_o         (p0_op)
+  );
 
-  assign hi_fields    = set_fields_t'(line_set(hi_op_i.req.line));
-  assign sweep_fields = set_fields_t'(line_set(sweep_op_i.req.line));
-  assign lo_fields    = set_fields_t'(line_set(lo_op_i.req.line));
-  assign p5_fields    = set_fields_t'(p5_set_q);
-
-  logic hi_open;
-  logic sweep_open;
-  logic lo_open;
-  logic sweep_turn;
-  logic [ShareCountW-1:0] share_count_q;
-
-  assign hi_open = init_done && !(p5_write && (hi_fields.bank == p5_bank));
-  assign sweep_open = init_done && !(p5_write && (sweep_fields.bank == p5_bank));
-  assign lo_open = init_done && !(p5_write && (lo_fields.bank == p5_bank));
-
-  // The sweep goes ahead of waiting lookups once sweep_share cycles have passed
-  // since its last slot, so a share of 0 or 1 lets it win every time.
-  assign sweep_turn = ({1'b0, share_count_q} + 1'b1) >= {1'b0, cfg_i.sweep_share};
-
-  assign hi_ready_o = hi_valid_i && hi_open;
-  assign sweep_ready_o = !hi_ready_o && sweep_valid_i && sweep_open &&
-                         (sweep_turn || !(lo_valid_i && lo_open));
-  assign lo_ready_o = !hi_ready_o && !sweep_ready_o && lo_valid_i && lo_open;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      share_count_q <= '0;
-    end else if (sweep_ready_o) begin
-      share_count_q <= '0;
-    end else if (share_count_q != '1) begin
-      share_count_q <= share_count_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    p0_op = lo_op_i;
-    if (hi_ready_o) begin
-      p0_op = hi_op_i;
-    end else if (sweep_ready_o) begin
-      p0_op = sweep_op_i;
-    end
-  end
-
-  assign p0_valid = hi_ready_o || sweep_ready_o || lo_ready_o;
-  assign p0_set   = line_set(p0_op.req.line);
+  assign p0_set = line_set(p0_op.req.line);
 
   // ==========================================================================
   // SF ARRAY, P1 AND P2
@@ -754,67 +716,23 @@ module fb_sf_pipe
   // ERRORS AND COUNTERS
   // ==========================================================================
 
-  err_event_t p4_err;
-  perf_vec_t  p4_perf;
-  err_event_t err_q;
-  perf_vec_t  perf_q;
-
-  always_comb begin
-    p4_err = '0;
-    p4_err.set = p4_set_q;
-    if (p4_valid_q) begin
-      for (int way = SfWays - 1; way >= 0; way--) begin
-        if (p4_corrected_q[way]) begin
-          p4_err.valid = 1'b1;
-          p4_err.code  = ERR_ECC_CORRECTED;
-          p4_err.way   = way_t'(way);
-          p4_err.line  = {p4_entries_q[way].tag.tag, p4_set_q};
-        end
-      end
-      for (int way = SfWays - 1; way >= 0; way--) begin
-        if (p4_body_err_q[way]) begin
-          p4_err.valid = 1'b1;
-          p4_err.code  = ERR_ECC_BODY_UNCORR;
-          p4_err.irq   = 1'b1;
-          p4_err.way   = way_t'(way);
-          p4_err.line  = {p4_entries_q[way].tag.tag, p4_set_q};
-        end
-      end
-      for (int way = SfWays - 1; way >= 0; way--) begin
-        if (p4_tag_err_q[way]) begin
-          p4_err.valid = 1'b1;
-          p4_err.code  = ERR_ECC_TAG_UNCORR;
-          p4_err.fatal = 1'b1;
-          p4_err.irq   = 1'b1;
-          p4_err.way   = way_t'(way);
-          p4_err.line  = '0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    p4_perf = '0;
-    p4_perf[PERF_SF_HIT] = act && (p4_op_q.kind == PIPE_LOOKUP) && hit;
-    p4_perf[PERF_SF_MISS] = act && (p4_op_q.kind == PIPE_LOOKUP) && !hit;
-    p4_perf[PERF_REPLAY] = tracker_op && (replay != REPLAY_NONE);
-    p4_perf[PERF_MIG_GRANT] = act && dec_mig_grant;
-    p4_perf[PERF_MIG_DECAY] = act && dec_mig_decay;
-    p4_perf[PERF_ECC_CORRECTED] = p4_valid_q && (|p4_corrected_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q  <= '0;
-      perf_q <= '0;
-    end else begin
-      err_q  <= p4_err;
-      perf_q <= p4_perf;
-    end
-  end
-
-  assign err_o  = err_q;
-  assign perf_o = perf_q;
+  fb_sf_report u_report (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .valid_i      (p4_valid_q),
+    .set_i        (p4_set_q),
+    .entries_i    (p4_entries_q),
+    .corrected_i  (p4_corrected_q),
+    .body_err_i   (p4_body_err_q),
+    .tag_err_i    (p4_tag_err_q),
+    .lookup_hit_i (act && (p4_op_q.kind == PIPE_LOOKUP) && hit),
+    .lookup_miss_i(act && (p4_op_q.kind == PIPE_LOOKUP) && !hit),
+    .replay_i     (tracker_op && (replay != REPLAY_NONE)),
+    .mig_grant_i  (act && dec_mig_grant),
+    .mig_decay_i  (act && dec_mig_decay),
+    .err_o        (err_o),
+    .perf_o       (perf_o)
+  );
 
   // ==========================================================================
   // P5 WRITE AND P6 HISTORY
@@ -854,7 +772,7 @@ module fb_sf_pipe
   end
 
   assign p5_write = p5_valid_q && ((|p5_write_q) || p5_plru_write_q);
-  assign p5_bank = p5_fields.bank;
+  assign p5_bank = p5_set_q[BankW:1];
 
   assign p5_victim_valid_o = p5_bi_valid_q;
   assign p5_victim_line_o = p5_bi_line_q;
@@ -870,24 +788,11 @@ module fb_sf_pipe
                            p4_op_q.way, p4_op_q.req.offset, p4_op_q.req.qos,
                            p4_op_q.req.atomic_op, p4_op_q.req.atomic_dword,
                            p4_op_q.snp.data_to_home, p4_op_q.snp.dirty,
-                           p4_op_q.snp.forwarded, p4_op_q.snp.count, hi_fields.row,
-                           hi_fields.parity, sweep_fields.row, sweep_fields.parity,
-                           lo_fields.row, lo_fields.parity, p5_fields.row, p5_fields.parity};
+                           p4_op_q.snp.forwarded, p4_op_q.snp.count};
 
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {hi_ready_o, sweep_ready_o, lo_ready_o}
-  ));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !init_done |-> !(hi_ready_o || sweep_ready_o || lo_ready_o));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(hi_ready_o && !hi_valid_i) && !(sweep_ready_o && !sweep_valid_i) &&
-                   !(lo_ready_o && !lo_valid_i));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) p0_valid |-> (line_pipe(
       p0_op.req.line

@@ -1,0 +1,93 @@
+// Error event and performance events of one SF pipe, registered after P4.
+module fb_sf_report
+  import fb_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Operation in P4
+  input logic valid_i,
+  input set_t set_i,
+  input dir_entry_t [SfWays-1:0] entries_i,
+  input way_mask_t corrected_i,
+  input way_mask_t body_err_i,
+  input way_mask_t tag_err_i,
+  input logic lookup_hit_i,
+  input logic lookup_miss_i,
+  input logic replay_i,
+  input logic mig_grant_i,
+  input logic mig_decay_i,
+
+  output err_event_t err_o,
+  output perf_vec_t  perf_o
+);
+
+  err_event_t err;
+  perf_vec_t  perf;
+  err_event_t err_q;
+  perf_vec_t  perf_q;
+
+  // ERROR EVENT
+  // Where several ways have errors, the lowest way of the most severe kind is reported.
+  always_comb begin
+    err = '0;
+    err.set = set_i;
+    if (valid_i) begin
+      for (int way = SfWays - 1; way >= 0; way--) begin
+        if (corrected_i[way]) begin
+          err.valid = 1'b1;
+          err.code  = ERR_ECC_CORRECTED;
+          err.way   = way_t'(way);
+          err.line  = {entries_i[way].tag.tag, set_i};
+        end
+      end
+      for (int way = SfWays - 1; way >= 0; way--) begin
+        if (body_err_i[way]) begin
+          err.valid = 1'b1;
+          err.code  = ERR_ECC_BODY_UNCORR;
+          err.irq   = 1'b1;
+          err.way   = way_t'(way);
+          err.line  = {entries_i[way].tag.tag, set_i};
+        end
+      end
+      for (int way = SfWays - 1; way >= 0; way--) begin
+        if (tag_err_i[way]) begin
+          err.valid = 1'b1;
+          err.code  = ERR_ECC_TAG_UNCORR;
+          err.fatal = 1'b1;
+          err.irq   = 1'b1;
+          err.way   = way_t'(way);
+          err.line  = '0;
+        end
+      end
+    end
+  end
+
+  // PERFORMANCE EVENTS
+  always_comb begin
+    perf = '0;
+    perf[PERF_SF_HIT] = lookup_hit_i;
+    perf[PERF_SF_MISS] = lookup_miss_i;
+    perf[PERF_REPLAY] = replay_i;
+    perf[PERF_MIG_GRANT] = mig_grant_i;
+    perf[PERF_MIG_DECAY] = mig_decay_i;
+    perf[PERF_ECC_CORRECTED] = valid_i && (|corrected_i);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q  <= '0;
+      perf_q <= '0;
+    end else begin
+      err_q  <= err;
+      perf_q <= perf;
+    end
+  end
+
+  assign err_o  = err_q;
+  assign perf_o = perf_q;
+
+  // ASSERTIONS
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i |-> (perf == '0));
+
+endmodule
