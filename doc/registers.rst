@@ -134,7 +134,7 @@ Access types:
      - ECC_CORRECTED
      - WC
      - 0
-     - Number of corrected directory errors, saturating at 0xFFFFFFFF.
+     - Number of corrected directory ways, saturating at 0xFFFFFFFF.
    * - 0x0A0
      - IRQ_STATUS
      - W1C
@@ -342,7 +342,10 @@ that arrives in the cycle of that write is logged.
      - AXI_WRITE
      - BRESP error on a memory write.
 
-ECC_CORRECTED counts every event with code 5, whether or not it was logged.
+ECC_CORRECTED counts corrected directory ways, whether or not an event for
+them was logged. An SF pipe operation raises at most one error event, for the
+lowest way with its most severe error, and adds the number of ways it corrected
+to ECC_CORRECTED and to PERF15.
 
 Interrupts
 ~~~~~~~~~~
@@ -372,8 +375,9 @@ Performance counters
 ~~~~~~~~~~~~~~~~~~~~
 
 PERFn is at offset 0x100 + 4n. Each counter is 32 bits and wraps. In every
-cycle it adds the number of units that report its event in that cycle, and a
-write to it clears it (an event in the same cycle starts the new count).
+cycle it adds the number of units that report its event in that cycle (PERF15
+adds the number of corrected ways), and a write to it clears it (an event in the
+same cycle starts the new count).
 
 .. list-table::
    :header-rows: 1
@@ -429,4 +433,4 @@ write to it clears it (an event in the same cycle starts the new count).
      - Far atomics.
    * - 15
      - ECC_CORRECTED
-     - Corrected directory errors.
+     - Corrected directory ways.

@@ -39,6 +39,7 @@ module fb_cfg
   // Errors, counters, interrupt
   input  err_event_t [NumErrSources-1:0] err_i,
   input  perf_vec_t [NumErrSources-1:0] perf_i,
+  input  logic [NumPipes-1:0][WayW:0] ecc_corrected_i,  // corrected SF ways per pipe
   output logic irq_o
 );
 
@@ -498,7 +499,7 @@ module fb_cfg
   logic [NumErrSources-1:0] err_valid;
   logic [NumErrSources-1:0] err_first_onehot;
   logic [PerfSumW-1:0] err_count;
-  logic [PerfSumW-1:0] ecc_events;
+  logic [WayW+1:0] ecc_events;
   logic err_irq_event;
   err_event_t err_first;
   logic err_clear;
@@ -508,20 +509,27 @@ module fb_cfg
 
   always_comb begin
     err_count     = '0;
-    ecc_events    = '0;
     err_irq_event = 1'b0;
     err_first     = '0;
     for (int s = 0; s < NumErrSources; s++) begin
       err_valid[s] = err_i[s].valid;
       err_count    = err_count + PerfSumW'(err_i[s].valid);
-      ecc_events   = ecc_events + PerfSumW'(err_i[s].valid && err_i[s].code == ERR_ECC_CORRECTED);
       if (err_i[s].valid && err_i[s].irq) err_irq_event = 1'b1;
     end
     err_first_onehot = err_valid & ~(err_valid - 1'b1);
+    ecc_events = '0;
+    for (int p = 0; p < NumPipes; p++) begin
+      ecc_events = ecc_events + (WayW + 2)'(ecc_corrected_i[p]);
+    end
     for (int s = 0; s < NumErrSources; s++) begin
       if (err_first_onehot[s]) err_first = err_i[s];
     end
   end
+
+  // ECC_CORRECTED counts corrected ways, which the pipes report apart from their error events
+  logic [ApbDataW:0] ecc_count_sum;
+
+  assign ecc_count_sum = {1'b0, ecc_count_q} + (ApbDataW + 1)'(ecc_events);
 
   assign err_clear    = write_to(reg_write, paddr_i, RegErrStatus) && pstrb_i[0] && pwdata_i[0];
   assign log_free     = !err_valid_q || err_clear;
@@ -571,8 +579,8 @@ module fb_cfg
 
       if (write_to(reg_write, paddr_i, RegEccCorrected)) begin
         ecc_count_q <= ApbDataW'(ecc_events);
-      end else if (ecc_count_q != '1) begin
-        ecc_count_q <= ecc_count_q + ApbDataW'(ecc_events);
+      end else begin
+        ecc_count_q <= ecc_count_sum[ApbDataW] ? '1 : ecc_count_sum[ApbDataW-1:0];
       end
 
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
@@ -595,14 +603,18 @@ module fb_cfg
   // ==========================================================================
 
   logic [NumPerfEvents-1:0][PerfSumW-1:0] perf_add;
+  logic [NumPerfEvents-1:0][ApbDataW-1:0] perf_step;
 
+  // ECC_CORRECTED counts ways, as its register does, and not the pipes' event bits
   always_comb begin
     for (int e = 0; e < NumPerfEvents; e++) begin
       perf_add[e] = '0;
       for (int s = 0; s < NumErrSources; s++) begin
         perf_add[e] = perf_add[e] + PerfSumW'(perf_i[s][e]);
       end
+      perf_step[e] = ApbDataW'(perf_add[e]);
     end
+    perf_step[PERF_ECC_CORRECTED] = ApbDataW'(ecc_events);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -611,9 +623,9 @@ module fb_cfg
     end else begin
       for (int e = 0; e < NumPerfEvents; e++) begin
         if (write_to(reg_write, paddr_i, RegPerfBase + reg_addr_t'(4 * e))) begin
-          perf_count_q[e] <= ApbDataW'(perf_add[e]);
+          perf_count_q[e] <= perf_step[e];
         end else begin
-          perf_count_q[e] <= perf_count_q[e] + ApbDataW'(perf_add[e]);
+          perf_count_q[e] <= perf_count_q[e] + perf_step[e];
         end
       end
     end

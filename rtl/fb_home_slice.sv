@@ -120,6 +120,7 @@ module fb_home_slice
   agent_mask_t agent_busy;
   err_event_t [NumErrSources-1:0] err;
   perf_vec_t [NumErrSources-1:0] perf;
+  logic [NumPipes-1:0][WayW:0] ecc_corrected;
 
   // SF initialization
   logic [NumPipes-1:0] pipe_init_done;
@@ -288,6 +289,7 @@ module fb_home_slice
     .way_power_good_i (way_power_good_i),
     .err_i            (err),
     .perf_i           (perf),
+    .ecc_corrected_i  (ecc_corrected),
     .irq_o            (irq_o)
   );
 
@@ -442,7 +444,8 @@ module fb_home_slice
       .mon_update_valid_o      (mon_update_valid[pipe]),
       .mon_update_o            (mon_update[pipe]),
       .err_o                   (pipe_err[pipe]),
-      .perf_o                  (pipe_perf[pipe])
+      .perf_o                  (pipe_perf[pipe]),
+      .ecc_corrected_o         (ecc_corrected[pipe])
     );
   end
 

@@ -58,7 +58,8 @@ module fb_sf_pipe
   output mon_update_t mon_update_o,
 
   output err_event_t err_o,
-  output perf_vec_t  perf_o
+  output perf_vec_t perf_o,
+  output logic [WayW:0] ecc_corrected_o  // ways corrected by the op that left P4
 );
 
   typedef logic [BankW-1:0] bank_t;
@@ -717,21 +718,22 @@ module fb_sf_pipe
   // ==========================================================================
 
   fb_sf_report u_report (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .valid_i      (p4_valid_q),
-    .set_i        (p4_set_q),
-    .entries_i    (p4_entries_q),
-    .corrected_i  (p4_corrected_q),
-    .body_err_i   (p4_body_err_q),
-    .tag_err_i    (p4_tag_err_q),
-    .lookup_hit_i (act && (p4_op_q.kind == PIPE_LOOKUP) && hit),
-    .lookup_miss_i(act && (p4_op_q.kind == PIPE_LOOKUP) && !hit),
-    .replay_i     (tracker_op && (replay != REPLAY_NONE)),
-    .mig_grant_i  (act && dec_mig_grant),
-    .mig_decay_i  (act && dec_mig_decay),
-    .err_o        (err_o),
-    .perf_o       (perf_o)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .valid_i        (p4_valid_q),
+    .set_i          (p4_set_q),
+    .entries_i      (p4_entries_q),
+    .corrected_i    (p4_corrected_q),
+    .body_err_i     (p4_body_err_q),
+    .tag_err_i      (p4_tag_err_q),
+    .lookup_hit_i   (act && (p4_op_q.kind == PIPE_LOOKUP) && hit),
+    .lookup_miss_i  (act && (p4_op_q.kind == PIPE_LOOKUP) && !hit),
+    .replay_i       (tracker_op && (replay != REPLAY_NONE)),
+    .mig_grant_i    (act && dec_mig_grant),
+    .mig_decay_i    (act && dec_mig_decay),
+    .err_o          (err_o),
+    .perf_o         (perf_o),
+    .ecc_corrected_o(ecc_corrected_o)
   );
 
   // ==========================================================================

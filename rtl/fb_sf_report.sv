@@ -19,13 +19,16 @@ module fb_sf_report
   input logic mig_decay_i,
 
   output err_event_t err_o,
-  output perf_vec_t  perf_o
+  output perf_vec_t perf_o,
+  output logic [WayW:0] ecc_corrected_o  // ways corrected, for ECC_CORRECTED and its counter
 );
 
   err_event_t err;
-  perf_vec_t  perf;
+  perf_vec_t perf;
+  logic [WayW:0] corrected_count;
   err_event_t err_q;
-  perf_vec_t  perf_q;
+  perf_vec_t perf_q;
+  logic [WayW:0] corrected_count_q;
 
   // ERROR EVENT
   // Where several ways have errors, the lowest way of the most severe kind is reported.
@@ -74,20 +77,38 @@ module fb_sf_report
     perf[PERF_ECC_CORRECTED] = valid_i && (|corrected_i);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q  <= '0;
-      perf_q <= '0;
-    end else begin
-      err_q  <= err;
-      perf_q <= perf;
+  // CORRECTED WAYS
+  // One lookup can correct every way of its set, and each corrected way counts once.
+  always_comb begin
+    corrected_count = '0;
+    for (int way = 0; way < SfWays; way++) begin
+      corrected_count = corrected_count + (WayW + 1)'(corrected_i[way]);
+    end
+    if (!valid_i) begin
+      corrected_count = '0;
     end
   end
 
-  assign err_o  = err_q;
-  assign perf_o = perf_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q             <= '0;
+      perf_q            <= '0;
+      corrected_count_q <= '0;
+    end else begin
+      err_q             <= err;
+      perf_q            <= perf;
+      corrected_count_q <= corrected_count;
+    end
+  end
+
+  assign err_o           = err_q;
+  assign perf_o          = perf_q;
+  assign ecc_corrected_o = corrected_count_q;
 
   // ASSERTIONS
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_i |-> (perf == '0));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   perf[PERF_ECC_CORRECTED] == (corrected_count != '0));
 
 endmodule

@@ -57,6 +57,7 @@ module tb_sf_pipe;
   mon_update_t mon_update_o;
   err_event_t err_o;
   perf_vec_t perf_o;
+  logic [WayW:0] ecc_corrected_o;
 
   // Tracker busy mask, one cycle behind the results as from a registered tracker
   way_mask_t busy_by_set[SfSets] = '{default: '0};
@@ -109,7 +110,8 @@ module tb_sf_pipe;
     .mon_update_valid_o(mon_update_valid_o),
     .mon_update_o(mon_update_o),
     .err_o(err_o),
-    .perf_o(perf_o)
+    .perf_o(perf_o),
+    .ecc_corrected_o(ecc_corrected_o)
   );
 
   // TRANSACTIONS
