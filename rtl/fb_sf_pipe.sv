@@ -127,7 +127,7 @@ module fb_sf_pipe
   way_mask_t p4_body_err_q;
   way_mask_t p4_live_q;
   way_mask_t p4_hit_q;
-  way_mask_t p4_invalid_q;
+  way_mask_t p4_invalid_q;  // victim candidates
   way_mask_t p4_unique_q;
   way_mask_t p4_other_q;
   way_mask_t p4_blocked_q;
@@ -364,11 +364,15 @@ module fb_sf_pipe
   logic p3_same4;
   way_mask_t p3_ahead_touch;
   way_mask_t p3_ahead_change;
+  way_mask_t p3_blocked;
   way_mask_t p3_rehit;
 
   assign p3_same4 = p4_valid_q && (p4_set_q == p3_set_q);
   assign p3_ahead_touch = p3_same4 ? p4_touch : '0;
   assign p3_ahead_change = p3_same4 ? p4_change : '0;
+
+  // Victim candidates leave out busy ways and every way an older operation on the set touched
+  assign p3_blocked = p3_busy_q | p3_held_q | p3_ahead_touch;
 
   // Ways that the operation one cycle ahead rewrites are compared again on its result.
   always_comb begin
@@ -393,10 +397,10 @@ module fb_sf_pipe
     p4_set_q     <= p3_set_q;
     p4_live_q    <= p3_live_q;
     p4_hit_q     <= p3_rehit;
-    p4_invalid_q <= p3_invalid & ~p3_ahead_touch;
-    p4_unique_q  <= p3_unique & ~p3_ahead_touch;
-    p4_other_q   <= p3_other & ~p3_ahead_touch;
-    p4_blocked_q <= p3_busy_q | p3_held_q | p3_ahead_touch;
+    p4_invalid_q <= p3_invalid & ~p3_blocked;
+    p4_unique_q  <= p3_unique & ~p3_blocked;
+    p4_other_q   <= p3_other & ~p3_blocked;
+    p4_blocked_q <= p3_blocked;
     p4_lost_q    <= p3_lost_q || (p3_same4 && p4_bi_valid && (p4_bi_tag == p3_tag));
     if (p3_same4) begin
       p4_entries_q   <= p4_entries;
@@ -506,9 +510,9 @@ module fb_sf_pipe
   dir_entry_t victim_entry;
 
   fb_sf_victim u_victim (
-    .invalid_i     (p4_invalid_q & ~p4_blocked_q),
-    .unique_i      (p4_unique_q & ~p4_blocked_q),
-    .other_i       (p4_other_q & ~p4_blocked_q),
+    .invalid_i     (p4_invalid_q),
+    .unique_i      (p4_unique_q),
+    .other_i       (p4_other_q),
     .plru_i        (p4_plru_q),
     .found_o       (victim_found),
     .way_o         (victim_way),
