@@ -152,10 +152,11 @@ otherwise), and new lookups.
      - SRAM read, outputs registered.
    * - P2
      - SECDED decode of every tag and body codeword. Busy query to the tracker
-       (``busy_query_set_o``). P3-entry bypass.
+       (``busy_query_set_o``). Monitor query of a StoreExcl. P3-entry bypass.
    * - P3
-     - Tag compare against live ways, hit vector, candidate masks, monitor
-       query. P4-entry bypass.
+     - Tag compare against live ways, hit vector, victim candidate masks.
+       Monitor answer, with the P4 monitor updates of both pipes in this cycle
+       applied. P4-entry bypass.
    * - P4
      - Victim select, decision table with ``fb_sharer_enc`` and
        ``fb_migratory``, monitor update, result to the tracker, snoop job,
@@ -184,6 +185,10 @@ Stalls and bypasses are exactly these.
   The busy mask is queried at P2 and shows every tracker entry whose first pass
   ended at least one cycle earlier, so P5 and P6 cover the two operations it
   cannot yet show.
+* A StoreExcl asks its monitor at P2 and gets the answer at P3, as the monitor
+  stood after the updates of the P2 cycle. At P3 the pipe applies the P4 monitor
+  updates of both pipes in that cycle, pipe 0 first as in ``fb_atomic``, so the
+  answer registered into P4 is the monitor state at the check.
 * A lookup is replayed when its P3 hit way was victimized by the operation one
   cycle ahead, when every candidate way is busy or excluded, or when
   ``fb_backinv`` has no free entry for a needed victim. The tracker reissues a

@@ -443,6 +443,8 @@ module fb_home_slice
       .mon_armed_i             (mon_armed[pipe]),
       .mon_update_valid_o      (mon_update_valid[pipe]),
       .mon_update_o            (mon_update[pipe]),
+      .peer_mon_update_valid_i (mon_update_valid[NumPipes-1-pipe]),
+      .peer_mon_update_i       (mon_update[NumPipes-1-pipe]),
       .err_o                   (pipe_err[pipe]),
       .perf_o                  (pipe_perf[pipe]),
       .ecc_corrected_o         (ecc_corrected[pipe])

@@ -50,12 +50,14 @@ module fb_sf_pipe
   output logic sweep_result_complete_o,  // nothing left in the set
 
   // Exclusive monitors
-  output logic mon_query_valid_o,  // P3
+  output logic mon_query_valid_o,  // P2
   output agent_t mon_query_agent_o,
   output line_t mon_query_line_o,
-  input logic mon_armed_i,  // next cycle, at P4
+  input logic mon_armed_i,  // next cycle, at P3
   output logic mon_update_valid_o,  // P4
   output mon_update_t mon_update_o,
+  input logic peer_mon_update_valid_i,  // P4 update of the other pipe
+  input mon_update_t peer_mon_update_i,
 
   output err_event_t err_o,
   output perf_vec_t perf_o,
@@ -67,6 +69,29 @@ module fb_sf_pipe
 
   function automatic logic is_tracker_op(pipe_kind_e kind);
     return (kind == PIPE_LOOKUP) || (kind == PIPE_COMPLETE) || (kind == PIPE_BI_RETIRE);
+  endfunction
+
+  // Monitor of one agent on one line after a monitor update
+  function automatic logic armed_after(logic armed, agent_t agent, line_t line, logic valid,
+                                       mon_update_t update);
+    logic result;
+    result = armed;
+    if (valid) begin
+      unique case (update.kind)
+        MON_ARM: begin
+          if (update.agent == agent) result = (update.line == line);
+        end
+        MON_CLEAR_LINE: begin
+          if ((update.agent != agent) && (update.line == line)) result = 1'b0;
+        end
+        MON_CLEAR_AGENT: begin
+          if (update.agent == agent) result = 1'b0;
+        end
+        default: begin
+        end
+      endcase
+    end
+    return result;
   endfunction
 
   // ==========================================================================
@@ -127,6 +152,7 @@ module fb_sf_pipe
   way_mask_t p4_body_err_q;
   way_mask_t p4_live_q;
   way_mask_t p4_hit_q;
+  logic p4_armed_q;  // requester's monitor armed on the line
   way_mask_t p4_invalid_q;  // victim candidates
   way_mask_t p4_unique_q;
   way_mask_t p4_other_q;
@@ -259,6 +285,11 @@ module fb_sf_pipe
 
   assign busy_query_set_o = p2_set_q;
 
+  assign mon_query_valid_o = p2_valid_q && (p2_op_q.kind == PIPE_LOOKUP) &&
+                             (p2_op_q.req.opcode == REQ_STORE_EXCL);
+  assign mon_query_agent_o = p2_op_q.req.src;
+  assign mon_query_line_o = p2_op_q.req.line;
+
   // ==========================================================================
   // P3 ENTRY BYPASS
   // ==========================================================================
@@ -352,10 +383,30 @@ module fb_sf_pipe
     end
   end
 
-  assign mon_query_valid_o = p3_valid_q && (p3_op_q.kind == PIPE_LOOKUP) &&
-                             (p3_op_q.req.opcode == REQ_STORE_EXCL);
-  assign mon_query_agent_o = p3_op_q.req.src;
-  assign mon_query_line_o = p3_op_q.req.line;
+  // ==========================================================================
+  // P3 MONITOR ANSWER
+  // ==========================================================================
+
+  // The monitor answers the P2 query at P3 with its state from before this cycle. The P4
+  // updates of both pipes in this cycle are applied here, pipe 0 first, as the monitor applies
+  // them, so P4 sees the same answer as a query made at P3.
+  logic p3_armed;
+
+  always_comb begin
+    agent_t agent;
+    line_t  line;
+    agent    = p3_op_q.req.src;
+    line     = p3_op_q.req.line;
+    p3_armed = mon_armed_i;
+    if (PipeIndex == 0) begin
+      p3_armed = armed_after(p3_armed, agent, line, mon_update_valid_o, mon_update_o);
+      p3_armed = armed_after(p3_armed, agent, line, peer_mon_update_valid_i, peer_mon_update_i);
+    end else begin
+      p3_armed = armed_after(p3_armed, agent, line, peer_mon_update_valid_i, peer_mon_update_i);
+      p3_armed = armed_after(p3_armed, agent, line, mon_update_valid_o, mon_update_o);
+    end
+    p3_armed = p3_armed && cfg_i.agent_online[agent];
+  end
 
   // ==========================================================================
   // P4 ENTRY BYPASS
@@ -397,6 +448,7 @@ module fb_sf_pipe
     p4_set_q     <= p3_set_q;
     p4_live_q    <= p3_live_q;
     p4_hit_q     <= p3_rehit;
+    p4_armed_q   <= p3_armed;
     p4_invalid_q <= p3_invalid & ~p3_blocked;
     p4_unique_q  <= p3_unique & ~p3_blocked;
     p4_other_q   <= p3_other & ~p3_blocked;
@@ -476,7 +528,7 @@ module fb_sf_pipe
     .hit_i                (hit),
     .entry_i              (hit_entry),
     .tag_lost_i           (p4_tag_lost),
-    .mon_armed_i          (mon_armed_i),
+    .mon_armed_i          (p4_armed_q),
     .migratory_enable_i   (cfg_i.migratory_enable),
     .migratory_threshold_i(cfg_i.migratory_threshold),
     .write_o              (dec_write),
@@ -789,7 +841,7 @@ module fb_sf_pipe
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_i.way_enable, cfg_i.agent_online, cfg_i.class_reserve,
+  assign unused_inputs = ^{cfg_i.way_enable, cfg_i.class_reserve,
                            cfg_i.speculation_enable,
                            p4_op_q.way, p4_op_q.req.offset, p4_op_q.req.qos,
                            p4_op_q.req.atomic_op, p4_op_q.req.atomic_dword,

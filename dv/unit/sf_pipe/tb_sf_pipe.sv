@@ -55,6 +55,8 @@ module tb_sf_pipe;
   logic mon_armed_i = 1'b0;
   logic mon_update_valid_o;
   mon_update_t mon_update_o;
+  logic peer_mon_update_valid_i = 1'b0;
+  mon_update_t peer_mon_update_i = '0;
   err_event_t err_o;
   perf_vec_t perf_o;
   logic [WayW:0] ecc_corrected_o;
@@ -109,6 +111,8 @@ module tb_sf_pipe;
     .mon_armed_i(mon_armed_i),
     .mon_update_valid_o(mon_update_valid_o),
     .mon_update_o(mon_update_o),
+    .peer_mon_update_valid_i(peer_mon_update_valid_i),
+    .peer_mon_update_i(peer_mon_update_i),
     .err_o(err_o),
     .perf_o(perf_o),
     .ecc_corrected_o(ecc_corrected_o)
@@ -136,7 +140,7 @@ module tb_sf_pipe;
     logic holds_way;
     way_t way;
     logic victimized;  // an older op took its line as a victim while it was in the pipe
-    logic armed;  // monitor answer given to its P3 query
+    logic armed;  // monitor state that its P4 decision must see
     snp_summary_t summary;
   endclass
 
@@ -204,6 +208,7 @@ module tb_sf_pipe;
   int unsigned seen_forward = 0;
   int unsigned seen_mig_grant = 0;
   int unsigned seen_same_set[int unsigned];
+  int unsigned seen_monitor_bypass = 0;  // answer changed by an update while the StoreExcl was at P3
 
   // Sampled at the clock edge, before the DUT updates
   logic s_hi_accept;
@@ -221,6 +226,8 @@ module tb_sf_pipe;
   line_t s_p5_line;
   logic s_mon_update_valid;
   mon_update_t s_mon_update;
+  logic s_peer_mon_valid;
+  mon_update_t s_peer_mon;
   err_event_t s_err;
   logic s_sweep_outputs;
   logic s_sweep_accept;
@@ -875,6 +882,8 @@ module tb_sf_pipe;
     s_p5_line = p5_victim_line_o;
     s_mon_update_valid = mon_update_valid_o;
     s_mon_update = mon_update_o;
+    s_peer_mon_valid = peer_mon_update_valid_i;
+    s_peer_mon = peer_mon_update_i;
     s_mon_query_valid = mon_query_valid_o;
     s_mon_query_agent = mon_query_agent_o;
     s_mon_query_line = mon_query_line_o;
@@ -1091,34 +1100,66 @@ module tb_sf_pipe;
     end
   endfunction
 
-  // Updates at P4 take effect for the next answer, and a query at P3 is answered in the next cycle
-  function automatic void monitor_step();
-    if (s_mon_update_valid) begin
-      for (int agent = 0; agent < NumAgents; agent++) begin
-        case (s_mon_update.kind)
-          MON_ARM:
-          if (agent == s_mon_update.agent) begin
-            monitor_valid[agent] = 1'b1;
-            monitor_line[agent]  = s_mon_update.line;
-          end
-          MON_CLEAR_LINE:
-          if (agent != s_mon_update.agent && monitor_line[agent] == s_mon_update.line) begin
-            monitor_valid[agent] = 1'b0;
-          end
-          MON_CLEAR_AGENT: if (agent == s_mon_update.agent) monitor_valid[agent] = 1'b0;
-          default: ;
-        endcase
-      end
+  // Updates at P4 take effect for the next answer, the other pipe's first because it is pipe 0.
+  // A query at P2 is answered in the next cycle, and the answer used at P4 also covers the
+  // updates made while the op was at P3.
+  function automatic void monitor_update(mon_update_t update);
+    for (int agent = 0; agent < NumAgents; agent++) begin
+      case (update.kind)
+        MON_ARM:
+        if (agent == update.agent) begin
+          monitor_valid[agent] = 1'b1;
+          monitor_line[agent]  = update.line;
+        end
+        MON_CLEAR_LINE:
+        if (agent != update.agent && monitor_line[agent] == update.line) begin
+          monitor_valid[agent] = 1'b0;
+        end
+        MON_CLEAR_AGENT: if (agent == update.agent) monitor_valid[agent] = 1'b0;
+        default: ;
+      endcase
     end
+  endfunction
+
+  function automatic void monitor_step();
+    if (s_peer_mon_valid) monitor_update(s_peer_mon);
+    if (s_mon_update_valid) monitor_update(s_mon_update);
     foreach (flight[index]) begin
-      if (flight[index].accepted + 3 == cycle && flight[index].kind == PIPE_LOOKUP &&
-          flight[index].txn.req.opcode == REQ_STORE_EXCL) begin
-        txn_c txn = flight[index].txn;
+      txn_c txn = flight[index].txn;
+      if (flight[index].kind != PIPE_LOOKUP || txn.req.opcode != REQ_STORE_EXCL) continue;
+      if (flight[index].accepted + 2 == cycle) begin
         if (!s_mon_query_valid || s_mon_query_agent != txn.req.src || s_mon_query_line != txn.req.line) begin
-          fail($sformatf("slot %0d StoreExcl did not query its monitor at P3", txn.slot));
+          fail($sformatf("slot %0d StoreExcl did not query its monitor at P2", txn.slot));
         end
         txn.armed = monitor_armed(txn.req.src, txn.req.line);
       end
+      if (flight[index].accepted + 3 == cycle) begin
+        if (txn.armed != monitor_armed(txn.req.src, txn.req.line)) seen_monitor_bypass++;
+        txn.armed = monitor_armed(txn.req.src, txn.req.line);
+      end
+    end
+  endfunction
+
+  // The other pipe moves a monitor to one of its own lines now and then, often that of a
+  // StoreExcl that is about to enter P3
+  function automatic void drive_peer_monitor();
+    set_t set = set_t'($urandom_range(SfSets - 1));
+    agent_t agent = random_agent();
+    logic aimed = 1'b0;
+    foreach (flight[index]) begin
+      if (flight[index].accepted + 2 == cycle && flight[index].kind == PIPE_LOOKUP &&
+          flight[index].txn.req.opcode == REQ_STORE_EXCL && $urandom_range(99) < 40) begin
+        agent = flight[index].txn.req.src;
+        aimed = 1'b1;
+      end
+    end
+    peer_mon_update_valid_i = all_requests && (aimed || $urandom_range(99) < 3);
+    peer_mon_update_i = '0;
+    if (peer_mon_update_valid_i) begin
+      set[0] = ~PipeIndex[0];
+      peer_mon_update_i.kind = ($urandom_range(3) == 0) ? MON_CLEAR_AGENT : MON_ARM;
+      peer_mon_update_i.agent = agent;
+      peer_mon_update_i.line = make_line(tag_t'($urandom_range(15)), set);
     end
   endfunction
 
@@ -1136,6 +1177,7 @@ module tb_sf_pipe;
     lo_op_i = lo_valid_i ? op_of(lo_shown) : '0;
     bi_free_i = (bi_used < BiEntries) && !bi_squeeze;
     mon_armed_i = s_mon_query_valid ? monitor_armed(s_mon_query_agent, s_mon_query_line) : 1'($urandom);
+    drive_peer_monitor();
   endfunction
 
   // SEQUENCES
@@ -1360,16 +1402,34 @@ module tb_sf_pipe;
     if (!seen_replays.exists(REPLAY_ALL_BUSY)) fail("no all-busy replay");
   endtask
 
+  // A StoreExcl one cycle behind a ReadExcl of the same agent on another line of the pipe, so the
+  // monitor moves while the StoreExcl is at P3
+  task automatic monitor_moves();
+    for (int round = 0; round < 8; round++) begin
+      line_t line = test_line(0, make_set(52 + round, round % BanksPerPipe));
+      line_t other = test_line(1, make_set(60 + round, (round + 1) % BanksPerPipe));
+      agent_t agent = agent_t'(round + 3);
+      serial(REQ_READ_EXCL, line, agent);
+      drain();
+      void'(new_txn(REQ_READ_EXCL, other, agent));
+      void'(new_txn(REQ_STORE_EXCL, line, agent));
+      drain();
+    end
+  endtask
+
   // Every request type the decision table serves without exclusive monitors armed
   task automatic test_requests();
     set_t sets[$];
     sets.push_back(make_set(50, 1));
     sets.push_back(make_set(50, 2));
     sets.push_back(make_set(51, 1));
+    monitor_moves();
+    if (seen_monitor_bypass == 0) fail("no StoreExcl saw its monitor move at P3");
     all_requests = 1'b1;
     random_traffic(sets, SfWays + SfWays / 2, 4000);
     drain();
     audit();
+    $display("%0d StoreExcl answers changed by an update made at their P3", seen_monitor_bypass);
   endtask
 
   // A disabled way that holds garbage and copies of live entries must raise nothing and never hit
