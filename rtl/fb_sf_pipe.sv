@@ -871,4 +871,13 @@ module fb_sf_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    p4_valid_q |-> !(|(p4_write & ~(p4_live_q | sweep_change))));
 
+  // COVER POINTS
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_ALL_BUSY));
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_NO_BI));
+
+  // uncorrectable body error in a way that a transaction holds
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  p4_valid_q && (|(p4_body_err_q & p4_blocked_q)));
+
 endmodule
