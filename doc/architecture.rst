@@ -158,12 +158,14 @@ otherwise), and new lookups.
        Monitor answer, with the P4 monitor updates of both pipes in this cycle
        applied. P4-entry bypass.
    * - P4
-     - Victim select, decision table with ``fb_sharer_enc`` and
-       ``fb_migratory``, monitor update, result to the tracker, snoop job,
-       victim to ``fb_backinv``, victim line to the tracker compare.
+     - Victim select from the candidate masks, decision table with
+       ``fb_sharer_enc`` and ``fb_migratory``, monitor update, result to the
+       tracker, snoop job. The back-invalidation request (victim, SA hit, sweep
+       removal or uncorrectable body) is chosen and registered.
    * - P5
      - Encode and write the changed ways and the PLRU state. Write back any way
-       that had a corrected error. Registered victim line for the admission
+       that had a corrected error. Back-invalidation request to ``fb_backinv``,
+       and its line to the tracker for the victim compare and the admission
        compare.
    * - P6
      - Write history, one cycle. Holds the P5 result for the bypass.
@@ -180,19 +182,24 @@ Stalls and bypasses are exactly these.
 * The P4-entry bypass is a mux in front of the P4 register, acting while the
   operation is in P3. It takes the result of the operation one cycle ahead
   (then in P4) when that operation is on the same set.
-* Victim candidates exclude every way that an older operation on the same set
-  in P5 or P6 hits, allocates or victimizes, and every way in the busy mask.
-  The busy mask is queried at P2 and shows every tracker entry whose first pass
-  ended at least one cycle earlier, so P5 and P6 cover the two operations it
-  cannot yet show.
+* The victim candidate masks are built at P3 and registered into P4. They leave
+  out every way in the busy mask and every way that an older operation on the
+  same set hits, allocates or victimizes: the operation one cycle ahead through
+  its P4 result (as in the P4-entry bypass), and the operations two to four
+  cycles ahead through the P3-entry bypass. The busy mask is queried at P2 and
+  shows every tracker entry whose first pass ended at least one cycle earlier,
+  so it covers the operations three and more cycles ahead.
 * A StoreExcl asks its monitor at P2 and gets the answer at P3, as the monitor
   stood after the updates of the P2 cycle. At P3 the pipe applies the P4 monitor
   updates of both pipes in that cycle, pipe 0 first as in ``fb_atomic``, so the
   answer registered into P4 is the monitor state at the check.
-* A lookup is replayed when its P3 hit way was victimized by the operation one
-  cycle ahead, when every candidate way is busy or excluded, or when
-  ``fb_backinv`` has no free entry for a needed victim. The tracker reissues a
-  replay on the high-priority port once the cause clears.
+* A lookup is replayed when its line was victimized by an operation one to four
+  cycles ahead, when its line has a valid back-invalidation entry at P2, when
+  every candidate way is busy or excluded, or when ``fb_backinv`` has no free
+  entry for a needed victim. The free signal is read at P4 and the request
+  leaves P5 a cycle later, so the table counts as full while either pipe sends
+  a request from P5. The tracker reissues a replay on the high-priority port
+  once the cause clears.
 
 With these rules an operation sees every older write on its set: the
 operations one to four cycles ahead through the bypasses, the one five cycles
@@ -221,11 +228,17 @@ both pipes.
   release of that back-invalidation.
 * A line that matches nothing issues to its pipe in the next cycle and, if it
   reads data and speculation is on, queues a speculative read at once.
-* The victim line chosen at P4 is compared in the same cycle with every entry
-  that has not done its first pass, the request being admitted included. A match
-  waits for the back-invalidation, drops any speculative read data, and looks up
-  again. From the next cycle the victim is in the admission compare as a P5
-  victim and then as a back-invalidation entry.
+* A victim chosen at P4 in cycle t leaves P5 for ``fb_backinv`` in cycle t+1.
+  In t+1 its line is compared with every entry that has not done its first
+  pass, including an entry whose first-pass result arrives in t+1 and the
+  request being admitted in t+1. A match waits for the back-invalidation, drops
+  any speculative read data, and looks up again. In t+1 the line is also in the
+  admission compare as the P5 victim, and from t+2 as a back-invalidation
+  entry.
+* A request admitted in cycle t meets neither compare in t, so its lookup may
+  issue in t+1. The victim compare of t+1 marks its entry. The lookup cannot
+  read the set in t+1, because P5 writes that bank, and if it reaches P2 while
+  its line has a back-invalidation entry, it replays.
 
 A tracker entry and its data buffer slot live until the transaction is
 complete: every snoop response in, all data sent, the CompAck received where one

@@ -27,9 +27,9 @@ module fb_sf_pipe
   output pipe_result_t result_o,
   output set_t busy_query_set_o,  // P2 set, answered combinationally
   input way_mask_t busy_ways_i,
-  output logic victim_query_valid_o,  // P4 victim line for the tracker compare
+  output logic victim_query_valid_o,  // P5 back-invalidation line for the tracker compare
   output line_t victim_query_line_o,
-  output logic p5_victim_valid_o,
+  output logic p5_victim_valid_o,  // the same line for the admission compare
   output line_t p5_victim_line_o,
   output logic sweep_flag_valid_o,
   output way_mask_t sweep_flag_ways_o,  // busy ways with sweep work, in set sweep_passed_set_o
@@ -40,8 +40,11 @@ module fb_sf_pipe
   output logic snoop_job_valid_o,
   output snoop_job_t snoop_job_o,
   input logic bi_free_i,
-  output logic bi_req_valid_o,
+  input logic peer_bi_valid_i,  // the other pipe hands over a request in this cycle
+  output logic bi_req_valid_o,  // P5
   output backinv_req_t bi_req_o,
+  input logic [BiEntries-1:0] bi_line_valid_i,  // lines under back-invalidation
+  input line_t [BiEntries-1:0] bi_line_i,
 
   // Sweep progress to the sweep engine
   output logic sweep_result_valid_o,
@@ -167,6 +170,7 @@ module fb_sf_pipe
   logic p4_plru_write;
   logic p4_bi_valid;
   tag_t p4_bi_tag;
+  logic p4_bi_ok;
 
   // P5
   logic p5_valid_q;
@@ -177,8 +181,8 @@ module fb_sf_pipe
   way_mask_t p5_write_q;
   way_mask_t p5_touch_q;
   logic p5_plru_write_q;
-  logic p5_bi_valid_q;
-  line_t p5_bi_line_q;
+  logic p5_bi_valid;
+  line_t p5_bi_line;
   logic p5_write;
   bank_t p5_bank;
 
@@ -300,6 +304,7 @@ module fb_sf_pipe
   logic p2_lost4;
   logic p2_lost5;
   logic p2_lost6;
+  logic p2_under_bi;
   tag_t p2_tag;
 
   assign p2_tag   = line_tag(p2_op_q.req.line);
@@ -307,8 +312,18 @@ module fb_sf_pipe
   assign p2_same5 = p5_valid_q && (p5_set_q == p2_set_q);
   assign p2_same6 = p6_valid_q && (p6_set_q == p2_set_q);
   assign p2_lost4 = p2_same4 && p4_bi_valid && (p4_bi_tag == p2_tag);
-  assign p2_lost5 = p2_same5 && p5_bi_valid_q && (line_tag(p5_bi_line_q) == p2_tag);
+  assign p2_lost5 = p2_same5 && p5_bi_valid && (line_tag(p5_bi_line) == p2_tag);
   assign p2_lost6 = p2_same6 && p6_bi_valid_q && (p6_bi_tag_q == p2_tag);
+
+  // A lookup that reaches the pipe after its line left for a back-invalidation replays, because
+  // a tracker entry admitted in the cycle of the victim choice may already have issued it.
+  always_comb begin
+    p2_under_bi = 1'b0;
+    for (int entry = 0; entry < BiEntries; entry++) begin
+      p2_under_bi |= bi_line_valid_i[entry] && (bi_line_i[entry] == p2_op_q.req.line);
+    end
+    p2_under_bi = p2_under_bi && (p2_op_q.kind == PIPE_LOOKUP);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -326,7 +341,7 @@ module fb_sf_pipe
     p3_busy_q <= busy_ways_i;
     p3_held_q <= (p2_same4 ? p4_touch : '0) | (p2_same5 ? p5_touch_q : '0) |
                  (p2_same6 ? p6_touch_q : '0);
-    p3_lost_q <= p2_lost4 || p2_lost5 || p2_lost6;
+    p3_lost_q <= p2_lost4 || p2_lost5 || p2_lost6 || p2_under_bi;
 
     // The youngest older operation on the set supplies the whole set, and it has
     // already corrected and reported what this read found.
@@ -559,7 +574,6 @@ module fb_sf_pipe
   logic victim_free;
   logic need_victim;
   way_mask_t victim_pick;
-  dir_entry_t victim_entry;
 
   fb_sf_victim u_victim (
     .invalid_i     (p4_invalid_q),
@@ -576,12 +590,6 @@ module fb_sf_pipe
     .plru_o        (p4_plru)
   );
 
-  always_comb begin
-    victim_entry = '0;
-    for (int unsigned way = 0; way < SfWays; way++) begin
-      victim_entry |= victim_pick[way] ? p4_entries_q[way] : '0;
-    end
-  end
   assign need_victim = dec_alloc && victim_found && !victim_free;
 
   // Sweep work
@@ -601,7 +609,7 @@ module fb_sf_pipe
     .entries_i     (p4_entries_q),
     .live_i        (p4_live_q),
     .blocked_i     (p4_blocked_q),
-    .bi_free_i     (bi_free_i),
+    .bi_free_i     (p4_bi_ok),
     .change_o      (sweep_change),
     .change_entry_o(sweep_entry),
     .done_o        (sweep_done),
@@ -612,6 +620,10 @@ module fb_sf_pipe
     .bi_req_o      (sweep_bi_req)
   );
 
+  // A request sent from P5 in this cycle, by this pipe or the other, may take the last free
+  // entry before the request chosen now leaves P5, so the table counts as full then.
+  assign p4_bi_ok = bi_free_i && !p5_bi_valid && !peer_bi_valid_i;
+
   // Replay
   always_comb begin
     replay = REPLAY_NONE;
@@ -619,7 +631,7 @@ module fb_sf_pipe
       replay = REPLAY_HIT_VICTIMIZED;
     end else if (dec_alloc && !victim_found) begin
       replay = REPLAY_ALL_BUSY;
-    end else if ((need_victim || dec_bi_hit) && !bi_free_i) begin
+    end else if ((need_victim || dec_bi_hit) && !p4_bi_ok) begin
       replay = REPLAY_NO_BI;
     end
   end
@@ -631,19 +643,11 @@ module fb_sf_pipe
   way_mask_t uncorr_ways;
   way_mask_t uncorr_pick;
   logic uncorr_bi;
-  tag_t uncorr_tag;
 
   assign uncorr_ways = p4_body_err_q & ~p4_blocked_q & ~p4_hit_q;
   assign uncorr_pick = uncorr_ways & ~(uncorr_ways - 1'b1);
-  assign uncorr_bi = p4_valid_q && (|uncorr_ways) && bi_free_i &&
+  assign uncorr_bi = p4_valid_q && (|uncorr_ways) && p4_bi_ok &&
                      !(act && (need_victim || dec_bi_hit)) && !(sweep_op && sweep_bi_valid);
-
-  always_comb begin
-    uncorr_tag = '0;
-    for (int unsigned way = 0; way < SfWays; way++) begin
-      uncorr_tag |= uncorr_pick[way] ? p4_entries_q[way].tag.tag : '0;
-    end
-  end
 
   // ==========================================================================
   // P4 SET UPDATE
@@ -689,39 +693,32 @@ module fb_sf_pipe
   assign p4_plru_write = p4_valid_q && ((p4_plru != p4_plru_q) ||
                                         (p4_tag_lost != p4_tag_lost_q) || p4_plru_fix_q);
 
-  // Back-invalidation, its content chosen ahead of the replay decision
-  always_comb begin
-    bi_req_o = sweep_bi_req;
-    if (tracker_op && need_victim) begin
-      bi_req_o = '0;
-      bi_req_o.line = {victim_entry.tag.tag, p4_set_q};
-      bi_req_o.reason = BI_VICTIM;
-      bi_req_o.state = victim_entry.tag.state;
-      bi_req_o.broadcast = (victim_entry.tag.state == DIR_SA);
-      bi_req_o.owner = victim_entry.body.owner;
-      bi_req_o.sharers = victim_entry.body.sharers;
-    end else if (tracker_op && dec_bi_hit) begin
-      bi_req_o = '0;
-      bi_req_o.line = p4_op_q.req.line;
-      bi_req_o.reason = BI_UNCORR;
-      bi_req_o.state = DIR_SA;
-      bi_req_o.broadcast = 1'b1;
-    end else if (!(sweep_op && sweep_bi_valid)) begin
-      bi_req_o = '0;
-      bi_req_o.line = {uncorr_tag, p4_set_q};
-      bi_req_o.reason = BI_UNCORR;
-      bi_req_o.state = DIR_SA;
-      bi_req_o.broadcast = 1'b1;
-    end
-  end
+  // Back-invalidation, sent from P5
+  fb_sf_bi_req u_bi_req (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .set_i          (p4_set_q),
+    .line_i         (p4_op_q.req.line),
+    .entries_i      (p4_entries_q),
+    .victim_valid_i (act && need_victim),
+    .victim_select_i(tracker_op && need_victim),
+    .victim_pick_i  (victim_pick),
+    .hit_valid_i    (act && dec_bi_hit),
+    .hit_select_i   (tracker_op && dec_bi_hit),
+    .sweep_valid_i  (sweep_op && sweep_bi_valid),
+    .sweep_req_i    (sweep_bi_req),
+    .uncorr_valid_i (uncorr_bi),
+    .uncorr_pick_i  (uncorr_pick),
+    .p4_valid_o     (p4_bi_valid),
+    .p4_tag_o       (p4_bi_tag),
+    .req_valid_o    (p5_bi_valid),
+    .req_o          (bi_req_o)
+  );
 
-  assign p4_bi_valid = (act && (need_victim || dec_bi_hit)) || (sweep_op && sweep_bi_valid) ||
-                       uncorr_bi;
-
-  assign p4_bi_tag = line_tag(bi_req_o.line);
-  assign bi_req_valid_o = p4_bi_valid;
-  assign victim_query_valid_o = p4_bi_valid;
-  assign victim_query_line_o = bi_req_o.line;
+  assign p5_bi_line = bi_req_o.line;
+  assign bi_req_valid_o = p5_bi_valid;
+  assign victim_query_valid_o = p5_bi_valid;
+  assign victim_query_line_o = p5_bi_line;
 
   // ==========================================================================
   // P4 ACTIONS
@@ -801,16 +798,14 @@ module fb_sf_pipe
       p5_valid_q      <= 1'b0;
       p5_write_q      <= '0;
       p5_plru_write_q <= 1'b0;
-      p5_bi_valid_q   <= 1'b0;
       p6_valid_q      <= 1'b0;
       p6_bi_valid_q   <= 1'b0;
     end else begin
       p5_valid_q      <= p4_valid_q;
       p5_write_q      <= p4_write;
       p5_plru_write_q <= p4_plru_write;
-      p5_bi_valid_q   <= p4_bi_valid;
       p6_valid_q      <= p5_valid_q;
-      p6_bi_valid_q   <= p5_bi_valid_q;
+      p6_bi_valid_q   <= p5_bi_valid;
     end
   end
 
@@ -820,20 +815,19 @@ module fb_sf_pipe
     p5_plru_q     <= p4_plru;
     p5_tag_lost_q <= p4_tag_lost;
     p5_touch_q    <= p4_touch;
-    p5_bi_line_q  <= bi_req_o.line;
     p6_set_q      <= p5_set_q;
     p6_entries_q  <= p5_entries_q;
     p6_plru_q     <= p5_plru_q;
     p6_tag_lost_q <= p5_tag_lost_q;
     p6_touch_q    <= p5_touch_q;
-    p6_bi_tag_q   <= line_tag(p5_bi_line_q);
+    p6_bi_tag_q   <= line_tag(p5_bi_line);
   end
 
   assign p5_write = p5_valid_q && ((|p5_write_q) || p5_plru_write_q);
   assign p5_bank = p5_set_q[BankW:1];
 
-  assign p5_victim_valid_o = p5_bi_valid_q;
-  assign p5_victim_line_o = p5_bi_line_q;
+  assign p5_victim_valid_o = p5_bi_valid;
+  assign p5_victim_line_o = p5_bi_line;
 
   // ==========================================================================
   // UNUSED
@@ -866,7 +860,7 @@ module fb_sf_pipe
                    (snoop_job_valid_o || mon_update_valid_o) |->
                    (result_valid_o && (result_o.replay == REPLAY_NONE)));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bi_req_valid_o |-> bi_free_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p4_bi_valid |-> p4_bi_ok);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    p4_valid_q |-> !(|(p4_write & ~(p4_live_q | sweep_change))));

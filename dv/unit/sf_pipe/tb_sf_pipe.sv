@@ -43,8 +43,11 @@ module tb_sf_pipe;
   logic snoop_job_valid_o;
   snoop_job_t snoop_job_o;
   logic bi_free_i = 1'b1;
+  logic peer_bi_valid_i = 1'b0;
   logic bi_req_valid_o;
   backinv_req_t bi_req_o;
+  logic [BiEntries-1:0] bi_line_valid_i = '0;
+  line_t [BiEntries-1:0] bi_line_i = '0;
   logic sweep_result_valid_o;
   set_t sweep_result_set_o;
   way_mask_t sweep_result_done_ways_o;
@@ -99,8 +102,11 @@ module tb_sf_pipe;
     .snoop_job_valid_o(snoop_job_valid_o),
     .snoop_job_o(snoop_job_o),
     .bi_free_i(bi_free_i),
+    .peer_bi_valid_i(peer_bi_valid_i),
     .bi_req_valid_o(bi_req_valid_o),
     .bi_req_o(bi_req_o),
+    .bi_line_valid_i(bi_line_valid_i),
+    .bi_line_i(bi_line_i),
     .sweep_result_valid_o(sweep_result_valid_o),
     .sweep_result_set_o(sweep_result_set_o),
     .sweep_result_done_ways_o(sweep_result_done_ways_o),
@@ -184,8 +190,13 @@ module tb_sf_pipe;
   longint unsigned bi_release_at[$];
   logic bi_squeeze = 1'b0;
 
-  logic expect_p5_victim = 1'b0;
-  line_t expect_p5_line;
+  // Back-invalidation request that the op now in P4 sends from P5 in the next cycle
+  logic expect_bi = 1'b0;
+  backinv_req_t expect_bi_req;
+  agent_mask_t expect_bi_holders;
+  int unsigned peer_bi_sent = 0;
+  int unsigned peer_bi_percent = 0;  // how often the other pipe sends a request it may send
+  logic peer_bi_legal = 1'b0;  // the other pipe saw a free entry and no request in the last cycle
 
   // Exclusive monitors, kept as fb_atomic keeps them from the pipe's updates
   logic monitor_valid[NumAgents];
@@ -220,6 +231,7 @@ module tb_sf_pipe;
   logic s_bi_valid;
   backinv_req_t s_bi;
   logic s_bi_free;
+  logic s_peer_bi_valid;
   logic s_victim_valid;
   line_t s_victim_line;
   logic s_p5_valid;
@@ -489,7 +501,6 @@ module tb_sf_pipe;
 
   // A victim line goes to back-invalidation, and a later transaction on it waits
   function automatic void start_backinv(line_t line);
-    bi_used++;
     if (bi_lines.exists(line)) fail($sformatf("line %h victimized twice", line));
     bi_lines[line] = 1;
     bi_release_line.push_back(line);
@@ -564,8 +575,8 @@ module tb_sf_pipe;
         if (!dir[set][way].valid) any_invalid = 1'b1;
       end
     end
-    if (s_snoop_valid || s_bi_valid || s_victim_valid || s_mon_update_valid) begin
-      fail($sformatf("replayed slot %0d also sent a snoop, victim or monitor update", txn.slot));
+    if (s_snoop_valid || s_mon_update_valid) begin
+      fail($sformatf("replayed slot %0d also sent a snoop or monitor update", txn.slot));
     end
     if (txn.kind != PIPE_LOOKUP)
       fail($sformatf("completion pass of slot %0d was replayed", txn.slot));
@@ -578,7 +589,8 @@ module tb_sf_pipe;
       REPLAY_ALL_BUSY:
       if (any_free) fail($sformatf("slot %0d replayed as all busy with a free way", txn.slot));
       REPLAY_NO_BI: begin
-        if (s_bi_free)
+        // A request leaving P5 in the same cycle, from either pipe, counts as taking an entry
+        if (s_bi_free && !s_bi_valid && !s_peer_bi_valid)
           fail($sformatf("slot %0d replayed for lack of a back-invalidation entry", txn.slot));
         if (any_invalid)
           fail($sformatf("slot %0d replayed for a victim while an invalid way was free", txn.slot));
@@ -757,55 +769,17 @@ module tb_sf_pipe;
       if (valid_victim) begin
         line_t victim_line = make_line(victim.tag, set);
         seen_victims++;
-        if (!s_bi_valid)
-          fail($sformatf(
-               "slot %0d replaced line %h without a back-invalidation", txn.slot, victim_line));
-        else begin
-          if (!s_bi_free) fail("victim sent while no back-invalidation entry was free");
-          if (s_bi.line != victim_line || s_bi.reason != BI_VICTIM || s_bi.state != victim.state) begin
-            fail($sformatf(
-                 "victim %h %s %s, expected %h %s",
-                 s_bi.line,
-                 s_bi.reason.name(),
-                 s_bi.state.name(),
-                 victim_line,
-                 victim.state.name()
-                 ));
-          end
-          if (victim.state inside {DIR_SD, DIR_UX} && s_bi.owner != victim.owner)
-            fail("victim owner");
-          if ((decode_sharers(
-                  s_bi.sharers
-              ) | (victim.state inside {DIR_SD, DIR_UX} ? agent_bit(
-                  s_bi.owner
-              ) : '0)) != holders(
-                  victim
-              )) begin
-            fail($sformatf(
-                 "victim holders %s, expected %s",
-                 mask_text(
-                     decode_sharers(s_bi.sharers)
-                 ),
-                 mask_text(
-                     holders(victim)
-                 )
-                 ));
-          end
-        end
-        if (!s_victim_valid || s_victim_line != victim_line)
-          fail("victim query to the tracker missing");
-        expect_p5_victim = 1'b1;
-        expect_p5_line   = victim_line;
-        start_backinv(victim_line);
-      end else if (s_bi_valid || s_victim_valid) begin
-        fail($sformatf("slot %0d sent a back-invalidation without a victim", txn.slot));
+        expect_bi = 1'b1;
+        expect_bi_req = '0;
+        expect_bi_req.line = victim_line;
+        expect_bi_req.reason = BI_VICTIM;
+        expect_bi_req.state = victim.state;
+        expect_bi_req.owner = victim.owner;
+        expect_bi_holders = holders(victim);
       end
       dir[set][chosen] = outcome.next;
       hold_way(txn, chosen);
     end else begin
-      if (s_bi_valid || s_victim_valid) begin
-        fail($sformatf("slot %0d sent a back-invalidation on a hit or no-allocate miss", txn.slot));
-      end
       if (hit) begin
         if (outcome.change) dir[set][way] = outcome.next;
         if (item.kind == PIPE_LOOKUP) hold_way(txn, way_t'(way));
@@ -876,6 +850,7 @@ module tb_sf_pipe;
     s_bi_valid = bi_req_valid_o;
     s_bi = bi_req_o;
     s_bi_free = bi_free_i;
+    s_peer_bi_valid = peer_bi_valid_i;
     s_victim_valid = victim_query_valid_o;
     s_victim_line = victim_query_line_o;
     s_p5_valid = p5_victim_valid_o;
@@ -950,11 +925,8 @@ module tb_sf_pipe;
       end
     end
 
-    // P4 outputs
-    if (s_p5_valid != expect_p5_victim || (s_p5_valid && s_p5_line != expect_p5_line)) begin
-      fail("registered P5 victim does not follow the P4 victim");
-    end
-    expect_p5_victim = 1'b0;
+    // P5 back-invalidation, then the P4 outputs
+    check_backinv();
     if (s_result_valid) begin
       if (flight.size() == 0) fail("result without an op in the pipe");
       else begin
@@ -964,8 +936,8 @@ module tb_sf_pipe;
     end else if (flight.size() != 0 && cycle > flight[0].accepted + Latency) begin
       fail($sformatf("no result for slot %0d", flight[0].txn.slot));
       void'(flight.pop_front());
-    end else if (s_snoop_valid || s_bi_valid || s_mon_update_valid) begin
-      fail("snoop job, victim or monitor update without a result");
+    end else if (s_snoop_valid || s_mon_update_valid) begin
+      fail("snoop job or monitor update without a result");
     end
     check_errors();
     monitor_step();
@@ -1010,6 +982,51 @@ module tb_sf_pipe;
     end
     last_accept_set.push_front(line_set(txn.req.line));
     if (last_accept_set.size() > 4) void'(last_accept_set.pop_back());
+  endfunction
+
+  // The P4 victim leaves P5 as the request, the victim query and the registered victim line
+  // together. Pipe 0, the other one, takes the first free entry when both send in one cycle.
+  function automatic void check_backinv();
+    int unsigned needed = (s_bi_valid ? 1 : 0) + (s_peer_bi_valid ? 1 : 0);
+    int unsigned free_before = BiEntries - bi_used;
+    if (s_bi_valid != expect_bi) begin
+      fail($sformatf("back-invalidation request %0b at P5, expected %0b", s_bi_valid, expect_bi));
+    end else if (expect_bi) begin
+      if (s_bi.line != expect_bi_req.line || s_bi.reason != expect_bi_req.reason ||
+          s_bi.state != expect_bi_req.state) begin
+        fail($sformatf("victim %h %s %s, expected %h %s", s_bi.line, s_bi.reason.name(),
+                       s_bi.state.name(), expect_bi_req.line, expect_bi_req.state.name()));
+      end
+      if (expect_bi_req.state inside {DIR_SD, DIR_UX} && s_bi.owner != expect_bi_req.owner)
+        fail("victim owner");
+      if ((decode_sharers(s_bi.sharers) |
+           (expect_bi_req.state inside {DIR_SD, DIR_UX} ? agent_bit(s_bi.owner) : '0)) !=
+          expect_bi_holders) begin
+        fail($sformatf("victim holders %s, expected %s", mask_text(decode_sharers(s_bi.sharers)),
+                       mask_text(expect_bi_holders)));
+      end
+    end
+    if (s_victim_valid != s_bi_valid || (s_bi_valid && s_victim_line != s_bi.line))
+      fail("victim query to the tracker does not follow the back-invalidation request");
+    if (s_p5_valid != s_bi_valid || (s_bi_valid && s_p5_line != s_bi.line))
+      fail("registered P5 victim does not follow the back-invalidation request");
+    if (BiEntries - bi_used < needed) begin
+      fail($sformatf("%0d back-invalidation requests with %0d entries free", needed,
+                     BiEntries - bi_used));
+    end
+    if (s_peer_bi_valid) begin
+      line_t line = make_line(tag_t'(32'h5000 + peer_bi_sent++), set_t'(PipeIndex ? 0 : 1));
+      bi_used++;
+      bi_lines[line] = 1;
+      bi_release_line.push_back(line);
+      bi_release_at.push_back(cycle + 4 + $urandom_range(40));
+    end
+    if (s_bi_valid) begin
+      bi_used++;
+      start_backinv(s_bi.line);
+    end
+    peer_bi_legal = (free_before >= 1) && !s_bi_valid && !s_peer_bi_valid;
+    expect_bi = 1'b0;
   endfunction
 
   function automatic void check_errors();
@@ -1175,7 +1192,14 @@ module tb_sf_pipe;
     hi_op_i = hi_valid_i ? op_of(hi_shown) : '0;
     lo_valid_i = (lo_shown != null);
     lo_op_i = lo_valid_i ? op_of(lo_shown) : '0;
-    bi_free_i = (bi_used < BiEntries) && !bi_squeeze;
+    // As pipe 1, this pipe is told an entry is free while two are, one for each pipe
+    bi_free_i = (BiEntries - bi_used >= 2) && !bi_squeeze;
+    peer_bi_valid_i = peer_bi_legal && ($urandom_range(99) < peer_bi_percent);
+    bi_line_valid_i = '0;
+    foreach (bi_release_line[index]) begin
+      bi_line_valid_i[index] = 1'b1;
+      bi_line_i[index] = bi_release_line[index];
+    end
     mon_armed_i = s_mon_query_valid ? monitor_armed(s_mon_query_agent, s_mon_query_line) : 1'($urandom);
     drive_peer_monitor();
   endfunction
@@ -1185,12 +1209,16 @@ module tb_sf_pipe;
     repeat (count) step();
   endtask
 
+  // The other pipe stops sending, so that its entries free as well
   task automatic drain();
+    int unsigned saved = peer_bi_percent;
+    peer_bi_percent = 0;
     while (active.size() != 0 || bi_used != 0) begin
       step();
-      if (cycle > max_cycles) return;
+      if (cycle > max_cycles) break;
     end
-    run_cycles(BusyWindow + 2);
+    if (cycle <= max_cycles) run_cycles(BusyWindow + 2);
+    peer_bi_percent = saved;
   endtask
 
   task automatic wait_phase(txn_c txn, txn_phase_e phase);
@@ -1382,6 +1410,78 @@ module tb_sf_pipe;
       drain();
     end
     if (seen_same_set.size() == 0) fail("no back-to-back same-set issue was seen");
+
+    // One invalid way and two misses one or two cycles apart: the younger must not take the way
+    // that the older one allocates
+    for (int round = 0; round < 16; round++) begin
+      set_t set = make_set(40 + round, round % BanksPerPipe);
+      int unsigned gap = 1 + round % 2;
+      int free_index = round % SfWays;
+      txn_c older;
+      for (int index = 0; index < SfWays; index++) begin
+        serial(REQ_READ_SHARED, test_line(index, set), agent_t'(1));
+      end
+      serial(REQ_EVICT_CLEAN, test_line(free_index, set), agent_t'(1));
+      drain();
+      older = new_txn(REQ_READ_SHARED, test_line(300 + round, set), agent_t'(3));
+      older.due = cycle;
+      run_cycles(gap);
+      void'(new_txn(REQ_READ_SHARED, test_line(400 + round, set), agent_t'(4)));
+      drain();
+    end
+  endtask
+
+  // Victims in back-to-back cycles against a nearly full back-invalidation table, with the
+  // other pipe sending in some rounds
+  task automatic test_bi_full();
+    set_t sets[2];
+    for (int round = 0; round < 24; round++) begin
+      int unsigned spare = 2 + round % 3;
+      sets[0] = make_set(70 + round, round % BanksPerPipe);
+      sets[1] = make_set(70 + round, (round + 1 + round / 8) % BanksPerPipe);
+      foreach (sets[index]) begin
+        for (int line = 0; line < SfWays; line++) begin
+          serial(REQ_READ_SHARED, test_line(100 * round + 20 * index + line, sets[index]), agent_t'(1));
+        end
+      end
+      drain();
+      while (BiEntries - bi_used > spare) begin
+        line_t line = make_line(tag_t'(32'h6000 + peer_bi_sent++), set_t'(PipeIndex ? 0 : 1));
+        bi_used++;
+        bi_lines[line] = 1;
+        bi_release_line.push_back(line);
+        bi_release_at.push_back(cycle + 30 + $urandom_range(30));
+      end
+      peer_bi_percent = (round % 2 == 0) ? 0 : 40;
+      foreach (sets[index]) begin
+        txn_c txn = new_txn(REQ_READ_UNIQUE, test_line(100 * round + 20 * index + 18, sets[index]),
+                            agent_t'(2));
+      end
+      drain();
+    end
+    peer_bi_percent = 5;
+    if (!seen_replays.exists(REPLAY_NO_BI)) fail("no replay for a full back-invalidation table");
+
+    // A lookup that reaches the pipe while its line is under back-invalidation, as one admitted
+    // in the cycle of the victim choice can, must replay
+    for (int round = 0; round < 8; round++) begin
+      set_t set = make_set(100 + round, round % BanksPerPipe);
+      line_t line = test_line(round, set);
+      txn_c txn;
+      if (round % 2 == 1) serial(REQ_READ_SHARED, line, agent_t'(5));
+      drain();
+      bi_used++;
+      bi_lines[line] = 1;
+      bi_release_line.push_back(line);
+      bi_release_at.push_back(cycle + 40);
+      txn = new_txn(REQ_READ_SHARED, line, agent_t'(6));
+      txn.phase = TXN_QUEUED;
+      txn.victimized = 1'b1;
+      lo_queue.push_back(txn);
+      drain();
+    end
+    if (!seen_replays.exists(REPLAY_HIT_VICTIMIZED))
+      fail("no replay for a lookup of a line under back-invalidation");
   endtask
 
   task automatic test_random();
@@ -1521,6 +1621,7 @@ module tb_sf_pipe;
     max_active = 40;
     issue_percent = 60;
     done_delay_max = 40;
+    peer_bi_percent = 5;
 
     cfg_i = cfg_default();
     way_live_i = '1;
@@ -1573,6 +1674,7 @@ module tb_sf_pipe;
       "sf_pipe_dead_way": test_dead_way();
       "sf_pipe_ecc": test_ecc();
       "sf_pipe_requests": test_requests();
+      "sf_pipe_bi_full": test_bi_full();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
