@@ -196,10 +196,12 @@ Stalls and bypasses are exactly these.
 * A lookup is replayed when its line was victimized by an operation one to four
   cycles ahead, when its line has a valid back-invalidation entry at P2, when
   every candidate way is busy or excluded, or when ``fb_backinv`` has no free
-  entry for a needed victim. The free signal is read at P4 and the request
-  leaves P5 a cycle later, so the table counts as full while either pipe sends
-  a request from P5. The tracker reissues a replay on the high-priority port
-  once the cause clears.
+  entry for a needed back-invalidation. The free count of ``fb_backinv`` is
+  read at P4 and the request leaves P5 a cycle later, so the requests that
+  both pipes send from P5 in that cycle count as taken. Pipe 0 needs one more
+  free entry than that, and pipe 1 two, because ``fb_backinv`` serves pipe 0
+  first when both send in one cycle. The tracker reissues a replay on the
+  high-priority port once the cause clears.
 
 With these rules an operation sees every older write on its set: the
 operations one to four cycles ahead through the bypasses, the one five cycles

@@ -7,7 +7,7 @@ module fb_backinv
   input  fb_cfg_t cfg_i,
 
   // Victims and sweep removals from the pipes
-  output logic [NumPipes-1:0] free_o,
+  output logic [BiW:0] free_count_o,  // the pipes count their own requests in flight against it
   input  logic [NumPipes-1:0] req_valid_i,
   input  backinv_req_t [NumPipes-1:0] req_i,
 
@@ -128,9 +128,12 @@ module fb_backinv
   assign first_free = lowest(free_mask);
   assign second_free = lowest(free_mask & ~first_free);
 
-  // Pipe 1 needs two free entries, so both pipes can hand over a victim in the same cycle
-  assign free_o[0] = |first_free;
-  assign free_o[1] = |second_free;
+  always_comb begin
+    free_count_o = '0;
+    for (int e = 0; e < BiEntries; e++) begin
+      free_count_o = free_count_o + (BiW + 1)'(free_mask[e]);
+    end
+  end
 
   assign alloc_mask[0] = req_valid_i[0] ? first_free : '0;
   assign alloc_mask[1] = !req_valid_i[1] ? '0 : req_valid_i[0] ? second_free : first_free;

@@ -164,7 +164,7 @@ module fb_home_slice
   way_mask_t [NumPipes-1:0] sweep_flag_ways;
   logic [NumPipes-1:0] sweep_passed_valid;
   set_t [NumPipes-1:0] sweep_passed_set;
-  logic [NumPipes-1:0] bi_free;
+  logic [BiW:0] bi_free_count;
   logic [NumPipes-1:0] bi_req_valid;
   backinv_req_t [NumPipes-1:0] bi_req;
   logic [NumPipes-1:0] sweep_result_valid;
@@ -430,7 +430,7 @@ module fb_home_slice
       .sweep_passed_set_o      (sweep_passed_set[pipe]),
       .snoop_job_valid_o       (job_valid[pipe]),
       .snoop_job_o             (job[pipe]),
-      .bi_free_i               (bi_free[pipe]),
+      .bi_free_count_i         (bi_free_count),
       .peer_bi_valid_i         (bi_req_valid[NumPipes-1-pipe]),
       .bi_req_valid_o          (bi_req_valid[pipe]),
       .bi_req_o                (bi_req[pipe]),
@@ -464,7 +464,7 @@ module fb_home_slice
     .clk_i                   (clk_i),
     .rst_ni                  (rst_n),
     .cfg_i                   (cfg),
-    .free_o                  (bi_free),
+    .free_count_o            (bi_free_count),
     .req_valid_i             (bi_req_valid),
     .req_i                   (bi_req),
     .line_valid_o            (bi_line_valid),

@@ -39,7 +39,7 @@ module fb_sf_pipe
   // Snoop jobs and back-invalidations
   output logic snoop_job_valid_o,
   output snoop_job_t snoop_job_o,
-  input logic bi_free_i,
+  input logic [BiW:0] bi_free_count_i,  // free back-invalidation entries
   input logic peer_bi_valid_i,  // the other pipe hands over a request in this cycle
   output logic bi_req_valid_o,  // P5
   output backinv_req_t bi_req_o,
@@ -171,6 +171,7 @@ module fb_sf_pipe
   logic p4_bi_valid;
   tag_t p4_bi_tag;
   logic p4_bi_ok;
+  logic [BiW+1:0] bi_needed;
 
   // P5
   logic p5_valid_q;
@@ -620,9 +621,12 @@ module fb_sf_pipe
     .bi_req_o      (sweep_bi_req)
   );
 
-  // A request sent from P5 in this cycle, by this pipe or the other, may take the last free
-  // entry before the request chosen now leaves P5, so the table counts as full then.
-  assign p4_bi_ok = bi_free_i && !p5_bi_valid && !peer_bi_valid_i;
+  // The request chosen now leaves P5 in the next cycle, so the requests that both pipes send
+  // from P5 in this cycle count as taken. Pipe 1 also leaves one entry for pipe 0, which is
+  // served first when both send in one cycle.
+  assign bi_needed = (BiW + 2)'(PipeIndex + 1) + (BiW + 2)'(p5_bi_valid) +
+                     (BiW + 2)'(peer_bi_valid_i);
+  assign p4_bi_ok = ({1'b0, bi_free_count_i} >= bi_needed);
 
   // Replay
   always_comb begin

@@ -42,7 +42,7 @@ module tb_sf_pipe;
   set_t sweep_passed_set_o;
   logic snoop_job_valid_o;
   snoop_job_t snoop_job_o;
-  logic bi_free_i = 1'b1;
+  logic [BiW:0] bi_free_count_i = BiEntries;
   logic peer_bi_valid_i = 1'b0;
   logic bi_req_valid_o;
   backinv_req_t bi_req_o;
@@ -101,7 +101,7 @@ module tb_sf_pipe;
     .sweep_passed_set_o(sweep_passed_set_o),
     .snoop_job_valid_o(snoop_job_valid_o),
     .snoop_job_o(snoop_job_o),
-    .bi_free_i(bi_free_i),
+    .bi_free_count_i(bi_free_count_i),
     .peer_bi_valid_i(peer_bi_valid_i),
     .bi_req_valid_o(bi_req_valid_o),
     .bi_req_o(bi_req_o),
@@ -230,7 +230,7 @@ module tb_sf_pipe;
   snoop_job_t s_snoop;
   logic s_bi_valid;
   backinv_req_t s_bi;
-  logic s_bi_free;
+  int unsigned s_bi_free;
   logic s_peer_bi_valid;
   logic s_victim_valid;
   line_t s_victim_line;
@@ -589,8 +589,9 @@ module tb_sf_pipe;
       REPLAY_ALL_BUSY:
       if (any_free) fail($sformatf("slot %0d replayed as all busy with a free way", txn.slot));
       REPLAY_NO_BI: begin
-        // A request leaving P5 in the same cycle, from either pipe, counts as taking an entry
-        if (s_bi_free && !s_bi_valid && !s_peer_bi_valid)
+        // Requests leaving P5 in the same cycle, from either pipe, count as taking entries, and
+        // pipe 1 leaves one for pipe 0
+        if (s_bi_free >= PipeIndex + 1 + (s_bi_valid ? 1 : 0) + (s_peer_bi_valid ? 1 : 0))
           fail($sformatf("slot %0d replayed for lack of a back-invalidation entry", txn.slot));
         if (any_invalid)
           fail($sformatf("slot %0d replayed for a victim while an invalid way was free", txn.slot));
@@ -849,7 +850,7 @@ module tb_sf_pipe;
     s_snoop = snoop_job_o;
     s_bi_valid = bi_req_valid_o;
     s_bi = bi_req_o;
-    s_bi_free = bi_free_i;
+    s_bi_free = bi_free_count_i;
     s_peer_bi_valid = peer_bi_valid_i;
     s_victim_valid = victim_query_valid_o;
     s_victim_line = victim_query_line_o;
@@ -1025,7 +1026,7 @@ module tb_sf_pipe;
       bi_used++;
       start_backinv(s_bi.line);
     end
-    peer_bi_legal = (free_before >= 1) && !s_bi_valid && !s_peer_bi_valid;
+    peer_bi_legal = free_before >= 1 + needed;
     expect_bi = 1'b0;
   endfunction
 
@@ -1192,8 +1193,8 @@ module tb_sf_pipe;
     hi_op_i = hi_valid_i ? op_of(hi_shown) : '0;
     lo_valid_i = (lo_shown != null);
     lo_op_i = lo_valid_i ? op_of(lo_shown) : '0;
-    // As pipe 1, this pipe is told an entry is free while two are, one for each pipe
-    bi_free_i = (BiEntries - bi_used >= 2) && !bi_squeeze;
+    bi_free_count_i = (BiW + 1)'(BiEntries - bi_used);
+    if (bi_squeeze && bi_free_count_i > 1) bi_free_count_i = (BiW + 1)'($urandom_range(1));
     peer_bi_valid_i = peer_bi_legal && ($urandom_range(99) < peer_bi_percent);
     bi_line_valid_i = '0;
     foreach (bi_release_line[index]) begin
@@ -1632,7 +1633,7 @@ module tb_sf_pipe;
     lo_op_i = '0;
     sweep_valid_i = 1'b0;
     sweep_op_i = '0;
-    bi_free_i = 1'b1;
+    bi_free_count_i = BiEntries;
     mon_armed_i = 1'b0;
     foreach (busy_by_set[set]) begin
       busy_by_set[set] = '0;
