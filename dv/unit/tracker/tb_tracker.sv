@@ -1649,7 +1649,8 @@ module tb_tracker;
       event_at.line = line;
       victim_plan.push_back(event_at);
     end
-    event_at.at = admit_edge + offset + 1;
+    // The pipe sends the victim query and the P5 victim line from one register
+    event_at.at = admit_edge + offset + (with_query ? 0 : 1);
     event_at.pipe = line_pipe(line);
     event_at.line = line;
     p5_plan.push_back(event_at);
@@ -1679,8 +1680,8 @@ module tb_tracker;
     rd_latency = 30;
 
     // Victim query in the admission cycle, one before and one after
-    victim_case("same cycle", make_line(21, 11'h031), 0, 1'b1, 2, 40, same);
-    victim_case("one cycle before", make_line(22, 11'h033), -1, 1'b1, 2, 40, one_before);
+    victim_case("same cycle", make_line(21, 11'h031), 0, 1'b1, 1, 40, same);
+    victim_case("one cycle before", make_line(22, 11'h033), -1, 1'b1, 1, 40, one_before);
     victim_case("one cycle after", make_line(23, 11'h035), 1, 1'b1, 1, 40, one_after);
     victim_case("three cycles after", make_line(24, 11'h037), 3, 1'b1, 1, 40, after_p2);
     stale_replay = 1'b0;
