@@ -149,10 +149,11 @@ otherwise), and new lookups.
      - Arbitrate, check the bank conflict, drive address and chip enable to every
        live way and the PLRU macro of the bank.
    * - P1
-     - SRAM read, outputs registered.
+     - SRAM read, outputs registered. Busy query to the tracker
+       (``busy_query_set_o``).
    * - P2
-     - SECDED decode of every tag and body codeword. Busy query to the tracker
-       (``busy_query_set_o``). Monitor query of a StoreExcl. P3-entry bypass.
+     - SECDED decode of every tag and body codeword. Busy answer from the
+       tracker. Monitor query of a StoreExcl. P3-entry bypass.
    * - P3
      - Tag compare against live ways, hit vector, victim candidate masks.
        Monitor answer, with the P4 monitor updates of both pipes in this cycle
@@ -186,9 +187,10 @@ Stalls and bypasses are exactly these.
   out every way in the busy mask and every way that an older operation on the
   same set hits, allocates or victimizes: the operation one cycle ahead through
   its P4 result (as in the P4-entry bypass), and the operations two to four
-  cycles ahead through the P3-entry bypass. The busy mask is queried at P2 and
-  shows every tracker entry whose first pass ended at least one cycle earlier,
-  so it covers the operations three and more cycles ahead.
+  cycles ahead through the P3-entry bypass. The busy mask is asked for at P1
+  and answered at P2. It shows every tracker entry whose first pass ended at
+  least one cycle before the answer, so it covers the operations three and
+  more cycles ahead.
 * A StoreExcl asks its monitor at P2 and gets the answer at P3, as the monitor
   stood after the updates of the P2 cycle. At P3 the pipe applies the P4 monitor
   updates of both pipes in that cycle, pipe 0 first as in ``fb_atomic``, so the

@@ -25,7 +25,7 @@ module fb_sf_pipe
   // Results to the tracker
   output logic result_valid_o,
   output pipe_result_t result_o,
-  output set_t busy_query_set_o,  // P2 set, answered combinationally
+  output set_t busy_query_set_o,  // P1 set, answered at P2
   input way_mask_t busy_ways_i,
   output logic victim_query_valid_o,  // P5 back-invalidation line for the tracker compare
   output line_t victim_query_line_o,

@@ -64,10 +64,14 @@ module tb_sf_pipe;
   perf_vec_t perf_o;
   logic [WayW:0] ecc_corrected_o;
 
-  // Tracker busy mask, one cycle behind the results as from a registered tracker
+  // Tracker busy mask, one cycle behind the results as from a registered tracker, for the set
+  // asked in the cycle before
   way_mask_t busy_by_set[SfSets] = '{default: '0};
+  set_t busy_query_set_q = '0;
 
-  assign busy_ways_i = busy_by_set[busy_query_set_o];
+  always @(posedge clk_i) busy_query_set_q <= busy_query_set_o;
+
+  assign busy_ways_i = busy_by_set[busy_query_set_q];
 
   fb_sf_pipe #(
     .PipeIndex(PipeIndex)
@@ -917,10 +921,10 @@ module tb_sf_pipe;
     else stall_streak = 0;
     if (stall_streak > 6) fail($sformatf("pipe accepted nothing for %0d cycles", stall_streak));
 
-    // The busy mask is asked for the set of the op in P2
+    // The busy mask is asked for the set of the op in P1
     foreach (flight[index]) begin
-      if (flight[index].accepted + 2 == cycle && s_busy_query_set != line_set(flight[index].txn.req.line)) begin
-        fail_kind("busy query", $sformatf("busy mask asked for set %0h while slot %0d in P2 has set %0h",
+      if (flight[index].accepted + 1 == cycle && s_busy_query_set != line_set(flight[index].txn.req.line)) begin
+        fail_kind("busy query", $sformatf("busy mask asked for set %0h while slot %0d in P1 has set %0h",
                                           s_busy_query_set, flight[index].txn.slot,
                                           line_set(flight[index].txn.req.line)));
       end
