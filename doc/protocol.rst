@@ -1066,7 +1066,10 @@ The model (``model/fb_sf_pipe.m``) runs one bank of one pipe cycle by cycle.
 Lookups hit (and change the entry and the PLRU bit) or allocate with victim
 selection, completion passes change the entry of a held way, transactions end
 at any time between cycles, and a lookup replays as the architecture says. The
-stall and bypasses are exactly those of the architecture notes.
+stall and bypasses are exactly those of the architecture notes. As in the RTL,
+the victim exclusion is built at P3 from the busy mask and from the ways that
+older operations on the set touch (two to four cycles ahead, as seen at P2, and
+one ahead through its P4 result), and P4 picks from it.
 
 * At P4 every operation's view of its set, ways and PLRU bit, must equal a
   sequential reference of all older operations in issue order.
@@ -1075,10 +1078,19 @@ stall and bypasses are exactly those of the architecture notes.
   equals the reference whenever the pipe drains.
 
 The model leaves out ECC, sweeps, initialization, the UX preference in victim
-selection, more than two ways and the tracker's victim compare. To confirm
-that the checks bite, we ran copies of the model (not kept) with the P6 history,
-the P5 and P6 victim exclusion, the P0 stall or the P4-entry bypass removed. Each
-copy failed within a second.
+selection, more than two ways, the tracker's victim compare, the
+back-invalidation request sent from P5 and its check against the free entries,
+the replay of a lookup whose line has a back-invalidation entry, and the
+exclusive monitors. These are checked only by the unit and top-level tests. To
+confirm that the checks bite, we ran copies of an earlier version of the model
+(not kept) with the P6 history, the P5 and P6 victim exclusion, the P0 stall or
+the P4-entry bypass removed, and copies of this version with the P3 exclusion
+of the operation one cycle ahead, of those two to four ahead, or of the one two
+ahead left out. Each copy failed within a second.
+
+``make model MODELS=fb_sf_pipe JOBS=3`` explored 2,942,297 states in
+94 s (three verifier threads, on a machine shared with other jobs),
+well inside the 300 s limit, so the model was not cut down.
 
 Findings
 ~~~~~~~~

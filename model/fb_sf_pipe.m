@@ -32,7 +32,7 @@ type
     view: SetView;
     hit_valid: boolean;         -- P4: hit found at P3
     hit_way: Way;
-    busy: array [Way] of boolean;  -- P3, P4: tracker busy mask queried at P2
+    blocked: array [Way] of boolean;  -- P3: busy mask and ways of older ops, P4: victim exclusion
     replay: boolean;            -- P5, P6
     touched: array [Way] of boolean;  -- P5, P6: ways hit, allocated or victimized
   end;
@@ -89,12 +89,11 @@ begin
   return SameSet(s.op, me) & !s.replay & s.touched[w];
 end;
 
--- Result of the op in P4 at the end of this cycle
-function Decide(s: Stage; older5: Stage; older6: Stage): Stage;
+-- Result of the op in P4 at the end of this cycle, victim candidates as built at P3
+function Decide(s: Stage): Stage;
 var r: Stage;
     w: Way;
     found: boolean;
-    excluded: array [Way] of boolean;
 begin
   r := s;
   r.replay := false;
@@ -124,22 +123,19 @@ begin
   endif;
 
   -- victim select
-  for x: Way do
-    excluded[x] := s.busy[x] | Older(older5, s.op, x) | Older(older6, s.op, x);
-  endfor;
   found := false;
   for x: Way do
-    if !found & !s.view.ways[x].valid & !excluded[x] then
+    if !found & !s.view.ways[x].valid & !s.blocked[x] then
       w := x;
       found := true;
     endif;
   endfor;
-  if !found & !excluded[s.view.plru] then
+  if !found & !s.blocked[s.view.plru] then
     w := s.view.plru;
     found := true;
   endif;
   for x: Way do
-    if !found & !excluded[x] then
+    if !found & !s.blocked[x] then
       w := x;
       found := true;
     endif;
@@ -187,7 +183,7 @@ var p4result: Stage;
 begin
   -- P4 decision, checked against the sequential reference
   if p4.op.valid then
-    p4result := Decide(p4, p5, p6);
+    p4result := Decide(p4);
     set := SetOf(p4.op.line);
     l := p4.op.line;
     assert p4.view = reference[set] "operation at P4 does not see the latest entry";
@@ -203,13 +199,16 @@ begin
     ClearStage(p4result);
   endif;
 
-  -- P3 compare and P4 entry bypass from the op one cycle ahead
+  -- P3 compare, candidate masks and P4 entry bypass from the op one cycle ahead
   ClearStage(next4);
   if p3.op.valid then
     next4 := p3;
     if SameSet(p4result.op, p3.op) then
       next4.view := p4result.view;
     endif;
+    for w: Way do
+      next4.blocked[w] := p3.blocked[w] | Older(p4result, p3.op, w);
+    endfor;
   endif;
 
   -- P2 busy query and P3 entry bypass
@@ -219,11 +218,11 @@ begin
     next3.view := Youngest(p2.op, p4result);
     set := SetOf(p2.op.line);
     for w: Way do
-      next3.busy[w] := false;
+      next3.blocked[w] := Older(p4result, p2.op, w) | Older(p5, p2.op, w) | Older(p6, p2.op, w);
     endfor;
     for x: LineId do
       if SetOf(x) = set & txn[x].state != TX_IDLE & txn[x].state != TX_LOOKUP then
-        next3.busy[txn[x].way] := true;
+        next3.blocked[txn[x].way] := true;
       endif;
     endfor;
     next3.hit_valid := false;

@@ -16,6 +16,7 @@ model:
 	  log=$(MODEL_DIR)/$$name.log; \
 	  flags=""; \
 	  if [ $$name = fb_protocol ]; then flags="--deadlock-detection stuck"; fi; \
+	  if [ $$name = fb_sf_pipe ]; then flags="--threads $(JOBS)"; fi; \
 	  if ! rumur $$flags --output $(MODEL_DIR)/$$name.c model/$$name.m > $$log 2>&1; then \
 	    echo "model: $$name: rumur failed"; cat $$log; status=1; continue; \
 	  fi; \
