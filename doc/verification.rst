@@ -101,12 +101,14 @@ Unit testbenches
      - What the bench does
    * - ``sf_pipe``
      - sf_pipe_basic, sf_pipe_set_conflict, sf_pipe_random, sf_pipe_dead_way,
-       sf_pipe_ecc, sf_pipe_requests, and the Small build runs
-       sf_pipe_basic_small and sf_pipe_random_small
-     - Drives both lookup ports and plays the tracker, back-invalidation and
-       sweep engine around one pipe. A directory model checks each result (hit
-       way, prior state, victim class, replay cause, snoop targets, error
-       events), and an audit reads every entry back at the end.
+       sf_pipe_ecc, sf_pipe_requests, sf_pipe_bi_full, and the Small build
+       runs sf_pipe_basic_small and sf_pipe_random_small
+     - Drives both lookup ports and plays the tracker, back-invalidation, the
+       other pipe and the sweep engine around one pipe (as pipe 1). A directory
+       model checks each result (hit way, prior state, victim class, replay
+       cause, snoop targets, error events) and the P5 back-invalidation request
+       against the free entries, and an audit reads every entry back at the
+       end.
    * - ``tracker``
      - tracker_basic, tracker_chain, tracker_same_cycle_victim,
        tracker_completion, tracker_rsp_merge, tracker_random_11 to 13
@@ -357,6 +359,9 @@ happen:
   forwarding snoop and a migratory grant.
 * sf_pipe_random needs a victim, same-set issue at distances 1 to 4 and an
   all-busy replay, and sf_pipe_set_conflict a back-to-back same-set issue.
+* sf_pipe_requests needs a StoreExcl whose monitor changed while it was at P3.
+* sf_pipe_bi_full needs a replay for a full back-invalidation table and a
+  replay of a lookup whose line has a back-invalidation entry.
 * sf_pipe_ecc needs a corrected error report for every injected flip.
 * top_evict_crossing and top_mig_grant need at least one round in which a
   snoop crossed the pending eviction.
