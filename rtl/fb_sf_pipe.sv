@@ -74,29 +74,6 @@ module fb_sf_pipe
     return (kind == PIPE_LOOKUP) || (kind == PIPE_COMPLETE) || (kind == PIPE_BI_RETIRE);
   endfunction
 
-  // Monitor of one agent on one line after a monitor update
-  function automatic logic armed_after(logic armed, agent_t agent, line_t line, logic valid,
-                                       mon_update_t update);
-    logic result;
-    result = armed;
-    if (valid) begin
-      unique case (update.kind)
-        MON_ARM: begin
-          if (update.agent == agent) result = (update.line == line);
-        end
-        MON_CLEAR_LINE: begin
-          if ((update.agent != agent) && (update.line == line)) result = 1'b0;
-        end
-        MON_CLEAR_AGENT: begin
-          if (update.agent == agent) result = 1'b0;
-        end
-        default: begin
-        end
-      endcase
-    end
-    return result;
-  endfunction
-
   // ==========================================================================
   // STAGE SIGNALS
   // ==========================================================================
@@ -404,25 +381,23 @@ module fb_sf_pipe
   // ==========================================================================
 
   // The monitor answers the P2 query at P3 with its state from before this cycle. The P4
-  // updates of both pipes in this cycle are applied here, pipe 0 first, as the monitor applies
-  // them, so P4 sees the same answer as a query made at P3.
+  // updates of both pipes in this cycle are applied here, so P4 sees the same answer as a
+  // query made at P3.
   logic p3_armed;
 
-  always_comb begin
-    agent_t agent;
-    line_t  line;
-    agent    = p3_op_q.req.src;
-    line     = p3_op_q.req.line;
-    p3_armed = mon_armed_i;
-    if (PipeIndex == 0) begin
-      p3_armed = armed_after(p3_armed, agent, line, mon_update_valid_o, mon_update_o);
-      p3_armed = armed_after(p3_armed, agent, line, peer_mon_update_valid_i, peer_mon_update_i);
-    end else begin
-      p3_armed = armed_after(p3_armed, agent, line, peer_mon_update_valid_i, peer_mon_update_i);
-      p3_armed = armed_after(p3_armed, agent, line, mon_update_valid_o, mon_update_o);
-    end
-    p3_armed = p3_armed && cfg_i.agent_online[agent];
-  end
+  fb_sf_monitor #(
+      .PipeIndex(PipeIndex)
+  ) u_monitor (
+    .armed_i      (mon_armed_i),
+    .agent_i      (p3_op_q.req.src),
+    .line_i       (p3_op_q.req.line),
+    .online_i     (cfg_i.agent_online),
+    .own_valid_i  (mon_update_valid_o),
+    .own_update_i (mon_update_o),
+    .peer_valid_i (peer_mon_update_valid_i),
+    .peer_update_i(peer_mon_update_i),
+    .armed_o      (p3_armed)
+  );
 
   // ==========================================================================
   // P4 ENTRY BYPASS
