@@ -18,9 +18,9 @@ module fb_trk_cam
   input  line_t [NumPipes-1:0] p5_victim_line_i,
   output logic [TrkEntries-1:0] admit_tail_o,  // tail of the new line
   output logic admit_bi_o,  // line under back-invalidation or just victimized
-  output logic admit_victim_o,  // line chosen as a victim in this cycle
+  output logic admit_victim_o,  // line sent to back-invalidation in this cycle
 
-  // Victim compare at P4
+  // Victim compare at P5, a cycle after the victim choice
   input  logic [NumPipes-1:0] victim_query_valid_i,
   input  line_t [NumPipes-1:0] victim_query_line_i,
   output logic [TrkEntries-1:0] victim_hit_o,
