@@ -414,10 +414,16 @@ APB4 slave
 ----------
 
 The APB4 slave has a 12-bit address and 32-bit data. It answers every access
-with zero wait states (``pready_o`` high in the access phase) and sets
-``pslverr_o`` for an unmapped address or a write to a read-only register.
-``pprot_i`` is ignored and ``pstrb_i`` selects the bytes written. The slave is
-usable from the first cycle after reset, including during SF initialization.
+with exactly one wait state, so ``pready_o`` is low in the first cycle of the
+access phase and high in the second. ``prdata_o``, ``pready_o`` and
+``pslverr_o`` are driven from registers, and no slice input reaches them
+without one. ``pslverr_o`` is set for an unmapped address or a write to a
+read-only register. ``pprot_i`` is ignored and ``pstrb_i`` selects the bytes
+written. The slave is usable from the first cycle after reset, including during
+SF initialization.
+
+A register acts in the first cycle of the access phase. A write takes effect
+there, and a read returns the value the register held in that cycle.
 
 .. include:: registers.rst
 

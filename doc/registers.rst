@@ -282,7 +282,7 @@ lowest number wins, in this order: 0 ingress, 1 tracker, 2 snoop unit, 3 SF
 pipe 0, 4 SF pipe 1, 5 memory interface, 6 data buffer. Every other event, in
 that cycle and later, adds 1 to the overflow count, which saturates at 0xFFFF.
 Writing 1 to ERR_STATUS bit 0 clears the log and the overflow count. An event
-that arrives in the cycle of that write is logged.
+that arrives in the cycle in which that write takes effect is logged.
 
 .. list-table::
    :header-rows: 1

@@ -117,16 +117,18 @@ module fb_cfg
   // APB DECODE
   // ==========================================================================
 
-  logic access;
+  logic access;  // first cycle of the access phase, where the register acts
   logic write;
   word_t wmask;  // byte strobes as a bit mask
   word_t read_data;
   logic mapped;
   logic read_only;
+  logic pready_q;
+  logic pslverr_q;
+  word_t prdata_q;
 
-  assign access   = psel_i && penable_i;
-  assign write    = access && pwrite_i;
-  assign pready_o = 1'b1;
+  assign access = psel_i && penable_i && !pready_q;
+  assign write  = access && pwrite_i;
 
   always_comb begin
     for (int b = 0; b < ApbDataW / 8; b++) begin
@@ -287,8 +289,24 @@ module fb_cfg
     endcase
   end
 
-  assign prdata_o  = read_data;
-  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
+  // One wait state, so that the read select ends in a register and not at a slice output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= access;
+      pslverr_q <= access && (!mapped || (pwrite_i && read_only));
+      if (access && !pwrite_i) begin
+        prdata_q <= read_data;
+      end
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = prdata_q;
 
   logic reg_write;  // a write that hits a writable register
 
@@ -628,7 +646,9 @@ module fb_cfg
   // ASSERTIONS
   // ==========================================================================
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i && !pready_o |=> pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> $past(psel_i && penable_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> !pready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i |-> !$isunknown(paddr_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i |-> !$isunknown(penable_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i |-> !$isunknown(pwrite_i));

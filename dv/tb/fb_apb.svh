@@ -1,4 +1,6 @@
 class fb_apb;
+  localparam int WaitStates = 1;  // every transfer, read or write
+
   virtual fb_tb_if vif;
   int unsigned wait_limit = 16;
 
@@ -53,11 +55,13 @@ class fb_apb;
     int waits;
     transfer(1'b1, addr, wdata, unused, err, waits);
     if (waits < 0) tb_fail($sformatf("APB write to 0x%0h got no PREADY", addr));
+    else if (waits != WaitStates) tb_error($sformatf("APB write to 0x%0h took %0d wait states", addr, waits));
   endtask
 
   task automatic read(input logic [ApbAddrW-1:0] addr, output logic [ApbDataW-1:0] rdata, output bit err);
     int waits;
     transfer(1'b0, addr, '0, rdata, err, waits);
     if (waits < 0) tb_fail($sformatf("APB read of 0x%0h got no PREADY", addr));
+    else if (waits != WaitStates) tb_error($sformatf("APB read of 0x%0h took %0d wait states", addr, waits));
   endtask
 endclass

@@ -311,7 +311,10 @@ class fb_tests;
     // APB in the first cycle after reset, behind the two-flop reset synchronizer
     env.cycles(1);
     env.apb.transfer(1'b0, '0, '0, rdata, err, waits);
-    expect_true(waits == 0, $sformatf("APB access right after reset took %0d wait states", waits));
+    expect_true(waits == fb_apb::WaitStates,
+                $sformatf("APB access right after reset took %0d wait states", waits));
+    expect_true(!err && rdata == 32'h4642_0001,
+                $sformatf("ID read right after reset returned 0x%08h, error %0b", rdata, err));
 
     // A request waits in the fabric for the first credit
     void'(env.agents[0].read_shared(line));
