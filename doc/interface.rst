@@ -508,3 +508,26 @@ Configuration
   normally.
 * Requests never fail or are retried because of a way commit. They only see
   the capacity change.
+
+Errors in one cycle
+~~~~~~~~~~~~~~~~~~~
+
+Each unit passes one error event a cycle to the error log, with the number of
+further events it found in the same cycle. The error log logs at most one event
+and adds every other event of the cycle, those further events included, to the
+overflow count of ERR_STATUS. No event is lost without a trace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Order of its events in one cycle, first reported
+   * - fb_snoop
+     - RSP flit without a credit, then an unexpected snoop response, then
+       unexpected snoop data.
+   * - fb_mem_if
+     - BRESP error, then RRESP error.
+
+Between units, the source with the lowest number in the register map goes
+first.

@@ -81,6 +81,7 @@ module fb_cfg
   localparam int unsigned IrqCommitRejected = 2;
   localparam int unsigned ReserveSumW = TrkCountW + 2;
   localparam int unsigned PerfSumW = $clog2(NumErrSources + 1);
+  localparam int unsigned ErrSumW = $clog2(NumErrSources * (2 ** ErrExtraW) + 2);
 
   function automatic word_t apply_strobe(word_t old_value, word_t new_value,
                                          logic [ApbDataW/8-1:0] strobe);
@@ -521,8 +522,10 @@ module fb_cfg
   err_event_t err_first;
   logic err_clear;
   logic log_free;
-  logic [PerfSumW-1:0] overflow_add;
+  logic [ErrSumW-1:0] overflow_add;
   logic [OverflowW:0] overflow_sum;
+  logic [ErrSumW-1:0] extra_count;
+  logic [ErrSumW-1:0] event_count;
 
   always_comb begin
     err_count     = '0;
@@ -541,9 +544,18 @@ module fb_cfg
     end
   end
 
+  // Every event of the cycle but the logged one goes to the overflow count
+  always_comb begin
+    extra_count = '0;
+    for (int s = 0; s < NumErrSources; s++) begin
+      if (err_i[s].valid) extra_count = extra_count + ErrSumW'(err_i[s].extra);
+    end
+  end
+
+  assign event_count  = ErrSumW'(err_count) + extra_count;
   assign err_clear    = write_to(reg_write, paddr_i, RegErrStatus) && pstrb_i[0] && pwdata_i[0];
   assign log_free     = !err_valid_q || err_clear;
-  assign overflow_add = (log_free && err_count != '0) ? err_count - 1'b1 : err_count;
+  assign overflow_add = (log_free && event_count != '0) ? event_count - 1'b1 : event_count;
   assign overflow_sum = (err_clear ? '0 : {1'b0, err_overflow_q}) + (OverflowW + 1)'(overflow_add);
 
   word_t irq_enable_word;
@@ -581,7 +593,7 @@ module fb_cfg
         err_valid_q <= 1'b0;
         err_log_q   <= '0;
       end
-      if (log_free && err_count != '0) begin
+      if (log_free && event_count != '0) begin
         err_valid_q <= 1'b1;
         err_log_q   <= err_first;
       end
@@ -640,7 +652,7 @@ module fb_cfg
   logic unused_inputs;
 
   assign unused_inputs = ^{pprot_i, wmask, shadow_way_word, shadow_control_word, irq_enable_word,
-                           err_log_q.valid, err_log_q.irq};
+                           err_log_q.valid, err_log_q.irq, err_log_q.extra};
 
   // ==========================================================================
   // ASSERTIONS

@@ -569,12 +569,9 @@ module fb_mem_if
   // ERRORS, COUNTERS, IDLE
   // ==========================================================================
 
-  // One event per cycle: a write error goes first and a read error waits in a one-entry hold.
-  // A read error that finds the hold full while a write error goes out replaces the held one.
+  // A write error goes ahead of a read error in the same cycle, which then counts as extra
   logic b_err;
   logic r_err_event;
-  logic read_err_hold_q;
-  line_t read_err_line_q;
   err_event_t err_d;
 
   assign b_err       = b_fire && m_axi_bresp_i[1];
@@ -587,27 +584,20 @@ module fb_mem_if
       err_d.code  = ERR_AXI_WRITE;
       err_d.irq   = 1'b1;
       err_d.line  = b_line;
-    end else if (read_err_hold_q || r_err_event) begin
+      err_d.extra = ErrExtraW'(r_err_event);
+    end else if (r_err_event) begin
       err_d.valid = 1'b1;
       err_d.code  = ERR_AXI_READ;
-      err_d.line  = read_err_hold_q ? read_err_line_q : rd_line_view[slot_index(r_slot_q)];
+      err_d.line  = rd_line_view[slot_index(r_slot_q)];
     end
     err_d.set = line_set(err_d.line);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_o           <= '0;
-      read_err_hold_q <= 1'b0;
-      read_err_line_q <= '0;
+      err_o <= '0;
     end else begin
       err_o <= err_d;
-      if (r_err_event && (b_err || read_err_hold_q)) begin
-        read_err_hold_q <= 1'b1;
-        read_err_line_q <= rd_line_view[slot_index(r_slot_q)];
-      end else if (!b_err) begin
-        read_err_hold_q <= 1'b0;
-      end
     end
   end
 

@@ -297,6 +297,8 @@ package fb_pkg;
     ERR_AXI_WRITE      = 4'd9
   } err_code_e;
 
+  localparam int unsigned ErrExtraW = 2;
+
   typedef struct packed {
     logic valid;
     err_code_e code;
@@ -306,6 +308,7 @@ package fb_pkg;
     line_t line;
     set_t set;
     way_t way;
+    logic [ErrExtraW-1:0] extra;  // further events of the source in this cycle, not reported
   } err_event_t;
 
   localparam int unsigned NumErrSources = 7;  // ingress, tracker, snoop, pipe 0, pipe 1, mem_if, databuf

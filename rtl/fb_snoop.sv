@@ -593,9 +593,12 @@ module fb_snoop
   // ERRORS AND EVENTS
   // ==========================================================================
 
-  // Only the first of several errors in one cycle is reported
+  // Overrun, then unexpected response, then unexpected data. The others count as extra.
   err_event_t err_q;
   perf_vec_t  perf_q;
+  logic [ErrExtraW-1:0] err_total;
+
+  assign err_total = ErrExtraW'(rsp_overrun) + ErrExtraW'(rsp_unexpected) + ErrExtraW'(dat_unexpected);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -618,6 +621,9 @@ module fb_snoop
         err_q.code  <= ERR_UNEXPECTED_MSG;
         err_q.irq   <= 1'b1;
         err_q.agent <= dat_in_q.src;
+      end
+      if (err_total != '0) begin
+        err_q.extra <= err_total - 1'b1;
       end
 
       perf_q <= '0;
