@@ -508,6 +508,10 @@ Configuration
   normally.
 * Requests never fail or are retried because of a way commit. They only see
   the capacity change.
+* An agent offline operation that completes while any set has been marked
+  tag-lost since reset is reported as not shown empty (STATUS.OFFLINE_TAG_LOST,
+  a fatal OFFLINE_TAG_LOST error event with the agent's id, and the ERROR
+  interrupt). The agent may still hold lines of a tag-lost set.
 
 Errors in one cycle
 ~~~~~~~~~~~~~~~~~~~
@@ -528,6 +532,8 @@ overflow count of ERR_STATUS. No event is lost without a trace.
        unexpected snoop data.
    * - fb_mem_if
      - BRESP error, then RRESP error.
+   * - fb_cfg
+     - OFFLINE_TAG_LOST events, one agent a cycle, lowest id first.
 
 Between units, the source with the lowest number in the register map goes
-first.
+first, and fb_cfg comes after every unit.

@@ -756,10 +756,20 @@ An Upgrade from a dirty owner whose entry was lost is thus served as a
 ReadUnique, and the broadcast collects the requester's own dirty data before the
 home supplies the line.
 
-A weakness remains, found by reasoning and not covered by any check. The offline
-sweep works from entries, so it cannot find a line whose tag was lost. An agent
-taken offline after an uncorrectable tag error may therefore still hold such a
-line. The error is logged as fatal, and the slice and its agents must be reset.
+The offline sweep works from entries, so it cannot find a line whose tag was
+lost. An agent taken offline after an uncorrectable tag error may therefore
+still hold such a line, which is never snooped again. When an agent's offline
+operation completes while any set of the slice has been marked tag-lost since
+reset, the completion is reported as not shown empty:
+
+* STATUS.OFFLINE_TAG_LOST is set.
+* The error log receives a fatal OFFLINE_TAG_LOST event with the agent's id,
+  one for each agent of the sweep.
+* The ERROR interrupt is raised.
+
+The slice and its agents must then be reset before the agent's lines can be
+trusted. A tag error whose event reaches the error log in the cycle of the
+completion counts as well.
 
 Victims and back-invalidation
 -----------------------------

@@ -227,7 +227,11 @@ agent change then proceeds as follows.
        other than evictions get an error response. It stays snoopable and may
        still evict. Once the agent has no transaction in flight, an offline
        sweep removes it from every entry. When that sweep is done, the agent
-       is no longer snoopable and its evictions are refused too.
+       is no longer snoopable and its evictions are refused too. If any set
+       has been marked tag-lost since reset, the sweep cannot show the agent
+       empty. STATUS.OFFLINE_TAG_LOST is then set, an OFFLINE_TAG_LOST event
+       is reported for each agent of the sweep, lowest id first, one a cycle,
+       and the ERROR interrupt is raised.
    * - Agent online
      - At once, the agent is online and snoopable.
 
@@ -272,6 +276,11 @@ is accepted meanwhile.
      - [11:8]
      - Causes of the last rejection: [8] busy, [9] no way enabled,
        [10] reservations too large, [11] threshold 0.
+   * - OFFLINE_TAG_LOST
+     - [12]
+     - An agent offline operation of the last accepted commit finished while a
+       set was tag-lost, so the agent is not shown empty. Cleared by the next
+       accepted commit.
 
 Error log
 ~~~~~~~~~
@@ -281,7 +290,8 @@ reports one event a cycle, together with the number of further events it found
 in that cycle. While the log is empty, the first event is logged. Within one
 cycle the source with the lowest number wins, in this order: 0 ingress,
 1 tracker, 2 snoop unit, 3 SF pipe 0, 4 SF pipe 1, 5 memory interface, 6 data
-buffer. Every other event, in that cycle and later, adds 1 to the overflow count, which saturates at 0xFFFF. The further
+buffer, 7 the configuration block itself. Every other event, in that cycle and
+later, adds 1 to the overflow count, which saturates at 0xFFFF. The further
 events that a unit counted are among them, so each event is either logged or
 counted.
 Writing 1 to ERR_STATUS bit 0 clears the log and the overflow count. An event
@@ -344,6 +354,10 @@ that arrives in the cycle in which that write takes effect is logged.
    * - 9
      - AXI_WRITE
      - BRESP error on a memory write.
+   * - 10
+     - OFFLINE_TAG_LOST
+     - An agent offline operation finished while a set was tag-lost. Fatal,
+       with the agent's id.
 
 ECC_CORRECTED counts every event with code 5, whether or not it was logged.
 
@@ -363,7 +377,8 @@ The output is registered, so it follows a status change by one cycle.
    * - ERROR
      - [0]
      - An error event arrives whose unit raises an interrupt for it (credit
-       overrun, unexpected message, uncorrectable ECC errors, AXI write error).
+       overrun, unexpected message, uncorrectable ECC errors, AXI write error,
+       agent offline after a tag loss).
    * - COMMIT_DONE
      - [1]
      - An accepted commit has finished.

@@ -159,6 +159,7 @@ module fb_cfg
   logic status_done_q;
   logic status_rejected_q;
   logic [3:0] reject_cause_q;  // busy, no way, reservations, threshold
+  logic status_tag_lost;  // last offline finished while a set was tag-lost
 
   logic err_valid_q;
   err_event_t err_log_q;
@@ -221,6 +222,7 @@ module fb_cfg
         read_data[6]    = pend_mig_q;
         read_data[7]    = pend_reserve_q;
         read_data[11:8] = reject_cause_q;
+        read_data[12]   = status_tag_lost;
         read_only       = 1'b1;
       end
       RegActWayEnable: begin
@@ -524,6 +526,8 @@ module fb_cfg
   logic log_free;
   logic [ErrSumW-1:0] overflow_add;
   logic [OverflowW:0] overflow_sum;
+  err_event_t own_err;  // event of this block, after every unit
+  err_event_t log_event;
   logic [ErrSumW-1:0] extra_count;
   logic [ErrSumW-1:0] event_count;
 
@@ -552,7 +556,8 @@ module fb_cfg
     end
   end
 
-  assign event_count  = ErrSumW'(err_count) + extra_count;
+  assign event_count  = ErrSumW'(err_count) + ErrSumW'(own_err.valid) + extra_count;
+  assign log_event    = (err_count != '0) ? err_first : own_err;
   assign err_clear    = write_to(reg_write, paddr_i, RegErrStatus) && pstrb_i[0] && pwdata_i[0];
   assign log_free     = !err_valid_q || err_clear;
   assign overflow_add = (log_free && event_count != '0) ? event_count - 1'b1 : event_count;
@@ -571,7 +576,7 @@ module fb_cfg
 
   always_comb begin
     irq_set                    = '0;
-    irq_set[IrqError]          = err_irq_event;
+    irq_set[IrqError]          = err_irq_event || own_err.valid;
     irq_set[IrqCommitDone]     = commit_complete;
     irq_set[IrqCommitRejected] = commit_reject;
     irq_clear                  = '0;
@@ -595,7 +600,7 @@ module fb_cfg
       end
       if (log_free && event_count != '0) begin
         err_valid_q <= 1'b1;
-        err_log_q   <= err_first;
+        err_log_q   <= log_event;
       end
       err_overflow_q <= overflow_sum[OverflowW] ? '1 : overflow_sum[OverflowW-1:0];
 
@@ -619,6 +624,21 @@ module fb_cfg
       irq_o <= |(((irq_status_q & ~irq_clear) | irq_set) & irq_enable_q);
     end
   end
+
+  // ==========================================================================
+  // OFFLINE AFTER A TAG LOSS
+  // ==========================================================================
+
+  fb_cfg_offline u_offline (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .err_i            (err_i),
+    .offline_done_i   (sweep_finish),
+    .offline_agents_i (sweep_offline_q),
+    .commit_accept_i  (commit_accept),
+    .status_tag_lost_o(status_tag_lost),
+    .err_o            (own_err)
+  );
 
   // ==========================================================================
   // PERFORMANCE COUNTERS

@@ -294,7 +294,8 @@ package fb_pkg;
     ERR_ECC_BODY_UNCORR = 4'd6,
     ERR_ECC_TAG_UNCORR = 4'd7,
     ERR_AXI_READ       = 4'd8,
-    ERR_AXI_WRITE      = 4'd9
+    ERR_AXI_WRITE      = 4'd9,
+    ERR_OFFLINE_TAG_LOST = 4'd10  // agent offline done while a set was tag-lost
   } err_code_e;
 
   localparam int unsigned ErrExtraW = 2;

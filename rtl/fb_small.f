@@ -30,5 +30,6 @@ rtl/fb_mem_if.sv
 rtl/fb_databuf.sv
 rtl/fb_atomic_alu.sv
 rtl/fb_atomic.sv
+rtl/fb_cfg_offline.sv
 rtl/fb_cfg.sv
 rtl/fb_home_slice.sv
