@@ -38,4 +38,4 @@ gives the reason a surviving row is accepted.
 | M30 | rtl/fb_trk_out.sv | 295 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims | equivalent: ATOMIC_ADD is encoded as zero, so the new text assigns the same value |
 | M31 | rtl/fb_cfg.sv | 562 | `if (err_clear) begin` | `if (!(err_clear)) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  |
 | M32 | rtl/fb_backinv.sv | 392 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  |
-| M33 | rtl/fb_cfg.sv | 521 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  |
+| M33 | rtl/fb_cfg.sv | 546 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  |
