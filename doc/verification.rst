@@ -49,7 +49,8 @@ change at the falling edge, and outputs are sampled one time unit later.
        ``+axi_ready_pct`` ready. It can hold WREADY and answer SLVERR on chosen
        reads or writes. Completed bursts survive a slice reset.
    * - APB driver (``fb_apb``)
-     - Reads and writes registers and counts wait states.
+     - Reads and writes registers, and reports an error for a transfer that
+       does not take exactly one wait state.
    * - Port checks (``fb_tb_checks``)
      - Concurrent assertions on the pins, listed below.
    * - SF backdoor
@@ -387,7 +388,8 @@ reset between clock edges for 20 cycles and releases it. Agents, fabric and
 reference model are cleared with the slice, and AXI bursts that completed
 before reset stay in memory. The test then checks that:
 
-* an APB access in the first cycle after reset completes with no wait state,
+* an APB read of ID in the first cycle after reset completes with one wait
+  state and returns the register's value,
 * the first REQ credit comes at least 256 cycles after reset, and a waiting
   request leaves in the next cycle and gets E,
 * a second round of random traffic runs and the memory image is correct.
