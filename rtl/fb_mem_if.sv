@@ -338,21 +338,46 @@ module fb_mem_if
   data_t r_data_q;
   logic r_err_q;
   logic r_last_q;
+  logic r_beat_q;  // the second beat of its read
+  logic r_dropped_q;  // its read was cancelled
+  logic r_first_err_q;  // the first beat of its read had an error
 
   assign m_axi_rready_o = 1'b1;
 
+  // The slot flags of a beat are looked up as it is taken, so that the data buffer and the tracker
+  // see registers. An update of the same slot in that cycle is passed on, because the flags are
+  // written only at the next edge.
+  slot_t r_in_slot;
+  logic r_in_follows;
+  logic r_in_beat;
+  logic r_in_dropped;
+  logic r_in_first_err;
+
+  assign r_in_slot      = m_axi_rid_i[SlotW-1:0];
+  assign r_in_follows   = r_valid_q && !r_beat_q && r_slot_q == r_in_slot;
+  assign r_in_beat      = rd_beat_view[slot_index(r_in_slot)] || r_in_follows;
+  assign r_in_dropped   = rd_cancel_view[slot_index(r_in_slot)] ||
+                          (cancel_valid_i && cancel_slot_i == r_in_slot);
+  assign r_in_first_err = rd_err_view[slot_index(r_in_slot)] || (r_in_follows && r_err_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_slot_q  <= '0;
-      r_err_q   <= 1'b0;
-      r_last_q  <= 1'b0;
+      r_valid_q     <= 1'b0;
+      r_slot_q      <= '0;
+      r_err_q       <= 1'b0;
+      r_last_q      <= 1'b0;
+      r_beat_q      <= 1'b0;
+      r_dropped_q   <= 1'b0;
+      r_first_err_q <= 1'b0;
     end else begin
       r_valid_q <= m_axi_rvalid_i;
       if (m_axi_rvalid_i) begin
-        r_slot_q <= m_axi_rid_i[SlotW-1:0];
-        r_err_q  <= m_axi_rresp_i[1];
-        r_last_q <= m_axi_rlast_i;
+        r_slot_q      <= r_in_slot;
+        r_err_q       <= m_axi_rresp_i[1];
+        r_last_q      <= m_axi_rlast_i;
+        r_beat_q      <= r_in_beat;
+        r_dropped_q   <= r_in_dropped;
+        r_first_err_q <= r_in_first_err;
       end
     end
   end
@@ -366,8 +391,8 @@ module fb_mem_if
   logic r_beat;
   logic r_dropped;
 
-  assign r_beat    = rd_beat_view[slot_index(r_slot_q)];
-  assign r_dropped = rd_cancel_view[slot_index(r_slot_q)];
+  assign r_beat    = r_beat_q;
+  assign r_dropped = r_dropped_q;
   assign r_done    = r_valid_q && r_beat;
 
   assign buf_wr_valid_o = r_valid_q && !r_dropped;
@@ -377,7 +402,7 @@ module fb_mem_if
 
   assign rd_done_valid_o   = r_done || cancel_done;
   assign rd_done_slot_o    = r_done ? r_slot_q : cand_slot;
-  assign rd_done_err_o     = r_done && (r_err_q || rd_err_view[slot_index(r_slot_q)]);
+  assign rd_done_err_o     = r_done && (r_err_q || r_first_err_q);
   assign rd_done_dropped_o = r_done ? r_dropped : 1'b1;
 
   // Per-slot state update
@@ -575,7 +600,7 @@ module fb_mem_if
   err_event_t err_d;
 
   assign b_err       = b_fire && m_axi_bresp_i[1];
-  assign r_err_event = r_done && (r_err_q || rd_err_view[slot_index(r_slot_q)]);
+  assign r_err_event = r_done && (r_err_q || r_first_err_q);
 
   always_comb begin
     err_d = '0;
@@ -668,6 +693,15 @@ module fb_mem_if
   assert property (@(posedge clk_i) disable iff (!rst_ni) !accept_busy_slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !r_unknown_slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_last_q == r_beat);
+
+  // Flags taken with a beat against the slot state
+  logic [SlotIndexW-1:0] r_index;
+
+  assign r_index = slot_index(r_slot_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_beat_q == rd_beat_view[r_index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_dropped_q == rd_cancel_view[r_index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_first_err_q == rd_err_view[r_index]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_load |-> !cand_cancel);
 
   // B ids name write-table entries
