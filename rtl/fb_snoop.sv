@@ -598,7 +598,8 @@ module fb_snoop
   perf_vec_t  perf_q;
   logic [ErrExtraW-1:0] err_total;
 
-  assign err_total = ErrExtraW'(rsp_overrun) + ErrExtraW'(rsp_unexpected) + ErrExtraW'(dat_unexpected);
+  assign err_total = ErrExtraW'(rsp_overrun) + ErrExtraW'(rsp_unexpected) +
+                     ErrExtraW'(dat_unexpected);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
