@@ -516,10 +516,11 @@ Configuration
 Errors in one cycle
 ~~~~~~~~~~~~~~~~~~~
 
-Each unit passes one error event a cycle to the error log, with the number of
-further events it found in the same cycle. The error log logs at most one event
-and adds every other event of the cycle, those further events included, to the
-overflow count of ERR_STATUS. No event is lost without a trace.
+Each unit passes one error event a cycle to the error log. fb_snoop and
+fb_mem_if also pass the number of further events they found in the same cycle.
+The error log keeps at most one event and adds every other event of the cycle,
+those further events included, to the overflow count of ERR_STATUS, so no event
+of these units is lost without a trace.
 
 .. list-table::
    :header-rows: 1
@@ -528,8 +529,8 @@ overflow count of ERR_STATUS. No event is lost without a trace.
    * - Unit
      - Order of its events in one cycle, first reported
    * - fb_snoop
-     - RSP flit without a credit, then an unexpected snoop response, then
-       unexpected snoop data.
+     - RSP flit without a credit, then an unexpected RSP flit, then unexpected
+       snoop data.
    * - fb_mem_if
      - BRESP error, then RRESP error.
    * - fb_cfg

@@ -286,14 +286,13 @@ Error log
 ~~~~~~~~~
 
 The units report error events, and several can arrive in one cycle. A unit
-reports one event a cycle, together with the number of further events it found
-in that cycle. While the log is empty, the first event is logged. Within one
-cycle the source with the lowest number wins, in this order: 0 ingress,
-1 tracker, 2 snoop unit, 3 SF pipe 0, 4 SF pipe 1, 5 memory interface, 6 data
-buffer, 7 the configuration block itself. Every other event, in that cycle and
-later, adds 1 to the overflow count, which saturates at 0xFFFF. The further
-events that a unit counted are among them, so each event is either logged or
-counted.
+reports one event a cycle. The snoop unit and the memory interface also report
+the number of further events they found in that cycle. While the log is empty,
+the first event is logged. Within one cycle the source with the lowest number
+wins, in this order: 0 ingress, 1 tracker, 2 snoop unit, 3 SF pipe 0, 4 SF
+pipe 1, 5 memory interface, 6 data buffer, 7 the configuration block itself.
+Every other event, in that cycle and later, adds 1 to the overflow count, which
+saturates at 0xFFFF. The further events that a unit counted are among them.
 Writing 1 to ERR_STATUS bit 0 clears the log and the overflow count. An event
 that arrives in the cycle in which that write takes effect is logged.
 
