@@ -414,10 +414,16 @@ APB4 slave
 ----------
 
 The APB4 slave has a 12-bit address and 32-bit data. It answers every access
-with zero wait states (``pready_o`` high in the access phase) and sets
-``pslverr_o`` for an unmapped address or a write to a read-only register.
-``pprot_i`` is ignored and ``pstrb_i`` selects the bytes written. The slave is
-usable from the first cycle after reset, including during SF initialization.
+with exactly one wait state, so ``pready_o`` is low in the first cycle of the
+access phase and high in the second. ``prdata_o``, ``pready_o`` and
+``pslverr_o`` are driven from registers, and no slice input reaches them
+without one. ``pslverr_o`` is set for an unmapped address or a write to a
+read-only register. ``pprot_i`` is ignored and ``pstrb_i`` selects the bytes
+written. The slave is usable from the first cycle after reset, including during
+SF initialization.
+
+A register acts in the first cycle of the access phase. A write takes effect
+there, and a read returns the value the register held in that cycle.
 
 .. include:: registers.rst
 
@@ -502,3 +508,33 @@ Configuration
   normally.
 * Requests never fail or are retried because of a way commit. They only see
   the capacity change.
+* An agent offline operation that completes while any set has been marked
+  tag-lost since reset is reported as not shown empty (STATUS.OFFLINE_TAG_LOST,
+  a fatal OFFLINE_TAG_LOST error event with the agent's id, and the ERROR
+  interrupt). The agent may still hold lines of a tag-lost set.
+
+Errors in one cycle
+~~~~~~~~~~~~~~~~~~~
+
+Each unit passes one error event a cycle to the error log. fb_snoop and
+fb_mem_if also pass the number of further events they found in the same cycle.
+The error log keeps at most one event and adds every other event of the cycle,
+those further events included, to the overflow count of ERR_STATUS, so no event
+of these units is lost without a trace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Order of its events in one cycle, first reported
+   * - fb_snoop
+     - RSP flit without a credit, then an unexpected RSP flit, then unexpected
+       snoop data.
+   * - fb_mem_if
+     - BRESP error, then RRESP error.
+   * - fb_cfg
+     - OFFLINE_TAG_LOST events, one agent a cycle, lowest id first.
+
+Between units, the source with the lowest number in the register map goes
+first, and fb_cfg comes after every unit.

@@ -294,8 +294,11 @@ package fb_pkg;
     ERR_ECC_BODY_UNCORR = 4'd6,
     ERR_ECC_TAG_UNCORR = 4'd7,
     ERR_AXI_READ       = 4'd8,
-    ERR_AXI_WRITE      = 4'd9
+    ERR_AXI_WRITE      = 4'd9,
+    ERR_OFFLINE_TAG_LOST = 4'd10  // agent offline done while a set was tag-lost
   } err_code_e;
+
+  localparam int unsigned ErrExtraW = 2;
 
   typedef struct packed {
     logic valid;
@@ -306,6 +309,7 @@ package fb_pkg;
     line_t line;
     set_t set;
     way_t way;
+    logic [ErrExtraW-1:0] extra;  // further events of the source in this cycle, not reported
   } err_event_t;
 
   localparam int unsigned NumErrSources = 7;  // ingress, tracker, snoop, pipe 0, pipe 1, mem_if, databuf
