@@ -516,8 +516,9 @@ Configuration
 Errors in one cycle
 ~~~~~~~~~~~~~~~~~~~
 
-Each unit passes one error event a cycle to the error log. fb_snoop and
-fb_mem_if also pass the number of further events they found in the same cycle.
+Each unit passes one error event a cycle to the error log. fb_snoop, fb_mem_if
+and each fb_sf_pipe also pass the number of further events they found in the
+same cycle.
 The error log keeps at most one event and adds every other event of the cycle,
 those further events included, to the overflow count of ERR_STATUS, so no event
 of these units is lost without a trace.
@@ -533,6 +534,11 @@ of these units is lost without a trace.
        snoop data.
    * - fb_mem_if
      - BRESP error, then RRESP error.
+   * - fb_sf_pipe
+     - One event for each way of the set with an error, of its most severe
+       kind: uncorrectable tag, then uncorrectable body, then corrected, the
+       lowest way first within a kind. All ways of a set can count, so the
+       further-event field holds up to 15 (7 in the Small build).
    * - fb_cfg
      - OFFLINE_TAG_LOST events, one agent a cycle, lowest id first.
 

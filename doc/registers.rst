@@ -286,8 +286,8 @@ Error log
 ~~~~~~~~~
 
 The units report error events, and several can arrive in one cycle. A unit
-reports one event a cycle. The snoop unit and the memory interface also report
-the number of further events they found in that cycle. While the log is empty,
+reports one event a cycle. The snoop unit, the memory interface and the SF pipes
+also report the number of further events they found in that cycle. While the log is empty,
 the first event is logged. Within one cycle the source with the lowest number
 wins, in this order: 0 ingress, 1 tracker, 2 snoop unit, 3 SF pipe 0, 4 SF
 pipe 1, 5 memory interface, 6 data buffer, 7 the configuration block itself.
@@ -359,9 +359,9 @@ that arrives in the cycle in which that write takes effect is logged.
        with the agent's id.
 
 ECC_CORRECTED counts corrected directory ways, whether or not an event for
-them was logged. An SF pipe operation raises at most one error event, for the
-lowest way with its most severe error, and adds the number of ways it corrected
-to ECC_CORRECTED and to PERF15.
+them was logged. An SF pipe operation reports the lowest way with its most
+severe error, counts every other way with an error as a further event, and adds
+the number of ways it corrected to ECC_CORRECTED and to PERF15.
 
 Interrupts
 ~~~~~~~~~~

@@ -298,7 +298,7 @@ package fb_pkg;
     ERR_OFFLINE_TAG_LOST = 4'd10  // agent offline done while a set was tag-lost
   } err_code_e;
 
-  localparam int unsigned ErrExtraW = 2;
+  localparam int unsigned ErrExtraW = WayW;  // an SF lookup finds up to one event per way
 
   typedef struct packed {
     logic valid;

@@ -31,10 +31,26 @@ module fb_sf_report
   logic [WayW:0] corrected_count_q;
 
   // ERROR EVENT
-  // Where several ways have errors, the lowest way of the most severe kind is reported.
+  // Each way with an error is one event, of its most severe kind. The lowest way of the most
+  // severe kind is reported, and the other ways go to the overflow count as further events.
+  way_mask_t err_ways;
+  logic [WayW:0] err_way_count;
+
+  assign err_ways = corrected_i | body_err_i | tag_err_i;
+
+  always_comb begin
+    err_way_count = '0;
+    for (int way = 0; way < SfWays; way++) begin
+      err_way_count = err_way_count + (WayW + 1)'(err_ways[way]);
+    end
+  end
+
   always_comb begin
     err = '0;
     err.set = set_i;
+    if (valid_i && (|err_ways)) begin
+      err.extra = ErrExtraW'(err_way_count - 1'b1);
+    end
     if (valid_i) begin
       for (int way = SfWays - 1; way >= 0; way--) begin
         if (corrected_i[way]) begin
@@ -110,5 +126,7 @@ module fb_sf_report
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    perf[PERF_ECC_CORRECTED] == (corrected_count != '0));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) err.valid == (valid_i && (|err_ways)));
 
 endmodule

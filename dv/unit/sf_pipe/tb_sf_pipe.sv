@@ -245,6 +245,7 @@ module tb_sf_pipe;
   logic s_peer_mon_valid;
   mon_update_t s_peer_mon;
   err_event_t s_err;
+  int unsigned s_ecc_corrected;
   logic s_sweep_outputs;
   logic s_sweep_accept;
   logic s_sweep_result_valid;
@@ -868,6 +869,7 @@ module tb_sf_pipe;
     s_mon_query_agent = mon_query_agent_o;
     s_mon_query_line = mon_query_line_o;
     s_err = err_o;
+    s_ecc_corrected = ecc_corrected_o;
     s_sweep_outputs = sweep_flag_valid_o;
     s_sweep_accept = sweep_valid_i && sweep_ready_o;
     s_sweep_result_valid = sweep_result_valid_o;
@@ -1035,7 +1037,10 @@ module tb_sf_pipe;
   endfunction
 
   function automatic void check_errors();
-    if (!s_err.valid) return;
+    if (!s_err.valid) begin
+      if (s_ecc_corrected != 0) fail($sformatf("%0d corrected ways without an error event", s_ecc_corrected));
+      return;
+    end
     if (!allow_ecc_reports || s_err.code != ERR_ECC_CORRECTED || s_err.fatal) begin
       fail($sformatf("error event %s set %0h way %0d", s_err.code.name(), s_err.set, s_err.way));
     end else if (!ecc_expected.exists(
@@ -1053,7 +1058,26 @@ module tb_sf_pipe;
            s_err.way
            ));
     end else begin
-      ecc_seen[s_err.set][s_err.way] = 1;
+      // One lookup corrects every pending flip of its set, reports the lowest way and counts the
+      // others as further events
+      int unsigned pending = 0;
+      foreach (ecc_expected[set, way]) begin
+        if (set == s_err.set && !(ecc_seen.exists(set) && ecc_seen[set].exists(way))) pending++;
+      end
+      foreach (ecc_expected[set, way]) begin
+        if (set == s_err.set && !(ecc_seen.exists(set) && ecc_seen[set].exists(way)) &&
+            way < s_err.way) begin
+          fail($sformatf("corrected error reported at way %0d of set %0h, not at lowest way %0d",
+                         s_err.way, s_err.set, way));
+        end
+      end
+      if (s_err.extra != ErrExtraW'(pending - 1) || s_ecc_corrected != pending) begin
+        fail($sformatf("set %0h: %0d further events and %0d corrected ways, expected %0d and %0d",
+                       s_err.set, s_err.extra, s_ecc_corrected, pending - 1, pending));
+      end
+      foreach (ecc_expected[set, way]) begin
+        if (set == s_err.set) ecc_seen[set][way] = 1;
+      end
     end
   endfunction
 
@@ -1590,7 +1614,7 @@ module tb_sf_pipe;
     end
   endtask
 
-  // One flipped bit per set at a time, since one error event can name only one way
+  // One flipped bit in each of one or several ways of a set
   task automatic test_ecc();
     set_t sets[$];
     sets.push_back(make_set(40, 0));
@@ -1601,7 +1625,14 @@ module tb_sf_pipe;
     for (int round = 0; round < 8; round++) begin
       random_traffic(sets, SfWays + 4, 300);
       drain();
-      foreach (sets[index]) inject_flip(sets[index], way_t'($urandom_range(SfWays - 1)));
+      // From the fifth round on, several ways of a set carry one flip each
+      foreach (sets[index]) begin
+        int unsigned flips = (round < 4) ? 1 : 2 + round % 3;
+        int unsigned first = $urandom_range(SfWays - 1);
+        for (int flip = 0; flip < flips; flip++) begin
+          inject_flip(sets[index], way_t'((first + 3 * flip) % SfWays));
+        end
+      end
       foreach (sets[index]) serial(REQ_EVICT_CLEAN, test_line(999, sets[index]), agent_t'(0));
       drain();
       foreach (ecc_expected[set, way]) begin
