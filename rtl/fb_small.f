@@ -11,6 +11,7 @@ rtl/fb_rr_arb.sv
 rtl/fb_rst_sync.sv
 rtl/fb_req_ingress.sv
 rtl/fb_trk_pkg.sv
+rtl/fb_trk_arb.sv
 rtl/fb_trk_entry.sv
 rtl/fb_trk_cam.sv
 rtl/fb_trk_port.sv

@@ -487,7 +487,7 @@ module fb_tracker
     end
   end
 
-  fb_rr_arb #(
+  fb_trk_arb #(
     .N(N)
   ) u_release_arb (
     .clk_i    (clk_i),
@@ -505,7 +505,7 @@ module fb_tracker
     end else begin
       release_onehot_q <= release_grant;
       release_any_q <= |done_req;
-      release_slot_q <= first_slot(release_grant);
+      release_slot_q <= onehot_slot(release_grant);
     end
   end
 
@@ -563,7 +563,7 @@ module fb_tracker
       .alloc_i            (alloc_onehot[i]),
       .alloc_req_i        (admit_req_i),
       .alloc_chain_i      (chain),
-      .alloc_pred_i       (first_slot(chain_tail)),
+      .alloc_pred_i       (onehot_slot(chain_tail)),
       .alloc_bi_wait_i    (admit_wait_bi),
       .alloc_sweep_hold_i (admit_sweep_hold),
       .alloc_victim_i     (admit_victim),

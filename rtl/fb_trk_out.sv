@@ -240,7 +240,7 @@ module fb_trk_out
     end
   end
 
-  fb_rr_arb #(
+  fb_trk_arb #(
     .N(TrkEntries)
   ) u_cancel_arb (
     .clk_i    (clk_i),
@@ -250,7 +250,7 @@ module fb_trk_out
     .advance_i(|cancel_req)
   );
 
-  fb_rr_arb #(
+  fb_trk_arb #(
     .N(TrkEntries)
   ) u_atom_arb (
     .clk_i    (clk_i),
@@ -270,7 +270,7 @@ module fb_trk_out
   logic atom_dword_q;
   logic [LineOffW-1:0] atom_offset_q;
 
-  assign cancel_slot = first_slot(cancel_take_o);
+  assign cancel_slot = onehot_slot(cancel_take_o);
   // The atomic grant is one-hot, so its fields are gathered with an AND-OR tree rather than a priority chain
   atomic_op_e atom_op;
   logic atom_dword;

@@ -67,15 +67,28 @@ package fb_trk_pkg;
     logic done;
   } trk_want_t;
 
-  function automatic slot_t first_slot(trk_mask_t mask);
+  // Lowest set entry. The prefix tree keeps the search at log depth, where a priority loop would
+  // be built as a chain through all entries.
+  function automatic trk_mask_t first_onehot(trk_mask_t mask);
+    trk_mask_t prefix;
+    prefix = mask;
+    for (int level = 0; level < $clog2(TrkEntries); level++) begin
+      prefix = prefix | (prefix << (1 << level));
+    end
+    return mask & ~(prefix << 1);
+  endfunction
+
+  function automatic slot_t onehot_slot(trk_mask_t onehot);
     slot_t index;
     index = '0;
-    for (int i = TrkEntries - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        index = slot_t'(i);
-      end
+    for (int i = 0; i < TrkEntries; i++) begin
+      index |= onehot[i] ? slot_t'(i) : '0;
     end
     return index;
+  endfunction
+
+  function automatic slot_t first_slot(trk_mask_t mask);
+    return onehot_slot(first_onehot(mask));
   endfunction
 
 endpackage

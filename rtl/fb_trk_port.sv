@@ -36,7 +36,7 @@ module fb_trk_port #(
   assign load = !valid_q || ready_i || flush_i;
   assign any_req = |req_i;
 
-  fb_rr_arb #(
+  fb_trk_arb #(
     .N(N)
   ) u_arb (
     .clk_i    (clk_i),
