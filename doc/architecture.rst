@@ -215,7 +215,10 @@ both pipes.
 * A line that matches a back-invalidation entry or a P5 victim waits for the
   release of that back-invalidation.
 * A line that matches nothing issues to its pipe in the next cycle and, if it
-  reads data and speculation is on, queues a speculative read at once.
+  reads data and speculation is on, sends a speculative read to the memory
+  interface in that cycle as well. The read leaves from a register, so the
+  hazard compare ends at a flop, and a read that finds the memory interface
+  busy is not sent.
 * The victim line chosen at P4 is compared in the same cycle with every entry
   that has not done its first pass, the request being admitted included. A match
   waits for the back-invalidation, drops any speculative read data, and looks up
@@ -393,10 +396,10 @@ the port, target at most 8 cycles:
    * - 0
      - REQ flit registered at the port.
    * - 1
-     - Decode, admission, tracker write, hazard compare, speculative read
-       queued.
+     - Decode, admission, tracker write, hazard compare.
    * - 2
-     - P0. AR valid at the port in cycle 3 for a speculative read.
+     - P0. Speculative read sent to the memory interface, AR valid at the port
+       in cycle 4.
    * - 3 to 6
      - P1 to P4.
    * - 7

@@ -270,29 +270,45 @@ module fb_tracker
   // SPECULATIVE READ
   // ==========================================================================
 
+  // The speculative read leaves from a register in the cycle after admission, so the hazard
+  // compare ends at a flop. A read that finds the port busy or stalled then is not sent, and the
+  // request reads on demand after its lookup.
+  logic spec_valid_q;
+  mem_read_t spec_read_q;
+  entry_mask_t spec_onehot_q;
   logic spec_fire;
+  entry_mask_t spec_issue;
   logic rd_hold_q;
   logic rd_port_valid;
   logic rd_port_ready;
   mem_read_t rd_port_data;
-  mem_read_t spec_read;
 
-  // A demand read left waiting at the port keeps it, so the request never changes under a stall. A
-  // speculative read that finds the port busy is not sent, and the request reads on demand after its
-  // lookup.
-  assign spec_fire = admit_valid_i && admit_clear && cfg_i.speculation_enable &&
-      reads_data(admit_req_i.opcode) && mem_rd_ready_i && !rd_hold_q;
-  assign rd_port_ready = mem_rd_ready_i && !spec_fire;
-
-  always_comb begin
-    spec_read = '0;
-    spec_read.slot = alloc_slot_q;
-    spec_read.line = admit_req_i.line;
-    spec_read.spec = 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_valid_q <= 1'b0;
+      spec_read_q <= '0;
+      spec_onehot_q <= '0;
+    end else begin
+      spec_valid_q <= admit_valid_i && admit_clear && cfg_i.speculation_enable && reads_data(
+        admit_req_i.opcode
+      );
+      if (admit_valid_i) begin
+        spec_read_q <= '0;
+        spec_read_q.slot <= alloc_slot_q;
+        spec_read_q.line <= admit_req_i.line;
+        spec_read_q.spec <= 1'b1;
+        spec_onehot_q <= alloc_slot_onehot;
+      end
+    end
   end
 
+  // A demand read left waiting at the port keeps it, so the request never changes under a stall
+  assign spec_fire = spec_valid_q && mem_rd_ready_i && !rd_hold_q;
+  assign spec_issue = spec_fire ? spec_onehot_q : '0;
+  assign rd_port_ready = mem_rd_ready_i && !spec_fire;
+
   assign mem_rd_valid_o = spec_fire || rd_port_valid;
-  assign mem_rd_o = spec_fire ? spec_read : rd_port_data;
+  assign mem_rd_o = spec_fire ? spec_read_q : rd_port_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,6 +328,7 @@ module fb_tracker
   entry_mask_t [NumPipes-1:0] lo_take;
   entry_mask_t [NumPipes-1:0] hi_take;
   logic [NumPipes-1:0] lo_bypass_valid;
+  logic [NumPipes-1:0] lo_bypass_open;
   logic [NumPipes-1:0] lo_bypass_taken;
   logic [NumPipes-1:0] lo_flush;
   logic [NumPipes-1:0] hi_flush;
@@ -333,8 +350,9 @@ module fb_tracker
   end
 
   logic [NumPipes-1:0] unused_hi_bypass;
-  entry_mask_t [NumPipes-1:0] unused_lo_winner;
-  entry_mask_t [NumPipes-1:0] unused_hi_winner;
+  logic [NumPipes-1:0] unused_hi_bypass_open;
+  entry_mask_t [NumPipes-1:0] lo_winner;
+  entry_mask_t [NumPipes-1:0] hi_winner;
 
   for (genvar p = 0; p < NumPipes; p++) begin : g_issue
     always_comb begin
@@ -349,8 +367,8 @@ module fb_tracker
 
     // A lookup whose line was victimized after it was picked is never offered. The mark is a registered
     // one, which keeps the victim compare out of the arbiter.
-    assign lo_flush[p] = lo_pending[p] && slot_bit(entry_bi_wait, lo_held[p].slot);
-    assign hi_flush[p] = hi_pending[p] && slot_bit(entry_bi_wait, hi_held[p].slot);
+    assign lo_flush[p] = |(lo_winner[p] & entry_bi_wait);
+    assign hi_flush[p] = |(hi_winner[p] & entry_bi_wait);
     assign pipe_lo_op_o[p] = lo_held[p];
     assign pipe_hi_op_o[p] = hi_held[p];
 
@@ -365,10 +383,11 @@ module fb_tracker
       .take_o         (lo_take[p]),
       .bypass_valid_i (lo_bypass_valid[p]),
       .bypass_onehot_i(alloc_slot_onehot),
+      .bypass_open_o  (lo_bypass_open[p]),
       .bypass_taken_o (lo_bypass_taken[p]),
       .flush_i        (lo_flush[p]),
       .pending_o      (lo_pending[p]),
-      .winner_o       (unused_lo_winner[p]),
+      .winner_o       (lo_winner[p]),
       .valid_o        (pipe_lo_valid_o[p]),
       .data_o         (lo_held[p]),
       .ready_i        (pipe_lo_ready_i[p])
@@ -385,10 +404,11 @@ module fb_tracker
       .take_o         (hi_take[p]),
       .bypass_valid_i (1'b0),
       .bypass_onehot_i('0),
+      .bypass_open_o  (unused_hi_bypass_open[p]),
       .bypass_taken_o (unused_hi_bypass[p]),
       .flush_i        (hi_flush[p]),
       .pending_o      (hi_pending[p]),
-      .winner_o       (unused_hi_winner[p]),
+      .winner_o       (hi_winner[p]),
       .valid_o        (pipe_hi_valid_o[p]),
       .data_o         (hi_held[p]),
       .ready_i        (pipe_hi_ready_i[p])
@@ -399,10 +419,10 @@ module fb_tracker
     flush_mask = '0;
     for (int p = 0; p < NumPipes; p++) begin
       if (lo_flush[p]) begin
-        flush_mask[index_of(lo_held[p].slot)] = 1'b1;
+        flush_mask |= lo_winner[p];
       end
       if (hi_flush[p]) begin
-        flush_mask[index_of(hi_held[p].slot)] = 1'b1;
+        flush_mask |= hi_winner[p];
       end
     end
   end
@@ -441,6 +461,8 @@ module fb_tracker
     .rd_port_o         (rd_port_data),
     .rd_port_ready_i   (rd_port_ready),
     .read_take_o       (read_take),
+    .rd_done_valid_i   (mem_rd_done_valid_i),
+    .rd_done_slot_i    (mem_rd_done_slot_i),
     .mem_cancel_valid_o(mem_cancel_valid_o),
     .mem_cancel_slot_o (mem_cancel_slot_o),
     .cancel_take_o     (cancel_take),
@@ -474,7 +496,7 @@ module fb_tracker
   // ==========================================================================
 
   // The entry to free is chosen a cycle ahead and freed from a register, which keeps the release
-  // search out of the admission compare. The chosen entry stays done for that cycle and is masked.
+  // search out of the admission compare. The chosen entry drops its request with the grant.
   entry_mask_t done_req;
   entry_mask_t release_grant;
   entry_mask_t release_onehot_q;
@@ -483,7 +505,7 @@ module fb_tracker
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      done_req[i] = want[i].done && !release_onehot_q[i];
+      done_req[i] = want[i].done;
     end
   end
 
@@ -567,8 +589,8 @@ module fb_tracker
       .alloc_bi_wait_i    (admit_wait_bi),
       .alloc_sweep_hold_i (admit_sweep_hold),
       .alloc_victim_i     (admit_victim),
-      .alloc_issued_i     (|lo_bypass_taken),
-      .alloc_spec_i       (spec_fire),
+      .alloc_issued_i     (lo_bypass_open[line_pipe(admit_req_i.line)]),
+      .release_grant_i    (release_grant[i]),
       .release_i          (release_onehot[i]),
       .lost_tail_i        (admit_valid_i && chain_tail[i]),
       .pred_free_valid_i  (release_any),
@@ -589,6 +611,7 @@ module fb_tracker
       .comp_ack_i         (slot_hit(comp_ack_valid_i, comp_ack_slot_i, slot_t'(i))),
       .dat_arrival_i      (slot_hit(dat_arrival_valid_i, dat_arrival_i.slot, slot_t'(i))),
       .dat_arrival_info_i (dat_arrival_i),
+      .spec_issue_i       (spec_issue[i]),
       .rd_issue_i         (read_take[i]),
       .rd_done_i          (slot_hit(mem_rd_done_valid_i, mem_rd_done_slot_i, slot_t'(i))),
       .rd_dropped_i       (mem_rd_done_dropped_i),
@@ -634,7 +657,7 @@ module fb_tracker
   assign agent_busy_o = agent_busy_q;
   assign buf_clear_valid_o = buf_clear_valid_q;
   assign buf_clear_slot_o = buf_clear_slot_q;
-  assign idle_o = !(|entry_valid) && !(|pipe_lo_valid_o) && !(|pipe_hi_valid_o) && !out_busy;
+  assign idle_o = !(|entry_valid) && !(|lo_pending) && !(|hi_pending) && !out_busy;
 
   // Messages for a slot that does not expect them are logged and otherwise ignored
   logic tracker_slot_ack;
@@ -693,14 +716,20 @@ module fb_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_onehot));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lo_bypass_taken));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_valid_i |-> (|lo_bypass_taken) == (lo_bypass_open[line_pipe(
+    admit_req_i.line
+  )] && admit_clear));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       (sweep_flag_valid_i & ~sweep_passed_valid_i) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_any |-> !slot_bit(
     entry_rd_out, release_slot
   ) && !slot_bit(
     entry_wr_out, release_slot
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      spec_fire |-> admit_valid_i && !chain && !admit_wait_bi);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_fire |-> $past(
+    admit_valid_i && !chain && !admit_wait_bi
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(spec_issue));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_rd_valid_o && !mem_rd_ready_i |=> mem_rd_valid_o && $stable(
     mem_rd_o

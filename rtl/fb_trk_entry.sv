@@ -14,8 +14,8 @@ module fb_trk_entry
   input  logic alloc_bi_wait_i,
   input  logic alloc_sweep_hold_i,
   input  logic alloc_victim_i,  // victimized in the admission cycle
-  input  logic alloc_issued_i,  // bypassed into the lo issue register
-  input  logic alloc_spec_i,  // speculative read sent
+  input  logic alloc_issued_i,  // lo issue register open to a bypass, taken unless the entry waits
+  input  logic release_grant_i,  // chosen for release, freed in the next cycle
   input  logic release_i,
 
   // Line ordering
@@ -42,6 +42,7 @@ module fb_trk_entry
   input  logic comp_ack_i,
   input  logic dat_arrival_i,
   input  dat_arrival_t dat_arrival_info_i,
+  input  logic spec_issue_i,  // speculative read sent, in the cycle after allocation
   input  logic rd_issue_i,
   input  logic rd_done_i,
   input  logic rd_dropped_i,
@@ -61,6 +62,8 @@ module fb_trk_entry
 
   trk_entry_t entry_q;
   trk_entry_t entry_d;
+  trk_entry_t entry_alloc;
+  trk_entry_t entry_next;  // running entry, without allocation
   logic done_now;
   logic done_q;  // registered, so the release arbiter starts from a flop
   logic atom_ready;
@@ -70,71 +73,102 @@ module fb_trk_entry
   // REQUESTS
   // ==========================================================================
 
+  // Port requests and readiness of an entry. The same function serves the registered requests,
+  // taken from the next state, and the entry's own logic. It reads only some fields, and each
+  // caller uses only part of the result.
+  /* verilator lint_off UNUSEDSIGNAL */
+  typedef struct packed {
+    logic atomic;
+    logic old_line_needed;
+    logic old_line_in;
+    logic settled;
+    logic memory_needed;
+    trk_want_t wants;
+  } entry_view_t;
+
+  function automatic entry_view_t view_of(trk_entry_t e);
+    entry_view_t view;
+    logic lookup;
+    logic data_ready;
+    logic write_ready;
+    view = '0;
+    view.atomic = (e.req.opcode == REQ_ATOMIC);
+    view.old_line_needed = (e.data_src == DATA_FROM_REQUESTER) &&
+        (view.atomic || (e.req.opcode == REQ_WRITE_UNIQUE_PTL && !e.strobed));
+    view.old_line_in = e.snoop_data || e.mem_data;
+    view.settled = e.final_seen && !e.snp_wait;
+    view.memory_needed = view.settled && !e.snoop_data &&
+        ((e.data_src == DATA_MEMORY) || (e.data_src == DATA_HOME_AFTER_SNOOP) ||
+         view.old_line_needed);
+
+    // Snoop data overrides memory data, so a read that is still out is cancelled before the slot
+    // is used.
+    data_ready = view.atomic ? e.atom_done :
+        (e.data_src == DATA_MEMORY) ? e.mem_data : view.old_line_in;
+
+    // Snoop data in the slot is written even when the requester's flits enable no byte
+    write_ready = 1'b0;
+    if (e.wr_pending && view.settled && !e.cancel_pending) begin
+      if (e.data_src == DATA_FROM_REQUESTER) begin
+        write_ready = view.atomic ? e.atom_done : e.req_data && (e.req_be_any || e.snoop_data);
+      end else begin
+        write_ready = e.snoop_data;
+      end
+    end
+
+    lookup = e.valid && !e.first_done && !e.issued && !e.pred_wait && !e.bi_wait && !e.sweep_hold &&
+        !e.replay_wait;
+    view.wants.lookup_lo = lookup && !e.lookup_hi;
+    view.wants.pipe_hi = lookup && e.lookup_hi || e.valid && e.comp_pass && !e.snp_wait && !e.issued;
+    view.wants.read = view.memory_needed && !e.mem_data && !e.rd_out;
+    view.wants.cancel = e.cancel_pending && e.rd_out;
+    view.wants.write = write_ready && !e.wr_out;
+    view.wants.data = e.dat_pending && view.settled && !e.cancel_pending && data_ready;
+    view.wants.rsp = e.rsp_pending && view.settled &&
+        (e.rsp_op != RSP_COMP_DBID || !view.old_line_needed ||
+         (view.atomic ? e.atom_held : view.old_line_in));
+    return view;
+  endfunction
+
   logic is_atomic;
   logic old_line_needed;
   logic old_line_in;
   logic settled;
-  logic memory_needed;
-  logic write_ready;
   logic write_skip;
-  logic data_ready;
   logic slot_quiet;
   logic stale_pass;
+  entry_view_t view;
+  entry_view_t next_view;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // Port requests, registered from the next state. A new entry asks for nothing in its first
+  // cycle, which keeps the admission compare out of these registers.
+  trk_want_t wants_q;
 
-  assign is_atomic = (entry_q.req.opcode == REQ_ATOMIC);
-  assign old_line_needed = (entry_q.data_src == DATA_FROM_REQUESTER) &&
-      (is_atomic || (entry_q.req.opcode == REQ_WRITE_UNIQUE_PTL && !entry_q.strobed));
-  assign old_line_in = entry_q.snoop_data || entry_q.mem_data;
-  assign settled = entry_q.final_seen && !entry_q.snp_wait;
+  assign view = view_of(entry_q);
+  assign next_view = view_of(entry_next);
+  assign is_atomic = view.atomic;
+  assign old_line_needed = view.old_line_needed;
+  assign old_line_in = view.old_line_in;
+  assign settled = view.settled;
   assign slot_quiet = !entry_q.rd_out && !entry_q.cancel_pending;
   assign stale_pass = (result_i.kind == PIPE_LOOKUP) &&
       (entry_q.bi_wait || (victim_hit_i && !entry_q.first_done));
 
-  assign memory_needed = settled && !entry_q.snoop_data &&
-      ((entry_q.data_src == DATA_MEMORY) || (entry_q.data_src == DATA_HOME_AFTER_SNOOP) ||
-       old_line_needed);
-
-  // Snoop data overrides memory data, so a read that is still out is cancelled before the slot is used.
-  assign data_ready = is_atomic ? entry_q.atom_done :
-      (entry_q.data_src == DATA_MEMORY) ? entry_q.mem_data : old_line_in;
-
-  // Snoop data in the slot is written even when the requester's flits enable no byte
-  always_comb begin
-    write_ready = 1'b0;
-    write_skip = 1'b0;
-    if (entry_q.wr_pending && settled && !entry_q.cancel_pending) begin
-      if (entry_q.data_src == DATA_FROM_REQUESTER) begin
-        write_ready = is_atomic ? entry_q.atom_done :
-            entry_q.req_data && (entry_q.req_be_any || entry_q.snoop_data);
-        write_skip = !is_atomic && entry_q.req_data && !entry_q.req_be_any && !entry_q.snoop_data;
-      end else begin
-        write_ready = entry_q.snoop_data;
-        write_skip = !entry_q.snoop_data;
-      end
-    end
-  end
+  assign write_skip = entry_q.wr_pending && settled && !entry_q.cancel_pending &&
+      ((entry_q.data_src == DATA_FROM_REQUESTER) ?
+       !is_atomic && entry_q.req_data && !entry_q.req_be_any && !entry_q.snoop_data :
+       !entry_q.snoop_data);
 
   always_comb begin
-    want_o = '0;
-    want_o.lookup_lo = entry_q.valid && !entry_q.first_done && !entry_q.issued &&
-        !entry_q.pred_wait && !entry_q.bi_wait && !entry_q.sweep_hold && !entry_q.replay_wait;
-    want_o.pipe_hi = want_o.lookup_lo && entry_q.lookup_hi ||
-        entry_q.valid && entry_q.comp_pass && !entry_q.snp_wait && !entry_q.issued;
-    want_o.lookup_lo = want_o.lookup_lo && !entry_q.lookup_hi;
-    want_o.read = memory_needed && !entry_q.mem_data && !entry_q.rd_out;
-    want_o.cancel = entry_q.cancel_pending && entry_q.rd_out && !rd_done_i;
-    want_o.write = write_ready && !entry_q.wr_out;
-    want_o.data = entry_q.dat_pending && settled && !entry_q.cancel_pending && data_ready;
-    want_o.rsp = entry_q.rsp_pending && settled &&
-        (entry_q.rsp_op != RSP_COMP_DBID || !old_line_needed ||
-         (is_atomic ? entry_q.atom_held : old_line_in));
+    want_o = wants_q;
     atom_ready = is_atomic && old_line_needed && settled && old_line_in && slot_quiet &&
         !entry_q.atom_busy && !entry_q.atom_held;
     want_o.atom = atom_want_q;
     want_o.done = done_q;
     done_now = entry_q.valid && entry_q.first_done && settled && !entry_q.issued &&
         !entry_q.comp_pass && !(entry_q.ack_need && !entry_q.ack_seen) && !entry_q.rsp_pending &&
-        !entry_q.dat_pending && !entry_q.dat_busy && !entry_q.rd_out && !want_o.read &&
+        !entry_q.dat_pending && !entry_q.dat_busy && !entry_q.rd_out &&
+        !view.wants.read &&
         !entry_q.cancel_pending && !entry_q.wr_pending && !entry_q.wr_out && !entry_q.atom_busy &&
         !(entry_q.dbid_sent && !entry_q.req_data) && !(is_atomic && entry_q.dbid_sent &&
         !entry_q.atom_done);
@@ -144,228 +178,241 @@ module fb_trk_entry
   // NEXT STATE
   // ==========================================================================
 
+  // A new entry is built apart from the running one, so the admission compare reaches only the
+  // allocation fields
   always_comb begin
-    entry_d = entry_q;
+    entry_alloc = '0;
+    entry_alloc.valid = 1'b1;
+    entry_alloc.req = alloc_req_i;
+    entry_alloc.tail = 1'b1;
+    entry_alloc.pred_wait = alloc_chain_i;
+    entry_alloc.pred = alloc_pred_i;
+    entry_alloc.bi_wait = alloc_bi_wait_i;
+    entry_alloc.sweep_hold = alloc_sweep_hold_i;
+    entry_alloc.lookup_hi = alloc_victim_i;
+    entry_alloc.issued = alloc_issued_i && !alloc_chain_i && !alloc_bi_wait_i && !alloc_sweep_hold_i;
+  end
 
-    if (alloc_i) begin
-      entry_d = '0;
-      entry_d.valid = 1'b1;
-      entry_d.req = alloc_req_i;
-      entry_d.tail = 1'b1;
-      entry_d.pred_wait = alloc_chain_i;
-      entry_d.pred = alloc_pred_i;
-      entry_d.bi_wait = alloc_bi_wait_i;
-      entry_d.sweep_hold = alloc_sweep_hold_i;
-      entry_d.lookup_hi = alloc_victim_i;
-      entry_d.issued = alloc_issued_i;
-      entry_d.rd_out = alloc_spec_i;
-    end else if (entry_q.valid) begin
+  always_comb begin
+    entry_next = entry_q;
+
+    if (entry_q.valid) begin
 
       // Line ordering
       if (lost_tail_i) begin
-        entry_d.tail = 1'b0;
+        entry_next.tail = 1'b0;
       end
       if (pred_free_valid_i && entry_q.pred_wait && pred_free_slot_i == entry_q.pred) begin
-        entry_d.pred_wait = 1'b0;
-        entry_d.sweep_hold = pred_free_flagged_i && !sweep_passed_i;
+        entry_next.pred_wait = 1'b0;
+        entry_next.sweep_hold = pred_free_flagged_i && !sweep_passed_i;
       end
       if (sweep_passed_i) begin
-        entry_d.sweep_hold = 1'b0;
+        entry_next.sweep_hold = 1'b0;
       end
       if (sweep_flag_i) begin
-        entry_d.sweep_flag = 1'b1;
+        entry_next.sweep_flag = 1'b1;
       end
       if (bi_release_i) begin
-        entry_d.bi_wait = 1'b0;
+        entry_next.bi_wait = 1'b0;
       end
       if (bi_release_any_i || replay_tick_i) begin
-        entry_d.replay_wait = 1'b0;
+        entry_next.replay_wait = 1'b0;
       end
 
       // Victim compare hit before the first pass
       if (victim_hit_i && !entry_q.first_done) begin
-        entry_d.bi_wait = 1'b1;
-        entry_d.lookup_hi = 1'b1;
-        entry_d.mem_data = 1'b0;
+        entry_next.bi_wait = 1'b1;
+        entry_next.lookup_hi = 1'b1;
+        entry_next.mem_data = 1'b0;
         if (entry_q.rd_out && !entry_q.rd_cancelled) begin
-          entry_d.cancel_pending = 1'b1;
+          entry_next.cancel_pending = 1'b1;
         end
       end
 
       // Pipe issue and results
       if (issue_i) begin
-        entry_d.issued = 1'b1;
-        entry_d.comp_pass = 1'b0;
+        entry_next.issued = 1'b1;
+        entry_next.comp_pass = 1'b0;
       end
       if (flush_i) begin
-        entry_d.issued = 1'b0;
+        entry_next.issued = 1'b0;
       end
       if (result_valid_i) begin
-        entry_d.issued = 1'b0;
+        entry_next.issued = 1'b0;
         if (result_i.replay != REPLAY_NONE) begin
-          entry_d.replay_wait = (result_i.replay != REPLAY_HIT_VICTIMIZED);
+          entry_next.replay_wait = (result_i.replay != REPLAY_HIT_VICTIMIZED);
           if (result_i.kind == PIPE_COMPLETE) begin
-            entry_d.comp_pass = 1'b1;
+            entry_next.comp_pass = 1'b1;
           end else begin
-            entry_d.lookup_hi = 1'b1;
+            entry_next.lookup_hi = 1'b1;
           end
         end else if (result_i.wait_backinv) begin
           // The pipe moved the line to a back-invalidation at this P4, so its release is still to
           // come even when no victim query named the line.
-          entry_d.bi_wait = 1'b1;
-          entry_d.lookup_hi = 1'b1;
-          entry_d.mem_data = 1'b0;
+          entry_next.bi_wait = 1'b1;
+          entry_next.lookup_hi = 1'b1;
+          entry_next.mem_data = 1'b0;
           if (entry_q.rd_out && !entry_q.rd_cancelled) begin
-            entry_d.cancel_pending = 1'b1;
+            entry_next.cancel_pending = 1'b1;
           end
         end else if (stale_pass) begin
           // A lookup that was already in the pipe when its line was victimized reads the set after
           // the victim left and comes back as a plain miss. It is dropped and looked up again after
           // the release, and its snoops, if any, are still waited for.
-          entry_d.lookup_hi = 1'b1;
-          entry_d.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
+          entry_next.lookup_hi = 1'b1;
+          entry_next.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
         end else begin
-          entry_d.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
-          entry_d.ack_need = entry_q.ack_need || result_i.need_comp_ack;
-          entry_d.rsp_err = entry_q.rsp_err || result_i.rsp_err;
-          entry_d.wr_pending = entry_q.wr_pending || result_i.write_memory;
+          entry_next.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
+          entry_next.ack_need = entry_q.ack_need || result_i.need_comp_ack;
+          entry_next.rsp_err = entry_q.rsp_err || result_i.rsp_err;
+          entry_next.wr_pending = entry_q.wr_pending || result_i.write_memory;
           if (result_i.cancel_spec && entry_q.rd_out && !entry_q.rd_cancelled) begin
-            entry_d.cancel_pending = 1'b1;
+            entry_next.cancel_pending = 1'b1;
           end
 
           // The first pass fixes the answer to the requester. A completion pass only updates the
           // entry, apart from a forward that did not happen.
           if (result_i.kind == PIPE_LOOKUP) begin
-            entry_d.first_done = 1'b1;
-            entry_d.way = result_i.way;
-            entry_d.holds_way = result_i.hit;
-            entry_d.data_src = result_i.data_src;
-            entry_d.rsp_op = result_i.rsp_op;
-            entry_d.grant = result_i.grant;
-            entry_d.strobed = result_i.strobed_write ||
+            entry_next.first_done = 1'b1;
+            entry_next.way = result_i.way;
+            entry_next.holds_way = result_i.hit;
+            entry_next.data_src = result_i.data_src;
+            entry_next.rsp_op = result_i.rsp_op;
+            entry_next.grant = result_i.grant;
+            entry_next.strobed = result_i.strobed_write ||
                 (result_i.data_src != DATA_FROM_REQUESTER);
           end
           if (result_i.kind == PIPE_LOOKUP && result_i.need_comp_pass) begin
-            entry_d.comp_pass = 1'b1;
+            entry_next.comp_pass = 1'b1;
           end else begin
-            entry_d.final_seen = 1'b1;
-            if (entry_d.data_src == DATA_FORWARD && result_i.kind == PIPE_COMPLETE &&
+            entry_next.final_seen = 1'b1;
+            if (entry_next.data_src == DATA_FORWARD && result_i.kind == PIPE_COMPLETE &&
                 !entry_q.snp.forwarded) begin
-              entry_d.data_src = DATA_HOME_AFTER_SNOOP;
+              entry_next.data_src = DATA_HOME_AFTER_SNOOP;
             end
-            entry_d.rsp_pending = (entry_d.data_src == DATA_NONE) ||
-                (entry_d.data_src == DATA_FROM_REQUESTER);
-            entry_d.dat_pending = !is_atomic && ((entry_d.data_src == DATA_MEMORY) ||
-                (entry_d.data_src == DATA_HOME_AFTER_SNOOP));
+            entry_next.rsp_pending = (entry_next.data_src == DATA_NONE) ||
+                (entry_next.data_src == DATA_FROM_REQUESTER);
+            entry_next.dat_pending = !is_atomic && ((entry_next.data_src == DATA_MEMORY) ||
+                (entry_next.data_src == DATA_HOME_AFTER_SNOOP));
           end
         end
       end
 
       // Snoop summary and CompAck
       if (snp_done_i) begin
-        entry_d.snp_wait = 1'b0;
-        entry_d.snp = snp_summary_i;
+        entry_next.snp_wait = 1'b0;
+        entry_next.snp = snp_summary_i;
         if (snp_summary_i.data_to_home) begin
-          entry_d.snoop_data = 1'b1;
-          entry_d.wr_pending = 1'b1;
+          entry_next.snoop_data = 1'b1;
+          entry_next.wr_pending = 1'b1;
         end
         // A forwarding snoop answered without a forward leaves the data to the home.
-        if (entry_d.final_seen && entry_d.data_src == DATA_FORWARD && !snp_summary_i.forwarded) begin
-          entry_d.data_src = DATA_HOME_AFTER_SNOOP;
-          entry_d.dat_pending = !is_atomic;
+        if (entry_next.final_seen && entry_next.data_src == DATA_FORWARD && !snp_summary_i.forwarded) begin
+          entry_next.data_src = DATA_HOME_AFTER_SNOOP;
+          entry_next.dat_pending = !is_atomic;
         end
       end
       if (comp_ack_i) begin
-        entry_d.ack_seen = 1'b1;
+        entry_next.ack_seen = 1'b1;
       end
 
       // Data in
       if (dat_arrival_i) begin
         if (dat_arrival_info_i.opcode == DAT_SNP_RESP_DATA) begin
-          entry_d.snoop_data = 1'b1;
-          entry_d.wr_pending = 1'b1;
+          entry_next.snoop_data = 1'b1;
+          entry_next.wr_pending = 1'b1;
           if (entry_q.rd_out && !entry_q.rd_cancelled) begin
-            entry_d.cancel_pending = 1'b1;
+            entry_next.cancel_pending = 1'b1;
           end
         end else if (dat_arrival_info_i.last) begin
-          entry_d.req_data = 1'b1;
-          entry_d.req_be_any = dat_arrival_info_i.be_any;
+          entry_next.req_data = 1'b1;
+          entry_next.req_be_any = dat_arrival_info_i.be_any;
         end
       end
 
       // Memory reads
+      // A line victimized in the cycle its speculative read leaves still gets that read cancelled
+      if (spec_issue_i) begin
+        entry_next.rd_out = 1'b1;
+        entry_next.cancel_pending = entry_next.cancel_pending || victim_hit_i;
+      end
       if (rd_issue_i) begin
-        entry_d.rd_out = 1'b1;
-        entry_d.rd_cancelled = 1'b0;
+        entry_next.rd_out = 1'b1;
+        entry_next.rd_cancelled = 1'b0;
       end
       if (cancel_issue_i) begin
-        entry_d.cancel_pending = 1'b0;
-        entry_d.rd_cancelled = 1'b1;
+        entry_next.cancel_pending = 1'b0;
+        entry_next.rd_cancelled = 1'b1;
       end
       if (rd_done_i) begin
-        entry_d.rd_out = 1'b0;
-        entry_d.rd_cancelled = 1'b0;
-        entry_d.cancel_pending = 1'b0;
-        if (!rd_dropped_i && !entry_q.rd_cancelled && !entry_d.cancel_pending) begin
-          entry_d.mem_data = 1'b1;
-          entry_d.rd_err = rd_err_i;
+        entry_next.rd_out = 1'b0;
+        entry_next.rd_cancelled = 1'b0;
+        entry_next.cancel_pending = 1'b0;
+        if (!rd_dropped_i && !entry_q.rd_cancelled && !entry_q.cancel_pending &&
+            !entry_next.cancel_pending) begin
+          entry_next.mem_data = 1'b1;
+          entry_next.rd_err = rd_err_i;
         end
       end
 
       // Memory writes
       if (write_skip) begin
-        entry_d.wr_pending = 1'b0;
+        entry_next.wr_pending = 1'b0;
       end
       if (wr_issue_i) begin
-        entry_d.wr_pending = 1'b0;
-        entry_d.wr_out = 1'b1;
+        entry_next.wr_pending = 1'b0;
+        entry_next.wr_out = 1'b1;
       end
       if (wr_done_i) begin
-        entry_d.wr_out = 1'b0;
+        entry_next.wr_out = 1'b0;
       end
 
       // Data and responses to the requester
       if (dat_issue_i) begin
-        entry_d.dat_pending = 1'b0;
-        entry_d.dat_busy = 1'b1;
+        entry_next.dat_pending = 1'b0;
+        entry_next.dat_busy = 1'b1;
       end
       if (dat_sent_i) begin
-        entry_d.dat_busy = 1'b0;
+        entry_next.dat_busy = 1'b0;
       end
       if (rsp_issue_i) begin
-        entry_d.rsp_pending = 1'b0;
-        entry_d.dbid_sent = (entry_q.rsp_op == RSP_COMP_DBID);
+        entry_next.rsp_pending = 1'b0;
+        entry_next.dbid_sent = (entry_q.rsp_op == RSP_COMP_DBID);
       end
 
       // Atomics
       // The atomic unit reports twice on one port: first the old value saved, then the new flit
       // written to the slot.
       if (atom_issue_i) begin
-        entry_d.atom_busy = 1'b1;
+        entry_next.atom_busy = 1'b1;
       end
       if (atom_done_i && !entry_q.atom_held) begin
-        entry_d.atom_held = 1'b1;
+        entry_next.atom_held = 1'b1;
       end
       if (atom_done_i && entry_q.atom_held) begin
-        entry_d.atom_busy = 1'b0;
-        entry_d.atom_done = 1'b1;
-        entry_d.dat_pending = 1'b1;
+        entry_next.atom_busy = 1'b0;
+        entry_next.atom_done = 1'b1;
+        entry_next.dat_pending = 1'b1;
       end
 
       if (release_i) begin
-        entry_d = '0;
+        entry_next = '0;
       end
     end
   end
 
+  assign entry_d = alloc_i ? entry_alloc : entry_next;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_q <= '0;
+      wants_q <= '0;
       done_q <= 1'b0;
       atom_want_q <= 1'b0;
     end else begin
       entry_q <= entry_d;
-      done_q <= done_now && !release_i;
+      wants_q <= alloc_i ? '0 : next_view.wants;
+      done_q <= done_now && !release_i && !release_grant_i;
       atom_want_q <= atom_ready && !atom_issue_i && !alloc_i && !release_i;
     end
   end
@@ -386,11 +433,17 @@ module fb_trk_entry
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_i |-> !entry_q.valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_i |-> done_now);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) release_grant_i |-> done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+    alloc_i
+  ) |-> wants_q == view.wants);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_i |-> !entry_q.rd_out && !entry_q.wr_out);
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !entry_q.issued);
   assert property (@(posedge clk_i) disable iff (!rst_ni) result_valid_i |-> entry_q.issued);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_issue_i |-> !entry_q.rd_out);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spec_issue_i |-> entry_q.valid && !entry_q.rd_out && !entry_q.first_done);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue_i |-> !entry_q.wr_out);
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_done_i |-> entry_q.rd_out);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_done_i |-> entry_q.wr_out);

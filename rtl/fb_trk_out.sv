@@ -15,6 +15,8 @@ module fb_trk_out
   output mem_read_t rd_port_o,
   input  logic rd_port_ready_i,
   output trk_mask_t read_take_o,
+  input  logic rd_done_valid_i,
+  input  slot_t rd_done_slot_i,
   output logic mem_cancel_valid_o,
   output slot_t mem_cancel_slot_o,
   output trk_mask_t cancel_take_o,
@@ -64,15 +66,19 @@ module fb_trk_out
   rsp_flit_t trk_rsp_flit;
   logic trk_rsp_ready;
   logic unused_read_bypass;
+  logic unused_read_bypass_open;
   logic unused_read_pending;
   trk_mask_t read_winner;
   logic unused_write_bypass;
+  logic unused_write_bypass_open;
   logic unused_write_pending;
   trk_mask_t unused_write_winner;
   logic unused_data_bypass;
+  logic unused_data_bypass_open;
   logic unused_data_pending;
   trk_mask_t unused_data_winner;
   logic unused_rsp_bypass;
+  logic unused_rsp_bypass_open;
   logic unused_rsp_pending;
   trk_mask_t unused_rsp_winner;
 
@@ -123,6 +129,7 @@ module fb_trk_out
     .take_o         (read_take_o),
     .bypass_valid_i (1'b0),
     .bypass_onehot_i('0),
+    .bypass_open_o  (unused_read_bypass_open),
     .bypass_taken_o (unused_read_bypass),
     .flush_i        (1'b0),
     .pending_o      (unused_read_pending),
@@ -143,6 +150,7 @@ module fb_trk_out
     .take_o         (write_take_o),
     .bypass_valid_i (1'b0),
     .bypass_onehot_i('0),
+    .bypass_open_o  (unused_write_bypass_open),
     .bypass_taken_o (unused_write_bypass),
     .flush_i        (1'b0),
     .pending_o      (unused_write_pending),
@@ -163,6 +171,7 @@ module fb_trk_out
     .take_o         (data_take_o),
     .bypass_valid_i (1'b0),
     .bypass_onehot_i('0),
+    .bypass_open_o  (unused_data_bypass_open),
     .bypass_taken_o (unused_data_bypass),
     .flush_i        (1'b0),
     .pending_o      (unused_data_pending),
@@ -186,6 +195,7 @@ module fb_trk_out
     .take_o         (rsp_take_o),
     .bypass_valid_i (1'b0),
     .bypass_onehot_i('0),
+    .bypass_open_o  (unused_rsp_bypass_open),
     .bypass_taken_o (unused_rsp_bypass),
     .flush_i        (1'b0),
     .pending_o      (unused_rsp_pending),
@@ -261,7 +271,8 @@ module fb_trk_out
   );
 
   // Cancels and atomic commands leave from registers. A cancel may then reach the memory interface in
-  // the cycle its read completes, and is ignored there.
+  // the cycle its read completes, and is ignored there. A cancel picked in the cycle its read
+  // completes is dropped here, which keeps the completion out of the arbiter.
   logic cancel_valid_q;
   slot_t cancel_slot_q;
   logic atom_valid_q;
@@ -283,7 +294,8 @@ module fb_trk_out
     atom_offset = '0;
     for (int i = 0; i < TrkEntries; i++) begin
       atom_slot |= slot_t'(i) & {SlotW{atom_take_o[i]}};
-      atom_op = atomic_op_e'(atom_op | (entry_i[i].req.atomic_op & {$bits(atomic_op_e){atom_take_o[i]}}));
+      atom_op =
+        atomic_op_e'(atom_op | (entry_i[i].req.atomic_op & {$bits(atomic_op_e) {atom_take_o[i]}}));
       atom_dword |= entry_i[i].req.atomic_dword & atom_take_o[i];
       atom_offset |= entry_i[i].req.offset & {LineOffW{atom_take_o[i]}};
     end
@@ -299,7 +311,7 @@ module fb_trk_out
       atom_dword_q <= 1'b0;
       atom_offset_q <= '0;
     end else begin
-      cancel_valid_q <= |cancel_req;
+      cancel_valid_q <= |cancel_req && !(rd_done_valid_i && rd_done_slot_i == cancel_slot);
       cancel_slot_q <= cancel_slot;
       atom_valid_q <= |atom_req;
       atom_slot_q <= atom_slot;

@@ -14,6 +14,7 @@ module fb_trk_port #(
   // New entry that skips the arbiter when nothing else waits
   input  logic bypass_valid_i,
   input  logic [N-1:0] bypass_onehot_i,
+  output logic bypass_open_o,  // the register would take a bypass in this cycle
   output logic bypass_taken_o,
 
   input  logic flush_i,  // drop the register instead of offering it
@@ -47,7 +48,8 @@ module fb_trk_port #(
   );
 
   assign take_o = load ? grant : '0;
-  assign bypass_taken_o = load && !any_req && bypass_valid_i;
+  assign bypass_open_o = load && !any_req;
+  assign bypass_taken_o = bypass_open_o && bypass_valid_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

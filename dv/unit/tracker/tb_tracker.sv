@@ -940,7 +940,7 @@ module tb_tracker;
         slot_owner[s_mem_rd.slot].released) begin
       foreach (live[index]) begin
         if (live[index].slot < 0 && live[index].req.line == s_mem_rd.line &&
-            live[index].admitted == now) begin
+            live[index].admitted + 1 == now) begin
           bind_slot(live[index], s_mem_rd.slot, "mem_rd");
           break;
         end
@@ -1578,8 +1578,8 @@ module tb_tracker;
       if (txn.lo_first_edge < 0 || txn.lo_first_edge > txn.admitted + 1)
         fail($sformatf("%s admitted at %0d first issued on the lo port at %0d, expected by %0d",
                        txn_text(txn), txn.admitted, txn.lo_first_edge, txn.admitted + 1));
-      if (spec_wanted && txn.spec_edge != txn.admitted)
-        fail($sformatf("%s admitted at %0d: speculative read at %0d, expected in the admission cycle",
+      if (spec_wanted && txn.spec_edge != txn.admitted + 1)
+        fail($sformatf("%s admitted at %0d: speculative read at %0d, expected in the next cycle",
                        txn_text(txn), txn.admitted, txn.spec_edge));
       if (!spec_wanted && txn.spec_read != null)
         fail($sformatf("%s has a speculative read", txn_text(txn)));
