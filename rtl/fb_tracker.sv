@@ -211,6 +211,8 @@ module fb_tracker
   logic release_any;
 
   fb_trk_cam u_cam (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
     .entry_valid_i       (entry_valid),
     .entry_tail_i        (entry_tail),
     .entry_first_done_i  (entry_first_done),

@@ -2,6 +2,9 @@
 module fb_trk_cam
   import fb_pkg::*;
 (
+  input  logic clk_i,
+  input  logic rst_ni,
+
   // Tracker entries
   input  logic [TrkEntries-1:0] entry_valid_i,
   input  logic [TrkEntries-1:0] entry_tail_i,
@@ -114,10 +117,7 @@ module fb_trk_cam
   end
 
   // ASSERTIONS
-  always_comb begin
-    if (!$isunknown(admit_tail_o)) begin
-      assert ($onehot0(admit_tail_o));
-    end
-  end
+  // Held off in reset, where the entries may still hold their power-up values
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(admit_tail_o));
 
 endmodule
