@@ -181,9 +181,9 @@ Stalls and bypasses are exactly these.
   (then in P4) when that operation is on the same set.
 * Victim candidates exclude every way that an older operation on the same set
   in P5 or P6 hits, allocates or victimizes, and every way in the busy mask.
-  The busy mask is queried at P2 and shows every tracker entry whose first pass
-  ended at least one cycle earlier, so P5 and P6 cover the two operations it
-  cannot yet show.
+  The pipe sends its P1 set to the tracker and takes the busy mask at P2. The
+  mask shows every tracker entry whose first pass ended at least one cycle
+  earlier, so P5 and P6 cover the two operations it cannot yet show.
 * A lookup is replayed when its P3 hit way was victimized by the operation one
   cycle ahead, when every candidate way is busy or excluded, or when
   ``fb_backinv`` has no free entry for a needed victim. The tracker reissues a

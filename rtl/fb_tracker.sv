@@ -35,7 +35,7 @@ module fb_tracker
   input  logic [NumPipes-1:0] pipe_lo_ready_i,
   input  logic [NumPipes-1:0] pipe_result_valid_i,
   input  pipe_result_t [NumPipes-1:0] pipe_result_i,
-  input  set_t [NumPipes-1:0] busy_query_set_i,
+  input  set_t [NumPipes-1:0] busy_query_set_i,  // answered in the next cycle
   output way_mask_t [NumPipes-1:0] busy_ways_o,
   input  logic [NumPipes-1:0] sweep_flag_valid_i,  // sweep found ways with work busy
   input  way_mask_t [NumPipes-1:0] sweep_flag_ways_i,  // in set sweep_passed_set_i

@@ -40,7 +40,7 @@ module fb_trk_cam
   output logic [TrkEntries-1:0] sweep_flag_hit_o,
 
   // Busy ways
-  input  set_t [NumPipes-1:0] busy_query_set_i,
+  input  set_t [NumPipes-1:0] busy_query_set_i,  // answered in the next cycle
   output way_mask_t [NumPipes-1:0] busy_ways_o
 );
 
@@ -103,13 +103,28 @@ module fb_trk_cam
   end
 
   // BUSY WAYS
+  // The pipe names the set a cycle before it takes the answer, so the set compare is registered.
+  // An entry allocated in between cannot hold a way yet, so the answer matches the entries as they
+  // are when it is taken.
+  logic [NumPipes-1:0][TrkEntries-1:0] busy_match_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_match_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPipes; p++) begin
+        for (int i = 0; i < TrkEntries; i++) begin
+          busy_match_q[p][i] <= (line_set(entry_line_i[i]) == busy_query_set_i[p]);
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int p = 0; p < NumPipes; p++) begin
       busy_ways_o[p] = '0;
       for (int i = 0; i < TrkEntries; i++) begin
-        if (entry_valid_i[i] && entry_holds_i[i] && line_set(
-            entry_line_i[i]
-          ) == busy_query_set_i[p]) begin
+        if (entry_valid_i[i] && entry_holds_i[i] && busy_match_q[p][i]) begin
           busy_ways_o[p][entry_way_i[i]] = 1'b1;
         end
       end

@@ -280,7 +280,8 @@ module tb_tracker;
   class_t s_release_class;
   logic [NumPipes-1:0] s_hi_valid, s_hi_ready, s_lo_valid, s_lo_ready;
   pipe_op_t [NumPipes-1:0] s_hi_op, s_lo_op;
-  set_t [NumPipes-1:0] s_busy_set;
+  set_t [NumPipes-1:0] s_busy_set;  // set asked in the cycle before, answered now
+  set_t [NumPipes-1:0] busy_set_asked = '0;
   way_mask_t [NumPipes-1:0] s_busy_ways;
   logic s_dat_send_valid, s_dat_send_ready;
   dat_send_t s_dat_send;
@@ -313,7 +314,8 @@ module tb_tracker;
     s_lo_ready = pipe_lo_ready_i;
     s_hi_op = pipe_hi_op_o;
     s_lo_op = pipe_lo_op_o;
-    s_busy_set = busy_query_set_i;
+    s_busy_set = busy_set_asked;
+    busy_set_asked = busy_query_set_i;
     s_busy_ways = busy_ways_o;
     s_dat_send_valid = dat_send_valid_o;
     s_dat_send_ready = dat_send_ready_i;
@@ -1308,7 +1310,7 @@ module tb_tracker;
     end
   endfunction
 
-  // The pipe only asks about its own sets
+  // The pipe only asks about its own sets, at P1 for the answer it takes at P2
   function automatic set_t random_set(int p);
     line_t mine[$];
     foreach (pool[index]) if (line_pipe(pool[index]) == p) mine.push_back(pool[index]);
@@ -1349,7 +1351,7 @@ module tb_tracker;
       d_result[p] = null;
       busy_query_set_i[p] = random_set(p);
       for (int f = 0; f < flights[p].size(); f++) begin
-        if (flights[p][f].accepted + 2 == next) busy_query_set_i[p] = line_set(flights[p][f].txn.req.line);
+        if (flights[p][f].accepted + 1 == next) busy_query_set_i[p] = line_set(flights[p][f].txn.req.line);
       end
       if (flights[p].size() != 0 && flights[p][0].accepted + PipeLatency == next) begin
         flight_c flight = flights[p].pop_front();
