@@ -294,7 +294,7 @@ module fb_sf_pipe
   // A way is checked only if it is live now and was read at P0.
   assign p2_live = way_live_i & p2_read_q;
 
-  assign busy_query_set_o = p2_set_q;
+  assign busy_query_set_o = p1_set_q;
 
   // ==========================================================================
   // P3 ENTRY BYPASS
