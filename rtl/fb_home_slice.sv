@@ -187,6 +187,7 @@ module fb_home_slice
   snp_summary_t snp_done_summary;
   logic comp_ack_valid;
   slot_t comp_ack_slot;
+  agent_t comp_ack_src;
 
   // DATA BUFFER
   logic dat_arrival_valid;
@@ -353,6 +354,7 @@ module fb_home_slice
     .snp_done_summary_i   (snp_done_summary),
     .comp_ack_valid_i     (comp_ack_valid),
     .comp_ack_slot_i      (comp_ack_slot),
+    .comp_ack_src_i       (comp_ack_src),
     .dat_arrival_valid_i  (dat_arrival_valid),
     .dat_arrival_i        (dat_arrival),
     .dat_send_valid_o     (dat_send_valid),
@@ -512,6 +514,7 @@ module fb_home_slice
     .done_summary_o     (snp_done_summary),
     .comp_ack_valid_o   (comp_ack_valid),
     .comp_ack_slot_o    (comp_ack_slot),
+    .comp_ack_src_o     (comp_ack_src),
     .err_o              (err[2]),
     .perf_o             (perf[2])
   );

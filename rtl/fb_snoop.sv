@@ -33,6 +33,7 @@ module fb_snoop
   output snp_summary_t done_summary_o,
   output logic comp_ack_valid_o,
   output slot_t comp_ack_slot_o,
+  output agent_t comp_ack_src_o,
 
   output err_event_t err_o,
   output perf_vec_t perf_o
@@ -441,6 +442,7 @@ module fb_snoop
 
   assign comp_ack_valid_o = rsp_in_valid_q && rsp_is_ack;
   assign comp_ack_slot_o = rsp_in_slot_q;
+  assign comp_ack_src_o = rsp_in_src_q;
 
   // Per-slot events
   slot_mask_t arrive_mask;

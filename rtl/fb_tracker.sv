@@ -48,6 +48,7 @@ module fb_tracker
   input  snp_summary_t snp_done_summary_i,
   input  logic comp_ack_valid_i,
   input  slot_t comp_ack_slot_i,
+  input  agent_t comp_ack_src_i,
 
   // Data buffer
   input  logic dat_arrival_valid_i,
@@ -140,6 +141,7 @@ module fb_tracker
   entry_mask_t entry_rd_out;
   entry_mask_t entry_wr_out;
   entry_mask_t entry_bi_wait;
+  entry_mask_t entry_ack_wait;
   line_t [N-1:0] entry_line;
   way_t [N-1:0] entry_way;
 
@@ -153,6 +155,7 @@ module fb_tracker
       entry_rd_out[i] = entry[i].rd_out;
       entry_wr_out[i] = entry[i].wr_out;
       entry_bi_wait[i] = entry[i].bi_wait;
+      entry_ack_wait[i] = entry[i].valid && entry[i].ack_need && !entry[i].ack_seen;
       entry_line[i] = entry[i].req.line;
       entry_way[i] = entry[i].way;
     end
@@ -610,7 +613,7 @@ module fb_tracker
       .result_i           (result),
       .snp_done_i         (slot_hit(snp_done_valid_i, snp_done_slot_i, slot_t'(i))),
       .snp_summary_i      (snp_done_summary_i),
-      .comp_ack_i         (slot_hit(comp_ack_valid_i, comp_ack_slot_i, slot_t'(i))),
+      .comp_ack_i         (slot_hit(comp_ack_valid_i, comp_ack_slot_i, slot_t'(i)) && entry_ack_wait[i]),
       .dat_arrival_i      (slot_hit(dat_arrival_valid_i, dat_arrival_i.slot, slot_t'(i))),
       .dat_arrival_info_i (dat_arrival_i),
       .spec_issue_i       (spec_issue[i]),
@@ -669,7 +672,7 @@ module fb_tracker
   err_event_t err_q;
 
   assign tracker_slot_ack = comp_ack_valid_i && !slot_is_backinv(comp_ack_slot_i);
-  assign unexpected_ack = tracker_slot_ack && !slot_bit(entry_valid, comp_ack_slot_i);
+  assign unexpected_ack = tracker_slot_ack && !slot_bit(entry_ack_wait, comp_ack_slot_i);
   assign unexpected_read = mem_rd_done_valid_i && !slot_is_backinv(mem_rd_done_slot_i) &&
       !slot_bit(entry_rd_out, mem_rd_done_slot_i);
   assign unexpected_write = mem_wr_done_valid_i && !slot_is_backinv(mem_wr_done_slot_i) &&
@@ -684,6 +687,7 @@ module fb_tracker
         err_q.valid <= 1'b1;
         err_q.code <= ERR_UNEXPECTED_MSG;
         err_q.irq <= 1'b1;
+        err_q.agent <= unexpected_ack ? comp_ack_src_i : '0;
       end
     end
   end

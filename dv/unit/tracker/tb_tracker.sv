@@ -47,6 +47,7 @@ module tb_tracker;
   snp_summary_t snp_done_summary_i;
   logic comp_ack_valid_i;
   slot_t comp_ack_slot_i;
+  agent_t comp_ack_src_i;
   logic dat_arrival_valid_i;
   dat_arrival_t dat_arrival_i;
   logic dat_send_valid_o;
@@ -135,6 +136,7 @@ module tb_tracker;
     .snp_done_summary_i(snp_done_summary_i),
     .comp_ack_valid_i(comp_ack_valid_i),
     .comp_ack_slot_i(comp_ack_slot_i),
+    .comp_ack_src_i(comp_ack_src_i),
     .dat_arrival_valid_i(dat_arrival_valid_i),
     .dat_arrival_i(dat_arrival_i),
     .dat_send_valid_o(dat_send_valid_o),
@@ -1413,6 +1415,7 @@ module tb_tracker;
     d_ack = pop_due(ack_q, 1'b0);
     comp_ack_valid_i = (d_ack != null);
     comp_ack_slot_i = (d_ack != null) ? slot_t'(d_ack.txn.slot) : '0;
+    comp_ack_src_i = (d_ack != null) ? d_ack.txn.req.src : '0;
 
     d_sent = pop_due(sent_q, 1'b0);
     dat_sent_valid_i = (d_sent != null);
@@ -1928,6 +1931,7 @@ module tb_tracker;
     snp_done_summary_i = '0;
     comp_ack_valid_i = 1'b0;
     comp_ack_slot_i = '0;
+    comp_ack_src_i = '0;
     dat_arrival_valid_i = 1'b0;
     dat_arrival_i = '0;
     dat_send_ready_i = 1'b0;
