@@ -264,7 +264,10 @@ back-invalidation entry. It drains valid entries of disabled ways, removes an
 offline agent from every entry that covers it, and writes newly enabled ways
 invalid. A busy way is left pending, even when it is invalid, its tracker entry
 is flagged, and the line's next chained request is held until the sweep
-operation for the set has passed P4. An invalid way can be busy because a
+operation for the set has passed P4. Every sweep operation on the set renews the
+flag, so it drops once the sweep no longer finds the way busy with work, and
+every flag and hold drops when the sweep ends. A sweep that has left the set or
+ended therefore holds no request. An invalid way can be busy because a
 CleanInvalid, WriteUnique, atomic or eviction writes its entry I at the first
 pass while its snoops may still be on their way.
 

@@ -788,7 +788,10 @@ does one of the following, taking one back-invalidation entry per visit.
 
 A busy way is left pending, the tracker entry holding it is flagged, and the
 next request of that line's chain is held until the sweep operation for the set
-has passed P4. A transaction holds the way it hit or allocated until it
+has passed P4. The flag stands only while the sweep still has the way pending.
+Every sweep operation on the set renews it, and it drops when the sweep ends. A
+request is therefore held only by a sweep that will pass its set again, and a
+held request goes on when the sweep ends. A transaction holds the way it hit or allocated until it
 completes, also when its first pass wrote the entry I (CleanInvalid, WriteUnique,
 Atomic, EvictClean, EvictDirty). The sweep leaves such a way pending although it
 is invalid, because the transaction may still be snooping agents that its first

@@ -349,6 +349,7 @@ module fb_home_slice
     .sweep_flag_ways_i    (sweep_flag_ways),
     .sweep_passed_valid_i (sweep_passed_valid),
     .sweep_passed_set_i   (sweep_passed_set),
+    .sweep_busy_i         (sweep_busy),
     .snp_done_valid_i     (snp_done_valid),
     .snp_done_slot_i      (snp_done_slot),
     .snp_done_summary_i   (snp_done_summary),

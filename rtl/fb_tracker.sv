@@ -41,6 +41,7 @@ module fb_tracker
   input  way_mask_t [NumPipes-1:0] sweep_flag_ways_i,  // in set sweep_passed_set_i
   input  logic [NumPipes-1:0] sweep_passed_valid_i,  // sweep operation for the set passed P4
   input  set_t [NumPipes-1:0] sweep_passed_set_i,
+  input  logic sweep_busy_i,  // a sweep is running
 
   // Snoop completion and CompAck
   input  logic snp_done_valid_i,
@@ -138,6 +139,7 @@ module fb_tracker
   entry_mask_t entry_first_done;
   entry_mask_t entry_holds;
   entry_mask_t entry_sweep_flag;
+  entry_mask_t entry_sweep_hold;
   entry_mask_t entry_rd_out;
   entry_mask_t entry_wr_out;
   entry_mask_t entry_bi_wait;
@@ -152,6 +154,7 @@ module fb_tracker
       entry_first_done[i] = entry[i].first_done;
       entry_holds[i] = entry[i].holds_way;
       entry_sweep_flag[i] = entry[i].sweep_flag;
+      entry_sweep_hold[i] = entry[i].sweep_hold;
       entry_rd_out[i] = entry[i].rd_out;
       entry_wr_out[i] = entry[i].wr_out;
       entry_bi_wait[i] = entry[i].bi_wait;
@@ -267,7 +270,8 @@ module fb_tracker
     end
   end
 
-  assign admit_sweep_hold = tail_freeing && slot_bit(entry_sweep_flag, release_slot) && !admit_sweep_passed;
+  assign admit_sweep_hold = tail_freeing && slot_bit(entry_sweep_flag, release_slot) &&
+      !admit_sweep_passed && sweep_busy_i;
   assign admit_wait_bi = admit_bi || admit_victim;
   assign admit_clear = !chain && !admit_wait_bi && !admit_sweep_hold;
 
@@ -607,6 +611,7 @@ module fb_tracker
       .victim_hit_i       (victim_hit[i]),
       .sweep_flag_i       (sweep_flag_hit[i]),
       .sweep_passed_i     (sweep_passed_hit[i]),
+      .sweep_busy_i       (sweep_busy_i),
       .issue_i            (lo_take[0][i] || lo_take[1][i] || hi_take[0][i] || hi_take[1][i]),
       .flush_i            (flush_mask[i]),
       .result_valid_i     (result_valid),
@@ -746,6 +751,22 @@ module fb_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
     {dat_arrival_valid_i, mem_rd_done_valid_i, mem_wr_done_valid_i, dat_sent_valid_i}
   ));
+
+  // Sweep hold
+  cover_sweep_hold_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (entry_sweep_hold & ~$past(
+    entry_sweep_hold
+  )) != '0);
+  cover_sweep_hold_pass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_busy_i && (entry_sweep_hold & sweep_passed_hit) != '0);
+  cover_sweep_hold_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !sweep_busy_i && entry_sweep_hold != '0);
+  cover_sweep_flag_left :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_busy_i && (entry_sweep_flag & sweep_passed_hit & ~sweep_flag_hit) != '0);
+  cover_sweep_flag_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !sweep_busy_i && entry_sweep_flag != '0);
 
   // Chain integrity: a waiting entry sits right behind an older entry of its own line
   for (genvar i = 0; i < N; i++) begin : g_chain_check

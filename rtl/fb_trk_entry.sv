@@ -29,6 +29,7 @@ module fb_trk_entry
   input  logic victim_hit_i,
   input  logic sweep_flag_i,
   input  logic sweep_passed_i,  // sweep passed P4 on this set
+  input  logic sweep_busy_i,
 
   // Pipe
   input  logic issue_i,
@@ -206,11 +207,17 @@ module fb_trk_entry
         entry_next.pred_wait = 1'b0;
         entry_next.sweep_hold = pred_free_flagged_i && !sweep_passed_i;
       end
+
+      // Sweep hold
+      // Every pass of the set renews the flag, so a flag only stands while the sweep still has
+      // the way pending and will come back to the set. Once the sweep has finished, nothing holds.
       if (sweep_passed_i) begin
         entry_next.sweep_hold = 1'b0;
+        entry_next.sweep_flag = sweep_flag_i;
       end
-      if (sweep_flag_i) begin
-        entry_next.sweep_flag = 1'b1;
+      if (!sweep_busy_i) begin
+        entry_next.sweep_hold = 1'b0;
+        entry_next.sweep_flag = 1'b0;
       end
       if (bi_release_i) begin
         entry_next.bi_wait = 1'b0;
@@ -437,6 +444,7 @@ module fb_trk_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
     alloc_i
   ) |-> wants_q == view.wants);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sweep_busy_i |=> !entry_q.sweep_hold);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_i |-> !entry_q.rd_out && !entry_q.wr_out);
   assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !entry_q.issued);

@@ -42,6 +42,7 @@ module tb_tracker;
   way_mask_t [NumPipes-1:0] sweep_flag_ways_i;
   logic [NumPipes-1:0] sweep_passed_valid_i;
   set_t [NumPipes-1:0] sweep_passed_set_i;
+  logic sweep_busy_i;
   logic snp_done_valid_i;
   slot_t snp_done_slot_i;
   snp_summary_t snp_done_summary_i;
@@ -131,6 +132,7 @@ module tb_tracker;
     .sweep_flag_ways_i(sweep_flag_ways_i),
     .sweep_passed_valid_i(sweep_passed_valid_i),
     .sweep_passed_set_i(sweep_passed_set_i),
+    .sweep_busy_i(sweep_busy_i),
     .snp_done_valid_i(snp_done_valid_i),
     .snp_done_slot_i(snp_done_slot_i),
     .snp_done_summary_i(snp_done_summary_i),
@@ -207,6 +209,7 @@ module tb_tracker;
   int unsigned rd_latency = 12;
   int unsigned wr_latency = 6;
   longint hold_wr_until = 0;  // no write completes before this edge
+  longint hold_ack_until = 0;  // no CompAck arrives before this edge
 
   // MODEL STATE
   txn_c live[$];  // admitted and not yet released
@@ -232,6 +235,15 @@ module tb_tracker;
   item_c sent_q[$];
   item_c wr_q[$];
   item_c arr_q[$];
+
+  // Sweep progress as the pipes report it
+  typedef struct {
+    longint at;
+    set_t set;
+    way_mask_t flag_ways;
+  } sweep_event_t;
+  sweep_event_t sweep_plan[$];
+  logic sweep_running = 1'b0;
 
   // Scheduled hazard inputs
   typedef struct {
@@ -1377,6 +1389,22 @@ module tb_tracker;
       end
     end
 
+    // Sweep passes
+    sweep_busy_i = sweep_running;
+    sweep_passed_valid_i = '0;
+    sweep_passed_set_i = '0;
+    sweep_flag_valid_i = '0;
+    sweep_flag_ways_i = '0;
+    foreach (sweep_plan[index]) begin
+      if (sweep_plan[index].at == next) begin
+        int p = int'(sweep_plan[index].set[0]);
+        sweep_passed_valid_i[p] = 1'b1;
+        sweep_passed_set_i[p] = sweep_plan[index].set;
+        sweep_flag_valid_i[p] = (sweep_plan[index].flag_ways != '0);
+        sweep_flag_ways_i[p] = sweep_plan[index].flag_ways;
+      end
+    end
+
     // Back-invalidation entries
     bi_release_valid_i = 1'b0;
     bi_release_line_i = '0;
@@ -1412,7 +1440,7 @@ module tb_tracker;
       end
     end
 
-    d_ack = pop_due(ack_q, 1'b0);
+    d_ack = (next >= hold_ack_until) ? pop_due(ack_q, 1'b0) : null;
     comp_ack_valid_i = (d_ack != null);
     comp_ack_slot_i = (d_ack != null) ? slot_t'(d_ack.txn.slot) : '0;
     comp_ack_src_i = (d_ack != null) ? d_ack.txn.req.src : '0;
@@ -1828,6 +1856,103 @@ module tb_tracker;
     if (rsp_flits != 80) fail($sformatf("%0d RSP flits, expected 80", rsp_flits));
   endtask
 
+  // SWEEP HOLD
+  // A head holds its way while a sweep flags it. Its successor on the line waits, after the head
+  // frees, until the sweep passes the set again, and no longer than the sweep stays on the set or
+  // runs at all.
+  function automatic void plan_sweep_pass(line_t line, way_mask_t flag_ways, longint at);
+    sweep_event_t pass;
+    pass.at = at;
+    pass.set = line_set(line);
+    pass.flag_ways = flag_ways;
+    sweep_plan.push_back(pass);
+  endfunction
+
+  task automatic sweep_hold_case(string name, line_t line, int agent);
+    txn_c head;
+    txn_c tail;
+    logic head_first;
+    logic head_gone;
+    longint free_edge;
+    longint resume_edge = -1;
+    longint lookup_by;
+    if (!want(name)) return;
+    sweep_running = 1'b1;
+    hold_ack_until = 64'h7fff_ffff_ffff_ffff;
+    head = new_txn(REQ_READ_SHARED, line, agent, PLAN_MISS, 0);
+    tail = new_txn(REQ_READ_UNIQUE, line, agent + 1, PLAN_MISS, 1);
+    admit_at(head, now + 3);
+    admit_at(tail, now + 4);
+
+    // Flag the head once it holds its way
+    head_first = 1'b0;
+    while (!head_first && now < max_cycles) begin
+      step();
+      head_first = head.first_done && now > head.first_edge + 1;
+    end
+    plan_sweep_pass(line, way_mask_t'(1) << head.way, now + 2);
+    run_cycles(4);
+    case (name)
+      "sweep leaves the set": begin
+        plan_sweep_pass(line, '0, now + 2);
+        run_cycles(4);
+      end
+      "sweep ends before the head frees": begin
+        sweep_running = 1'b0;
+        run_cycles(4);
+      end
+      default: ;
+    endcase
+
+    // Free the head
+    hold_ack_until = now + 2;
+    head_gone = 1'b0;
+    while (!head_gone && now < max_cycles) begin
+      step();
+      head_gone = head.released;
+    end
+    free_edge = head.release_edge;
+    case (name)
+      "held until the next pass": begin
+        run_cycles(20);
+        if (tail.lo_first_edge >= 0)
+          fail($sformatf("%s: successor looked up at %0d, before the sweep passed the set again", name,
+                         tail.lo_first_edge));
+        resume_edge = now + 2;
+        plan_sweep_pass(line, '0, resume_edge);
+      end
+      "sweep ends while held": begin
+        run_cycles(20);
+        if (tail.lo_first_edge >= 0)
+          fail($sformatf("%s: successor looked up at %0d, before the sweep ended", name,
+                         tail.lo_first_edge));
+        resume_edge = now + 1;
+        sweep_running = 1'b0;
+      end
+      default: resume_edge = free_edge;
+    endcase
+    drain(3000);
+    sweep_running = 1'b0;
+    hold_ack_until = 0;
+
+    lookup_by = resume_edge + 4;
+    if (tail.lo_first_edge < 0 || tail.lo_first_edge > lookup_by)
+      fail($sformatf("%s: head freed at %0d, hold ended at %0d, successor looked up at %0d, expected by %0d",
+                     name, free_edge, resume_edge, tail.lo_first_edge, lookup_by));
+    if (verbose)
+      $display("%s: head freed %0d, resume %0d, successor lookup %0d", name, free_edge, resume_edge,
+               tail.lo_first_edge);
+  endtask
+
+  task automatic test_sweep_hold();
+    pool = {};
+    ack_delay = 4;
+    sweep_hold_case("held until the next pass", make_line(80, 11'h081), 2);
+    sweep_hold_case("sweep leaves the set", make_line(81, 11'h082), 4);
+    sweep_hold_case("sweep ends before the head frees", make_line(82, 11'h083), 6);
+    sweep_hold_case("sweep ends while held", make_line(83, 11'h084), 8);
+  endtask
+
   function automatic plan_e random_plan(req_op_e opcode);
     case (opcode)
       REQ_READ_SHARED: begin
@@ -1926,6 +2051,7 @@ module tb_tracker;
     sweep_flag_ways_i = '0;
     sweep_passed_valid_i = '0;
     sweep_passed_set_i = '0;
+    sweep_busy_i = 1'b0;
     snp_done_valid_i = 1'b0;
     snp_done_slot_i = '0;
     snp_done_summary_i = '0;
@@ -1969,6 +2095,7 @@ module tb_tracker;
       "tracker_same_cycle_victim": test_same_cycle_victim();
       "tracker_completion": test_completion();
       "tracker_rsp_merge": test_rsp_merge();
+      "tracker_sweep_hold": test_sweep_hold();
       "tracker_random": test_random(600);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
