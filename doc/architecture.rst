@@ -224,6 +224,10 @@ both pipes.
   waits for the back-invalidation, drops any speculative read data, and looks up
   again. From the next cycle the victim is in the admission compare as a P5
   victim and then as a back-invalidation entry.
+* A lookup waiting in an issue register whose line is in its pipe's P5 victim
+  register is withdrawn, and its entry waits for that back-invalidation. A
+  request admitted in the cycle of the victim choice can reach the issue
+  register before the victim query marks it.
 
 A tracker entry and its data buffer slot live until the transaction is
 complete: every snoop response in, all data sent, the CompAck received where one

@@ -341,6 +341,8 @@ module fb_tracker
   logic [NumPipes-1:0] lo_bypass_taken;
   logic [NumPipes-1:0] lo_flush;
   logic [NumPipes-1:0] hi_flush;
+  logic [NumPipes-1:0] lo_victim;
+  logic [NumPipes-1:0] hi_victim;
   logic [NumPipes-1:0] lo_pending;
   logic [NumPipes-1:0] hi_pending;
   pipe_op_t [NumPipes-1:0] lo_held;
@@ -375,9 +377,15 @@ module fb_tracker
         (line_pipe(admit_req_i.line) == 1'(p));
 
     // A lookup whose line was victimized after it was picked is never offered. The mark is a registered
-    // one, which keeps the victim compare out of the arbiter.
-    assign lo_flush[p] = |(lo_winner[p] & entry_bi_wait);
-    assign hi_flush[p] = |(hi_winner[p] & entry_bi_wait);
+    // one, which keeps the victim compare out of the arbiter. A lookup of the line in the pipe's P5
+    // victim register is withdrawn too, and its entry marked, because a request admitted in the
+    // victim cycle reaches the issue register before the victim query can mark it.
+    assign lo_victim[p] = (|lo_winner[p]) && (lo_held[p].kind == PIPE_LOOKUP) &&
+        p5_victim_valid_i[p] && (lo_held[p].req.line == p5_victim_line_i[p]);
+    assign hi_victim[p] = (|hi_winner[p]) && (hi_held[p].kind == PIPE_LOOKUP) &&
+        p5_victim_valid_i[p] && (hi_held[p].req.line == p5_victim_line_i[p]);
+    assign lo_flush[p] = |(lo_winner[p] & entry_bi_wait) || lo_victim[p];
+    assign hi_flush[p] = |(hi_winner[p] & entry_bi_wait) || hi_victim[p];
     assign pipe_lo_op_o[p] = lo_held[p];
     assign pipe_hi_op_o[p] = hi_held[p];
 
@@ -424,9 +432,18 @@ module fb_tracker
     );
   end
 
+  entry_mask_t victim_mark;
+
   always_comb begin
     flush_mask = '0;
+    victim_mark = '0;
     for (int p = 0; p < NumPipes; p++) begin
+      if (lo_victim[p]) begin
+        victim_mark |= lo_winner[p];
+      end
+      if (hi_victim[p]) begin
+        victim_mark |= hi_winner[p];
+      end
       if (lo_flush[p]) begin
         flush_mask |= lo_winner[p];
       end
@@ -608,7 +625,7 @@ module fb_tracker
       .bi_release_i       (bi_release_hit[i]),
       .bi_release_any_i   (bi_release_valid_i),
       .replay_tick_i      (replay_tick),
-      .victim_hit_i       (victim_hit[i]),
+      .victim_hit_i       (victim_hit[i] || victim_mark[i]),
       .sweep_flag_i       (sweep_flag_hit[i]),
       .sweep_passed_i     (sweep_passed_hit[i]),
       .sweep_busy_i       (sweep_busy_i),
