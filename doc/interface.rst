@@ -489,6 +489,9 @@ Same set, same bank, same resource
 * The order of DAT out flits of different transactions is free. The two flits of
   one line are sent in order, not always back to back.
 * The order of RSP out messages of different transactions is free.
+* Tracker entries of closed transactions are freed in free order, at most one
+  per cycle. An entry may be freed while its last RSP out message still waits
+  for a credit, because the slice keeps its own copy of that message.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -236,6 +236,10 @@ module tb_tracker;
   item_c wr_q[$];
   item_c arr_q[$];
 
+  // Releases of a class that could not yet be tied to one transaction, because several of the
+  // class were complete when the entry was freed
+  int unsigned open_releases[int];
+
   // Sweep progress as the pipes report it
   typedef struct {
     longint at;
@@ -493,6 +497,7 @@ module tb_tracker;
       return;
     end
     if (slot >= TrkEntries) fail($sformatf("slot %0d is not a tracker slot", slot));
+    settle_slot(slot);
     if (slot_owner.exists(slot) && slot_owner[slot] != null && !slot_owner[slot].complete)
       fail($sformatf("slot %0d given to %s while %s is not complete", slot, txn_text(txn), txn_text(
                      slot_owner[slot])));
@@ -1172,41 +1177,19 @@ module tb_tracker;
     end
   endfunction
 
-  // release_valid_o names only a class, so it is matched to the oldest complete transaction of that class
-  function automatic void take_release();
-    txn_c txn = null;
-    int position = -1;
-    if (!s_release_valid) return;
-    foreach (live[index]) begin
-      txn_c other = live[index];
-      if (other.complete && other.req.qos == s_release_class) begin
-        if (txn == null || other.complete_edge < txn.complete_edge) begin
-          txn = other;
-          position = index;
-        end
-      end
-    end
-    if (txn == null) begin
-      txn_c early = null;
-      foreach (live[index]) begin
-        if (live[index].req.qos == s_release_class && live[index].slot >= 0) begin
-          if (early == null || (live[index].first_done && !early.first_done)) early = live[index];
-          if (verbose) $display("%0d: class %0d candidate %s", now, s_release_class, txn_text(live[index]));
-        end
-      end
-      if (early != null)
-        fail($sformatf("entry of class %0d freed while no transaction of that class is complete, for example %s: first pass %0b snoops %0b/%0b data %0b/%0b ack %0b/%0b reads out %0d write %0b/%0d comp pass %0b/%0b",
-                       s_release_class, txn_text(early), early.first_done, early.snoop,
-                       early.snp_done, early.expect_dat, early.dat_sent, early.need_ack,
-                       early.ack_done, early.reads_out, early.expect_wr, early.writes_done,
-                       early.first.need_comp_pass, early.comp_done));
-      else
-        fail($sformatf("entry of class %0d freed with no transaction of that class", s_release_class));
-      return;
-    end
+  // RELEASES
+  // release_valid_o names only a class, and finished entries are freed in free order. A release is
+  // tied to a transaction once only one complete transaction of the class can be meant, or once
+  // the freed slot is given to a new request.
+  function automatic void mark_released(txn_c txn);
     txn.released = 1'b1;
     txn.release_edge = now;
-    live.delete(position);
+    foreach (live[index]) begin
+      if (live[index] == txn) begin
+        live.delete(index);
+        break;
+      end
+    end
     recent.push_back(txn);
     for (int index = 0; index < line_txns[txn.req.line].size(); index++) begin
       if (line_txns[txn.req.line][index] == txn) begin
@@ -1215,6 +1198,65 @@ module tb_tracker;
       end
     end
     if (verbose) $display("%0d: release %s", now, txn_text(txn));
+  endfunction
+
+  function automatic void settle_releases(int cls);
+    txn_c candidates[$];
+    if (!open_releases.exists(cls) || open_releases[cls] == 0) return;
+    foreach (live[index]) begin
+      if (live[index].complete && live[index].req.qos == cls) candidates.push_back(live[index]);
+    end
+    if (open_releases[cls] < candidates.size()) return;
+    foreach (candidates[index]) mark_released(candidates[index]);
+    open_releases[cls] = 0;
+  endfunction
+
+  function automatic void take_release();
+    int cls;
+    int complete_count = 0;
+    if (!s_release_valid) return;
+    cls = int'(s_release_class);
+    if (!open_releases.exists(cls)) open_releases[cls] = 0;
+    foreach (live[index]) begin
+      if (live[index].complete && live[index].req.qos == s_release_class) complete_count++;
+    end
+    if (complete_count <= int'(open_releases[cls])) begin
+      txn_c early = null;
+      foreach (live[index]) begin
+        if (live[index].req.qos == s_release_class && !live[index].complete && live[index].slot >= 0) begin
+          if (early == null || (live[index].first_done && !early.first_done)) early = live[index];
+          if (verbose) $display("%0d: class %0d candidate %s", now, s_release_class, txn_text(live[index]));
+        end
+      end
+      if (early != null)
+        fail($sformatf("entry of class %0d freed while no further transaction of that class is complete, for example %s: first pass %0b snoops %0b/%0b data %0b/%0b ack %0b/%0b reads out %0d write %0b/%0d comp pass %0b/%0b",
+                       s_release_class, txn_text(early), early.first_done, early.snoop,
+                       early.snp_done, early.expect_dat, early.dat_sent, early.need_ack,
+                       early.ack_done, early.reads_out, early.expect_wr, early.writes_done,
+                       early.first.need_comp_pass, early.comp_done));
+      else
+        fail($sformatf("entry of class %0d freed with no further transaction of that class", s_release_class));
+      return;
+    end
+    open_releases[cls]++;
+    settle_releases(cls);
+  endfunction
+
+  // A slot given to a new request was freed, so its last owner is the one an open release meant
+  function automatic void settle_slot(int slot);
+    txn_c old;
+    int cls;
+    if (!slot_owner.exists(slot) || slot_owner[slot] == null || slot_owner[slot].released) return;
+    old = slot_owner[slot];
+    cls = int'(old.req.qos);
+    if (!old.complete) return;
+    if (!open_releases.exists(cls) || open_releases[cls] == 0) begin
+      fail($sformatf("slot %0d given to a new request while %s was never freed", slot, txn_text(old)));
+      return;
+    end
+    mark_released(old);
+    open_releases[cls]--;
+    settle_releases(cls);
   endfunction
 
   // busy_ways_o against the entries that hold a way after their first pass
@@ -1267,7 +1309,8 @@ module tb_tracker;
         if (txn.spec_read != null && !txn.spec_read.done && !txn.spec_read.cancelled)
           fail($sformatf("speculative read of %s not cancelled", txn_text(txn)));
       end
-      if (now - txn.admitted == TxnTimeout)
+      if (now - txn.admitted == TxnTimeout && !(txn.complete && open_releases.exists(int'(txn.req.qos)) &&
+                                                open_releases[int'(txn.req.qos)] != 0))
         fail($sformatf("%s not released %0d cycles after admission: first pass %0b waiting %0b lookups %0d snoops %0b/%0b data %0b/%0b ack %0b/%0b reads out %0d write %0b/%0d complete %0b",
                        txn_text(txn), TxnTimeout, txn.first_done, txn.waiting, txn.lookups,
                        txn.snoop, txn.snp_done, txn.expect_dat, txn.dat_sent, txn.need_ack,
