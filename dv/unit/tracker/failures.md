@@ -18,6 +18,7 @@ fb_sf_pipe would answer. Runs with `+only=NAME` repeat one case of `tracker_same
 - Expected: no RSP flit to the requester. The owner forwards DAT_COMP_DATA, and ReadShared is answered by
   DAT_COMP_DATA only.
 - Seen: RSP_COMP with state I and slot 0 to agent 2 at cycle 39 (44 in the simulator), after the completion pass.
+- Status: `tracker_completion`, `tracker_chain` and every `tracker_random` seed pass in both simulators on the current RTL.
 
 ## T2. Dirty snoop data of a forwarded ReadUnique is never written
 
@@ -32,6 +33,7 @@ fb_sf_pipe would answer. Runs with `+only=NAME` repeat one case of `tracker_same
 - Seen: no `mem_wr`. `release_valid_o` for class 0 at cycle 555 (557), and slot 0 is given to another request
   later. The only dirty copy is lost. When the completion pass result of a forwarded ReadShared carries
   `write_memory`, the write is made, so the write seems to follow `write_memory` alone and not `data_to_home`.
+- Status: `tracker_completion` and every `tracker_random` seed pass in both simulators on the current RTL.
 
 ## T3. Lookup reissued before the back-invalidation of a wait_backinv result
 
@@ -42,6 +44,7 @@ fb_sf_pipe would answer. Runs with `+only=NAME` repeat one case of `tracker_same
 - Expected: no lookup for the request until `bi_release_valid_i` for its line.
 - Seen: the lookup is reissued on the hi port at cycle 22 while the line is still shown as under
   back-invalidation. A second pass at that time would miss and read memory before the dirty data is written.
+- Status: `tracker_same_cycle_victim` passes in both simulators on the current RTL.
 
 ## T4. Stale lookup result after a victim query in the issue cycle
 
@@ -56,6 +59,7 @@ fb_sf_pipe would answer. Runs with `+only=NAME` repeat one case of `tracker_same
   every later cycle (Verilator stops at the first). The simulator runs on: the request never looks up again, the
   tracker issues a demand read and sends data from the stale pass, and the entry is never freed. The same case
   passes when the lookup is answered with REPLAY_HIT_VICTIMIZED (case `one cycle after`).
+- Status: `tracker_same_cycle_victim` passes in both simulators on the current RTL.
 
 ## T5. RSP out queue overflows while credits are withheld
 
@@ -69,6 +73,7 @@ fb_sf_pipe would answer. Runs with `+only=NAME` repeat one case of `tracker_same
   responses (RSP_COMP to agent 12 with slot 0 at cycle 67, RSP_COMP to agent 0 with slot 1 at cycle 94), later
   RSP_COMP flits go to agent 0 with txn 0 and slots of other requests, and the responses of the EvictClean
   requests from agents 1 to 4 never leave.
+- Status: `tracker_rsp_merge` passes in both simulators on the current RTL.
 
 ## Weaknesses seen by probes
 
