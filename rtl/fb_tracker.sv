@@ -769,6 +769,12 @@ module fb_tracker
     {dat_arrival_valid_i, mem_rd_done_valid_i, mem_wr_done_valid_i, dat_sent_valid_i}
   ));
 
+  // Victim marks
+  cover_victim_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) victim_hit != '0);
+  cover_victim_withdraw :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) victim_mark != '0);
+
   // Sweep hold
   cover_sweep_hold_set :
   cover property (@(posedge clk_i) disable iff (!rst_ni) (entry_sweep_hold & ~$past(
