@@ -149,10 +149,11 @@ otherwise), and new lookups.
      - Arbitrate, check the bank conflict, drive address and chip enable to every
        live way and the PLRU macro of the bank.
    * - P1
-     - SRAM read, outputs registered.
+     - SRAM read, outputs registered. Set sent to the tracker for the busy query
+       (``busy_query_set_o``).
    * - P2
-     - SECDED decode of every tag and body codeword. Busy query to the tracker
-       (``busy_query_set_o``). P3-entry bypass.
+     - SECDED decode of every tag and body codeword. Busy mask from the tracker.
+       P3-entry bypass.
    * - P3
      - Tag compare against live ways, hit vector, candidate masks, monitor
        query. P4-entry bypass.
