@@ -791,15 +791,16 @@ next request of that line's chain is held until the sweep operation for the set
 has passed P4. The flag stands only while the sweep still has the way pending.
 Every sweep operation on the set renews it, and it drops when the sweep ends. A
 request is therefore held only by a sweep that will pass its set again, and a
-held request goes on when the sweep ends. A transaction holds the way it hit or allocated until it
-completes, also when its first pass wrote the entry I (CleanInvalid, WriteUnique,
-Atomic, EvictClean, EvictDirty). The sweep leaves such a way pending although it
-is invalid, because the transaction may still be snooping agents that its first
-pass removed from the entry. For the offline sweep, the sweep operation carries a mask of the
-ways already handled in the current set (``pipe_op_t.sweep_done_ways``). Each
-way is handled once per offline sweep, busy ways stay pending, and the sweep
-moves to the next set once the mask holds every live way. Without the mask an
-entry whose coarse bit still covers the agent would be visited forever.
+held request goes on when the sweep ends. A transaction holds the way it hit or
+allocated until it completes, also when its first pass wrote the entry I
+(CleanInvalid, WriteUnique, Atomic, EvictClean, EvictDirty). The sweep leaves
+such a way pending although it is invalid, because the transaction may still be
+snooping agents that its first pass removed from the entry. For the offline
+sweep, the sweep operation carries a mask of the ways already handled in the
+current set (``pipe_op_t.sweep_done_ways``). Each way is handled once per
+offline sweep, busy ways stay pending, and the sweep moves to the next set once
+the mask holds every live way. Without the mask an entry whose coarse bit still
+covers the agent would be visited forever.
 
 Crossings
 ---------
