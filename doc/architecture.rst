@@ -239,10 +239,11 @@ both pipes.
   any speculative read data, and looks up again. In t+1 the line is also in the
   admission compare as the P5 victim, and from t+2 as a back-invalidation
   entry.
-* A request admitted in cycle t meets neither compare in t, so its lookup may
-  issue in t+1. The victim compare of t+1 marks its entry. The lookup cannot
-  read the set in t+1, because P5 writes that bank, and if it reaches P2 while
-  its line has a back-invalidation entry, it replays.
+* A request admitted in cycle t meets neither compare in t. In t+1 the victim
+  compare marks its entry, and the tracker withdraws its lookup from the issue
+  register while the line is a P5 victim. A lookup of the line cannot read the
+  set in t+1 anyway, because P5 writes that bank, and one that still reaches
+  P2 while the line has a back-invalidation entry replays.
 
 A tracker entry and its data buffer slot live until the transaction is
 complete: every snoop response in, all data sent, the CompAck received where one
@@ -283,7 +284,10 @@ back-invalidation entry. It drains valid entries of disabled ways, removes an
 offline agent from every entry that covers it, and writes newly enabled ways
 invalid. A busy way is left pending, even when it is invalid, its tracker entry
 is flagged, and the line's next chained request is held until the sweep
-operation for the set has passed P4. An invalid way can be busy because a
+operation for the set has passed P4. Every sweep operation on the set renews the
+flag, so it drops once the sweep no longer finds the way busy with work, and
+every flag and hold drops when the sweep ends. A sweep that has left the set or
+ended therefore holds no request. An invalid way can be busy because a
 CleanInvalid, WriteUnique, atomic or eviction writes its entry I at the first
 pass while its snoops may still be on their way.
 
@@ -415,10 +419,10 @@ the port, target at most 8 cycles:
    * - 0
      - REQ flit registered at the port.
    * - 1
-     - Decode, admission, tracker write, hazard compare, speculative read
-       queued.
+     - Decode, admission, tracker write, hazard compare.
    * - 2
-     - P0. AR valid at the port in cycle 3 for a speculative read.
+     - P0. Speculative read sent to the memory interface, AR valid at the port
+       in cycle 4.
    * - 3 to 6
      - P1 to P4.
    * - 7
