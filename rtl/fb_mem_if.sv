@@ -151,15 +151,31 @@ module fb_mem_if
     end
   end
 
-  // AR queue of slot ids
+  // AR queue of slot ids, with its oldest read and that read's line held in registers
   logic queue_in_ready;
   logic queue_valid;
   slot_t queue_slot;
+  line_t queue_line;
   logic queue_pop;
   logic rd_accept;
+  logic fifo_push;
+  logic fifo_valid;
+  slot_t fifo_slot;
+  logic fifo_pop;
+  logic head_valid_q;
+  slot_t head_slot_q;
+  line_t head_line_q;
+  logic head_free;
+  logic head_direct;
 
   assign rd_accept  = rd_valid_i && rd_ready_o;
   assign rd_ready_o = queue_in_ready;
+
+  // A read goes straight to the head when no other read waits ahead of it
+  assign head_free   = !queue_valid || queue_pop;
+  assign fifo_pop    = head_free && fifo_valid;
+  assign head_direct = rd_accept && head_free && !fifo_valid;
+  assign fifo_push   = rd_accept && !head_direct;
 
   fb_fifo #(
       .T    (slot_t),
@@ -167,13 +183,34 @@ module fb_mem_if
   ) u_ar_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (rd_accept),
+    .in_valid_i (fifo_push),
     .in_ready_o (queue_in_ready),
     .in_data_i  (rd_i.slot),
-    .out_valid_o(queue_valid),
-    .out_ready_i(queue_pop),
-    .out_data_o (queue_slot)
+    .out_valid_o(fifo_valid),
+    .out_ready_i(fifo_pop),
+    .out_data_o (fifo_slot)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_slot_q  <= '0;
+      head_line_q  <= '0;
+    end else if (head_free) begin
+      head_valid_q <= fifo_valid || head_direct;
+      if (fifo_valid) begin
+        head_slot_q <= fifo_slot;
+        head_line_q <= rd_line_view[slot_index(fifo_slot)];
+      end else if (head_direct) begin
+        head_slot_q <= rd_i.slot;
+        head_line_q <= rd_i.line;
+      end
+    end
+  end
+
+  assign queue_valid = head_valid_q;
+  assign queue_slot  = head_slot_q;
+  assign queue_line  = head_line_q;
 
   always_ff @(posedge clk_i) begin
     if (rd_accept) begin
@@ -185,6 +222,7 @@ module fb_mem_if
   logic [ParkEntries-1:0] park_valid_q;
   logic [ParkEntries-1:0] park_released_q;
   slot_t [ParkEntries-1:0] park_slot_q;
+  line_t [ParkEntries-1:0] park_line_q;
   wt_index_t [ParkEntries-1:0] park_wait_q;
   logic [ParkEntries-1:0] park_cancel;
   logic [ParkEntries-1:0] park_ready;
@@ -231,7 +269,7 @@ module fb_mem_if
   assign cand_from_park = park_any_ready;
   assign cand_valid     = park_any_ready || queue_valid;
   assign cand_slot      = park_any_ready ? park_slot_q[park_pick] : queue_slot;
-  assign cand_line      = rd_line_view[slot_index(cand_slot)];
+  assign cand_line      = park_any_ready ? park_line_q[park_pick] : queue_line;
 
   // A cancel that arrives in the cycle the read is loaded into AR is too late to stop it,
   // so that read's data is dropped on return instead.
@@ -281,6 +319,7 @@ module fb_mem_if
       park_valid_q    <= '0;
       park_released_q <= '0;
       park_slot_q     <= '0;
+      park_line_q     <= '0;
       park_wait_q     <= '0;
     end else begin
       for (int i = 0; i < ParkEntries; i++) begin
@@ -298,6 +337,7 @@ module fb_mem_if
       if (park_store) begin
         park_valid_q[park_free]    <= 1'b1;
         park_slot_q[park_free]     <= cand_slot;
+        park_line_q[park_free]     <= cand_line;
         park_wait_q[park_free]     <= cand_hit_index;
         park_released_q[park_free] <= b_fire && b_index == cand_hit_index;
       end
@@ -703,6 +743,9 @@ module fb_mem_if
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_dropped_q == rd_cancel_view[r_index]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_first_err_q == rd_err_view[r_index]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_load |-> !cand_cancel);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid |-> cand_line == rd_line_view[slot_index(cand_slot)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_valid |-> queue_valid);
 
   // B ids name write-table entries
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> m_axi_bid_i < AxiIdW'(WriteTableEntries));
