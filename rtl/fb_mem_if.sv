@@ -83,9 +83,6 @@ module fb_mem_if
 );
 
   localparam int unsigned ParkEntries = 4;
-  localparam int unsigned WriteJobDepth = 4;
-  localparam int unsigned WriteBeatDepth = 4;
-  localparam int unsigned BeatCountW = 3;
 
   // AXI attributes, the same on every burst
   localparam logic [7:0] BurstLen = 8'd1;  // two beats
@@ -96,18 +93,6 @@ module fb_mem_if
   localparam logic [3:0] QosAttr = 4'd0;
 
   typedef logic [WriteTableW-1:0] wt_index_t;
-
-  typedef struct packed {
-    slot_t slot;
-    logic strobed;
-  } write_job_t;
-
-  typedef struct packed {
-    data_t data;
-    be_t strb;
-    logic last;
-    slot_t slot;
-  } write_beat_t;
 
   localparam int unsigned SlotIndexW = $clog2(TrkEntries);
   localparam int unsigned SlotSpan = 2 ** SlotIndexW;
@@ -485,7 +470,8 @@ module fb_mem_if
   // ==========================================================================
 
   logic job_in_valid;
-  write_job_t job_in;
+  slot_t job_in_slot;
+  logic job_in_strobed;
   logic job_in_ready;
   logic wtable_idle;
   wt_index_t aw_index;
@@ -499,8 +485,8 @@ module fb_mem_if
     .wr_i            (wr_i),
     .wr_ready_o      (wr_ready_o),
     .job_valid_o     (job_in_valid),
-    .job_slot_o      (job_in.slot),
-    .job_strobed_o   (job_in.strobed),
+    .job_slot_o      (job_in_slot),
+    .job_strobed_o   (job_in_strobed),
     .job_ready_i     (job_in_ready),
     .read_line_i     (cand_line),
     .read_issue_i    (ar_load),
@@ -532,103 +518,31 @@ module fb_mem_if
   // WRITE DATA
   // ==========================================================================
 
-  write_job_t job;
-  logic job_valid;
-  logic job_pop;
+  logic wdata_idle;
 
-  fb_fifo #(
-      .T    (write_job_t),
-      .Depth(WriteJobDepth)
-  ) u_job_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (job_in_valid),
-    .in_ready_o (job_in_ready),
-    .in_data_i  (job_in),
-    .out_valid_o(job_valid),
-    .out_ready_i(job_pop),
-    .out_data_o (job)
+  fb_mem_wdata u_wdata (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .job_valid_i        (job_in_valid),
+    .job_slot_i         (job_in_slot),
+    .job_strobed_i      (job_in_strobed),
+    .job_ready_o        (job_in_ready),
+    .buf_rd_valid_o     (buf_rd_valid_o),
+    .buf_rd_slot_o      (buf_rd_slot_o),
+    .buf_rd_beat_o      (buf_rd_beat_o),
+    .buf_rd_ready_i     (buf_rd_ready_i),
+    .buf_rd_data_valid_i(buf_rd_data_valid_i),
+    .buf_rd_data_i      (buf_rd_data_i),
+    .buf_rd_strb_i      (buf_rd_strb_i),
+    .m_axi_wdata_o      (m_axi_wdata_o),
+    .m_axi_wstrb_o      (m_axi_wstrb_o),
+    .m_axi_wlast_o      (m_axi_wlast_o),
+    .m_axi_wvalid_o     (m_axi_wvalid_o),
+    .m_axi_wready_i     (m_axi_wready_i),
+    .wr_done_valid_o    (wr_done_valid_o),
+    .wr_done_slot_o     (wr_done_slot_o),
+    .idle_o             (wdata_idle)
   );
-
-  // Buffer reads, limited to the room left in the beat queue
-  logic read_beat_q;
-  logic [BeatCountW-1:0] beats_reserved_q;
-  logic buf_read;
-  logic beat_valid;
-  logic beat_pop;
-  logic beat_in_ready;
-  write_beat_t beat;
-  write_beat_t beat_in;
-  logic inflight_valid_q;
-  write_job_t inflight_job_q;
-  logic inflight_last_q;
-
-  assign buf_rd_valid_o = job_valid && (beats_reserved_q < BeatCountW'(WriteBeatDepth));
-  assign buf_rd_slot_o  = job.slot;
-  assign buf_rd_beat_o  = read_beat_q;
-  assign buf_read       = buf_rd_valid_o && buf_rd_ready_i;
-  assign job_pop        = buf_read && read_beat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_beat_q      <= 1'b0;
-      beats_reserved_q <= '0;
-      inflight_valid_q <= 1'b0;
-      inflight_job_q   <= '0;
-      inflight_last_q  <= 1'b0;
-    end else begin
-      if (buf_read) begin
-        read_beat_q <= !read_beat_q;
-      end
-      if (buf_read && !beat_pop) begin
-        beats_reserved_q <= beats_reserved_q + 1'b1;
-      end else if (!buf_read && beat_pop) begin
-        beats_reserved_q <= beats_reserved_q - 1'b1;
-      end
-      inflight_valid_q <= buf_read;
-      if (buf_read) begin
-        inflight_job_q  <= job;
-        inflight_last_q <= read_beat_q;
-      end
-    end
-  end
-
-  assign beat_in.data = buf_rd_data_i;
-  assign beat_in.strb = inflight_job_q.strobed ? buf_rd_strb_i : '1;
-  assign beat_in.last = inflight_last_q;
-  assign beat_in.slot = inflight_job_q.slot;
-
-  fb_fifo #(
-      .T    (write_beat_t),
-      .Depth(WriteBeatDepth)
-  ) u_beat_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (buf_rd_data_valid_i),
-    .in_ready_o (beat_in_ready),
-    .in_data_i  (beat_in),
-    .out_valid_o(beat_valid),
-    .out_ready_i(m_axi_wready_i),
-    .out_data_o (beat)
-  );
-
-  assign beat_pop       = beat_valid && m_axi_wready_i;
-  assign m_axi_wvalid_o = beat_valid;
-  assign m_axi_wdata_o  = beat.data;
-  assign m_axi_wstrb_o  = beat.strb;
-  assign m_axi_wlast_o  = beat.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_done_valid_o <= 1'b0;
-      wr_done_slot_o  <= '0;
-    end else begin
-      wr_done_valid_o <= beat_pop && beat.last;
-      if (beat_pop && beat.last) begin
-        wr_done_slot_o <= beat.slot;
-      end
-    end
-  end
 
   // ==========================================================================
   // ERRORS, COUNTERS, IDLE
@@ -678,12 +592,12 @@ module fb_mem_if
     end
   end
 
-  assign idle_o = !(|rd_pending_q) && wtable_idle && !job_valid && (beats_reserved_q == '0) && !ar_valid_q;
+  assign idle_o = !(|rd_pending_q) && wtable_idle && wdata_idle && !ar_valid_q;
 
-  // Upper id bits, the OKAY/EXOKAY bit and the beat queue ready (room is reserved before each read)
+  // Upper id bits and the OKAY/EXOKAY bit
   logic unused_inputs;
 
-  assign unused_inputs = ^{m_axi_rid_i, m_axi_bid_i, m_axi_rresp_i[0], m_axi_bresp_i[0], beat_in_ready};
+  assign unused_inputs = ^{m_axi_rid_i, m_axi_bid_i, m_axi_rresp_i[0], m_axi_bresp_i[0]};
 
   // ==========================================================================
   // ASSERTIONS
@@ -692,32 +606,20 @@ module fb_mem_if
   // Handshake stability
   logic ar_stall;
   logic aw_stall;
-  logic w_stall;
-  logic buf_rd_stall;
 
   assign ar_stall     = m_axi_arvalid_o && !m_axi_arready_i;
   assign aw_stall     = m_axi_awvalid_o && !m_axi_awready_i;
-  assign w_stall      = m_axi_wvalid_o && !m_axi_wready_i;
-  assign buf_rd_stall = buf_rd_valid_o && !buf_rd_ready_i;
 
   logic [AxiAddrW+AxiIdW-1:0] ar_payload;
   logic [AxiAddrW+AxiIdW-1:0] aw_payload;
-  write_beat_t w_payload;
-  logic [SlotW:0] buf_rd_payload;
 
   assign ar_payload     = {m_axi_araddr_o, m_axi_arid_o};
   assign aw_payload     = {m_axi_awaddr_o, m_axi_awid_o};
-  assign w_payload      = beat;
-  assign buf_rd_payload = {buf_rd_slot_o, buf_rd_beat_o};
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stall |=> m_axi_arvalid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stall |=> $stable(ar_payload));
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_stall |=> m_axi_awvalid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_stall |=> $stable(aw_payload));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_stall |=> m_axi_wvalid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_stall |=> $stable(w_payload));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_stall |=> buf_rd_valid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_stall |=> $stable(buf_rd_payload));
 
   // Reads: tracker slots only, one per slot, R beats only for issued reads
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> rd_i.slot < slot_t'(TrkEntries));
@@ -749,10 +651,5 @@ module fb_mem_if
 
   // B ids name write-table entries
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> m_axi_bid_i < AxiIdW'(WriteTableEntries));
-
-  // Write data path
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_data_valid_i |-> inflight_valid_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_data_valid_i |-> beat_in_ready);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beats_reserved_q <= BeatCountW'(WriteBeatDepth));
 
 endmodule

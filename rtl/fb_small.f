@@ -26,6 +26,7 @@ rtl/fb_snoop.sv
 rtl/fb_bi_sweep.sv
 rtl/fb_backinv.sv
 rtl/fb_mem_wtable.sv
+rtl/fb_mem_wdata.sv
 rtl/fb_mem_if.sv
 rtl/fb_databuf.sv
 rtl/fb_atomic_alu.sv
