@@ -500,5 +500,15 @@ Configuration
 * An agent offline commit refuses the agent's new requests other than
   evictions from the next request on. Requests admitted before it finish
   normally.
+* No RSP_CREDIT_GRANT goes to the agent after the cycle in which its offline
+  commit is accepted. The class's next grant goes to its next retried agent.
+* A resend of the agent that arrives while it holds a grant of its class
+  consumes the grant, whether it is admitted (an eviction before the offline
+  operation completes) or refused with err set.
+* The grants that the agent still holds when its offline operation completes
+  are reclaimed within ``NumAgents + TrkEntries + 2`` cycles of the
+  completion (162 cycles in the Large build and 66 in the Small build). From
+  then on the class has every entry back that those grants reserved. Until
+  then the agent gets no grant, even if it has been brought online again.
 * Requests never fail or are retried because of a way commit. They only see
   the capacity change.

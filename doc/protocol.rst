@@ -954,8 +954,21 @@ Retry and errors
   Later it sends RSP_CREDIT_GRANT (``tgt``, ``qos``) to the agents it retried in
   that class, in round-robin order, each time with an entry reserved. The agent
   resends one retried request of that class with ``allow_retry`` clear, which
-  is always admitted. A resend with ``allow_retry`` clear and no grant
-  outstanding is malformed.
+  is admitted unless the agent is offline. A resend with ``allow_retry`` clear
+  and no grant outstanding is malformed.
+* A resend consumes one grant of its class, whether it is admitted or refused
+  with an error.
+* No grant is sent to an agent from the commit that takes it offline. The
+  entry goes to the next retried agent of the class instead, and a retried
+  request of the agent that holds no grant at the commit never gets one, so
+  the agent must drop it.
+* A grant that the agent already holds can still be used during the offline
+  operation. Its resend is admitted if it is an eviction and refused as
+  offline otherwise.
+* Every grant that the agent still holds when its offline operation completes
+  is reclaimed, and its entry returns to the class. A resend of an agent that
+  is offline is refused as offline, also when its grant has been reclaimed.
+  An agent brought online again gets its next grant only after the reclaim.
 * A request from an agent that is offline gets RSP_COMP with err set and is
   logged (ERR_REQ_OFFLINE). While the agent's offline operation runs, its
   EvictClean and EvictDirty are still accepted and served normally.
@@ -969,7 +982,8 @@ Reconfiguration seen by agents
 ------------------------------
 
 * Agent offline. From the commit on, the agent's new requests other than
-  evictions get RSP_COMP with err set, and its monitor is cleared. The home then
+  evictions get RSP_COMP with err set, its monitor is cleared, and it gets no
+  credit grant (Retry and errors). The home then
   waits until every admitted transaction of the agent that can install a line
   has completed, and only then starts the offline sweep. The sweep sends the
   agent SNP_CLEAN_INVALID for every line whose entry covers it.

@@ -113,6 +113,7 @@ module fb_req_ingress
 
   retry_count_t [NumClasses-1:0][NumAgents-1:0] retried_q;
   retry_count_t [NumClasses-1:0][NumAgents-1:0] granted_q;
+  agent_mask_t reclaim_q;  // agents whose grants are to be taken back
 
   assign opcode_bad = (head.opcode > REQ_ATOMIC);
   // Misaligned operands, and a compare-swap pair not aligned to twice its size, are malformed
@@ -126,7 +127,8 @@ module fb_req_ingress
   assign offline = !cfg_i.agent_online[head.src] && !(is_evict && agent_evict_ok_i[head.src]);
   assign resend = !head.allow_retry;
   assign resend_granted = (granted_q[head.qos][head.src] != '0);
-  assign malformed = opcode_bad || atomic_bad || source_bad || (resend && !resend_granted);
+  // A resend of an offline agent is refused as offline even when its grant has been reclaimed
+  assign malformed = opcode_bad || atomic_bad || source_bad || (resend && !resend_granted && !offline);
   assign head_error = malformed || offline;
 
   always_comb begin
@@ -176,8 +178,9 @@ module fb_req_ingress
   // CREDIT GRANTS
   // ==========================================================================
 
-  // Retried requests of an agent that is offline and no longer evicting are forgotten, so no grant
-  // goes to an agent that cannot resend.
+  // No grant goes to an agent from its offline commit on, nor while its old grants are being
+  // reclaimed, so the entry goes to the next retried agent of the class. Retried requests of an agent
+  // whose offline operation has completed are forgotten.
   agent_mask_t [NumClasses-1:0] waiting;
   logic [NumClasses-1:0] class_waiting;
   logic [NumClasses-1:0] class_grant;
@@ -191,7 +194,7 @@ module fb_req_ingress
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       for (int a = 0; a < NumAgents; a++) begin
-        waiting[c][a] = (retried_q[c][a] != '0) && (cfg_i.agent_online[a] || agent_evict_ok_i[a]);
+        waiting[c][a] = (retried_q[c][a] != '0) && cfg_i.agent_online[a] && !reclaim_q[a];
       end
       class_waiting[c] = |waiting[c];
     end
@@ -272,6 +275,44 @@ module fb_req_ingress
   end
 
   // ==========================================================================
+  // GRANT RECLAIM
+  // ==========================================================================
+
+  // Grants still held by an agent whose offline operation has completed go back to their classes.
+  // A walker visits one agent a cycle and stays while the agent holds a grant, taking back one grant
+  // per class each cycle, which keeps the agent search out of the occupancy counters. An agent that
+  // comes online again gets no grant until the walker has left it.
+  agent_t reclaim_agent_q;
+  agent_mask_t reclaim_done;
+  logic [NumClasses-1:0] reclaim_held;
+  logic [NumClasses-1:0] reclaim;
+  logic reclaim_stay;
+  logic grant_used;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      reclaim_held[c] = reclaim_q[reclaim_agent_q] && (granted_q[c][reclaim_agent_q] != '0);
+      reclaim[c] = reclaim_held[c] && !(grant_used && (head.qos == class_t'(c)) &&
+                                        (head.src == reclaim_agent_q));
+    end
+    reclaim_stay = |reclaim_held;
+    reclaim_done = '0;
+    reclaim_done[reclaim_agent_q] = !reclaim_stay;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reclaim_q <= '0;
+      reclaim_agent_q <= '0;
+    end else begin
+      reclaim_q <= (reclaim_q & ~reclaim_done) | ~(cfg_i.agent_online | agent_evict_ok_i);
+      if (!reclaim_stay) begin
+        reclaim_agent_q <= (32'(reclaim_agent_q) == NumAgents - 1) ? '0 : reclaim_agent_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
   // ADMISSION
   // ==========================================================================
 
@@ -297,6 +338,7 @@ module fb_req_ingress
   assign grant_fire = grant_candidate && !(head_valid && head_error) && rsp_ready_i;
   assign head_pop = admit || retry_fire || error_fire;
   assign error_frees_grant = error_fire && resend && !source_bad && resend_granted;
+  assign grant_used = resend_admit || error_frees_grant;
 
   assign admit_valid_o = admit;
   assign admit_req_o = head_info;
@@ -340,7 +382,7 @@ module fb_req_ingress
         used_q[c] <= used_q[c] + occupancy_t'(admit && (head.qos == class_t'(c))) -
             occupancy_t'(release_valid_i && (release_class_i == class_t'(c)));
         reserved_q[c] <= reserved_q[c] + occupancy_t'(grant_fire && (grant_class == class_t'(c))) -
-            occupancy_t'((resend_admit || error_frees_grant) && (head.qos == class_t'(c)));
+            occupancy_t'(grant_used && (head.qos == class_t'(c))) - occupancy_t'(reclaim[c]);
       end
       for (int c = 0; c < NumClasses; c++) begin
         for (int a = 0; a < NumAgents; a++) begin
@@ -355,12 +397,15 @@ module fb_req_ingress
       if (grant_fire) begin
         retried_q[grant_class][grant_agent] <= retried_q[grant_class][grant_agent] - 1'b1;
       end
-      if (grant_fire && !((resend_admit || error_frees_grant) &&
-                          grant_class == head.qos && grant_agent == head.src)) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (reclaim[c]) begin
+          granted_q[c][reclaim_agent_q] <= granted_q[c][reclaim_agent_q] - 1'b1;
+        end
+      end
+      if (grant_fire && !(grant_used && grant_class == head.qos && grant_agent == head.src)) begin
         granted_q[grant_class][grant_agent] <= granted_q[grant_class][grant_agent] + 1'b1;
       end
-      if ((resend_admit || error_frees_grant) &&
-          !(grant_fire && grant_class == head.qos && grant_agent == head.src)) begin
+      if (grant_used && !(grant_fire && grant_class == head.qos && grant_agent == head.src)) begin
         granted_q[head.qos][head.src] <= granted_q[head.qos][head.src] - 1'b1;
       end
     end
@@ -428,6 +473,7 @@ module fb_req_ingress
 
   logic [OccupancyW+1:0] total_occupancy;
   logic [OccupancyW+1:0] used_sum;
+  logic [NumClasses-1:0][31:0] granted_sum;
 
   always_comb begin
     total_occupancy = '0;
@@ -435,7 +481,15 @@ module fb_req_ingress
     for (int c = 0; c < NumClasses; c++) begin
       total_occupancy = total_occupancy + (OccupancyW + 2)'(occupancy[c]);
       used_sum = used_sum + (OccupancyW + 2)'(used_q[c]);
+      granted_sum[c] = '0;
+      for (int a = 0; a < NumAgents; a++) begin
+        granted_sum[c] = granted_sum[c] + 32'(granted_q[c][a]);
+      end
     end
+  end
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_grant_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q[c]) == granted_sum[c]);
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -451,6 +505,8 @@ module fb_req_ingress
       retry_fire |-> retried_q[head.qos][head.src] != '1);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_fire |-> granted_q[grant_class][grant_agent] != '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_fire |-> cfg_i.agent_online[grant_agent] && !reclaim_q[grant_agent]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_valid_i |-> used_q[release_class_i] != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({req_valid_i, rsp_ready_i}));
