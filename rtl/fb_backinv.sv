@@ -435,4 +435,7 @@ module fb_backinv
   a_release_one_hot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_grant));
 
+  c_table_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_mask == '0);
+
 endmodule

@@ -233,4 +233,8 @@ module fb_bi_sweep
   a_done_after_wait :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o |-> $past(passed && (waiting == '0)));
 
+  // A set comes back incomplete when one of its ways is busy
+  c_busy_way :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(result_valid_i & ~result_complete_i));
+
 endmodule

@@ -492,6 +492,24 @@ module fb_req_ingress
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q[c]) == granted_sum[c]);
   end
 
+  // Grant passed over an offline agent
+  logic [NumClasses-1:0] offline_retried;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      offline_retried[c] = 1'b0;
+      for (int a = 0; a < NumAgents; a++) begin
+        offline_retried[c] |= (retried_q[c][a] != '0) && !cfg_i.agent_online[a];
+      end
+    end
+  end
+
+  c_grant_skips_offline :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_fire && offline_retried[grant_class]);
+
+  c_grant_reclaimed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |reclaim);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(credit_owed_q) + 32'(link_credits_q) <= ReqCredits);
   assert property (@(posedge clk_i) disable iff (!rst_ni) flit_push |-> queue_ready);
