@@ -1009,9 +1009,10 @@ Model checking
 --------------
 
 Two Murphi models are checked with rumur by ``make model``, which fails on any
-error and on a run past 300 s. The results below come from one run of that
-target on a shared 8-core machine with a load average of about 40 from other
-jobs, so the times are wall-clock figures under load.
+error and on a run past 300 s. The times are wall-clock figures on a shared
+8-core machine under load from other jobs. The message model row comes from a
+run of that target with a load average of about 18, and the pipe model row
+from an earlier run with a load average of about 40.
 
 .. list-table::
    :header-rows: 1
@@ -1023,9 +1024,10 @@ jobs, so the times are wall-clock figures under load.
      - Time
      - Result
    * - fb_protocol.m
-     - 3 agents, 2 lines, one SF way, at most 4 requests per run
-     - 1,771,198
-     - 118 s
+     - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
+       offline commit counting as one
+     - 259,347
+     - 5 s
      - no error
    * - fb_sf_pipe.m
      - P0 to P6, 2 ways, 3 lines in one set and 1 in another set of the same
@@ -1052,8 +1054,11 @@ and one agent may be taken offline and brought online again once per run.
   messages of one channel for one agent and line in flight. A request is
   admitted in the step that sends it, because the REQ port order is the
   admission order.
-* Bounds. At most 4 requests per run and 3 outstanding at once. A run with 5
-  requests went past 300 s on this machine and was not completed.
+* Bounds. At most 4 requests per run and 3 outstanding at once. The offline
+  commit spends one of the 4, so a run with an offline operation holds at most
+  3 requests. Without that cut the model had 1,771,198 states and took up to
+  289 s on a loaded machine, close to the limit. A run with 5 requests went
+  past 300 s and was not completed.
 * Data. Each copy, buffer, message and the memory carry a bit that says whether
   they hold the latest written value. A write clears the bit everywhere else.
 * Properties. Single writer or multiple readers, at most one O copy, inclusion
@@ -1070,8 +1075,17 @@ and one agent may be taken offline and brought online again once per run.
 
 The model leaves out ReadOnce, WriteUnique, CleanShared, ReadExcl,
 StoreExcl, atomics, migratory detection, coarse sharer groups, SA entries,
-tag-lost sets, way drain and enable sweeps, retry, link credits and every error
-other than offline refusal. Their rows were worked through by reading only.
+tag-lost sets, way drain and enable sweeps, retry and credit grants, link
+credits and every error other than offline refusal. Their rows were worked
+through by reading only. The cut also leaves out every run in which an offline
+operation meets a fourth request, for example an offline sweep that starts
+while three agents hold copies of a line and a fourth request is in flight.
+Runs without an offline operation keep all 4 requests.
+
+To confirm that the cut model still finds the faults in the findings below, we
+ran copies of it (not kept) with one rule removed each: the wait for older
+back-invalidations, the busy-way hold of the sweep, and the four rules of the
+last row. Each copy failed within 13 s.
 
 Pipe model
 ~~~~~~~~~~

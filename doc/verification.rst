@@ -412,9 +412,9 @@ Not covered yet
   top_cfg_retune failed (a ReadOnce got stale data from the home),
   top_ecc_correctable failed (F8) and top_case_offline_cleaninvalid_snoop
   failed (F14). Those features are not shown to work until the tests pass.
-* In a run alongside it, ``make model`` took 289 s for the message model, close
-  to its 300 s limit, on a machine loaded by other jobs. A slower machine can
-  fail the target on time alone.
+* The message model checks an offline operation only in runs of at most three
+  requests, because the offline commit spends one of its four (protocol notes,
+  Model checking).
 * The unit tests of the tracker fail as listed in the known issues, so the
   tracker's same-cycle victim, forwarded-read completion and RSP out handling
   are not yet shown to work at unit level.

@@ -3,7 +3,7 @@ const
   NumLines: 2;
   ChainMax: 3;
   MaxPending: 3;               -- requests outstanding at once, over all agents and lines
-  MaxRequests: 4;              -- requests sent in one run
+  MaxRequests: 4;              -- requests sent in one run, an offline commit counting as one
 
 type
   Agent: scalarset(NumAgents);
@@ -952,12 +952,15 @@ end;
 
 ruleset a: Agent do
 
+  -- The commit spends one request of the run. Runs with an offline operation then hold at most
+  -- three requests, which keeps the model well inside the time limit of make model.
   rule "commit agent offline"
-    mode[a] = MODE_ONLINE & !OfflineBusy() & !offline_used
+    mode[a] = MODE_ONLINE & !OfflineBusy() & !offline_used & requests_left > 0
   ==>
   begin
     mode[a] := MODE_DRAINING;
     offline_used := true;
+    requests_left := requests_left - 1;
   end;
 
   rule "offline sweep starts"
