@@ -500,15 +500,19 @@ Configuration
 * An agent offline commit refuses the agent's new requests other than
   evictions from the next request on. Requests admitted before it finish
   normally.
-* No RSP_CREDIT_GRANT goes to the agent after the cycle in which its offline
-  commit is accepted. The class's next grant goes to its next retried agent.
-* A resend of the agent that arrives while it holds a grant of its class
-  consumes the grant, whether it is admitted (an eviction before the offline
-  operation completes) or refused with err set.
+* The agent's retried requests get RSP_CREDIT_GRANT in their turn while its
+  offline operation runs. A resend that arrives while the agent holds a grant
+  of its class consumes the grant, whether it is admitted (an eviction before
+  the operation completes) or refused with err set.
 * The grants that the agent still holds when its offline operation completes
   are reclaimed within ``NumAgents + TrkEntries + 2`` cycles of the
   completion (162 cycles in the Large build and 66 in the Small build). From
-  then on the class has every entry back that those grants reserved. Until
-  then the agent gets no grant, even if it has been brought online again.
+  then on the class has every entry back that those grants reserved.
+* After the completion, each request of the agent still waiting for a grant
+  gets RSP_CREDIT_GRANT without an entry reserved, and its resend gets
+  RSP_COMP with err set (ERR_REQ_OFFLINE). These grants do not wait for room
+  in the class.
+* An agent brought online again gets no grant until its old grants have been
+  reclaimed.
 * Requests never fail or are retried because of a way commit. They only see
   the capacity change.

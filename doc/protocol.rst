@@ -958,17 +958,16 @@ Retry and errors
   and no grant outstanding is malformed.
 * A resend consumes one grant of its class, whether it is admitted or refused
   with an error.
-* No grant is sent to an agent from the commit that takes it offline. The
-  entry goes to the next retried agent of the class instead, and a retried
-  request of the agent that holds no grant at the commit never gets one, so
-  the agent must drop it.
-* A grant that the agent already holds can still be used during the offline
-  operation. Its resend is admitted if it is an eviction and refused as
-  offline otherwise.
-* Every grant that the agent still holds when its offline operation completes
-  is reclaimed, and its entry returns to the class. A resend of an agent that
-  is offline is refused as offline, also when its grant has been reclaimed.
-  An agent brought online again gets its next grant only after the reclaim.
+* Grants go on while the agent's offline operation runs. A resent eviction is
+  admitted, and any other resend is refused as offline.
+* When the offline operation completes, every grant that the agent has not
+  used is reclaimed and its entry returns to the class. Every request of the
+  agent still waiting for a grant then gets a grant that reserves no entry,
+  and its resend is refused as offline (ERR_REQ_OFFLINE). This way every
+  request of the agent gets an answer.
+* A resend of an agent whose offline operation has completed is refused as
+  offline, also when its grant was reclaimed. An agent brought online again
+  gets its next grant only after the reclaim.
 * A request from an agent that is offline gets RSP_COMP with err set and is
   logged (ERR_REQ_OFFLINE). While the agent's offline operation runs, its
   EvictClean and EvictDirty are still accepted and served normally.
@@ -982,8 +981,8 @@ Reconfiguration seen by agents
 ------------------------------
 
 * Agent offline. From the commit on, the agent's new requests other than
-  evictions get RSP_COMP with err set, its monitor is cleared, and it gets no
-  credit grant (Retry and errors). The home then
+  evictions get RSP_COMP with err set, and its monitor is cleared. Its retried
+  requests still get credit grants (Retry and errors). The home then
   waits until every admitted transaction of the agent that can install a line
   has completed, and only then starts the offline sweep. The sweep sends the
   agent SNP_CLEAN_INVALID for every line whose entry covers it.

@@ -127,7 +127,8 @@ module fb_req_ingress
   assign offline = !cfg_i.agent_online[head.src] && !(is_evict && agent_evict_ok_i[head.src]);
   assign resend = !head.allow_retry;
   assign resend_granted = (granted_q[head.qos][head.src] != '0);
-  // A resend of an offline agent is refused as offline even when its grant has been reclaimed
+  // A resend of an offline agent is refused as offline, also when its grant reserved no entry or was
+  // reclaimed
   assign malformed = opcode_bad || atomic_bad || source_bad || (resend && !resend_granted && !offline);
   assign head_error = malformed || offline;
 
@@ -178,9 +179,10 @@ module fb_req_ingress
   // CREDIT GRANTS
   // ==========================================================================
 
-  // No grant goes to an agent from its offline commit on, nor while its old grants are being
-  // reclaimed, so the entry goes to the next retried agent of the class. Retried requests of an agent
-  // whose offline operation has completed are forgotten.
+  // An agent whose offline operation has completed still gets a grant for every request it has
+  // waiting, so that each resend is answered with an error. Such a grant reserves no entry, because
+  // the resend is refused. An agent whose old grants are still being reclaimed gets no other grant.
+  agent_mask_t retired;  // offline operation completed
   agent_mask_t [NumClasses-1:0] waiting;
   logic [NumClasses-1:0] class_waiting;
   logic [NumClasses-1:0] class_grant;
@@ -188,13 +190,16 @@ module fb_req_ingress
   logic [NumClasses-1:0] agent_advance;
   logic grant_candidate;
   logic grant_fire;
+  logic grant_entry;  // the grant reserves an entry
   class_t grant_class;
   agent_t grant_agent;
+
+  assign retired = ~(cfg_i.agent_online | agent_evict_ok_i);
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
       for (int a = 0; a < NumAgents; a++) begin
-        waiting[c][a] = (retried_q[c][a] != '0) && cfg_i.agent_online[a] && !reclaim_q[a];
+        waiting[c][a] = (retried_q[c][a] != '0) && (retired[a] || !reclaim_q[a]);
       end
       class_waiting[c] = |waiting[c];
     end
@@ -212,7 +217,8 @@ module fb_req_ingress
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      cand_ready[c] = cand_valid_q[c] && waiting[c][cand_agent_q[c]] && room[c];
+      cand_ready[c] = cand_valid_q[c] && waiting[c][cand_agent_q[c]] &&
+          (room[c] || retired[cand_agent_q[c]]);
       cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) ||
           (grant_fire && class_grant[c]);
       agent_advance[c] = cand_load[c] && class_waiting[c];
@@ -305,7 +311,7 @@ module fb_req_ingress
       reclaim_q <= '0;
       reclaim_agent_q <= '0;
     end else begin
-      reclaim_q <= (reclaim_q & ~reclaim_done) | ~(cfg_i.agent_online | agent_evict_ok_i);
+      reclaim_q <= (reclaim_q & ~reclaim_done) | retired;
       if (!reclaim_stay) begin
         reclaim_agent_q <= (32'(reclaim_agent_q) == NumAgents - 1) ? '0 : reclaim_agent_q + 1'b1;
       end
@@ -339,6 +345,7 @@ module fb_req_ingress
   assign head_pop = admit || retry_fire || error_fire;
   assign error_frees_grant = error_fire && resend && !source_bad && resend_granted;
   assign grant_used = resend_admit || error_frees_grant;
+  assign grant_entry = grant_fire && !retired[grant_agent];
 
   assign admit_valid_o = admit;
   assign admit_req_o = head_info;
@@ -381,15 +388,8 @@ module fb_req_ingress
       for (int c = 0; c < NumClasses; c++) begin
         used_q[c] <= used_q[c] + occupancy_t'(admit && (head.qos == class_t'(c))) -
             occupancy_t'(release_valid_i && (release_class_i == class_t'(c)));
-        reserved_q[c] <= reserved_q[c] + occupancy_t'(grant_fire && (grant_class == class_t'(c))) -
+        reserved_q[c] <= reserved_q[c] + occupancy_t'(grant_entry && (grant_class == class_t'(c))) -
             occupancy_t'(grant_used && (head.qos == class_t'(c))) - occupancy_t'(reclaim[c]);
-      end
-      for (int c = 0; c < NumClasses; c++) begin
-        for (int a = 0; a < NumAgents; a++) begin
-          if (!cfg_i.agent_online[a] && !agent_evict_ok_i[a]) begin
-            retried_q[c][a] <= '0;
-          end
-        end
       end
       if (retry_fire) begin
         retried_q[head.qos][head.src] <= retried_q[head.qos][head.src] + 1'b1;
@@ -402,10 +402,10 @@ module fb_req_ingress
           granted_q[c][reclaim_agent_q] <= granted_q[c][reclaim_agent_q] - 1'b1;
         end
       end
-      if (grant_fire && !(grant_used && grant_class == head.qos && grant_agent == head.src)) begin
+      if (grant_entry && !(grant_used && grant_class == head.qos && grant_agent == head.src)) begin
         granted_q[grant_class][grant_agent] <= granted_q[grant_class][grant_agent] + 1'b1;
       end
-      if (grant_used && !(grant_fire && grant_class == head.qos && grant_agent == head.src)) begin
+      if (grant_used && !(grant_entry && grant_class == head.qos && grant_agent == head.src)) begin
         granted_q[head.qos][head.src] <= granted_q[head.qos][head.src] - 1'b1;
       end
     end
@@ -492,20 +492,12 @@ module fb_req_ingress
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q[c]) == granted_sum[c]);
   end
 
-  // Grant passed over an offline agent
-  logic [NumClasses-1:0] offline_retried;
+  c_grant_going_offline :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_fire && !cfg_i.agent_online[grant_agent] && agent_evict_ok_i[grant_agent]);
 
-  always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      offline_retried[c] = 1'b0;
-      for (int a = 0; a < NumAgents; a++) begin
-        offline_retried[c] |= (retried_q[c][a] != '0) && !cfg_i.agent_online[a];
-      end
-    end
-  end
-
-  c_grant_skips_offline :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_fire && offline_retried[grant_class]);
+  c_grant_without_entry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_fire && !grant_entry);
 
   c_grant_reclaimed :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |reclaim);
@@ -524,7 +516,7 @@ module fb_req_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_fire |-> granted_q[grant_class][grant_agent] != '1);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_fire |-> cfg_i.agent_online[grant_agent] && !reclaim_q[grant_agent]);
+      grant_fire |-> retired[grant_agent] || !reclaim_q[grant_agent]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_valid_i |-> used_q[release_class_i] != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({req_valid_i, rsp_ready_i}));
