@@ -5,6 +5,7 @@ module fb_databuf_props
   input logic clk_i,
   input logic rst_ni,
   input logic init_done_i,
+  input logic [NumSlots-1:0] snoop_expect_i,
   input logic dat_in_valid_i,
   input fb_dat_flit_t dat_in_flit_i,
   input logic dat_out_credit_i,

@@ -5,6 +5,7 @@ module fb_databuf_small
   input logic clk_i,
   input logic rst_ni,
   input logic init_done_i,
+  input logic [NumSlots-1:0] snoop_expect_i,
   input logic dat_in_valid_i,
   input fb_dat_flit_t dat_in_flit_i,
   output logic dat_in_credit_o,

@@ -164,6 +164,7 @@ module tb_formal_props;
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .init_done_i       (init_done),
+    .snoop_expect_i    ('0),
     .dat_in_valid_i    (1'b0),
     .dat_in_flit_i     ('0),
     .dat_out_credit_i  (dat_credit),

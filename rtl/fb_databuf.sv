@@ -7,6 +7,7 @@ module fb_databuf
   input logic clk_i,
   input logic rst_ni,
   input logic init_done_i, // credits may be returned
+  input logic [NumSlots-1:0] snoop_expect_i,  // slots with a snoop response outstanding
 
   // DAT in and DAT out channels
   input logic dat_in_valid_i,
@@ -120,6 +121,8 @@ module fb_databuf
   logic in_credit_q;
   logic in_has_credit;
   logic in_known;
+  logic in_slot_expect;
+  logic in_expected;
   logic in_push;
   logic in_drop;
   logic in_overrun;
@@ -135,8 +138,22 @@ module fb_databuf
   assign in_known = (dat_in_flit_i.opcode inside {DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_SNP_RESP_DATA,
                                                   DAT_ATOMIC_DATA})
       && (32'(dat_in_flit_i.slot) < NumSlots);
-  assign in_push = dat_in_valid_i && in_has_credit && in_known;
-  assign in_drop = dat_in_valid_i && in_has_credit && !in_known;
+
+  always_comb begin
+    in_slot_expect = 1'b0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (32'(dat_in_flit_i.slot) == slot) begin
+        in_slot_expect = snoop_expect_i[slot];
+      end
+    end
+  end
+
+  // Snoop data for a slot with no snoop response outstanding is dropped before it can overwrite
+  // the line that the slot holds. The snoop unit counts a data response only after its last flit,
+  // so the slot still expects both flits of a response that is on its way.
+  assign in_expected = (dat_in_flit_i.opcode != DAT_SNP_RESP_DATA) || in_slot_expect;
+  assign in_push = dat_in_valid_i && in_has_credit && in_known && in_expected;
+  assign in_drop = dat_in_valid_i && in_has_credit && !(in_known && in_expected);
   assign in_overrun = dat_in_valid_i && !in_has_credit;
   assign in_credit_pulse = init_done_i && (in_returns_q != '0);
 

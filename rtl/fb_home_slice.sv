@@ -191,6 +191,7 @@ module fb_home_slice
   // DATA BUFFER
   logic dat_arrival_valid;
   dat_arrival_t dat_arrival;
+  logic [NumSlots-1:0] snoop_dat_expect;
   logic dat_send_valid;
   dat_send_t dat_send;
   logic dat_send_ready;
@@ -512,6 +513,7 @@ module fb_home_slice
     .done_summary_o     (snp_done_summary),
     .comp_ack_valid_o   (comp_ack_valid),
     .comp_ack_slot_o    (comp_ack_slot),
+    .dat_expect_o       (snoop_dat_expect),
     .err_o              (err[2]),
     .perf_o             (perf[2])
   );
@@ -592,6 +594,7 @@ module fb_home_slice
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
     .init_done_i         (init_done),
+    .snoop_expect_i      (snoop_dat_expect),
     .dat_in_valid_i      (dat_in_valid_i),
     .dat_in_flit_i       (dat_in_flit_i),
     .dat_in_credit_o     (dat_in_credit_o),

@@ -33,6 +33,7 @@ module fb_snoop
   output snp_summary_t done_summary_o,
   output logic comp_ack_valid_o,
   output slot_t comp_ack_slot_o,
+  output logic [NumSlots-1:0] dat_expect_o,  // slots with a snoop response outstanding
 
   output err_event_t err_o,
   output perf_vec_t perf_o
@@ -471,6 +472,12 @@ module fb_snoop
   assign send_mask = slot_decode(send, active_job_q.slot);
   assign finish_mask = slot_decode(active_finish, active_job_q.slot);
   assign rsp_mask = slot_decode(rsp_count, rsp_in_slot_q);
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      dat_expect_o[s] = slot_busy_q[s] && (slot_outstanding_q[s] != '0);
+    end
+  end
   assign dat_mask = slot_decode(dat_count, dat_in_q.slot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
