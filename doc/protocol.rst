@@ -1010,7 +1010,7 @@ Model checking
 Two Murphi models are checked with rumur by ``make model``, which fails on any
 error and on a run past 300 s. The times are wall-clock figures on a shared
 8-core machine under load from other jobs. The message model row comes from a
-run of that target with a load average of about 18, and the pipe model row
+run of that target with a load average of about 50, and the pipe model row
 from an earlier run with a load average of about 40.
 
 .. list-table::
@@ -1024,9 +1024,9 @@ from an earlier run with a load average of about 40.
      - Result
    * - fb_protocol.m
      - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
-       offline commit counting as one
-     - 259,347
-     - 5 s
+       offline commit or a retry counting as one
+     - 299,565
+     - 57 s
      - no error
    * - fb_sf_pipe.m
      - P0 to P6, 2 ways, 3 lines in one set and 1 in another set of the same
@@ -1040,8 +1040,9 @@ Message model
 
 The model (``model/fb_protocol.m``) has three agents and two lines that share
 one SF way, so every allocation victimizes the other line. The sharers are a
-precise vector. Agents load, store, write silently in E, and evict at any time,
-and one agent may be taken offline and brought online again once per run.
+precise vector. Agents load, store, write silently in E, and evict at any time.
+One request per run may be retried, and one agent may be taken offline once
+per run and brought online again when none of its requests is outstanding.
 
 * Requests covered: ReadShared, ReadUnique, Upgrade, EvictClean, EvictDirty
   and CleanInvalid (sent from any state, so the requester may be snooped). The
@@ -1053,11 +1054,17 @@ and one agent may be taken offline and brought online again once per run.
   messages of one channel for one agent and line in flight. A request is
   admitted in the step that sends it, because the REQ port order is the
   admission order.
+* Retry. A new request that is not refused may get RSP_RETRY_ACK instead of
+  being admitted. The home later sends RSP_CREDIT_GRANT whatever the mode of
+  the agent, and the agent resends at once. Tracker capacity is not modelled,
+  so the grant may come at any time, and the resend is admitted or refused as
+  offline by the same rules as a new request.
 * Bounds. At most 4 requests per run and 3 outstanding at once. The offline
-  commit spends one of the 4, so a run with an offline operation holds at most
-  3 requests. Without that cut the model had 1,771,198 states and took up to
-  289 s on a loaded machine, close to the limit. A run with 5 requests went
-  past 300 s and was not completed.
+  commit and the retry each spend one of the 4, so a run with both holds at
+  most 2 requests. Before these cuts the model had no retry, 1,771,198 states
+  and took up to 289 s on a loaded machine, close to the limit. With a retry
+  that spent no request it had 1,202,775 states and took 252 s with three
+  threads. A run with 5 requests went past 300 s and was not completed.
 * Data. Each copy, buffer, message and the memory carry a bit that says whether
   they hold the latest written value. A write clears the bit everywhere else.
 * Properties. Single writer or multiple readers, at most one O copy, inclusion
@@ -1070,21 +1077,25 @@ and one agent may be taken offline and brought online again once per run.
   advances a transaction or spends a request, so the state graph has no cycle.
   The model is run with stuck-state detection, and no state other than the quiet
   end of a run is stuck, so every admitted request completes in a bounded
-  number of steps.
+  number of steps. A retried request that never got its grant would leave a
+  stuck state, because an agent with a request outstanding is not brought
+  online again, so every request is also answered.
 
 The model leaves out ReadOnce, WriteUnique, CleanShared, ReadExcl,
 StoreExcl, atomics, migratory detection, coarse sharer groups, SA entries,
-tag-lost sets, way drain and enable sweeps, retry and credit grants, link
-credits and every error other than offline refusal. Their rows were worked
-through by reading only. The cut also leaves out every run in which an offline
-operation meets a fourth request, for example an offline sweep that starts
-while three agents hold copies of a line and a fourth request is in flight.
-Runs without an offline operation keep all 4 requests.
+tag-lost sets, way drain and enable sweeps, QoS classes, tracker capacity, the
+reclaim of grants, link credits and every error other than offline refusal.
+Their rows were worked through by reading only. The cuts also leave out every
+run in which an offline operation or a retry meets a fourth request, for
+example an offline sweep that starts while three agents hold copies of a line
+and a fourth request is in flight. Runs with neither keep all 4 requests.
 
 To confirm that the cut model still finds the faults in the findings below, we
 ran copies of it (not kept) with one rule removed each: the wait for older
-back-invalidations, the busy-way hold of the sweep, and the four rules of the
-last row. Each copy failed within 13 s.
+back-invalidations, the busy-way hold of the sweep, the four rules that the
+findings name, grants to an agent after its offline commit, and the offline
+refusal of a resend. Each copy failed within 29 s, run with three threads on
+the loaded machine.
 
 Pipe model
 ~~~~~~~~~~
@@ -1147,3 +1158,10 @@ Findings
        for Upgrade and for snooping the requester.
      - model_offline_install, model_offline_evict,
        model_upgrade_after_invalidation, model_clean_invalid_requester
+   * - A copy of the model that sends an agent no credit grant after its
+       offline commit stops with a retried request of that agent never
+       answered.
+     - Grants go on during the offline operation, and after it every waiting
+       request of the agent gets a grant that reserves no entry (Retry and
+       errors).
+     - model_offline_retried_request

@@ -413,8 +413,10 @@ Not covered yet
   top_ecc_correctable failed (F8) and top_case_offline_cleaninvalid_snoop
   failed (F14). Those features are not shown to work until the tests pass.
 * The message model checks an offline operation only in runs of at most three
-  requests, because the offline commit spends one of its four (protocol notes,
-  Model checking).
+  requests, and an offline operation with a retry in runs of at most two,
+  because each spends one of its four requests (protocol notes, Model
+  checking). It has no tracker capacity, so the reclaim of credit grants is not
+  model-checked.
 * The unit tests of the tracker fail as listed in the known issues, so the
   tracker's same-cycle victim, forwarded-read completion and RSP out handling
   are not yet shown to work at unit level.

@@ -3,7 +3,7 @@ const
   NumLines: 2;
   ChainMax: 3;
   MaxPending: 3;               -- requests outstanding at once, over all agents and lines
-  MaxRequests: 4;              -- requests sent in one run, an offline commit counting as one
+  MaxRequests: 4;              -- requests sent in one run, an offline commit or a retry counting as one
 
 type
   Agent: scalarset(NumAgents);
@@ -18,7 +18,8 @@ type
   DirState: enum {DIR_SC, DIR_SD, DIR_UX};
   SnpOp: enum {SNP_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_SHARED_FWD, SNP_UNIQUE_FWD};
   SnpSource: enum {FROM_TRACKER, FROM_VICTIM, FROM_OFFLINE};
-  AnsOp: enum {ANS_NONE, ANS_COMP, ANS_COMP_DBID, ANS_COMP_ERR, ANS_COMP_DATA};
+  AnsOp: enum {ANS_NONE, ANS_COMP, ANS_COMP_DBID, ANS_COMP_ERR, ANS_COMP_DATA, ANS_RETRY_ACK,
+               ANS_CREDIT_GRANT};
   UpOp: enum {UP_NONE, UP_SNP_RESP, UP_SNP_RESP_FWDED, UP_SNP_RESP_DATA, UP_COMP_ACK, UP_EVICT_DATA};
   Mode: enum {MODE_ONLINE, MODE_DRAINING, MODE_SWEEP, MODE_OFFLINE};
   Phase: enum {PH_IDLE, PH_LOOKUP, PH_WAIT};
@@ -28,6 +29,7 @@ type
     state: AgentState;
     fresh: boolean;             -- data equals the latest written value
     pending: ReqOp;
+    retried: boolean;           -- waits for a credit grant
     eb: EbState;
     eb_fresh: boolean;
   end;
@@ -106,6 +108,8 @@ var
 
   requests_left: 0..MaxRequests;
   offline_used: boolean;
+  retry_used: boolean;
+  home_retried: array [Agent] of array [Line] of boolean;  -- retried and not yet granted
   mode: array [Agent] of Mode;
   sweep_handled: boolean;
   sweep_wait_victim: array [Line] of boolean;  -- victim back-invalidations older than the sweep's last set
@@ -613,14 +617,23 @@ end;
 
 -- HOME: ADMISSION
 
--- The REQ port order is the admission order, so a request is admitted as it is sent.
-procedure Admit(a: Agent; l: Line; op: ReqOp);
+-- The REQ port order is the admission order, so a request is admitted as it is sent. A fresh
+-- request that is not refused may be retried instead, once per run, and the retry spends one more
+-- request of the run. Capacity is not modelled, so a grant may follow at any time.
+procedure Admit(a: Agent; l: Line; op: ReqOp; fresh: boolean; retry: boolean);
 var evict: boolean;
 begin
-  requests_left := requests_left - 1;
+  if fresh then
+    requests_left := requests_left - 1;
+  endif;
   evict := op = RQ_EVICT_CLEAN | op = RQ_EVICT_DIRTY;
   if mode[a] = MODE_OFFLINE | (mode[a] != MODE_ONLINE & !evict) then
     SendAnswer(a, l, ANS_COMP_ERR, AS_I, false);
+  elsif fresh & retry then
+    requests_left := requests_left - 1;
+    retry_used := true;
+    home_retried[a][l] := true;
+    SendAnswer(a, l, ANS_RETRY_ACK, AS_I, false);
   elsif txn[l].phase = PH_IDLE then
     StartTxn(l, a, op);
   else
@@ -639,7 +652,9 @@ startstate
       undefine agent[a][l];
       agent[a][l].state := AS_I;
       agent[a][l].pending := RQ_NONE;
+      agent[a][l].retried := false;
       agent[a][l].eb := EB_NONE;
+      home_retried[a][l] := false;
       undefine snp_net[a][l];
       snp_net[a][l].valid := false;
       undefine ans_net[a][l];
@@ -669,6 +684,7 @@ startstate
   undefine sweep_handled;
   requests_left := MaxRequests;
   offline_used := false;
+  retry_used := false;
 end;
 
 -- AGENT RULES
@@ -693,37 +709,37 @@ begin
   return mode[a] = MODE_OFFLINE;
 end;
 
-ruleset a: Agent; l: Line do
+ruleset a: Agent; l: Line; retry: boolean do
 
   rule "agent load miss"
     agent[a][l].state = AS_I & agent[a][l].pending = RQ_NONE & agent[a][l].eb = EB_NONE
-    & CanIssue() & !Quiet(a)
+    & CanIssue() & !Quiet(a) & (!retry | (!retry_used & requests_left > 1))
   ==>
   begin
     agent[a][l].pending := RQ_READ_SHARED;
-    Admit(a, l, RQ_READ_SHARED);
+    Admit(a, l, RQ_READ_SHARED, true, retry);
   end;
 
   rule "agent store miss"
     agent[a][l].state = AS_I & agent[a][l].pending = RQ_NONE & agent[a][l].eb = EB_NONE
-    & CanIssue() & !Quiet(a)
+    & CanIssue() & !Quiet(a) & (!retry | (!retry_used & requests_left > 1))
   ==>
   begin
     agent[a][l].pending := RQ_READ_UNIQUE;
-    Admit(a, l, RQ_READ_UNIQUE);
+    Admit(a, l, RQ_READ_UNIQUE, true, retry);
   end;
 
   rule "agent upgrade"
     (agent[a][l].state = AS_S | agent[a][l].state = AS_O) & agent[a][l].pending = RQ_NONE
-    & CanIssue() & !Quiet(a)
+    & CanIssue() & !Quiet(a) & (!retry | (!retry_used & requests_left > 1))
   ==>
   begin
     agent[a][l].pending := RQ_UPGRADE;
-    Admit(a, l, RQ_UPGRADE);
+    Admit(a, l, RQ_UPGRADE, true, retry);
   end;
 
   rule "agent write"
-    (agent[a][l].state = AS_E | (agent[a][l].state = AS_M & mem_fresh[l]))
+    !retry & (agent[a][l].state = AS_E | (agent[a][l].state = AS_M & mem_fresh[l]))
     & agent[a][l].pending = RQ_NONE
   ==>
   begin
@@ -734,7 +750,7 @@ ruleset a: Agent; l: Line do
 
   rule "agent evict"
     agent[a][l].state != AS_I & agent[a][l].pending = RQ_NONE
-    & CanIssue() & !Quiet(a)
+    & CanIssue() & !Quiet(a) & (!retry | (!retry_used & requests_left > 1))
   ==>
   begin
     switch agent[a][l].state
@@ -754,17 +770,21 @@ ruleset a: Agent; l: Line do
     agent[a][l].eb_fresh := agent[a][l].fresh;
     agent[a][l].state := AS_I;
     undefine agent[a][l].fresh;
-    Admit(a, l, agent[a][l].pending);
+    Admit(a, l, agent[a][l].pending, true, retry);
   end;
 
   rule "agent clean invalid"
     agent[a][l].pending = RQ_NONE & agent[a][l].eb = EB_NONE
-    & CanIssue() & !Quiet(a)
+    & CanIssue() & !Quiet(a) & (!retry | (!retry_used & requests_left > 1))
   ==>
   begin
     agent[a][l].pending := RQ_CLEAN_INVALID;
-    Admit(a, l, RQ_CLEAN_INVALID);
+    Admit(a, l, RQ_CLEAN_INVALID, true, retry);
   end;
+
+end;
+
+ruleset a: Agent; l: Line do
 
   rule "agent takes snoop"
     snp_net[a][l].valid
@@ -815,6 +835,13 @@ ruleset a: Agent; l: Line do
       agent[a][l].eb := EB_NONE;
       undefine agent[a][l].eb_fresh;
       agent[a][l].pending := RQ_NONE;
+    case ANS_RETRY_ACK:
+      assert agent[a][l].pending != RQ_NONE & !agent[a][l].retried "retry without a request";
+      agent[a][l].retried := true;
+    case ANS_CREDIT_GRANT:
+      assert agent[a][l].retried "credit grant without a retried request";
+      agent[a][l].retried := false;
+      Admit(a, l, agent[a][l].pending, false, false);
     case ANS_COMP_ERR:
       assert agent[a][l].pending != RQ_NONE "error without a request";
       agent[a][l].eb := EB_NONE;
@@ -828,6 +855,15 @@ end;
 -- HOME RULES
 
 ruleset a: Agent; l: Line do
+
+  -- Every retried request gets a grant, whatever the mode of its agent
+  rule "home sends credit grant"
+    home_retried[a][l] & ans_net[a][l].op = ANS_NONE
+  ==>
+  begin
+    home_retried[a][l] := false;
+    SendAnswer(a, l, ANS_CREDIT_GRANT, AS_I, false);
+  end;
 
   rule "home takes agent message"
     up_net[a][l].op != UP_NONE
@@ -1001,8 +1037,10 @@ ruleset a: Agent do
     undefine sweep_handled;
   end;
 
+  -- Only a quiet agent is brought online again, so that no request of an offline agent is answered
+  -- by the return alone
   rule "commit agent online"
-    mode[a] = MODE_OFFLINE
+    mode[a] = MODE_OFFLINE & forall l: Line do agent[a][l].pending = RQ_NONE endforall
   ==>
   begin
     mode[a] := MODE_ONLINE;
