@@ -38,6 +38,7 @@ module fb_snoop_props
     .done_summary_o     (),
     .comp_ack_valid_o   (),
     .comp_ack_slot_o    (),
+    .dat_expect_o       (),
     .err_o              (),
     .perf_o             (),
     .snp_credits_o      (snp_credits)

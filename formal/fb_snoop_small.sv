@@ -21,6 +21,7 @@ module fb_snoop_small
   output snp_summary_t done_summary_o,
   output logic comp_ack_valid_o,
   output slot_t comp_ack_slot_o,
+  output logic [NumSlots-1:0] dat_expect_o,
   output err_event_t err_o,
   output perf_vec_t perf_o,
   output logic [CreditW-1:0] snp_credits_o
