@@ -193,6 +193,7 @@ module fb_home_slice
   // DATA BUFFER
   logic dat_arrival_valid;
   dat_arrival_t dat_arrival;
+  logic [NumSlots-1:0] snoop_dat_expect;
   logic dat_send_valid;
   dat_send_t dat_send;
   logic dat_send_ready;
@@ -524,6 +525,7 @@ module fb_home_slice
     .comp_ack_valid_o   (comp_ack_valid),
     .comp_ack_slot_o    (comp_ack_slot),
     .comp_ack_src_o     (comp_ack_src),
+    .dat_expect_o       (snoop_dat_expect),
     .err_o              (err[2]),
     .perf_o             (perf[2])
   );
@@ -604,6 +606,7 @@ module fb_home_slice
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
     .init_done_i         (init_done),
+    .snoop_expect_i      (snoop_dat_expect),
     .dat_in_valid_i      (dat_in_valid_i),
     .dat_in_flit_i       (dat_in_flit_i),
     .dat_in_credit_o     (dat_in_credit_o),
