@@ -6,6 +6,10 @@ SIM_BUILD := poppy sim --lint-only {sources} --top {top}
 SIM_RUN   := poppy sim {sources} --top {top} --seed {seed} {plusargs}
 SIM_VERSION = poppy --version
 
+# Test lines with +initial=zeros or +initial=ones run the slice in two states from that value
+SIM_INITIAL = --initial 'zeros=--two-state=0 --two-state-module $(TOP)' \
+  --initial 'ones=--two-state=1 --two-state-module $(TOP)'
+
 # SYNTHESIS READ CHECK
 # $(1) top, $(2) file list, $(3) macro model files, $(4) macro module names.
 # The macro models serve only as declarations. Each is read as trusted and kept a black box.
