@@ -30,6 +30,9 @@ VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wn
   --x-initial unique --x-assign unique -O1 -j $(JOBS) --top-module {top} -Mdir {dir} -o sim {sources}
 VERILATOR_RUN := {dir}/sim +verilator+seed+{seed} +verilator+rand+reset+2 +verilator+error+limit+100 {plusargs}
 
+# A test line with +initial=zeros or +initial=ones starts every register and memory at that value
+VERILATOR_INITIAL := --initial zeros=+verilator+rand+reset+0 --initial ones=+verilator+rand+reset+1
+
 include dv/coverage/coverage.mk
 include formal/formal.mk
 
@@ -79,10 +82,11 @@ elab:
 
 # SIMULATION
 test:
-	$(RUN_TESTS) --out $(BUILD)/test --build '$(SIM_BUILD)' --run '$(SIM_RUN)'
+	$(RUN_TESTS) --out $(BUILD)/test --build '$(SIM_BUILD)' --run '$(SIM_RUN)' $(SIM_INITIAL)
 
 test-verilator:
-	$(RUN_TESTS) --out $(BUILD)/test_verilator --build '$(VERILATOR_BUILD)' --run '$(VERILATOR_RUN)'
+	$(RUN_TESTS) --out $(BUILD)/test_verilator --build '$(VERILATOR_BUILD)' --run '$(VERILATOR_RUN)' \
+	  $(VERILATOR_INITIAL)
 
 # PROTOCOL MODELS
 ifneq ($(wildcard model/model.mk),)

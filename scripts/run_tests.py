@@ -15,6 +15,7 @@ from dataclasses import dataclass, field
 PASS_LINE = re.compile(r"^\s*(TEST PASSED: (?P<name>\S+)|PASS(ED)?\b)")
 FAIL_LINE = re.compile(r"^\s*(TEST FAILED\b|FAIL(ED)?\b)")
 MODULE_LINE = re.compile(r"^\s*module\s+(tb\w*)\b", re.MULTILINE)
+INITIAL_WORD = re.compile(r"^\+initial=(?P<kind>\w+)$")
 
 
 @dataclass
@@ -32,6 +33,7 @@ class Test:
     bench: Bench
     plusargs: list = field(default_factory=list)
     seed: int = 1
+    error: str = ""
 
 
 @dataclass
@@ -153,6 +155,24 @@ def test_of(row, bench, variants):
     return Test(row[0], bench, plusargs, seed_of(plusargs))
 
 
+def apply_initial(tests, mapping, listing):
+    """Replace +initial=KIND with the run's words for that initial state. A kind the run has no words for fails
+    the test, because it would otherwise run from another initial state."""
+    for test in tests:
+        words = []
+        for word in test.plusargs:
+            match = INITIAL_WORD.match(word)
+            if not match:
+                words.append(word)
+            elif match.group("kind") in mapping:
+                words += shlex.split(mapping[match.group("kind")])
+            else:
+                words.append(word)
+                if not listing:
+                    test.error = f"no simulator option for initial state {match.group('kind')} in this run"
+        test.plusargs = words
+
+
 # BUILD AND RUN
 
 def fill(template, bench, test=None):
@@ -196,6 +216,8 @@ def build(args, bench):
 
 def run(args, test):
     log_path = os.path.join(args.out, f"{test.name}.log")
+    if test.error:
+        return Result(test.name, "fail", test.error)
     if test.bench.error:
         status = "timeout" if "time-out" in test.bench.error else "build"
         return Result(test.name, status, test.bench.error, log=log_path)
@@ -258,6 +280,8 @@ def main():
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--json", default="", help="write the results here")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
+    parser.add_argument("--initial", action="append", default=[], metavar="KIND=WORDS",
+                        help="words that replace +initial=KIND on a test line")
     args = parser.parse_args()
     args.units = [unit for unit in args.units.split() if unit]
     args.out = os.path.abspath(args.out)
@@ -269,6 +293,11 @@ def main():
     if args.no_top:
         missing = [result for result in missing if result.name != "top_level"]
         tests = [test for test in tests if test.bench.name != "top"]
+    mapping = {}
+    for item in args.initial:
+        kind, _, words = item.partition("=")
+        mapping[kind] = words
+    apply_initial(tests, mapping, args.list)
     if args.only:
         pattern = re.compile(args.only)
         tests = [test for test in tests if pattern.search(test.name)]

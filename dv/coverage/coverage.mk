@@ -13,8 +13,8 @@ coverage:
 	@rm -f $(COVERAGE_OUT)/bench/*/cov_*.dat $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/results.json
 	@status=0; \
 	$(RUN_TESTS) --out $(COVERAGE_OUT) --json $(COVERAGE_OUT)/results.json \
-	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' || status=1; \
-	$(RUN_TESTS) --out $(COVERAGE_OUT) --run true --list > $(COVERAGE_OUT)/tests.txt || status=1; \
+	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' $(VERILATOR_INITIAL) || status=1; \
+	$(RUN_TESTS) --out $(COVERAGE_OUT) --run true --list $(VERILATOR_INITIAL) > $(COVERAGE_OUT)/tests.txt || status=1; \
 	python3 scripts/coverage.py --out $(COVERAGE_OUT) --results $(COVERAGE_OUT)/results.json \
 	  --tests $(COVERAGE_OUT)/tests.txt --rtl rtl/fb_large.f --exclusions dv/coverage/exclusions.txt \
 	  --min $(COVERAGE_MIN) || status=1; \
