@@ -155,6 +155,8 @@ static line_rec_t *find_line(long long line) {
 
 static int agent_ok(int agent) { return agent >= 0 && agent < num_agents; }
 
+static void txn_close(int agent, int txn);
+
 /* SETUP */
 void fbm_init(int agents, int verbose) {
   int agent;
@@ -181,11 +183,25 @@ void fbm_reset(void) {
   memset(monitor_valid, 0, sizeof(monitor_valid));
 }
 
-/* Taking an agent offline clears its monitor */
+/* Taking an agent offline clears its monitor. From the offline commit on, no credit grant may go to the agent. */
 void fbm_set_online(int agent, int value) {
   if (!agent_ok(agent)) return;
   online[agent] = value;
   if (!value) monitor_valid[agent] = 0;
+}
+
+/* When the offline operation completes, the home reclaims the agent's open grants and forgets its retried
+   requests, which will never be answered. */
+void fbm_offline_done(int agent) {
+  int qos, txn;
+  if (!agent_ok(agent)) return;
+  for (qos = 0; qos < NUM_CLASSES; qos++) {
+    grants_open[agent][qos] = 0;
+    credit_wait[agent][qos] = 0;
+  }
+  for (txn = 0; txn < NUM_TXN; txn++) {
+    if (txns[agent][txn].valid && txns[agent][txn].retried) txn_close(agent, txn);
+  }
 }
 
 /* EXCLUSIVE MONITORS */
@@ -370,6 +386,7 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
 
   if (opcode == RSP_CREDIT_GRANT) {
     qos &= NUM_CLASSES - 1;
+    if (!online[agent]) return model_error("credit grant to agent %d class %d after its offline commit", agent, qos);
     if (credit_wait[agent][qos] <= grants_open[agent][qos]) {
       return model_error("credit grant to agent %d class %d without a retried request waiting", agent, qos);
     }

@@ -11,6 +11,7 @@ extern "C" {
 void fbm_init(int agents, int verbose);
 void fbm_reset(void);
 void fbm_set_online(int agent, int online);
+void fbm_offline_done(int agent);
 
 /* MEMORY IMAGE */
 void fbm_mem_read(long long line, int beat, svBitVecVal *data);
