@@ -58,10 +58,13 @@ class fb_agent;
   line_t stream_next;
   line_t stream_stride;
   bit random_qos = 1'b1;
+  bit hold_grants = 1'b0;  // credit grants wait for use_grant instead of a resend at once
 
   // RESULTS
   int unsigned grants = 0;
   int unsigned retries = 0;
+  int unsigned credit_grants = 0;
+  int unsigned grants_held[NumClasses];
   int unsigned buffer_snoops = 0;
   int unsigned buffer_dbids = 0;  // CompDBID for an eviction whose buffer had answered a snoop
   line_state_e last_grant_state[line_t];
@@ -97,6 +100,7 @@ class fb_agent;
     evict_buf.delete();
     mode = MODE_IDLE;
     ops_left = 0;
+    foreach (grants_held[qos]) grants_held[qos] = 0;
   endfunction
 
   function bit busy();
@@ -425,7 +429,9 @@ class fb_agent;
     model_check(fbm_rsp(id, int'(rsp.opcode), int'(rsp.txn_id), int'(rsp.state), int'(rsp.err), int'(rsp.qos)));
 
     if (rsp.opcode == RSP_CREDIT_GRANT) begin
-      resend(rsp.qos);
+      credit_grants++;
+      if (hold_grants) grants_held[rsp.qos]++;
+      else resend(rsp.qos);
       return;
     end
     if (rsp.opcode == RSP_RETRY_ACK && pending.exists(txn)) retry_since[txn] = now;
@@ -535,6 +541,25 @@ class fb_agent;
         return;
       end
     end
+  endfunction
+
+  function void use_grant(class_t qos);
+    if (grants_held[qos] == 0) return;
+    grants_held[qos]--;
+    resend(qos);
+  endfunction
+
+  // The agent gives up every retried request, as when it is retired after going offline
+  function void drop_retried();
+    txn_t dropped[$];
+    foreach (pending[txn]) begin
+      if (pending[txn].retried) dropped.push_back(txn);
+    end
+    foreach (dropped[idx]) begin
+      retry_since.delete(dropped[idx]);
+      close(dropped[idx]);
+    end
+    foreach (grants_held[qos]) grants_held[qos] = 0;
   endfunction
 
   // DATA

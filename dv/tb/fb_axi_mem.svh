@@ -42,6 +42,8 @@ class fb_axi_mem;
   int unsigned line_writes[line_t];  // writes from AW until B
 
   bit hold_wready = 1'b0;
+  longint unsigned r_not_before = 0;  // no R burst starts before this cycle
+  longint unsigned b_not_before = 0;  // no B response starts before this cycle
   int unsigned rd_err_next = 0;  // the next reads answer SLVERR
   int unsigned wr_err_next = 0;  // the next writes answer SLVERR
   int unsigned reads_done = 0;
@@ -141,7 +143,7 @@ class fb_axi_mem;
     vif.awready = ready();
     vif.wready = !hold_wready && ready();
 
-    if (!r_active) begin
+    if (!r_active && now >= r_not_before) begin
       idx = pick_read();
       if (idx >= 0) begin
         r_cur = reads[idx];
@@ -156,7 +158,7 @@ class fb_axi_mem;
     vif.rresp = r_active && r_cur.err ? 2'b10 : 2'b00;
     vif.rlast = r_active && r_beat == 1;
 
-    if (!b_active) begin
+    if (!b_active && now >= b_not_before) begin
       idx = pick_write();
       if (idx >= 0) begin
         b_cur = writes[idx];
@@ -226,6 +228,7 @@ class fb_axi_mem;
     end
 
     if (vif.rvalid && vif.rready) begin
+      if (knobs.verbose != 0) $display("%0d R id %0d beat %0d resp %0d", now, vif.rid, r_beat, vif.rresp);
       beats_r++;
       last_activity = now;
       if (r_beat == 1) begin
@@ -259,6 +262,7 @@ class fb_axi_mem;
     while (aw_queue.size() != 0 && w_queue.size() >= 2) pair_write();
 
     if (vif.bvalid && vif.bready) begin
+      if (knobs.verbose != 0) $display("%0d B id %0d resp %0d", now, vif.bid, vif.bresp);
       commit(b_cur);
       line_writes.delete(b_cur.line);
       b_active = 1'b0;

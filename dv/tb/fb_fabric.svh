@@ -44,6 +44,7 @@ class fb_fabric;
   fb_req_flit_t overrun_req[$];
   fb_rsp_flit_t overrun_rsp[$];
   fb_dat_flit_t overrun_dat[$];
+  bit overrun_together = 1'b0;  // the heads of the three overrun queues go out in one cycle
 
   // STATISTICS
   int unsigned snoops[8];
@@ -180,6 +181,22 @@ class fb_fabric;
     release_late();
 
     // A flit with no credit goes out alone in its cycle and is never handed to the model
+    if (overrun_together && (overrun_req.size() != 0 || overrun_rsp.size() != 0 || overrun_dat.size() != 0)) begin
+      if (overrun_req.size() != 0) begin
+        vif.req_valid = 1'b1;
+        vif.req_flit = overrun_req.pop_front();
+      end
+      if (overrun_rsp.size() != 0) begin
+        vif.rsp_in_valid = 1'b1;
+        vif.rsp_in_flit = overrun_rsp.pop_front();
+      end
+      if (overrun_dat.size() != 0) begin
+        vif.dat_in_valid = 1'b1;
+        vif.dat_in_flit = overrun_dat.pop_front();
+      end
+      last_activity = now;
+      return;
+    end
     if (overrun_req.size() != 0 || overrun_rsp.size() != 0 || overrun_dat.size() != 0) begin
       if (overrun_req.size() != 0) begin
         vif.req_valid = 1'b1;
