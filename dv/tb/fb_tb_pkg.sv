@@ -5,6 +5,7 @@ package fb_tb_pkg;
   import "DPI-C" function void fbm_init(input int agents, input int verbose);
   import "DPI-C" function void fbm_reset();
   import "DPI-C" function void fbm_set_online(input int agent, input int online);
+  import "DPI-C" function void fbm_offline_done(input int agent);
   import "DPI-C" function void fbm_mem_read(input longint line, input int beat, output bit [DataW-1:0] data);
   import "DPI-C" function void fbm_mem_write(input longint line, input int beat, input bit [DataW-1:0] data,
                                              input int unsigned strb);
@@ -159,6 +160,7 @@ package fb_tb_pkg;
   endclass
 
   typedef class fb_fabric;
+  typedef class fb_tests_closure;
 
   `include "fb_agent.svh"
   `include "fb_fabric.svh"
@@ -169,5 +171,6 @@ package fb_tb_pkg;
   `include "fb_tests_req.svh"
   `include "fb_tests_cfg.svh"
   `include "fb_tests_cases.svh"
+  `include "fb_tests_closure.svh"
 
 endpackage

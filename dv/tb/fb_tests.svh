@@ -63,7 +63,9 @@ class fb_tests;
       "top_victim": victim(1'b0);
       "top_victim_wready_hold": victim(1'b1);
       "top_rs_random": random_traffic();
-      "top_reset_midtraffic": reset_midtraffic();
+      "top_reset_midtraffic", "top_reset_midtraffic_zeros", "top_reset_midtraffic_ones": reset_midtraffic();
+      "top_sweep_hold", "top_sweep_hold_end", "top_offline_grant", "top_err_two_snoop", "top_err_two_mem",
+          "top_offline_tag_lost": run_closure(name);
       "top_latency": latency();
       "top_stream": stream();
       default: begin
@@ -71,6 +73,11 @@ class fb_tests;
         else tb_fail($sformatf("no test named %s", name));
       end
     endcase
+  endtask
+
+  task automatic run_closure(string name);
+    fb_tests_closure closure = new(env);
+    closure.run_closure(name);
   endtask
 
   // READ SHARED

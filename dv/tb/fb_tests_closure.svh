@@ -1,0 +1,529 @@
+class fb_tests_closure extends fb_tests_cases;
+  // STATUS bit and error code of an offline operation that completed after a tag loss
+  localparam int unsigned StOfflineNotEmpty = 12;
+  localparam int unsigned ErrOfflineTagLost = 10;
+
+  localparam longint unsigned WayDisableBound = 6000;  // cycles from the commit to STATUS done
+
+  int unsigned acquisitions[NumAgents];
+  int unsigned seen_grants[NumAgents];
+  int unsigned contended_cycles = 0;
+  int unsigned outstanding_cycles = 0;  // cycles in which every contended line had a request outstanding
+
+  function new(fb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic run_closure(string name);
+    case (name)
+      "top_sweep_hold": sweep_hold();
+      "top_sweep_hold_end": sweep_hold_end();
+      "top_offline_grant": offline_grant();
+      "top_err_two_snoop": err_two_snoop();
+      "top_err_two_mem": err_two_mem();
+      "top_offline_tag_lost": offline_tag_lost();
+      default: tb_fail($sformatf("no test named %s", name));
+    endcase
+  endtask
+
+  function logic [ApbDataW-1:0] all_ways();
+    return (32'h1 << SfWays) - 1;
+  endfunction
+
+  function int unsigned acquired();
+    int unsigned sum = 0;
+    foreach (acquisitions[agent]) sum += acquisitions[agent];
+    return sum;
+  endfunction
+
+  // LOCK HANDOFF CONTENTION
+  // Every agent of the group spins on the line: ReadShared while it holds nothing, Upgrade from S or O, and one
+  // store for each unique grant.
+  function void handoff_step(int first, int count, line_t line);
+    for (int agent = first; agent < first + count; agent++) begin
+      fb_agent cache = env.agents[agent];
+      if (cache.busy() || !fb_rand::percent(30)) continue;
+      case (cache.state_of(line))
+        ST_I: void'(cache.read_shared(line));
+        ST_S, ST_O: void'(cache.upgrade(line));
+        default: begin
+          if (cache.grants != seen_grants[agent]) begin
+            seen_grants[agent] = cache.grants;
+            void'(cache.store(line));
+            acquisitions[agent]++;
+          end
+        end
+      endcase
+    end
+  endfunction
+
+  // Group idx of eight agents contends for lines[idx]
+  task automatic contend(line_t lines[$], int count);
+    bit outstanding;
+    repeat (count) begin
+      outstanding = 1'b1;
+      foreach (lines[idx]) begin
+        handoff_step(8 * idx, 8, lines[idx]);
+        outstanding &= group_busy(8 * idx);
+      end
+      contended_cycles++;
+      if (outstanding) outstanding_cycles++;
+      env.cycles(1);
+    end
+  endtask
+
+  function bit group_busy(int first);
+    for (int agent = first; agent < first + 8; agent++) begin
+      if (env.agents[agent].busy()) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Contend while STATUS is polled, until the commit is done or the limit has passed
+  task automatic contend_until_done(line_t lines[$], longint unsigned begin_cycle, longint unsigned limit,
+                                    output longint unsigned cycles, output bit done);
+    logic [ApbDataW-1:0] status;
+    done = 1'b0;
+    while (!done && now - begin_cycle <= limit) begin
+      contend(lines, 40);
+      reg_read(RegStatus, status);
+      done = status[StIdle] && !status[StBusy] && status[StDone];
+    end
+    cycles = now - begin_cycle;
+  endtask
+
+  task automatic stop_contention(line_t lines[$]);
+    foreach (lines[idx]) begin
+      for (int agent = 8 * idx; agent < 8 * idx + 8; agent++) env.wait_agent(agent);
+    end
+  endtask
+
+  function void sync_grants();
+    foreach (seen_grants[agent]) seen_grants[agent] = env.agents[agent].grants;
+  endfunction
+
+  // With a single allocatable way a miss can only allocate there, so each line lands in that way. Agent 8 * idx
+  // reads lines[idx].
+  task automatic steer(int way, line_t lines[$]);
+    reg_write(RegCfgWayEnable, 32'h1 << way);
+    commit_and_wait(30000, $sformatf("every way but %0d disabled", way));
+    foreach (lines[idx]) request(8 * idx, REQ_READ_SHARED, lines[idx]);
+    reg_write(RegCfgWayEnable, all_ways());
+    commit_and_wait(30000, "every way enabled again");
+    expect_reg(RegWayState, '1, (all_ways() << 16) | all_ways(), "WAY_STATE after the ways were enabled again");
+  endtask
+
+  task automatic disable_way(int way);
+    reg_write(RegCfgWayEnable, all_ways() & ~(32'h1 << way));
+    reg_write(RegCommit, 32'h1);
+  endtask
+
+  // SWEEP OVER A BUSY WAY
+  task automatic sweep_hold();
+    int way = 5;
+    line_t lines[$];
+    longint unsigned begin_cycle;
+    longint unsigned cycles;
+    int unsigned invalidations;
+    int unsigned handoffs_before;
+    bit done;
+    start();
+    clear_errors();
+
+    lines.push_back(make_line(3000, 650));
+    steer(way, lines);
+
+    sync_grants();
+    contend(lines, 2000);
+    expect_true(acquired() != 0, "no agent took the line before the disable");
+    handoffs_before = acquired();
+
+    invalidations = env.fabric.snoops[SNP_CLEAN_INVALID];
+    contended_cycles = 0;
+    outstanding_cycles = 0;
+    begin_cycle = now;
+    disable_way(way);
+    contend_until_done(lines, begin_cycle, WayDisableBound, cycles, done);
+    $display("INFO: way %0d drained %0d cycles after the commit, %0d handoffs meanwhile", way, cycles,
+             acquired() - handoffs_before);
+    $display("INFO: a request of the line was outstanding in %0d of %0d contended cycles of the drain",
+             outstanding_cycles, contended_cycles);
+    expect_true(done, $sformatf("way disable not done %0d cycles after the commit, bound %0d", cycles, WayDisableBound));
+    contend(lines, 200);
+    stop_contention(lines);
+
+    expect_true(env.fabric.snoops[SNP_CLEAN_INVALID] > invalidations,
+                "the disable sent no SnpCleanInvalid, so the contended line was not drained from the way");
+    expect_true(acquired() > handoffs_before, "no handoff completed while the way drained");
+    expect_reg(RegWayDrained, 32'h1 << way, 32'h1 << way, "WAY_DRAINED after the disable");
+    expect_reg(RegWayState, (32'h1 << way) | (32'h1 << (16 + way)), 32'h0, "WAY_STATE after the disable");
+    expect_no_error("sweep over a busy way");
+    env.flush_and_check();
+  endtask
+
+  // The contended lines sit in the last set of each pipe, so the sweep ends right after it has handled them. Three
+  // rounds vary the way, the sweep share and the snoop answer delay.
+  task automatic sweep_hold_end();
+    int ways[3];
+    int shares[3] = '{1, 3, 15};
+    line_t lines[$];
+    longint unsigned begin_cycle;
+    longint unsigned cycles;
+    bit done;
+    if (IsLarge) ways = '{2, 9, 15};
+    else ways = '{2, 5, 7};
+    start();
+    clear_errors();
+
+    for (int round = 0; round < 3; round++) begin
+      lines.delete();
+      lines.push_back(make_line(3100 + round, SfSets - 2));
+      lines.push_back(make_line(3100 + round, SfSets - 1));
+      reg_write(RegCfgControl, 32'h0000_0021 | (32'(shares[round]) << 8));
+      steer(ways[round], lines);
+      for (int agent = 0; agent < 16; agent++) env.agents[agent].snoop_delay = 8 * round;
+
+      sync_grants();
+      contend(lines, 1000);
+      contended_cycles = 0;
+      outstanding_cycles = 0;
+      begin_cycle = now;
+      disable_way(ways[round]);
+      contend_until_done(lines, begin_cycle, 8000, cycles, done);
+      $display("INFO: round %0d: requests of both lines outstanding in %0d of %0d contended cycles", round,
+               outstanding_cycles, contended_cycles);
+      stop_contention(lines);
+      if (!done) wait_commit(30000, $sformatf("round %0d way disable", round), cycles);
+      cycles = now - begin_cycle;
+      $display("INFO: round %0d, way %0d, sweep share %0d: drained %0d cycles after the commit", round, ways[round],
+               shares[round], cycles);
+      expect_reg(RegWayDrained, 32'h1 << ways[round], 32'h1 << ways[round], $sformatf("round %0d WAY_DRAINED", round));
+      for (int agent = 0; agent < 16; agent++) env.agents[agent].snoop_delay = 0;
+    end
+
+    reg_write(RegCfgControl, 32'h0000_0321);
+    commit_and_wait(200, "sweep share back to 3");
+    expect_no_error("sweeps ending beside busy ways");
+    env.flush_and_check();
+  endtask
+
+  // CREDIT GRANTS OF AN AGENT TAKEN OFFLINE
+  // Class 0 gets six entries and the other classes take the rest, so six slow reads fill class 0. Three agents are
+  // retried, two get grants and keep them, and all three go offline. One resends and is refused. Afterwards six
+  // requests of class 0 must be admitted at once, and a seventh retried and later granted.
+  task automatic offline_grant();
+    int unsigned fillers = 6;
+    int retried[3] = '{20, 21, 22};
+    int granted[$];
+    int waiting = -1;
+    logic [ApbDataW-1:0] reserve;
+    logic [ApbDataW-1:0] status;
+    logic [ApbDataW-1:0] offline_mask = '0;
+    longint unsigned cycles;
+    int unsigned errors_before;
+    int unsigned retries_before = 0;
+    int unsigned retries_after = 0;
+    int guard;
+    start();
+
+    reserve = {8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3),
+               8'(fillers)};
+    reg_write(RegCfgReserve, reserve);
+    commit_and_wait(200, "class reservations");
+    foreach (env.agents[agent]) env.agents[agent].random_qos = 1'b0;
+
+    // Fillers end about 300 cycles apart
+    for (int idx = 0; idx < int'(fillers); idx++) begin
+      knobs.mem_lat_min = 500 + 300 * idx;
+      knobs.mem_lat_max = knobs.mem_lat_min;
+      if (!env.agents[10 + idx].read_shared(make_line(3200 + idx, 660 + idx))) tb_fail("filler could not issue");
+      env.cycles(10);
+    end
+    knobs.mem_lat_min = 100;
+    knobs.mem_lat_max = 100;
+
+    foreach (retried[idx]) begin
+      env.agents[retried[idx]].hold_grants = 1'b1;
+      if (!env.agents[retried[idx]].read_shared(make_line(3210 + idx, 670 + idx))) tb_fail("retried agent could not issue");
+      env.cycles(4);
+    end
+    env.cycles(40);
+    foreach (retried[idx]) begin
+      expect_true(env.agents[retried[idx]].retries == 1,
+                  $sformatf("agent %0d was not retried with six reads of class 0 in flight", retried[idx]));
+    end
+
+    // Two fillers end and two grants come
+    guard = 0;
+    while (granted.size() < 2) begin
+      env.cycles(1);
+      if (++guard > 3000) tb_fail("two credit grants did not come after two fillers ended");
+      granted.delete();
+      foreach (retried[idx]) begin
+        if (env.agents[retried[idx]].grants_held[0] != 0) granted.push_back(retried[idx]);
+      end
+    end
+    foreach (retried[idx]) begin
+      if (env.agents[retried[idx]].grants_held[0] == 0) waiting = retried[idx];
+      offline_mask[retried[idx]] = 1'b1;
+    end
+    $display("INFO: agents %0d and %0d hold grants, agent %0d waits for one", granted[0], granted[1], waiting);
+
+    // The reference model refuses grants to the three from the cycle after the commit edge
+    clear_errors();
+    reg_write(RegCfgOnline0, ~offline_mask);
+    reg_write(RegCommit, 32'h1);
+    $display("INFO: offline commit of agents 20 to 22 written by cycle %0d", now);
+    env.cycles(1);
+    foreach (retried[idx]) fbm_set_online(retried[idx], 0);
+    reg_read(RegStatus, status);
+    expect_true(!status[StRejected], $sformatf("offline commit rejected, STATUS 0x%08h", status));
+
+    errors_before = env.agents[granted[0]].errors;
+    env.agents[granted[0]].use_grant(0);
+    env.wait_agent(granted[0]);
+    expect_true(env.agents[granted[0]].errors == errors_before + 1, "resend of an offline agent was not refused");
+    expect_error(ErrReqOffline, "resend of an offline agent", granted[0]);
+
+    wait_commit(30000, "offline of the retried agents", cycles);
+    $display("INFO: offline operation done %0d cycles after the resend", cycles);
+    expect_true(env.agents[waiting].credit_grants == 0,
+                $sformatf("agent %0d got a credit grant after its offline commit", waiting));
+    expect_true(env.agents[granted[1]].grants_held[0] == 1, "the agent that kept its grant lost it without a resend");
+    foreach (retried[idx]) begin
+      env.agents[retried[idx]].drop_retried();
+      env.agents[retried[idx]].hold_grants = 1'b0;
+      fbm_offline_done(retried[idx]);
+    end
+    for (int idx = 0; idx < int'(fillers); idx++) env.wait_agent(10 + idx);
+    env.wait_quiet(50);
+
+    // The class holds its whole reservation again
+    knobs.mem_lat_min = 600;
+    knobs.mem_lat_max = 600;
+    for (int idx = 0; idx < int'(fillers); idx++) begin
+      retries_before += env.agents[40 + idx].retries;
+      if (!env.agents[40 + idx].read_shared(make_line(3220 + idx, 680 + idx))) tb_fail("fill agent could not issue");
+    end
+    env.cycles(80);
+    for (int idx = 0; idx < int'(fillers); idx++) retries_after += env.agents[40 + idx].retries;
+    expect_true(retries_after == retries_before,
+                $sformatf("%0d of %0d requests of class 0 were retried after the offline operation, so its reserved entries were not all reclaimed",
+                          retries_after - retries_before, fillers));
+    if (!env.agents[46].read_shared(make_line(3230, 690))) tb_fail("agent 46 could not issue");
+    env.cycles(40);
+    expect_true(env.agents[46].retries == 1, "a seventh request of class 0 was not retried, so the fill did not reach its reservation");
+    for (int idx = 0; idx <= int'(fillers); idx++) env.wait_agent(40 + idx);
+    expect_true(env.agents[46].credit_grants == 1, "the seventh request of class 0 was served without a credit grant");
+    knobs.mem_lat_min = 100;
+    knobs.mem_lat_max = 100;
+    env.flush_and_check();
+  endtask
+
+  // TWO ERROR EVENTS IN ONE CYCLE
+  // One event is logged and the other must be in the overflow count
+  task automatic expect_two_events(int unsigned code_a, int agent_a, int unsigned code_b, int agent_b, string what,
+                                   output int unsigned code);
+    logic [ApbDataW-1:0] value;
+    reg_read(RegErrStatus, value);
+    code = value[7:4];
+    if (!value[0]) tb_fail($sformatf("%s: no error logged (ERR_STATUS 0x%08h)", what, value));
+    if (!((value[7:4] == 4'(code_a) && (agent_a < 0 || value[15:8] == 8'(agent_a))) ||
+          (value[7:4] == 4'(code_b) && (agent_b < 0 || value[15:8] == 8'(agent_b))))) begin
+      tb_fail($sformatf("%s: logged code %0d agent %0d, expected code %0d agent %0d or code %0d agent %0d", what,
+                        value[7:4], value[15:8], code_a, agent_a, code_b, agent_b));
+    end
+    if (value[31:16] != 16'd1) begin
+      tb_fail($sformatf("%s: overflow count %0d after two events, expected 1 (ERR_STATUS 0x%08h)", what, value[31:16],
+                        value));
+    end
+  endtask
+
+  // The later flit follows the earlier by offset cycles, RSP first for a positive offset. Pushes land after the
+  // current cycle's drive, so the spacing at the port is exact.
+  task automatic overrun_pair(fb_rsp_flit_t rsp, fb_dat_flit_t dat, int offset);
+    #3;
+    if (offset <= 0) env.fabric.overrun_dat.push_back(dat);
+    else env.fabric.overrun_rsp.push_back(rsp);
+    if (offset != 0) begin
+      env.cycles(offset < 0 ? -offset : offset);
+      #3;
+    end
+    if (offset <= 0) env.fabric.overrun_rsp.push_back(rsp);
+    else env.fabric.overrun_dat.push_back(dat);
+  endtask
+
+  task automatic err_two_snoop();
+    int offsets[5] = '{-2, -1, 0, 1, 2};
+    int rsp_delay;
+    int dat_delay;
+    fb_rsp_flit_t rsp;
+    fb_dat_flit_t dat;
+    int unsigned code;
+    line_t line = make_line(3250, 695);
+
+    // No input credit is out during SF initialization, so both flits are overruns
+    overrun_test = 1'b1;
+    env.fabric.overrun_together = 1'b1;
+    env.cycles(40);
+    foreach (offsets[trial]) begin
+      rsp = '0;
+      rsp.opcode = RSP_SNP_RESP;
+      rsp.src = agent_t'(20 + trial);
+      rsp.slot = slot_t'(3);
+      dat = '0;
+      dat.opcode = DAT_SNP_RESP_DATA;
+      dat.src = agent_t'(30 + trial);
+      dat.slot = slot_t'(4);
+      dat.be = '1;
+      overrun_pair(rsp, dat, offsets[trial]);
+      env.cycles(8);
+      expect_two_events(ErrCreditOverrun, 20 + trial, ErrCreditOverrun, 30 + trial,
+                        $sformatf("RSP and DAT overruns %0d cycles apart", offsets[trial]), code);
+      clear_errors();
+    end
+    expect_true(env.fabric.first_credit_cycle == 0, "SF initialization ended before the overrun pairs were checked");
+    env.fabric.overrun_together = 1'b0;
+    start();
+    overrun_test = 1'b0;
+    clear_errors();
+
+    // Credited snoop response and snoop data message to slots with no snoop outstanding. The offset is from the RSP
+    // flit to the first DAT flit.
+    foreach (offsets[trial]) begin
+      rsp_delay = offsets[trial] < 0 ? 5 - offsets[trial] : 5;
+      dat_delay = offsets[trial] > 0 ? 5 + offsets[trial] : 5;
+      rsp = '0;
+      rsp.opcode = RSP_SNP_RESP;
+      rsp.src = agent_t'(40 + trial);
+      rsp.slot = slot_t'(7);
+      dat = '0;
+      dat.opcode = DAT_SNP_RESP_DATA;
+      dat.src = agent_t'(50 + trial);
+      dat.slot = slot_t'(9);
+      dat.be = '1;
+      env.fabric.send_rsp_late(rsp, now + longint'(rsp_delay));
+      env.fabric.send_dat_late(dat, now + longint'(dat_delay));
+      dat.flit_idx = 1'b1;
+      env.fabric.send_dat_late(dat, now + longint'(dat_delay + 1));
+      env.cycles(20);
+      expect_two_events(ErrUnexpectedMsg, 40 + trial, ErrUnexpectedMsg, 50 + trial,
+                        $sformatf("unexpected RSP and DAT flits %0d cycles apart", offsets[trial]), code);
+      clear_errors();
+    end
+
+    request(2, REQ_READ_SHARED, line);
+    expect_grant(2, line, ST_E, 1'b0);
+    request(3, REQ_READ_SHARED, line);
+    expect_no_error("traffic after the error pairs");
+    env.flush_and_check();
+  endtask
+
+  // An RRESP error and a BRESP error are released together, with the B response from one cycle before the first R
+  // beat to two cycles after it
+  task automatic err_two_mem();
+    int offsets[4] = '{-1, 0, 1, 2};
+    line_t line_read;
+    line_t line_write;
+    line_t logged;
+    logic [ApbDataW-1:0] low;
+    int unsigned code;
+    int guard;
+    start();
+    reg_write(RegIrqEnable, 32'h1);
+
+    foreach (offsets[trial]) begin
+      line_read = make_line(3300 + trial, 700 + trial);
+      line_write = make_line(3310 + trial, 710 + trial);
+      make_dirty(1, line_write);
+      clear_errors();
+
+      env.mem.r_not_before = '1;
+      env.mem.b_not_before = '1;
+      env.mem.rd_err_next = 1;
+      env.mem.wr_err_next = 1;
+      if (!env.agents[0].read_shared(line_read)) tb_fail("reader could not issue");
+      if (!env.agents[1].evict(line_write)) tb_fail("writer could not evict");
+      guard = 0;
+      while (!(env.mem.reads.size() == 1 && env.mem.writes.size() == 1 && env.mem.reads[0].due <= now &&
+               env.mem.writes[0].due <= now)) begin
+        env.cycles(1);
+        if (++guard > 3000) tb_fail("the read and the write did not both reach the memory model");
+      end
+      env.mem.r_not_before = now + 2;
+      env.mem.b_not_before = now + longint'(2 + offsets[trial]);
+      env.wait_agent(0);
+      env.wait_agent(1);
+      env.wait_quiet(20);
+      env.mem.r_not_before = 0;
+      env.mem.b_not_before = 0;
+
+      expect_true(env.agents[0].last_grant_err[line_read], "memory read error not flagged on the data");
+      expect_two_events(ErrAxiRead, -1, ErrAxiWrite, -1,
+                        $sformatf("RRESP and BRESP errors, B %0d cycles after the first R beat", offsets[trial]), code);
+      logged = code == ErrAxiRead ? line_read : line_write;
+      reg_read(RegErrLine0, low);
+      expect_true(low == logged[31:0], $sformatf("ERR_LINE0 0x%08h, expected 0x%08h for error code %0d", low,
+                                                 logged[31:0], code));
+      expect_reg(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS ERROR after a BRESP error");
+      request(1, REQ_READ_SHARED, line_write);
+    end
+    clear_errors();
+    env.flush_and_check();
+  endtask
+
+  // OFFLINE AFTER A TAG LOSS
+  task automatic offline_tag_lost();
+    int first = 20;
+    int second = 21;
+    line_t line_first = make_line(3400, 720);
+    line_t line_second = make_line(3401, 721);
+    line_t line_tag = make_line(3402, 722);
+    logic [ApbDataW-1:0] status;
+    logic [ApbDataW-1:0] value;
+    longint unsigned cycles;
+    int way;
+    start();
+    calibrate();
+    reg_write(RegIrqEnable, 32'h1);
+
+    // No tag lost yet
+    make_dirty(first, line_first);
+    clear_errors();
+    go_offline(first);
+    wait_commit(30000, "offline with no tag lost", cycles);
+    reg_read(RegStatus, status);
+    expect_true(!status[StOfflineNotEmpty], $sformatf("STATUS 0x%08h flags an offline agent with no tag lost", status));
+    expect_no_error("offline operation with no tag lost");
+    expect_reg(RegIrqStatus, 32'h1, 32'h0, "IRQ_STATUS after an offline operation with no tag lost");
+    expect_true(env.agents[first].state.num() == 0, "offline agent still holds lines");
+    reg_write(RegCfgOnline0, '1);
+    commit_and_wait(200, "agent online");
+    fbm_set_online(first, 1);
+
+    // Two tag bits
+    make_dirty(8, line_tag);
+    find_way(line_tag, way);
+    sf_flip(line_tag, way, tag_offset + 4, tag_offset + 9);
+    request(10, REQ_READ_SHARED, line_tag);
+    expect_error(ErrEccTagUncorr, "two tag bits");
+
+    // Offline after the loss
+    make_dirty(second, line_second);
+    clear_errors();
+    go_offline(second);
+    wait_commit(30000, "offline after a tag loss", cycles);
+    reg_read(RegStatus, status);
+    expect_true(status[StOfflineNotEmpty],
+                $sformatf("STATUS 0x%08h does not flag the offline agent as not shown empty after a tag loss", status));
+    reg_read(RegErrStatus, value);
+    expect_true(value[0] && value[1] && value[7:4] == 4'(ErrOfflineTagLost) && value[15:8] == 8'(second),
+                $sformatf("ERR_STATUS 0x%08h, expected a fatal event with code %0d and agent %0d", value,
+                          ErrOfflineTagLost, second));
+    expect_reg(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS ERROR after an offline operation with a tag lost");
+    env.cycles(2);
+    expect_true(vif.irq, "irq_o low after an offline operation with a tag lost");
+    expect_true(env.agents[second].state.num() == 0, "offline agent still holds lines");
+    env.flush_and_check();
+  endtask
+endclass
