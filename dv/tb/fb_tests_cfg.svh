@@ -408,6 +408,8 @@ class fb_tests_cfg extends fb_tests_mutants;
     line_t line_body_err = make_line(1601, 501);
     line_t lines[$];
     logic [ApbDataW-1:0] value;
+    logic [SfRowW-1:0] rows[SfWays];
+    logic [SfRowW-1:0] row;
     int way;
     start();
     calibrate();
@@ -437,17 +439,28 @@ class fb_tests_cfg extends fb_tests_mutants;
     expect_grant(4, line_body_err, ST_S, 1'b1);
     expect_reg(RegEccCorrected, '1, 2, "ECC_CORRECTED after one body bit");
 
-    // One bit in every way of a full set
+    // One bit in every way of a full set. The first lookup reads every way, so it must correct each of them in
+    // place and count each one, and the later lookups find nothing left to count.
     fill_set(1700, 502, lines);
     foreach (lines[idx]) make_dirty(8 + idx % 16, lines[idx]);
+    find_way(lines[0], way);
     for (int idx = 0; idx < int'(SfWays); idx++) begin
+      sf_read(lines[0], idx, rows[idx]);
       sf_flip(lines[0], idx, fb_rand::percent(50) ? tag_offset + int'(fb_rand::below(TagW)) :
                                                     body_bits[fb_rand::below(body_bits.size())]);
     end
-    foreach (lines[idx]) request(24 + idx % 16, REQ_READ_SHARED, lines[idx]);
+    request(24, REQ_READ_SHARED, lines[0]);
     reg_read(RegEccCorrected, value);
-    expect_true(value == 2 + SfWays, $sformatf("ECC_CORRECTED is %0d after %0d more single-bit errors, expected %0d",
+    expect_true(value == 2 + SfWays, $sformatf("ECC_CORRECTED is %0d after one lookup over %0d corrected ways, expected %0d",
                                                value, SfWays, 2 + SfWays));
+    for (int idx = 0; idx < int'(SfWays); idx++) begin
+      sf_read(lines[0], idx, row);
+      if (idx != way && row !== rows[idx]) tb_fail($sformatf("way %0d of set 502 was not corrected in place", idx));
+    end
+    for (int idx = 1; idx < lines.size(); idx++) request(24 + idx % 16, REQ_READ_SHARED, lines[idx]);
+    reg_read(RegEccCorrected, value);
+    expect_true(value == 2 + SfWays, $sformatf("ECC_CORRECTED is %0d after lookups of corrected ways, expected %0d",
+                                               value, 2 + SfWays));
     reg_read(RegPerf0 + 4 * PerfEccCorrected, value);
     expect_true(value == 2 + SfWays, $sformatf("PERF15 counts %0d corrected errors, expected %0d", value, 2 + SfWays));
     expect_true(!vif.irq, "irq_o raised by corrected errors");
