@@ -76,6 +76,7 @@ typedef struct {
   int granted;   /* grant seen, CompAck may follow */
   int dbid;      /* write data requested */
   int offline;   /* sent while the agent was offline */
+  int retired;   /* sent after the agent's offline operation completed */
   int malformed; /* the home must refuse it */
   int atomic_op;
   int atomic_dword;
@@ -92,6 +93,7 @@ static txn_rec_t txns[MAX_AGENTS][NUM_TXN];
 static int credit_wait[MAX_AGENTS][NUM_CLASSES];
 static int grants_open[MAX_AGENTS][NUM_CLASSES];
 static int online[MAX_AGENTS];
+static int retired[MAX_AGENTS];
 static int monitor_valid[MAX_AGENTS];
 static long long monitor_line[MAX_AGENTS];
 static int num_agents = MAX_AGENTS;
@@ -155,8 +157,6 @@ static line_rec_t *find_line(long long line) {
 
 static int agent_ok(int agent) { return agent >= 0 && agent < num_agents; }
 
-static void txn_close(int agent, int txn);
-
 /* SETUP */
 void fbm_init(int agents, int verbose) {
   int agent;
@@ -166,6 +166,7 @@ void fbm_init(int agents, int verbose) {
   memset(credit_wait, 0, sizeof(credit_wait));
   memset(grants_open, 0, sizeof(grants_open));
   for (agent = 0; agent < MAX_AGENTS; agent++) online[agent] = 1;
+  memset(retired, 0, sizeof(retired));
   memset(monitor_valid, 0, sizeof(monitor_valid));
 }
 
@@ -183,25 +184,17 @@ void fbm_reset(void) {
   memset(monitor_valid, 0, sizeof(monitor_valid));
 }
 
-/* Taking an agent offline clears its monitor. From the offline commit on, no credit grant may go to the agent. */
+/* Taking an agent offline clears its monitor */
 void fbm_set_online(int agent, int value) {
   if (!agent_ok(agent)) return;
   online[agent] = value;
   if (!value) monitor_valid[agent] = 0;
+  if (value) retired[agent] = 0;
 }
 
-/* When the offline operation completes, the home reclaims the agent's open grants and forgets its retried
-   requests, which will never be answered. */
+/* Once the offline operation has completed, evictions are refused too */
 void fbm_offline_done(int agent) {
-  int qos, txn;
-  if (!agent_ok(agent)) return;
-  for (qos = 0; qos < NUM_CLASSES; qos++) {
-    grants_open[agent][qos] = 0;
-    credit_wait[agent][qos] = 0;
-  }
-  for (txn = 0; txn < NUM_TXN; txn++) {
-    if (txns[agent][txn].valid && txns[agent][txn].retried) txn_close(agent, txn);
-  }
+  if (agent_ok(agent)) retired[agent] = 1;
 }
 
 /* EXCLUSIVE MONITORS */
@@ -301,6 +294,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
     rec->retried = 0;
     rec->allow_retry = 0;
     rec->offline = !online[agent];
+    rec->retired = retired[agent];
     rec->snooped = 0;
     return 0;
   }
@@ -318,6 +312,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
   rec->qos = qos & (NUM_CLASSES - 1);
   rec->allow_retry = allow_retry;
   rec->offline = !online[agent];
+  rec->retired = retired[agent];
   rec->atomic_op = atomic_op;
   rec->atomic_dword = atomic_dword;
   rec->offset = offset;
@@ -343,7 +338,9 @@ static void read_once_note(line_rec_t *line, int snooped) {
 }
 
 /* A request that must be refused may only get RSP_COMP with err */
-static int refusal_due(txn_rec_t *rec) { return rec->malformed || (rec->offline && !is_eviction(rec->op)); }
+static int refusal_due(txn_rec_t *rec) {
+  return rec->malformed || rec->retired || (rec->offline && !is_eviction(rec->op));
+}
 
 static int nobody_holds(line_rec_t *line, const char *what, int agent) {
   int other;
@@ -386,7 +383,6 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
 
   if (opcode == RSP_CREDIT_GRANT) {
     qos &= NUM_CLASSES - 1;
-    if (!online[agent]) return model_error("credit grant to agent %d class %d after its offline commit", agent, qos);
     if (credit_wait[agent][qos] <= grants_open[agent][qos]) {
       return model_error("credit grant to agent %d class %d without a retried request waiting", agent, qos);
     }

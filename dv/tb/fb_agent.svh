@@ -549,19 +549,6 @@ class fb_agent;
     resend(qos);
   endfunction
 
-  // The agent gives up every retried request, as when it is retired after going offline
-  function void drop_retried();
-    txn_t dropped[$];
-    foreach (pending[txn]) begin
-      if (pending[txn].retried) dropped.push_back(txn);
-    end
-    foreach (dropped[idx]) begin
-      retry_since.delete(dropped[idx]);
-      close(dropped[idx]);
-    end
-    foreach (grants_held[qos]) grants_held[qos] = 0;
-  endfunction
-
   // DATA
   function void recv_dat(fb_dat_flit_t dat, bit forwarded);
     txn_t txn = dat.txn_id;

@@ -111,6 +111,13 @@ class fb_tests_closure extends fb_tests_cases;
     reg_write(RegCfgWayEnable, all_ways());
     commit_and_wait(30000, "every way enabled again");
     expect_reg(RegWayState, '1, (all_ways() << 16) | all_ways(), "WAY_STATE after the ways were enabled again");
+
+    // The SF macro rows confirm the placement
+    foreach (lines[idx]) begin
+      int found;
+      find_way(lines[idx], found);
+      expect_true(found == way, $sformatf("line 0x%0h was allocated in way %0d, expected way %0d", lines[idx], found, way));
+    end
   endtask
 
   task automatic disable_way(int way);
@@ -128,6 +135,7 @@ class fb_tests_closure extends fb_tests_cases;
     int unsigned handoffs_before;
     bit done;
     start();
+    calibrate();
     clear_errors();
 
     lines.push_back(make_line(3000, 650));
@@ -173,6 +181,7 @@ class fb_tests_closure extends fb_tests_cases;
     if (IsLarge) ways = '{2, 9, 15};
     else ways = '{2, 5, 7};
     start();
+    calibrate();
     clear_errors();
 
     for (int round = 0; round < 3; round++) begin
@@ -207,23 +216,46 @@ class fb_tests_closure extends fb_tests_cases;
     env.flush_and_check();
   endtask
 
-  // CREDIT GRANTS OF AN AGENT TAKEN OFFLINE
-  // Class 0 gets six entries and the other classes take the rest, so six slow reads fill class 0. Three agents are
-  // retried, two get grants and keep them, and all three go offline. One resends and is refused. Afterwards six
-  // requests of class 0 must be admitted at once, and a seventh retried and later granted.
+  // CREDIT GRANTS OF AGENTS TAKEN OFFLINE
+  task automatic issue_filler(int agent, line_t line, int unsigned latency);
+    knobs.mem_lat_min = latency;
+    knobs.mem_lat_max = latency;
+    if (!env.agents[agent].read_shared(line)) tb_fail($sformatf("filler agent %0d could not issue", agent));
+    env.cycles(10);
+    knobs.mem_lat_min = 100;
+    knobs.mem_lat_max = 100;
+  endtask
+
+  task automatic poll_done(output bit done);
+    logic [ApbDataW-1:0] status;
+    reg_read(RegStatus, status);
+    done = status[StIdle] && !status[StBusy] && status[StDone];
+  endtask
+
+  // Class 0 gets six entries and the other classes share the rest, so six slow reads fill class 0. Five agents
+  // (three reads, two evictions) are retried, four get grants, and all five go offline. During the operation every
+  // grant but one read's is used at once: evictions are served and reads refused. The kept grant must be
+  // reclaimed at completion. Then six new fillers fill the class, and a sixth agent is retried and taken offline,
+  // so its grant can only come at completion and reserves no entry. Last, six requests of class 0 must be admitted
+  // at once, and a seventh retried and granted.
   task automatic offline_grant();
     int unsigned fillers = 6;
-    int retried[3] = '{20, 21, 22};
-    int granted[$];
+    int group[5] = '{20, 21, 22, 23, 24};
+    bit is_evict[5] = '{1'b0, 1'b1, 1'b0, 1'b1, 1'b0};
+    int late = 25;
+    int keeper = -1;
     int waiting = -1;
+    int granted[$];
+    int unsigned errors_before[NumAgents];
     logic [ApbDataW-1:0] reserve;
-    logic [ApbDataW-1:0] status;
     logic [ApbDataW-1:0] offline_mask = '0;
+    longint unsigned begin_cycle;
     longint unsigned cycles;
-    int unsigned errors_before;
     int unsigned retries_before = 0;
     int unsigned retries_after = 0;
     int guard;
+    bit done;
+    bit early;  // the first operation completed while other agents' long reads were in flight
     start();
 
     reserve = {8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3),
@@ -231,86 +263,143 @@ class fb_tests_closure extends fb_tests_cases;
     reg_write(RegCfgReserve, reserve);
     commit_and_wait(200, "class reservations");
     foreach (env.agents[agent]) env.agents[agent].random_qos = 1'b0;
-
-    // Fillers end about 300 cycles apart
-    for (int idx = 0; idx < int'(fillers); idx++) begin
-      knobs.mem_lat_min = 500 + 300 * idx;
-      knobs.mem_lat_max = knobs.mem_lat_min;
-      if (!env.agents[10 + idx].read_shared(make_line(3200 + idx, 660 + idx))) tb_fail("filler could not issue");
-      env.cycles(10);
+    foreach (group[idx]) begin
+      if (is_evict[idx]) make_dirty(group[idx], make_line(3210 + idx, 670 + idx));
     end
-    knobs.mem_lat_min = 100;
-    knobs.mem_lat_max = 100;
 
-    foreach (retried[idx]) begin
-      env.agents[retried[idx]].hold_grants = 1'b1;
-      if (!env.agents[retried[idx]].read_shared(make_line(3210 + idx, 670 + idx))) tb_fail("retried agent could not issue");
+    // Four fillers end 300 cycles apart and two stay through the first offline operation
+    for (int idx = 0; idx < int'(fillers); idx++) begin
+      issue_filler(10 + idx, make_line(3200 + idx, 660 + idx), idx < 4 ? 500 + 300 * idx : 5000);
+    end
+
+    foreach (group[idx]) begin
+      env.agents[group[idx]].hold_grants = 1'b1;
+      if (is_evict[idx]) void'(env.agents[group[idx]].evict(make_line(3210 + idx, 670 + idx)));
+      else void'(env.agents[group[idx]].read_shared(make_line(3210 + idx, 670 + idx)));
       env.cycles(4);
     end
     env.cycles(40);
-    foreach (retried[idx]) begin
-      expect_true(env.agents[retried[idx]].retries == 1,
-                  $sformatf("agent %0d was not retried with six reads of class 0 in flight", retried[idx]));
+    foreach (group[idx]) begin
+      expect_true(env.agents[group[idx]].retries == 1,
+                  $sformatf("agent %0d was not retried with six reads of class 0 in flight", group[idx]));
+      offline_mask[group[idx]] = 1'b1;
     end
 
-    // Two fillers end and two grants come
     guard = 0;
-    while (granted.size() < 2) begin
+    while (granted.size() < 4) begin
       env.cycles(1);
-      if (++guard > 3000) tb_fail("two credit grants did not come after two fillers ended");
+      if (++guard > 3000) tb_fail("four credit grants did not come after four fillers ended");
       granted.delete();
-      foreach (retried[idx]) begin
-        if (env.agents[retried[idx]].grants_held[0] != 0) granted.push_back(retried[idx]);
+      foreach (group[idx]) begin
+        if (env.agents[group[idx]].grants_held[0] != 0) granted.push_back(group[idx]);
       end
     end
-    foreach (retried[idx]) begin
-      if (env.agents[retried[idx]].grants_held[0] == 0) waiting = retried[idx];
-      offline_mask[retried[idx]] = 1'b1;
+    foreach (group[idx]) begin
+      if (env.agents[group[idx]].grants_held[0] == 0) waiting = group[idx];
+      if (keeper < 0 && !is_evict[idx] && env.agents[group[idx]].grants_held[0] != 0) keeper = group[idx];
     end
-    $display("INFO: agents %0d and %0d hold grants, agent %0d waits for one", granted[0], granted[1], waiting);
+    $display("INFO: grants held by agents %0d %0d %0d %0d, agent %0d waits, agent %0d keeps its grant", granted[0],
+             granted[1], granted[2], granted[3], waiting, keeper);
 
-    // The reference model refuses grants to the three from the cycle after the commit edge
+    // First offline operation
     clear_errors();
+    foreach (env.agents[agent]) errors_before[agent] = env.agents[agent].errors;
     reg_write(RegCfgOnline0, ~offline_mask);
-    reg_write(RegCommit, 32'h1);
-    $display("INFO: offline commit of agents 20 to 22 written by cycle %0d", now);
-    env.cycles(1);
-    foreach (retried[idx]) fbm_set_online(retried[idx], 0);
-    reg_read(RegStatus, status);
-    expect_true(!status[StRejected], $sformatf("offline commit rejected, STATUS 0x%08h", status));
-
-    errors_before = env.agents[granted[0]].errors;
-    env.agents[granted[0]].use_grant(0);
-    env.wait_agent(granted[0]);
-    expect_true(env.agents[granted[0]].errors == errors_before + 1, "resend of an offline agent was not refused");
-    expect_error(ErrReqOffline, "resend of an offline agent", granted[0]);
-
-    wait_commit(30000, "offline of the retried agents", cycles);
-    $display("INFO: offline operation done %0d cycles after the resend", cycles);
-    expect_true(env.agents[waiting].credit_grants == 0,
-                $sformatf("agent %0d got a credit grant after its offline commit", waiting));
-    expect_true(env.agents[granted[1]].grants_held[0] == 1, "the agent that kept its grant lost it without a resend");
-    foreach (retried[idx]) begin
-      env.agents[retried[idx]].drop_retried();
-      env.agents[retried[idx]].hold_grants = 1'b0;
-      fbm_offline_done(retried[idx]);
+    foreach (group[idx]) fbm_set_online(group[idx], 0);
+    commit_expect(1'b1, "offline of five retried agents");
+    begin_cycle = now;
+    done = 1'b0;
+    while (!done) begin
+      repeat (40) begin
+        foreach (group[idx]) begin
+          if (group[idx] != keeper && env.agents[group[idx]].grants_held[0] != 0) env.agents[group[idx]].use_grant(0);
+        end
+        env.cycles(1);
+      end
+      poll_done(done);
+      if (now - begin_cycle > 30000) tb_fail("first offline operation not done after 30000 cycles");
     end
+    foreach (group[idx]) fbm_offline_done(group[idx]);
+    $display("INFO: first offline operation done in %0d cycles", now - begin_cycle);
+    early = env.agents[14].busy() && env.agents[15].busy();
+
+    // A grant that comes at completion reserves no entry and is used at once
+    guard = 0;
+    while (env.agents[waiting].busy()) begin
+      if (env.agents[waiting].grants_held[0] != 0) env.agents[waiting].use_grant(0);
+      env.cycles(1);
+      if (++guard > 200) tb_fail($sformatf("agent %0d still waits for a grant 200 cycles after its offline operation",
+                                           waiting));
+    end
+
+    foreach (group[idx]) begin
+      int agent = group[idx];
+      if (agent == keeper) begin
+        expect_true(env.agents[agent].busy() && env.agents[agent].grants_held[0] == 1,
+                    "the agent that kept its grant lost it without a resend");
+        expect_true(env.agents[agent].errors == errors_before[agent], "the agent that kept its grant was answered");
+      end else if (is_evict[idx] && agent != waiting) begin
+        expect_true(env.agents[agent].errors == errors_before[agent],
+                    $sformatf("agent %0d resent its eviction during the offline operation and was refused", agent));
+      end else if (!is_evict[idx]) begin
+        expect_true(env.agents[agent].errors == errors_before[agent] + 1,
+                    $sformatf("agent %0d resent a read while offline and was not refused", agent));
+      end
+      if (agent != keeper) expect_true(!env.agents[agent].busy(), $sformatf("agent %0d still has a request", agent));
+    end
+    expect_error(ErrReqOffline, "resend of an offline agent");
+
+    // Second offline operation, with class 0 full throughout
     for (int idx = 0; idx < int'(fillers); idx++) env.wait_agent(10 + idx);
-    env.wait_quiet(50);
+    env.cycles(50);
+    for (int idx = 0; idx < int'(fillers); idx++) issue_filler(30 + idx, make_line(3220 + idx, 680 + idx), 6000);
+    env.cycles(20);
+    for (int idx = 0; idx < int'(fillers); idx++) retries_after += env.agents[30 + idx].retries;
+    expect_true(retries_after == 0, $sformatf("%0d of %0d new requests of class 0 were retried after the first offline operation, so the grant kept by agent %0d was not reclaimed",
+                                              retries_after, fillers, keeper));
+    retries_after = 0;
+    expect_true(early, "the first offline operation completed only after the long reads of other agents ended");
+    errors_before[late] = env.agents[late].errors;
+    if (!env.agents[late].read_shared(make_line(3230, 690))) tb_fail("agent 25 could not issue");
+    env.cycles(40);
+    expect_true(env.agents[late].retries == 1, "agent 25 was not retried with class 0 full");
+    offline_mask[late] = 1'b1;
+    reg_write(RegCfgOnline0, ~offline_mask);
+    fbm_set_online(late, 0);
+    commit_and_wait(30000, "offline of agent 25");
+    fbm_offline_done(late);
+    guard = 0;
+    while (env.agents[late].busy()) begin
+      env.cycles(1);
+      if (++guard > 200) tb_fail("agent 25 got no grant within 200 cycles of its offline operation");
+    end
+    expect_true(env.agents[late].errors == errors_before[late] + 1, "agent 25 resent after its offline operation and was not refused");
+    for (int idx = 0; idx < int'(fillers); idx++) begin
+      expect_true(env.agents[30 + idx].busy(),
+                  "a filler ended before the second offline operation completed, so class 0 was not full throughout");
+    end
+
+    // The reclaimed grant is used anyway and refused
+    env.agents[keeper].use_grant(0);
+    env.wait_agent(keeper);
+    expect_true(env.agents[keeper].errors == errors_before[keeper] + 1, "resend on a reclaimed grant was not refused");
+    foreach (group[idx]) env.agents[group[idx]].hold_grants = 1'b0;
 
     // The class holds its whole reservation again
+    for (int idx = 0; idx < int'(fillers); idx++) env.wait_agent(30 + idx);
+    env.wait_quiet(50);
     knobs.mem_lat_min = 600;
     knobs.mem_lat_max = 600;
     for (int idx = 0; idx < int'(fillers); idx++) begin
       retries_before += env.agents[40 + idx].retries;
-      if (!env.agents[40 + idx].read_shared(make_line(3220 + idx, 680 + idx))) tb_fail("fill agent could not issue");
+      if (!env.agents[40 + idx].read_shared(make_line(3240 + idx, 700 + idx))) tb_fail("fill agent could not issue");
     end
     env.cycles(80);
     for (int idx = 0; idx < int'(fillers); idx++) retries_after += env.agents[40 + idx].retries;
     expect_true(retries_after == retries_before,
-                $sformatf("%0d of %0d requests of class 0 were retried after the offline operation, so its reserved entries were not all reclaimed",
+                $sformatf("%0d of %0d requests of class 0 were retried after the offline operations, so its entries were not all reclaimed",
                           retries_after - retries_before, fillers));
-    if (!env.agents[46].read_shared(make_line(3230, 690))) tb_fail("agent 46 could not issue");
+    if (!env.agents[46].read_shared(make_line(3250, 710))) tb_fail("agent 46 could not issue");
     env.cycles(40);
     expect_true(env.agents[46].retries == 1, "a seventh request of class 0 was not retried, so the fill did not reach its reservation");
     for (int idx = 0; idx <= int'(fillers); idx++) env.wait_agent(40 + idx);
