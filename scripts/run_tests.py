@@ -14,6 +14,8 @@ from dataclasses import dataclass, field
 
 PASS_LINE = re.compile(r"^\s*(TEST PASSED: (?P<name>\S+)|PASS(ED)?\b)")
 FAIL_LINE = re.compile(r"^\s*(TEST FAILED\b|FAIL(ED)?\b)")
+# Verilator goes on after an assertion error below its error limit and still exits 0
+ERROR_LINE = re.compile(r"%(Error|Fatal)\b")
 MODULE_LINE = re.compile(r"^\s*module\s+(tb\w*)\b", re.MULTILINE)
 INITIAL_WORD = re.compile(r"^\+initial=(?P<kind>\w+)$")
 
@@ -232,7 +234,7 @@ def run(args, test):
             match = PASS_LINE.match(line)
             if match and match.group("name") in (None, test.name):
                 passed = True
-            if FAIL_LINE.match(line):
+            if FAIL_LINE.match(line) or ERROR_LINE.search(line):
                 failed = True
     if code != 0:
         return Result(test.name, "fail", f"simulator exit {code}", seconds, log_path)
