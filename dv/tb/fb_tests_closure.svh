@@ -121,8 +121,12 @@ class fb_tests_closure extends fb_tests_cases;
   endtask
 
   task automatic disable_way(int way);
+    logic [ApbDataW-1:0] status;
     reg_write(RegCfgWayEnable, all_ways() & ~(32'h1 << way));
     reg_write(RegCommit, 32'h1);
+    reg_read(RegStatus, status);
+    expect_true(!status[StRejected] && !status[StDone], $sformatf("way %0d disable: STATUS 0x%08h after the commit", way,
+                                                                 status));
   endtask
 
   // SWEEP OVER A BUSY WAY
