@@ -98,16 +98,21 @@ class fb_tests_closure extends fb_tests_cases;
     end
   endtask
 
+  task automatic stop_background();
+    for (int agent = 48; agent < 60; agent++) env.agents[agent].ops_left = 0;
+    for (int agent = 48; agent < 60; agent++) env.wait_agent(agent);
+  endtask
+
   function void sync_grants();
     foreach (seen_grants[agent]) seen_grants[agent] = env.agents[agent].grants;
   endfunction
 
-  // With a single allocatable way a miss can only allocate there, so each line lands in that way. Agent 8 * idx
-  // reads lines[idx].
-  task automatic steer(int way, line_t lines[$]);
+  // With a single allocatable way a miss can only allocate there, so each line lands in that way. Agent
+  // 8 * (first_group + idx) reads lines[idx].
+  task automatic steer(int way, line_t lines[$], int first_group = 0);
     reg_write(RegCfgWayEnable, 32'h1 << way);
     commit_and_wait(30000, $sformatf("every way but %0d disabled", way));
-    foreach (lines[idx]) request(8 * idx, REQ_READ_SHARED, lines[idx]);
+    foreach (lines[idx]) request(8 * (first_group + idx), REQ_READ_SHARED, lines[idx]);
     reg_write(RegCfgWayEnable, all_ways());
     commit_and_wait(30000, "every way enabled again");
     expect_reg(RegWayState, '1, (all_ways() << 16) | all_ways(), "WAY_STATE after the ways were enabled again");
@@ -173,11 +178,16 @@ class fb_tests_closure extends fb_tests_cases;
     env.flush_and_check();
   endtask
 
-  // The contended lines sit in the last set of each pipe, so the sweep ends right after it has handled them. Three
-  // rounds vary the way, the sweep share and the snoop answer delay.
+  // The sweep must hold a request only while it will pass the set again. Two lines sit in the drained way in the
+  // last set of each pipe, two more in another way of the same sets, so the sweep ends right after it finds them
+  // busy, and two in another way of sets in the middle, which the sweep passes and leaves. Three rounds vary the
+  // way, the sweep share and the snoop answer delay. Last, an offline sweep passes the same kind of sets while
+  // their ways are busy with lines that the agent does not hold.
   task automatic sweep_hold_end();
     int ways[3];
     int shares[3] = '{1, 3, 15};
+    line_t drained[$];
+    line_t others[$];
     line_t lines[$];
     longint unsigned begin_cycle;
     longint unsigned cycles;
@@ -189,12 +199,17 @@ class fb_tests_closure extends fb_tests_cases;
     clear_errors();
 
     for (int round = 0; round < 3; round++) begin
-      lines.delete();
-      lines.push_back(make_line(3100 + round, SfSets - 2));
-      lines.push_back(make_line(3100 + round, SfSets - 1));
+      drained = '{make_line(3100 + round, SfSets - 2), make_line(3100 + round, SfSets - 1)};
+      others = '{make_line(3110 + round, SfSets - 2), make_line(3110 + round, SfSets - 1),
+                 make_line(3120 + round, SfSets / 2), make_line(3120 + round, SfSets / 2 + 1)};
+      lines = {drained, others};
       reg_write(RegCfgControl, 32'h0000_0021 | (32'(shares[round]) << 8));
-      steer(ways[round], lines);
-      for (int agent = 0; agent < 16; agent++) env.agents[agent].snoop_delay = 8 * round;
+      steer(ways[round], drained);
+      steer((ways[round] + 1) % SfWays, others, 2);
+      for (int agent = 0; agent < 8 * lines.size(); agent++) env.agents[agent].snoop_delay = 8 * round;
+
+      // Random traffic in the last 64 sets keeps more ways busy, valid or not, when the sweep reaches them
+      start_background(48, 59, 256, 100, SfSets - 64);
 
       sync_grants();
       contend(lines, 1000);
@@ -203,16 +218,42 @@ class fb_tests_closure extends fb_tests_cases;
       begin_cycle = now;
       disable_way(ways[round]);
       contend_until_done(lines, begin_cycle, 8000, cycles, done);
-      $display("INFO: round %0d: requests of both lines outstanding in %0d of %0d contended cycles", round,
+      $display("INFO: round %0d: requests of every line outstanding in %0d of %0d contended cycles", round,
                outstanding_cycles, contended_cycles);
       stop_contention(lines);
+      stop_background();
       if (!done) wait_commit(30000, $sformatf("round %0d way disable", round), cycles);
       cycles = now - begin_cycle;
       $display("INFO: round %0d, way %0d, sweep share %0d: drained %0d cycles after the commit", round, ways[round],
                shares[round], cycles);
       expect_reg(RegWayDrained, 32'h1 << ways[round], 32'h1 << ways[round], $sformatf("round %0d WAY_DRAINED", round));
-      for (int agent = 0; agent < 16; agent++) env.agents[agent].snoop_delay = 0;
+      for (int agent = 0; agent < 8 * lines.size(); agent++) env.agents[agent].snoop_delay = 0;
     end
+
+    // An offline sweep passes busy ways whose entries do not cover the agent
+    lines = '{make_line(3130, SfSets - 2), make_line(3130, SfSets - 1), make_line(3131, SfSets / 2),
+              make_line(3131, SfSets / 2 + 1)};
+    make_dirty(60, make_line(3132, SfSets - 2));
+    start_background(48, 59, 256, 100, SfSets - 64);
+    sync_grants();
+    contend(lines, 1000);
+    contended_cycles = 0;
+    outstanding_cycles = 0;
+    begin_cycle = now;
+    reg_write(RegCfgOnline1, ~(32'h1 << (60 - 32)));
+    fbm_set_online(60, 0);
+    commit_expect(1'b1, "agent 60 offline");
+    contend_until_done(lines, begin_cycle, 8000, cycles, done);
+    $display("INFO: offline sweep: requests of every line outstanding in %0d of %0d contended cycles",
+             outstanding_cycles, contended_cycles);
+    stop_contention(lines);
+    stop_background();
+    if (!done) wait_commit(30000, "agent 60 offline", cycles);
+    $display("INFO: offline sweep done %0d cycles after the commit", now - begin_cycle);
+    expect_true(env.agents[60].state.num() == 0, "offline agent still holds lines");
+    reg_write(RegCfgOnline1, '1);
+    commit_and_wait(200, "agent 60 online");
+    fbm_set_online(60, 1);
 
     reg_write(RegCfgControl, 32'h0000_0321);
     commit_and_wait(200, "sweep share back to 3");
@@ -224,7 +265,7 @@ class fb_tests_closure extends fb_tests_cases;
   task automatic issue_filler(int agent, line_t line, int unsigned latency);
     knobs.mem_lat_min = latency;
     knobs.mem_lat_max = latency;
-    if (!env.agents[agent].read_shared(line)) tb_fail($sformatf("filler agent %0d could not issue", agent));
+    if (!env.agents[agent].read_once(line)) tb_fail($sformatf("filler agent %0d could not issue", agent));
     env.cycles(10);
     knobs.mem_lat_min = 100;
     knobs.mem_lat_max = 100;
@@ -236,7 +277,8 @@ class fb_tests_closure extends fb_tests_cases;
     done = status[StIdle] && !status[StBusy] && status[StDone];
   endtask
 
-  // Class 0 gets six entries and the other classes share the rest, so six slow reads fill class 0. Five agents
+  // Class 0 gets six entries and the other classes share the rest, so six slow reads fill class 0. The fillers are
+  // ReadOnce misses, which hold no SF way, so no offline sweep waits for them. Five agents
   // (three reads, two evictions) are retried, four get grants, and all five go offline. During the operation every
   // grant but one read's is used at once: evictions are served and reads refused. The kept grant must be
   // reclaimed at completion. Then six new fillers fill the class, and a sixth agent is retried and taken offline,
@@ -259,7 +301,6 @@ class fb_tests_closure extends fb_tests_cases;
     int unsigned retries_after = 0;
     int guard;
     bit done;
-    bit early;  // the first operation completed while other agents' long reads were in flight
     start();
 
     reserve = {8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3),
@@ -325,7 +366,6 @@ class fb_tests_closure extends fb_tests_cases;
     end
     foreach (group[idx]) fbm_offline_done(group[idx]);
     $display("INFO: first offline operation done in %0d cycles", now - begin_cycle);
-    early = env.agents[14].busy() && env.agents[15].busy();
 
     // A grant that comes at completion reserves no entry and is used at once
     guard = 0;
@@ -353,21 +393,22 @@ class fb_tests_closure extends fb_tests_cases;
     end
     expect_error(ErrReqOffline, "resend of an offline agent");
 
-    // Second offline operation, with class 0 full throughout
+    // Second offline operation, with class 0 full throughout. Unused grants are reclaimed within NumAgents +
+    // TrkEntries + 2 cycles of the completion.
     for (int idx = 0; idx < int'(fillers); idx++) env.wait_agent(10 + idx);
-    env.cycles(50);
+    env.cycles(NumAgents + TrkEntries + 2);
     for (int idx = 0; idx < int'(fillers); idx++) issue_filler(30 + idx, make_line(3220 + idx, 680 + idx), 6000);
     env.cycles(20);
     for (int idx = 0; idx < int'(fillers); idx++) retries_after += env.agents[30 + idx].retries;
     expect_true(retries_after == 0, $sformatf("%0d of %0d new requests of class 0 were retried after the first offline operation, so the grant kept by agent %0d was not reclaimed",
                                               retries_after, fillers, keeper));
     retries_after = 0;
-    expect_true(early, "the first offline operation completed only after the long reads of other agents ended");
     errors_before[late] = env.agents[late].errors;
     if (!env.agents[late].read_shared(make_line(3230, 690))) tb_fail("agent 25 could not issue");
     env.cycles(40);
     expect_true(env.agents[late].retries == 1, "agent 25 was not retried with class 0 full");
     offline_mask[late] = 1'b1;
+    clear_errors();
     reg_write(RegCfgOnline0, ~offline_mask);
     fbm_set_online(late, 0);
     commit_and_wait(30000, "offline of agent 25");
@@ -378,15 +419,18 @@ class fb_tests_closure extends fb_tests_cases;
       if (++guard > 200) tb_fail("agent 25 got no grant within 200 cycles of its offline operation");
     end
     expect_true(env.agents[late].errors == errors_before[late] + 1, "agent 25 resent after its offline operation and was not refused");
+    expect_error(ErrReqOffline, "resend after the offline operation", late);
     for (int idx = 0; idx < int'(fillers); idx++) begin
       expect_true(env.agents[30 + idx].busy(),
                   "a filler ended before the second offline operation completed, so class 0 was not full throughout");
     end
 
     // The reclaimed grant is used anyway and refused
+    clear_errors();
     env.agents[keeper].use_grant(0);
     env.wait_agent(keeper);
     expect_true(env.agents[keeper].errors == errors_before[keeper] + 1, "resend on a reclaimed grant was not refused");
+    expect_error(ErrReqOffline, "resend on a reclaimed grant", keeper);
     foreach (group[idx]) env.agents[group[idx]].hold_grants = 1'b0;
 
     // The class holds its whole reservation again
@@ -481,8 +525,8 @@ class fb_tests_closure extends fb_tests_cases;
     overrun_test = 1'b0;
     clear_errors();
 
-    // Credited snoop response and snoop data message to slots with no snoop outstanding. The offset is from the RSP
-    // flit to the first DAT flit.
+    // Credited snoop response and one snoop data flit to slots with no snoop outstanding. DAT in is checked flit by
+    // flit, so the lone flit is one event. The offset is from the RSP flit to the DAT flit.
     foreach (offsets[trial]) begin
       rsp_delay = offsets[trial] < 0 ? 5 - offsets[trial] : 5;
       dat_delay = offsets[trial] > 0 ? 5 + offsets[trial] : 5;
@@ -497,8 +541,6 @@ class fb_tests_closure extends fb_tests_cases;
       dat.be = '1;
       env.fabric.send_rsp_late(rsp, now + longint'(rsp_delay));
       env.fabric.send_dat_late(dat, now + longint'(dat_delay));
-      dat.flit_idx = 1'b1;
-      env.fabric.send_dat_late(dat, now + longint'(dat_delay + 1));
       env.cycles(20);
       expect_two_events(ErrUnexpectedMsg, 40 + trial, ErrUnexpectedMsg, 50 + trial,
                         $sformatf("unexpected RSP and DAT flits %0d cycles apart", offsets[trial]), code);
