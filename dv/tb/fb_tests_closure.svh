@@ -1,6 +1,6 @@
 class fb_tests_closure extends fb_tests_cases;
-  // STATUS bit and error code of an offline operation that completed after a tag loss
-  localparam int unsigned StOfflineNotEmpty = 12;
+  // STATUS.OFFLINE_TAG_LOST and the OFFLINE_TAG_LOST error code
+  localparam int unsigned StOfflineTagLost = 12;
   localparam int unsigned ErrOfflineTagLost = 10;
 
   localparam longint unsigned WayDisableBound = 6000;  // cycles from the commit to STATUS done
@@ -628,7 +628,7 @@ class fb_tests_closure extends fb_tests_cases;
     go_offline(first);
     wait_commit(30000, "offline with no tag lost", cycles);
     reg_read(RegStatus, status);
-    expect_true(!status[StOfflineNotEmpty], $sformatf("STATUS 0x%08h flags an offline agent with no tag lost", status));
+    expect_true(!status[StOfflineTagLost], $sformatf("STATUS 0x%08h flags an offline agent with no tag lost", status));
     expect_no_error("offline operation with no tag lost");
     expect_reg(RegIrqStatus, 32'h1, 32'h0, "IRQ_STATUS after an offline operation with no tag lost");
     expect_true(env.agents[first].state.num() == 0, "offline agent still holds lines");
@@ -649,7 +649,7 @@ class fb_tests_closure extends fb_tests_cases;
     go_offline(second);
     wait_commit(30000, "offline after a tag loss", cycles);
     reg_read(RegStatus, status);
-    expect_true(status[StOfflineNotEmpty],
+    expect_true(status[StOfflineTagLost],
                 $sformatf("STATUS 0x%08h does not flag the offline agent as not shown empty after a tag loss", status));
     reg_read(RegErrStatus, value);
     expect_true(value[0] && value[1] && value[7:4] == 4'(ErrOfflineTagLost) && value[15:8] == 8'(second),
@@ -659,6 +659,24 @@ class fb_tests_closure extends fb_tests_cases;
     env.cycles(2);
     expect_true(vif.irq, "irq_o low after an offline operation with a tag lost");
     expect_true(env.agents[second].state.num() == 0, "offline agent still holds lines");
+
+    // Two agents in one operation give one event each, lowest id first
+    reg_write(RegCfgOnline0, '1);
+    commit_and_wait(200, "agent online");
+    fbm_set_online(second, 1);
+    make_dirty(second, make_line(3403, 723));
+    make_dirty(second + 1, make_line(3404, 724));
+    clear_errors();
+    reg_write(RegCfgOnline0, ~(32'h3 << second));
+    fbm_set_online(second, 0);
+    fbm_set_online(second + 1, 0);
+    commit_and_wait(30000, "offline of two agents after a tag loss");
+    reg_read(RegErrStatus, value);
+    expect_true(value[0] && value[1] && value[7:4] == 4'(ErrOfflineTagLost) && value[15:8] == 8'(second) &&
+                value[31:16] == 16'd1,
+                $sformatf("ERR_STATUS 0x%08h, expected a fatal event with code %0d, agent %0d and one more in the overflow count",
+                          value, ErrOfflineTagLost, second));
+    expect_reg(RegStatus, 32'h1 << StOfflineTagLost, 32'h1 << StOfflineTagLost, "STATUS after two agents went offline");
     env.flush_and_check();
   endtask
 endclass
