@@ -278,12 +278,12 @@ class fb_tests_closure extends fb_tests_cases;
   endtask
 
   // Class 0 gets six entries and the other classes share the rest, so six slow reads fill class 0. The fillers are
-  // ReadOnce misses, which hold no SF way, so no offline sweep waits for them. Five agents
-  // (three reads, two evictions) are retried, four get grants, and all five go offline. During the operation every
-  // grant but one read's is used at once: evictions are served and reads refused. The kept grant must be
-  // reclaimed at completion. Then six new fillers fill the class, and a sixth agent is retried and taken offline,
-  // so its grant can only come at completion and reserves no entry. Last, six requests of class 0 must be admitted
-  // at once, and a seventh retried and granted.
+  // ReadOnce misses, which hold no SF way, so no offline sweep waits for them. Five agents (three reads, two
+  // evictions) are retried, four get grants, and all five go offline. During the operation every grant but one
+  // read's is used at once: evictions are served and reads refused. The kept grant must be reclaimed at completion.
+  // Then six new fillers fill the class, and a sixth agent is retried and taken offline, so its grant can only come
+  // at completion and reserves no entry. Last, six requests of class 0 must be admitted at once, and a seventh
+  // retried and granted.
   task automatic offline_grant();
     int unsigned fillers = 6;
     int group[5] = '{20, 21, 22, 23, 24};
@@ -296,7 +296,6 @@ class fb_tests_closure extends fb_tests_cases;
     logic [ApbDataW-1:0] reserve;
     logic [ApbDataW-1:0] offline_mask = '0;
     longint unsigned begin_cycle;
-    longint unsigned cycles;
     int unsigned retries_before = 0;
     int unsigned retries_after = 0;
     int guard;
