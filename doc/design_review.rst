@@ -5,8 +5,17 @@ The slice architecture was reviewed before design work by reviewers who had no
 part in the plan and were given only the requirements and the plan. They worked
 concrete cases through it by reading and calculation, and reported only faults
 they could show with a failing case. A second review of the protocol rules
-reported six more cases, listed as SR-1 to SR-6. Every fix below is part of the
-architecture and protocol notes.
+reported six more cases, listed as SR-1 to SR-6. Every fix of the DR and SR rows
+is part of the architecture and protocol notes.
+
+A third review looked at the re-timed SF pipe and tracker, in which the victim
+candidate masks are built at P3, the victim way is registered so that the
+back-invalidation request and the victim query leave from P5, the monitor is
+asked at P3, the speculative read leaves from a register, the tracker arbiters
+are split into groups, the sweep hold has more release points and a credit grant
+to an agent going offline is reclaimed. It was worked from the documents alone
+and reported five cases, TR-1 to TR-5. Their fixes are proposals that the
+architecture notes do not contain yet.
 
 The covering tests are named as ``make test`` names them, and ``make model``
 stands for the two protocol models. We read the code of every test named here
@@ -221,6 +230,71 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        the initialization sweep.
      - top_way_enable (power-good held low for 3,000 cycles after the commit)
      - passed
+   * - TR-1
+     - Set full but way 15 invalid. Operation A (a miss) takes way 15 at P4 in
+       cycle c. Operation B, a miss on the same set one cycle behind, built its
+       invalid mask at P3 in c from entries that cannot show A, so it also takes
+       way 15 and A's line loses its entry. In the same way a miss one cycle
+       behind a ReadShared that hits the only UX way still finds that way in its
+       UX mask and back-invalidates it while the forward is on its way.
+     - inclusion loss, stale data
+     - At P4 the three masks drop every way that the operation in P5 on the
+       same set hit, allocated or victimized, before the pseudo-LRU pick, and
+       the replay for no candidate is decided after that.
+     - top_victim_admit_race (the request for the UX line one to four cycles
+       ahead of the miss), only the second half
+     - not run yet
+   * - TR-2
+     - AXI W is held and 15 of 16 back-invalidation entries are in use. A
+       victim chosen at P4 in cycle c sees one free entry, and so does a victim
+       chosen at P4 in c+1, because the first request is only taken at the end
+       of c+1. The second request finds the table full after its P5 write has
+       replaced the victim entry, so the victim's owner is never snooped.
+     - data corruption, or a hang of requests waiting on the P5 victim
+     - The free check at P4 counts the requests in P5 of both pipes and of the
+       sweep as taken, or the entry is reserved at P4 and filled from P5.
+     - none yet
+     - not run yet
+   * - TR-3
+     - The tracker is idle. A ReadShared of line L is admitted in the cycle in
+       which P4 picks L as a victim. It matches nothing, so its lookup is taken
+       by the pipe in the next cycle, the cycle of the victim query that marks
+       it. The lookup reads the set after the victim's write, misses and
+       allocates L while its back-invalidation is still collecting the dirty
+       line. A chained request released when a sweep operation passes P4 takes
+       the same path.
+     - stale data, or an entry naming an agent that holds nothing
+     - The pipe answers wait_backinv to a lookup whose line matches a valid
+       back-invalidation entry or a P5 or P6 victim line, and the issue port
+       withdraws a lookup whose line matches a P5 victim line in its issue
+       cycle, clearing a registered group winner as well.
+     - top_victim_admit_race
+     - not run yet
+   * - TR-4
+     - A busy entry gets an uncorrectable body error and is written SA. Its
+       ReadUnique completes, and the tracker issues PIPE_BI_RETIRE while it
+       still holds the entry to keep the chain closed. The victim query of the
+       retire compares every tracker entry, marks the finished ReadUnique, and
+       the ReadUnique looks up again and sends a second grant, or never frees.
+     - unexpected message at the agent, or a hang
+     - The victim query only marks entries that have not done their first
+       pass, counting a first pass whose result arrives in the query cycle as
+       not done.
+     - none yet
+     - not run yet
+   * - TR-5
+     - An EvictDirty is retried, and its agent is then taken offline. No grant
+       is sent to the agent from the commit on, so the eviction is never resent
+       although evictions must be accepted until the offline operation ends.
+       After the agent comes back online it still gets no grant, and the
+       eviction never completes.
+     - hang of the agent's request
+     - Grants go on during the offline operation. A resent eviction is
+       accepted and any other resend refused with err, both using up the grant.
+       At completion an unused grant is reclaimed, and every agent still
+       waiting gets a grant that reserves no entry, so its resend is refused.
+     - none yet
+     - not run yet
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
