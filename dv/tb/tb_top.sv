@@ -105,7 +105,7 @@ module tb_top;
   // TEST
   fb_knobs knobs;
   fb_env env;
-  fb_tests_cases tests;
+  fb_tests_race tests;
 
   initial begin
     bus.rst_n = 1'b1;

@@ -1,0 +1,329 @@
+class fb_tests_race extends fb_tests_cases;
+  int unsigned opcode_mark[8];
+  int unsigned target_mark[NumAgents];
+
+  function new(fb_env env);
+    super.new(env);
+  endfunction
+
+  task automatic race_test(string name);
+    case (name)
+      "top_victim_admit_race": victim_admit_race();
+      "top_read_once_targets": read_once_targets();
+      "top_evict_tag_lost_late": evict_tag_lost_late();
+      default: tb_fail($sformatf("no test named %s", name));
+    endcase
+  endtask
+
+  // SNOOP BOOKKEEPING
+  function void snoop_mark();
+    foreach (opcode_mark[op]) opcode_mark[op] = env.fabric.snoops[op];
+    foreach (target_mark[agent]) target_mark[agent] = env.fabric.snp_to[agent];
+  endfunction
+
+  function int unsigned snoops_since(snp_op_e opcode);
+    return env.fabric.snoops[opcode] - opcode_mark[opcode];
+  endfunction
+
+  function int unsigned snoops_to_since(int agent);
+    return env.fabric.snp_to[agent] - target_mark[agent];
+  endfunction
+
+  // Every snoop since the mark has this opcode and went to exactly these agents, once each
+  function void expect_snoops(string what, snp_op_e opcode, int targets[$]);
+    int unsigned total = 0;
+    foreach (opcode_mark[op]) total += env.fabric.snoops[op] - opcode_mark[op];
+    if (total != targets.size() || snoops_since(opcode) != targets.size()) begin
+      tb_fail($sformatf("%s: %0d snoops sent, expected %0d of %s", what, total, targets.size(), opcode.name()));
+    end
+    for (int agent = 0; agent < int'(knobs.agents); agent++) begin
+      int unsigned want = 0;
+      foreach (targets[idx]) if (targets[idx] == agent) want = 1;
+      if (snoops_to_since(agent) != want) begin
+        tb_fail($sformatf("%s: agent %0d got %0d snoops, expected %0d", what, agent, snoops_to_since(agent), want));
+      end
+    end
+  endfunction
+
+  // Ways of the line's set whose entry holds the line in a state other than I
+  task automatic ways_holding(line_t line, output int count);
+    logic [SfRowW-1:0] row;
+    count = 0;
+    for (int idx = 0; idx < int'(SfWays); idx++) begin
+      sf_read(line, idx, row);
+      if (row[tag_offset+:TagW] === line_tag(line) && row[tag_offset-3+:3] !== 3'b000) count++;
+    end
+  endtask
+
+  // Returns the cycle in which the last queued REQ flit left the fabric
+  task automatic req_sent(output longint unsigned cycle);
+    while (env.fabric.req_queue.size() != 0) env.cycles(1);
+    #3;
+    cycle = env.fabric.last_req_cycle;
+  endtask
+
+  function bit race_issue(int agent, req_op_e op, line_t line);
+    case (op)
+      REQ_READ_SHARED: return env.agents[agent].read_shared(line);
+      REQ_READ_UNIQUE: return env.agents[agent].read_unique(line);
+      default: return env.agents[agent].evict(line);
+    endcase
+  endfunction
+
+  // VICTIM CHOICE MEETING AN ADMISSION
+  // The set holds 15 clean shared lines and one dirty unique line, so the UX preference of the victim rule makes
+  // the unique line the victim of the next miss. A request for that line follows the miss at one offset per round.
+  task automatic victim_admit_race();
+    req_op_e kinds[3] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_EVICT_DIRTY};
+    int unsigned round = 0;
+    int unsigned victim_rounds = 0;
+    int unsigned hit_rounds = 0;
+    bit offsets_seen[int];
+    start();
+    calibrate();
+
+    foreach (kinds[kind]) begin
+      for (int step = -5; step <= 13; step++) begin
+        int offset;
+        bit victimized;
+        race_round(round, kinds[kind], step, offset, victimized);
+        offsets_seen[offset] = 1'b1;
+        if (victimized) victim_rounds++;
+        else hit_rounds++;
+        round++;
+      end
+    end
+
+    $display("INFO: %0d rounds, the racing line was the victim in %0d and was served first in %0d", round,
+             victim_rounds, hit_rounds);
+    for (int offset = 3; offset <= 10; offset++) begin
+      expect_true(offsets_seen.exists(offset), $sformatf("no round had the racing request %0d cycles after the miss",
+                                                         offset));
+    end
+    expect_true(victim_rounds != 0 && hit_rounds != 0, "the offsets did not straddle the victim choice");
+    env.flush_and_check();
+  endtask
+
+  task automatic race_round(int unsigned round, req_op_e kind, int step, output int offset, output bit victimized);
+    int unsigned set = 600 + 2 * round;
+    int holder = 20;
+    int reader = 21;
+    int racer = kind == REQ_EVICT_DIRTY ? holder : 22;
+    int auditor = 23;
+    line_t line_race = make_line(3000 + round, set);
+    line_t line_miss = make_line(3100 + round, set);
+    line_t lines[$];
+    longint unsigned miss_cycle;
+    longint unsigned race_cycle;
+    int unsigned dbids_before;
+    int copies;
+    bit evict_skipped = 1'b0;
+    string what;
+
+    // Fill the set
+    for (int idx = 0; idx < int'(SfWays) - 1; idx++) begin
+      lines.push_back(make_line(3200 + round * SfWays + idx, set));
+      if (!env.agents[idx].read_excl(lines[idx])) tb_fail($sformatf("round %0d: agent %0d could not read", round, idx));
+    end
+    for (int idx = 0; idx < int'(SfWays) - 1; idx++) env.wait_agent(idx);
+    make_dirty(holder, line_race);
+    env.wait_quiet(20);
+    lines.push_back(line_race);
+    lines.push_back(line_miss);
+
+    // Race
+    snoop_mark();
+    dbids_before = env.agents[holder].buffer_dbids;
+    if (step >= 0) begin
+      void'(env.agents[reader].read_shared(line_miss));
+      req_sent(miss_cycle);
+      env.cycles(step);
+      #3;
+      // A late eviction finds the line already taken by the back-invalidation
+      if (race_issue(racer, kind, line_race)) req_sent(race_cycle);
+      else if (kind == REQ_EVICT_DIRTY && !env.agents[holder].holds(line_race)) begin
+        race_cycle = miss_cycle + step + 1;
+        evict_skipped = 1'b1;
+      end
+      else tb_fail($sformatf("round %0d: racing request not issued", round));
+    end else begin
+      if (!race_issue(racer, kind, line_race)) tb_fail($sformatf("round %0d: racing request not issued", round));
+      req_sent(race_cycle);
+      env.cycles(-step - 1);
+      #3;
+      void'(env.agents[reader].read_shared(line_miss));
+      req_sent(miss_cycle);
+    end
+    offset = int'(longint'(race_cycle) - longint'(miss_cycle));
+    what = $sformatf("round %0d, %s %0d cycles after the miss", round, kind.name(), offset);
+    env.wait_agent(reader);
+    env.wait_agent(racer);
+    env.wait_quiet(20);
+
+    // Outcome at the ports
+    expect_true(snoops_to_since(racer) == (kind == REQ_EVICT_DIRTY ? snoops_to_since(holder) : 0),
+                {what, ": the racing requester was snooped"});
+    expect_grant(reader, line_miss, ST_E, 1'b0);
+    case (kind)
+      REQ_READ_SHARED: begin
+        if (env.agents[racer].last_grant_forwarded[line_race]) begin
+          expect_grant(racer, line_race, ST_S, 1'b1);
+          expect_state(holder, line_race, ST_O);
+          victimized = 1'b0;
+        end else begin
+          expect_grant(racer, line_race, ST_E, 1'b0);
+          expect_state(holder, line_race, ST_I);
+          victimized = 1'b1;
+        end
+      end
+      REQ_READ_UNIQUE: begin
+        expect_state(holder, line_race, ST_I);
+        if (env.agents[racer].last_grant_forwarded[line_race]) begin
+          expect_grant(racer, line_race, ST_M, 1'b1);
+          victimized = 1'b0;
+        end else begin
+          expect_grant(racer, line_race, ST_E, 1'b0);
+          victimized = 1'b1;
+        end
+      end
+      default: begin
+        expect_true(env.agents[holder].buffer_dbids == dbids_before,
+                    {what, ": the eviction was asked for its data after a snoop emptied the buffer"});
+        victimized = evict_skipped || env.agents[holder].buffer_snoops != 0;
+        env.agents[holder].buffer_snoops = 0;
+      end
+    endcase
+    expect_true(snoops_to_since(holder) <= 1, $sformatf("%s: the holder got %0d snoops", what, snoops_to_since(holder)));
+    if (kind == REQ_EVICT_DIRTY) begin
+      expect_true(snoops_since(SNP_CLEAN_INVALID) <= 1,
+                  $sformatf("%s: %0d back-invalidation snoops", what, snoops_since(SNP_CLEAN_INVALID)));
+    end else begin
+      // A request served after the victim choice misses and takes a victim of its own
+      expect_true(snoops_since(SNP_CLEAN_INVALID) == (victimized ? 2 : 1),
+                  $sformatf("%s: %0d back-invalidation snoops", what, snoops_since(SNP_CLEAN_INVALID)));
+    end
+
+    // One entry per line
+    foreach (lines[idx]) begin
+      ways_holding(lines[idx], copies);
+      expect_true(copies <= 1, $sformatf("%s: line 0x%0h sits in %0d ways", what, lines[idx], copies));
+    end
+
+    // A holder that lost its entry would make these unique grants break the single-writer check of the model
+    foreach (lines[idx]) begin
+      if (!env.agents[auditor].read_unique(lines[idx])) tb_fail($sformatf("%s: auditor could not read", what));
+    end
+    env.wait_agent(auditor);
+    env.agents[auditor].flush_some();
+    if (kind != REQ_EVICT_DIRTY) env.agents[racer].flush_some();
+    env.wait_quiet(20);
+    $display("INFO: %s, %s", what, evict_skipped ? "line taken before the eviction" :
+             (victimized ? "victim first" : "request first"));
+  endtask
+
+  // COMPLETION PASS OF READONCE AND CLEANSHARED
+  // The snoop targets of later requests show what the completion pass wrote into the entry.
+  task automatic read_once_targets();
+    req_op_e kinds[2] = '{REQ_READ_ONCE, REQ_CLEAN_SHARED};
+    line_t line;
+    start();
+
+    // Owner in O with a sharer, answered S
+    foreach (kinds[kind]) begin
+      line = make_line(3400 + kind, 130 + kind);
+      make_dirty(0, line);
+      request(1, REQ_READ_SHARED, line);
+      expect_state(0, line, ST_O);
+
+      snoop_mark();
+      do_request(2, kinds[kind], line);
+      expect_snoops({kinds[kind].name(), " over SD"}, SNP_CLEAN_SHARED, '{0});
+      expect_state(0, line, ST_S);
+      if (kinds[kind] == REQ_READ_ONCE) expect_grant(2, line, ST_I, 1'b0);
+
+      snoop_mark();
+      request(3, REQ_READ_SHARED, line);
+      expect_snoops({"ReadShared after ", kinds[kind].name(), " left SC"}, SNP_SHARED, '{});
+      expect_grant(3, line, ST_S, 1'b0);
+
+      snoop_mark();
+      request(4, REQ_READ_UNIQUE, line);
+      expect_snoops({"ReadUnique after ", kinds[kind].name(), " left SC"}, SNP_UNIQUE, '{0, 1, 3});
+      expect_grant(4, line, ST_E, 1'b0);
+    end
+
+    // Owner in M answered E, the entry stays UX
+    line = make_line(3402, 132);
+    make_dirty(0, line);
+    snoop_mark();
+    do_request(2, REQ_CLEAN_SHARED, line);
+    expect_snoops("CleanShared over UX", SNP_CLEAN_SHARED, '{0});
+    expect_state(0, line, ST_E);
+    snoop_mark();
+    request(3, REQ_READ_SHARED, line);
+    expect_snoops("ReadShared after the owner kept E", SNP_SHARED_FWD, '{0});
+    expect_grant(3, line, ST_S, 1'b1);
+    snoop_mark();
+    request(4, REQ_READ_UNIQUE, line);
+    expect_snoops("ReadUnique after the forward", SNP_UNIQUE, '{0, 3});
+
+    // CleanShared from the owner itself
+    line = make_line(3403, 133);
+    make_dirty(5, line);
+    snoop_mark();
+    do_request(5, REQ_CLEAN_SHARED, line);
+    expect_snoops("CleanShared from the owner", SNP_CLEAN_SHARED, '{5});
+    expect_state(5, line, ST_E);
+    snoop_mark();
+    request(6, REQ_READ_SHARED, line);
+    expect_snoops("ReadShared after the owner cleaned its line", SNP_SHARED_FWD, '{5});
+    expect_grant(6, line, ST_S, 1'b1);
+
+    env.flush_and_check();
+  endtask
+
+  // LATE EVICTDIRTY IN A TAG-LOST SET
+  // Each round loses the tag of a dirty line and sends a WriteUniqueFull and the owner's EvictDirty some cycles
+  // apart. When the write's broadcast empties the eviction buffer first, the eviction still misses and is answered
+  // RSP_COMP_DBID, and its data must not reach memory.
+  task automatic evict_tag_lost_late();
+    int owner = 8;
+    int writer = 9;
+    int reader = 10;
+    int unsigned late_rounds = 0;
+    int unsigned lost_rounds = 0;
+    start();
+    calibrate();
+
+    for (int round = 0; round < 20; round++) begin
+      line_t line = make_line(3500 + round, 530);
+      int way;
+      int unsigned dbids_before;
+      make_dirty(owner, line);
+      void'(env.agents[owner].store(line));
+      find_way(line, way);
+      sf_flip(line, way, tag_offset + round % 13, tag_offset + 15 + round % 11);
+      dbids_before = env.agents[owner].buffer_dbids;
+
+      if (!env.agents[writer].write_unique(line, 1'b1, pattern(200 + round), '1)) tb_fail("writer could not write");
+      env.cycles(round);
+      if (env.agents[owner].evict(line)) begin
+        env.wait_agent(owner);
+        if (env.agents[owner].buffer_dbids != dbids_before) late_rounds++;
+      end else begin
+        lost_rounds++;
+      end
+      env.wait_agent(writer);
+      env.agents[owner].buffer_snoops = 0;
+
+      request(reader, REQ_READ_SHARED, line);
+      expect_grant(reader, line, ST_E, 1'b0);
+      request(reader, REQ_EVICT_CLEAN, line);
+    end
+
+    $display("INFO: %0d of 20 rounds sent the eviction data after the broadcast, %0d lost the line to it first",
+             late_rounds, lost_rounds);
+    expect_true(late_rounds != 0, "no EvictDirty missed in the tag-lost set after the write's broadcast");
+    env.flush_and_check();
+  endtask
+endclass
