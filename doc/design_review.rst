@@ -199,8 +199,12 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - Eviction data is asked for only when the owner pointer names the
        evicting agent. An agent whose eviction buffer has answered a snoop sends
        the data with every byte enable clear, so the home writes nothing.
-     - top_evict_coarse_late (coarse cover only; the tag-lost half has no test)
-     - passed in a later run of the simulator suite
+     - top_evict_coarse_late (coarse cover), top_evict_tag_lost_late (20 rounds
+       of a WriteUniqueFull and the owner's EvictDirty in a tag-lost set, 0 to
+       19 cycles apart)
+     - top_evict_coarse_late passed in a later run of the simulator suite.
+       top_evict_tag_lost_late passed alone, and in all 20 rounds the eviction
+       missed after the broadcast had emptied its buffer.
    * - SR-4
      - A dirty eviction from an agent going offline is refused, and the agent
        drops the only copy.
@@ -241,9 +245,9 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - At P4 the three masks drop every way that the operation in P5 on the
        same set hit, allocated or victimized, before the pseudo-LRU pick, and
        the replay for no candidate is decided after that.
-     - top_victim_admit_race (the request for the UX line one to four cycles
+     - top_victim_admit_race (the request for the UX line one to five cycles
        ahead of the miss), only the second half
-     - not run yet
+     - passed alone on the RTL before the change, which does not show the fix
    * - TR-2
      - AXI W is held and 15 of 16 back-invalidation entries are in use. A
        victim chosen at P4 in cycle c sees one free entry, and so does a victim
@@ -268,8 +272,9 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        back-invalidation entry or a P5 or P6 victim line, and the issue port
        withdraws a lookup whose line matches a P5 victim line in its issue
        cycle, clearing a registered group winner as well.
-     - top_victim_admit_race
-     - not run yet
+     - top_victim_admit_race (ReadShared, ReadUnique and the holder's
+       EvictDirty, each from 5 cycles before to 14 cycles after the miss)
+     - passed alone on the RTL before the change, which does not show the fix
    * - TR-4
      - A busy entry gets an uncorrectable body error and is written SA. Its
        ReadUnique completes, and the tracker issues PIPE_BI_RETIRE while it
@@ -314,6 +319,13 @@ Both are checked by ``make model``, which passed in the run above.
 
 SR-3 is covered for the coarse group by top_evict_coarse_late, in which a
 reader's snoop crosses the EvictDirty of an owner whose sharer record has gone
-coarse, and the late eviction must get RSP_COMP with no data. The tag-lost half
-of the case has no directed test, and the protocol model leaves out coarse
-groups and tag-lost sets.
+coarse, and the late eviction must get RSP_COMP with no data. In
+top_evict_tag_lost_late the owner's entry is lost to a double-bit tag error, a
+WriteUniqueFull broadcasts and empties the eviction buffer, and the eviction
+that follows misses and gets RSP_COMP_DBID. The final memory image and a later
+read must hold the written line. The protocol model leaves out coarse groups
+and tag-lost sets.
+
+The results of the TR rows and of top_evict_tag_lost_late come from runs of
+those tests alone with ``make test`` and ``make test-verilator``, seed 1, on the
+RTL as it stood before the re-timing.

@@ -165,6 +165,15 @@ Reads, evictions and victims
    * - top_victim_wready_hold
      - As top_victim with WREADY held for 3,000 cycles while dirty evictions
        and new reads reuse slots.
+   * - top_victim_admit_race
+     - A set of 15 clean shared lines and one dirty unique line, so the next
+       miss must take the unique line. A ReadShared, a ReadUnique or the
+       holder's EvictDirty of that line follows the miss at one offset per
+       round, from 5 cycles before to 14 after. Each round checks the grant
+       and kept states of the order it took, the number of back-invalidation
+       snoops, that no line sits in two ways, and that unique reads of all 17
+       lines pass the model. Fails if the offsets did not straddle the victim
+       choice.
    * - top_rs_random, top_rs_random_s2, top_rs_random_s3
      - Random ReadShared, ReadUnique, Upgrade, stores and evictions with input,
        output and AXI backpressure and 80 to 200 cycles of memory latency.
@@ -188,6 +197,10 @@ Request types
    * - top_read_once_clean
      - ReadOnce on a miss and over M and O owners, CleanShared, CleanInvalid,
        both on a miss, and ReadOnce or CleanShared chained behind a ReadUnique.
+   * - top_read_once_targets, top_read_once_targets_small
+     - The exact snoop targets of a ReadShared and a ReadUnique after a
+       ReadOnce or CleanShared whose owner kept S, kept E, or was the
+       requester, as the completion pass leaves the entry.
    * - top_write_unique
      - Full and partial WriteUnique on a miss, over a dirty owner and over
        clean sharers, and 12 partial writes over an owner whose snoop answer
@@ -263,6 +276,10 @@ Configuration, errors and credits
      - Double-bit body errors on idle and busy entries (broadcast, data kept)
        and double-bit tag errors (tag-lost set, an EvictDirty that misses, an
        Upgrade from a dirty owner), FATAL and the interrupt.
+   * - top_evict_tag_lost_late
+     - A dirty line loses its tag, then a WriteUniqueFull and the owner's
+       EvictDirty follow 0 to 19 cycles apart. An eviction answered after the
+       broadcast sends clear byte enables, and memory keeps the written line.
    * - top_axi_errors
      - Read and write SLVERR, ERR_LINE0 and ERR_LINE1, the interrupt, log
        overflow, and an atomic over a read error.
@@ -395,8 +412,6 @@ before reset stay in memory. The test then checks that:
 Not covered yet
 ---------------
 
-* SR-3 of the design review (late EvictDirty under a coarse group bit or in a
-  tag-lost set) has no test.
 * The SF pipe bench raises no uncorrectable error, SA entry or tag-lost set,
   sends no atomic and runs no way drain or offline sweep. These are reached
   only at the top level.

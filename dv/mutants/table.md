@@ -24,7 +24,7 @@ gives the reason a surviving row is accepted.
 | M14 | rtl/fb_req_ingress.sv | 308 | `if (head_valid && head_error) begin` | `if (!(head_valid && head_error)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  |
 | M15 | rtl/fb_req_ingress.sv | 396 | `err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;` | `err_q.code <= type(err_q.code)'(0);` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  |
 | M17 | rtl/fb_atomic.sv | 408 | `cmd_state_q[read_index] <= CMD_ALU;` | `cmd_state_q[read_index] <= type(cmd_state_q[read_index])'(0);` | atomic | top_atomic,top_excl,top_all_random |  |
-| M18 | rtl/fb_sf_decide.sv | 453 | `need_comp_pass_o = 1'b1;` | `need_comp_pass_o = type(need_comp_pass_o)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
+| M18 | rtl/fb_sf_decide.sv | 453 | `need_comp_pass_o = 1'b1;` | `need_comp_pass_o = type(need_comp_pass_o)'(0);` | sf_pipe | top_read_once_targets_small,top_read_once_targets,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
 | M19 | rtl/fb_atomic.sv | 366 | `result_be = be_t'(size_mask) << result_offset[LineOffW-2:0];` | `result_be = type(result_be)'(0);` | atomic | top_atomic,top_excl,top_all_random |  |
 | M20 | rtl/fb_sf_decide.sv | 403 | `write_o = 1'b1;` | `write_o = type(write_o)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
 | M21 | rtl/fb_cfg.sv | 546 | `irq_set[IrqCommitRejected] = commit_reject;` | `irq_set[IrqCommitRejected] = type(irq_set[IrqCommitRejected])'(0);` | cfg | top_cfg_retune |  |
