@@ -298,8 +298,12 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        accepted and any other resend refused with err, both using up the grant.
        At completion an unused grant is reclaimed, and every agent still
        waiting gets a grant that reserves no entry, so its resend is refused.
-     - none yet
-     - not run yet
+     - top_offline_retried_evict (the entries free during the offline
+       operation in round 0 and after it in round 1, then the class must take
+       six requests again)
+     - failed alone on the RTL before the change (known issue). Round 0
+       passed. In round 1 no grant reached the agent after the operation
+       completed, and its EvictDirty never ended.
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
@@ -326,6 +330,7 @@ that follows misses and gets RSP_COMP_DBID. The final memory image and a later
 read must hold the written line. The protocol model leaves out coarse groups
 and tag-lost sets.
 
-The results of the TR rows and of top_evict_tag_lost_late come from runs of
+The results of the TR rows, of top_evict_tag_lost_late and of
+top_offline_retried_evict come from runs of
 those tests alone with ``make test`` and ``make test-verilator``, seed 1, on the
 RTL as it stood before the re-timing.

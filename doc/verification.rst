@@ -266,6 +266,11 @@ Configuration, errors and credits
    * - top_cfg_retune
      - Eight commits of migratory mode, threshold and class reservations under
        mixed traffic, then three invalid commits rejected with their causes.
+   * - top_offline_retried_evict
+     - An EvictDirty retried in a class left six entries, then the agent is
+       taken offline. The resend must be accepted while the operation runs and
+       refused with err after it, and the class must take six requests again
+       once the agent is back online.
    * - top_retry_grant
      - Reservations leave six entries to class 0, so requests are retried and
        resent on credit grants. Fails if nothing was retried.

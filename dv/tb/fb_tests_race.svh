@@ -11,6 +11,7 @@ class fb_tests_race extends fb_tests_cases;
       "top_victim_admit_race": victim_admit_race();
       "top_read_once_targets": read_once_targets();
       "top_evict_tag_lost_late": evict_tag_lost_late();
+      "top_offline_retried_evict": offline_retried_evict();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -324,6 +325,96 @@ class fb_tests_race extends fb_tests_cases;
     $display("INFO: %0d of 20 rounds sent the eviction data after the broadcast, %0d lost the line to it first",
              late_rounds, lost_rounds);
     expect_true(late_rounds != 0, "no EvictDirty missed in the tag-lost set after the write's broadcast");
+    env.flush_and_check();
+  endtask
+
+  // RETRIED EVICTION OF AN AGENT GOING OFFLINE
+  // Class 0 is left six entries and the agent's EvictDirty is retried before the agent is taken offline. In round 0
+  // the entries are held by ReadShared requests whose owner answers 300 cycles late, so they free while the offline
+  // operation runs and the resend must be accepted. In round 1 they are held by ReadOnce misses on an 8,000-cycle
+  // memory read. Those hold no SF way, so the sweep can finish first and the resend must then be refused with err.
+  task automatic offline_retried_evict();
+    int target = 0;
+    int owner = 30;
+    int fillers = 6;
+    logic [ApbDataW-1:0] reserve;
+    longint unsigned cycles;
+    start();
+
+    reserve = {8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3), 8'((TrkEntries - fillers) / 3), 8'(0)};
+    reg_write(RegCfgReserve, reserve);
+    commit_and_wait(200, "class reservations");
+    foreach (env.agents[agent]) env.agents[agent].random_qos = 1'b0;
+
+    for (int round = 0; round < 2; round++) begin
+      line_t line = make_line(3600 + round, 150 + round);
+      int unsigned retries_before;
+      int unsigned errors_before;
+      longint unsigned limit;
+      string what = $sformatf("round %0d", round);
+
+      // Six class 0 entries held
+      make_dirty(target, line);
+      env.idle_exempt = 10000;
+      if (round == 0) begin
+        for (int idx = 0; idx < fillers; idx++) make_dirty(owner, make_line(3610 + idx, 160 + idx));
+        env.agents[owner].snoop_delay = 300;
+        for (int idx = 0; idx < fillers; idx++) begin
+          if (!env.agents[10 + idx].read_shared(make_line(3610 + idx, 160 + idx))) tb_fail("filler not issued");
+        end
+      end else begin
+        knobs.mem_lat_min = 8000;
+        knobs.mem_lat_max = 8000;
+        for (int idx = 0; idx < fillers; idx++) begin
+          if (!env.agents[10 + idx].read_once(make_line(3620 + idx, 160 + idx))) tb_fail("filler not issued");
+        end
+      end
+      env.cycles(40);
+      knobs.mem_lat_min = 100;
+      knobs.mem_lat_max = 100;
+
+      // Retried eviction, then the offline commit
+      retries_before = env.agents[target].retries;
+      if (!env.agents[target].evict(line)) tb_fail("eviction not issued");
+      limit = now + 200;
+      while (env.agents[target].retries == retries_before && now < limit) env.cycles(1);
+      expect_true(env.agents[target].retries != retries_before, {what, ": the eviction was not retried"});
+      errors_before = env.agents[target].errors;
+      go_offline(target);
+      wait_commit(30000, "agent offline", cycles);
+      $display("INFO: %s, offline operation done in %0d cycles, eviction %s", what, cycles,
+               env.agents[target].busy() ? "still waiting for a grant" : "done");
+
+      // The retried request ends either way
+      limit = now + 12000;
+      while (env.agents[target].busy() && now < limit) env.cycles(10);
+      expect_true(!env.agents[target].busy(), {what, ": the retried EvictDirty of the offline agent never ended"});
+      if (round == 0) expect_true(env.agents[target].errors == errors_before, {what, ": the eviction was refused"});
+      else expect_true(env.agents[target].errors == errors_before + 1, {what, ": the late resend was not refused"});
+      for (int idx = 0; idx < fillers; idx++) env.wait_agent(10 + idx);
+      env.agents[owner].snoop_delay = 0;
+      env.idle_exempt = 0;
+      env.wait_quiet(50);
+
+      // Back online, and the class has all six entries again
+      reg_write(RegCfgOnline0, '1);
+      commit_and_wait(100, "agent online");
+      fbm_set_online(target, 1);
+      knobs.mem_lat_min = 400;
+      knobs.mem_lat_max = 400;
+      retries_before = 0;
+      for (int idx = 0; idx < fillers; idx++) begin
+        retries_before += env.agents[20 + idx].retries;
+        if (!env.agents[20 + idx].read_shared(make_line(3630 + round * 8 + idx, 170 + idx))) tb_fail("reader not issued");
+      end
+      for (int idx = 0; idx < fillers; idx++) env.wait_agent(20 + idx);
+      for (int idx = 0; idx < fillers; idx++) retries_before -= env.agents[20 + idx].retries;
+      expect_true(retries_before == 0, {what, ": class 0 could not take six requests after the offline operation"});
+      knobs.mem_lat_min = 100;
+      knobs.mem_lat_max = 100;
+      request(target, REQ_READ_SHARED, make_line(3640 + round, 180));
+      expect_grant(target, make_line(3640 + round, 180), ST_E, 1'b0);
+    end
     env.flush_and_check();
   endtask
 endclass
