@@ -245,7 +245,7 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - At P4 the three masks drop every way that the operation in P5 on the
        same set hit, allocated or victimized, before the pseudo-LRU pick, and
        the replay for no candidate is decided after that.
-     - top_victim_admit_race (the request for the UX line one to five cycles
+     - top_victim_admit_race (the request for the UX line one to three cycles
        ahead of the miss), only the second half
      - passed alone on the RTL before the change, which does not show the fix
    * - TR-2
@@ -272,8 +272,8 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        back-invalidation entry or a P5 or P6 victim line, and the issue port
        withdraws a lookup whose line matches a P5 victim line in its issue
        cycle, clearing a registered group winner as well.
-     - top_victim_admit_race (ReadShared, ReadUnique and the holder's
-       EvictDirty, each from 5 cycles before to 14 cycles after the miss)
+     - top_victim_admit_race (ReadShared and ReadUnique from 3 cycles before
+       to 12 cycles after the miss, and the holder's EvictDirty to 10 after)
      - passed alone on the RTL before the change, which does not show the fix
    * - TR-4
      - A busy entry gets an uncorrectable body error and is written SA. Its

@@ -169,7 +169,8 @@ Reads, evictions and victims
      - A set of 15 clean shared lines and one dirty unique line, so the next
        miss must take the unique line. A ReadShared, a ReadUnique or the
        holder's EvictDirty of that line follows the miss at one offset per
-       round, from 5 cycles before to 14 after. Each round checks the grant
+       round, from 3 cycles before to 12 after (10 for the eviction), across
+       the victim choice about six cycles after the miss. Each round checks the grant
        and kept states of the order it took, the number of back-invalidation
        snoops, that no line sits in two ways, and that unique reads of all 17
        lines pass the model. Fails if the offsets did not straddle the victim

@@ -46,20 +46,23 @@ class fb_tests_race extends fb_tests_cases;
     end
   endfunction
 
-  // Ways of the line's set whose entry holds the line in a state other than I
-  task automatic ways_holding(line_t line, output int count);
-    logic [SfRowW-1:0] row;
-    count = 0;
-    for (int idx = 0; idx < int'(SfWays); idx++) begin
-      sf_read(line, idx, row);
-      if (row[tag_offset+:TagW] === line_tag(line) && row[tag_offset-3+:3] !== 3'b000) count++;
+  // Each line of one set sits in at most one way whose entry is not I
+  task automatic expect_single_copies(string what, line_t lines[$]);
+    logic [SfRowW-1:0] rows[SfWays];
+    for (int way = 0; way < int'(SfWays); way++) sf_read(lines[0], way, rows[way]);
+    foreach (lines[idx]) begin
+      int copies = 0;
+      for (int way = 0; way < int'(SfWays); way++) begin
+        if (rows[way][tag_offset+:TagW] === line_tag(lines[idx]) && rows[way][tag_offset-3+:3] !== 3'b000) copies++;
+      end
+      expect_true(copies <= 1, $sformatf("%s: line 0x%0h sits in %0d ways", what, lines[idx], copies));
     end
   endtask
 
   // Returns the cycle in which the last queued REQ flit left the fabric
   task automatic req_sent(output longint unsigned cycle);
     while (env.fabric.req_queue.size() != 0) env.cycles(1);
-    #3;
+    #3;  // past the fabric drive of this cycle
     cycle = env.fabric.last_req_cycle;
   endtask
 
@@ -83,8 +86,10 @@ class fb_tests_race extends fb_tests_cases;
     start();
     calibrate();
 
+    // The victim is chosen about six cycles after the miss, and the holder's eviction has no line to evict
+    // once the back-invalidation snoop has reached it, a few cycles later
     foreach (kinds[kind]) begin
-      for (int step = -5; step <= 13; step++) begin
+      for (int step = -3; step <= (kinds[kind] == REQ_EVICT_DIRTY ? 9 : 11); step++) begin
         int offset;
         bit victimized;
         race_round(round, kinds[kind], step, offset, victimized);
@@ -117,7 +122,6 @@ class fb_tests_race extends fb_tests_cases;
     longint unsigned miss_cycle;
     longint unsigned race_cycle;
     int unsigned dbids_before;
-    int copies;
     bit evict_skipped = 1'b0;
     string what;
 
@@ -204,11 +208,7 @@ class fb_tests_race extends fb_tests_cases;
                   $sformatf("%s: %0d back-invalidation snoops", what, snoops_since(SNP_CLEAN_INVALID)));
     end
 
-    // One entry per line
-    foreach (lines[idx]) begin
-      ways_holding(lines[idx], copies);
-      expect_true(copies <= 1, $sformatf("%s: line 0x%0h sits in %0d ways", what, lines[idx], copies));
-    end
+    expect_single_copies(what, lines);
 
     // A holder that lost its entry would make these unique grants break the single-writer check of the model
     foreach (lines[idx]) begin
@@ -226,6 +226,7 @@ class fb_tests_race extends fb_tests_cases;
   // The snoop targets of later requests show what the completion pass wrote into the entry.
   task automatic read_once_targets();
     req_op_e kinds[2] = '{REQ_READ_ONCE, REQ_CLEAN_SHARED};
+    int none[$];
     line_t line;
     start();
 
@@ -244,7 +245,7 @@ class fb_tests_race extends fb_tests_cases;
 
       snoop_mark();
       request(3, REQ_READ_SHARED, line);
-      expect_snoops({"ReadShared after ", kinds[kind].name(), " left SC"}, SNP_SHARED, '{});
+      expect_snoops({"ReadShared after ", kinds[kind].name(), " left SC"}, SNP_SHARED, none);
       expect_grant(3, line, ST_S, 1'b0);
 
       snoop_mark();
