@@ -257,8 +257,11 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - data corruption, or a hang of requests waiting on the P5 victim
      - The free check at P4 counts the requests in P5 of both pipes and of the
        sweep as taken, or the entry is reserved at P4 and filled from P5.
-     - none yet
-     - not run yet
+     - top_backinv_table_full (24 misses on two full sets of dirty lines with
+       W held, the sets in both pipes and then in one)
+     - passed alone on the RTL before the change, which does not show the
+       fix. 16 back-invalidations were taken and 8 misses waited in each
+       round.
    * - TR-3
      - The tracker is idle. A ReadShared of line L is admitted in the cycle in
        which P4 picks L as a victim. It matches nothing, so its lookup is taken
@@ -330,7 +333,6 @@ that follows misses and gets RSP_COMP_DBID. The final memory image and a later
 read must hold the written line. The protocol model leaves out coarse groups
 and tag-lost sets.
 
-The results of the TR rows, of top_evict_tag_lost_late and of
-top_offline_retried_evict come from runs of
+The results of the TR rows and of top_evict_tag_lost_late come from runs of
 those tests alone with ``make test`` and ``make test-verilator``, seed 1, on the
 RTL as it stood before the re-timing.

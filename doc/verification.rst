@@ -175,6 +175,11 @@ Reads, evictions and victims
        snoops, that no line sits in two ways, and that unique reads of all 17
        lines pass the model. Fails if the offsets did not straddle the victim
        choice.
+   * - top_backinv_table_full
+     - With WREADY held, 24 misses on two full sets of dirty lines need more
+       victims than the 16 back-invalidation entries. Fails unless the table
+       filled and some misses waited. Every miss must then get E, each with
+       one back-invalidation, and unique reads of every line pass the model.
    * - top_rs_random, top_rs_random_s2, top_rs_random_s3
      - Random ReadShared, ReadUnique, Upgrade, stores and evictions with input,
        output and AXI backpressure and 80 to 200 cycles of memory latency.

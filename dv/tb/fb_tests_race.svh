@@ -12,6 +12,7 @@ class fb_tests_race extends fb_tests_cases;
       "top_read_once_targets": read_once_targets();
       "top_evict_tag_lost_late": evict_tag_lost_late();
       "top_offline_retried_evict": offline_retried_evict();
+      "top_backinv_table_full": backinv_table_full();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -415,6 +416,69 @@ class fb_tests_race extends fb_tests_cases;
       knobs.mem_lat_max = 100;
       request(target, REQ_READ_SHARED, make_line(3640 + round, 180));
       expect_grant(target, make_line(3640 + round, 180), ST_E, 1'b0);
+    end
+    env.flush_and_check();
+  endtask
+
+  // FULL BACK-INVALIDATION TABLE
+  // AXI W is held, so a dirty victim keeps its back-invalidation entry. Misses on two full sets of dirty lines
+  // need more victims than the table has entries, and the last entries are taken by victims chosen in
+  // consecutive cycles, of both pipes in round 0 and of one pipe in round 1.
+  task automatic backinv_table_full();
+    int unsigned misses = 24;
+    int auditor = 60;
+    start();
+
+    for (int round = 0; round < 2; round++) begin
+      int unsigned sets[2];
+      line_t lines[$];
+      int unsigned backinv_before;
+      int unsigned waiting = 0;
+      string what = $sformatf("round %0d", round);
+      sets[0] = 700 + 8 * round;
+      sets[1] = round == 0 ? sets[0] + 1 : sets[0] + 2;
+
+      // Two full sets of dirty lines, one owner per line
+      for (int idx = 0; idx < 2 * int'(SfWays); idx++) begin
+        lines.push_back(make_line(3700 + round * 64 + idx, sets[idx / int'(SfWays)]));
+        if (!env.agents[idx].read_unique(lines[idx])) tb_fail({what, ": owner could not read"});
+      end
+      for (int idx = 0; idx < 2 * int'(SfWays); idx++) env.wait_agent(idx);
+      env.wait_quiet(20);
+
+      // Misses alternate between the two sets while W is held
+      env.mem.hold_wready = 1'b1;
+      env.idle_exempt = 4000;
+      backinv_before = env.fabric.snoops[SNP_CLEAN_INVALID];
+      for (int idx = 0; idx < int'(misses); idx++) begin
+        line_t line = make_line(3900 + round * 64 + idx, sets[idx % 2]);
+        lines.push_back(line);
+        if (!env.agents[32 + idx].read_shared(line)) tb_fail({what, ": reader could not issue"});
+      end
+      env.cycles(2000);
+      for (int idx = 0; idx < int'(misses); idx++) if (env.agents[32 + idx].busy()) waiting++;
+      $display("INFO: %s, %0d back-invalidation snoops and %0d misses waiting with W held", what,
+               env.fabric.snoops[SNP_CLEAN_INVALID] - backinv_before, waiting);
+      expect_true(env.fabric.snoops[SNP_CLEAN_INVALID] - backinv_before >= BiEntries,
+                  {what, ": the back-invalidation table never filled"});
+      expect_true(waiting != 0, {what, ": no miss waited for a back-invalidation entry"});
+      env.mem.hold_wready = 1'b0;
+      env.idle_exempt = 0;
+
+      for (int idx = 0; idx < int'(misses); idx++) begin
+        env.wait_agent(32 + idx);
+        expect_grant(32 + idx, lines[2 * SfWays + idx], ST_E, 1'b0);
+      end
+      env.wait_quiet(20);
+      expect_true(env.fabric.snoops[SNP_CLEAN_INVALID] - backinv_before == misses,
+                  $sformatf("%s: %0d back-invalidation snoops for %0d misses", what,
+                            env.fabric.snoops[SNP_CLEAN_INVALID] - backinv_before, misses));
+
+      // A holder that lost its entry would make these unique grants break the single-writer check of the model
+      foreach (lines[idx]) if (!env.agents[auditor].read_unique(lines[idx])) tb_fail({what, ": auditor could not read"});
+      env.wait_agent(auditor);
+      env.agents[auditor].flush_some();
+      env.wait_quiet(20);
     end
     env.flush_and_check();
   endtask
