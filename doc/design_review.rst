@@ -288,8 +288,11 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - The victim query only marks entries that have not done their first
        pass, counting a first pass whose result arrives in the query cycle as
        not done.
-     - none yet
-     - not run yet
+     - top_ecc_busy_retire (ReadShared, ReadUnique, ReadOnce, CleanShared and
+       ReadExcl holding an entry that turns SA, with a read of the line
+       chained behind)
+     - passed alone on the RTL before the change, which does not show the
+       fix
    * - TR-5
      - An EvictDirty is retried, and its agent is then taken offline. No grant
        is sent to the agent from the commit on, so the eviction is never resent

@@ -287,6 +287,11 @@ Configuration, errors and credits
      - Double-bit body errors on idle and busy entries (broadcast, data kept)
        and double-bit tag errors (tag-lost set, an EvictDirty that misses, an
        Upgrade from a dirty owner), FATAL and the interrupt.
+   * - top_ecc_busy_retire
+     - Five request types each hold an entry while its owner answers late, and
+       a read of another line of the set finds two flipped body bits in it.
+       The requester is served once, the broadcast invalidates the line, and
+       the chained reader gets E from the home.
    * - top_evict_tag_lost_late
      - A dirty line loses its tag, then a WriteUniqueFull and the owner's
        EvictDirty follow 0 to 19 cycles apart. An eviction answered after the

@@ -13,6 +13,7 @@ class fb_tests_race extends fb_tests_cases;
       "top_evict_tag_lost_late": evict_tag_lost_late();
       "top_offline_retried_evict": offline_retried_evict();
       "top_backinv_table_full": backinv_table_full();
+      "top_ecc_busy_retire": ecc_busy_retire();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -478,6 +479,64 @@ class fb_tests_race extends fb_tests_cases;
       foreach (lines[idx]) if (!env.agents[auditor].read_unique(lines[idx])) tb_fail({what, ": auditor could not read"});
       env.wait_agent(auditor);
       env.agents[auditor].flush_some();
+      env.wait_quiet(20);
+    end
+    env.flush_and_check();
+  endtask
+
+  // UNCORRECTABLE BODY ERROR ON A BUSY ENTRY
+  // The owner answers late, so the entry is busy when a lookup of another line of the set finds two flipped body
+  // bits. Only requests that leave the entry valid are used, because an entry written I has no body to lose. The transaction must finish once with what its first pass decided, and the broadcast that follows must
+  // leave the line to the next request as a miss.
+  task automatic ecc_busy_retire();
+    req_op_e kinds[5] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_CLEAN_SHARED, REQ_READ_EXCL};
+    int owner = 2;
+    int requester = 3;
+    int next = 4;
+    int neighbour = 5;
+    start();
+    calibrate();
+
+    foreach (kinds[kind]) begin
+      line_t line = make_line(4000 + kind, 620 + 2 * kind);
+      line_t other = make_line(4010 + kind, 620 + 2 * kind);
+      string what = $sformatf("%s on a busy entry", kinds[kind].name());
+      int way;
+      int unsigned grants_before;
+      bit sent;
+
+      make_dirty(owner, line);
+      clear_errors();
+      grants_before = env.agents[requester].grants;
+      env.agents[owner].snoop_delay = 400;
+      case (kinds[kind])
+        REQ_READ_SHARED: sent = env.agents[requester].read_shared(line);
+        REQ_READ_UNIQUE: sent = env.agents[requester].read_unique(line);
+        REQ_READ_ONCE: sent = env.agents[requester].read_once(line);
+        REQ_CLEAN_SHARED: sent = env.agents[requester].clean_shared(line);
+        default: sent = env.agents[requester].read_excl(line);
+      endcase
+      if (!sent) tb_fail({what, ": request not issued"});
+      env.cycles(100);
+      find_way(line, way);
+      sf_flip(line, way, body_bits[0], body_bits[1]);
+      if (!env.agents[neighbour].read_shared(other)) tb_fail({what, ": neighbour not issued"});
+      if (!env.agents[next].read_shared(line)) tb_fail({what, ": next reader not issued"});
+      env.wait_agent(requester);
+      env.wait_agent(neighbour);
+      env.wait_agent(next);
+      env.agents[owner].snoop_delay = 0;
+      env.wait_quiet(50);
+
+      expect_error(ErrEccBodyUncorr, what);
+      if (kinds[kind] inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_EXCL}) begin
+        expect_true(env.agents[requester].grants == grants_before + 1, {what, ": the requester was not granted once"});
+      end
+      expect_grant(next, line, ST_E, 1'b0);
+      expect_state(owner, line, ST_I);
+      expect_state(requester, line, ST_I);
+      request(next, REQ_EVICT_CLEAN, line);
+      env.agents[neighbour].flush_some();
       env.wait_quiet(20);
     end
     env.flush_and_check();
