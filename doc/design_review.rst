@@ -245,9 +245,11 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - At P4 the three masks drop every way that the operation in P5 on the
        same set hit, allocated or victimized, before the pseudo-LRU pick, and
        the replay for no candidate is decided after that.
-     - top_victim_admit_race (the request for the UX line one to three cycles
-       ahead of the miss), only the second half
-     - passed alone on the RTL before the change, which does not show the fix
+     - top_victim_back_to_back (the first half, second miss 1 to 6 cycles
+       behind), top_victim_admit_race (the second half, the request for the
+       UX line one to three cycles ahead of the miss)
+     - both passed alone on the RTL before the change, which does not show
+       the fix
    * - TR-2
      - AXI W is held and 15 of 16 back-invalidation entries are in use. A
        victim chosen at P4 in cycle c sees one free entry, and so does a victim

@@ -175,6 +175,10 @@ Reads, evictions and victims
        snoops, that no line sits in two ways, and that unique reads of all 17
        lines pass the model. Fails if the offsets did not straddle the victim
        choice.
+   * - top_victim_back_to_back
+     - Two misses on a set with one free way, 1 to 6 cycles apart. The second
+       must take exactly one victim, no line may sit in two ways, and unique
+       reads of all 17 lines pass the model.
    * - top_backinv_table_full
      - With WREADY held, 24 misses on two full sets of dirty lines need more
        victims than the 16 back-invalidation entries. Fails unless the table

@@ -67,7 +67,8 @@ class fb_tests;
       "top_latency": latency();
       "top_stream": stream();
       "top_victim_admit_race", "top_read_once_targets", "top_evict_tag_lost_late", "top_offline_retried_evict",
-          "top_backinv_table_full", "top_ecc_busy_retire":
+          "top_backinv_table_full", "top_ecc_busy_retire",
+          "top_victim_back_to_back":
         race_test(name);
       default: begin
         if (name.substr(0, 12) == "top_rs_random") random_traffic();

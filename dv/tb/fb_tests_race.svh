@@ -14,6 +14,7 @@ class fb_tests_race extends fb_tests_cases;
       "top_offline_retried_evict": offline_retried_evict();
       "top_backinv_table_full": backinv_table_full();
       "top_ecc_busy_retire": ecc_busy_retire();
+      "top_victim_back_to_back": victim_back_to_back();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -538,6 +539,57 @@ class fb_tests_race extends fb_tests_cases;
       request(next, REQ_EVICT_CLEAN, line);
       env.agents[neighbour].flush_some();
       env.wait_quiet(20);
+    end
+    env.flush_and_check();
+  endtask
+
+  // TWO MISSES ON A SET WITH ONE FREE WAY
+  // The first miss takes the free way, so the second, 1 to 6 cycles behind, must take a victim.
+  task automatic victim_back_to_back();
+    int auditor = 23;
+    start();
+    calibrate();
+
+    for (int step = 0; step < 6; step++) begin
+      int unsigned set = 800 + 2 * step;
+      line_t lines[$];
+      line_t first = make_line(4200 + step, set);
+      line_t second = make_line(4210 + step, set);
+      longint unsigned first_cycle;
+      longint unsigned second_cycle;
+      string what;
+
+      for (int idx = 0; idx < int'(SfWays) - 1; idx++) begin
+        lines.push_back(make_line(4300 + step * SfWays + idx, set));
+        if (!env.agents[idx].read_excl(lines[idx])) tb_fail("sharer could not read");
+      end
+      for (int idx = 0; idx < int'(SfWays) - 1; idx++) env.wait_agent(idx);
+      env.wait_quiet(20);
+      lines.push_back(first);
+      lines.push_back(second);
+
+      snoop_mark();
+      void'(env.agents[21].read_shared(first));
+      req_sent(first_cycle);
+      env.cycles(step);
+      #3;
+      void'(env.agents[22].read_shared(second));
+      req_sent(second_cycle);
+      what = $sformatf("second miss %0d cycles behind", second_cycle - first_cycle);
+      env.wait_agent(21);
+      env.wait_agent(22);
+      env.wait_quiet(20);
+
+      expect_grant(21, first, ST_E, 1'b0);
+      expect_grant(22, second, ST_E, 1'b0);
+      expect_true(snoops_since(SNP_CLEAN_INVALID) == 1,
+                  $sformatf("%s: %0d back-invalidation snoops", what, snoops_since(SNP_CLEAN_INVALID)));
+      expect_single_copies(what, lines);
+      foreach (lines[idx]) if (!env.agents[auditor].read_unique(lines[idx])) tb_fail({what, ": auditor could not read"});
+      env.wait_agent(auditor);
+      env.agents[auditor].flush_some();
+      env.wait_quiet(20);
+      $display("INFO: %s passed", what);
     end
     env.flush_and_check();
   endtask
