@@ -68,6 +68,10 @@ class fb_tests;
           "top_offline_tag_lost": run_closure(name);
       "top_latency": latency();
       "top_stream": stream();
+      "top_victim_admit_race", "top_read_once_targets", "top_evict_tag_lost_late", "top_offline_retried_evict",
+          "top_backinv_table_full", "top_ecc_busy_retire",
+          "top_victim_back_to_back":
+        race_test(name);
       default: begin
         if (name.substr(0, 12) == "top_rs_random") random_traffic();
         else tb_fail($sformatf("no test named %s", name));
@@ -78,6 +82,10 @@ class fb_tests;
   task automatic run_closure(string name);
     fb_tests_closure closure = new(env);
     closure.run_closure(name);
+  endtask
+
+  virtual task automatic race_test(string name);
+    tb_fail($sformatf("no test named %s", name));
   endtask
 
   // READ SHARED
