@@ -787,6 +787,14 @@ int fbm_evict(int agent, long long line_addr, int dirty) {
   return 0;
 }
 
+/* QUERIES */
+int fbm_holders(long long line_addr) {
+  line_rec_t *line = find_line(line_addr);
+  int agent, count = 0;
+  for (agent = 0; agent < num_agents; agent++) count += line->state[agent] != ST_I;
+  return count;
+}
+
 /* RESULTS */
 int fbm_final(void) {
   line_rec_t *rec;

@@ -32,6 +32,9 @@ int fbm_state(int agent, long long line, int state);
 int fbm_store(int agent, long long line, int word, long long value);
 int fbm_evict(int agent, long long line, int dirty);
 
+/* QUERIES */
+int fbm_holders(long long line);
+
 /* RESULTS */
 int fbm_final(void);
 int fbm_errors(void);

@@ -26,6 +26,7 @@ package fb_tb_pkg;
   import "DPI-C" function int fbm_state(input int agent, input longint line, input int state);
   import "DPI-C" function int fbm_store(input int agent, input longint line, input int word, input longint value);
   import "DPI-C" function int fbm_evict(input int agent, input longint line, input int dirty);
+  import "DPI-C" function int fbm_holders(input longint line);
   import "DPI-C" function int fbm_final();
   import "DPI-C" function int fbm_errors();
   import "DPI-C" function string fbm_first_error();
