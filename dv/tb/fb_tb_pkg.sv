@@ -170,5 +170,6 @@ package fb_tb_pkg;
   `include "fb_tests_req.svh"
   `include "fb_tests_cfg.svh"
   `include "fb_tests_cases.svh"
+  `include "fb_tests_drain.svh"
 
 endpackage

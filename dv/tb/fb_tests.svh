@@ -1,3 +1,5 @@
+typedef class fb_tests_drain;
+
 class fb_tests;
   fb_env env;
   fb_knobs knobs;
@@ -66,6 +68,10 @@ class fb_tests;
       "top_reset_midtraffic": reset_midtraffic();
       "top_latency": latency();
       "top_stream": stream();
+      "top_way_drain_load": begin
+        fb_tests_drain drain = new(env);
+        drain.way_drain_load();
+      end
       default: begin
         if (name.substr(0, 12) == "top_rs_random") random_traffic();
         else tb_fail($sformatf("no test named %s", name));
