@@ -166,6 +166,7 @@ package fb_tb_pkg;
   `include "fb_axi_mem.svh"
   `include "fb_apb.svh"
   `include "fb_env.svh"
+  `include "fb_cover_watch.svh"
   `include "fb_tests.svh"
   `include "fb_tests_req.svh"
   `include "fb_tests_cfg.svh"

@@ -82,6 +82,7 @@ module tb_top;
   );
 
   fb_tb_checks checks (.bus(bus));
+  fb_cover cover_points (.bus(bus));
 
   // SF MACRO BACKDOOR
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_sf_pipe
@@ -126,6 +127,7 @@ module tb_top;
              knobs.agents);
 
     env = new(bus, knobs);
+    cover_watch = new(env);
     tests = new(env);
     fork
       env.run();

@@ -1,0 +1,327 @@
+// COVER POINTS
+typedef enum int {
+  CovSnoopDirtyEviction,
+  CovSnoopCleanEviction,
+  CovMigratoryRacesWriteback,
+  CovVictimUnderTransaction,
+  CovDrainUpgradeLine,
+  CovOfflineMonitorArmed,
+  CovUncorrectableBusyEntry,
+  CovVictimBackinv,
+  CovBroadcast,
+  CovMulticastOverFour,
+  CovDrainBroadcast,
+  CovDrainDirtyData,
+  CovSharedForward,
+  CovUniqueForward,
+  CovMigratoryGrant,
+  CovUpgradeWithData,
+  CovRetry,
+  CovCreditGrant,
+  CovRequestRefused,
+  CovExclFail,
+  CovAxiReadError,
+  CovAxiWriteError,
+  CovWayDrained,
+  CovEnableWaitsPower,
+  CovResetInTraffic,
+  CovCount
+} cover_point_e;
+
+int unsigned cover_hits[CovCount];
+
+// Reads the pins after each cycle's outputs reach the agents, and counts the scenarios of the test plan
+class fb_cover_watch;
+  localparam logic [ApbAddrW-1:0] AddrWayEnable = 12'h010;
+  localparam logic [ApbAddrW-1:0] AddrOnline0 = 12'h014;
+  localparam logic [ApbAddrW-1:0] AddrOnline1 = 12'h018;
+  localparam logic [ApbAddrW-1:0] AddrCommit = 12'h030;
+  localparam logic [ApbAddrW-1:0] AddrStatus = 12'h034;
+  localparam longint unsigned RoundGap = 500;  // cycles after which a slot's snoops start a new round
+
+  fb_env env;
+  virtual fb_tb_if vif;
+
+  // REQUESTS SEEN ON REQ
+  req_op_e op_of[int];
+  bit monitor_armed[NumAgents];
+
+  // CONFIGURATION SEEN ON APB
+  logic [63:0] shadow_online = '1;
+  logic [63:0] active_online = '1;
+  way_mask_t shadow_ways = '1;
+  way_mask_t active_ways = '1;
+  bit sweep_busy = 1'b0;
+  bit drain_busy = 1'b0;
+  bit upgrade_lines[line_t];
+  way_mask_t drained_before = '0;
+
+  // SNOOP ROUNDS PER SLOT
+  bit round_open[NumSlots];
+  line_t round_line[NumSlots];
+  bit [NumAgents-1:0] round_targets[NumSlots];
+  longint unsigned round_last[NumSlots];
+  bit round_under_transaction[NumSlots];
+  bit round_in_drain[NumSlots];
+  bit round_after_error[NumSlots];
+
+  longint unsigned error_lines[line_t];  // lines in flight when their set was written by the backdoor
+  line_t snoop_line[int];  // snoops not yet answered, by slot and agent
+  int unsigned snoops_open[line_t];
+  int unsigned buffer_snoops[NumAgents];
+  bit was_busy = 1'b0;
+
+  function new(fb_env env);
+    this.env = env;
+    this.vif = env.vif;
+  endfunction
+
+  function void hit(cover_point_e point);
+    cover_hits[point]++;
+  endfunction
+
+  function int key(int agent, int txn);
+    return agent * 256 + txn;
+  endfunction
+
+  function void clear();
+    op_of.delete();
+    upgrade_lines.delete();
+    error_lines.delete();
+    snoop_line.delete();
+    snoops_open.delete();
+    foreach (monitor_armed[idx]) monitor_armed[idx] = 1'b0;
+    foreach (round_open[idx]) round_open[idx] = 1'b0;
+    foreach (buffer_snoops[idx]) buffer_snoops[idx] = 0;
+    shadow_online = '1;
+    active_online = '1;
+    shadow_ways = '1;
+    active_ways = '1;
+    sweep_busy = 1'b0;
+    drain_busy = 1'b0;
+    drained_before = '0;
+  endfunction
+
+  function bit line_under_transaction(line_t line);
+    for (int agent = 0; agent < int'(env.knobs.agents); agent++) begin
+      if (env.agents[agent].line_txn.exists(line) &&
+          !(env.agents[agent].pending[env.agents[agent].line_txn[line]].op inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY})) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An agent's grant can come before the owner's snoop answer, so a transaction is in flight until both are in
+  function bit line_in_flight(line_t line);
+    return line_under_transaction(line) || (snoops_open.exists(line) && snoops_open[line] != 0);
+  endfunction
+
+  function void snoop_answered(slot_t slot, agent_t agent);
+    int index = key(agent, int'(slot));
+    if (!snoop_line.exists(index)) return;
+    if (snoops_open.exists(snoop_line[index]) && snoops_open[snoop_line[index]] != 0) snoops_open[snoop_line[index]]--;
+    snoop_line.delete(index);
+  endfunction
+
+  function int unsigned snoopable();
+    int unsigned count = 0;
+    for (int agent = 0; agent < int'(env.knobs.agents); agent++) count += active_online[agent];
+    return count;
+  endfunction
+
+  // BACKDOOR WRITES
+  function void backdoor_write(set_t set);
+    for (int agent = 0; agent < int'(env.knobs.agents); agent++) begin
+      foreach (env.agents[agent].line_txn[line]) begin
+        if (line_set(line) == set && line_under_transaction(line)) error_lines[line] = now;
+      end
+    end
+    foreach (snoops_open[line]) begin
+      if (line_set(line) == set && snoops_open[line] != 0) error_lines[line] = now;
+    end
+  endfunction
+
+  // EACH CYCLE
+  function void step();
+    if (!vif.rst_n) begin
+      if (was_busy) hit(CovResetInTraffic);
+      was_busy = 1'b0;
+      clear();
+      return;
+    end
+    was_busy = env.agents_busy();
+    watch_apb();
+    watch_req();
+    watch_snp();
+    watch_rsp();
+    watch_dat();
+    watch_axi();
+    watch_ways();
+    for (int slot = 0; slot < int'(NumSlots); slot++) begin
+      if (round_open[slot] && now - round_last[slot] > RoundGap) close_round(slot);
+    end
+  endfunction
+
+  // CONFIGURATION
+  function void watch_apb();
+    if (!(vif.psel && vif.penable && vif.pready)) return;
+    if (!vif.pwrite) begin
+      if (vif.paddr == AddrStatus && !vif.prdata[1]) begin
+        sweep_busy = 1'b0;
+        drain_busy = 1'b0;
+        upgrade_lines.delete();
+      end
+      return;
+    end
+    case (vif.paddr)
+      AddrWayEnable: shadow_ways = way_mask_t'(vif.pwdata);
+      AddrOnline0: shadow_online[31:0] = vif.pwdata;
+      AddrOnline1: shadow_online[63:32] = vif.pwdata;
+      AddrCommit: if (vif.pwdata[0] && !sweep_busy && shadow_ways != '0) commit();
+      default: ;
+    endcase
+  endfunction
+
+  function void commit();
+    way_mask_t disabled = active_ways & ~shadow_ways;
+    way_mask_t enabled = shadow_ways & ~active_ways;
+    logic [63:0] leaving = active_online & ~shadow_online;
+    if (disabled != '0) begin
+      drain_busy = 1'b1;
+      for (int agent = 0; agent < int'(env.knobs.agents); agent++) begin
+        foreach (env.agents[agent].pending[txn]) begin
+          if (env.agents[agent].pending[txn].op == REQ_UPGRADE) upgrade_lines[env.agents[agent].pending[txn].line] = 1'b1;
+        end
+      end
+    end
+    if ((enabled & ~vif.way_power_good) != '0) hit(CovEnableWaitsPower);
+    for (int agent = 0; agent < int'(env.knobs.agents); agent++) begin
+      if (leaving[agent] && monitor_armed[agent]) hit(CovOfflineMonitorArmed);
+    end
+    sweep_busy = 1'b1;
+    active_ways = shadow_ways;
+    active_online = shadow_online;
+  endfunction
+
+  // REQUESTS
+  function void watch_req();
+    fb_req_flit_t req = vif.req_flit;
+    if (!vif.req_valid) return;
+    op_of[key(req.src, req.txn_id)] = req.opcode;
+    if (req.opcode == REQ_STORE_EXCL) monitor_armed[req.src] = 1'b0;
+  endfunction
+
+  // SNOOPS
+  function void watch_snp();
+    fb_snp_flit_t snp = vif.snp_flit;
+    fb_agent agent;
+    bit dirty;
+    if (!vif.snp_valid) return;
+    agent = env.agents[snp.tgt];
+
+    // Answered from the eviction buffer this cycle
+    if (agent.buffer_snoops != buffer_snoops[snp.tgt]) begin
+      buffer_snoops[snp.tgt] = agent.buffer_snoops;
+      dirty = agent.evict_buf.exists(snp.line) && agent.evict_buf[snp.line].dirty;
+      hit(dirty ? CovSnoopDirtyEviction : CovSnoopCleanEviction);
+      if (dirty && snp.opcode == SNP_UNIQUE_FWD_CLEAN) hit(CovMigratoryRacesWriteback);
+    end
+
+    case (snp.opcode)
+      SNP_SHARED_FWD: hit(CovSharedForward);
+      SNP_UNIQUE_FWD: hit(CovUniqueForward);
+      SNP_UNIQUE_FWD_CLEAN: hit(CovMigratoryGrant);
+      default: ;
+    endcase
+    if (drain_busy && slot_is_backinv(snp.slot) && upgrade_lines.exists(snp.line)) begin
+      hit(CovDrainUpgradeLine);
+      upgrade_lines.delete(snp.line);
+    end
+
+    // Rounds of one slot on one line, each agent once
+    if (!round_open[snp.slot] || round_line[snp.slot] != snp.line || round_targets[snp.slot][snp.tgt]) begin
+      close_round(snp.slot);
+      round_open[snp.slot] = 1'b1;
+      round_line[snp.slot] = snp.line;
+      round_targets[snp.slot] = '0;
+      round_under_transaction[snp.slot] = slot_is_backinv(snp.slot) && !sweep_busy && line_under_transaction(snp.line);
+      round_in_drain[snp.slot] = drain_busy;
+      round_after_error[snp.slot] = error_lines.exists(snp.line);
+    end
+    round_targets[snp.slot][snp.tgt] = 1'b1;
+    round_last[snp.slot] = now;
+
+    if (!snoop_line.exists(key(snp.tgt, int'(snp.slot)))) begin
+      snoop_line[key(snp.tgt, int'(snp.slot))] = snp.line;
+      snoops_open[snp.line] = snoops_open.exists(snp.line) ? snoops_open[snp.line] + 1 : 1;
+    end
+  endfunction
+
+  function void close_round(int slot);
+    int unsigned targets;
+    if (!round_open[slot]) return;
+    round_open[slot] = 1'b0;
+    targets = $countones(round_targets[slot]);
+    if (targets >= snoopable() && targets > 4) begin
+      hit(CovBroadcast);
+      if (round_in_drain[slot]) hit(CovDrainBroadcast);
+      if (round_after_error[slot]) begin
+        hit(CovUncorrectableBusyEntry);
+        error_lines.delete(round_line[slot]);
+      end
+      return;
+    end
+    if (targets > 4) hit(CovMulticastOverFour);
+    if (slot_is_backinv(slot_t'(slot)) && !round_in_drain[slot] && !sweep_busy) begin
+      hit(CovVictimBackinv);
+      if (round_under_transaction[slot]) hit(CovVictimUnderTransaction);
+    end
+  endfunction
+
+  // RESPONSES AND DATA
+  function void watch_rsp();
+    fb_rsp_flit_t rsp = vif.rsp_out_flit;
+    if (!vif.rsp_out_valid) return;
+    if (rsp.err) hit(CovRequestRefused);
+    case (rsp.opcode)
+      RSP_RETRY_ACK: hit(CovRetry);
+      RSP_CREDIT_GRANT: hit(CovCreditGrant);
+      RSP_EXCL_FAIL: hit(CovExclFail);
+      default: ;
+    endcase
+  endfunction
+
+  function void watch_dat();
+    fb_dat_flit_t dat;
+    if (vif.dat_out_valid) begin
+      dat = vif.dat_out_flit;
+      if (dat.opcode == DAT_COMP_DATA && dat.flit_idx && op_of.exists(key(dat.tgt, dat.txn_id))) begin
+        if (op_of[key(dat.tgt, dat.txn_id)] == REQ_UPGRADE) hit(CovUpgradeWithData);
+        if (op_of[key(dat.tgt, dat.txn_id)] == REQ_READ_EXCL) monitor_armed[dat.tgt] = 1'b1;
+      end
+    end
+    if (vif.rsp_in_valid && vif.rsp_in_flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
+      snoop_answered(vif.rsp_in_flit.slot, vif.rsp_in_flit.src);
+    end
+    if (vif.dat_in_valid) begin
+      dat = vif.dat_in_flit;
+      if (dat.opcode == DAT_SNP_RESP_DATA) snoop_answered(dat.slot, dat.src);
+      if (drain_busy && dat.opcode == DAT_SNP_RESP_DATA && slot_is_backinv(dat.slot) && !dat.flit_idx) begin
+        hit(CovDrainDirtyData);
+      end
+    end
+  endfunction
+
+  function void watch_axi();
+    if (vif.rvalid && vif.rready && vif.rlast && vif.rresp != 2'b00) hit(CovAxiReadError);
+    if (vif.bvalid && vif.bready && vif.bresp != 2'b00) hit(CovAxiWriteError);
+  endfunction
+
+  function void watch_ways();
+    if ((vif.way_drained & ~drained_before) != '0) hit(CovWayDrained);
+    drained_before = vif.way_drained;
+  endfunction
+endclass
+
+fb_cover_watch cover_watch = null;
