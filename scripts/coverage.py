@@ -62,10 +62,10 @@ def synthesis_off_lines(name):
 
 
 def read_exclusions(path):
-    """Rows of: file first[-last] reason, file * reason, or file synthesis-off reason."""
-    rows, errors = [], []
+    """Rows of: file first[-last] reason, file * reason, file synthesis-off reason, or cover label reason."""
+    rows, errors, covers = [], [], {}
     if not os.path.exists(path):
-        return rows, [f"{path} not found"]
+        return rows, [f"{path} not found"], covers
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             line = line.strip()
@@ -76,6 +76,9 @@ def read_exclusions(path):
                 errors.append(f"{path}:{number}: an exclusion needs a file, a line range and a reason")
                 continue
             name, span, reason = words
+            if name == "cover":
+                covers[span] = reason
+                continue
             lines = None
             first, last = 0, sys.maxsize
             if span == "synthesis-off":
@@ -92,7 +95,7 @@ def read_exclusions(path):
                     continue
             rows.append({"file": os.path.normpath(name), "first": first, "last": last, "lines": lines,
                          "reason": reason, "matched": 0, "where": f"{path}:{number}"})
-    return rows, errors
+    return rows, errors, covers
 
 
 # COVERAGE DATA
@@ -135,6 +138,14 @@ def source_lines(text, default):
         first, _, last = part.partition("-")
         lines.update(range(int(first), int(last or first) + 1))
     return lines or {default}
+
+
+def read_known(path):
+    """First words of the known-issues list: test names, coverage shortfalls and cover point labels."""
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split()[0] for line in handle if line.split() and not line.startswith("#")}
 
 
 # REPORT
@@ -197,17 +208,19 @@ def main():
 
     # One point per source location, hit if any instance or bench hit it
     rtl_files = read_rtl_files(args.rtl)
-    exclusions, errors = read_exclusions(args.exclusions)
+    exclusions, errors, cover_exclusions = read_exclusions(args.exclusions)
     problems += errors
     located = {}
     spans = {}
     covers = {}
+    cover_files = {}
     for point in points:
         page = point.get("page", "").split("/")[0]
         name = relative(point.get("f", ""), root)
         if page in COVER_PAGES:
             label = point.get("h", "")
             covers[label] = covers.get(label, 0) + point["count"]
+            cover_files[label] = name
             continue
         kind = point.get("t", "")
         if name not in rtl_files or kind not in POINT_KINDS:
@@ -272,24 +285,35 @@ def main():
         if row["matched"] == 0:
             print(f"coverage: note, exclusion {row['where']} matches no coverage point")
 
-    # Cover points of the test plan
+    # Cover points, from the testbench and from the RTL's assertion sections
+    known = read_known(args.known)
     if covers:
-        missed = sorted(label for label, count in covers.items() if count == 0)
-        print(f"cover points: {len(covers) - len(missed)} of {len(covers)} hit")
-        for label in missed:
-            print(f"cover points: never hit: {label}")
+        missed = []
+        print(f"{'cover point':58s} {'source':24s} {'hits':>9s}")
+        for label in sorted(covers, key=lambda item: (not cover_files[item].startswith("dv/"), item)):
+            count = covers[label]
+            note = ""
+            if count == 0:
+                if label in cover_exclusions:
+                    note = f"  excluded: {cover_exclusions[label]}"
+                elif label in known:
+                    note = "  known issue"
+                else:
+                    note = "  NEVER HIT"
+                    missed.append(label)
+            print(f"{label:58s} {cover_files[label]:24s} {count:9d}{note}")
+        print(f"cover points: {sum(1 for count in covers.values() if count)} of {len(covers)} hit")
+        for label in cover_exclusions:
+            if label not in covers:
+                print(f"coverage: note, cover exclusion {label} names no cover point in the data")
         if missed:
-            problems.append(f"{len(missed)} cover points never hit")
+            problems.append(f"{len(missed)} cover points never hit and not excluded: {', '.join(missed)}")
     else:
         print("cover points: none found in the coverage data")
         problems.append("the coverage data holds no cover points (cover property or covergroup)")
 
     # Verdict
     # Only a shortfall listed as a known issue is excused; every other problem fails
-    known = set()
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            known = {line.split()[0] for line in handle if line.split() and not line.startswith("#")}
     shortfalls = []
     for kind, figure in (("line", line_pct), ("branch", branch_pct)):
         if figure < args.min:
