@@ -234,6 +234,7 @@ class fb_tests_drain extends fb_tests_cases;
     real pct;
     int busy_owners[$];
     int unsigned sweep_share;
+    int unsigned sa_seen = 0;
 
     if (!IsLarge) tb_fail("top_way_drain_load is written for the Large build");
     void'($value$plusargs("drain_depth=%d", depth));
@@ -293,7 +294,18 @@ class fb_tests_drain extends fb_tests_cases;
       sf_flip(way_lines[idx], drain_way, body_bits[0], body_bits[1]);
       if (env.agents[(holder(idx, 0) + 48) % 64].read_shared(make_line(6000 + nth, line_set(way_lines[idx])))) injected++;
     end
-    env.cycles(20);
+    for (int nth = 0; nth < 4; nth++) begin
+      int idx = index_of(KIND_DIRTY, 100 + nth);
+      while (env.agents[(holder(idx, 0) + 48) % 64].line_txn.exists(make_line(6000 + nth, line_set(way_lines[idx])))) begin
+        env.cycles(1);
+      end
+    end
+    foreach (busy_owners[nth]) begin
+      logic [SfRowW-1:0] row;
+      sf_read(way_lines[index_of(KIND_DIRTY, 100 + nth)], drain_way, row);
+      sa_seen += row[tag_offset-3+:3] === 3'(DIR_SA);
+    end
+    $display("INFO: %0d of 4 busy entries with a body error read SA before the commit", sa_seen);
 
     // Upgrades and reads in flight at the commit
     for (int nth = 0; nth < 16; nth++) begin
@@ -348,6 +360,7 @@ class fb_tests_drain extends fb_tests_cases;
     env.flush_and_check();
     env.report();
     expect_true(sets_held >= SfSets / 2, $sformatf("only %0d sets of the way held entries at the commit", sets_held));
+    expect_true(sa_seen == 4, $sformatf("%0d of 4 busy entries with a body error were written SA", sa_seen));
     expect_true(cycles <= 6000, $sformatf("way drain took %0d cycles, above the 6,000-cycle target", cycles));
     expect_true(pct >= 70.0, $sformatf("traffic kept %0.1f%% of its undisturbed rate, below the 70%% target", pct));
   endtask
