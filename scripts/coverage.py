@@ -218,7 +218,10 @@ def main():
         page = point.get("page", "").split("/")[0]
         name = relative(point.get("f", ""), root)
         if page in COVER_PAGES:
+            # An RTL cover property counts once for all its instances and benches
             label = point.get("h", "")
+            if name in rtl_files and page == "v_user":
+                label = f"{name}:{point.get('o') or point.get('l', '')}"
             covers[label] = covers.get(label, 0) + point["count"]
             cover_files[label] = name
             continue
