@@ -27,6 +27,7 @@ package fb_tb_pkg;
   import "DPI-C" function int fbm_state(input int agent, input longint line, input int state);
   import "DPI-C" function int fbm_store(input int agent, input longint line, input int word, input longint value);
   import "DPI-C" function int fbm_evict(input int agent, input longint line, input int dirty);
+  import "DPI-C" function int fbm_holders(input longint line);
   import "DPI-C" function int fbm_final();
   import "DPI-C" function int fbm_errors();
   import "DPI-C" function string fbm_first_error();
@@ -167,11 +168,13 @@ package fb_tb_pkg;
   `include "fb_axi_mem.svh"
   `include "fb_apb.svh"
   `include "fb_env.svh"
+  `include "fb_cover_watch.svh"
   `include "fb_tests.svh"
   `include "fb_tests_req.svh"
   `include "fb_tests_cfg.svh"
   `include "fb_tests_cases.svh"
   `include "fb_tests_closure.svh"
   `include "fb_tests_race.svh"
+  `include "fb_tests_drain.svh"
 
 endpackage
