@@ -7,6 +7,7 @@ array set option {
   -threads 1
   -effort medium
   -memory_max_bits 4096
+  -stages ""
 }
 set libs {}
 set dont_use {}
@@ -77,7 +78,12 @@ set_memory_limit $option(-memory_max_bits)
 set_design_rules -same_polarity
 read_sdc $option(-sdc)
 
-synthesize -effort $option(-effort)
+# The stages only guide the equivalence check, the netlist is the same without them
+set synth_args [list -effort $option(-effort)]
+if {$option(-stages) ne ""} {
+  lappend synth_args -stages $option(-stages)
+}
+synthesize {*}$synth_args
 
 # REPORTS
 report_results > $out/results.txt
