@@ -14,13 +14,23 @@ export ADDITIONAL_LIBS   = $(PLATFORM_DIR)/lib/NLDM/fakeram_256x128.lib \
                            $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib \
                            $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
 
+# CORNERS
 export CORNER            = WC
 export CORNERS           = WC BC
 export WC_LIB_FILES      = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES      = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# FLOORPLAN AND PLACEMENT
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = 45
 export PLACE_DENSITY     = 0.55
-export SYNTH_HIERARCHICAL = 1
+
+# REPAIR
+# Times in ps. Hold is padded past zero because the clock tree and the wires are only estimated when
+# hold is repaired, and the routed design at BC must still hold.
+export HOLD_SLACK_MARGIN = 20
+export POST_CTS_TCL      = $(SYN_DIR)hold.tcl
+
+# SIGNOFF FIGURES
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl
