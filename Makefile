@@ -4,6 +4,7 @@ SHELL := bash
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
@@ -36,7 +37,7 @@ include formal/formal.mk
 .PHONY: help versions lint elab test test-verilator model coverage formal mutants synth pnr clean
 
 help:
-	@echo "targets: lint elab test test-verilator model mutants versions coverage formal synth synth-unit (pnr not built yet)"
+	@echo "targets: lint elab test test-verilator model mutants versions coverage formal synth synth-unit pnr pnr-unit gate-test"
 
 versions:
 	@$(TOOL_VERSIONS)
@@ -98,10 +99,17 @@ mutants:
 	python3 scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) \
 	  --build '$(SIM_BUILD)' --run '$(SIM_RUN)'
 
-# NOT BUILT YET
+# LAYOUT
+# The slice is too large for one layout run, so each unit gets its own. A unit that fails does not
+# stop the others, and the summary at the end judges them all.
 pnr:
-	@echo "$@: not built yet" >&2
-	@exit 1
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || echo "pnr: $$unit failed"; \
+	done
+	@status=0; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	$(MAKE) --no-print-directory gate-test || status=1; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test_verilator $(BUILD)/mutants
