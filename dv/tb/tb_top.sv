@@ -84,6 +84,9 @@ module tb_top;
   fb_tb_checks checks (.bus(bus));
 
   // SF MACRO BACKDOOR
+  // A flat netlist has no generate scopes to reach the macros through, so the gate-level build leaves the
+  // backdoor out. Tests that poke the SF cannot run on a netlist.
+`ifndef FB_GATE_LEVEL
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_sf_pipe
     for (genvar bank = 0; bank < BanksPerPipe; bank++) begin : g_sf_bank
       for (genvar way = 0; way < SfWays; way++) begin : g_sf_way
@@ -101,6 +104,7 @@ module tb_top;
       end
     end
   end
+`endif
 
   // TEST
   fb_knobs knobs;
