@@ -42,9 +42,9 @@ module fb_mem_wtable
 
   // TABLE
   logic [WriteTableEntries-1:0] valid_q;
-  line_t [WriteTableEntries-1:0] line_q;  // a CAM, so flops with one enable each, never a memory
-
-  assign b_line_o = line_q[b_index_i];
+  line_t [WriteTableEntries-1:0] entry_line;
+  logic [WriteTableEntries-1:0] line_load;
+  logic [WriteTableEntries-1:0] b_select;
 
   // ==========================================================================
   // WRITE QUEUE
@@ -142,7 +142,7 @@ module fb_mem_wtable
     cand_hit_index = '0;
     alloc_index    = '0;
     for (int i = 0; i < WriteTableEntries; i++) begin
-      if (valid_q[i] && line_q[i] == cand.line) begin
+      if (valid_q[i] && entry_line[i] == cand.line) begin
         cand_hit       = 1'b1;
         cand_hit_index = WriteTableW'(i);
       end
@@ -198,11 +198,31 @@ module fb_mem_wtable
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < WriteTableEntries; entry++) begin
-      if (alloc && alloc_index == wt_index_t'(entry)) begin
-        line_q[entry] <= cand.line;
+  always_comb begin
+    for (int i = 0; i < WriteTableEntries; i++) begin
+      line_load[i] = alloc && free_onehot[i];
+    end
+  end
+
+  // One register per entry, so that synthesis never builds the table as a memory
+  for (genvar entry = 0; entry < WriteTableEntries; entry++) begin : g_entry
+    line_t line_q;
+
+    always_ff @(posedge clk_i) begin
+      if (line_load[entry]) begin
+        line_q <= cand.line;
       end
+    end
+
+    assign entry_line[entry] = line_q;
+  end
+
+  // B line as an AND-OR select
+  always_comb begin
+    b_line_o = '0;
+    for (int i = 0; i < WriteTableEntries; i++) begin
+      b_select[i] = b_index_i == wt_index_t'(i);
+      b_line_o    = b_line_o | (entry_line[i] & {LineW{b_select[i]}});
     end
   end
 
@@ -231,7 +251,7 @@ module fb_mem_wtable
     read_hit_o       = 1'b0;
     read_hit_index_o = '0;
     for (int i = 0; i < WriteTableEntries; i++) begin
-      if (valid_q[i] && line_q[i] == read_line_i) begin
+      if (valid_q[i] && entry_line[i] == read_line_i) begin
         read_hit_o       = 1'b1;
         read_hit_index_o = WriteTableW'(i);
       end
@@ -259,8 +279,8 @@ module fb_mem_wtable
     aw_line_busy   = 1'b0;
     occupancy      = '0;
     for (int i = 0; i < WriteTableEntries; i++) begin
-      if (valid_q[i] && line_q[i] == read_line_i) read_line_busy = 1'b1;
-      if (valid_q[i] && i != int'(aw_index_o) && line_q[i] == aw_line_o) aw_line_busy = 1'b1;
+      if (valid_q[i] && entry_line[i] == read_line_i) read_line_busy = 1'b1;
+      if (valid_q[i] && i != int'(aw_index_o) && entry_line[i] == aw_line_o) aw_line_busy = 1'b1;
       occupancy = occupancy + (WriteTableW + 1)'(valid_q[i]);
     end
   end
