@@ -84,6 +84,25 @@ def read_equivalence(folder):
     return status, verdict
 
 
+# GROWTH IN LAYOUT
+def read_synth_cells(path):
+    found = re.search(r"^cells: (\d+)$", read_text(path), re.MULTILINE)
+    if not found:
+        raise Unreadable(f"{path}: no cell count")
+    return int(found.group(1))
+
+
+# Each repair reports the hold buffers it inserted, in the clock tree step and after global route
+def read_hold_buffers(logs):
+    total = 0
+    for step in ("4_1_cts.log", "5_1_grt.log"):
+        text = read_text(os.path.join(logs, step))
+        if "repair_timing" not in text:
+            raise Unreadable(f"{logs}/{step}: no timing repair in the log")
+        total += sum(int(count) for count in re.findall(r"Inserted (\d+) hold buffers", text))
+    return total
+
+
 def read_unit(folder, unit):
     base = os.path.join(folder, unit)
     reports = os.path.join(base, "reports", "asap7", unit, "base")
@@ -91,6 +110,8 @@ def read_unit(folder, unit):
     figures = read_signoff(os.path.join(reports, "6_signoff.rpt"))
     figures["drc"] = read_drc(os.path.join(reports, "5_route_drc.rpt"), os.path.join(logs, "5_2_route.log"))
     figures["equivalence"] = read_equivalence(os.path.join(base, "eq"))
+    figures["synth_cells"] = read_synth_cells(os.path.join(base, "synth", "summary.txt"))
+    figures["hold_buffers"] = read_hold_buffers(logs)
     return figures
 
 
@@ -116,10 +137,10 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    columns = ["unit", "cells", "area um2", "macros"] + [f"{check} {corner}" for check in ("setup", "hold")
+    columns = ["unit", "synth cells", "hold bufs", "cells", "area um2", "macros"] + [f"{check} {corner}" for check in ("setup", "hold")
                                                          for corner in CORNERS]
     columns += ["DRC", "unrouted", "equivalence", "verdict"]
-    row_format = "{:<16}{:>9}{:>11}{:>7}" + "{:>10}" * 4 + "{:>6}{:>9}  {:<12} {}"
+    row_format = "{:<16}{:>12}{:>10}{:>9}{:>11}{:>7}" + "{:>10}" * 4 + "{:>6}{:>9}  {:<12} {}"
     print(row_format.format(*columns))
 
     failed = 0
@@ -132,7 +153,8 @@ def main():
             continue
         faults = faults_of(figures)
         slacks = [f"{figures[(check, corner)][0]:+.1f}" for check in ("setup", "hold") for corner in CORNERS]
-        print(row_format.format(unit, f"{figures['cells']:,}", f"{figures['area']:,.0f}", figures["macros"],
+        print(row_format.format(unit, f"{figures['synth_cells']:,}", f"{figures['hold_buffers']:,}",
+                                f"{figures['cells']:,}", f"{figures['area']:,.0f}", figures["macros"],
                                 *slacks, figures["drc"], figures["unrouted"], figures["equivalence"][1],
                                 "met" if not faults else "FAILED"))
         for fault in faults:
