@@ -40,8 +40,12 @@ PNR_EQ = cd $(PNR_DIR)/$(1)/eq && \
 
 # UNIT RUN
 # A step that fails ends the unit and leaves its log. The report reader judges a unit that got through.
-pnr-unit-%: SYNTH_THREADS = $(PNR_CORES)
+# The check of one unit can run beside the layout of the next.
 pnr-unit-%:
+	@$(MAKE) --no-print-directory pnr-layout-$* && $(MAKE) --no-print-directory pnr-check-$*
+
+pnr-layout-%: SYNTH_THREADS = $(PNR_CORES)
+pnr-layout-%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set" >&2; exit 1; }
 	@test -n "$(PNR_EXE)" || { echo "pnr: laypnr is not on PATH" >&2; exit 1; }
 	@rm -rf $(PNR_DIR)/$*
@@ -55,6 +59,8 @@ pnr-unit-%:
 	@echo "pnr: $*, layout on $(PNR_CORES) cores, log in $(PNR_DIR)/$*/flow.log"
 	@$(call PNR_FLOW,$*) > $(PNR_DIR)/$*/flow.log 2>&1 || \
 	  { tail -20 $(PNR_DIR)/$*/flow.log >&2; exit 1; }
+
+pnr-check-%:
 	@echo "pnr: $*, equivalence of the routed netlist"
 	@cp $(call PNR_RESULTS,$*)/6_final.v $(PNR_DIR)/$*/eq/in/final.v
 	@printf '%s\n' $(call PNR_EQ_JOB,$*) > $(PNR_DIR)/$*/eq/job.yaml
