@@ -148,12 +148,14 @@ class fb_tests_race extends fb_tests_cases;
       env.cycles(step);
       #3;
       // A late eviction finds the line already taken by the back-invalidation
-      if (race_issue(racer, kind, line_race)) req_sent(race_cycle);
-      else if (kind == REQ_EVICT_DIRTY && !env.agents[holder].holds(line_race)) begin
+      if (race_issue(racer, kind, line_race)) begin
+        req_sent(race_cycle);
+      end else if (kind == REQ_EVICT_DIRTY && !env.agents[holder].holds(line_race)) begin
         race_cycle = miss_cycle + step + 1;
         evict_skipped = 1'b1;
+      end else begin
+        tb_fail($sformatf("round %0d: racing request not issued", round));
       end
-      else tb_fail($sformatf("round %0d: racing request not issued", round));
     end else begin
       if (!race_issue(racer, kind, line_race)) tb_fail($sformatf("round %0d: racing request not issued", round));
       req_sent(race_cycle);
@@ -219,7 +221,6 @@ class fb_tests_race extends fb_tests_cases;
     end
     env.wait_agent(auditor);
     env.agents[auditor].flush_some();
-    if (kind != REQ_EVICT_DIRTY) env.agents[racer].flush_some();
     env.wait_quiet(20);
     $display("INFO: %s, %s", what, evict_skipped ? "line taken before the eviction" :
              (victimized ? "victim first" : "request first"));
