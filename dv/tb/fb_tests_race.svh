@@ -220,7 +220,9 @@ class fb_tests_race extends fb_tests_cases;
       if (!env.agents[auditor].read_unique(lines[idx])) tb_fail($sformatf("%s: auditor could not read", what));
     end
     env.wait_agent(auditor);
-XX, what, evict_skipped ? "line taken before the eviction" :
+    env.agents[auditor].flush_some();
+    env.wait_quiet(20);
+    $display("INFO: %s, %s", what, evict_skipped ? "line taken before the eviction" :
              (victimized ? "victim first" : "request first"));
   endtask
 
