@@ -954,8 +954,8 @@ Retry and errors
   Later it sends RSP_CREDIT_GRANT (``tgt``, ``qos``) to the agents it retried in
   that class, in round-robin order, each time with an entry reserved. The agent
   resends one retried request of that class with ``allow_retry`` clear, which
-  is admitted unless the agent is offline. A resend with ``allow_retry`` clear
-  and no grant outstanding is malformed.
+  is admitted unless it is refused as offline (below). A resend with
+  ``allow_retry`` clear and no grant outstanding is malformed.
 * A resend consumes one grant of its class, whether it is admitted or refused
   with an error.
 * Grants go on while the agent's offline operation runs. A resent eviction is
