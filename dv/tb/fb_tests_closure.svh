@@ -9,6 +9,7 @@ class fb_tests_closure extends fb_tests_cases;
   int unsigned seen_grants[NumAgents];
   int unsigned contended_cycles = 0;
   int unsigned outstanding_cycles = 0;  // cycles in which every contended line had a request outstanding
+  line_t steer_extra[$];  // further lines that steer places, read by agents 48 to 59
 
   function new(fb_env env);
     super.new(env);
@@ -113,6 +114,10 @@ class fb_tests_closure extends fb_tests_cases;
     reg_write(RegCfgWayEnable, 32'h1 << way);
     commit_and_wait(30000, $sformatf("every way but %0d disabled", way));
     foreach (lines[idx]) request(8 * (first_group + idx), REQ_READ_SHARED, lines[idx]);
+    foreach (steer_extra[idx]) begin
+      if (!env.agents[48 + idx % 12].read_shared(steer_extra[idx])) tb_fail("steering: a further line could not issue");
+    end
+    for (int agent = 48; agent < 60; agent++) env.wait_agent(agent);
     reg_write(RegCfgWayEnable, all_ways());
     commit_and_wait(30000, "every way enabled again");
     expect_reg(RegWayState, '1, (all_ways() << 16) | all_ways(), "WAY_STATE after the ways were enabled again");
@@ -181,35 +186,43 @@ class fb_tests_closure extends fb_tests_cases;
   // The sweep must hold a request only while it will pass the set again. Two lines sit in the drained way in the
   // last set of each pipe, two more in another way of the same sets, so the sweep ends right after it finds them
   // busy, and two in another way of sets in the middle, which the sweep passes and leaves. Three rounds vary the
-  // way, the sweep share and the snoop answer delay. Last, an offline sweep passes the same kind of sets while
-  // their ways are busy with lines that the agent does not hold.
+  // way, the sweep share and the snoop answer delay. In the fourth, the way also holds a line in each of the 48
+  // sets before, whose holders answer late, so the drain runs short of back-invalidation entries as it reaches the
+  // contended sets. Last, an offline sweep passes the same kind of sets while their ways are busy with lines that
+  // the agent does not hold.
   task automatic sweep_hold_end();
-    int ways[3];
-    int shares[3] = '{1, 3, 15};
+    int ways[4];
+    int shares[4] = '{1, 3, 15, 3};
     line_t drained[$];
     line_t others[$];
     line_t lines[$];
     longint unsigned begin_cycle;
     longint unsigned cycles;
     bit done;
-    if (IsLarge) ways = '{2, 9, 15};
-    else ways = '{2, 5, 7};
+    if (IsLarge) ways = '{2, 9, 15, 6};
+    else ways = '{2, 5, 7, 4};
     start();
     calibrate();
     clear_errors();
 
-    for (int round = 0; round < 3; round++) begin
+    for (int round = 0; round < 4; round++) begin
       drained = '{make_line(3100 + round, SfSets - 2), make_line(3100 + round, SfSets - 1)};
       others = '{make_line(3110 + round, SfSets - 2), make_line(3110 + round, SfSets - 1),
                  make_line(3120 + round, SfSets / 2), make_line(3120 + round, SfSets / 2 + 1)};
       lines = {drained, others};
       reg_write(RegCfgControl, 32'h0000_0021 | (32'(shares[round]) << 8));
+      steer_extra.delete();
+      if (round == 3) begin
+        for (int idx = 0; idx < 48; idx++) steer_extra.push_back(make_line(3140, SfSets - 50 + idx));
+      end
       steer(ways[round], drained);
+      steer_extra.delete();
       steer((ways[round] + 1) % SfWays, others, 2);
       for (int agent = 0; agent < 8 * lines.size(); agent++) env.agents[agent].snoop_delay = 8 * round;
 
       // Random traffic in the last 64 sets keeps more ways busy, valid or not, when the sweep reaches them
-      start_background(48, 59, 256, 100, SfSets - 64);
+      if (round < 3) start_background(48, 59, 256, 100, SfSets - 64);
+      else for (int agent = 48; agent < 60; agent++) env.agents[agent].snoop_delay = 400;
 
       sync_grants();
       contend(lines, 1000);
@@ -227,7 +240,7 @@ class fb_tests_closure extends fb_tests_cases;
       $display("INFO: round %0d, way %0d, sweep share %0d: drained %0d cycles after the commit", round, ways[round],
                shares[round], cycles);
       expect_reg(RegWayDrained, 32'h1 << ways[round], 32'h1 << ways[round], $sformatf("round %0d WAY_DRAINED", round));
-      for (int agent = 0; agent < 8 * lines.size(); agent++) env.agents[agent].snoop_delay = 0;
+      for (int agent = 0; agent < 60; agent++) env.agents[agent].snoop_delay = 0;
     end
 
     // An offline sweep passes busy ways whose entries do not cover the agent
