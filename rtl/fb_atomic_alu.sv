@@ -12,6 +12,7 @@ module fb_atomic_alu
 
   localparam int unsigned WordW = 32;
   localparam int unsigned DwordW = 64;
+  localparam int unsigned HighW = DwordW - WordW + 1;  // high half of a compare, with the sign
 
   // LANE SELECT
   // The operand is naturally aligned, and a compare-swap is aligned to twice its size,
@@ -57,8 +58,25 @@ module fb_atomic_alu
   assign operand_ext = dword_i ? {is_signed && operand[DwordW-1], operand}
                                : {{(DwordW - WordW + 1){is_signed && operand[WordW-1]}}, operand[WordW-1:0]};
 
-  assign operand_less    = $signed(operand_ext) < $signed(old_ext);
-  assign operand_greater = $signed(operand_ext) > $signed(old_ext);
+  // The compare is split at bit 32, so that its two halves run side by side and only their
+  // results are combined. The low half compares unsigned.
+  logic [HighW-1:0] old_high;
+  logic [HighW-1:0] operand_high;
+  logic high_less;
+  logic high_greater;
+  logic high_equal;
+  logic low_less;
+  logic low_greater;
+
+  assign old_high        = old_ext[DwordW:WordW];
+  assign operand_high    = operand_ext[DwordW:WordW];
+  assign high_less       = $signed(operand_high) < $signed(old_high);
+  assign high_greater    = $signed(operand_high) > $signed(old_high);
+  assign high_equal      = operand_high == old_high;
+  assign low_less        = operand_ext[WordW-1:0] < old_ext[WordW-1:0];
+  assign low_greater     = operand_ext[WordW-1:0] > old_ext[WordW-1:0];
+  assign operand_less    = high_less || (high_equal && low_less);
+  assign operand_greater = high_greater || (high_equal && low_greater);
   assign equal           = dword_i ? (operand == old_value) : (operand[WordW-1:0] == old_value[WordW-1:0]);
   assign sum             = old_value + operand;
 
