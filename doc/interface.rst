@@ -148,16 +148,19 @@ holds, and each cycle with the credit bit asserted returns one credit.
   (entries reserved for credit grants count as free). A full tracker therefore
   holds requests in the fabric rather than answering them with retries. A flit
   that arrives without a credit is dropped and logged as ERR_CREDIT_OVERRUN.
-* DAT in is checked flit by flit as it arrives. A flit is unexpected when its
-  opcode is not DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_SNP_RESP_DATA or
-  DAT_ATOMIC_DATA, when its ``slot`` is 112 (64) or more, or when it is
-  DAT_SNP_RESP_DATA and its slot has no snoop response outstanding. An
-  unexpected flit is dropped before it reaches the data buffer, its credit is
-  returned, and it is logged as ERR_UNEXPECTED_MSG with its ``src`` and the
-  interrupt. A single flit of a snoop response is checked like any other. The
-  other cases of the protocol notes' table of unexpected messages (a repeated
-  flit index, request data to a slot that sent no RSP_COMP_DBID) are not yet
-  detected at DAT in.
+* DAT in is checked flit by flit as it arrives. A flit is unexpected when
+
+  - its opcode is not DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_SNP_RESP_DATA or
+    DAT_ATOMIC_DATA, or its ``slot`` is 112 (64) or more,
+  - it is DAT_SNP_RESP_DATA and its slot has no snoop response outstanding,
+  - it is DAT_WRITE_DATA, DAT_EVICT_DATA or DAT_ATOMIC_DATA and its slot has
+    not sent RSP_COMP_DBID for a WriteUnique, EvictDirty or atomic request
+    respectively, or already has both flits of that data,
+  - or its ``flit_idx`` repeats a flit of the line that the slot is taking.
+
+  An unexpected flit is dropped before it reaches the data buffer, its credit
+  is returned, and it is logged as ERR_UNEXPECTED_MSG with its ``src`` and the
+  interrupt. A single flit of a message is checked like any other.
 * Output channels. The slice starts with no credits and counts the credits the
   fabric returns, at most ``OutCreditMax`` (15) per channel. The fabric must not
   return more than that. The slice never sends a flit without a credit.

@@ -439,6 +439,9 @@ before reset stay in memory. The test then checks that:
 Not covered yet
 ---------------
 
+* No test sends a DAT in flit that repeats a flit index, or request data after
+  both its flits are in. top_err_log_agents and top_err_two_snoop cover the
+  other cases of unexpected DAT in.
 * The SF pipe bench raises no uncorrectable error, SA entry or tag-lost set,
   sends no atomic and runs no way drain or offline sweep. These are reached
   only at the top level.

@@ -8,6 +8,9 @@ module fb_databuf
   input logic rst_ni,
   input logic init_done_i, // credits may be returned
   input logic [NumSlots-1:0] snoop_expect_i,  // slots with a snoop response outstanding
+  input logic [TrkEntries-1:0] write_expect_i,  // slots waiting for request data, by opcode
+  input logic [TrkEntries-1:0] evict_expect_i,
+  input logic [TrkEntries-1:0] atomic_expect_i,
 
   // DAT in and DAT out channels
   input logic dat_in_valid_i,
@@ -121,7 +124,16 @@ module fb_databuf
   logic in_credit_q;
   logic in_has_credit;
   logic in_known;
+  logic [NumSlots-1:0][FlitsPerLine-1:0] in_seen_q;  // flits of the current line taken at the port
+  logic [FlitsPerLine-1:0] in_slot_seen;
+  logic [NumSlots-1:0] in_req_done_q;  // both flits of the request data taken at the port
+  logic in_is_req_data;
+  logic in_slot_req_done;
+  logic [NumSlots-1:0] write_expect;
+  logic [NumSlots-1:0] evict_expect;
+  logic [NumSlots-1:0] atomic_expect;
   logic in_slot_expect;
+  logic in_repeat;
   logic in_expected;
   logic in_push;
   logic in_drop;
@@ -139,19 +151,38 @@ module fb_databuf
                                                   DAT_ATOMIC_DATA})
       && (32'(dat_in_flit_i.slot) < NumSlots);
 
+  // Back-invalidation slots never take request data
+  assign write_expect  = NumSlots'(write_expect_i);
+  assign evict_expect  = NumSlots'(evict_expect_i);
+  assign atomic_expect = NumSlots'(atomic_expect_i);
+
+  assign in_is_req_data = dat_in_flit_i.opcode inside {DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_ATOMIC_DATA};
+
   always_comb begin
     in_slot_expect = 1'b0;
+    in_slot_seen = '0;
+    in_slot_req_done = 1'b0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       if (32'(dat_in_flit_i.slot) == slot) begin
-        in_slot_expect = snoop_expect_i[slot];
+        in_slot_seen = in_seen_q[slot];
+        in_slot_req_done = in_req_done_q[slot];
+        unique case (dat_in_flit_i.opcode)
+          DAT_SNP_RESP_DATA: in_slot_expect = snoop_expect_i[slot];
+          DAT_WRITE_DATA: in_slot_expect = write_expect[slot];
+          DAT_EVICT_DATA: in_slot_expect = evict_expect[slot];
+          DAT_ATOMIC_DATA: in_slot_expect = atomic_expect[slot];
+          default: in_slot_expect = 1'b0;
+        endcase
       end
     end
   end
 
-  // Snoop data for a slot with no snoop response outstanding is dropped before it can overwrite
-  // the line that the slot holds. The snoop unit counts a data response only after its last flit,
-  // so the slot still expects both flits of a response that is on its way.
-  assign in_expected = (dat_in_flit_i.opcode != DAT_SNP_RESP_DATA) || in_slot_expect;
+  // A flit that its slot does not expect, that repeats a flit index of the line coming in, or that
+  // follows complete request data is dropped before it can overwrite the line that the slot holds.
+  // The snoop unit and the tracker count data only after its last flit, so a slot still expects
+  // both flits of data on its way.
+  assign in_repeat = in_slot_seen[dat_in_flit_i.flit_idx] || (in_is_req_data && in_slot_req_done);
+  assign in_expected = in_slot_expect && !in_repeat;
   assign in_push = dat_in_valid_i && in_has_credit && in_known && in_expected;
   assign in_drop = dat_in_valid_i && in_has_credit && !(in_known && in_expected);
   assign in_overrun = dat_in_valid_i && !in_has_credit;
@@ -171,6 +202,30 @@ module fb_databuf
           - CreditW'(in_credit_pulse);
       in_held_q <= in_held_q + InCountW'(in_push) - InCountW'(head_pop);
       in_credit_q <= in_credit_pulse;
+    end
+  end
+
+  // The flits of each line as the port takes them, cleared when the line is complete or its slot
+  // is allocated
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_seen_q <= '0;
+      in_req_done_q <= '0;
+    end else begin
+      if (in_push) begin
+        if (in_slot_seen[!dat_in_flit_i.flit_idx]) begin
+          in_seen_q[slot_index_t'(dat_in_flit_i.slot)] <= '0;
+          in_req_done_q[slot_index_t'(dat_in_flit_i.slot)] <= in_slot_req_done || in_is_req_data;
+        end else begin
+          in_seen_q[slot_index_t'(dat_in_flit_i.slot)][dat_in_flit_i.flit_idx] <= 1'b1;
+        end
+      end
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (clear_valid_i[port]) begin
+          in_seen_q[slot_index_t'(clear_slot_i[port])] <= '0;
+          in_req_done_q[slot_index_t'(clear_slot_i[port])] <= 1'b0;
+        end
+      end
     end
   end
 

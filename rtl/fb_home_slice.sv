@@ -194,6 +194,9 @@ module fb_home_slice
   logic dat_arrival_valid;
   dat_arrival_t dat_arrival;
   logic [NumSlots-1:0] snoop_dat_expect;
+  logic [TrkEntries-1:0] write_expect;
+  logic [TrkEntries-1:0] evict_expect;
+  logic [TrkEntries-1:0] atomic_expect;
   logic dat_send_valid;
   dat_send_t dat_send;
   logic dat_send_ready;
@@ -368,6 +371,9 @@ module fb_home_slice
     .dat_sent_slot_i      (dat_sent_slot),
     .buf_clear_valid_o    (buf_clear_valid[0]),
     .buf_clear_slot_o     (buf_clear_slot[0]),
+    .write_expect_o       (write_expect),
+    .evict_expect_o       (evict_expect),
+    .atomic_expect_o      (atomic_expect),
     .mem_rd_valid_o       (mem_rd_valid),
     .mem_rd_o             (mem_rd),
     .mem_rd_ready_i       (mem_rd_ready),
@@ -607,6 +613,9 @@ module fb_home_slice
     .rst_ni              (rst_n),
     .init_done_i         (init_done),
     .snoop_expect_i      (snoop_dat_expect),
+    .write_expect_i      (write_expect),
+    .evict_expect_i      (evict_expect),
+    .atomic_expect_i     (atomic_expect),
     .dat_in_valid_i      (dat_in_valid_i),
     .dat_in_flit_i       (dat_in_flit_i),
     .dat_in_credit_o     (dat_in_credit_o),

@@ -61,6 +61,9 @@ module fb_tracker
   input  slot_t dat_sent_slot_i,
   output logic buf_clear_valid_o,  // slot allocated, clear its byte enables
   output slot_t buf_clear_slot_o,
+  output logic [TrkEntries-1:0] write_expect_o,  // RSP_COMP_DBID sent, request data not all in
+  output logic [TrkEntries-1:0] evict_expect_o,
+  output logic [TrkEntries-1:0] atomic_expect_o,
 
   // Memory interface
   output logic mem_rd_valid_o,
@@ -685,6 +688,18 @@ module fb_tracker
   assign buf_clear_valid_o = buf_clear_valid_q;
   assign buf_clear_slot_o = buf_clear_slot_q;
   assign idle_o = !(|entry_valid) && !(|lo_pending) && !(|hi_pending) && !out_busy;
+
+  // Request data that the data buffer may take, by opcode
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      logic waits_data;
+      waits_data = entry[i].valid && entry[i].dbid_sent && !entry[i].req_data;
+      write_expect_o[i] = waits_data && ((entry[i].req.opcode == REQ_WRITE_UNIQUE_FULL) ||
+                                         (entry[i].req.opcode == REQ_WRITE_UNIQUE_PTL));
+      evict_expect_o[i] = waits_data && (entry[i].req.opcode == REQ_EVICT_DIRTY);
+      atomic_expect_o[i] = waits_data && (entry[i].req.opcode == REQ_ATOMIC);
+    end
+  end
 
   // Messages for a slot that does not expect them are logged and otherwise ignored
   logic tracker_slot_ack;

@@ -19,6 +19,7 @@ class fb_tests_mutants extends fb_tests_req;
   task automatic err_log_agents();
     fb_rsp_flit_t rsp;
     fb_dat_flit_t dat;
+    dat_op_e request_data_ops[3] = '{DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_ATOMIC_DATA};
     line_t line = make_line(2200, 540);
 
     // Each overrun is sent alone during SF initialization, so it is the first event in the log
@@ -56,6 +57,19 @@ class fb_tests_mutants extends fb_tests_req;
     env.cycles(20);
     expect_error(ErrUnexpectedMsg, "snoop response to an idle slot", 12);
     clear_errors();
+
+    // Request data to slots that sent no RSP_COMP_DBID, one flit of each opcode
+    foreach (request_data_ops[k]) begin
+      dat = '0;
+      dat.opcode = request_data_ops[k];
+      dat.src = agent_t'(13 + k);
+      dat.slot = slot_t'(8 + k);
+      dat.be = '1;
+      env.fabric.send_dat(dat);
+      env.cycles(20);
+      expect_error(ErrUnexpectedMsg, $sformatf("%s to a slot that sent no DBID", request_data_ops[k].name()), 13 + k);
+      clear_errors();
+    end
 
     // Normal traffic afterwards
     request(2, REQ_READ_SHARED, line);
