@@ -420,3 +420,9 @@ Not covered yet
 * The unit tests of the tracker fail as listed in the known issues, so the
   tracker's same-cycle victim, forwarded-read completion and RSP out handling
   are not yet shown to work at unit level.
+* Two cases of fb_mem_if were counted with a probe on a copy of the design
+  and never occurred. A cancel that arrives in the cycle in which a read beat
+  of the same slot is taken was not seen in top_rs_random and top_all_random.
+  A parked read that is parked again behind a second write was not seen in
+  top_rs_random_victims, top_all_random_s6 and top_victim. No test is known to
+  reach either case.
