@@ -149,20 +149,24 @@ otherwise), and new lookups.
      - Arbitrate, check the bank conflict, drive address and chip enable to every
        live way and the PLRU macro of the bank.
    * - P1
-     - SRAM read, outputs registered.
+     - SRAM read, outputs registered. Busy query to the tracker
+       (``busy_query_set_o``).
    * - P2
-     - SECDED decode of every tag and body codeword. Busy query to the tracker
-       (``busy_query_set_o``). P3-entry bypass.
+     - SECDED decode of every tag and body codeword. Busy answer from the
+       tracker. Monitor query of a StoreExcl. P3-entry bypass.
    * - P3
-     - Tag compare against live ways, hit vector, candidate masks, monitor
-       query. P4-entry bypass.
+     - Tag compare against live ways, hit vector, victim candidate masks.
+       Monitor answer, with the P4 monitor updates of both pipes in this cycle
+       applied. P4-entry bypass.
    * - P4
-     - Victim select, decision table with ``fb_sharer_enc`` and
-       ``fb_migratory``, monitor update, result to the tracker, snoop job,
-       victim to ``fb_backinv``, victim line to the tracker compare.
+     - Victim select from the candidate masks, decision table with
+       ``fb_sharer_enc`` and ``fb_migratory``, monitor update, result to the
+       tracker, snoop job. The back-invalidation request (victim, SA hit, sweep
+       removal or uncorrectable body) is chosen and registered.
    * - P5
      - Encode and write the changed ways and the PLRU state. Write back any way
-       that had a corrected error. Registered victim line for the admission
+       that had a corrected error. Back-invalidation request to ``fb_backinv``,
+       and its line to the tracker for the victim compare and the admission
        compare.
    * - P6
      - Write history, one cycle. Holds the P5 result for the bypass.
@@ -179,15 +183,27 @@ Stalls and bypasses are exactly these.
 * The P4-entry bypass is a mux in front of the P4 register, acting while the
   operation is in P3. It takes the result of the operation one cycle ahead
   (then in P4) when that operation is on the same set.
-* Victim candidates exclude every way that an older operation on the same set
-  in P5 or P6 hits, allocates or victimizes, and every way in the busy mask.
-  The busy mask is queried at P2 and shows every tracker entry whose first pass
-  ended at least one cycle earlier, so P5 and P6 cover the two operations it
-  cannot yet show.
-* A lookup is replayed when its P3 hit way was victimized by the operation one
-  cycle ahead, when every candidate way is busy or excluded, or when
-  ``fb_backinv`` has no free entry for a needed victim. The tracker reissues a
-  replay on the high-priority port once the cause clears.
+* The victim candidate masks are built at P3 and registered into P4. They leave
+  out every way in the busy mask and every way that an older operation on the
+  same set hits, allocates or victimizes: the operation one cycle ahead through
+  its P4 result (as in the P4-entry bypass), and the operations two to four
+  cycles ahead through the P3-entry bypass. The busy mask is asked for at P1
+  and answered at P2. It shows every tracker entry whose first pass ended at
+  least one cycle before the answer, so it covers the operations three and
+  more cycles ahead.
+* A StoreExcl asks its monitor at P2 and gets the answer at P3, as the monitor
+  stood after the updates of the P2 cycle. At P3 the pipe applies the P4 monitor
+  updates of both pipes in that cycle, pipe 0 first as in ``fb_atomic``, so the
+  answer registered into P4 is the monitor state at the check.
+* A lookup is replayed when its line was victimized by an operation one to four
+  cycles ahead, when its line has a valid back-invalidation entry at P2, when
+  every candidate way is busy or excluded, or when ``fb_backinv`` has no free
+  entry for a needed back-invalidation. The free count of ``fb_backinv`` is
+  read at P4 and the request leaves P5 a cycle later, so the requests that
+  both pipes send from P5 in that cycle count as taken. Pipe 0 needs one more
+  free entry than that, and pipe 1 two, because ``fb_backinv`` serves pipe 0
+  first when both send in one cycle. The tracker reissues a replay on the
+  high-priority port once the cause clears.
 
 With these rules an operation sees every older write on its set: the
 operations one to four cycles ahead through the bypasses, the one five cycles
@@ -216,11 +232,18 @@ both pipes.
   release of that back-invalidation.
 * A line that matches nothing issues to its pipe in the next cycle and, if it
   reads data and speculation is on, queues a speculative read at once.
-* The victim line chosen at P4 is compared in the same cycle with every entry
-  that has not done its first pass, the request being admitted included. A match
-  waits for the back-invalidation, drops any speculative read data, and looks up
-  again. From the next cycle the victim is in the admission compare as a P5
-  victim and then as a back-invalidation entry.
+* A victim chosen at P4 in cycle t leaves P5 for ``fb_backinv`` in cycle t+1.
+  In t+1 its line is compared with every entry that has not done its first
+  pass, including an entry whose first-pass result arrives in t+1 and the
+  request being admitted in t+1. A match waits for the back-invalidation, drops
+  any speculative read data, and looks up again. In t+1 the line is also in the
+  admission compare as the P5 victim, and from t+2 as a back-invalidation
+  entry.
+* A request admitted in cycle t meets neither compare in t. In t+1 the victim
+  compare marks its entry, and the tracker withdraws its lookup from the issue
+  register while the line is a P5 victim. A lookup of the line cannot read the
+  set in t+1 anyway, because P5 writes that bank, and one that still reaches
+  P2 while the line has a back-invalidation entry replays.
 
 A tracker entry and its data buffer slot live until the transaction is
 complete: every snoop response in, all data sent, the CompAck received where one
@@ -261,7 +284,10 @@ back-invalidation entry. It drains valid entries of disabled ways, removes an
 offline agent from every entry that covers it, and writes newly enabled ways
 invalid. A busy way is left pending, even when it is invalid, its tracker entry
 is flagged, and the line's next chained request is held until the sweep
-operation for the set has passed P4. An invalid way can be busy because a
+operation for the set has passed P4. Every sweep operation on the set renews the
+flag, so it drops once the sweep no longer finds the way busy with work, and
+every flag and hold drops when the sweep ends. A sweep that has left the set or
+ended therefore holds no request. An invalid way can be busy because a
 CleanInvalid, WriteUnique, atomic or eviction writes its entry I at the first
 pass while its snoops may still be on their way.
 
@@ -393,10 +419,10 @@ the port, target at most 8 cycles:
    * - 0
      - REQ flit registered at the port.
    * - 1
-     - Decode, admission, tracker write, hazard compare, speculative read
-       queued.
+     - Decode, admission, tracker write, hazard compare.
    * - 2
-     - P0. AR valid at the port in cycle 3 for a speculative read.
+     - P0. Speculative read sent to the memory interface, AR valid at the port
+       in cycle 4.
    * - 3 to 6
      - P1 to P4.
    * - 7

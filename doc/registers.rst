@@ -134,7 +134,7 @@ Access types:
      - ECC_CORRECTED
      - WC
      - 0
-     - Number of corrected directory errors, saturating at 0xFFFFFFFF.
+     - Number of corrected directory ways, saturating at 0xFFFFFFFF.
    * - 0x0A0
      - IRQ_STATUS
      - W1C
@@ -286,8 +286,8 @@ Error log
 ~~~~~~~~~
 
 The units report error events, and several can arrive in one cycle. A unit
-reports one event a cycle. The snoop unit and the memory interface also report
-the number of further events they found in that cycle. While the log is empty,
+reports one event a cycle. The snoop unit, the memory interface and the SF pipes
+also report the number of further events they found in that cycle. While the log is empty,
 the first event is logged. Within one cycle the source with the lowest number
 wins, in this order: 0 ingress, 1 tracker, 2 snoop unit, 3 SF pipe 0, 4 SF
 pipe 1, 5 memory interface, 6 data buffer, 7 the configuration block itself.
@@ -358,7 +358,10 @@ that arrives in the cycle in which that write takes effect is logged.
      - An agent offline operation finished while a set was tag-lost. Fatal,
        with the agent's id.
 
-ECC_CORRECTED counts every event with code 5, whether or not it was logged.
+ECC_CORRECTED counts corrected directory ways, whether or not an event for
+them was logged. An SF pipe operation reports the lowest way with its most
+severe error, counts every other way with an error as a further event, and adds
+the number of ways it corrected to ECC_CORRECTED and to PERF15.
 
 Interrupts
 ~~~~~~~~~~
@@ -389,8 +392,9 @@ Performance counters
 ~~~~~~~~~~~~~~~~~~~~
 
 PERFn is at offset 0x100 + 4n. Each counter is 32 bits and wraps. In every
-cycle it adds the number of units that report its event in that cycle, and a
-write to it clears it (an event in the same cycle starts the new count).
+cycle it adds the number of units that report its event in that cycle (PERF15
+adds the number of corrected ways), and a write to it clears it (an event in the
+same cycle starts the new count).
 
 .. list-table::
    :header-rows: 1
@@ -446,4 +450,4 @@ write to it clears it (an event in the same cycle starts the new count).
      - Far atomics.
    * - 15
      - ECC_CORRECTED
-     - Corrected directory errors.
+     - Corrected directory ways.

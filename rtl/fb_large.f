@@ -10,6 +10,7 @@ rtl/fb_rr_arb.sv
 rtl/fb_rst_sync.sv
 rtl/fb_req_ingress.sv
 rtl/fb_trk_pkg.sv
+rtl/fb_trk_arb.sv
 rtl/fb_trk_entry.sv
 rtl/fb_trk_cam.sv
 rtl/fb_trk_port.sv
@@ -20,6 +21,10 @@ rtl/fb_sf_victim.sv
 rtl/fb_sf_decide.sv
 rtl/fb_sf_sweep.sv
 rtl/fb_sf_array.sv
+rtl/fb_sf_arb.sv
+rtl/fb_sf_report.sv
+rtl/fb_sf_bi_req.sv
+rtl/fb_sf_monitor.sv
 rtl/fb_sf_pipe.sv
 rtl/fb_snoop.sv
 rtl/fb_bi_sweep.sv

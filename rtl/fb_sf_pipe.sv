@@ -25,11 +25,11 @@ module fb_sf_pipe
   // Results to the tracker
   output logic result_valid_o,
   output pipe_result_t result_o,
-  output set_t busy_query_set_o,  // P2 set, answered combinationally
+  output set_t busy_query_set_o,  // P1 set, answered at P2
   input way_mask_t busy_ways_i,
-  output logic victim_query_valid_o,  // P4 victim line for the tracker compare
+  output logic victim_query_valid_o,  // P5 back-invalidation line for the tracker compare
   output line_t victim_query_line_o,
-  output logic p5_victim_valid_o,
+  output logic p5_victim_valid_o,  // the same line for the admission compare
   output line_t p5_victim_line_o,
   output logic sweep_flag_valid_o,
   output way_mask_t sweep_flag_ways_o,  // busy ways with sweep work, in set sweep_passed_set_o
@@ -39,9 +39,12 @@ module fb_sf_pipe
   // Snoop jobs and back-invalidations
   output logic snoop_job_valid_o,
   output snoop_job_t snoop_job_o,
-  input logic bi_free_i,
-  output logic bi_req_valid_o,
+  input logic [BiW:0] bi_free_count_i,  // free back-invalidation entries
+  input logic peer_bi_valid_i,  // the other pipe hands over a request in this cycle
+  output logic bi_req_valid_o,  // P5
   output backinv_req_t bi_req_o,
+  input logic [BiEntries-1:0] bi_line_valid_i,  // lines under back-invalidation
+  input line_t [BiEntries-1:0] bi_line_i,
 
   // Sweep progress to the sweep engine
   output logic sweep_result_valid_o,
@@ -50,28 +53,22 @@ module fb_sf_pipe
   output logic sweep_result_complete_o,  // nothing left in the set
 
   // Exclusive monitors
-  output logic mon_query_valid_o,  // P3
+  output logic mon_query_valid_o,  // P2
   output agent_t mon_query_agent_o,
   output line_t mon_query_line_o,
-  input logic mon_armed_i,  // next cycle, at P4
+  input logic mon_armed_i,  // next cycle, at P3
   output logic mon_update_valid_o,  // P4
   output mon_update_t mon_update_o,
+  input logic peer_mon_update_valid_i,  // P4 update of the other pipe
+  input mon_update_t peer_mon_update_i,
 
   output err_event_t err_o,
-  output perf_vec_t  perf_o
+  output perf_vec_t perf_o,
+  output logic [WayW:0] ecc_corrected_o  // ways corrected by the op that left P4
 );
 
-  localparam int unsigned ShareCountW = 4;
-
   typedef logic [BankW-1:0] bank_t;
-  typedef logic [BankRowW-1:0] row_t;
   typedef dir_entry_t [SfWays-1:0] set_entries_t;
-
-  typedef struct packed {
-    row_t  row;
-    bank_t bank;
-    logic  parity;
-  } set_fields_t;
 
   function automatic logic is_tracker_op(pipe_kind_e kind);
     return (kind == PIPE_LOOKUP) || (kind == PIPE_COMPLETE) || (kind == PIPE_BI_RETIRE);
@@ -135,7 +132,8 @@ module fb_sf_pipe
   way_mask_t p4_body_err_q;
   way_mask_t p4_live_q;
   way_mask_t p4_hit_q;
-  way_mask_t p4_invalid_q;
+  logic p4_armed_q;  // requester's monitor armed on the line
+  way_mask_t p4_invalid_q;  // victim candidates
   way_mask_t p4_unique_q;
   way_mask_t p4_other_q;
   way_mask_t p4_blocked_q;
@@ -149,6 +147,8 @@ module fb_sf_pipe
   logic p4_plru_write;
   logic p4_bi_valid;
   tag_t p4_bi_tag;
+  logic p4_bi_ok;
+  logic [BiW+1:0] bi_needed;
 
   // P5
   logic p5_valid_q;
@@ -159,8 +159,8 @@ module fb_sf_pipe
   way_mask_t p5_write_q;
   way_mask_t p5_touch_q;
   logic p5_plru_write_q;
-  logic p5_bi_valid_q;
-  line_t p5_bi_line_q;
+  logic p5_bi_valid;
+  line_t p5_bi_line;
   logic p5_write;
   bank_t p5_bank;
 
@@ -178,56 +178,27 @@ module fb_sf_pipe
   // P0 ARBITRATION
   // ==========================================================================
 
-  set_fields_t hi_fields;
-  set_fields_t sweep_fields;
-  set_fields_t lo_fields;
-  set_fields_t p5_fields;
+  fb_sf_arb u_arb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .sweep_share_i(cfg_i.sweep_share),
+    .open_i       (init_done),
+    .bank_write_i (p5_write),
+    .bank_i       (p5_bank),
+    .hi_valid_i   (hi_valid_i),
+    .hi_op_i      (hi_op_i),
+    .hi_ready_o   (hi_ready_o),
+    .sweep_valid_i(sweep_valid_i),
+    .sweep_op_i   (sweep_op_i),
+    .sweep_ready_o(sweep_ready_o),
+    .lo_valid_i   (lo_valid_i),
+    .lo_op_i      (lo_op_i),
+    .lo_ready_o   (lo_ready_o),
+    .valid_o      (p0_valid),
+    .op_o         (p0_op)
+  );
 
-  assign hi_fields    = set_fields_t'(line_set(hi_op_i.req.line));
-  assign sweep_fields = set_fields_t'(line_set(sweep_op_i.req.line));
-  assign lo_fields    = set_fields_t'(line_set(lo_op_i.req.line));
-  assign p5_fields    = set_fields_t'(p5_set_q);
-
-  logic hi_open;
-  logic sweep_open;
-  logic lo_open;
-  logic sweep_turn;
-  logic [ShareCountW-1:0] share_count_q;
-
-  assign hi_open = init_done && !(p5_write && (hi_fields.bank == p5_bank));
-  assign sweep_open = init_done && !(p5_write && (sweep_fields.bank == p5_bank));
-  assign lo_open = init_done && !(p5_write && (lo_fields.bank == p5_bank));
-
-  // The sweep goes ahead of waiting lookups once sweep_share cycles have passed
-  // since its last slot, so a share of 0 or 1 lets it win every time.
-  assign sweep_turn = ({1'b0, share_count_q} + 1'b1) >= {1'b0, cfg_i.sweep_share};
-
-  assign hi_ready_o = hi_valid_i && hi_open;
-  assign sweep_ready_o = !hi_ready_o && sweep_valid_i && sweep_open &&
-                         (sweep_turn || !(lo_valid_i && lo_open));
-  assign lo_ready_o = !hi_ready_o && !sweep_ready_o && lo_valid_i && lo_open;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      share_count_q <= '0;
-    end else if (sweep_ready_o) begin
-      share_count_q <= '0;
-    end else if (share_count_q != '1) begin
-      share_count_q <= share_count_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    p0_op = lo_op_i;
-    if (hi_ready_o) begin
-      p0_op = hi_op_i;
-    end else if (sweep_ready_o) begin
-      p0_op = sweep_op_i;
-    end
-  end
-
-  assign p0_valid = hi_ready_o || sweep_ready_o || lo_ready_o;
-  assign p0_set   = line_set(p0_op.req.line);
+  assign p0_set = line_set(p0_op.req.line);
 
   // ==========================================================================
   // SF ARRAY, P1 AND P2
@@ -294,7 +265,12 @@ module fb_sf_pipe
   // A way is checked only if it is live now and was read at P0.
   assign p2_live = way_live_i & p2_read_q;
 
-  assign busy_query_set_o = p2_set_q;
+  assign busy_query_set_o = p1_set_q;
+
+  assign mon_query_valid_o = p2_valid_q && (p2_op_q.kind == PIPE_LOOKUP) &&
+                             (p2_op_q.req.opcode == REQ_STORE_EXCL);
+  assign mon_query_agent_o = p2_op_q.req.src;
+  assign mon_query_line_o = p2_op_q.req.line;
 
   // ==========================================================================
   // P3 ENTRY BYPASS
@@ -306,6 +282,7 @@ module fb_sf_pipe
   logic p2_lost4;
   logic p2_lost5;
   logic p2_lost6;
+  logic p2_under_bi;
   tag_t p2_tag;
 
   assign p2_tag   = line_tag(p2_op_q.req.line);
@@ -313,8 +290,18 @@ module fb_sf_pipe
   assign p2_same5 = p5_valid_q && (p5_set_q == p2_set_q);
   assign p2_same6 = p6_valid_q && (p6_set_q == p2_set_q);
   assign p2_lost4 = p2_same4 && p4_bi_valid && (p4_bi_tag == p2_tag);
-  assign p2_lost5 = p2_same5 && p5_bi_valid_q && (line_tag(p5_bi_line_q) == p2_tag);
+  assign p2_lost5 = p2_same5 && p5_bi_valid && (line_tag(p5_bi_line) == p2_tag);
   assign p2_lost6 = p2_same6 && p6_bi_valid_q && (p6_bi_tag_q == p2_tag);
+
+  // A lookup that reaches the pipe after its line left for a back-invalidation replays, because
+  // a tracker entry admitted in the cycle of the victim choice may already have issued it.
+  always_comb begin
+    p2_under_bi = 1'b0;
+    for (int entry = 0; entry < BiEntries; entry++) begin
+      p2_under_bi |= bi_line_valid_i[entry] && (bi_line_i[entry] == p2_op_q.req.line);
+    end
+    p2_under_bi = p2_under_bi && (p2_op_q.kind == PIPE_LOOKUP);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -332,7 +319,7 @@ module fb_sf_pipe
     p3_busy_q <= busy_ways_i;
     p3_held_q <= (p2_same4 ? p4_touch : '0) | (p2_same5 ? p5_touch_q : '0) |
                  (p2_same6 ? p6_touch_q : '0);
-    p3_lost_q <= p2_lost4 || p2_lost5 || p2_lost6;
+    p3_lost_q <= p2_lost4 || p2_lost5 || p2_lost6 || p2_under_bi;
 
     // The youngest older operation on the set supplies the whole set, and it has
     // already corrected and reported what this read found.
@@ -389,10 +376,28 @@ module fb_sf_pipe
     end
   end
 
-  assign mon_query_valid_o = p3_valid_q && (p3_op_q.kind == PIPE_LOOKUP) &&
-                             (p3_op_q.req.opcode == REQ_STORE_EXCL);
-  assign mon_query_agent_o = p3_op_q.req.src;
-  assign mon_query_line_o = p3_op_q.req.line;
+  // ==========================================================================
+  // P3 MONITOR ANSWER
+  // ==========================================================================
+
+  // The monitor answers the P2 query at P3 with its state from before this cycle. The P4
+  // updates of both pipes in this cycle are applied here, so P4 sees the same answer as a
+  // query made at P3.
+  logic p3_armed;
+
+  fb_sf_monitor #(
+      .PipeIndex(PipeIndex)
+  ) u_monitor (
+    .armed_i      (mon_armed_i),
+    .agent_i      (p3_op_q.req.src),
+    .line_i       (p3_op_q.req.line),
+    .online_i     (cfg_i.agent_online),
+    .own_valid_i  (mon_update_valid_o),
+    .own_update_i (mon_update_o),
+    .peer_valid_i (peer_mon_update_valid_i),
+    .peer_update_i(peer_mon_update_i),
+    .armed_o      (p3_armed)
+  );
 
   // ==========================================================================
   // P4 ENTRY BYPASS
@@ -401,11 +406,15 @@ module fb_sf_pipe
   logic p3_same4;
   way_mask_t p3_ahead_touch;
   way_mask_t p3_ahead_change;
+  way_mask_t p3_blocked;
   way_mask_t p3_rehit;
 
   assign p3_same4 = p4_valid_q && (p4_set_q == p3_set_q);
   assign p3_ahead_touch = p3_same4 ? p4_touch : '0;
   assign p3_ahead_change = p3_same4 ? p4_change : '0;
+
+  // Victim candidates leave out busy ways and every way an older operation on the set touched
+  assign p3_blocked = p3_busy_q | p3_held_q | p3_ahead_touch;
 
   // Ways that the operation one cycle ahead rewrites are compared again on its result.
   always_comb begin
@@ -430,10 +439,11 @@ module fb_sf_pipe
     p4_set_q     <= p3_set_q;
     p4_live_q    <= p3_live_q;
     p4_hit_q     <= p3_rehit;
-    p4_invalid_q <= p3_invalid & ~p3_ahead_touch;
-    p4_unique_q  <= p3_unique & ~p3_ahead_touch;
-    p4_other_q   <= p3_other & ~p3_ahead_touch;
-    p4_blocked_q <= p3_busy_q | p3_held_q | p3_ahead_touch;
+    p4_armed_q   <= p3_armed;
+    p4_invalid_q <= p3_invalid & ~p3_blocked;
+    p4_unique_q  <= p3_unique & ~p3_blocked;
+    p4_other_q   <= p3_other & ~p3_blocked;
+    p4_blocked_q <= p3_blocked;
     p4_lost_q    <= p3_lost_q || (p3_same4 && p4_bi_valid && (p4_bi_tag == p3_tag));
     if (p3_same4) begin
       p4_entries_q   <= p4_entries;
@@ -509,7 +519,7 @@ module fb_sf_pipe
     .hit_i                (hit),
     .entry_i              (hit_entry),
     .tag_lost_i           (p4_tag_lost),
-    .mon_armed_i          (mon_armed_i),
+    .mon_armed_i          (p4_armed_q),
     .migratory_enable_i   (cfg_i.migratory_enable),
     .migratory_threshold_i(cfg_i.migratory_threshold),
     .write_o              (dec_write),
@@ -540,12 +550,11 @@ module fb_sf_pipe
   logic victim_free;
   logic need_victim;
   way_mask_t victim_pick;
-  dir_entry_t victim_entry;
 
   fb_sf_victim u_victim (
-    .invalid_i     (p4_invalid_q & ~p4_blocked_q),
-    .unique_i      (p4_unique_q & ~p4_blocked_q),
-    .other_i       (p4_other_q & ~p4_blocked_q),
+    .invalid_i     (p4_invalid_q),
+    .unique_i      (p4_unique_q),
+    .other_i       (p4_other_q),
     .plru_i        (p4_plru_q),
     .found_o       (victim_found),
     .way_o         (victim_way),
@@ -557,12 +566,6 @@ module fb_sf_pipe
     .plru_o        (p4_plru)
   );
 
-  always_comb begin
-    victim_entry = '0;
-    for (int unsigned way = 0; way < SfWays; way++) begin
-      victim_entry |= victim_pick[way] ? p4_entries_q[way] : '0;
-    end
-  end
   assign need_victim = dec_alloc && victim_found && !victim_free;
 
   // Sweep work
@@ -582,7 +585,7 @@ module fb_sf_pipe
     .entries_i     (p4_entries_q),
     .live_i        (p4_live_q),
     .blocked_i     (p4_blocked_q),
-    .bi_free_i     (bi_free_i),
+    .bi_free_i     (p4_bi_ok),
     .change_o      (sweep_change),
     .change_entry_o(sweep_entry),
     .done_o        (sweep_done),
@@ -593,6 +596,13 @@ module fb_sf_pipe
     .bi_req_o      (sweep_bi_req)
   );
 
+  // The request chosen now leaves P5 in the next cycle, so the requests that both pipes send
+  // from P5 in this cycle count as taken. Pipe 1 also leaves one entry for pipe 0, which is
+  // served first when both send in one cycle.
+  assign bi_needed = (BiW + 2)'(PipeIndex + 1) + (BiW + 2)'(p5_bi_valid) +
+                     (BiW + 2)'(peer_bi_valid_i);
+  assign p4_bi_ok = ({1'b0, bi_free_count_i} >= bi_needed);
+
   // Replay
   always_comb begin
     replay = REPLAY_NONE;
@@ -600,7 +610,7 @@ module fb_sf_pipe
       replay = REPLAY_HIT_VICTIMIZED;
     end else if (dec_alloc && !victim_found) begin
       replay = REPLAY_ALL_BUSY;
-    end else if ((need_victim || dec_bi_hit) && !bi_free_i) begin
+    end else if ((need_victim || dec_bi_hit) && !p4_bi_ok) begin
       replay = REPLAY_NO_BI;
     end
   end
@@ -612,19 +622,11 @@ module fb_sf_pipe
   way_mask_t uncorr_ways;
   way_mask_t uncorr_pick;
   logic uncorr_bi;
-  tag_t uncorr_tag;
 
   assign uncorr_ways = p4_body_err_q & ~p4_blocked_q & ~p4_hit_q;
   assign uncorr_pick = uncorr_ways & ~(uncorr_ways - 1'b1);
-  assign uncorr_bi = p4_valid_q && (|uncorr_ways) && bi_free_i &&
+  assign uncorr_bi = p4_valid_q && (|uncorr_ways) && p4_bi_ok &&
                      !(act && (need_victim || dec_bi_hit)) && !(sweep_op && sweep_bi_valid);
-
-  always_comb begin
-    uncorr_tag = '0;
-    for (int unsigned way = 0; way < SfWays; way++) begin
-      uncorr_tag |= uncorr_pick[way] ? p4_entries_q[way].tag.tag : '0;
-    end
-  end
 
   // ==========================================================================
   // P4 SET UPDATE
@@ -670,39 +672,32 @@ module fb_sf_pipe
   assign p4_plru_write = p4_valid_q && ((p4_plru != p4_plru_q) ||
                                         (p4_tag_lost != p4_tag_lost_q) || p4_plru_fix_q);
 
-  // Back-invalidation, its content chosen ahead of the replay decision
-  always_comb begin
-    bi_req_o = sweep_bi_req;
-    if (tracker_op && need_victim) begin
-      bi_req_o = '0;
-      bi_req_o.line = {victim_entry.tag.tag, p4_set_q};
-      bi_req_o.reason = BI_VICTIM;
-      bi_req_o.state = victim_entry.tag.state;
-      bi_req_o.broadcast = (victim_entry.tag.state == DIR_SA);
-      bi_req_o.owner = victim_entry.body.owner;
-      bi_req_o.sharers = victim_entry.body.sharers;
-    end else if (tracker_op && dec_bi_hit) begin
-      bi_req_o = '0;
-      bi_req_o.line = p4_op_q.req.line;
-      bi_req_o.reason = BI_UNCORR;
-      bi_req_o.state = DIR_SA;
-      bi_req_o.broadcast = 1'b1;
-    end else if (!(sweep_op && sweep_bi_valid)) begin
-      bi_req_o = '0;
-      bi_req_o.line = {uncorr_tag, p4_set_q};
-      bi_req_o.reason = BI_UNCORR;
-      bi_req_o.state = DIR_SA;
-      bi_req_o.broadcast = 1'b1;
-    end
-  end
+  // Back-invalidation, sent from P5
+  fb_sf_bi_req u_bi_req (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .set_i          (p4_set_q),
+    .line_i         (p4_op_q.req.line),
+    .entries_i      (p4_entries_q),
+    .victim_valid_i (act && need_victim),
+    .victim_select_i(tracker_op && need_victim),
+    .victim_pick_i  (victim_pick),
+    .hit_valid_i    (act && dec_bi_hit),
+    .hit_select_i   (tracker_op && dec_bi_hit),
+    .sweep_valid_i  (sweep_op && sweep_bi_valid),
+    .sweep_req_i    (sweep_bi_req),
+    .uncorr_valid_i (uncorr_bi),
+    .uncorr_pick_i  (uncorr_pick),
+    .p4_valid_o     (p4_bi_valid),
+    .p4_tag_o       (p4_bi_tag),
+    .req_valid_o    (p5_bi_valid),
+    .req_o          (bi_req_o)
+  );
 
-  assign p4_bi_valid = (act && (need_victim || dec_bi_hit)) || (sweep_op && sweep_bi_valid) ||
-                       uncorr_bi;
-
-  assign p4_bi_tag = line_tag(bi_req_o.line);
-  assign bi_req_valid_o = p4_bi_valid;
-  assign victim_query_valid_o = p4_bi_valid;
-  assign victim_query_line_o = bi_req_o.line;
+  assign p5_bi_line = bi_req_o.line;
+  assign bi_req_valid_o = p5_bi_valid;
+  assign victim_query_valid_o = p5_bi_valid;
+  assign victim_query_line_o = p5_bi_line;
 
   // ==========================================================================
   // P4 ACTIONS
@@ -754,67 +749,24 @@ module fb_sf_pipe
   // ERRORS AND COUNTERS
   // ==========================================================================
 
-  err_event_t p4_err;
-  perf_vec_t  p4_perf;
-  err_event_t err_q;
-  perf_vec_t  perf_q;
-
-  always_comb begin
-    p4_err = '0;
-    p4_err.set = p4_set_q;
-    if (p4_valid_q) begin
-      for (int way = SfWays - 1; way >= 0; way--) begin
-        if (p4_corrected_q[way]) begin
-          p4_err.valid = 1'b1;
-          p4_err.code  = ERR_ECC_CORRECTED;
-          p4_err.way   = way_t'(way);
-          p4_err.line  = {p4_entries_q[way].tag.tag, p4_set_q};
-        end
-      end
-      for (int way = SfWays - 1; way >= 0; way--) begin
-        if (p4_body_err_q[way]) begin
-          p4_err.valid = 1'b1;
-          p4_err.code  = ERR_ECC_BODY_UNCORR;
-          p4_err.irq   = 1'b1;
-          p4_err.way   = way_t'(way);
-          p4_err.line  = {p4_entries_q[way].tag.tag, p4_set_q};
-        end
-      end
-      for (int way = SfWays - 1; way >= 0; way--) begin
-        if (p4_tag_err_q[way]) begin
-          p4_err.valid = 1'b1;
-          p4_err.code  = ERR_ECC_TAG_UNCORR;
-          p4_err.fatal = 1'b1;
-          p4_err.irq   = 1'b1;
-          p4_err.way   = way_t'(way);
-          p4_err.line  = '0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    p4_perf = '0;
-    p4_perf[PERF_SF_HIT] = act && (p4_op_q.kind == PIPE_LOOKUP) && hit;
-    p4_perf[PERF_SF_MISS] = act && (p4_op_q.kind == PIPE_LOOKUP) && !hit;
-    p4_perf[PERF_REPLAY] = tracker_op && (replay != REPLAY_NONE);
-    p4_perf[PERF_MIG_GRANT] = act && dec_mig_grant;
-    p4_perf[PERF_MIG_DECAY] = act && dec_mig_decay;
-    p4_perf[PERF_ECC_CORRECTED] = p4_valid_q && (|p4_corrected_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_q  <= '0;
-      perf_q <= '0;
-    end else begin
-      err_q  <= p4_err;
-      perf_q <= p4_perf;
-    end
-  end
-
-  assign err_o  = err_q;
-  assign perf_o = perf_q;
+  fb_sf_report u_report (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .valid_i        (p4_valid_q),
+    .set_i          (p4_set_q),
+    .entries_i      (p4_entries_q),
+    .corrected_i    (p4_corrected_q),
+    .body_err_i     (p4_body_err_q),
+    .tag_err_i      (p4_tag_err_q),
+    .lookup_hit_i   (act && (p4_op_q.kind == PIPE_LOOKUP) && hit),
+    .lookup_miss_i  (act && (p4_op_q.kind == PIPE_LOOKUP) && !hit),
+    .replay_i       (tracker_op && (replay != REPLAY_NONE)),
+    .mig_grant_i    (act && dec_mig_grant),
+    .mig_decay_i    (act && dec_mig_decay),
+    .err_o          (err_o),
+    .perf_o         (perf_o),
+    .ecc_corrected_o(ecc_corrected_o)
+  );
 
   // ==========================================================================
   // P5 WRITE AND P6 HISTORY
@@ -825,16 +777,14 @@ module fb_sf_pipe
       p5_valid_q      <= 1'b0;
       p5_write_q      <= '0;
       p5_plru_write_q <= 1'b0;
-      p5_bi_valid_q   <= 1'b0;
       p6_valid_q      <= 1'b0;
       p6_bi_valid_q   <= 1'b0;
     end else begin
       p5_valid_q      <= p4_valid_q;
       p5_write_q      <= p4_write;
       p5_plru_write_q <= p4_plru_write;
-      p5_bi_valid_q   <= p4_bi_valid;
       p6_valid_q      <= p5_valid_q;
-      p6_bi_valid_q   <= p5_bi_valid_q;
+      p6_bi_valid_q   <= p5_bi_valid;
     end
   end
 
@@ -844,20 +794,19 @@ module fb_sf_pipe
     p5_plru_q     <= p4_plru;
     p5_tag_lost_q <= p4_tag_lost;
     p5_touch_q    <= p4_touch;
-    p5_bi_line_q  <= bi_req_o.line;
     p6_set_q      <= p5_set_q;
     p6_entries_q  <= p5_entries_q;
     p6_plru_q     <= p5_plru_q;
     p6_tag_lost_q <= p5_tag_lost_q;
     p6_touch_q    <= p5_touch_q;
-    p6_bi_tag_q   <= line_tag(p5_bi_line_q);
+    p6_bi_tag_q   <= line_tag(p5_bi_line);
   end
 
   assign p5_write = p5_valid_q && ((|p5_write_q) || p5_plru_write_q);
-  assign p5_bank = p5_fields.bank;
+  assign p5_bank = p5_set_q[BankW:1];
 
-  assign p5_victim_valid_o = p5_bi_valid_q;
-  assign p5_victim_line_o = p5_bi_line_q;
+  assign p5_victim_valid_o = p5_bi_valid;
+  assign p5_victim_line_o = p5_bi_line;
 
   // ==========================================================================
   // UNUSED
@@ -865,29 +814,16 @@ module fb_sf_pipe
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{cfg_i.way_enable, cfg_i.agent_online, cfg_i.class_reserve,
+  assign unused_inputs = ^{cfg_i.way_enable, cfg_i.class_reserve,
                            cfg_i.speculation_enable,
                            p4_op_q.way, p4_op_q.req.offset, p4_op_q.req.qos,
                            p4_op_q.req.atomic_op, p4_op_q.req.atomic_dword,
                            p4_op_q.snp.data_to_home, p4_op_q.snp.dirty,
-                           p4_op_q.snp.forwarded, p4_op_q.snp.count, hi_fields.row,
-                           hi_fields.parity, sweep_fields.row, sweep_fields.parity,
-                           lo_fields.row, lo_fields.parity, p5_fields.row, p5_fields.parity};
+                           p4_op_q.snp.forwarded, p4_op_q.snp.count};
 
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {hi_ready_o, sweep_ready_o, lo_ready_o}
-  ));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !init_done |-> !(hi_ready_o || sweep_ready_o || lo_ready_o));
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(hi_ready_o && !hi_valid_i) && !(sweep_ready_o && !sweep_valid_i) &&
-                   !(lo_ready_o && !lo_valid_i));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) p0_valid |-> (line_pipe(
       p0_op.req.line
@@ -903,9 +839,18 @@ module fb_sf_pipe
                    (snoop_job_valid_o || mon_update_valid_o) |->
                    (result_valid_o && (result_o.replay == REPLAY_NONE)));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) bi_req_valid_o |-> bi_free_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p4_bi_valid |-> p4_bi_ok);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    p4_valid_q |-> !(|(p4_write & ~(p4_live_q | sweep_change))));
+
+  // COVER POINTS
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_ALL_BUSY));
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_NO_BI));
+
+  // uncorrectable body error in a way that a transaction holds
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  p4_valid_q && (|(p4_body_err_q & p4_blocked_q)));
 
 endmodule

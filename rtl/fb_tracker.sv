@@ -35,12 +35,13 @@ module fb_tracker
   input  logic [NumPipes-1:0] pipe_lo_ready_i,
   input  logic [NumPipes-1:0] pipe_result_valid_i,
   input  pipe_result_t [NumPipes-1:0] pipe_result_i,
-  input  set_t [NumPipes-1:0] busy_query_set_i,
+  input  set_t [NumPipes-1:0] busy_query_set_i,  // answered in the next cycle
   output way_mask_t [NumPipes-1:0] busy_ways_o,
   input  logic [NumPipes-1:0] sweep_flag_valid_i,  // sweep found ways with work busy
   input  way_mask_t [NumPipes-1:0] sweep_flag_ways_i,  // in set sweep_passed_set_i
   input  logic [NumPipes-1:0] sweep_passed_valid_i,  // sweep operation for the set passed P4
   input  set_t [NumPipes-1:0] sweep_passed_set_i,
+  input  logic sweep_busy_i,  // a sweep is running
 
   // Snoop completion and CompAck
   input  logic snp_done_valid_i,
@@ -48,6 +49,7 @@ module fb_tracker
   input  snp_summary_t snp_done_summary_i,
   input  logic comp_ack_valid_i,
   input  slot_t comp_ack_slot_i,
+  input  agent_t comp_ack_src_i,
 
   // Data buffer
   input  logic dat_arrival_valid_i,
@@ -137,9 +139,11 @@ module fb_tracker
   entry_mask_t entry_first_done;
   entry_mask_t entry_holds;
   entry_mask_t entry_sweep_flag;
+  entry_mask_t entry_sweep_hold;
   entry_mask_t entry_rd_out;
   entry_mask_t entry_wr_out;
   entry_mask_t entry_bi_wait;
+  entry_mask_t entry_ack_wait;
   line_t [N-1:0] entry_line;
   way_t [N-1:0] entry_way;
 
@@ -150,9 +154,11 @@ module fb_tracker
       entry_first_done[i] = entry[i].first_done;
       entry_holds[i] = entry[i].holds_way;
       entry_sweep_flag[i] = entry[i].sweep_flag;
+      entry_sweep_hold[i] = entry[i].sweep_hold;
       entry_rd_out[i] = entry[i].rd_out;
       entry_wr_out[i] = entry[i].wr_out;
       entry_bi_wait[i] = entry[i].bi_wait;
+      entry_ack_wait[i] = entry[i].valid && entry[i].ack_need && !entry[i].ack_seen;
       entry_line[i] = entry[i].req.line;
       entry_way[i] = entry[i].way;
     end
@@ -211,6 +217,8 @@ module fb_tracker
   logic release_any;
 
   fb_trk_cam u_cam (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
     .entry_valid_i       (entry_valid),
     .entry_tail_i        (entry_tail),
     .entry_first_done_i  (entry_first_done),
@@ -262,7 +270,8 @@ module fb_tracker
     end
   end
 
-  assign admit_sweep_hold = tail_freeing && slot_bit(entry_sweep_flag, release_slot) && !admit_sweep_passed;
+  assign admit_sweep_hold = tail_freeing && slot_bit(entry_sweep_flag, release_slot) &&
+      !admit_sweep_passed && sweep_busy_i;
   assign admit_wait_bi = admit_bi || admit_victim;
   assign admit_clear = !chain && !admit_wait_bi && !admit_sweep_hold;
 
@@ -270,29 +279,45 @@ module fb_tracker
   // SPECULATIVE READ
   // ==========================================================================
 
+  // The speculative read leaves from a register in the cycle after admission, so the hazard
+  // compare ends at a flop. A read that finds the port busy or stalled then is not sent, and the
+  // request reads on demand after its lookup.
+  logic spec_valid_q;
+  mem_read_t spec_read_q;
+  entry_mask_t spec_onehot_q;
   logic spec_fire;
+  entry_mask_t spec_issue;
   logic rd_hold_q;
   logic rd_port_valid;
   logic rd_port_ready;
   mem_read_t rd_port_data;
-  mem_read_t spec_read;
 
-  // A demand read left waiting at the port keeps it, so the request never changes under a stall. A
-  // speculative read that finds the port busy is not sent, and the request reads on demand after its
-  // lookup.
-  assign spec_fire = admit_valid_i && admit_clear && cfg_i.speculation_enable &&
-      reads_data(admit_req_i.opcode) && mem_rd_ready_i && !rd_hold_q;
-  assign rd_port_ready = mem_rd_ready_i && !spec_fire;
-
-  always_comb begin
-    spec_read = '0;
-    spec_read.slot = alloc_slot_q;
-    spec_read.line = admit_req_i.line;
-    spec_read.spec = 1'b1;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_valid_q <= 1'b0;
+      spec_read_q <= '0;
+      spec_onehot_q <= '0;
+    end else begin
+      spec_valid_q <= admit_valid_i && admit_clear && cfg_i.speculation_enable && reads_data(
+        admit_req_i.opcode
+      );
+      if (admit_valid_i) begin
+        spec_read_q <= '0;
+        spec_read_q.slot <= alloc_slot_q;
+        spec_read_q.line <= admit_req_i.line;
+        spec_read_q.spec <= 1'b1;
+        spec_onehot_q <= alloc_slot_onehot;
+      end
+    end
   end
 
+  // A demand read left waiting at the port keeps it, so the request never changes under a stall
+  assign spec_fire = spec_valid_q && mem_rd_ready_i && !rd_hold_q;
+  assign spec_issue = spec_fire ? spec_onehot_q : '0;
+  assign rd_port_ready = mem_rd_ready_i && !spec_fire;
+
   assign mem_rd_valid_o = spec_fire || rd_port_valid;
-  assign mem_rd_o = spec_fire ? spec_read : rd_port_data;
+  assign mem_rd_o = spec_fire ? spec_read_q : rd_port_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -312,9 +337,12 @@ module fb_tracker
   entry_mask_t [NumPipes-1:0] lo_take;
   entry_mask_t [NumPipes-1:0] hi_take;
   logic [NumPipes-1:0] lo_bypass_valid;
+  logic [NumPipes-1:0] lo_bypass_open;
   logic [NumPipes-1:0] lo_bypass_taken;
   logic [NumPipes-1:0] lo_flush;
   logic [NumPipes-1:0] hi_flush;
+  logic [NumPipes-1:0] lo_victim;
+  logic [NumPipes-1:0] hi_victim;
   logic [NumPipes-1:0] lo_pending;
   logic [NumPipes-1:0] hi_pending;
   pipe_op_t [NumPipes-1:0] lo_held;
@@ -333,8 +361,9 @@ module fb_tracker
   end
 
   logic [NumPipes-1:0] unused_hi_bypass;
-  entry_mask_t [NumPipes-1:0] unused_lo_winner;
-  entry_mask_t [NumPipes-1:0] unused_hi_winner;
+  logic [NumPipes-1:0] unused_hi_bypass_open;
+  entry_mask_t [NumPipes-1:0] lo_winner;
+  entry_mask_t [NumPipes-1:0] hi_winner;
 
   for (genvar p = 0; p < NumPipes; p++) begin : g_issue
     always_comb begin
@@ -348,9 +377,15 @@ module fb_tracker
         (line_pipe(admit_req_i.line) == 1'(p));
 
     // A lookup whose line was victimized after it was picked is never offered. The mark is a registered
-    // one, which keeps the victim compare out of the arbiter.
-    assign lo_flush[p] = lo_pending[p] && slot_bit(entry_bi_wait, lo_held[p].slot);
-    assign hi_flush[p] = hi_pending[p] && slot_bit(entry_bi_wait, hi_held[p].slot);
+    // one, which keeps the victim compare out of the arbiter. A lookup of the line in the pipe's P5
+    // victim register is withdrawn too, and its entry marked, because a request admitted in the
+    // victim cycle reaches the issue register before the victim query can mark it.
+    assign lo_victim[p] = (|lo_winner[p]) && (lo_held[p].kind == PIPE_LOOKUP) &&
+        p5_victim_valid_i[p] && (lo_held[p].req.line == p5_victim_line_i[p]);
+    assign hi_victim[p] = (|hi_winner[p]) && (hi_held[p].kind == PIPE_LOOKUP) &&
+        p5_victim_valid_i[p] && (hi_held[p].req.line == p5_victim_line_i[p]);
+    assign lo_flush[p] = |(lo_winner[p] & entry_bi_wait) || lo_victim[p];
+    assign hi_flush[p] = |(hi_winner[p] & entry_bi_wait) || hi_victim[p];
     assign pipe_lo_op_o[p] = lo_held[p];
     assign pipe_hi_op_o[p] = hi_held[p];
 
@@ -365,10 +400,11 @@ module fb_tracker
       .take_o         (lo_take[p]),
       .bypass_valid_i (lo_bypass_valid[p]),
       .bypass_onehot_i(alloc_slot_onehot),
+      .bypass_open_o  (lo_bypass_open[p]),
       .bypass_taken_o (lo_bypass_taken[p]),
       .flush_i        (lo_flush[p]),
       .pending_o      (lo_pending[p]),
-      .winner_o       (unused_lo_winner[p]),
+      .winner_o       (lo_winner[p]),
       .valid_o        (pipe_lo_valid_o[p]),
       .data_o         (lo_held[p]),
       .ready_i        (pipe_lo_ready_i[p])
@@ -385,24 +421,34 @@ module fb_tracker
       .take_o         (hi_take[p]),
       .bypass_valid_i (1'b0),
       .bypass_onehot_i('0),
+      .bypass_open_o  (unused_hi_bypass_open[p]),
       .bypass_taken_o (unused_hi_bypass[p]),
       .flush_i        (hi_flush[p]),
       .pending_o      (hi_pending[p]),
-      .winner_o       (unused_hi_winner[p]),
+      .winner_o       (hi_winner[p]),
       .valid_o        (pipe_hi_valid_o[p]),
       .data_o         (hi_held[p]),
       .ready_i        (pipe_hi_ready_i[p])
     );
   end
 
+  entry_mask_t victim_mark;
+
   always_comb begin
     flush_mask = '0;
+    victim_mark = '0;
     for (int p = 0; p < NumPipes; p++) begin
+      if (lo_victim[p]) begin
+        victim_mark |= lo_winner[p];
+      end
+      if (hi_victim[p]) begin
+        victim_mark |= hi_winner[p];
+      end
       if (lo_flush[p]) begin
-        flush_mask[index_of(lo_held[p].slot)] = 1'b1;
+        flush_mask |= lo_winner[p];
       end
       if (hi_flush[p]) begin
-        flush_mask[index_of(hi_held[p].slot)] = 1'b1;
+        flush_mask |= hi_winner[p];
       end
     end
   end
@@ -441,6 +487,8 @@ module fb_tracker
     .rd_port_o         (rd_port_data),
     .rd_port_ready_i   (rd_port_ready),
     .read_take_o       (read_take),
+    .rd_done_valid_i   (mem_rd_done_valid_i),
+    .rd_done_slot_i    (mem_rd_done_slot_i),
     .mem_cancel_valid_o(mem_cancel_valid_o),
     .mem_cancel_slot_o (mem_cancel_slot_o),
     .cancel_take_o     (cancel_take),
@@ -474,7 +522,7 @@ module fb_tracker
   // ==========================================================================
 
   // The entry to free is chosen a cycle ahead and freed from a register, which keeps the release
-  // search out of the admission compare. The chosen entry stays done for that cycle and is masked.
+  // search out of the admission compare. The chosen entry drops its request with the grant.
   entry_mask_t done_req;
   entry_mask_t release_grant;
   entry_mask_t release_onehot_q;
@@ -483,11 +531,11 @@ module fb_tracker
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      done_req[i] = want[i].done && !release_onehot_q[i];
+      done_req[i] = want[i].done;
     end
   end
 
-  fb_rr_arb #(
+  fb_trk_arb #(
     .N(N)
   ) u_release_arb (
     .clk_i    (clk_i),
@@ -505,7 +553,7 @@ module fb_tracker
     end else begin
       release_onehot_q <= release_grant;
       release_any_q <= |done_req;
-      release_slot_q <= first_slot(release_grant);
+      release_slot_q <= onehot_slot(release_grant);
     end
   end
 
@@ -563,12 +611,12 @@ module fb_tracker
       .alloc_i            (alloc_onehot[i]),
       .alloc_req_i        (admit_req_i),
       .alloc_chain_i      (chain),
-      .alloc_pred_i       (first_slot(chain_tail)),
+      .alloc_pred_i       (onehot_slot(chain_tail)),
       .alloc_bi_wait_i    (admit_wait_bi),
       .alloc_sweep_hold_i (admit_sweep_hold),
       .alloc_victim_i     (admit_victim),
-      .alloc_issued_i     (|lo_bypass_taken),
-      .alloc_spec_i       (spec_fire),
+      .alloc_issued_i     (lo_bypass_open[line_pipe(admit_req_i.line)]),
+      .release_grant_i    (release_grant[i]),
       .release_i          (release_onehot[i]),
       .lost_tail_i        (admit_valid_i && chain_tail[i]),
       .pred_free_valid_i  (release_any),
@@ -577,18 +625,20 @@ module fb_tracker
       .bi_release_i       (bi_release_hit[i]),
       .bi_release_any_i   (bi_release_valid_i),
       .replay_tick_i      (replay_tick),
-      .victim_hit_i       (victim_hit[i]),
+      .victim_hit_i       (victim_hit[i] || victim_mark[i]),
       .sweep_flag_i       (sweep_flag_hit[i]),
       .sweep_passed_i     (sweep_passed_hit[i]),
+      .sweep_busy_i       (sweep_busy_i),
       .issue_i            (lo_take[0][i] || lo_take[1][i] || hi_take[0][i] || hi_take[1][i]),
       .flush_i            (flush_mask[i]),
       .result_valid_i     (result_valid),
       .result_i           (result),
       .snp_done_i         (slot_hit(snp_done_valid_i, snp_done_slot_i, slot_t'(i))),
       .snp_summary_i      (snp_done_summary_i),
-      .comp_ack_i         (slot_hit(comp_ack_valid_i, comp_ack_slot_i, slot_t'(i))),
+      .comp_ack_i         (slot_hit(comp_ack_valid_i, comp_ack_slot_i, slot_t'(i)) && entry_ack_wait[i]),
       .dat_arrival_i      (slot_hit(dat_arrival_valid_i, dat_arrival_i.slot, slot_t'(i))),
       .dat_arrival_info_i (dat_arrival_i),
+      .spec_issue_i       (spec_issue[i]),
       .rd_issue_i         (read_take[i]),
       .rd_done_i          (slot_hit(mem_rd_done_valid_i, mem_rd_done_slot_i, slot_t'(i))),
       .rd_dropped_i       (mem_rd_done_dropped_i),
@@ -634,7 +684,7 @@ module fb_tracker
   assign agent_busy_o = agent_busy_q;
   assign buf_clear_valid_o = buf_clear_valid_q;
   assign buf_clear_slot_o = buf_clear_slot_q;
-  assign idle_o = !(|entry_valid) && !(|pipe_lo_valid_o) && !(|pipe_hi_valid_o) && !out_busy;
+  assign idle_o = !(|entry_valid) && !(|lo_pending) && !(|hi_pending) && !out_busy;
 
   // Messages for a slot that does not expect them are logged and otherwise ignored
   logic tracker_slot_ack;
@@ -644,7 +694,7 @@ module fb_tracker
   err_event_t err_q;
 
   assign tracker_slot_ack = comp_ack_valid_i && !slot_is_backinv(comp_ack_slot_i);
-  assign unexpected_ack = tracker_slot_ack && !slot_bit(entry_valid, comp_ack_slot_i);
+  assign unexpected_ack = tracker_slot_ack && !slot_bit(entry_ack_wait, comp_ack_slot_i);
   assign unexpected_read = mem_rd_done_valid_i && !slot_is_backinv(mem_rd_done_slot_i) &&
       !slot_bit(entry_rd_out, mem_rd_done_slot_i);
   assign unexpected_write = mem_wr_done_valid_i && !slot_is_backinv(mem_wr_done_slot_i) &&
@@ -659,6 +709,7 @@ module fb_tracker
         err_q.valid <= 1'b1;
         err_q.code <= ERR_UNEXPECTED_MSG;
         err_q.irq <= 1'b1;
+        err_q.agent <= unexpected_ack ? comp_ack_src_i : '0;
       end
     end
   end
@@ -693,14 +744,20 @@ module fb_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_onehot));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lo_bypass_taken));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_valid_i |-> (|lo_bypass_taken) == (lo_bypass_open[line_pipe(
+    admit_req_i.line
+  )] && admit_clear));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
       (sweep_flag_valid_i & ~sweep_passed_valid_i) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_any |-> !slot_bit(
     entry_rd_out, release_slot
   ) && !slot_bit(
     entry_wr_out, release_slot
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      spec_fire |-> admit_valid_i && !chain && !admit_wait_bi);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_fire |-> $past(
+    admit_valid_i && !chain && !admit_wait_bi
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(spec_issue));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_rd_valid_o && !mem_rd_ready_i |=> mem_rd_valid_o && $stable(
     mem_rd_o
@@ -711,6 +768,28 @@ module fb_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
     {dat_arrival_valid_i, mem_rd_done_valid_i, mem_wr_done_valid_i, dat_sent_valid_i}
   ));
+
+  // Victim marks
+  cover_victim_hit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) victim_hit != '0);
+  cover_victim_withdraw :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) victim_mark != '0);
+
+  // Sweep hold
+  cover_sweep_hold_set :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (entry_sweep_hold & ~$past(
+    entry_sweep_hold
+  )) != '0);
+  cover_sweep_hold_pass :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_busy_i && (entry_sweep_hold & sweep_passed_hit) != '0);
+  cover_sweep_hold_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !sweep_busy_i && entry_sweep_hold != '0);
+  cover_sweep_flag_left :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_busy_i && (entry_sweep_flag & sweep_passed_hit & ~sweep_flag_hit) != '0);
+  cover_sweep_flag_end :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) !sweep_busy_i && entry_sweep_flag != '0);
 
   // Chain integrity: a waiting entry sits right behind an older entry of its own line
   for (genvar i = 0; i < N; i++) begin : g_chain_check

@@ -5,6 +5,7 @@ package fb_tb_pkg;
   import "DPI-C" function void fbm_init(input int agents, input int verbose);
   import "DPI-C" function void fbm_reset();
   import "DPI-C" function void fbm_set_online(input int agent, input int online);
+  import "DPI-C" function void fbm_offline_done(input int agent);
   import "DPI-C" function void fbm_mem_read(input longint line, input int beat, output bit [DataW-1:0] data);
   import "DPI-C" function void fbm_mem_write(input longint line, input int beat, input bit [DataW-1:0] data,
                                              input int unsigned strb);
@@ -26,6 +27,7 @@ package fb_tb_pkg;
   import "DPI-C" function int fbm_state(input int agent, input longint line, input int state);
   import "DPI-C" function int fbm_store(input int agent, input longint line, input int word, input longint value);
   import "DPI-C" function int fbm_evict(input int agent, input longint line, input int dirty);
+  import "DPI-C" function int fbm_holders(input longint line);
   import "DPI-C" function int fbm_final();
   import "DPI-C" function int fbm_errors();
   import "DPI-C" function string fbm_first_error();
@@ -159,15 +161,20 @@ package fb_tb_pkg;
   endclass
 
   typedef class fb_fabric;
+  typedef class fb_tests_closure;
 
   `include "fb_agent.svh"
   `include "fb_fabric.svh"
   `include "fb_axi_mem.svh"
   `include "fb_apb.svh"
   `include "fb_env.svh"
+  `include "fb_cover_watch.svh"
   `include "fb_tests.svh"
   `include "fb_tests_req.svh"
   `include "fb_tests_cfg.svh"
   `include "fb_tests_cases.svh"
+  `include "fb_tests_closure.svh"
+  `include "fb_tests_race.svh"
+  `include "fb_tests_drain.svh"
 
 endpackage

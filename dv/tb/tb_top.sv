@@ -82,8 +82,12 @@ module tb_top;
   );
 
   fb_tb_checks checks (.bus(bus));
+  fb_cover cover_points (.bus(bus));
 
   // SF MACRO BACKDOOR
+  // A flat netlist has no generate scopes to reach the macros through, so the gate-level build leaves the
+  // backdoor out. Tests that poke the SF cannot run on a netlist.
+`ifndef FB_GATE_LEVEL
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_sf_pipe
     for (genvar bank = 0; bank < BanksPerPipe; bank++) begin : g_sf_bank
       for (genvar way = 0; way < SfWays; way++) begin : g_sf_way
@@ -101,11 +105,12 @@ module tb_top;
       end
     end
   end
+`endif
 
   // TEST
   fb_knobs knobs;
   fb_env env;
-  fb_tests_cases tests;
+  fb_tests_race tests;
 
   initial begin
     bus.rst_n = 1'b1;
@@ -126,6 +131,7 @@ module tb_top;
              knobs.agents);
 
     env = new(bus, knobs);
+    cover_watch = new(env);
     tests = new(env);
     fork
       env.run();

@@ -42,9 +42,12 @@ module tb_sf_pipe;
   set_t sweep_passed_set_o;
   logic snoop_job_valid_o;
   snoop_job_t snoop_job_o;
-  logic bi_free_i = 1'b1;
+  logic [BiW:0] bi_free_count_i = BiEntries;
+  logic peer_bi_valid_i = 1'b0;
   logic bi_req_valid_o;
   backinv_req_t bi_req_o;
+  logic [BiEntries-1:0] bi_line_valid_i = '0;
+  line_t [BiEntries-1:0] bi_line_i = '0;
   logic sweep_result_valid_o;
   set_t sweep_result_set_o;
   way_mask_t sweep_result_done_ways_o;
@@ -55,13 +58,20 @@ module tb_sf_pipe;
   logic mon_armed_i = 1'b0;
   logic mon_update_valid_o;
   mon_update_t mon_update_o;
+  logic peer_mon_update_valid_i = 1'b0;
+  mon_update_t peer_mon_update_i = '0;
   err_event_t err_o;
   perf_vec_t perf_o;
+  logic [WayW:0] ecc_corrected_o;
 
-  // Tracker busy mask, one cycle behind the results as from a registered tracker
+  // Tracker busy mask, one cycle behind the results as from a registered tracker, for the set
+  // asked in the cycle before
   way_mask_t busy_by_set[SfSets] = '{default: '0};
+  set_t busy_query_set_q = '0;
 
-  assign busy_ways_i = busy_by_set[busy_query_set_o];
+  always @(posedge clk_i) busy_query_set_q <= busy_query_set_o;
+
+  assign busy_ways_i = busy_by_set[busy_query_set_q];
 
   fb_sf_pipe #(
     .PipeIndex(PipeIndex)
@@ -95,9 +105,12 @@ module tb_sf_pipe;
     .sweep_passed_set_o(sweep_passed_set_o),
     .snoop_job_valid_o(snoop_job_valid_o),
     .snoop_job_o(snoop_job_o),
-    .bi_free_i(bi_free_i),
+    .bi_free_count_i(bi_free_count_i),
+    .peer_bi_valid_i(peer_bi_valid_i),
     .bi_req_valid_o(bi_req_valid_o),
     .bi_req_o(bi_req_o),
+    .bi_line_valid_i(bi_line_valid_i),
+    .bi_line_i(bi_line_i),
     .sweep_result_valid_o(sweep_result_valid_o),
     .sweep_result_set_o(sweep_result_set_o),
     .sweep_result_done_ways_o(sweep_result_done_ways_o),
@@ -108,8 +121,11 @@ module tb_sf_pipe;
     .mon_armed_i(mon_armed_i),
     .mon_update_valid_o(mon_update_valid_o),
     .mon_update_o(mon_update_o),
+    .peer_mon_update_valid_i(peer_mon_update_valid_i),
+    .peer_mon_update_i(peer_mon_update_i),
     .err_o(err_o),
-    .perf_o(perf_o)
+    .perf_o(perf_o),
+    .ecc_corrected_o(ecc_corrected_o)
   );
 
   // TRANSACTIONS
@@ -134,7 +150,7 @@ module tb_sf_pipe;
     logic holds_way;
     way_t way;
     logic victimized;  // an older op took its line as a victim while it was in the pipe
-    logic armed;  // monitor answer given to its P3 query
+    logic armed;  // monitor state that its P4 decision must see
     snp_summary_t summary;
   endclass
 
@@ -178,8 +194,13 @@ module tb_sf_pipe;
   longint unsigned bi_release_at[$];
   logic bi_squeeze = 1'b0;
 
-  logic expect_p5_victim = 1'b0;
-  line_t expect_p5_line;
+  // Back-invalidation request that the op now in P4 sends from P5 in the next cycle
+  logic expect_bi = 1'b0;
+  backinv_req_t expect_bi_req;
+  agent_mask_t expect_bi_holders;
+  int unsigned peer_bi_sent = 0;
+  int unsigned peer_bi_percent = 0;  // how often the other pipe sends a request it may send
+  logic peer_bi_legal = 1'b0;  // the other pipe saw a free entry and no request in the last cycle
 
   // Exclusive monitors, kept as fb_atomic keeps them from the pipe's updates
   logic monitor_valid[NumAgents];
@@ -202,6 +223,7 @@ module tb_sf_pipe;
   int unsigned seen_forward = 0;
   int unsigned seen_mig_grant = 0;
   int unsigned seen_same_set[int unsigned];
+  int unsigned seen_monitor_bypass = 0;  // answer changed by an update while the StoreExcl was at P3
 
   // Sampled at the clock edge, before the DUT updates
   logic s_hi_accept;
@@ -212,14 +234,18 @@ module tb_sf_pipe;
   snoop_job_t s_snoop;
   logic s_bi_valid;
   backinv_req_t s_bi;
-  logic s_bi_free;
+  int unsigned s_bi_free;
+  logic s_peer_bi_valid;
   logic s_victim_valid;
   line_t s_victim_line;
   logic s_p5_valid;
   line_t s_p5_line;
   logic s_mon_update_valid;
   mon_update_t s_mon_update;
+  logic s_peer_mon_valid;
+  mon_update_t s_peer_mon;
   err_event_t s_err;
+  int unsigned s_ecc_corrected;
   logic s_sweep_outputs;
   logic s_sweep_accept;
   logic s_sweep_result_valid;
@@ -480,7 +506,6 @@ module tb_sf_pipe;
 
   // A victim line goes to back-invalidation, and a later transaction on it waits
   function automatic void start_backinv(line_t line);
-    bi_used++;
     if (bi_lines.exists(line)) fail($sformatf("line %h victimized twice", line));
     bi_lines[line] = 1;
     bi_release_line.push_back(line);
@@ -555,8 +580,8 @@ module tb_sf_pipe;
         if (!dir[set][way].valid) any_invalid = 1'b1;
       end
     end
-    if (s_snoop_valid || s_bi_valid || s_victim_valid || s_mon_update_valid) begin
-      fail($sformatf("replayed slot %0d also sent a snoop, victim or monitor update", txn.slot));
+    if (s_snoop_valid || s_mon_update_valid) begin
+      fail($sformatf("replayed slot %0d also sent a snoop or monitor update", txn.slot));
     end
     if (txn.kind != PIPE_LOOKUP)
       fail($sformatf("completion pass of slot %0d was replayed", txn.slot));
@@ -569,7 +594,9 @@ module tb_sf_pipe;
       REPLAY_ALL_BUSY:
       if (any_free) fail($sformatf("slot %0d replayed as all busy with a free way", txn.slot));
       REPLAY_NO_BI: begin
-        if (s_bi_free)
+        // Requests leaving P5 in the same cycle, from either pipe, count as taking entries, and
+        // pipe 1 leaves one for pipe 0
+        if (s_bi_free >= PipeIndex + 1 + (s_bi_valid ? 1 : 0) + (s_peer_bi_valid ? 1 : 0))
           fail($sformatf("slot %0d replayed for lack of a back-invalidation entry", txn.slot));
         if (any_invalid)
           fail($sformatf("slot %0d replayed for a victim while an invalid way was free", txn.slot));
@@ -748,55 +775,17 @@ module tb_sf_pipe;
       if (valid_victim) begin
         line_t victim_line = make_line(victim.tag, set);
         seen_victims++;
-        if (!s_bi_valid)
-          fail($sformatf(
-               "slot %0d replaced line %h without a back-invalidation", txn.slot, victim_line));
-        else begin
-          if (!s_bi_free) fail("victim sent while no back-invalidation entry was free");
-          if (s_bi.line != victim_line || s_bi.reason != BI_VICTIM || s_bi.state != victim.state) begin
-            fail($sformatf(
-                 "victim %h %s %s, expected %h %s",
-                 s_bi.line,
-                 s_bi.reason.name(),
-                 s_bi.state.name(),
-                 victim_line,
-                 victim.state.name()
-                 ));
-          end
-          if (victim.state inside {DIR_SD, DIR_UX} && s_bi.owner != victim.owner)
-            fail("victim owner");
-          if ((decode_sharers(
-                  s_bi.sharers
-              ) | (victim.state inside {DIR_SD, DIR_UX} ? agent_bit(
-                  s_bi.owner
-              ) : '0)) != holders(
-                  victim
-              )) begin
-            fail($sformatf(
-                 "victim holders %s, expected %s",
-                 mask_text(
-                     decode_sharers(s_bi.sharers)
-                 ),
-                 mask_text(
-                     holders(victim)
-                 )
-                 ));
-          end
-        end
-        if (!s_victim_valid || s_victim_line != victim_line)
-          fail("victim query to the tracker missing");
-        expect_p5_victim = 1'b1;
-        expect_p5_line   = victim_line;
-        start_backinv(victim_line);
-      end else if (s_bi_valid || s_victim_valid) begin
-        fail($sformatf("slot %0d sent a back-invalidation without a victim", txn.slot));
+        expect_bi = 1'b1;
+        expect_bi_req = '0;
+        expect_bi_req.line = victim_line;
+        expect_bi_req.reason = BI_VICTIM;
+        expect_bi_req.state = victim.state;
+        expect_bi_req.owner = victim.owner;
+        expect_bi_holders = holders(victim);
       end
       dir[set][chosen] = outcome.next;
       hold_way(txn, chosen);
     end else begin
-      if (s_bi_valid || s_victim_valid) begin
-        fail($sformatf("slot %0d sent a back-invalidation on a hit or no-allocate miss", txn.slot));
-      end
       if (hit) begin
         if (outcome.change) dir[set][way] = outcome.next;
         if (item.kind == PIPE_LOOKUP) hold_way(txn, way_t'(way));
@@ -866,17 +855,21 @@ module tb_sf_pipe;
     s_snoop = snoop_job_o;
     s_bi_valid = bi_req_valid_o;
     s_bi = bi_req_o;
-    s_bi_free = bi_free_i;
+    s_bi_free = bi_free_count_i;
+    s_peer_bi_valid = peer_bi_valid_i;
     s_victim_valid = victim_query_valid_o;
     s_victim_line = victim_query_line_o;
     s_p5_valid = p5_victim_valid_o;
     s_p5_line = p5_victim_line_o;
     s_mon_update_valid = mon_update_valid_o;
     s_mon_update = mon_update_o;
+    s_peer_mon_valid = peer_mon_update_valid_i;
+    s_peer_mon = peer_mon_update_i;
     s_mon_query_valid = mon_query_valid_o;
     s_mon_query_agent = mon_query_agent_o;
     s_mon_query_line = mon_query_line_o;
     s_err = err_o;
+    s_ecc_corrected = ecc_corrected_o;
     s_sweep_outputs = sweep_flag_valid_o;
     s_sweep_accept = sweep_valid_i && sweep_ready_o;
     s_sweep_result_valid = sweep_result_valid_o;
@@ -930,20 +923,17 @@ module tb_sf_pipe;
     else stall_streak = 0;
     if (stall_streak > 6) fail($sformatf("pipe accepted nothing for %0d cycles", stall_streak));
 
-    // The busy mask is asked for the set of the op in P2
+    // The busy mask is asked for the set of the op in P1
     foreach (flight[index]) begin
-      if (flight[index].accepted + 2 == cycle && s_busy_query_set != line_set(flight[index].txn.req.line)) begin
-        fail_kind("busy query", $sformatf("busy mask asked for set %0h while slot %0d in P2 has set %0h",
+      if (flight[index].accepted + 1 == cycle && s_busy_query_set != line_set(flight[index].txn.req.line)) begin
+        fail_kind("busy query", $sformatf("busy mask asked for set %0h while slot %0d in P1 has set %0h",
                                           s_busy_query_set, flight[index].txn.slot,
                                           line_set(flight[index].txn.req.line)));
       end
     end
 
-    // P4 outputs
-    if (s_p5_valid != expect_p5_victim || (s_p5_valid && s_p5_line != expect_p5_line)) begin
-      fail("registered P5 victim does not follow the P4 victim");
-    end
-    expect_p5_victim = 1'b0;
+    // P5 back-invalidation, then the P4 outputs
+    check_backinv();
     if (s_result_valid) begin
       if (flight.size() == 0) fail("result without an op in the pipe");
       else begin
@@ -953,8 +943,8 @@ module tb_sf_pipe;
     end else if (flight.size() != 0 && cycle > flight[0].accepted + Latency) begin
       fail($sformatf("no result for slot %0d", flight[0].txn.slot));
       void'(flight.pop_front());
-    end else if (s_snoop_valid || s_bi_valid || s_mon_update_valid) begin
-      fail("snoop job, victim or monitor update without a result");
+    end else if (s_snoop_valid || s_mon_update_valid) begin
+      fail("snoop job or monitor update without a result");
     end
     check_errors();
     monitor_step();
@@ -1001,8 +991,56 @@ module tb_sf_pipe;
     if (last_accept_set.size() > 4) void'(last_accept_set.pop_back());
   endfunction
 
+  // The P4 victim leaves P5 as the request, the victim query and the registered victim line
+  // together. Pipe 0, the other one, takes the first free entry when both send in one cycle.
+  function automatic void check_backinv();
+    int unsigned needed = (s_bi_valid ? 1 : 0) + (s_peer_bi_valid ? 1 : 0);
+    int unsigned free_before = BiEntries - bi_used;
+    if (s_bi_valid != expect_bi) begin
+      fail($sformatf("back-invalidation request %0b at P5, expected %0b", s_bi_valid, expect_bi));
+    end else if (expect_bi) begin
+      if (s_bi.line != expect_bi_req.line || s_bi.reason != expect_bi_req.reason ||
+          s_bi.state != expect_bi_req.state) begin
+        fail($sformatf("victim %h %s %s, expected %h %s", s_bi.line, s_bi.reason.name(),
+                       s_bi.state.name(), expect_bi_req.line, expect_bi_req.state.name()));
+      end
+      if (expect_bi_req.state inside {DIR_SD, DIR_UX} && s_bi.owner != expect_bi_req.owner)
+        fail("victim owner");
+      if ((decode_sharers(s_bi.sharers) |
+           (expect_bi_req.state inside {DIR_SD, DIR_UX} ? agent_bit(s_bi.owner) : '0)) !=
+          expect_bi_holders) begin
+        fail($sformatf("victim holders %s, expected %s", mask_text(decode_sharers(s_bi.sharers)),
+                       mask_text(expect_bi_holders)));
+      end
+    end
+    if (s_victim_valid != s_bi_valid || (s_bi_valid && s_victim_line != s_bi.line))
+      fail("victim query to the tracker does not follow the back-invalidation request");
+    if (s_p5_valid != s_bi_valid || (s_bi_valid && s_p5_line != s_bi.line))
+      fail("registered P5 victim does not follow the back-invalidation request");
+    if (BiEntries - bi_used < needed) begin
+      fail($sformatf("%0d back-invalidation requests with %0d entries free", needed,
+                     BiEntries - bi_used));
+    end
+    if (s_peer_bi_valid) begin
+      line_t line = make_line(tag_t'(32'h5000 + peer_bi_sent++), set_t'(PipeIndex ? 0 : 1));
+      bi_used++;
+      bi_lines[line] = 1;
+      bi_release_line.push_back(line);
+      bi_release_at.push_back(cycle + 4 + $urandom_range(40));
+    end
+    if (s_bi_valid) begin
+      bi_used++;
+      start_backinv(s_bi.line);
+    end
+    peer_bi_legal = free_before >= 1 + needed;
+    expect_bi = 1'b0;
+  endfunction
+
   function automatic void check_errors();
-    if (!s_err.valid) return;
+    if (!s_err.valid) begin
+      if (s_ecc_corrected != 0) fail($sformatf("%0d corrected ways without an error event", s_ecc_corrected));
+      return;
+    end
     if (!allow_ecc_reports || s_err.code != ERR_ECC_CORRECTED || s_err.fatal) begin
       fail($sformatf("error event %s set %0h way %0d", s_err.code.name(), s_err.set, s_err.way));
     end else if (!ecc_expected.exists(
@@ -1020,7 +1058,26 @@ module tb_sf_pipe;
            s_err.way
            ));
     end else begin
-      ecc_seen[s_err.set][s_err.way] = 1;
+      // One lookup corrects every pending flip of its set, reports the lowest way and counts the
+      // others as further events
+      int unsigned pending = 0;
+      foreach (ecc_expected[set, way]) begin
+        if (set == s_err.set && !(ecc_seen.exists(set) && ecc_seen[set].exists(way))) pending++;
+      end
+      foreach (ecc_expected[set, way]) begin
+        if (set == s_err.set && !(ecc_seen.exists(set) && ecc_seen[set].exists(way)) &&
+            way < s_err.way) begin
+          fail($sformatf("corrected error reported at way %0d of set %0h, not at lowest way %0d",
+                         s_err.way, s_err.set, way));
+        end
+      end
+      if (s_err.extra != ErrExtraW'(pending - 1) || s_ecc_corrected != pending) begin
+        fail($sformatf("set %0h: %0d further events and %0d corrected ways, expected %0d and %0d",
+                       s_err.set, s_err.extra, s_ecc_corrected, pending - 1, pending));
+      end
+      foreach (ecc_expected[set, way]) begin
+        if (set == s_err.set) ecc_seen[set][way] = 1;
+      end
     end
   endfunction
 
@@ -1089,34 +1146,66 @@ module tb_sf_pipe;
     end
   endfunction
 
-  // Updates at P4 take effect for the next answer, and a query at P3 is answered in the next cycle
-  function automatic void monitor_step();
-    if (s_mon_update_valid) begin
-      for (int agent = 0; agent < NumAgents; agent++) begin
-        case (s_mon_update.kind)
-          MON_ARM:
-          if (agent == s_mon_update.agent) begin
-            monitor_valid[agent] = 1'b1;
-            monitor_line[agent]  = s_mon_update.line;
-          end
-          MON_CLEAR_LINE:
-          if (agent != s_mon_update.agent && monitor_line[agent] == s_mon_update.line) begin
-            monitor_valid[agent] = 1'b0;
-          end
-          MON_CLEAR_AGENT: if (agent == s_mon_update.agent) monitor_valid[agent] = 1'b0;
-          default: ;
-        endcase
-      end
+  // Updates at P4 take effect for the next answer, the other pipe's first because it is pipe 0.
+  // A query at P2 is answered in the next cycle, and the answer used at P4 also covers the
+  // updates made while the op was at P3.
+  function automatic void monitor_update(mon_update_t update);
+    for (int agent = 0; agent < NumAgents; agent++) begin
+      case (update.kind)
+        MON_ARM:
+        if (agent == update.agent) begin
+          monitor_valid[agent] = 1'b1;
+          monitor_line[agent]  = update.line;
+        end
+        MON_CLEAR_LINE:
+        if (agent != update.agent && monitor_line[agent] == update.line) begin
+          monitor_valid[agent] = 1'b0;
+        end
+        MON_CLEAR_AGENT: if (agent == update.agent) monitor_valid[agent] = 1'b0;
+        default: ;
+      endcase
     end
+  endfunction
+
+  function automatic void monitor_step();
+    if (s_peer_mon_valid) monitor_update(s_peer_mon);
+    if (s_mon_update_valid) monitor_update(s_mon_update);
     foreach (flight[index]) begin
-      if (flight[index].accepted + 3 == cycle && flight[index].kind == PIPE_LOOKUP &&
-          flight[index].txn.req.opcode == REQ_STORE_EXCL) begin
-        txn_c txn = flight[index].txn;
+      txn_c txn = flight[index].txn;
+      if (flight[index].kind != PIPE_LOOKUP || txn.req.opcode != REQ_STORE_EXCL) continue;
+      if (flight[index].accepted + 2 == cycle) begin
         if (!s_mon_query_valid || s_mon_query_agent != txn.req.src || s_mon_query_line != txn.req.line) begin
-          fail($sformatf("slot %0d StoreExcl did not query its monitor at P3", txn.slot));
+          fail($sformatf("slot %0d StoreExcl did not query its monitor at P2", txn.slot));
         end
         txn.armed = monitor_armed(txn.req.src, txn.req.line);
       end
+      if (flight[index].accepted + 3 == cycle) begin
+        if (txn.armed != monitor_armed(txn.req.src, txn.req.line)) seen_monitor_bypass++;
+        txn.armed = monitor_armed(txn.req.src, txn.req.line);
+      end
+    end
+  endfunction
+
+  // The other pipe moves a monitor to one of its own lines now and then, often that of a
+  // StoreExcl that is about to enter P3
+  function automatic void drive_peer_monitor();
+    set_t set = set_t'($urandom_range(SfSets - 1));
+    agent_t agent = random_agent();
+    logic aimed = 1'b0;
+    foreach (flight[index]) begin
+      if (flight[index].accepted + 2 == cycle && flight[index].kind == PIPE_LOOKUP &&
+          flight[index].txn.req.opcode == REQ_STORE_EXCL && $urandom_range(99) < 40) begin
+        agent = flight[index].txn.req.src;
+        aimed = 1'b1;
+      end
+    end
+    peer_mon_update_valid_i = all_requests && (aimed || $urandom_range(99) < 3);
+    peer_mon_update_i = '0;
+    if (peer_mon_update_valid_i) begin
+      set[0] = ~PipeIndex[0];
+      peer_mon_update_i.kind = ($urandom_range(3) == 0) ? MON_CLEAR_AGENT : MON_ARM;
+      peer_mon_update_i.agent = agent;
+      peer_mon_update_i.line = make_line(tag_t'($urandom_range(15)), set);
     end
   endfunction
 
@@ -1132,8 +1221,16 @@ module tb_sf_pipe;
     hi_op_i = hi_valid_i ? op_of(hi_shown) : '0;
     lo_valid_i = (lo_shown != null);
     lo_op_i = lo_valid_i ? op_of(lo_shown) : '0;
-    bi_free_i = (bi_used < BiEntries) && !bi_squeeze;
+    bi_free_count_i = (BiW + 1)'(BiEntries - bi_used);
+    if (bi_squeeze && bi_free_count_i > 1) bi_free_count_i = (BiW + 1)'($urandom_range(1));
+    peer_bi_valid_i = peer_bi_legal && ($urandom_range(99) < peer_bi_percent);
+    bi_line_valid_i = '0;
+    foreach (bi_release_line[index]) begin
+      bi_line_valid_i[index] = 1'b1;
+      bi_line_i[index] = bi_release_line[index];
+    end
     mon_armed_i = s_mon_query_valid ? monitor_armed(s_mon_query_agent, s_mon_query_line) : 1'($urandom);
+    drive_peer_monitor();
   endfunction
 
   // SEQUENCES
@@ -1141,12 +1238,16 @@ module tb_sf_pipe;
     repeat (count) step();
   endtask
 
+  // The other pipe stops sending, so that its entries free as well
   task automatic drain();
+    int unsigned saved = peer_bi_percent;
+    peer_bi_percent = 0;
     while (active.size() != 0 || bi_used != 0) begin
       step();
-      if (cycle > max_cycles) return;
+      if (cycle > max_cycles) break;
     end
-    run_cycles(BusyWindow + 2);
+    if (cycle <= max_cycles) run_cycles(BusyWindow + 2);
+    peer_bi_percent = saved;
   endtask
 
   task automatic wait_phase(txn_c txn, txn_phase_e phase);
@@ -1338,6 +1439,78 @@ module tb_sf_pipe;
       drain();
     end
     if (seen_same_set.size() == 0) fail("no back-to-back same-set issue was seen");
+
+    // One invalid way and two misses one or two cycles apart: the younger must not take the way
+    // that the older one allocates
+    for (int round = 0; round < 16; round++) begin
+      set_t set = make_set(40 + round, round % BanksPerPipe);
+      int unsigned gap = 1 + round % 2;
+      int free_index = round % SfWays;
+      txn_c older;
+      for (int index = 0; index < SfWays; index++) begin
+        serial(REQ_READ_SHARED, test_line(index, set), agent_t'(1));
+      end
+      serial(REQ_EVICT_CLEAN, test_line(free_index, set), agent_t'(1));
+      drain();
+      older = new_txn(REQ_READ_SHARED, test_line(300 + round, set), agent_t'(3));
+      older.due = cycle;
+      run_cycles(gap);
+      void'(new_txn(REQ_READ_SHARED, test_line(400 + round, set), agent_t'(4)));
+      drain();
+    end
+  endtask
+
+  // Victims in back-to-back cycles against a nearly full back-invalidation table, with the
+  // other pipe sending in some rounds
+  task automatic test_bi_full();
+    set_t sets[2];
+    for (int round = 0; round < 24; round++) begin
+      int unsigned spare = 2 + round % 3;
+      sets[0] = make_set(70 + round, round % BanksPerPipe);
+      sets[1] = make_set(70 + round, (round + 1 + round / 8) % BanksPerPipe);
+      foreach (sets[index]) begin
+        for (int line = 0; line < SfWays; line++) begin
+          serial(REQ_READ_SHARED, test_line(100 * round + 20 * index + line, sets[index]), agent_t'(1));
+        end
+      end
+      drain();
+      while (BiEntries - bi_used > spare) begin
+        line_t line = make_line(tag_t'(32'h6000 + peer_bi_sent++), set_t'(PipeIndex ? 0 : 1));
+        bi_used++;
+        bi_lines[line] = 1;
+        bi_release_line.push_back(line);
+        bi_release_at.push_back(cycle + 30 + $urandom_range(30));
+      end
+      peer_bi_percent = (round % 2 == 0) ? 0 : 40;
+      foreach (sets[index]) begin
+        txn_c txn = new_txn(REQ_READ_UNIQUE, test_line(100 * round + 20 * index + 18, sets[index]),
+                            agent_t'(2));
+      end
+      drain();
+    end
+    peer_bi_percent = 5;
+    if (!seen_replays.exists(REPLAY_NO_BI)) fail("no replay for a full back-invalidation table");
+
+    // A lookup that reaches the pipe while its line is under back-invalidation, as one admitted
+    // in the cycle of the victim choice can, must replay
+    for (int round = 0; round < 8; round++) begin
+      set_t set = make_set(100 + round, round % BanksPerPipe);
+      line_t line = test_line(round, set);
+      txn_c txn;
+      if (round % 2 == 1) serial(REQ_READ_SHARED, line, agent_t'(5));
+      drain();
+      bi_used++;
+      bi_lines[line] = 1;
+      bi_release_line.push_back(line);
+      bi_release_at.push_back(cycle + 40);
+      txn = new_txn(REQ_READ_SHARED, line, agent_t'(6));
+      txn.phase = TXN_QUEUED;
+      txn.victimized = 1'b1;
+      lo_queue.push_back(txn);
+      drain();
+    end
+    if (!seen_replays.exists(REPLAY_HIT_VICTIMIZED))
+      fail("no replay for a lookup of a line under back-invalidation");
   endtask
 
   task automatic test_random();
@@ -1358,16 +1531,34 @@ module tb_sf_pipe;
     if (!seen_replays.exists(REPLAY_ALL_BUSY)) fail("no all-busy replay");
   endtask
 
+  // A StoreExcl one cycle behind a ReadExcl of the same agent on another line of the pipe, so the
+  // monitor moves while the StoreExcl is at P3
+  task automatic monitor_moves();
+    for (int round = 0; round < 8; round++) begin
+      line_t line = test_line(0, make_set(52 + round, round % BanksPerPipe));
+      line_t other = test_line(1, make_set(60 + round, (round + 1) % BanksPerPipe));
+      agent_t agent = agent_t'(round + 3);
+      serial(REQ_READ_EXCL, line, agent);
+      drain();
+      void'(new_txn(REQ_READ_EXCL, other, agent));
+      void'(new_txn(REQ_STORE_EXCL, line, agent));
+      drain();
+    end
+  endtask
+
   // Every request type the decision table serves without exclusive monitors armed
   task automatic test_requests();
     set_t sets[$];
     sets.push_back(make_set(50, 1));
     sets.push_back(make_set(50, 2));
     sets.push_back(make_set(51, 1));
+    monitor_moves();
+    if (seen_monitor_bypass == 0) fail("no StoreExcl saw its monitor move at P3");
     all_requests = 1'b1;
     random_traffic(sets, SfWays + SfWays / 2, 4000);
     drain();
     audit();
+    $display("%0d StoreExcl answers changed by an update made at their P3", seen_monitor_bypass);
   endtask
 
   // A disabled way that holds garbage and copies of live entries must raise nothing and never hit
@@ -1423,7 +1614,7 @@ module tb_sf_pipe;
     end
   endtask
 
-  // One flipped bit per set at a time, since one error event can name only one way
+  // One flipped bit in each of one or several ways of a set
   task automatic test_ecc();
     set_t sets[$];
     sets.push_back(make_set(40, 0));
@@ -1434,7 +1625,14 @@ module tb_sf_pipe;
     for (int round = 0; round < 8; round++) begin
       random_traffic(sets, SfWays + 4, 300);
       drain();
-      foreach (sets[index]) inject_flip(sets[index], way_t'($urandom_range(SfWays - 1)));
+      // From the fifth round on, several ways of a set carry one flip each
+      foreach (sets[index]) begin
+        int unsigned flips = (round < 4) ? 1 : 2 + round % 3;
+        int unsigned first = $urandom_range(SfWays - 1);
+        for (int flip = 0; flip < flips; flip++) begin
+          inject_flip(sets[index], way_t'((first + 3 * flip) % SfWays));
+        end
+      end
       foreach (sets[index]) serial(REQ_EVICT_CLEAN, test_line(999, sets[index]), agent_t'(0));
       drain();
       foreach (ecc_expected[set, way]) begin
@@ -1459,6 +1657,7 @@ module tb_sf_pipe;
     max_active = 40;
     issue_percent = 60;
     done_delay_max = 40;
+    peer_bi_percent = 5;
 
     cfg_i = cfg_default();
     way_live_i = '1;
@@ -1469,7 +1668,7 @@ module tb_sf_pipe;
     lo_op_i = '0;
     sweep_valid_i = 1'b0;
     sweep_op_i = '0;
-    bi_free_i = 1'b1;
+    bi_free_count_i = BiEntries;
     mon_armed_i = 1'b0;
     foreach (busy_by_set[set]) begin
       busy_by_set[set] = '0;
@@ -1511,6 +1710,7 @@ module tb_sf_pipe;
       "sf_pipe_dead_way": test_dead_way();
       "sf_pipe_ecc": test_ecc();
       "sf_pipe_requests": test_requests();
+      "sf_pipe_bi_full": test_bi_full();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

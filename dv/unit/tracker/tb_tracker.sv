@@ -42,11 +42,13 @@ module tb_tracker;
   way_mask_t [NumPipes-1:0] sweep_flag_ways_i;
   logic [NumPipes-1:0] sweep_passed_valid_i;
   set_t [NumPipes-1:0] sweep_passed_set_i;
+  logic sweep_busy_i;
   logic snp_done_valid_i;
   slot_t snp_done_slot_i;
   snp_summary_t snp_done_summary_i;
   logic comp_ack_valid_i;
   slot_t comp_ack_slot_i;
+  agent_t comp_ack_src_i;
   logic dat_arrival_valid_i;
   dat_arrival_t dat_arrival_i;
   logic dat_send_valid_o;
@@ -130,11 +132,13 @@ module tb_tracker;
     .sweep_flag_ways_i(sweep_flag_ways_i),
     .sweep_passed_valid_i(sweep_passed_valid_i),
     .sweep_passed_set_i(sweep_passed_set_i),
+    .sweep_busy_i(sweep_busy_i),
     .snp_done_valid_i(snp_done_valid_i),
     .snp_done_slot_i(snp_done_slot_i),
     .snp_done_summary_i(snp_done_summary_i),
     .comp_ack_valid_i(comp_ack_valid_i),
     .comp_ack_slot_i(comp_ack_slot_i),
+    .comp_ack_src_i(comp_ack_src_i),
     .dat_arrival_valid_i(dat_arrival_valid_i),
     .dat_arrival_i(dat_arrival_i),
     .dat_send_valid_o(dat_send_valid_o),
@@ -205,6 +209,7 @@ module tb_tracker;
   int unsigned rd_latency = 12;
   int unsigned wr_latency = 6;
   longint hold_wr_until = 0;  // no write completes before this edge
+  longint hold_ack_until = 0;  // no CompAck arrives before this edge
 
   // MODEL STATE
   txn_c live[$];  // admitted and not yet released
@@ -230,6 +235,19 @@ module tb_tracker;
   item_c sent_q[$];
   item_c wr_q[$];
   item_c arr_q[$];
+
+  // Releases of a class that could not yet be tied to one transaction, because several of the
+  // class were complete when the entry was freed
+  int unsigned open_releases[int];
+
+  // Sweep progress as the pipes report it
+  typedef struct {
+    longint at;
+    set_t set;
+    way_mask_t flag_ways;
+  } sweep_event_t;
+  sweep_event_t sweep_plan[$];
+  logic sweep_running = 1'b0;
 
   // Scheduled hazard inputs
   typedef struct {
@@ -280,7 +298,8 @@ module tb_tracker;
   class_t s_release_class;
   logic [NumPipes-1:0] s_hi_valid, s_hi_ready, s_lo_valid, s_lo_ready;
   pipe_op_t [NumPipes-1:0] s_hi_op, s_lo_op;
-  set_t [NumPipes-1:0] s_busy_set;
+  set_t [NumPipes-1:0] s_busy_set;  // set asked in the cycle before, answered now
+  set_t [NumPipes-1:0] busy_set_asked = '0;
   way_mask_t [NumPipes-1:0] s_busy_ways;
   logic s_dat_send_valid, s_dat_send_ready;
   dat_send_t s_dat_send;
@@ -313,7 +332,8 @@ module tb_tracker;
     s_lo_ready = pipe_lo_ready_i;
     s_hi_op = pipe_hi_op_o;
     s_lo_op = pipe_lo_op_o;
-    s_busy_set = busy_query_set_i;
+    s_busy_set = busy_set_asked;
+    busy_set_asked = busy_query_set_i;
     s_busy_ways = busy_ways_o;
     s_dat_send_valid = dat_send_valid_o;
     s_dat_send_ready = dat_send_ready_i;
@@ -477,6 +497,7 @@ module tb_tracker;
       return;
     end
     if (slot >= TrkEntries) fail($sformatf("slot %0d is not a tracker slot", slot));
+    settle_slot(slot);
     if (slot_owner.exists(slot) && slot_owner[slot] != null && !slot_owner[slot].complete)
       fail($sformatf("slot %0d given to %s while %s is not complete", slot, txn_text(txn), txn_text(
                      slot_owner[slot])));
@@ -940,7 +961,7 @@ module tb_tracker;
         slot_owner[s_mem_rd.slot].released) begin
       foreach (live[index]) begin
         if (live[index].slot < 0 && live[index].req.line == s_mem_rd.line &&
-            live[index].admitted == now) begin
+            live[index].admitted + 1 == now) begin
           bind_slot(live[index], s_mem_rd.slot, "mem_rd");
           break;
         end
@@ -1156,41 +1177,19 @@ module tb_tracker;
     end
   endfunction
 
-  // release_valid_o names only a class, so it is matched to the oldest complete transaction of that class
-  function automatic void take_release();
-    txn_c txn = null;
-    int position = -1;
-    if (!s_release_valid) return;
-    foreach (live[index]) begin
-      txn_c other = live[index];
-      if (other.complete && other.req.qos == s_release_class) begin
-        if (txn == null || other.complete_edge < txn.complete_edge) begin
-          txn = other;
-          position = index;
-        end
-      end
-    end
-    if (txn == null) begin
-      txn_c early = null;
-      foreach (live[index]) begin
-        if (live[index].req.qos == s_release_class && live[index].slot >= 0) begin
-          if (early == null || (live[index].first_done && !early.first_done)) early = live[index];
-          if (verbose) $display("%0d: class %0d candidate %s", now, s_release_class, txn_text(live[index]));
-        end
-      end
-      if (early != null)
-        fail($sformatf("entry of class %0d freed while no transaction of that class is complete, for example %s: first pass %0b snoops %0b/%0b data %0b/%0b ack %0b/%0b reads out %0d write %0b/%0d comp pass %0b/%0b",
-                       s_release_class, txn_text(early), early.first_done, early.snoop,
-                       early.snp_done, early.expect_dat, early.dat_sent, early.need_ack,
-                       early.ack_done, early.reads_out, early.expect_wr, early.writes_done,
-                       early.first.need_comp_pass, early.comp_done));
-      else
-        fail($sformatf("entry of class %0d freed with no transaction of that class", s_release_class));
-      return;
-    end
+  // RELEASES
+  // release_valid_o names only a class, and finished entries are freed in free order. A release is
+  // tied to a transaction once only one complete transaction of the class can be meant, or once
+  // the freed slot is given to a new request.
+  function automatic void mark_released(txn_c txn);
     txn.released = 1'b1;
     txn.release_edge = now;
-    live.delete(position);
+    foreach (live[index]) begin
+      if (live[index] == txn) begin
+        live.delete(index);
+        break;
+      end
+    end
     recent.push_back(txn);
     for (int index = 0; index < line_txns[txn.req.line].size(); index++) begin
       if (line_txns[txn.req.line][index] == txn) begin
@@ -1199,6 +1198,65 @@ module tb_tracker;
       end
     end
     if (verbose) $display("%0d: release %s", now, txn_text(txn));
+  endfunction
+
+  function automatic void settle_releases(int cls);
+    txn_c candidates[$];
+    if (!open_releases.exists(cls) || open_releases[cls] == 0) return;
+    foreach (live[index]) begin
+      if (live[index].complete && live[index].req.qos == cls) candidates.push_back(live[index]);
+    end
+    if (open_releases[cls] < candidates.size()) return;
+    foreach (candidates[index]) mark_released(candidates[index]);
+    open_releases[cls] = 0;
+  endfunction
+
+  function automatic void take_release();
+    int cls;
+    int complete_count = 0;
+    if (!s_release_valid) return;
+    cls = int'(s_release_class);
+    if (!open_releases.exists(cls)) open_releases[cls] = 0;
+    foreach (live[index]) begin
+      if (live[index].complete && live[index].req.qos == s_release_class) complete_count++;
+    end
+    if (complete_count <= int'(open_releases[cls])) begin
+      txn_c early = null;
+      foreach (live[index]) begin
+        if (live[index].req.qos == s_release_class && !live[index].complete && live[index].slot >= 0) begin
+          if (early == null || (live[index].first_done && !early.first_done)) early = live[index];
+          if (verbose) $display("%0d: class %0d candidate %s", now, s_release_class, txn_text(live[index]));
+        end
+      end
+      if (early != null)
+        fail($sformatf("entry of class %0d freed while no further transaction of that class is complete, for example %s: first pass %0b snoops %0b/%0b data %0b/%0b ack %0b/%0b reads out %0d write %0b/%0d comp pass %0b/%0b",
+                       s_release_class, txn_text(early), early.first_done, early.snoop,
+                       early.snp_done, early.expect_dat, early.dat_sent, early.need_ack,
+                       early.ack_done, early.reads_out, early.expect_wr, early.writes_done,
+                       early.first.need_comp_pass, early.comp_done));
+      else
+        fail($sformatf("entry of class %0d freed with no further transaction of that class", s_release_class));
+      return;
+    end
+    open_releases[cls]++;
+    settle_releases(cls);
+  endfunction
+
+  // A slot given to a new request was freed, so its last owner is the one an open release meant
+  function automatic void settle_slot(int slot);
+    txn_c old;
+    int cls;
+    if (!slot_owner.exists(slot) || slot_owner[slot] == null || slot_owner[slot].released) return;
+    old = slot_owner[slot];
+    cls = int'(old.req.qos);
+    if (!old.complete) return;
+    if (!open_releases.exists(cls) || open_releases[cls] == 0) begin
+      fail($sformatf("slot %0d given to a new request while %s was never freed", slot, txn_text(old)));
+      return;
+    end
+    mark_released(old);
+    open_releases[cls]--;
+    settle_releases(cls);
   endfunction
 
   // busy_ways_o against the entries that hold a way after their first pass
@@ -1251,7 +1309,8 @@ module tb_tracker;
         if (txn.spec_read != null && !txn.spec_read.done && !txn.spec_read.cancelled)
           fail($sformatf("speculative read of %s not cancelled", txn_text(txn)));
       end
-      if (now - txn.admitted == TxnTimeout)
+      if (now - txn.admitted == TxnTimeout && !(txn.complete && open_releases.exists(int'(txn.req.qos)) &&
+                                                open_releases[int'(txn.req.qos)] != 0))
         fail($sformatf("%s not released %0d cycles after admission: first pass %0b waiting %0b lookups %0d snoops %0b/%0b data %0b/%0b ack %0b/%0b reads out %0d write %0b/%0d complete %0b",
                        txn_text(txn), TxnTimeout, txn.first_done, txn.waiting, txn.lookups,
                        txn.snoop, txn.snp_done, txn.expect_dat, txn.dat_sent, txn.need_ack,
@@ -1308,7 +1367,7 @@ module tb_tracker;
     end
   endfunction
 
-  // The pipe only asks about its own sets
+  // The pipe only asks about its own sets, at P1 for the answer it takes at P2
   function automatic set_t random_set(int p);
     line_t mine[$];
     foreach (pool[index]) if (line_pipe(pool[index]) == p) mine.push_back(pool[index]);
@@ -1349,7 +1408,7 @@ module tb_tracker;
       d_result[p] = null;
       busy_query_set_i[p] = random_set(p);
       for (int f = 0; f < flights[p].size(); f++) begin
-        if (flights[p][f].accepted + 2 == next) busy_query_set_i[p] = line_set(flights[p][f].txn.req.line);
+        if (flights[p][f].accepted + 1 == next) busy_query_set_i[p] = line_set(flights[p][f].txn.req.line);
       end
       if (flights[p].size() != 0 && flights[p][0].accepted + PipeLatency == next) begin
         flight_c flight = flights[p].pop_front();
@@ -1370,6 +1429,22 @@ module tb_tracker;
       if (p5_plan[index].at == next) begin
         p5_victim_valid_i[p5_plan[index].pipe] = 1'b1;
         p5_victim_line_i[p5_plan[index].pipe] = p5_plan[index].line;
+      end
+    end
+
+    // Sweep passes
+    sweep_busy_i = sweep_running;
+    sweep_passed_valid_i = '0;
+    sweep_passed_set_i = '0;
+    sweep_flag_valid_i = '0;
+    sweep_flag_ways_i = '0;
+    foreach (sweep_plan[index]) begin
+      if (sweep_plan[index].at == next) begin
+        int p = int'(sweep_plan[index].set[0]);
+        sweep_passed_valid_i[p] = 1'b1;
+        sweep_passed_set_i[p] = sweep_plan[index].set;
+        sweep_flag_valid_i[p] = (sweep_plan[index].flag_ways != '0);
+        sweep_flag_ways_i[p] = sweep_plan[index].flag_ways;
       end
     end
 
@@ -1408,9 +1483,10 @@ module tb_tracker;
       end
     end
 
-    d_ack = pop_due(ack_q, 1'b0);
+    d_ack = (next >= hold_ack_until) ? pop_due(ack_q, 1'b0) : null;
     comp_ack_valid_i = (d_ack != null);
     comp_ack_slot_i = (d_ack != null) ? slot_t'(d_ack.txn.slot) : '0;
+    comp_ack_src_i = (d_ack != null) ? d_ack.txn.req.src : '0;
 
     d_sent = pop_due(sent_q, 1'b0);
     dat_sent_valid_i = (d_sent != null);
@@ -1578,8 +1654,8 @@ module tb_tracker;
       if (txn.lo_first_edge < 0 || txn.lo_first_edge > txn.admitted + 1)
         fail($sformatf("%s admitted at %0d first issued on the lo port at %0d, expected by %0d",
                        txn_text(txn), txn.admitted, txn.lo_first_edge, txn.admitted + 1));
-      if (spec_wanted && txn.spec_edge != txn.admitted)
-        fail($sformatf("%s admitted at %0d: speculative read at %0d, expected in the admission cycle",
+      if (spec_wanted && txn.spec_edge != txn.admitted + 1)
+        fail($sformatf("%s admitted at %0d: speculative read at %0d, expected in the next cycle",
                        txn_text(txn), txn.admitted, txn.spec_edge));
       if (!spec_wanted && txn.spec_read != null)
         fail($sformatf("%s has a speculative read", txn_text(txn)));
@@ -1649,7 +1725,8 @@ module tb_tracker;
       event_at.line = line;
       victim_plan.push_back(event_at);
     end
-    event_at.at = admit_edge + offset + 1;
+    // The pipe sends the victim query and the P5 victim line from one register
+    event_at.at = admit_edge + offset + (with_query ? 0 : 1);
     event_at.pipe = line_pipe(line);
     event_at.line = line;
     p5_plan.push_back(event_at);
@@ -1679,8 +1756,8 @@ module tb_tracker;
     rd_latency = 30;
 
     // Victim query in the admission cycle, one before and one after
-    victim_case("same cycle", make_line(21, 11'h031), 0, 1'b1, 2, 40, same);
-    victim_case("one cycle before", make_line(22, 11'h033), -1, 1'b1, 2, 40, one_before);
+    victim_case("same cycle", make_line(21, 11'h031), 0, 1'b1, 1, 40, same);
+    victim_case("one cycle before", make_line(22, 11'h033), -1, 1'b1, 1, 40, one_before);
     victim_case("one cycle after", make_line(23, 11'h035), 1, 1'b1, 1, 40, one_after);
     victim_case("three cycles after", make_line(24, 11'h037), 3, 1'b1, 1, 40, after_p2);
     stale_replay = 1'b0;
@@ -1690,10 +1767,12 @@ module tb_tracker;
       fail("same cycle: speculative read was neither withheld nor cancelled");
     if (want("one cycle after") && one_after.spec_read != null && !one_after.cancelled)
       fail("one cycle after: speculative read was not cancelled");
-    if (want("one cycle after, plain miss") && after_miss.lookups < 2)
-      fail("one cycle after, plain miss: the request did not look up again");
-    if (want("one cycle after") && one_after.lookups < 2)
-      fail("one cycle after: the request did not look up again");
+    // A lookup issued in the query cycle comes back stale and is made again, and one withdrawn
+    // before issue is made once after the release, which victim_case checks
+    if (want("one cycle after, plain miss") && after_miss.first_edge < 0)
+      fail("one cycle after, plain miss: the request made no first pass");
+    if (want("one cycle after") && one_after.first_edge < 0)
+      fail("one cycle after: the request made no first pass");
 
     // P5 victim alone, then a back-invalidation entry alone
     victim_case("P5 victim only", make_line(25, 11'h041), -1, 1'b0, 2, 30, p5_only);
@@ -1823,6 +1902,103 @@ module tb_tracker;
     if (rsp_flits != 80) fail($sformatf("%0d RSP flits, expected 80", rsp_flits));
   endtask
 
+  // SWEEP HOLD
+  // A head holds its way while a sweep flags it. Its successor on the line waits, after the head
+  // frees, until the sweep passes the set again, and no longer than the sweep stays on the set or
+  // runs at all.
+  function automatic void plan_sweep_pass(line_t line, way_mask_t flag_ways, longint at);
+    sweep_event_t pass;
+    pass.at = at;
+    pass.set = line_set(line);
+    pass.flag_ways = flag_ways;
+    sweep_plan.push_back(pass);
+  endfunction
+
+  task automatic sweep_hold_case(string name, line_t line, int agent);
+    txn_c head;
+    txn_c tail;
+    logic head_first;
+    logic head_gone;
+    longint free_edge;
+    longint resume_edge = -1;
+    longint lookup_by;
+    if (!want(name)) return;
+    sweep_running = 1'b1;
+    hold_ack_until = 64'h7fff_ffff_ffff_ffff;
+    head = new_txn(REQ_READ_SHARED, line, agent, PLAN_MISS, 0);
+    tail = new_txn(REQ_READ_UNIQUE, line, agent + 1, PLAN_MISS, 1);
+    admit_at(head, now + 3);
+    admit_at(tail, now + 4);
+
+    // Flag the head once it holds its way
+    head_first = 1'b0;
+    while (!head_first && now < max_cycles) begin
+      step();
+      head_first = head.first_done && now > head.first_edge + 1;
+    end
+    plan_sweep_pass(line, way_mask_t'(1) << head.way, now + 2);
+    run_cycles(4);
+    case (name)
+      "sweep leaves the set": begin
+        plan_sweep_pass(line, '0, now + 2);
+        run_cycles(4);
+      end
+      "sweep ends before the head frees": begin
+        sweep_running = 1'b0;
+        run_cycles(4);
+      end
+      default: ;
+    endcase
+
+    // Free the head
+    hold_ack_until = now + 2;
+    head_gone = 1'b0;
+    while (!head_gone && now < max_cycles) begin
+      step();
+      head_gone = head.released;
+    end
+    free_edge = head.release_edge;
+    case (name)
+      "held until the next pass": begin
+        run_cycles(20);
+        if (tail.lo_first_edge >= 0)
+          fail($sformatf("%s: successor looked up at %0d, before the sweep passed the set again", name,
+                         tail.lo_first_edge));
+        resume_edge = now + 2;
+        plan_sweep_pass(line, '0, resume_edge);
+      end
+      "sweep ends while held": begin
+        run_cycles(20);
+        if (tail.lo_first_edge >= 0)
+          fail($sformatf("%s: successor looked up at %0d, before the sweep ended", name,
+                         tail.lo_first_edge));
+        resume_edge = now + 1;
+        sweep_running = 1'b0;
+      end
+      default: resume_edge = free_edge;
+    endcase
+    drain(3000);
+    sweep_running = 1'b0;
+    hold_ack_until = 0;
+
+    lookup_by = resume_edge + 4;
+    if (tail.lo_first_edge < 0 || tail.lo_first_edge > lookup_by)
+      fail($sformatf("%s: head freed at %0d, hold ended at %0d, successor looked up at %0d, expected by %0d",
+                     name, free_edge, resume_edge, tail.lo_first_edge, lookup_by));
+    if (verbose)
+      $display("%s: head freed %0d, resume %0d, successor lookup %0d", name, free_edge, resume_edge,
+               tail.lo_first_edge);
+  endtask
+
+  task automatic test_sweep_hold();
+    pool = {};
+    ack_delay = 4;
+    sweep_hold_case("held until the next pass", make_line(80, 11'h081), 2);
+    sweep_hold_case("sweep leaves the set", make_line(81, 11'h082), 4);
+    sweep_hold_case("sweep ends before the head frees", make_line(82, 11'h083), 6);
+    sweep_hold_case("sweep ends while held", make_line(83, 11'h084), 8);
+  endtask
+
   function automatic plan_e random_plan(req_op_e opcode);
     case (opcode)
       REQ_READ_SHARED: begin
@@ -1921,11 +2097,13 @@ module tb_tracker;
     sweep_flag_ways_i = '0;
     sweep_passed_valid_i = '0;
     sweep_passed_set_i = '0;
+    sweep_busy_i = 1'b0;
     snp_done_valid_i = 1'b0;
     snp_done_slot_i = '0;
     snp_done_summary_i = '0;
     comp_ack_valid_i = 1'b0;
     comp_ack_slot_i = '0;
+    comp_ack_src_i = '0;
     dat_arrival_valid_i = 1'b0;
     dat_arrival_i = '0;
     dat_send_ready_i = 1'b0;
@@ -1963,6 +2141,7 @@ module tb_tracker;
       "tracker_same_cycle_victim": test_same_cycle_victim();
       "tracker_completion": test_completion();
       "tracker_rsp_merge": test_rsp_merge();
+      "tracker_sweep_hold": test_sweep_hold();
       "tracker_random": test_random(600);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
