@@ -117,7 +117,7 @@ class fb_tests_closure extends fb_tests_cases;
     foreach (steer_extra[idx]) begin
       if (!env.agents[48 + idx % 12].read_shared(steer_extra[idx])) tb_fail("steering: a further line could not issue");
     end
-    for (int agent = 48; agent < 60; agent++) env.wait_agent(agent);
+    foreach (steer_extra[idx]) env.wait_agent(48 + idx % 12);
     reg_write(RegCfgWayEnable, all_ways());
     commit_and_wait(30000, "every way enabled again");
     expect_reg(RegWayState, '1, (all_ways() << 16) | all_ways(), "WAY_STATE after the ways were enabled again");
