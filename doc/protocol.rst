@@ -756,10 +756,20 @@ An Upgrade from a dirty owner whose entry was lost is thus served as a
 ReadUnique, and the broadcast collects the requester's own dirty data before the
 home supplies the line.
 
-A weakness remains, found by reasoning and not covered by any check. The offline
-sweep works from entries, so it cannot find a line whose tag was lost. An agent
-taken offline after an uncorrectable tag error may therefore still hold such a
-line. The error is logged as fatal, and the slice and its agents must be reset.
+The offline sweep works from entries, so it cannot find a line whose tag was
+lost. An agent taken offline after an uncorrectable tag error may therefore
+still hold such a line, which is never snooped again. When an agent's offline
+operation completes while any set of the slice has been marked tag-lost since
+reset, the completion is reported as not shown empty:
+
+* STATUS.OFFLINE_TAG_LOST is set.
+* The error log receives a fatal OFFLINE_TAG_LOST event with the agent's id,
+  one for each agent of the sweep.
+* The ERROR interrupt is raised.
+
+The slice and its agents must then be reset before the agent's lines can be
+trusted. A tag error whose event reaches the error log in the cycle of the
+completion counts as well.
 
 Victims and back-invalidation
 -----------------------------
@@ -788,15 +798,19 @@ does one of the following, taking one back-invalidation entry per visit.
 
 A busy way is left pending, the tracker entry holding it is flagged, and the
 next request of that line's chain is held until the sweep operation for the set
-has passed P4. A transaction holds the way it hit or allocated until it
-completes, also when its first pass wrote the entry I (CleanInvalid, WriteUnique,
-Atomic, EvictClean, EvictDirty). The sweep leaves such a way pending although it
-is invalid, because the transaction may still be snooping agents that its first
-pass removed from the entry. For the offline sweep, the sweep operation carries a mask of the
-ways already handled in the current set (``pipe_op_t.sweep_done_ways``). Each
-way is handled once per offline sweep, busy ways stay pending, and the sweep
-moves to the next set once the mask holds every live way. Without the mask an
-entry whose coarse bit still covers the agent would be visited forever.
+has passed P4. The flag stands only while the sweep still has the way pending.
+Every sweep operation on the set renews it, and it drops when the sweep ends. A
+request is therefore held only by a sweep that will pass its set again, and a
+held request goes on when the sweep ends. A transaction holds the way it hit or
+allocated until it completes, also when its first pass wrote the entry I
+(CleanInvalid, WriteUnique, Atomic, EvictClean, EvictDirty). The sweep leaves
+such a way pending although it is invalid, because the transaction may still be
+snooping agents that its first pass removed from the entry. For the offline
+sweep, the sweep operation carries a mask of the ways already handled in the
+current set (``pipe_op_t.sweep_done_ways``). Each way is handled once per
+offline sweep, busy ways stay pending, and the sweep moves to the next set once
+the mask holds every live way. Without the mask an entry whose coarse bit still
+covers the agent would be visited forever.
 
 Crossings
 ---------
@@ -954,8 +968,20 @@ Retry and errors
   Later it sends RSP_CREDIT_GRANT (``tgt``, ``qos``) to the agents it retried in
   that class, in round-robin order, each time with an entry reserved. The agent
   resends one retried request of that class with ``allow_retry`` clear, which
-  is always admitted. A resend with ``allow_retry`` clear and no grant
-  outstanding is malformed.
+  is admitted unless it is refused as offline (below). A resend with
+  ``allow_retry`` clear and no grant outstanding is malformed.
+* A resend consumes one grant of its class, whether it is admitted or refused
+  with an error.
+* Grants go on while the agent's offline operation runs. A resent eviction is
+  admitted, and any other resend is refused as offline.
+* When the offline operation completes, every grant that the agent has not
+  used is reclaimed and its entry returns to the class. Every request of the
+  agent still waiting for a grant then gets a grant that reserves no entry,
+  and its resend is refused as offline (ERR_REQ_OFFLINE). This way every
+  request of the agent gets an answer.
+* A resend of an agent whose offline operation has completed is refused as
+  offline, also when its grant was reclaimed. An agent brought online again
+  gets its next grant only after the reclaim.
 * A request from an agent that is offline gets RSP_COMP with err set and is
   logged (ERR_REQ_OFFLINE). While the agent's offline operation runs, its
   EvictClean and EvictDirty are still accepted and served normally.
@@ -969,7 +995,8 @@ Reconfiguration seen by agents
 ------------------------------
 
 * Agent offline. From the commit on, the agent's new requests other than
-  evictions get RSP_COMP with err set, and its monitor is cleared. The home then
+  evictions get RSP_COMP with err set, and its monitor is cleared. Its retried
+  requests still get credit grants (Retry and errors). The home then
   waits until every admitted transaction of the agent that can install a line
   has completed, and only then starts the offline sweep. The sweep sends the
   agent SNP_CLEAN_INVALID for every line whose entry covers it.
@@ -995,9 +1022,10 @@ Model checking
 --------------
 
 Two Murphi models are checked with rumur by ``make model``, which fails on any
-error and on a run past 300 s. The results below come from one run of that
-target on a shared 8-core machine with a load average of about 40 from other
-jobs, so the times are wall-clock figures under load.
+error and on a run past 300 s. The times are wall-clock figures on a shared
+8-core machine under load from other jobs. The message model row comes from a
+run of that target with a load average of about 50, and the pipe model row
+from an earlier run with a load average of about 40.
 
 .. list-table::
    :header-rows: 1
@@ -1009,9 +1037,10 @@ jobs, so the times are wall-clock figures under load.
      - Time
      - Result
    * - fb_protocol.m
-     - 3 agents, 2 lines, one SF way, at most 4 requests per run
-     - 1,771,198
-     - 118 s
+     - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
+       offline commit or a retry counting as one
+     - 299,565
+     - 57 s
      - no error
    * - fb_sf_pipe.m
      - P0 to P6, 2 ways, 3 lines in one set and 1 in another set of the same
@@ -1025,8 +1054,9 @@ Message model
 
 The model (``model/fb_protocol.m``) has three agents and two lines that share
 one SF way, so every allocation victimizes the other line. The sharers are a
-precise vector. Agents load, store, write silently in E, and evict at any time,
-and one agent may be taken offline and brought online again once per run.
+precise vector. Agents load, store, write silently in E, and evict at any time.
+One request per run may be retried, and one agent may be taken offline once
+per run and brought online again when none of its requests is outstanding.
 
 * Requests covered: ReadShared, ReadUnique, Upgrade, EvictClean, EvictDirty
   and CleanInvalid (sent from any state, so the requester may be snooped). The
@@ -1038,8 +1068,17 @@ and one agent may be taken offline and brought online again once per run.
   messages of one channel for one agent and line in flight. A request is
   admitted in the step that sends it, because the REQ port order is the
   admission order.
-* Bounds. At most 4 requests per run and 3 outstanding at once. A run with 5
-  requests went past 300 s on this machine and was not completed.
+* Retry. A new request that is not refused may get RSP_RETRY_ACK instead of
+  being admitted. The home later sends RSP_CREDIT_GRANT whatever the mode of
+  the agent, and the agent resends at once. Tracker capacity is not modelled,
+  so the grant may come at any time, and the resend is admitted or refused as
+  offline by the same rules as a new request.
+* Bounds. At most 4 requests per run and 3 outstanding at once. The offline
+  commit and the retry each spend one of the 4, so a run with both holds at
+  most 2 requests. Before these cuts the model had no retry, 1,771,198 states
+  and took up to 289 s on a loaded machine, close to the limit. With a retry
+  that spent no request it had 1,202,775 states and took 252 s with three
+  threads. A run with 5 requests went past 300 s and was not completed.
 * Data. Each copy, buffer, message and the memory carry a bit that says whether
   they hold the latest written value. A write clears the bit everywhere else.
 * Properties. Single writer or multiple readers, at most one O copy, inclusion
@@ -1052,12 +1091,25 @@ and one agent may be taken offline and brought online again once per run.
   advances a transaction or spends a request, so the state graph has no cycle.
   The model is run with stuck-state detection, and no state other than the quiet
   end of a run is stuck, so every admitted request completes in a bounded
-  number of steps.
+  number of steps. A retried request that never got its grant would leave a
+  stuck state, because an agent with a request outstanding is not brought
+  online again, so every request is also answered.
 
 The model leaves out ReadOnce, WriteUnique, CleanShared, ReadExcl,
 StoreExcl, atomics, migratory detection, coarse sharer groups, SA entries,
-tag-lost sets, way drain and enable sweeps, retry, link credits and every error
-other than offline refusal. Their rows were worked through by reading only.
+tag-lost sets, way drain and enable sweeps, QoS classes, tracker capacity, the
+reclaim of grants, link credits and every error other than offline refusal.
+Their rows were worked through by reading only. The cuts also leave out every
+run in which an offline operation or a retry meets a fourth request, for
+example an offline sweep that starts while three agents hold copies of a line
+and a fourth request is in flight. Runs with neither keep all 4 requests.
+
+To confirm that the cut model still finds the faults in the findings below, we
+ran copies of it (not kept) with one rule removed each: the wait for older
+back-invalidations, the busy-way hold of the sweep, the four rules that the
+findings name, grants to an agent after its offline commit, and the offline
+refusal of a resend. Each copy failed within 29 s, run with three threads on
+the loaded machine.
 
 Pipe model
 ~~~~~~~~~~
@@ -1066,7 +1118,10 @@ The model (``model/fb_sf_pipe.m``) runs one bank of one pipe cycle by cycle.
 Lookups hit (and change the entry and the PLRU bit) or allocate with victim
 selection, completion passes change the entry of a held way, transactions end
 at any time between cycles, and a lookup replays as the architecture says. The
-stall and bypasses are exactly those of the architecture notes.
+stall and bypasses are exactly those of the architecture notes. As in the RTL,
+the victim exclusion is built at P3 from the busy mask and from the ways that
+older operations on the set touch (two to four cycles ahead, as seen at P2, and
+one ahead through its P4 result), and P4 picks from it.
 
 * At P4 every operation's view of its set, ways and PLRU bit, must equal a
   sequential reference of all older operations in issue order.
@@ -1075,10 +1130,19 @@ stall and bypasses are exactly those of the architecture notes.
   equals the reference whenever the pipe drains.
 
 The model leaves out ECC, sweeps, initialization, the UX preference in victim
-selection, more than two ways and the tracker's victim compare. To confirm
-that the checks bite, we ran copies of the model (not kept) with the P6 history,
-the P5 and P6 victim exclusion, the P0 stall or the P4-entry bypass removed. Each
-copy failed within a second.
+selection, more than two ways, the tracker's victim compare, the
+back-invalidation request sent from P5 and its check against the free entries,
+the replay of a lookup whose line has a back-invalidation entry, and the
+exclusive monitors. These are checked only by the unit and top-level tests. To
+confirm that the checks bite, we ran copies of an earlier version of the model
+(not kept) with the P6 history, the P5 and P6 victim exclusion, the P0 stall or
+the P4-entry bypass removed, and copies of this version with the P3 exclusion
+of the operation one cycle ahead, of those two to four ahead, or of the one two
+ahead left out. Each copy failed within a second.
+
+``make model MODELS=fb_sf_pipe JOBS=3`` explored 2,942,297 states in
+94 s (three verifier threads, on a machine shared with other jobs),
+well inside the 300 s limit, so the model was not cut down.
 
 Findings
 ~~~~~~~~
@@ -1120,3 +1184,10 @@ Findings
        for Upgrade and for snooping the requester.
      - model_offline_install, model_offline_evict,
        model_upgrade_after_invalidation, model_clean_invalid_requester
+   * - A copy of the model that sends an agent no credit grant after its
+       offline commit stops with a retried request of that agent never
+       answered.
+     - Grants go on during the offline operation, and after it every waiting
+       request of the agent gets a grant that reserves no entry (Retry and
+       errors).
+     - model_offline_retried_request

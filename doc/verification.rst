@@ -49,7 +49,8 @@ change at the falling edge, and outputs are sampled one time unit later.
        ``+axi_ready_pct`` ready. It can hold WREADY and answer SLVERR on chosen
        reads or writes. Completed bursts survive a slice reset.
    * - APB driver (``fb_apb``)
-     - Reads and writes registers and counts wait states.
+     - Reads and writes registers, and reports an error for a transfer that
+       does not take exactly one wait state.
    * - Port checks (``fb_tb_checks``)
      - Concurrent assertions on the pins, listed below.
    * - SF backdoor
@@ -101,12 +102,14 @@ Unit testbenches
      - What the bench does
    * - ``sf_pipe``
      - sf_pipe_basic, sf_pipe_set_conflict, sf_pipe_random, sf_pipe_dead_way,
-       sf_pipe_ecc, sf_pipe_requests, and the Small build runs
-       sf_pipe_basic_small and sf_pipe_random_small
-     - Drives both lookup ports and plays the tracker, back-invalidation and
-       sweep engine around one pipe. A directory model checks each result (hit
-       way, prior state, victim class, replay cause, snoop targets, error
-       events), and an audit reads every entry back at the end.
+       sf_pipe_ecc, sf_pipe_requests, sf_pipe_bi_full, and the Small build
+       runs sf_pipe_basic_small and sf_pipe_random_small
+     - Drives both lookup ports and plays the tracker, back-invalidation, the
+       other pipe and the sweep engine around one pipe (as pipe 1). A directory
+       model checks each result (hit way, prior state, victim class, replay
+       cause, snoop targets, error events) and the P5 back-invalidation request
+       against the free entries, and an audit reads every entry back at the
+       end.
    * - ``tracker``
      - tracker_basic, tracker_chain, tracker_same_cycle_victim,
        tracker_completion, tracker_rsp_merge, tracker_random_11 to 13
@@ -165,6 +168,25 @@ Reads, evictions and victims
    * - top_victim_wready_hold
      - As top_victim with WREADY held for 3,000 cycles while dirty evictions
        and new reads reuse slots.
+   * - top_victim_admit_race
+     - A set of 15 clean shared lines and one dirty unique line, so the next
+       miss must take the unique line. A ReadShared, a ReadUnique or the
+       holder's EvictDirty of that line follows the miss at one offset per
+       round, from 3 cycles before to 12 after (10 for the eviction), across
+       the victim choice about six cycles after the miss. Each round checks the grant
+       and kept states of the order it took, the number of back-invalidation
+       snoops, that no line sits in two ways, and that unique reads of all 17
+       lines pass the model. Fails if the offsets did not straddle the victim
+       choice.
+   * - top_victim_back_to_back
+     - Two misses on a set with one free way, 1 to 6 cycles apart. The second
+       must take exactly one victim, no line may sit in two ways, and unique
+       reads of all 17 lines pass the model.
+   * - top_backinv_table_full
+     - With WREADY held, 24 misses on two full sets of dirty lines need more
+       victims than the 16 back-invalidation entries. Fails unless the table
+       filled and some misses waited. Every miss must then get E, each with
+       one back-invalidation, and unique reads of every line pass the model.
    * - top_rs_random, top_rs_random_s2, top_rs_random_s3
      - Random ReadShared, ReadUnique, Upgrade, stores and evictions with input,
        output and AXI backpressure and 80 to 200 cycles of memory latency.
@@ -188,6 +210,10 @@ Request types
    * - top_read_once_clean
      - ReadOnce on a miss and over M and O owners, CleanShared, CleanInvalid,
        both on a miss, and ReadOnce or CleanShared chained behind a ReadUnique.
+   * - top_read_once_targets, top_read_once_targets_small
+     - The exact snoop targets of a ReadShared and a ReadUnique after a
+       ReadOnce or CleanShared whose owner kept S, kept E, or was the
+       requester, as the completion pass leaves the entry.
    * - top_write_unique
      - Full and partial WriteUnique on a miss, over a dirty owner and over
        clean sharers, and 12 partial writes over an owner whose snoop answer
@@ -253,6 +279,11 @@ Configuration, errors and credits
    * - top_cfg_retune
      - Eight commits of migratory mode, threshold and class reservations under
        mixed traffic, then three invalid commits rejected with their causes.
+   * - top_offline_retried_evict
+     - An EvictDirty retried in a class left six entries, then the agent is
+       taken offline. The resend must be accepted while the operation runs and
+       refused with err after it, and the class must take six requests again
+       once the agent is back online.
    * - top_retry_grant
      - Reservations leave six entries to class 0, so requests are retried and
        resent on credit grants. Fails if nothing was retried.
@@ -263,6 +294,15 @@ Configuration, errors and credits
      - Double-bit body errors on idle and busy entries (broadcast, data kept)
        and double-bit tag errors (tag-lost set, an EvictDirty that misses, an
        Upgrade from a dirty owner), FATAL and the interrupt.
+   * - top_ecc_busy_retire
+     - Five request types each hold an entry while its owner answers late, and
+       a read of another line of the set finds two flipped body bits in it.
+       The requester is served once, the broadcast invalidates the line, and
+       the chained reader gets E from the home.
+   * - top_evict_tag_lost_late
+     - A dirty line loses its tag, then a WriteUniqueFull and the owner's
+       EvictDirty follow 0 to 19 cycles apart. An eviction answered after the
+       broadcast sends clear byte enables, and memory keeps the written line.
    * - top_axi_errors
      - Read and write SLVERR, ERR_LINE0 and ERR_LINE1, the interrupt, log
        overflow, and an atomic over a read error.
@@ -357,6 +397,9 @@ happen:
   forwarding snoop and a migratory grant.
 * sf_pipe_random needs a victim, same-set issue at distances 1 to 4 and an
   all-busy replay, and sf_pipe_set_conflict a back-to-back same-set issue.
+* sf_pipe_requests needs a StoreExcl whose monitor changed while it was at P3.
+* sf_pipe_bi_full needs a replay for a full back-invalidation table and a
+  replay of a lookup whose line has a back-invalidation entry.
 * sf_pipe_ecc needs a corrected error report for every injected flip.
 * top_evict_crossing and top_mig_grant need at least one round in which a
   snoop crossed the pending eviction.
@@ -387,7 +430,8 @@ reset between clock edges for 20 cycles and releases it. Agents, fabric and
 reference model are cleared with the slice, and AXI bursts that completed
 before reset stay in memory. The test then checks that:
 
-* an APB access in the first cycle after reset completes with no wait state,
+* an APB read of ID in the first cycle after reset completes with one wait
+  state and returns the register's value,
 * the first REQ credit comes at least 256 cycles after reset, and a waiting
   request leaves in the next cycle and gets E,
 * a second round of random traffic runs and the memory image is correct.
@@ -395,8 +439,6 @@ before reset stay in memory. The test then checks that:
 Not covered yet
 ---------------
 
-* SR-3 of the design review (late EvictDirty under a coarse group bit or in a
-  tag-lost set) has no test.
 * The SF pipe bench raises no uncorrectable error, SA entry or tag-lost set,
   sends no atomic and runs no way drain or offline sweep. These are reached
   only at the top level.
@@ -412,9 +454,11 @@ Not covered yet
   top_cfg_retune failed (a ReadOnce got stale data from the home),
   top_ecc_correctable failed (F8) and top_case_offline_cleaninvalid_snoop
   failed (F14). Those features are not shown to work until the tests pass.
-* In a run alongside it, ``make model`` took 289 s for the message model, close
-  to its 300 s limit, on a machine loaded by other jobs. A slower machine can
-  fail the target on time alone.
+* The message model checks an offline operation only in runs of at most three
+  requests, and an offline operation with a retry in runs of at most two,
+  because each spends one of its four requests (protocol notes, Model
+  checking). It has no tracker capacity, so the reclaim of credit grants is not
+  model-checked.
 * The unit tests of the tracker fail as listed in the known issues, so the
   tracker's same-cycle victim, forwarded-read completion and RSP out handling
   are not yet shown to work at unit level.

@@ -39,6 +39,7 @@ module fb_cfg
   // Errors, counters, interrupt
   input  err_event_t [NumErrSources-1:0] err_i,
   input  perf_vec_t [NumErrSources-1:0] perf_i,
+  input  logic [NumPipes-1:0][WayW:0] ecc_corrected_i,  // corrected SF ways per pipe
   output logic irq_o
 );
 
@@ -81,6 +82,7 @@ module fb_cfg
   localparam int unsigned IrqCommitRejected = 2;
   localparam int unsigned ReserveSumW = TrkCountW + 2;
   localparam int unsigned PerfSumW = $clog2(NumErrSources + 1);
+  localparam int unsigned ErrSumW = $clog2(NumErrSources * (2 ** ErrExtraW) + 2);
 
   function automatic word_t apply_strobe(word_t old_value, word_t new_value,
                                          logic [ApbDataW/8-1:0] strobe);
@@ -117,16 +119,18 @@ module fb_cfg
   // APB DECODE
   // ==========================================================================
 
-  logic access;
+  logic access;  // first cycle of the access phase, where the register acts
   logic write;
   word_t wmask;  // byte strobes as a bit mask
   word_t read_data;
   logic mapped;
   logic read_only;
+  logic pready_q;
+  logic pslverr_q;
+  word_t prdata_q;
 
-  assign access   = psel_i && penable_i;
-  assign write    = access && pwrite_i;
-  assign pready_o = 1'b1;
+  assign access = psel_i && penable_i && !pready_q;
+  assign write  = access && pwrite_i;
 
   always_comb begin
     for (int b = 0; b < ApbDataW / 8; b++) begin
@@ -156,6 +160,7 @@ module fb_cfg
   logic status_done_q;
   logic status_rejected_q;
   logic [3:0] reject_cause_q;  // busy, no way, reservations, threshold
+  logic status_tag_lost;  // last offline finished while a set was tag-lost
 
   logic err_valid_q;
   err_event_t err_log_q;
@@ -218,6 +223,7 @@ module fb_cfg
         read_data[6]    = pend_mig_q;
         read_data[7]    = pend_reserve_q;
         read_data[11:8] = reject_cause_q;
+        read_data[12]   = status_tag_lost;
         read_only       = 1'b1;
       end
       RegActWayEnable: begin
@@ -287,8 +293,24 @@ module fb_cfg
     endcase
   end
 
-  assign prdata_o  = read_data;
-  assign pslverr_o = access && (!mapped || (pwrite_i && read_only));
+  // One wait state, so that the read select ends in a register and not at a slice output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= access;
+      pslverr_q <= access && (!mapped || (pwrite_i && read_only));
+      if (access && !pwrite_i) begin
+        prdata_q <= read_data;
+      end
+    end
+  end
+
+  assign pready_o  = pready_q;
+  assign pslverr_o = pslverr_q;
+  assign prdata_o  = prdata_q;
 
   logic reg_write;  // a write that hits a writable register
 
@@ -498,34 +520,56 @@ module fb_cfg
   logic [NumErrSources-1:0] err_valid;
   logic [NumErrSources-1:0] err_first_onehot;
   logic [PerfSumW-1:0] err_count;
-  logic [PerfSumW-1:0] ecc_events;
+  logic [WayW+1:0] ecc_events;
   logic err_irq_event;
   err_event_t err_first;
   logic err_clear;
   logic log_free;
-  logic [PerfSumW-1:0] overflow_add;
+  logic [ErrSumW-1:0] overflow_add;
   logic [OverflowW:0] overflow_sum;
+  err_event_t own_err;  // event of this block, after every unit
+  err_event_t log_event;
+  logic [ErrSumW-1:0] extra_count;
+  logic [ErrSumW-1:0] event_count;
 
   always_comb begin
     err_count     = '0;
-    ecc_events    = '0;
     err_irq_event = 1'b0;
     err_first     = '0;
     for (int s = 0; s < NumErrSources; s++) begin
       err_valid[s] = err_i[s].valid;
       err_count    = err_count + PerfSumW'(err_i[s].valid);
-      ecc_events   = ecc_events + PerfSumW'(err_i[s].valid && err_i[s].code == ERR_ECC_CORRECTED);
       if (err_i[s].valid && err_i[s].irq) err_irq_event = 1'b1;
     end
     err_first_onehot = err_valid & ~(err_valid - 1'b1);
+    ecc_events = '0;
+    for (int p = 0; p < NumPipes; p++) begin
+      ecc_events = ecc_events + (WayW + 2)'(ecc_corrected_i[p]);
+    end
     for (int s = 0; s < NumErrSources; s++) begin
       if (err_first_onehot[s]) err_first = err_i[s];
     end
   end
 
+  // Every event of the cycle but the logged one goes to the overflow count
+  always_comb begin
+    extra_count = '0;
+    for (int s = 0; s < NumErrSources; s++) begin
+      if (err_i[s].valid) extra_count = extra_count + ErrSumW'(err_i[s].extra);
+    end
+  end
+
+  assign event_count  = ErrSumW'(err_count) + ErrSumW'(own_err.valid) + extra_count;
+  assign log_event    = (err_count != '0) ? err_first : own_err;
+
+  // ECC_CORRECTED counts corrected ways, which the pipes report apart from their error events
+  logic [ApbDataW:0] ecc_count_sum;
+
+  assign ecc_count_sum = {1'b0, ecc_count_q} + (ApbDataW + 1)'(ecc_events);
+
   assign err_clear    = write_to(reg_write, paddr_i, RegErrStatus) && pstrb_i[0] && pwdata_i[0];
   assign log_free     = !err_valid_q || err_clear;
-  assign overflow_add = (log_free && err_count != '0) ? err_count - 1'b1 : err_count;
+  assign overflow_add = (log_free && event_count != '0) ? event_count - 1'b1 : event_count;
   assign overflow_sum = (err_clear ? '0 : {1'b0, err_overflow_q}) + (OverflowW + 1)'(overflow_add);
 
   word_t irq_enable_word;
@@ -541,7 +585,7 @@ module fb_cfg
 
   always_comb begin
     irq_set                    = '0;
-    irq_set[IrqError]          = err_irq_event;
+    irq_set[IrqError]          = err_irq_event || own_err.valid;
     irq_set[IrqCommitDone]     = commit_complete;
     irq_set[IrqCommitRejected] = commit_reject;
     irq_clear                  = '0;
@@ -563,16 +607,16 @@ module fb_cfg
         err_valid_q <= 1'b0;
         err_log_q   <= '0;
       end
-      if (log_free && err_count != '0) begin
+      if (log_free && event_count != '0) begin
         err_valid_q <= 1'b1;
-        err_log_q   <= err_first;
+        err_log_q   <= log_event;
       end
       err_overflow_q <= overflow_sum[OverflowW] ? '1 : overflow_sum[OverflowW-1:0];
 
       if (write_to(reg_write, paddr_i, RegEccCorrected)) begin
         ecc_count_q <= ApbDataW'(ecc_events);
-      end else if (ecc_count_q != '1) begin
-        ecc_count_q <= ecc_count_q + ApbDataW'(ecc_events);
+      end else begin
+        ecc_count_q <= ecc_count_sum[ApbDataW] ? '1 : ecc_count_sum[ApbDataW-1:0];
       end
 
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
@@ -591,18 +635,37 @@ module fb_cfg
   end
 
   // ==========================================================================
+  // OFFLINE AFTER A TAG LOSS
+  // ==========================================================================
+
+  fb_cfg_offline u_offline (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .err_i            (err_i),
+    .offline_done_i   (sweep_finish),
+    .offline_agents_i (sweep_offline_q),
+    .commit_accept_i  (commit_accept),
+    .status_tag_lost_o(status_tag_lost),
+    .err_o            (own_err)
+  );
+
+  // ==========================================================================
   // PERFORMANCE COUNTERS
   // ==========================================================================
 
   logic [NumPerfEvents-1:0][PerfSumW-1:0] perf_add;
+  logic [NumPerfEvents-1:0][ApbDataW-1:0] perf_step;
 
+  // ECC_CORRECTED counts ways, as its register does, and not the pipes' event bits
   always_comb begin
     for (int e = 0; e < NumPerfEvents; e++) begin
       perf_add[e] = '0;
       for (int s = 0; s < NumErrSources; s++) begin
         perf_add[e] = perf_add[e] + PerfSumW'(perf_i[s][e]);
       end
+      perf_step[e] = ApbDataW'(perf_add[e]);
     end
+    perf_step[PERF_ECC_CORRECTED] = ApbDataW'(ecc_events);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -611,9 +674,9 @@ module fb_cfg
     end else begin
       for (int e = 0; e < NumPerfEvents; e++) begin
         if (write_to(reg_write, paddr_i, RegPerfBase + reg_addr_t'(4 * e))) begin
-          perf_count_q[e] <= ApbDataW'(perf_add[e]);
+          perf_count_q[e] <= perf_step[e];
         end else begin
-          perf_count_q[e] <= perf_count_q[e] + ApbDataW'(perf_add[e]);
+          perf_count_q[e] <= perf_count_q[e] + perf_step[e];
         end
       end
     end
@@ -622,13 +685,15 @@ module fb_cfg
   logic unused_inputs;
 
   assign unused_inputs = ^{pprot_i, wmask, shadow_way_word, shadow_control_word, irq_enable_word,
-                           err_log_q.valid, err_log_q.irq};
+                           err_log_q.valid, err_log_q.irq, err_log_q.extra};
 
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i && penable_i && !pready_o |=> pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |-> $past(psel_i && penable_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o |=> !pready_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i |-> !$isunknown(paddr_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i |-> !$isunknown(penable_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) psel_i |-> !$isunknown(pwrite_i));
