@@ -287,9 +287,37 @@ Configuration, errors and credits
    * - top_retry_grant
      - Reservations leave six entries to class 0, so requests are retried and
        resent on credit grants. Fails if nothing was retried.
+   * - top_offline_grant
+     - Class 0 gets six entries, filled by ReadOnce misses that hold no SF
+       way. Five retried agents (three reads, two evictions), four of them
+       holding grants, go offline. Resent evictions are served, resent reads
+       refused, and a grant kept unused is reclaimed within NumAgents +
+       TrkEntries + 2 cycles of the completion. An agent retried while the
+       class stays full gets its grant at completion and is refused
+       (ERR_REQ_OFFLINE). Then six class-0 requests are admitted at once and
+       a seventh is retried and granted.
+   * - top_sweep_hold, top_sweep_hold_small
+     - The contended line is allocated while way 5 is the only allocatable
+       way, so it sits there. Eight agents take it in turn (ReadShared,
+       Upgrade, store) while way 5 is disabled. The commit must finish within
+       6,000 cycles, the drain must invalidate the line's holders, and every
+       handoff completes.
+   * - top_sweep_hold_end
+     - Four way drains and one offline sweep, with contended lines in the
+       drained way of the last two sets of the walk, in another way of those
+       sets and of two sets in the middle, random traffic in the last 64 sets,
+       and in the fourth drain 48 more lines whose holders answer late, so
+       back-invalidation entries run short. Nothing may hang.
+   * - top_offline_tag_lost
+     - An offline operation before any tag loss reports nothing. After a tag
+       loss, one agent's operation sets STATUS.OFFLINE_TAG_LOST, logs a fatal
+       OFFLINE_TAG_LOST event with the agent's id and raises the interrupt.
+       Two agents in one operation give two events, the lower id logged.
    * - top_ecc_correctable
      - Single-bit errors in tag and body bits, ERR_LOCATION, ECC_CORRECTED and
-       PERF15 counts, one error in every way of a set, and no interrupt.
+       PERF15 counts, and no interrupt. With one error in every way of a set,
+       the first lookup must count every way and write every other way back
+       corrected, and the later lookups count nothing more.
    * - top_ecc_uncorrectable, top_ecc_uncorrectable_small
      - Double-bit body errors on idle and busy entries (broadcast, data kept)
        and double-bit tag errors (tag-lost set, an EvictDirty that misses, an
@@ -309,6 +337,16 @@ Configuration, errors and credits
    * - top_credit_overrun
      - REQ, RSP and DAT flits sent with no credit during SF initialization are
        dropped and logged as ERR_CREDIT_OVERRUN with an overflow count of 2.
+   * - top_err_two_snoop
+     - Pairs of events 0 to 2 cycles apart either way: an RSP and a DAT
+       overrun during SF initialization, then an unexpected RSP_SNP_RESP and a
+       lone unexpected DAT_SNP_RESP_DATA flit. Each pair leaves one event
+       logged with its agent and one in the overflow count.
+   * - top_err_two_mem, top_err_two_mem_small
+     - An RRESP error and a BRESP error released together, the B response from
+       one cycle before the first R beat to two cycles after it. One event is
+       logged with its line and one counted, the read data carries err, and
+       the interrupt is raised.
    * - top_reset_midtraffic
      - Reset in mid-traffic, described below.
 
@@ -421,6 +459,16 @@ so every register and memory starts with random values there. The port checks
 flag any unknown control output after reset. top_way_enable and
 sf_pipe_dead_way fill a way with random codewords and check that no error is
 raised while the way is not live.
+
+A test line with ``+initial=zeros`` or ``+initial=ones`` starts every register
+and memory of the slice at that value, in the simulator (a two-state run of
+``fb_home_slice``, with the options in ``tools/tools.mk``) and in Verilator
+(``+verilator+rand+reset+0`` or ``+1``). top_reset_midtraffic,
+top_reset_victims and top_reset_midtraffic_small run that way too, with the
+suffixes ``_zeros`` and ``_ones``. The test runner fails such a test when the
+run has no option for its initial state, and it fails any test whose log holds
+a Verilator error report, because Verilator goes on after an assertion below
+its error limit and exits 0.
 
 Reset in mid-traffic
 --------------------
