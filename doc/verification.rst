@@ -303,7 +303,8 @@ Configuration, errors and credits
        6,000 cycles, the drain must invalidate the line's holders, and every
        handoff completes.
    * - top_sweep_hold_end
-     - Four way drains and one offline sweep, with contended lines in the
+     - Four way drains and two offline sweeps (the second of a sharer of the
+       contended lines that answers snoops late), with contended lines in the
        drained way of the last two sets of the walk, in another way of those
        sets and of two sets in the middle, random traffic in the last 64 sets,
        and in the fourth drain 48 more lines whose holders answer late, so

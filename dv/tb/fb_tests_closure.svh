@@ -188,8 +188,8 @@ class fb_tests_closure extends fb_tests_cases;
   // busy, and two in another way of sets in the middle, which the sweep passes and leaves. Three rounds vary the
   // way, the sweep share and the snoop answer delay. In the fourth, the way also holds a line in each of the 48
   // sets before, whose holders answer late, so the drain runs short of back-invalidation entries as it reaches the
-  // contended sets. Last, an offline sweep passes the same kind of sets while their ways are busy with lines that
-  // the agent does not hold.
+  // contended sets. Last come two offline sweeps over the same kind of sets: one of an agent that holds none of the
+  // contended lines, and one of a sharer of them that answers snoops late.
   task automatic sweep_hold_end();
     int ways[4];
     int shares[4] = '{1, 3, 15, 3};
@@ -267,6 +267,32 @@ class fb_tests_closure extends fb_tests_cases;
     reg_write(RegCfgOnline1, '1);
     commit_and_wait(200, "agent 60 online");
     fbm_set_online(60, 1);
+
+    // An offline sweep of a sharer that answers late, so the contended transactions still snoop it when the sweep
+    // passes, after their first passes have removed it from the entries
+    lines = '{make_line(3133, SfSets - 2), make_line(3133, SfSets - 1), make_line(3134, SfSets / 2),
+              make_line(3134, SfSets / 2 + 1)};
+    foreach (lines[idx]) request(61, REQ_READ_SHARED, lines[idx]);
+    env.agents[61].snoop_delay = 300;
+    sync_grants();
+    contend(lines, 100);
+    contended_cycles = 0;
+    outstanding_cycles = 0;
+    begin_cycle = now;
+    reg_write(RegCfgOnline1, ~(32'h1 << (61 - 32)));
+    fbm_set_online(61, 0);
+    commit_expect(1'b1, "agent 61 offline");
+    contend_until_done(lines, begin_cycle, 8000, cycles, done);
+    $display("INFO: offline sweep of a late sharer: requests of every line outstanding in %0d of %0d contended cycles",
+             outstanding_cycles, contended_cycles);
+    stop_contention(lines);
+    if (!done) wait_commit(30000, "agent 61 offline", cycles);
+    $display("INFO: offline sweep of a late sharer done %0d cycles after the commit", now - begin_cycle);
+    expect_true(env.agents[61].state.num() == 0, "offline agent still holds lines");
+    env.agents[61].snoop_delay = 0;
+    reg_write(RegCfgOnline1, '1);
+    commit_and_wait(200, "agent 61 online");
+    fbm_set_online(61, 1);
 
     reg_write(RegCfgControl, 32'h0000_0321);
     commit_and_wait(200, "sweep share back to 3");
