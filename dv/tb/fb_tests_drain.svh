@@ -278,7 +278,8 @@ class fb_tests_drain extends fb_tests_cases;
       sf_flip(way_lines[idx], drain_way, body_bits[0], body_bits[1]);
     end
 
-    // Busy entries with an uncorrectable body error, held by a slow snoop answer
+    // Busy entries with an uncorrectable body error, held by a slow snoop answer. The reader's grant shows that the
+    // owner has taken the snoop, and the owner's delay is dropped then to spare its other snoops.
     for (int nth = 0; nth < 4; nth++) begin
       int idx = index_of(KIND_DIRTY, 100 + nth);
       int owner = holder(idx, 0);
@@ -286,24 +287,41 @@ class fb_tests_drain extends fb_tests_cases;
       busy_owners.push_back(owner);
       if (env.agents[(owner + 32) % 64].read_shared(way_lines[idx])) injected++;
     end
-    env.cycles(40);
-    foreach (busy_owners[nth]) env.agents[busy_owners[nth]].snoop_delay = 0;
+    begin
+      int waiting = 4;
+      longint unsigned since = now;
+      while (waiting != 0) begin
+        env.cycles(1);
+        if (now - since > 3000) tb_fail("the readers of the busy entries got no grant within 3,000 cycles");
+        waiting = 0;
+        foreach (busy_owners[nth]) begin
+          line_t line = way_lines[index_of(KIND_DIRTY, 100 + nth)];
+          if (env.agents[(busy_owners[nth] + 32) % 64].line_txn.exists(line)) waiting++;
+          else env.agents[busy_owners[nth]].snoop_delay = 0;
+        end
+      end
+    end
     for (int nth = 0; nth < 4; nth++) begin
       int idx = index_of(KIND_DIRTY, 100 + nth);
       expect_in_way(way_lines[idx], drain_way);
       sf_flip(way_lines[idx], drain_way, body_bits[0], body_bits[1]);
       if (env.agents[(holder(idx, 0) + 48) % 64].read_shared(make_line(6000 + nth, line_set(way_lines[idx])))) injected++;
     end
-    for (int nth = 0; nth < 4; nth++) begin
-      int idx = index_of(KIND_DIRTY, 100 + nth);
-      while (env.agents[(holder(idx, 0) + 48) % 64].line_txn.exists(make_line(6000 + nth, line_set(way_lines[idx])))) begin
+    begin
+      bit seen[4] = '{1'b0, 1'b0, 1'b0, 1'b0};
+      longint unsigned since = now;
+      while (sa_seen < 4 && now - since < 350) begin
         env.cycles(1);
+        foreach (seen[nth]) begin
+          logic [SfRowW-1:0] row;
+          if (seen[nth]) continue;
+          sf_read(way_lines[index_of(KIND_DIRTY, 100 + nth)], drain_way, row);
+          if (row[tag_offset-3+:3] === 3'(DIR_SA)) begin
+            seen[nth] = 1'b1;
+            sa_seen++;
+          end
+        end
       end
-    end
-    foreach (busy_owners[nth]) begin
-      logic [SfRowW-1:0] row;
-      sf_read(way_lines[index_of(KIND_DIRTY, 100 + nth)], drain_way, row);
-      sa_seen += row[tag_offset-3+:3] === 3'(DIR_SA);
     end
     $display("INFO: %0d of 4 busy entries with a body error read SA before the commit", sa_seen);
 
