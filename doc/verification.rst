@@ -333,6 +333,12 @@ whose RTL was still being edited, so they describe only that run and seed.
        memory
      - within 6,000 cycles at 70% or more of the undisturbed rate
      - 1,776 cycles, 97.5%
+   * - top_way_drain_load
+     - ``way_drain_cycles`` (commit to STATUS done) and
+       ``way_drain_throughput_pct``, with the way holding entries in
+       ``way_drain_sets`` sets, saturating load, 80 to 200-cycle memory
+     - within 6,000 cycles at 70% or more of the undisturbed rate
+     - 6,084 cycles, 76.5% (fails), 1,279 sets
    * - top_mig_lock_handoff
      - ``mig_handoff_cut_pct``, 8 agents, 64 handoffs
      - at least 30% fewer messages per handoff
@@ -346,28 +352,336 @@ top_mig_lock_handoff_small prints the same figure (50.0 in this run). top_stream
 checks its target in the Large build only, because the target is stated for
 64 agents.
 
+top_way_disable drains a way that holds a few dozen lines under light traffic,
+which does not load the slice. top_way_drain_load measures the same target with
+a full way and a saturated slice, as described next.
+
+Way drain under load
+~~~~~~~~~~~~~~~~~~~~
+
+top_way_drain_load runs in the Large build with 80 to 200 cycles of memory
+latency. Before the drain we fill way 9 by the allocation rule. Only way 9 is
+enabled while the lines are placed, so it is the only allocatable way and every
+line that misses goes there. One line is placed in each set whose number
+modulo 8 is below 5 (1,280 sets), and then every way is enabled again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Entry in way 9
+     - Share
+     - How it is made
+   * - UX, clean
+     - 50%
+     - ReadShared on a miss.
+   * - UX, dirty
+     - 20%
+     - ReadUnique and a store.
+   * - SC, two sharers
+     - 10%
+     - Two ReadShared.
+   * - SD
+     - 10%
+     - ReadUnique and a store, then a ReadShared of another agent.
+   * - SC, three sharers
+     - 7.5%
+     - Three ReadShared.
+   * - Coarse vector
+     - 2.5%
+     - Six ReadShared from agents in six different groups.
+
+Just before the commit, the test also puts these in place:
+
+* double-bit body errors on four idle UX entries,
+* four dirty UX entries made SA, each by a double-bit body error while a
+  ReadShared of another agent waits 400 cycles for the owner's snoop answer,
+  and a lookup of a second line of the set finds the error (the test reads the
+  entry state through the SF backdoor and fails unless all four are SA),
+* 32 Upgrades (16 from SC sharers, 16 from SD owners) and 48 reads (ReadShared
+  of 32 clean UX lines and ReadUnique of 16 dirty ones) in flight.
+
+The test counts the sets of way 9 that hold an entry as the placed lines that
+some agent still holds in the reference model at the commit
+(``way_drain_sets``), and it fails below 1,024.
+
+The load is random traffic from all 64 agents on 512 pool lines, which sit in
+the populated sets so that they allocate only the other ways. Every agent keeps
+two requests outstanding and tops up after every cycle, so that 128 requests
+compete for the 96 tracker entries and an agent issues its next request in the
+cycle after one completes. On a pool line it does not hold, an agent sends
+ReadShared (60%) or ReadUnique (40%), or evicts one of its pool lines when it
+already holds six. On an S or O line it sends an Upgrade or an eviction with
+equal chance, and on an E or M line it stores (60%) or evicts.
+
+The undisturbed rate is the grant rate (read and Upgrade grants per cycle) over
+4,000 cycles after a 2,000-cycle warm-up, before the commit. The drain rate is
+the grant rate from the commit to STATUS done, less the test's own 88 requests
+issued before the commit. The whole run is checked by the reference model, and
+the final memory image after all agents flush.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Per cycle, ``make test`` seed 1
+     - Undisturbed window
+     - Drain window
+   * - Grants
+     - 0.496
+     - 0.394
+   * - REQ flits taken
+     - 0.872
+     - 0.676
+   * - RSP in flits
+     - 0.732
+     - 0.999
+   * - RSP in flits waiting in the fabric (mean)
+     - 1.5
+     - 65.3
+   * - SNP flits from back-invalidation slots
+     - 0
+     - 0.473
+   * - Other SNP flits
+     - 0.263
+     - 0.215
+   * - AXI W beats
+     - 0.319
+     - 0.360
+   * - AXI AR
+     - 0.432
+     - 0.339
+
+The drain misses the target, so the test is listed in the known issues. The
+drain sends about 2,900 back-invalidation snoops. The 32 coarse entries take
+about 770 of them and the SA broadcasts up to 512. Almost every answer comes
+back on RSP in, which then carries one flit in every cycle, and the answers
+wait behind CompAcks and live snoop answers. SNP and W have room left.
+
+We also ran the test by hand, with the simulator command of ``make test`` and
+two plusargs that exist only for such probes (``+drain_depth`` sets the
+requests each agent keeps outstanding, ``+drain_sweep_share`` writes the sweep
+share before the commit). These runs are not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 18 18 18
+
+   * - Run
+     - Drain cycles
+     - Kept
+     - Result
+   * - Seed 1, no traffic (``+drain_depth=0``)
+     - 3,240
+     - no traffic
+     - not judged
+   * - Seed 1, sweep share 1
+     - 3,177
+     - 8.6%
+     - fails
+   * - Seed 1, sweep share 2
+     - 5,871
+     - 75.1%
+     - passes
+   * - Seed 2, reset configuration (sweep share 3)
+     - 6,267
+     - 75.9%
+     - fails
+   * - Seed 2, sweep share 2
+     - 5,811
+     - 72.9%
+     - passes
+
+With the reset sweep share the drain is 2% to 5% over its target while the
+traffic keeps 6 to 7 points more than it must. Sweep share 2 meets both
+targets on these two seeds, with little margin on either. The test keeps the
+reset configuration.
+
 Cover points
 ------------
 
-There are no covergroups and no cover properties in ``dv/``. The plan relies
-instead on counters in the tests, which fail the test when a scenario did not
-happen:
+The cover points of the plan are cover properties in ``fb_cover``
+(``dv/tb/fb_cover.sv``), which ``tb_top`` instantiates in both builds. A
+watcher class (``fb_cover_watch``) reads the pins after each cycle's outputs
+have reached the agent models, together with the agents' own state (pending
+requests, eviction buffers) and the APB writes of the configuration. Each
+cover property fires in a cycle in which the watcher counted its scenario. A
+covergroup on REQ counts every request type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Counted when
+   * - snoop_crosses_dirty_eviction
+     - A snoop is answered from the eviction buffer of a pending EvictDirty of
+       the same agent.
+   * - snoop_crosses_clean_eviction
+     - The same for a pending EvictClean.
+   * - migratory_grant_races_writeback
+     - SNP_UNIQUE_FWD_CLEAN (a migratory grant) is answered from the dirty
+       eviction buffer of the prior owner.
+   * - upgrade_served_with_data
+     - An Upgrade is granted with DAT_COMP_DATA, because its copy was taken.
+   * - victim_backinv
+     - A snoop round of a back-invalidation slot that is not a broadcast,
+       while no sweep runs.
+   * - victim_under_transaction
+     - Such a round, where an agent had a request other than an eviction
+       pending on the victim line when the first snoop left.
+   * - multicast_over_four
+     - One slot snoops more than four agents of one line, short of a
+       broadcast (a coarse sharer field in the Large build).
+   * - broadcast_invalidation
+     - One slot snoops every snoopable agent for one line (SA or tag-lost).
+   * - uncorrectable_busy_entry
+     - A broadcast of a line that was in flight (a request pending at an
+       agent, or a snoop of it unanswered) when a backdoor write changed its
+       SF set.
+   * - way_drain_upgrade_line
+     - During a way drain, a back-invalidation snoops a line that had an
+       Upgrade pending at the disable commit.
+   * - way_drain_broadcast
+     - A broadcast during a way drain.
+   * - way_drain_dirty_data
+     - Dirty snoop data for a back-invalidation slot during a way drain.
+   * - way_drained
+     - A bit of ``way_drained_o`` rises.
+   * - way_enable_waits_power
+     - A way enable is committed while the way's power-good input is low.
+   * - offline_monitor_armed
+     - An agent goes offline with its ReadExcl granted by the home and no
+       StoreExcl sent since.
+   * - reset_in_traffic
+     - Reset is asserted while an agent has a request pending.
+   * - shared_forward, unique_forward, migratory_grant
+     - SNP_SHARED_FWD, SNP_UNIQUE_FWD and SNP_UNIQUE_FWD_CLEAN.
+   * - request_retried, credit_granted
+     - RSP_RETRY_ACK and RSP_CREDIT_GRANT.
+   * - store_excl_failed, request_refused
+     - RSP_EXCL_FAIL, and any response with ``err`` set.
+   * - axi_read_error, axi_write_error
+     - RRESP or BRESP other than OKAY.
+   * - request_types (covergroup)
+     - One bin for each of the 13 request opcodes taken on REQ.
+
+Some definitions are looser than the scenario they stand for, because the
+ports do not show the SF way or the tracker state. A victim round and a
+broadcast are told apart by the number of agents snooped, and a sweep is taken
+to run from an accepted commit until a STATUS read shows BUSY clear.
+
+``make coverage`` builds every bench with ``--coverage-user``, so the cover
+properties and covergroup bins go into the coverage data of each passing
+test. ``scripts/coverage.py`` reads them from the merged data file, because
+``get_coverage()`` returns 0 in Verilator. It prints every point with its hit
+count, the testbench's first and then any cover property from the RTL's
+assertion sections, and fails the run for a point at zero unless that point is
+listed with its reason. The list is either ``dv/coverage/exclusions.txt``, as
+a line ``cover <point> <reason>``, or ``dv/tests/known_issues.txt`` under the
+point's name as printed. Runs that collect no coverage print the points that a
+test reached in one ``COVER:`` line of the log.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+We ran ``make coverage JOBS=3`` once on the finished work tree. It merged the
+data of the 74 passing tests. The six tests in the known issues were left out
+(tracker_rsp_merge, tracker_random_11, tracker_random_12, top_ecc_correctable,
+top_err_log_compack and top_way_drain_load). The RTL had no cover properties
+of its own in this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - ``make coverage``
+     - Result
+   * - RTL lines
+     - 1,377 of 1,404 (98.1%)
+   * - RTL branches
+     - 948 of 982 (96.5%)
+   * - Cover points
+     - 37 of 38 hit, one at zero listed as a known issue
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Hits, ``make coverage``
+   * - snoop_crosses_dirty_eviction
+     - 504
+   * - snoop_crosses_clean_eviction
+     - 524
+   * - migratory_grant_races_writeback
+     - 8
+   * - upgrade_served_with_data
+     - 234
+   * - victim_backinv
+     - 6,317
+   * - victim_under_transaction
+     - 5,534
+   * - multicast_over_four
+     - 856
+   * - broadcast_invalidation
+     - 28
+   * - uncorrectable_busy_entry
+     - 2
+   * - way_drain_upgrade_line
+     - 2
+   * - way_drain_broadcast
+     - 0 (known issue)
+   * - way_drain_dirty_data
+     - 3
+   * - way_drained
+     - 3
+   * - way_enable_waits_power
+     - 1
+   * - offline_monitor_armed
+     - 2
+   * - reset_in_traffic
+     - 3
+   * - shared_forward
+     - 12,517
+   * - unique_forward
+     - 4,480
+   * - migratory_grant
+     - 174
+   * - request_retried
+     - 3,275
+   * - credit_granted
+     - 3,275
+   * - store_excl_failed
+     - 489
+   * - request_refused
+     - 8
+   * - axi_read_error
+     - 4
+   * - axi_write_error
+     - 1
+   * - request_types, 13 bins
+     - 344 to 27,499 each
+
+way_drain_broadcast is reached only by top_way_drain_load, which fails its
+target, so its data is not merged. In the ``make test`` run of that test the
+log counts 7 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
+way_drain_upgrade_line hits.
+
+The unit benches still count their own scenarios and fail when one did not
+happen, and these counts are not in the coverage data:
 
 * sf_pipe_basic needs a victim, a coarse sharer field (Large build), a
   forwarding snoop and a migratory grant.
 * sf_pipe_random needs a victim, same-set issue at distances 1 to 4 and an
   all-busy replay, and sf_pipe_set_conflict a back-to-back same-set issue.
 * sf_pipe_ecc needs a corrected error report for every injected flip.
-* top_evict_crossing and top_mig_grant need at least one round in which a
-  snoop crossed the pending eviction.
-* top_victim needs a back-invalidation for every line beyond the ways.
-* top_retry_grant needs at least one retried request.
-* top_way_enable needs the filled set to take no victim after the enable.
 
-The tracker bench prints counts of chained requests, waits behind a
-back-invalidation, victim queries, marks, stale results, replays and cancels,
-but a zero count does not fail it. Line and branch coverage from the
-Verilator builds is not built yet (``make coverage`` fails).
+The top-level tests keep their own checks of the same kind (top_evict_crossing,
+top_mig_grant, top_victim, top_retry_grant and top_way_enable). The tracker
+bench prints counts of chained requests, waits behind a back-invalidation,
+victim queries, marks, stale results, replays and cancels, but a zero count
+does not fail it.
 
 Random initial state
 --------------------
