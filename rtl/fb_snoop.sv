@@ -33,6 +33,8 @@ module fb_snoop
   output snp_summary_t done_summary_o,
   output logic comp_ack_valid_o,
   output slot_t comp_ack_slot_o,
+  output agent_t comp_ack_src_o,
+  output logic [NumSlots-1:0] dat_expect_o,  // slots with a snoop response outstanding
 
   output err_event_t err_o,
   output perf_vec_t perf_o
@@ -441,6 +443,7 @@ module fb_snoop
 
   assign comp_ack_valid_o = rsp_in_valid_q && rsp_is_ack;
   assign comp_ack_slot_o = rsp_in_slot_q;
+  assign comp_ack_src_o = rsp_in_src_q;
 
   // Per-slot events
   slot_mask_t arrive_mask;
@@ -471,6 +474,12 @@ module fb_snoop
   assign send_mask = slot_decode(send, active_job_q.slot);
   assign finish_mask = slot_decode(active_finish, active_job_q.slot);
   assign rsp_mask = slot_decode(rsp_count, rsp_in_slot_q);
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      dat_expect_o[s] = slot_busy_q[s] && (slot_outstanding_q[s] != '0);
+    end
+  end
   assign dat_mask = slot_decode(dat_count, dat_in_q.slot);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -593,9 +602,13 @@ module fb_snoop
   // ERRORS AND EVENTS
   // ==========================================================================
 
-  // Only the first of several errors in one cycle is reported
+  // Overrun, then unexpected response, then unexpected data. The others count as extra.
   err_event_t err_q;
   perf_vec_t  perf_q;
+  logic [ErrExtraW-1:0] err_total;
+
+  assign err_total = ErrExtraW'(rsp_overrun) + ErrExtraW'(rsp_unexpected) +
+                     ErrExtraW'(dat_unexpected);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -618,6 +631,9 @@ module fb_snoop
         err_q.code  <= ERR_UNEXPECTED_MSG;
         err_q.irq   <= 1'b1;
         err_q.agent <= dat_in_q.src;
+      end
+      if (err_total != '0) begin
+        err_q.extra <= err_total - 1'b1;
       end
 
       perf_q <= '0;

@@ -76,6 +76,7 @@ typedef struct {
   int granted;   /* grant seen, CompAck may follow */
   int dbid;      /* write data requested */
   int offline;   /* sent while the agent was offline */
+  int retired;   /* sent after the agent's offline operation completed */
   int malformed; /* the home must refuse it */
   int atomic_op;
   int atomic_dword;
@@ -92,6 +93,7 @@ static txn_rec_t txns[MAX_AGENTS][NUM_TXN];
 static int credit_wait[MAX_AGENTS][NUM_CLASSES];
 static int grants_open[MAX_AGENTS][NUM_CLASSES];
 static int online[MAX_AGENTS];
+static int retired[MAX_AGENTS];
 static int monitor_valid[MAX_AGENTS];
 static long long monitor_line[MAX_AGENTS];
 static int num_agents = MAX_AGENTS;
@@ -164,6 +166,7 @@ void fbm_init(int agents, int verbose) {
   memset(credit_wait, 0, sizeof(credit_wait));
   memset(grants_open, 0, sizeof(grants_open));
   for (agent = 0; agent < MAX_AGENTS; agent++) online[agent] = 1;
+  memset(retired, 0, sizeof(retired));
   memset(monitor_valid, 0, sizeof(monitor_valid));
 }
 
@@ -186,6 +189,12 @@ void fbm_set_online(int agent, int value) {
   if (!agent_ok(agent)) return;
   online[agent] = value;
   if (!value) monitor_valid[agent] = 0;
+  if (value) retired[agent] = 0;
+}
+
+/* Once the offline operation has completed, evictions are refused too */
+void fbm_offline_done(int agent) {
+  if (agent_ok(agent)) retired[agent] = 1;
 }
 
 /* EXCLUSIVE MONITORS */
@@ -285,6 +294,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
     rec->retried = 0;
     rec->allow_retry = 0;
     rec->offline = !online[agent];
+    rec->retired = retired[agent];
     rec->snooped = 0;
     return 0;
   }
@@ -302,6 +312,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
   rec->qos = qos & (NUM_CLASSES - 1);
   rec->allow_retry = allow_retry;
   rec->offline = !online[agent];
+  rec->retired = retired[agent];
   rec->atomic_op = atomic_op;
   rec->atomic_dword = atomic_dword;
   rec->offset = offset;
@@ -327,7 +338,9 @@ static void read_once_note(line_rec_t *line, int snooped) {
 }
 
 /* A request that must be refused may only get RSP_COMP with err */
-static int refusal_due(txn_rec_t *rec) { return rec->malformed || (rec->offline && !is_eviction(rec->op)); }
+static int refusal_due(txn_rec_t *rec) {
+  return rec->malformed || rec->retired || (rec->offline && !is_eviction(rec->op));
+}
 
 static int nobody_holds(line_rec_t *line, const char *what, int agent) {
   int other;
