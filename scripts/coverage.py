@@ -218,10 +218,12 @@ def main():
         page = point.get("page", "").split("/")[0]
         name = relative(point.get("f", ""), root)
         if page in COVER_PAGES:
-            # An RTL cover property counts once for all its instances and benches
+            # An RTL cover property counts once for all its instances and benches. An unnamed
+            # one carries the comment "cover" and is told apart by its line.
             label = point.get("h", "")
-            if name in rtl_files and page == "v_user":
-                label = f"{name}:{point.get('o') or point.get('l', '')}"
+            if page == "v_user" and (name in rtl_files or point.get("o", "cover") == "cover"):
+                named = point.get("o", "cover") != "cover"
+                label = f"{name}:{point.get('o') if named else point.get('l', '')}"
             covers[label] = covers.get(label, 0) + point["count"]
             cover_files[label] = name
             continue
