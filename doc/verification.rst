@@ -378,7 +378,7 @@ whose RTL was still being edited, so they describe only that run and seed.
        ``way_drain_throughput_pct``, with the way holding entries in
        ``way_drain_sets`` sets, saturating load, 80 to 200-cycle memory
      - within 6,000 cycles at 70% or more of the undisturbed rate
-     - 6,084 cycles, 76.5% (fails), 1,279 sets
+     - 6,188 cycles, 75.5% (fails), 1,280 sets
    * - top_mig_lock_handoff
      - ``mig_handoff_cut_pct``, 8 agents, 64 handoffs
      - at least 30% fewer messages per handoff
@@ -468,73 +468,68 @@ the final memory image after all agents flush.
      - Undisturbed window
      - Drain window
    * - Grants
-     - 0.496
-     - 0.394
+     - 0.502
+     - 0.393
    * - REQ flits taken
-     - 0.872
-     - 0.676
+     - 0.873
+     - 0.670
    * - RSP in flits
-     - 0.732
+     - 0.763
      - 0.999
    * - RSP in flits waiting in the fabric (mean)
-     - 1.5
-     - 65.3
+     - 2.0
+     - 63.6
    * - SNP flits from back-invalidation slots
      - 0
-     - 0.473
+     - 0.476
    * - Other SNP flits
-     - 0.263
-     - 0.215
+     - 0.286
+     - 0.218
    * - AXI W beats
-     - 0.319
-     - 0.360
+     - 0.333
+     - 0.379
    * - AXI AR
-     - 0.432
-     - 0.339
+     - 0.426
+     - 0.341
 
 The drain misses the target, so the test is listed in the known issues. The
-drain sends about 2,900 back-invalidation snoops. The 32 coarse entries take
+drain sends about 2,950 back-invalidation snoops. The 32 coarse entries take
 about 770 of them and the SA broadcasts up to 512. Almost every answer comes
 back on RSP in, which then carries one flit in every cycle, and the answers
 wait behind CompAcks and live snoop answers. SNP and W have room left.
 
-We also ran the test by hand, with the simulator command of ``make test`` and
-two plusargs that exist only for such probes (``+drain_depth`` sets the
-requests each agent keeps outstanding, ``+drain_sweep_share`` writes the sweep
-share before the commit). These runs are not part of ``make test``.
+We also ran the test by hand, with the simulator command of ``make test``,
+other seeds and two plusargs that exist only for such probes
+(``+drain_depth`` sets the requests each agent keeps outstanding,
+``+drain_sweep_share`` writes the sweep share before the commit). These runs
+are not part of ``make test``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 46 18 18 18
+   :widths: 20 40 40
 
-   * - Run
-     - Drain cycles
-     - Kept
-     - Result
-   * - Seed 1, no traffic (``+drain_depth=0``)
-     - 3,240
-     - no traffic
-     - not judged
-   * - Seed 1, sweep share 1
-     - 3,177
-     - 8.6%
-     - fails
-   * - Seed 1, sweep share 2
-     - 5,871
-     - 75.1%
-     - passes
-   * - Seed 2, reset configuration (sweep share 3)
-     - 6,267
-     - 75.9%
-     - fails
-   * - Seed 2, sweep share 2
-     - 5,811
-     - 72.9%
-     - passes
+   * - Seed
+     - Sweep share 3 (reset value)
+     - Sweep share 2
+   * - 1
+     - 6,188 cycles, 75.5%
+     - 6,132 cycles, 74.6%
+   * - 2
+     - 6,128 cycles, 76.0%
+     - 5,984 cycles, 74.4%
+   * - 3
+     - 6,172 cycles, 76.2%
+     - 6,072 cycles, 75.2%
+   * - 4
+     - 6,316 cycles, 75.6%
+     - 6,096 cycles, 73.5%
 
-With the reset sweep share the drain is 2% to 5% over its target while the
-traffic keeps 6 to 7 points more than it must. Sweep share 2 meets both
-targets on these two seeds, with little margin on either. The test keeps the
+Seed 1 at sweep share 3 is the ``make test`` run, and the other seven are hand
+runs. With the reset sweep share the drain is 2% to 5% over its target on
+every seed, while the traffic keeps 5 to 6 points more than it must. Sweep
+share 2 takes 56 to 220 cycles off the drain and meets both targets only on
+seed 2. Seed 1 with no traffic drains in 3,260 cycles, and with sweep share 1
+it drains in 3,260 cycles while the traffic keeps 9.4%. The test keeps the
 reset configuration.
 
 Cover points
