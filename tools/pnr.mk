@@ -28,8 +28,10 @@ PNR_REF = gatesyn ref --top $(1) \
   $(foreach name,$(PNR_MACROS),--blackbox $(name)) \
   -o $(PNR_DIR)/$(1)/eq/in/ref.v --findings $(PNR_DIR)/$(1)/eq/in/ref.found -f $(SYNTH_FILES)
 
+# The fakeram macros are cells of their Liberty files, with no function, so both sides keep them as
+# boxes and the proof meets them at their pins.
 # $(1) unit
-PNR_EQ_LIBS = $(shell echo $(SYNTH_STD_LIBS) | sed 's/ /, /g')
+PNR_EQ_LIBS = $(shell echo $(SYNTH_STD_LIBS) $(SYNTH_MACRO_LIBS) | sed 's/ /, /g')
 PNR_EQ_JOB = 'input_paths:' '  - [in/ref.v, in/ref.v.boxes]' '  - [in/final.v, in/ref.v.boxes]' \
   'verilog_design1_top: $(1)' 'verilog_design2_top: $(1)' 'liberty_files: [$(PNR_EQ_LIBS)]' \
   'mode: replace' 'golden_x: free' 'coarse_cells: true' 'clock: [clk_i]' 'hints: [in/stages]' \
