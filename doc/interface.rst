@@ -148,6 +148,16 @@ holds, and each cycle with the credit bit asserted returns one credit.
   (entries reserved for credit grants count as free). A full tracker therefore
   holds requests in the fabric rather than answering them with retries. A flit
   that arrives without a credit is dropped and logged as ERR_CREDIT_OVERRUN.
+* DAT in is checked flit by flit as it arrives. A flit is unexpected when its
+  opcode is not DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_SNP_RESP_DATA or
+  DAT_ATOMIC_DATA, when its ``slot`` is 112 (64) or more, or when it is
+  DAT_SNP_RESP_DATA and its slot has no snoop response outstanding. An
+  unexpected flit is dropped before it reaches the data buffer, its credit is
+  returned, and it is logged as ERR_UNEXPECTED_MSG with its ``src`` and the
+  interrupt. A single flit of a snoop response is checked like any other. The
+  other cases of the protocol notes' table of unexpected messages (a repeated
+  flit index, request data to a slot that sent no RSP_COMP_DBID) are not yet
+  detected at DAT in.
 * Output channels. The slice starts with no credits and counts the credits the
   fabric returns, at most ``OutCreditMax`` (15) per channel. The fabric must not
   return more than that. The slice never sends a flit without a credit.
@@ -414,10 +424,16 @@ APB4 slave
 ----------
 
 The APB4 slave has a 12-bit address and 32-bit data. It answers every access
-with zero wait states (``pready_o`` high in the access phase) and sets
-``pslverr_o`` for an unmapped address or a write to a read-only register.
-``pprot_i`` is ignored and ``pstrb_i`` selects the bytes written. The slave is
-usable from the first cycle after reset, including during SF initialization.
+with exactly one wait state, so ``pready_o`` is low in the first cycle of the
+access phase and high in the second. ``prdata_o``, ``pready_o`` and
+``pslverr_o`` are driven from registers, and no slice input reaches them
+without one. ``pslverr_o`` is set for an unmapped address or a write to a
+read-only register. ``pprot_i`` is ignored and ``pstrb_i`` selects the bytes
+written. The slave is usable from the first cycle after reset, including during
+SF initialization.
+
+A register acts in the first cycle of the access phase. A write takes effect
+there, and a read returns the value the register held in that cycle.
 
 .. include:: registers.rst
 
@@ -489,6 +505,9 @@ Same set, same bank, same resource
 * The order of DAT out flits of different transactions is free. The two flits of
   one line are sent in order, not always back to back.
 * The order of RSP out messages of different transactions is free.
+* Tracker entries of closed transactions are freed in free order, at most one
+  per cycle. An entry may be freed while its last RSP out message still waits
+  for a credit, because the slice keeps its own copy of that message.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -500,5 +519,55 @@ Configuration
 * An agent offline commit refuses the agent's new requests other than
   evictions from the next request on. Requests admitted before it finish
   normally.
+* The agent's retried requests get RSP_CREDIT_GRANT in their turn while its
+  offline operation runs. A resend that arrives while the agent holds a grant
+  of its class consumes the grant, whether it is admitted (an eviction before
+  the operation completes) or refused with err set.
+* The grants that the agent still holds when its offline operation completes
+  are reclaimed within ``NumAgents + TrkEntries + 2`` cycles of the
+  completion (162 cycles in the Large build and 66 in the Small build). From
+  then on the class has every entry back that those grants reserved.
+* After the completion, each request of the agent still waiting for a grant
+  gets RSP_CREDIT_GRANT without an entry reserved, and its resend gets
+  RSP_COMP with err set (ERR_REQ_OFFLINE). These grants do not wait for room
+  in the class.
+* An agent brought online again gets no grant until its old grants have been
+  reclaimed.
 * Requests never fail or are retried because of a way commit. They only see
   the capacity change.
+* An agent offline operation that completes while any set has been marked
+  tag-lost since reset is reported as not shown empty (STATUS.OFFLINE_TAG_LOST,
+  a fatal OFFLINE_TAG_LOST error event with the agent's id, and the ERROR
+  interrupt). The agent may still hold lines of a tag-lost set.
+
+Errors in one cycle
+~~~~~~~~~~~~~~~~~~~
+
+Each unit passes one error event a cycle to the error log. fb_snoop, fb_mem_if
+and each fb_sf_pipe also pass the number of further events they found in the
+same cycle.
+The error log keeps at most one event and adds every other event of the cycle,
+those further events included, to the overflow count of ERR_STATUS, so no event
+of these units is lost without a trace.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Order of its events in one cycle, first reported
+   * - fb_snoop
+     - RSP flit without a credit, then an unexpected RSP flit, then unexpected
+       snoop data.
+   * - fb_mem_if
+     - BRESP error, then RRESP error.
+   * - fb_sf_pipe
+     - One event for each way of the set with an error, of its most severe
+       kind: uncorrectable tag, then uncorrectable body, then corrected, the
+       lowest way first within a kind. All ways of a set can count, so the
+       further-event field holds up to 15 (7 in the Small build).
+   * - fb_cfg
+     - OFFLINE_TAG_LOST events, one agent a cycle, lowest id first.
+
+Between units, the source with the lowest number in the register map goes
+first, and fb_cfg comes after every unit.

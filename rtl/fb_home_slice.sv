@@ -120,6 +120,7 @@ module fb_home_slice
   agent_mask_t agent_busy;
   err_event_t [NumErrSources-1:0] err;
   perf_vec_t [NumErrSources-1:0] perf;
+  logic [NumPipes-1:0][WayW:0] ecc_corrected;
 
   // SF initialization
   logic [NumPipes-1:0] pipe_init_done;
@@ -163,7 +164,7 @@ module fb_home_slice
   way_mask_t [NumPipes-1:0] sweep_flag_ways;
   logic [NumPipes-1:0] sweep_passed_valid;
   set_t [NumPipes-1:0] sweep_passed_set;
-  logic [NumPipes-1:0] bi_free;
+  logic [BiW:0] bi_free_count;
   logic [NumPipes-1:0] bi_req_valid;
   backinv_req_t [NumPipes-1:0] bi_req;
   logic [NumPipes-1:0] sweep_result_valid;
@@ -187,10 +188,12 @@ module fb_home_slice
   snp_summary_t snp_done_summary;
   logic comp_ack_valid;
   slot_t comp_ack_slot;
+  agent_t comp_ack_src;
 
   // DATA BUFFER
   logic dat_arrival_valid;
   dat_arrival_t dat_arrival;
+  logic [NumSlots-1:0] snoop_dat_expect;
   logic dat_send_valid;
   dat_send_t dat_send;
   logic dat_send_ready;
@@ -288,6 +291,7 @@ module fb_home_slice
     .way_power_good_i (way_power_good_i),
     .err_i            (err),
     .perf_i           (perf),
+    .ecc_corrected_i  (ecc_corrected),
     .irq_o            (irq_o)
   );
 
@@ -348,11 +352,13 @@ module fb_home_slice
     .sweep_flag_ways_i    (sweep_flag_ways),
     .sweep_passed_valid_i (sweep_passed_valid),
     .sweep_passed_set_i   (sweep_passed_set),
+    .sweep_busy_i         (sweep_busy),
     .snp_done_valid_i     (snp_done_valid),
     .snp_done_slot_i      (snp_done_slot),
     .snp_done_summary_i   (snp_done_summary),
     .comp_ack_valid_i     (comp_ack_valid),
     .comp_ack_slot_i      (comp_ack_slot),
+    .comp_ack_src_i       (comp_ack_src),
     .dat_arrival_valid_i  (dat_arrival_valid),
     .dat_arrival_i        (dat_arrival),
     .dat_send_valid_o     (dat_send_valid),
@@ -428,9 +434,12 @@ module fb_home_slice
       .sweep_passed_set_o      (sweep_passed_set[pipe]),
       .snoop_job_valid_o       (job_valid[pipe]),
       .snoop_job_o             (job[pipe]),
-      .bi_free_i               (bi_free[pipe]),
+      .bi_free_count_i         (bi_free_count),
+      .peer_bi_valid_i         (bi_req_valid[NumPipes-1-pipe]),
       .bi_req_valid_o          (bi_req_valid[pipe]),
       .bi_req_o                (bi_req[pipe]),
+      .bi_line_valid_i         (bi_line_valid),
+      .bi_line_i               (bi_line),
       .sweep_result_valid_o    (sweep_result_valid[pipe]),
       .sweep_result_set_o      (sweep_result_set[pipe]),
       .sweep_result_done_ways_o(sweep_result_done_ways[pipe]),
@@ -441,8 +450,11 @@ module fb_home_slice
       .mon_armed_i             (mon_armed[pipe]),
       .mon_update_valid_o      (mon_update_valid[pipe]),
       .mon_update_o            (mon_update[pipe]),
+      .peer_mon_update_valid_i (mon_update_valid[NumPipes-1-pipe]),
+      .peer_mon_update_i       (mon_update[NumPipes-1-pipe]),
       .err_o                   (pipe_err[pipe]),
-      .perf_o                  (pipe_perf[pipe])
+      .perf_o                  (pipe_perf[pipe]),
+      .ecc_corrected_o         (ecc_corrected[pipe])
     );
   end
 
@@ -456,7 +468,7 @@ module fb_home_slice
     .clk_i                   (clk_i),
     .rst_ni                  (rst_n),
     .cfg_i                   (cfg),
-    .free_o                  (bi_free),
+    .free_count_o            (bi_free_count),
     .req_valid_i             (bi_req_valid),
     .req_i                   (bi_req),
     .line_valid_o            (bi_line_valid),
@@ -512,6 +524,8 @@ module fb_home_slice
     .done_summary_o     (snp_done_summary),
     .comp_ack_valid_o   (comp_ack_valid),
     .comp_ack_slot_o    (comp_ack_slot),
+    .comp_ack_src_o     (comp_ack_src),
+    .dat_expect_o       (snoop_dat_expect),
     .err_o              (err[2]),
     .perf_o             (perf[2])
   );
@@ -592,6 +606,7 @@ module fb_home_slice
     .clk_i               (clk_i),
     .rst_ni              (rst_n),
     .init_done_i         (init_done),
+    .snoop_expect_i      (snoop_dat_expect),
     .dat_in_valid_i      (dat_in_valid_i),
     .dat_in_flit_i       (dat_in_flit_i),
     .dat_in_credit_o     (dat_in_credit_o),

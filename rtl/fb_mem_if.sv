@@ -83,9 +83,6 @@ module fb_mem_if
 );
 
   localparam int unsigned ParkEntries = 4;
-  localparam int unsigned WriteJobDepth = 4;
-  localparam int unsigned WriteBeatDepth = 4;
-  localparam int unsigned BeatCountW = 3;
 
   // AXI attributes, the same on every burst
   localparam logic [7:0] BurstLen = 8'd1;  // two beats
@@ -96,18 +93,6 @@ module fb_mem_if
   localparam logic [3:0] QosAttr = 4'd0;
 
   typedef logic [WriteTableW-1:0] wt_index_t;
-
-  typedef struct packed {
-    slot_t slot;
-    logic strobed;
-  } write_job_t;
-
-  typedef struct packed {
-    data_t data;
-    be_t strb;
-    logic last;
-    slot_t slot;
-  } write_beat_t;
 
   localparam int unsigned SlotIndexW = $clog2(TrkEntries);
   localparam int unsigned SlotSpan = 2 ** SlotIndexW;
@@ -151,15 +136,31 @@ module fb_mem_if
     end
   end
 
-  // AR queue of slot ids
+  // AR queue of slot ids, with its oldest read and that read's line held in registers
   logic queue_in_ready;
   logic queue_valid;
   slot_t queue_slot;
+  line_t queue_line;
   logic queue_pop;
   logic rd_accept;
+  logic fifo_push;
+  logic fifo_valid;
+  slot_t fifo_slot;
+  logic fifo_pop;
+  logic head_valid_q;
+  slot_t head_slot_q;
+  line_t head_line_q;
+  logic head_free;
+  logic head_direct;
 
   assign rd_accept  = rd_valid_i && rd_ready_o;
   assign rd_ready_o = queue_in_ready;
+
+  // A read goes straight to the head when no other read waits ahead of it
+  assign head_free   = !queue_valid || queue_pop;
+  assign fifo_pop    = head_free && fifo_valid;
+  assign head_direct = rd_accept && head_free && !fifo_valid;
+  assign fifo_push   = rd_accept && !head_direct;
 
   fb_fifo #(
       .T    (slot_t),
@@ -167,13 +168,34 @@ module fb_mem_if
   ) u_ar_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (rd_accept),
+    .in_valid_i (fifo_push),
     .in_ready_o (queue_in_ready),
     .in_data_i  (rd_i.slot),
-    .out_valid_o(queue_valid),
-    .out_ready_i(queue_pop),
-    .out_data_o (queue_slot)
+    .out_valid_o(fifo_valid),
+    .out_ready_i(fifo_pop),
+    .out_data_o (fifo_slot)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+      head_slot_q  <= '0;
+      head_line_q  <= '0;
+    end else if (head_free) begin
+      head_valid_q <= fifo_valid || head_direct;
+      if (fifo_valid) begin
+        head_slot_q <= fifo_slot;
+        head_line_q <= rd_line_view[slot_index(fifo_slot)];
+      end else if (head_direct) begin
+        head_slot_q <= rd_i.slot;
+        head_line_q <= rd_i.line;
+      end
+    end
+  end
+
+  assign queue_valid = head_valid_q;
+  assign queue_slot  = head_slot_q;
+  assign queue_line  = head_line_q;
 
   always_ff @(posedge clk_i) begin
     if (rd_accept) begin
@@ -185,6 +207,7 @@ module fb_mem_if
   logic [ParkEntries-1:0] park_valid_q;
   logic [ParkEntries-1:0] park_released_q;
   slot_t [ParkEntries-1:0] park_slot_q;
+  line_t [ParkEntries-1:0] park_line_q;
   wt_index_t [ParkEntries-1:0] park_wait_q;
   logic [ParkEntries-1:0] park_cancel;
   logic [ParkEntries-1:0] park_ready;
@@ -231,7 +254,7 @@ module fb_mem_if
   assign cand_from_park = park_any_ready;
   assign cand_valid     = park_any_ready || queue_valid;
   assign cand_slot      = park_any_ready ? park_slot_q[park_pick] : queue_slot;
-  assign cand_line      = rd_line_view[slot_index(cand_slot)];
+  assign cand_line      = park_any_ready ? park_line_q[park_pick] : queue_line;
 
   // A cancel that arrives in the cycle the read is loaded into AR is too late to stop it,
   // so that read's data is dropped on return instead.
@@ -281,6 +304,7 @@ module fb_mem_if
       park_valid_q    <= '0;
       park_released_q <= '0;
       park_slot_q     <= '0;
+      park_line_q     <= '0;
       park_wait_q     <= '0;
     end else begin
       for (int i = 0; i < ParkEntries; i++) begin
@@ -298,6 +322,7 @@ module fb_mem_if
       if (park_store) begin
         park_valid_q[park_free]    <= 1'b1;
         park_slot_q[park_free]     <= cand_slot;
+        park_line_q[park_free]     <= cand_line;
         park_wait_q[park_free]     <= cand_hit_index;
         park_released_q[park_free] <= b_fire && b_index == cand_hit_index;
       end
@@ -338,21 +363,46 @@ module fb_mem_if
   data_t r_data_q;
   logic r_err_q;
   logic r_last_q;
+  logic r_beat_q;  // the second beat of its read
+  logic r_dropped_q;  // its read was cancelled
+  logic r_first_err_q;  // the first beat of its read had an error
 
   assign m_axi_rready_o = 1'b1;
 
+  // The slot flags of a beat are looked up as it is taken, so that the data buffer and the tracker
+  // see registers. An update of the same slot in that cycle is passed on, because the flags are
+  // written only at the next edge.
+  slot_t r_in_slot;
+  logic r_in_follows;
+  logic r_in_beat;
+  logic r_in_dropped;
+  logic r_in_first_err;
+
+  assign r_in_slot      = m_axi_rid_i[SlotW-1:0];
+  assign r_in_follows   = r_valid_q && !r_beat_q && r_slot_q == r_in_slot;
+  assign r_in_beat      = rd_beat_view[slot_index(r_in_slot)] || r_in_follows;
+  assign r_in_dropped   = rd_cancel_view[slot_index(r_in_slot)] ||
+                          (cancel_valid_i && cancel_slot_i == r_in_slot);
+  assign r_in_first_err = rd_err_view[slot_index(r_in_slot)] || (r_in_follows && r_err_q);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-      r_slot_q  <= '0;
-      r_err_q   <= 1'b0;
-      r_last_q  <= 1'b0;
+      r_valid_q     <= 1'b0;
+      r_slot_q      <= '0;
+      r_err_q       <= 1'b0;
+      r_last_q      <= 1'b0;
+      r_beat_q      <= 1'b0;
+      r_dropped_q   <= 1'b0;
+      r_first_err_q <= 1'b0;
     end else begin
       r_valid_q <= m_axi_rvalid_i;
       if (m_axi_rvalid_i) begin
-        r_slot_q <= m_axi_rid_i[SlotW-1:0];
-        r_err_q  <= m_axi_rresp_i[1];
-        r_last_q <= m_axi_rlast_i;
+        r_slot_q      <= r_in_slot;
+        r_err_q       <= m_axi_rresp_i[1];
+        r_last_q      <= m_axi_rlast_i;
+        r_beat_q      <= r_in_beat;
+        r_dropped_q   <= r_in_dropped;
+        r_first_err_q <= r_in_first_err;
       end
     end
   end
@@ -366,8 +416,8 @@ module fb_mem_if
   logic r_beat;
   logic r_dropped;
 
-  assign r_beat    = rd_beat_view[slot_index(r_slot_q)];
-  assign r_dropped = rd_cancel_view[slot_index(r_slot_q)];
+  assign r_beat    = r_beat_q;
+  assign r_dropped = r_dropped_q;
   assign r_done    = r_valid_q && r_beat;
 
   assign buf_wr_valid_o = r_valid_q && !r_dropped;
@@ -377,7 +427,7 @@ module fb_mem_if
 
   assign rd_done_valid_o   = r_done || cancel_done;
   assign rd_done_slot_o    = r_done ? r_slot_q : cand_slot;
-  assign rd_done_err_o     = r_done && (r_err_q || rd_err_view[slot_index(r_slot_q)]);
+  assign rd_done_err_o     = r_done && (r_err_q || r_first_err_q);
   assign rd_done_dropped_o = r_done ? r_dropped : 1'b1;
 
   // Per-slot state update
@@ -420,7 +470,8 @@ module fb_mem_if
   // ==========================================================================
 
   logic job_in_valid;
-  write_job_t job_in;
+  slot_t job_in_slot;
+  logic job_in_strobed;
   logic job_in_ready;
   logic wtable_idle;
   wt_index_t aw_index;
@@ -434,8 +485,8 @@ module fb_mem_if
     .wr_i            (wr_i),
     .wr_ready_o      (wr_ready_o),
     .job_valid_o     (job_in_valid),
-    .job_slot_o      (job_in.slot),
-    .job_strobed_o   (job_in.strobed),
+    .job_slot_o      (job_in_slot),
+    .job_strobed_o   (job_in_strobed),
     .job_ready_i     (job_in_ready),
     .read_line_i     (cand_line),
     .read_issue_i    (ar_load),
@@ -467,118 +518,43 @@ module fb_mem_if
   // WRITE DATA
   // ==========================================================================
 
-  write_job_t job;
-  logic job_valid;
-  logic job_pop;
+  logic wdata_idle;
 
-  fb_fifo #(
-      .T    (write_job_t),
-      .Depth(WriteJobDepth)
-  ) u_job_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (job_in_valid),
-    .in_ready_o (job_in_ready),
-    .in_data_i  (job_in),
-    .out_valid_o(job_valid),
-    .out_ready_i(job_pop),
-    .out_data_o (job)
+  fb_mem_wdata u_wdata (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .job_valid_i        (job_in_valid),
+    .job_slot_i         (job_in_slot),
+    .job_strobed_i      (job_in_strobed),
+    .job_ready_o        (job_in_ready),
+    .buf_rd_valid_o     (buf_rd_valid_o),
+    .buf_rd_slot_o      (buf_rd_slot_o),
+    .buf_rd_beat_o      (buf_rd_beat_o),
+    .buf_rd_ready_i     (buf_rd_ready_i),
+    .buf_rd_data_valid_i(buf_rd_data_valid_i),
+    .buf_rd_data_i      (buf_rd_data_i),
+    .buf_rd_strb_i      (buf_rd_strb_i),
+    .m_axi_wdata_o      (m_axi_wdata_o),
+    .m_axi_wstrb_o      (m_axi_wstrb_o),
+    .m_axi_wlast_o      (m_axi_wlast_o),
+    .m_axi_wvalid_o     (m_axi_wvalid_o),
+    .m_axi_wready_i     (m_axi_wready_i),
+    .wr_done_valid_o    (wr_done_valid_o),
+    .wr_done_slot_o     (wr_done_slot_o),
+    .idle_o             (wdata_idle)
   );
-
-  // Buffer reads, limited to the room left in the beat queue
-  logic read_beat_q;
-  logic [BeatCountW-1:0] beats_reserved_q;
-  logic buf_read;
-  logic beat_valid;
-  logic beat_pop;
-  logic beat_in_ready;
-  write_beat_t beat;
-  write_beat_t beat_in;
-  logic inflight_valid_q;
-  write_job_t inflight_job_q;
-  logic inflight_last_q;
-
-  assign buf_rd_valid_o = job_valid && (beats_reserved_q < BeatCountW'(WriteBeatDepth));
-  assign buf_rd_slot_o  = job.slot;
-  assign buf_rd_beat_o  = read_beat_q;
-  assign buf_read       = buf_rd_valid_o && buf_rd_ready_i;
-  assign job_pop        = buf_read && read_beat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_beat_q      <= 1'b0;
-      beats_reserved_q <= '0;
-      inflight_valid_q <= 1'b0;
-      inflight_job_q   <= '0;
-      inflight_last_q  <= 1'b0;
-    end else begin
-      if (buf_read) begin
-        read_beat_q <= !read_beat_q;
-      end
-      if (buf_read && !beat_pop) begin
-        beats_reserved_q <= beats_reserved_q + 1'b1;
-      end else if (!buf_read && beat_pop) begin
-        beats_reserved_q <= beats_reserved_q - 1'b1;
-      end
-      inflight_valid_q <= buf_read;
-      if (buf_read) begin
-        inflight_job_q  <= job;
-        inflight_last_q <= read_beat_q;
-      end
-    end
-  end
-
-  assign beat_in.data = buf_rd_data_i;
-  assign beat_in.strb = inflight_job_q.strobed ? buf_rd_strb_i : '1;
-  assign beat_in.last = inflight_last_q;
-  assign beat_in.slot = inflight_job_q.slot;
-
-  fb_fifo #(
-      .T    (write_beat_t),
-      .Depth(WriteBeatDepth)
-  ) u_beat_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (buf_rd_data_valid_i),
-    .in_ready_o (beat_in_ready),
-    .in_data_i  (beat_in),
-    .out_valid_o(beat_valid),
-    .out_ready_i(m_axi_wready_i),
-    .out_data_o (beat)
-  );
-
-  assign beat_pop       = beat_valid && m_axi_wready_i;
-  assign m_axi_wvalid_o = beat_valid;
-  assign m_axi_wdata_o  = beat.data;
-  assign m_axi_wstrb_o  = beat.strb;
-  assign m_axi_wlast_o  = beat.last;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_done_valid_o <= 1'b0;
-      wr_done_slot_o  <= '0;
-    end else begin
-      wr_done_valid_o <= beat_pop && beat.last;
-      if (beat_pop && beat.last) begin
-        wr_done_slot_o <= beat.slot;
-      end
-    end
-  end
 
   // ==========================================================================
   // ERRORS, COUNTERS, IDLE
   // ==========================================================================
 
-  // One event per cycle: a write error goes first and a read error waits in a one-entry hold.
-  // A read error that finds the hold full while a write error goes out replaces the held one.
+  // A write error goes ahead of a read error in the same cycle, which then counts as extra
   logic b_err;
   logic r_err_event;
-  logic read_err_hold_q;
-  line_t read_err_line_q;
   err_event_t err_d;
 
   assign b_err       = b_fire && m_axi_bresp_i[1];
-  assign r_err_event = r_done && (r_err_q || rd_err_view[slot_index(r_slot_q)]);
+  assign r_err_event = r_done && (r_err_q || r_first_err_q);
 
   always_comb begin
     err_d = '0;
@@ -587,27 +563,20 @@ module fb_mem_if
       err_d.code  = ERR_AXI_WRITE;
       err_d.irq   = 1'b1;
       err_d.line  = b_line;
-    end else if (read_err_hold_q || r_err_event) begin
+      err_d.extra = ErrExtraW'(r_err_event);
+    end else if (r_err_event) begin
       err_d.valid = 1'b1;
       err_d.code  = ERR_AXI_READ;
-      err_d.line  = read_err_hold_q ? read_err_line_q : rd_line_view[slot_index(r_slot_q)];
+      err_d.line  = rd_line_view[slot_index(r_slot_q)];
     end
     err_d.set = line_set(err_d.line);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_o           <= '0;
-      read_err_hold_q <= 1'b0;
-      read_err_line_q <= '0;
+      err_o <= '0;
     end else begin
       err_o <= err_d;
-      if (r_err_event && (b_err || read_err_hold_q)) begin
-        read_err_hold_q <= 1'b1;
-        read_err_line_q <= rd_line_view[slot_index(r_slot_q)];
-      end else if (!b_err) begin
-        read_err_hold_q <= 1'b0;
-      end
     end
   end
 
@@ -623,12 +592,12 @@ module fb_mem_if
     end
   end
 
-  assign idle_o = !(|rd_pending_q) && wtable_idle && !job_valid && (beats_reserved_q == '0) && !ar_valid_q;
+  assign idle_o = !(|rd_pending_q) && wtable_idle && wdata_idle && !ar_valid_q;
 
-  // Upper id bits, the OKAY/EXOKAY bit and the beat queue ready (room is reserved before each read)
+  // Upper id bits and the OKAY/EXOKAY bit
   logic unused_inputs;
 
-  assign unused_inputs = ^{m_axi_rid_i, m_axi_bid_i, m_axi_rresp_i[0], m_axi_bresp_i[0], beat_in_ready};
+  assign unused_inputs = ^{m_axi_rid_i, m_axi_bid_i, m_axi_rresp_i[0], m_axi_bresp_i[0]};
 
   // ==========================================================================
   // ASSERTIONS
@@ -637,32 +606,20 @@ module fb_mem_if
   // Handshake stability
   logic ar_stall;
   logic aw_stall;
-  logic w_stall;
-  logic buf_rd_stall;
 
   assign ar_stall     = m_axi_arvalid_o && !m_axi_arready_i;
   assign aw_stall     = m_axi_awvalid_o && !m_axi_awready_i;
-  assign w_stall      = m_axi_wvalid_o && !m_axi_wready_i;
-  assign buf_rd_stall = buf_rd_valid_o && !buf_rd_ready_i;
 
   logic [AxiAddrW+AxiIdW-1:0] ar_payload;
   logic [AxiAddrW+AxiIdW-1:0] aw_payload;
-  write_beat_t w_payload;
-  logic [SlotW:0] buf_rd_payload;
 
   assign ar_payload     = {m_axi_araddr_o, m_axi_arid_o};
   assign aw_payload     = {m_axi_awaddr_o, m_axi_awid_o};
-  assign w_payload      = beat;
-  assign buf_rd_payload = {buf_rd_slot_o, buf_rd_beat_o};
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stall |=> m_axi_arvalid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_stall |=> $stable(ar_payload));
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_stall |=> m_axi_awvalid_o);
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_stall |=> $stable(aw_payload));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_stall |=> m_axi_wvalid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) w_stall |=> $stable(w_payload));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_stall |=> buf_rd_valid_o);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_stall |=> $stable(buf_rd_payload));
 
   // Reads: tracker slots only, one per slot, R beats only for issued reads
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_valid_i |-> rd_i.slot < slot_t'(TrkEntries));
@@ -678,14 +635,21 @@ module fb_mem_if
   assert property (@(posedge clk_i) disable iff (!rst_ni) !accept_busy_slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !r_unknown_slot);
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_last_q == r_beat);
+
+  // Flags taken with a beat against the slot state
+  logic [SlotIndexW-1:0] r_index;
+
+  assign r_index = slot_index(r_slot_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_beat_q == rd_beat_view[r_index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_dropped_q == rd_cancel_view[r_index]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_valid_q |-> r_first_err_q == rd_err_view[r_index]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) ar_load |-> !cand_cancel);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_valid |-> cand_line == rd_line_view[slot_index(cand_slot)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_valid |-> queue_valid);
 
   // B ids name write-table entries
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> m_axi_bid_i < AxiIdW'(WriteTableEntries));
-
-  // Write data path
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_data_valid_i |-> inflight_valid_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_data_valid_i |-> beat_in_ready);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) beats_reserved_q <= BeatCountW'(WriteBeatDepth));
 
 endmodule

@@ -11,6 +11,7 @@ extern "C" {
 void fbm_init(int agents, int verbose);
 void fbm_reset(void);
 void fbm_set_online(int agent, int online);
+void fbm_offline_done(int agent);
 
 /* MEMORY IMAGE */
 void fbm_mem_read(long long line, int beat, svBitVecVal *data);
@@ -31,6 +32,9 @@ int fbm_atomic_result(int agent, int txn, const svBitVecVal *data, const svBitVe
 int fbm_state(int agent, long long line, int state);
 int fbm_store(int agent, long long line, int word, long long value);
 int fbm_evict(int agent, long long line, int dirty);
+
+/* QUERIES */
+int fbm_holders(long long line);
 
 /* RESULTS */
 int fbm_final(void);

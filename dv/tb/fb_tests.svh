@@ -1,3 +1,5 @@
+typedef class fb_tests_drain;
+
 class fb_tests;
   fb_env env;
   fb_knobs knobs;
@@ -63,14 +65,33 @@ class fb_tests;
       "top_victim": victim(1'b0);
       "top_victim_wready_hold": victim(1'b1);
       "top_rs_random": random_traffic();
-      "top_reset_midtraffic": reset_midtraffic();
+      "top_reset_midtraffic", "top_reset_midtraffic_zeros", "top_reset_midtraffic_ones": reset_midtraffic();
+      "top_sweep_hold", "top_sweep_hold_end", "top_offline_grant", "top_err_two_snoop", "top_err_two_mem",
+          "top_offline_tag_lost": run_closure(name);
       "top_latency": latency();
       "top_stream": stream();
+      "top_victim_admit_race", "top_read_once_targets", "top_evict_tag_lost_late", "top_offline_retried_evict",
+          "top_backinv_table_full", "top_ecc_busy_retire",
+          "top_victim_back_to_back":
+        race_test(name);
+      "top_way_drain_load": begin
+        fb_tests_drain drain = new(env);
+        drain.way_drain_load();
+      end
       default: begin
         if (name.substr(0, 12) == "top_rs_random") random_traffic();
         else tb_fail($sformatf("no test named %s", name));
       end
     endcase
+  endtask
+
+  task automatic run_closure(string name);
+    fb_tests_closure closure = new(env);
+    closure.run_closure(name);
+  endtask
+
+  virtual task automatic race_test(string name);
+    tb_fail($sformatf("no test named %s", name));
   endtask
 
   // READ SHARED
@@ -311,7 +332,10 @@ class fb_tests;
     // APB in the first cycle after reset, behind the two-flop reset synchronizer
     env.cycles(1);
     env.apb.transfer(1'b0, '0, '0, rdata, err, waits);
-    expect_true(waits == 0, $sformatf("APB access right after reset took %0d wait states", waits));
+    expect_true(waits == fb_apb::WaitStates,
+                $sformatf("APB access right after reset took %0d wait states", waits));
+    expect_true(!err && rdata == 32'h4642_0001,
+                $sformatf("ID read right after reset returned 0x%08h, error %0b", rdata, err));
 
     // A request waits in the fabric for the first credit
     void'(env.agents[0].read_shared(line));

@@ -82,6 +82,7 @@ module tb_top;
   );
 
   fb_tb_checks checks (.bus(bus));
+  fb_cover cover_points (.bus(bus));
 
   // SF MACRO BACKDOOR
   // A flat netlist has no generate scopes to reach the macros through, so the gate-level build leaves the
@@ -109,7 +110,7 @@ module tb_top;
   // TEST
   fb_knobs knobs;
   fb_env env;
-  fb_tests_cases tests;
+  fb_tests_race tests;
 
   initial begin
     bus.rst_n = 1'b1;
@@ -130,6 +131,7 @@ module tb_top;
              knobs.agents);
 
     env = new(bus, knobs);
+    cover_watch = new(env);
     tests = new(env);
     fork
       env.run();
