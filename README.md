@@ -56,6 +56,12 @@ Each target writes only under `build/`. The test command is `make test`.
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.md`, for the units in `dv/mutants/enabled.txt` |
 | `make synth`, `make synth-unit UNIT=name` | synthesis at the ASAP7 slow corner, 2.6 ns, with a timing summary |
 | `make model` | the two Murphi models of the protocol and the SF pipe (outside CI) |
+| `make pnr`, `make pnr-unit UNIT=name` | layout of each unit at both ASAP7 corners, equivalence of each routed netlist to its RTL, and `make gate-test` (outside CI) |
+| `make gate-test` | `top_rs_basic` on the netlist of `make synth`, started from X, with every control output checked after reset |
+
+Layout is done unit by unit, because the whole slice synthesizes to more than
+480,000 cells in `make synth`, far more than the 40,000 up to which a block is laid
+out whole. The runs are described in `doc/timing.rst`.
 
 CI runs `bash .ci/run`, which checks its tools, installs what is missing and runs
 `make lint`, `elab`, `formal`, `mutants`, `coverage` and then `make test`, which ends
