@@ -247,6 +247,87 @@ noted above, so we do not count them as failures. If they fail in layout, the ar
 vectors can be registered a cycle earlier, or the 96 entries split into groups with a registered
 winner per group.
 
+Layout
+------
+
+The slice is laid out unit by unit, because at more than 480,000 cells (``make synth``) it is far past
+the 40,000 cells up to which a block is laid out whole. Each unit is synthesized with
+``syn/unit.sdc``, then placed, clock-tree synthesized and routed by the stock OpenROAD flow on ASAP7
+from the one configuration ``syn/config.mk``, in its own folder ``build/pnr/<unit>``. The unit
+constraints give every port a maximum and a minimum delay, so each unit border is timed for setup
+and for hold. ``make pnr`` runs the nine units one after the other, and ``make pnr-unit UNIT=<unit>``
+runs one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Item
+     - Setting
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), RVT cells, NLDM tables
+   * - Clock
+     - ``clk_i``, 2600 ps, 50 ps uncertainty for setup and hold
+   * - Floorplan
+     - 45 % core utilization, placement density 0.55, 2 um halo around each macro
+   * - Hold margin
+     - 20 ps, repaired at every corner with no cap on the number of hold buffers
+       (``syn/hold.tcl``)
+   * - Parasitics
+     - extracted from the routed design with the platform's rules, then timed at each corner
+       (``syn/signoff.tcl``)
+
+A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
+hold slack at WC and at BC are zero or more, and the routed netlist is proved equal to the RTL.
+``make pnr`` prints one line per unit with these figures and fails if any unit misses one of them,
+or if a report or one of its lines is missing.
+
+Hold needs many buffers in every unit. An input arrives 20 ps after the clock edge at the port,
+while the clock tree delays each register clock by about 75 ps at BC in a small unit, and the 50 ps
+uncertainty applies to hold as well. Every input path and most short register paths are therefore
+padded. In the runs of ``make pnr-unit`` the hold buffers were 24 to 37 percent of the routed cells
+of a unit without macros. The flow's own hold repair stops at 20 percent added buffers, so
+``syn/hold.tcl`` repairs hold once more after the clock tree without that limit.
+
+The clock tree of ``fb_sf_pipe`` is the exception. Its 68 macros spread the die to about 470 um
+square, and the tree is 8 to 16 levels deep, against 3 to 5 in the other units. The launch latency
+of about 590 ps at WC is taken out of the output budget, which is timed from the ideal clock edge
+at the port, and the input paths need far more hold padding (52,042 buffers on 53,019 synthesized
+cells).
+
+Equivalence
+~~~~~~~~~~~
+
+The routed netlist of each unit, without fillers and taps, is compared with the RTL of the unit,
+with the SRAM macros compared at their pins. The check asks that every power-up state of the netlist
+behaves as some power-up state of the RTL, with registers free to be merged or copied, and an X of
+the RTL free to take any value. The intermediate netlists of synthesis guide the proof but are not
+trusted. Only a proof passes. A difference, a time-out or an undecided run fails the unit.
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+The whole-slice netlist of ``make synth`` runs ``top_rs_basic`` in the simulator with the ASAP7 cell
+models and the macro models, with timing checks off. Every register starts at X. Besides the checks
+of the test, ``dv/gate/fb_gate_checks.sv`` requires that the following outputs are known in every
+cycle after reset is released, and a single X fails the test:
+
+- the valid and credit outputs of the four agent channels
+- ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_arvalid_o``, ``m_axi_bready_o`` and
+  ``m_axi_rready_o``
+- ``pready_o``, ``pslverr_o``, ``irq_o`` and ``way_drained_o``
+
+The target is ``make gate-test``, which ``make pnr`` also runs.
+
+Not checked in layout
+~~~~~~~~~~~~~~~~~~~~~
+
+- Recovery and removal of the reset. ``rst_ni`` is a false path in ``syn/unit.sdc``, so the buffered
+  reset tree of a unit is not timed.
+- Paths that cross units. The port budgets stand in for the neighbours, and the whole slice is
+  timed only by ``make synth``.
+- DRC and LVS beyond the router's own check. The platform has no sign-off deck for them.
+
 Open issues
 -----------
 
