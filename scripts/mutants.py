@@ -210,6 +210,7 @@ def draw(args):
     rows = read_table(args.table)
     used = {(row["file"], row["old"].strip()) for row in rows}
     control, other = candidates(args.rtl, args.macros)
+    in_control = len(used & {(row[0], row[2].strip()) for row in control})
     control = [row for row in control if (row[0], row[2].strip()) not in used]
     other = [row for row in other if (row[0], row[2].strip()) not in used]
 
@@ -218,7 +219,8 @@ def draw(args):
     with open(source, "w") as handle:
         handle.write(f"{args.seed}\n" * 200000)
 
-    half = args.count // 2
+    # Half of the whole table is control logic once the new rows are in
+    half = min(max((len(rows) + args.count) // 2 - in_control, 0), args.count)
     picked = shuf_pick(control, half, source) + shuf_pick(other, args.count - half, source)
     next_id = max([int(row["id"].lstrip("M")) for row in rows] + [0]) + 1
     added = []
