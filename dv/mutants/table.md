@@ -38,3 +38,4 @@ gives the reason a surviving row is accepted.
 | M31 | rtl/fb_cfg.sv | 606 | `if (err_clear) begin` | `if (!(err_clear)) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  |
 | M32 | rtl/fb_backinv.sv | 395 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  |
 | M33 | rtl/fb_cfg.sv | 549 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  |
+| M34 | rtl/fb_cfg.sv | 541 | `err_count    = err_count + PerfSumW'(err_i[s].valid);` | `err_count    = type(err_count)'(0);` | cfg | top_axi_errors,top_credit_overrun,top_agent_offline,top_err_log_agents |  |
