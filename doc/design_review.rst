@@ -14,8 +14,10 @@ back-invalidation request and the victim query leave from P5, the monitor is
 asked at P3, the speculative read leaves from a register, the tracker arbiters
 are split into groups, the sweep hold has more release points and a credit grant
 to an agent going offline is reclaimed. It was worked from the documents alone
-and reported five cases, TR-1 to TR-5. Their fixes are proposals that the
-architecture notes do not contain yet.
+and reported five cases, TR-1 to TR-5. Their fixes are now part of the
+architecture and protocol notes. The monitor query of a StoreExcl moved to P2
+after that review, with its answer at P3. No review of that change is
+recorded here.
 
 The covering tests are named as ``make test`` names them, and ``make model``
 stands for the two protocol models. We read the code of every test named here
@@ -93,8 +95,9 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - Operation X hits a way and snoops. Operation Y, one cycle behind on the
        same set, does not yet see the way busy and picks it as a victim.
      - stale data, inclusion loss
-     - Victim candidates exclude every way that an older operation on the same
-       set in P5 or P6 hits, allocates or victimizes.
+     - Victim candidates exclude every busy way and every way that an older
+       operation on the same set, one to four cycles ahead, hits, allocates or
+       victimizes.
      - sf_pipe_set_conflict, sf_pipe_random (same-set issue at distances 1 to
        4), top_case_pipe_bypass_distance4, top_rs_random_victims, make model
      - all passed
@@ -103,8 +106,12 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        victim, neither compare sees the other, and the request reads memory
        before the dirty data is written back.
      - data corruption
-     - The victim line is in the admission compare from the next cycle, and
-       the victim compare includes the request admitted in the same cycle.
+     - A victim picked at P4 in cycle t leaves P5 in t+1. In t+1 its line is
+       compared with every entry that has not done its first pass, which
+       includes a request admitted in t or t+1, and the tracker withdraws a
+       marked lookup from its issue register. The line is in the admission
+       compare as the P5 victim in t+1 and as a back-invalidation entry from
+       t+2.
      - tracker_same_cycle_victim (victim query from one cycle before to three
        cycles after admission)
      - failed on this case (known issue, T3 and T4)
@@ -125,9 +132,9 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        way is invalidated, another agent's read misses and gets stale memory,
        and the owner's later EvictDirty is treated as stale.
      - data corruption
-     - The set is marked tag-lost. There every miss first broadcasts
-       SNP_CLEAN_INVALID for its own line, and an EvictDirty that misses is
-       taken with its data.
+     - The set is marked tag-lost. There every miss other than an eviction
+       first broadcasts SNP_CLEAN_INVALID for its own line, and an EvictDirty
+       that misses is taken with its data.
      - top_ecc_uncorrectable, top_ecc_uncorrectable_small
      - both passed
    * - DR-9
@@ -136,10 +143,21 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        the sweep returns, and the commit never completes.
      - reconfiguration hang
      - The busy entry is flagged, and the line's next chained request waits
-       until the sweep operation for the set has passed P4. A sweep operation
-       takes one back-invalidation entry and the set is revisited until empty.
+       until the sweep operation for the set has passed P4. Every sweep
+       operation on the set renews the flag, and every flag and hold drops when
+       the sweep ends, so a sweep that has left the set or ended holds no
+       request. A sweep operation takes at most one back-invalidation entry,
+       and the set is revisited until the pipe reports it complete.
      - top_way_disable (eight agents contend for the lines of a full set while
-       way 5 is disabled, with Upgrades in flight)
+       way 5 is disabled, with Upgrades in flight), top_sweep_hold (eight
+       agents contend for one line placed in way 5 while way 5 is disabled),
+       top_sweep_hold_end (four rounds of contended lines in and beside the
+       drained way of the last set of each pipe, where the sweep ends, and in
+       two middle sets that it passes and leaves, the last round with the
+       drain short of back-invalidation entries, then an offline sweep past
+       busy ways), tracker_sweep_hold (a successor held until the next pass,
+       and let go when the sweep leaves the set, or ends before the head frees
+       or while the successor is held)
      - passed, but in the seeds run the sweep never met the contended line in
        the way being drained, so the hold itself was not exercised
    * - DR-10
@@ -242,9 +260,11 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        behind a ReadShared that hits the only UX way still finds that way in its
        UX mask and back-invalidates it while the forward is on its way.
      - inclusion loss, stale data
-     - At P4 the three masks drop every way that the operation in P5 on the
-       same set hit, allocated or victimized, before the pseudo-LRU pick, and
-       the replay for no candidate is decided after that.
+     - The candidate masks are built at P3 and leave out every way that the
+       operation one cycle ahead on the same set hits, allocates or victimizes,
+       taken from its P4 result, as well as the ways of the operations two to
+       four cycles ahead. P4 picks from these masks and replays the lookup
+       when no candidate is left.
      - top_victim_back_to_back (the first half, second miss 1 to 6 cycles
        behind), top_victim_admit_race (the second half, the request for the
        UX line one to three cycles ahead of the miss)
@@ -257,8 +277,10 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        of c+1. The second request finds the table full after its P5 write has
        replaced the victim entry, so the victim's owner is never snooped.
      - data corruption, or a hang of requests waiting on the P5 victim
-     - The free check at P4 counts the requests in P5 of both pipes and of the
-       sweep as taken, or the entry is reserved at P4 and filled from P5.
+     - The free count is read at P4, and the requests that both pipes send
+       from P5 in that cycle, sweep removals included, count as taken. Pipe 0
+       needs one free entry more than that and pipe 1 two, because fb_backinv
+       serves pipe 0 first when both send in one cycle.
      - top_backinv_table_full (24 misses on two full sets of dirty lines with
        W held, the sets in both pipes and then in one)
      - passed alone on the RTL before the change, which does not show the
@@ -273,10 +295,12 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        line. A chained request released when a sweep operation passes P4 takes
        the same path.
      - stale data, or an entry naming an agent that holds nothing
-     - The pipe answers wait_backinv to a lookup whose line matches a valid
-       back-invalidation entry or a P5 or P6 victim line, and the issue port
-       withdraws a lookup whose line matches a P5 victim line in its issue
-       cycle, clearing a registered group winner as well.
+     - The victim compare, made as the victim leaves P5, marks every entry
+       that has not done its first pass, the request admitted in the cycle of
+       the victim choice included. The tracker withdraws a lookup from its
+       issue register while its line is a P5 victim. A lookup that still
+       reaches P2 while its line has a back-invalidation entry, or whose line
+       an operation one to four cycles ahead victimized, is replayed.
      - top_victim_admit_race (ReadShared and ReadUnique from 3 cycles before
        to 12 cycles after the miss, and the holder's EvictDirty to 10 after)
      - passed alone on the RTL before the change, which does not show the fix
@@ -304,11 +328,17 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - hang of the agent's request
      - Grants go on during the offline operation. A resent eviction is
        accepted and any other resend refused with err, both using up the grant.
-       At completion an unused grant is reclaimed, and every agent still
-       waiting gets a grant that reserves no entry, so its resend is refused.
+       At completion an unused grant is reclaimed, and every request of the
+       agent still waiting gets a grant that reserves no entry, so its resend
+       is refused.
      - top_offline_retried_evict (the entries free during the offline
        operation in round 0 and after it in round 1, then the class must take
-       six requests again)
+       six requests again), top_offline_grant (five retried agents taken
+       offline, whose evictions are served and reads refused during the
+       operation, one unused grant reclaimed, a grant that reserves no entry
+       after a second operation, then the class full again), make model
+       (grants during and after the offline operation, without tracker
+       capacity or the reclaim)
      - failed alone on the RTL before the change (known issue). Round 0
        passed. In round 1 no grant reached the agent after the operation
        completed, and its EvictDirty never ended.
