@@ -174,7 +174,9 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        0.16 lines per cycle, below live traffic plus a way drain.
      - missed target
      - 128 entries, 0.64 lines per cycle, more than AXI W carries.
-     - top_way_disable (200-cycle memory)
+     - top_way_disable (200-cycle memory), top_way_drain_load (way 9 holds
+       entries in 1,280 sets, 30% of them dirty or owned, and is drained under
+       saturating traffic with 80 to 200 cycles of memory)
      - passed, 1,776 cycles at 97.5% of the undisturbed rate
    * - DR-12
      - A migratory grantee that gets dirty data is always in M, so a later snoop
@@ -336,7 +338,8 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        six requests again), top_offline_grant (five retried agents taken
        offline, whose evictions are served and reads refused during the
        operation, one unused grant reclaimed, a grant that reserves no entry
-       after a second operation, then the class full again), make model
+       after a second operation, then six requests of the class admitted at
+       once), make model
        (grants during and after the offline operation, without tracker
        capacity or the reclaim)
      - failed alone on the RTL before the change (known issue). Round 0
