@@ -26,6 +26,12 @@ export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = 45
 export PLACE_DENSITY     = 0.55
 
+# The 68 macros of the SF pipe fill most of its die, and at 45 percent the clock tree spans about
+# 470 um in 8 to 16 levels. A fuller core shortens the tree.
+ifeq ($(DESIGN_NAME),fb_sf_pipe)
+export CORE_UTILIZATION  = 65
+endif
+
 # REPAIR
 # Times in ps. Hold is padded past zero because the clock tree and the wires are only estimated when
 # hold is repaired, and the routed design at BC must still hold.
