@@ -34,9 +34,9 @@ Setup
 Every unit is read from the same file list with the unit as top, so each run reads every file of
 ``rtl/fb_large.f`` and builds only what the top instantiates. The macro simulation models in
 ``rtl/macros/`` are never read. The macro Liberty files give times in ns and the standard cells in
-ps. The standard cells are read first, so ps is the unit. In an earlier run of
-``make synth-unit UNIT=fb_sf_pipe`` the required time at a macro chip enable was 2493 ps, which
-leaves room for the 0.050 ns setup of the macro model read as 50 ps.
+ps. The standard cells are read first, so ps is the unit. In the run of
+``make synth-unit UNIT=fb_sf_pipe`` listed under Results, the required time at a macro chip enable is
+2492 ps, which leaves room for the 0.050 ns setup of the macro model read as 50 ps.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -53,8 +53,8 @@ arrive at 10 percent instead. A path that enters and leaves a unit without a reg
 top-level run, where the real neighbours replace the budgets.
 
 ``rst_ni`` is a false path in both files. At the top it only feeds the reset synchronizer. Inside a
-unit it stands for the synchronized reset, whose recovery timing is checked in layout after the
-reset tree is buffered.
+unit it stands for the synchronized reset. Its recovery and removal timing is not checked in
+synthesis, nor in the unit layouts (see Layout).
 
 Reading the slack
 ~~~~~~~~~~~~~~~~~
@@ -64,23 +64,32 @@ placement, the clock tree latency, and the buffers that layout adds at the ports
 many loads. The make targets pass or fail on this figure. The netlist slack is the written netlist
 timed with ideal clocks, wire loads by fan-out alone, and no buffering of wide nets. It is listed
 because it shows where nets need repair in layout. It is the more pessimistic figure in every run
-but ``fb_backinv``, by about 640 ps at the top.
+but ``fb_mem_if``, by 450 ps at the top in the Large build.
+
+Synthesis uses spare time to save area, so a run that meets usually ends a few tens of ps above
+zero. A small slack alone does not show that a path is near the limit of its logic. The figures
+also move with small changes to the RTL. Adding three outputs to ``fb_tracker`` between
+``86f37b3`` and ``6ab8750`` took its unit slack from 32 ps to 0 ps, on a different worst path.
 
 Where a run misses the clock on its worst path, synthesis spends less on the other paths, so their
-slack in that run understates them. We saw this on ``fb_tracker``, whose register paths miss by up
-to 297 ps alone but meet by 75 ps or more inside the top-level run, with the same RTL.
+slack in that run understates them. We saw this on an earlier version of ``fb_tracker``, whose
+register paths missed by up to 297 ps alone but met by 75 ps or more inside the top-level run, with
+the same RTL.
 
 Results
 -------
 
-The depth counts the cells on a path after the launching register or input buffer. Area includes
-the macros. Registers are flip-flops, without the macros.
+Every run below was made with ``JOBS=3`` and the default flop memory limit of 4,096 bits, and
+every one met the clock. The write table of ``fb_mem_if`` holds each line in its own register, so
+no run needs a raised limit. The depth counts the cells on a path after the launching register or
+input buffer. Area includes the macros. Registers are flip-flops, without the macros.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 9 9 6 9 8 8 37
+   :widths: 22 8 8 8 5 8 7 8 26
 
-   * - Unit
+   * - Make target
+     - Commit
      - Cells
      - Registers
      - Macros
@@ -88,164 +97,193 @@ the macros. Registers are flip-flops, without the macros.
      - Slack (ps)
      - Netlist slack (ps)
      - Worst path (depth)
-   * - ``fb_sf_pipe``
-     - 51,428
-     - 7,443
+   * - ``make synth-unit UNIT=fb_sf_pipe``
+     - ``6ab8750``
+     - 52,056
+     - 7,501
      - 68
-     - 96,342
-     - -200
-     - -298
-     - ``p4_entries_q`` to ``bi_req_o`` (34)
-   * - ``fb_tracker``
-     - 139,710
-     - 15,533
-     - 0
-     - 19,296
-     - -344
-     - -735
-     - ``admit_req_i`` to ``mem_rd_o`` (18)
-   * - ``fb_snoop``
-     - 80,574
-     - 16,149
-     - 0
-     - 11,881
-     - 75
-     - -76
-     - ``slot_outstanding_q`` to ``u_done_arb.mask_q`` (46)
-   * - ``fb_mem_if``
-     - 64,752
-     - 12,951
-     - 0
-     - 9,134
+     - 96,440
      - 21
-     - -228
-     - ``u_wtable.u_queue.read_ptr_q`` to ``u_wtable.park_released_q`` (50)
-   * - ``fb_databuf``
-     - 71,131
-     - 10,999
-     - 4
-     - 15,253
-     - 64
-     - -186
-     - ``atom_wr_slot_i`` to ``mem_rd_ready_o`` (9)
-   * - ``fb_req_ingress``
-     - 16,704
-     - 2,602
+     - -121
+     - ``p4_entries_q`` to ``sweep_result_complete_o`` (22)
+   * - ``make synth-unit UNIT=fb_tracker``
+     - ``6ab8750``
+     - 149,175
+     - 16,821
      - 0
-     - 2,341
-     - 15
-     - -104
-     - ``used_q`` to ``rsp_flit_o`` (28)
-   * - ``fb_backinv``
-     - 9,268
+     - 20,551
+     - 0
+     - -133
+     - ``p5_victim_line_i`` to ``pipe_lo_valid_o`` (7)
+   * - ``make synth-unit UNIT=fb_snoop``
+     - ``6ab8750``
+     - 81,761
+     - 16,151
+     - 0
+     - 11,958
+     - 49
+     - -27
+     - ``slot_outstanding_q`` to ``u_done_arb.mask_q`` (47)
+   * - ``make synth-unit UNIT=fb_mem_if``
+     - ``6ab8750``
+     - 64,985
+     - 13,130
+     - 0
+     - 9,210
+     - 73
+     - 138
+     - ``park_slot_q`` to ``rd_done_valid_o`` (23)
+   * - ``make synth-unit UNIT=fb_databuf``
+     - ``6ab8750``
+     - 72,914
+     - 11,591
+     - 4
+     - 15,582
+     - 33
+     - -193
+     - ``mem_rd_beat_i`` to ``w_stage_strb_q`` (19)
+   * - ``make synth-unit UNIT=fb_req_ingress``
+     - ``6ab8750``
+     - 38,004
+     - 5,752
+     - 0
+     - 5,364
+     - 50
+     - -255
+     - ``u_port_queue.read_ptr_q`` to ``rsp_flit_o`` (24)
+   * - ``make synth-unit UNIT=fb_backinv``
+     - ``6ab8750``
+     - 9,314
      - 2,201
      - 0
-     - 1,502
-     - 133
-     - 322
-     - ``stage_q`` to ``free_o`` (20)
-   * - ``fb_cfg``
-     - 6,198
-     - 1,278
+     - 1,510
+     - 415
+     - 279
+     - ``req_valid_i`` to ``stage_q`` (10)
+   * - ``make synth-unit UNIT=fb_cfg``
+     - ``6ab8750``
+     - 6,717
+     - 1,379
      - 0
-     - 967
-     - 6
-     - -121
-     - ``paddr_i`` to ``prdata_o`` (8)
-   * - ``fb_atomic``
-     - 30,383
-     - 4,732
+     - 1,034
+     - 45
+     - -96
+     - ``ecc_corrected_i`` to ``ecc_count_q`` (30)
+   * - ``make synth-unit UNIT=fb_atomic``
+     - ``6ab8750``
+     - 32,199
+     - 5,036
      - 0
-     - 4,183
-     - 16
-     - -83
-     - ``mon_update_i`` to ``mon_armed_o`` (21)
-   * - ``fb_home_slice``
-     - 485,820
-     - 78,412
+     - 4,468
+     - 31
+     - -53
+     - ``alu_op_q`` to ``result_flit_q`` (41)
+   * - ``make synth`` (``fb_home_slice``, Large build)
+     - ``6ab8750``
+     - 529,502
+     - 84,575
      - 140
-     - 252,557
-     - 14
-     - -624
-     - ``paddr_i`` to ``prdata_o`` (10)
-   * - ``fb_home_slice``, Small build
-     - 254,632
-     - 44,916
+     - 259,023
+     - 109
+     - -341
+     - ``g_pipe[0].u_sf_pipe.p4_hit_q`` to ``u_atomic.mon_armed_o`` (41)
+   * - ``make synth SYNTH_BUILD=small`` (``fb_home_slice``, Small build)
+     - ``6ab8750``
+     - 272,273
+     - 47,590
      - 76
-     - 132,995
-     - 5
-     - -374
-     - ``paddr_i`` to ``prdata_o`` (9)
+     - 135,526
+     - 18
+     - -343
+     - ``u_atomic.alu_op_q`` to ``u_atomic.result_flit_q`` (53)
 
-The unit rows were measured by ``make synth-unit UNIT=<unit>``, except ``fb_mem_if``, which was
-measured by ``make synth-unit UNIT=fb_mem_if SYNTH_MEMORY_MAX_BITS=8192``. The ``fb_home_slice``
-rows were measured by ``make synth SYNTH_MEMORY_MAX_BITS=8192``, with ``SYNTH_BUILD=small`` for the
-Small build (file list ``rtl/fb_small.f``). Every other row is the Large build. The raised limit is
-needed because the write table of ``fb_mem_if`` is over the flop memory limit in both builds (see
-Open issues), and the plain ``make synth`` stops there.
+The worst path of a unit run often has a port at one end, where the budget stands in for the
+neighbour. The same runs give the worst path between two registers of the run as follows.
 
-At the top level the clock is met by 14 ps in the Large build and by 5 ps in the Small build. In
-the Large build the worst register path runs from ``u_mem_if.u_ar_queue.read_ptr_q`` to
-``u_mem_if.park_released_q`` (depth 64) with 75 ps to spare. The worst path of all is the APB read,
-from ``paddr_i`` through the register read select of ``fb_cfg`` to ``prdata_o``. It is
-combinational because ``pready_o`` is tied high, so it has the 20 percent left between the two port
-budgets.
+.. list-table::
+   :header-rows: 1
+   :widths: 36 10 44 10
+
+   * - Make target
+     - Commit
+     - Worst register path (depth)
+     - Slack (ps)
+   * - ``make synth-unit UNIT=fb_sf_pipe``
+     - ``6ab8750``
+     - ``p4_entries_q`` to ``p4_hit_q`` (41)
+     - 73
+   * - ``make synth-unit UNIT=fb_tracker``
+     - ``6ab8750``
+     - ``g_issue[1].u_hi_port.valid_q`` to ``g_entry[48].u_entry.wants_q`` (29)
+     - 95
+   * - ``make synth-unit UNIT=fb_snoop``
+     - ``6ab8750``
+     - ``slot_outstanding_q`` to ``u_done_arb.mask_q`` (47)
+     - 49
+   * - ``make synth-unit UNIT=fb_mem_if``
+     - ``6ab8750``
+     - ``park_slot_q`` to ``head_line_q`` (43)
+     - 84
+   * - ``make synth-unit UNIT=fb_databuf``
+     - ``6ab8750``
+     - ``u_in_fifo.read_ptr_q`` to ``be_mask_q`` (43)
+     - 65
+   * - ``make synth-unit UNIT=fb_req_ingress``
+     - ``6ab8750``
+     - ``u_port_queue.read_ptr_q`` to ``reserved_q`` (39)
+     - 141
+   * - ``make synth-unit UNIT=fb_backinv``
+     - ``6ab8750``
+     - ``stage_q`` to ``u_release_arb.mask_q`` (23)
+     - 1,024
+   * - ``make synth-unit UNIT=fb_cfg``
+     - ``6ab8750``
+     - ``u_offline.report_q`` to ``err_log_q`` (57)
+     - 105
+   * - ``make synth-unit UNIT=fb_atomic``
+     - ``6ab8750``
+     - ``alu_op_q`` to ``result_flit_q`` (41)
+     - 31
+
+At the top level the clock is met by 109 ps in the Large build and by 18 ps in the Small build,
+and the worst path of each build runs between two registers. In the Large build it starts at the P4
+hit register of SF pipe 0 and ends at the exclusive monitor of ``fb_atomic``
+(``u_atomic.mon_armed_o``). The next paths run from the data buffer's input queue to
+``u_databuf.r_valid_q`` (124 ps) and inside the write table of ``fb_mem_if`` to
+``park_released_q`` (126 ps). In the Small build the worst path is the atomic ALU, from
+``u_atomic.alu_op_q`` to the result flit register, and the four worst register paths of that build
+all end in that register.
+
+The APB read now leaves ``fb_cfg`` from a register, with one wait state on ``pready_o``, so it no
+longer runs between the two port budgets. It is not among the worst paths of either build, and the
+estimate of neither build lists a path from an input port to an output port.
 
 Failing paths
 -------------
 
-Two units miss 2.6 ns when run alone. Both meet inside the top-level run, so no path of the slice
-fails today. The paths below are the ones that will break first when a neighbour adds logic on
-the same border, and the designers can re-pipeline them from these descriptions.
+No unit run and no top-level run misses 2.6 ns, so no path is listed here. The paths that failed
+in the earlier unit runs of ``fb_sf_pipe`` and ``fb_tracker`` are gone:
 
-``fb_sf_pipe``
-~~~~~~~~~~~~~~
+- ``fb_sf_pipe`` builds the victim candidate masks at P3 and registers the back-invalidation
+  request at the end of P4. ``bi_req_o`` and ``victim_query_line_o`` now leave from that register
+  at P5. The monitor answer ``mon_armed_i`` arrives at P3 and is registered into P4, so it no
+  longer runs through the P4 decision table.
+- ``fb_tracker`` registers the speculative read at admission and offers it to the memory interface
+  in the next cycle, so ``admit_req_i`` no longer reaches ``mem_rd_o``. The register paths through
+  the 96-input arbiters and the atomic command select now meet, and the worst register path of the
+  unit has 95 ps.
 
-The worst path starts at the P4 entry registers (``p4_entries_q``, the corrected entries of the
-set) and runs through the victim select of P4. The select takes a free way that may allocate
-first, else the pseudo-LRU choice among non-busy UX ways, else among the other non-busy ways. The
-chosen way then selects one of the 16 entries, whose line, state, owner and sharers leave as
-``bi_req_o``. The same victim line leaves as ``victim_query_line_o`` for the tracker compare. The
-path is 34 cells deep and is 200 ps late against the unit output budget.
+The paths with the least margin are these. They are where a change will show first.
 
-The second group starts at ``mon_armed_i`` (the exclusive monitor answer from ``fb_atomic``, at P4)
-and runs through the decision table without a register. It reaches ``bi_req_o`` 57 ps late, and
-``p4_hit_q`` 40 ps late through the bypass that hands the P4 result to the operation behind it on
-the same set. The P4 hit register ``p4_hit_q`` also reaches ``bi_req_o`` 57 ps late.
-
-Register-to-register paths of the unit meet with 265 ps or more. Ways to gain time on the border
-are:
-
-- register the victim way at the end of P4 and form the back-invalidation request and the victim
-  query from the P5 registers, where ``p5_victim_line_o`` is already registered. The victim
-  compare then runs a cycle later, so the admission compare must also cover the request admitted
-  in the cycle of the victim choice, to keep the admission and victim race closed.
-- build the candidate masks (invalid, UX, non-busy) at P3, so that P4 keeps only the last pick
-
-``fb_tracker``
-~~~~~~~~~~~~~~
-
-The worst path is the speculative read at admission. The line field of ``admit_req_i`` is
-compared with the 96 tracker entries, the 16 back-invalidation lines and the victim lines of both
-pipes. The
-result (``admit_clear``) enables ``spec_fire``, which selects ``mem_rd_o`` between the speculative
-read and the demand read register, and drives ``mem_rd_valid_o``. The path has 18 cells from input
-to output and misses the unit budget by 344 ps. At the top level the path runs from the request
-queue of ``fb_req_ingress`` into ``fb_mem_if`` and meets.
-
-Three register paths miss inside the unit run:
-
-- ``entry_q`` of an entry (the request opcode) through the atomic command select of ``fb_trk_out``
-  to ``u_out.atom_dword_q``, 66 cells, -297 ps
-- ``entry_q`` valid through the entry's issue request and the 96-input round-robin arbiter of the
-  low-priority issue port to ``g_issue[1].u_lo_port.u_arb.mask_q``, -244 ps
-- ``entry_q`` (the request opcode) through the 96-input arbiter of the response port to
-  ``u_out.u_rsp_port.u_arb.mask_q``, -232 ps
-
-These arbiters and selects take all 96 entries in one cycle. They meet inside the top-level run, as
-noted above, so we do not count them as failures. If they fail in layout, the arbiter request
-vectors can be registered a cycle earlier, or the 96 entries split into groups with a registered
-winner per group.
+- ``fb_tracker`` alone meets by less than 1 ps on ``p5_victim_line_i`` to ``pipe_lo_valid_o``
+  (7 cells). This is the withdrawal of a lookup whose line is in its pipe's P5 victim register,
+  which compares the victim line with the held request of the issue port. The path enters and
+  leaves the unit without a register, so the unit run gives it only the 470 ps between the two
+  budgets. At the top it starts at the back-invalidation register of the SF pipe, and it is not
+  among the worst paths of ``make synth``.
+- The atomic ALU of ``fb_atomic`` (``alu_op_q`` to ``result_flit_q``) has 31 ps alone and 18 ps in
+  the Small build, at depths of 41 and 53 cells.
+- ``fb_sf_pipe`` alone has 21 ps from the P4 entries to ``sweep_result_complete_o`` (22 cells).
 
 Layout
 ------
@@ -331,19 +369,23 @@ Not checked in layout
 Open issues
 -----------
 
-- ``make synth`` and ``make synth-unit UNIT=fb_mem_if`` stop before timing. The line array
-  ``line_q`` of the write table (``rtl/fb_mem_wtable.sv``) holds 128 lines of 42 bits, which is
-  5,376 bits. It is written at a run-time index without reset, so it is built as a flop memory, and
-  that is over the 4,096-bit limit of synthesis and of the layout flow. The table is compared at
-  every entry anyway, so it should be written as one register per entry (or reset as a whole) and
-  not as a memory. Until then the figures above come from runs with the limit raised to 8,192 bits.
-- The APB read path has 14 ps to spare at the top level (5 ps in the Small build). Registering
-  ``prdata_o`` with one wait state on ``pready_o`` would remove it from the port budgets.
+- The netlist slack of the whole slice is -341 ps in the Large build and -343 ps in the Small
+  build. In the Large build the worst netlist path runs from the REQ port queue of
+  ``fb_req_ingress`` (``u_req_ingress.u_port_queue.read_ptr_q``) into the tracker entries
+  (``u_tracker.g_entry[38].u_entry.wants_q``). In the Small build it runs from ``paddr_i`` into the
+  agent masks of ``fb_cfg`` (``u_cfg.snoopable_q``). The estimate assumes that layout buffers the
+  wide nets of these paths. The slice is laid out unit by unit, and a path
+  that crosses two units is timed as a whole only by ``make synth``, so the buffered path from
+  ``fb_req_ingress`` into ``fb_tracker`` is never timed.
 
 Not run
 -------
 
 - The units in the Small build. Only the whole slice was run in that build.
-- Hold timing and the fast corner. Synthesis times setup at one corner only, and hold is a layout
-  check.
-- Layout (``make pnr``), equivalence of the netlist to the RTL, and simulation of the netlist.
+- Hold timing and the fast corner. Synthesis times setup at the slow corner only, and hold is left
+  to layout.
+- Recovery and removal of the reset, which is a false path in both constraint files.
+- Equivalence of the synthesized netlists with the RTL. The checks on the routed units and the
+  gate-level test of the whole slice are described under Layout.
+- Repeated runs. Each figure comes from one run. ``make synth-unit UNIT=fb_sf_pipe`` was also run on
+  ``86f37b3``, where the RTL of the unit was the same, and gave the same figures.
