@@ -387,5 +387,7 @@ Not run
 - Recovery and removal of the reset, which is a false path in both constraint files.
 - Equivalence of the synthesized netlists with the RTL. The checks on the routed units and the
   gate-level test of the whole slice are described under Layout.
-- Repeated runs. Each figure comes from one run. ``make synth-unit UNIT=fb_sf_pipe`` was also run on
-  ``86f37b3``, where the RTL of the unit was the same, and gave the same figures.
+- Repeats of most runs. Each figure comes from one run, and only two unit runs were repeated.
+  ``make synth-unit UNIT=fb_tracker`` gave the same figures a second time on ``6ab8750``, and
+  ``make synth-unit UNIT=fb_sf_pipe`` gave the same figures on ``86f37b3``, where the RTL of the
+  unit was the same.
