@@ -620,11 +620,9 @@ test reached in one ``COVER:`` line of the log.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-We ran ``make coverage JOBS=3`` once on the finished work tree. It merged the
-data of the 74 passing tests. The six tests in the known issues were left out
-(tracker_rsp_merge, tracker_random_11, tracker_random_12, top_ecc_correctable,
-top_err_log_compack and top_way_drain_load). The RTL had no cover properties
-of its own in this tree.
+We ran ``make coverage JOBS=3`` on this tree after main was merged into it.
+It merged the data of the 101 passing tests and left out top_way_drain_load,
+the one test in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -633,74 +631,112 @@ of its own in this tree.
    * - ``make coverage``
      - Result
    * - RTL lines
-     - 1,377 of 1,404 (98.1%)
+     - 1,490 of 1,515 (98.3%)
    * - RTL branches
-     - 948 of 982 (96.5%)
+     - 1,037 of 1,068 (97.1%)
    * - Cover points
-     - 37 of 38 hit, one at zero listed as a known issue
+     - 52 of 53 hit, one at zero listed as a known issue
 
 .. list-table::
    :header-rows: 1
    :widths: 50 50
 
-   * - Cover point
-     - Hits, ``make coverage``
+   * - Testbench cover point
+     - Hits
    * - snoop_crosses_dirty_eviction
-     - 504
+     - 698
    * - snoop_crosses_clean_eviction
-     - 524
+     - 739
    * - migratory_grant_races_writeback
      - 8
    * - upgrade_served_with_data
-     - 234
+     - 384
    * - victim_backinv
-     - 6,317
+     - 11,023
    * - victim_under_transaction
-     - 5,534
+     - 9,595
    * - multicast_over_four
-     - 856
+     - 1,156
    * - broadcast_invalidation
-     - 28
+     - 87
    * - uncorrectable_busy_entry
-     - 2
+     - 7
    * - way_drain_upgrade_line
-     - 2
+     - 4
    * - way_drain_broadcast
      - 0 (known issue)
    * - way_drain_dirty_data
-     - 3
+     - 84
    * - way_drained
-     - 3
+     - 17
    * - way_enable_waits_power
      - 1
    * - offline_monitor_armed
      - 2
    * - reset_in_traffic
-     - 3
+     - 9
    * - shared_forward
-     - 12,517
+     - 17,734
    * - unique_forward
-     - 4,480
+     - 6,958
    * - migratory_grant
      - 174
    * - request_retried
-     - 3,275
+     - 3,317
    * - credit_granted
-     - 3,275
+     - 3,317
    * - store_excl_failed
-     - 489
+     - 480
    * - request_refused
-     - 8
+     - 13
    * - axi_read_error
-     - 4
+     - 8
    * - axi_write_error
-     - 1
+     - 5
    * - request_types, 13 bins
-     - 344 to 27,499 each
+     - 354 to 37,525 each
+
+The RTL's own cover properties, from the assertion sections of the units, are
+reported the same way. An unnamed one is printed as its file and line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - File
+     - Cover property
+     - Hits
+   * - ``fb_backinv.sv``
+     - c_table_full
+     - 3,970
+   * - ``fb_bi_sweep.sv``
+     - c_busy_way
+     - 1,348
+   * - ``fb_req_ingress.sv``
+     - c_grant_going_offline
+     - 2
+   * - ``fb_req_ingress.sv``
+     - c_grant_reclaimed
+     - 1
+   * - ``fb_req_ingress.sv``
+     - c_grant_without_entry
+     - 2
+   * - ``fb_sf_pipe.sv``
+     - three unnamed, lines 848, 850 and 853
+     - 50,835, 16,858 and 7
+   * - ``fb_tracker.sv``
+     - cover_sweep_flag_end, cover_sweep_flag_left, cover_sweep_hold_end
+     - 1 each
+   * - ``fb_tracker.sv``
+     - cover_sweep_hold_pass, cover_sweep_hold_set
+     - 14 and 15
+   * - ``fb_tracker.sv``
+     - cover_victim_hit, cover_victim_withdraw
+     - 8,529 and 1,093
 
 way_drain_broadcast is reached only by top_way_drain_load, which fails its
 target, so its data is not merged. In the ``make test`` run of that test the
-log counts 7 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
+log counts 8 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
 way_drain_upgrade_line hits.
 
 The unit benches still count their own scenarios and fail when one did not
