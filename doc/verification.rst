@@ -287,9 +287,38 @@ Configuration, errors and credits
    * - top_retry_grant
      - Reservations leave six entries to class 0, so requests are retried and
        resent on credit grants. Fails if nothing was retried.
+   * - top_offline_grant
+     - Class 0 gets six entries, filled by ReadOnce misses that hold no SF
+       way. Five retried agents (three reads, two evictions), four of them
+       holding grants, go offline. Resent evictions are served, resent reads
+       refused, and a grant kept unused is reclaimed within NumAgents +
+       TrkEntries + 2 cycles of the completion. An agent retried while the
+       class stays full gets its grant at completion and is refused
+       (ERR_REQ_OFFLINE). Then six class-0 requests are admitted at once and
+       a seventh is retried and granted.
+   * - top_sweep_hold, top_sweep_hold_small
+     - The contended line is allocated while way 5 is the only allocatable
+       way, so it sits there. Eight agents take it in turn (ReadShared,
+       Upgrade, store) while way 5 is disabled. The commit must finish within
+       6,000 cycles, the drain must invalidate the line's holders, and every
+       handoff completes.
+   * - top_sweep_hold_end
+     - Four way drains and two offline sweeps (the second of a sharer of the
+       contended lines that answers snoops late), with contended lines in the
+       drained way of the last two sets of the walk, in another way of those
+       sets and of two sets in the middle, random traffic in the last 64 sets,
+       and in the fourth drain 48 more lines whose holders answer late, so
+       back-invalidation entries run short. Nothing may hang.
+   * - top_offline_tag_lost
+     - An offline operation before any tag loss reports nothing. After a tag
+       loss, one agent's operation sets STATUS.OFFLINE_TAG_LOST, logs a fatal
+       OFFLINE_TAG_LOST event with the agent's id and raises the interrupt.
+       Two agents in one operation give two events, the lower id logged.
    * - top_ecc_correctable
      - Single-bit errors in tag and body bits, ERR_LOCATION, ECC_CORRECTED and
-       PERF15 counts, one error in every way of a set, and no interrupt.
+       PERF15 counts, and no interrupt. With one error in every way of a set,
+       the first lookup must count every way and write every other way back
+       corrected, and the later lookups count nothing more.
    * - top_ecc_uncorrectable, top_ecc_uncorrectable_small
      - Double-bit body errors on idle and busy entries (broadcast, data kept)
        and double-bit tag errors (tag-lost set, an EvictDirty that misses, an
@@ -309,6 +338,16 @@ Configuration, errors and credits
    * - top_credit_overrun
      - REQ, RSP and DAT flits sent with no credit during SF initialization are
        dropped and logged as ERR_CREDIT_OVERRUN with an overflow count of 2.
+   * - top_err_two_snoop
+     - Pairs of events 0 to 2 cycles apart either way: an RSP and a DAT
+       overrun during SF initialization, then an unexpected RSP_SNP_RESP and a
+       lone unexpected DAT_SNP_RESP_DATA flit. Each pair leaves one event
+       logged with its agent and one in the overflow count.
+   * - top_err_two_mem, top_err_two_mem_small
+     - An RRESP error and a BRESP error released together, the B response from
+       one cycle before the first R beat to two cycles after it. One event is
+       logged with its line and one counted, the read data carries err, and
+       the interrupt is raised.
    * - top_reset_midtraffic
      - Reset in mid-traffic, described below.
 
@@ -373,6 +412,12 @@ whose RTL was still being edited, so they describe only that run and seed.
        memory
      - within 6,000 cycles at 70% or more of the undisturbed rate
      - 1,776 cycles, 97.5%
+   * - top_way_drain_load
+     - ``way_drain_cycles`` (commit to STATUS done) and
+       ``way_drain_throughput_pct``, with the way holding entries in
+       ``way_drain_sets`` sets, saturating load, 80 to 200-cycle memory
+     - within 6,000 cycles at 70% or more of the undisturbed rate
+     - 6,188 cycles, 75.5% (fails), 1,280 sets
    * - top_mig_lock_handoff
      - ``mig_handoff_cut_pct``, 8 agents, 64 handoffs
      - at least 30% fewer messages per handoff
@@ -386,12 +431,319 @@ top_mig_lock_handoff_small prints the same figure (50.0 in this run). top_stream
 checks its target in the Large build only, because the target is stated for
 64 agents.
 
+top_way_disable drains a way that holds a few dozen lines under light traffic,
+which does not load the slice. top_way_drain_load measures the same target with
+a full way and a saturated slice, as described next.
+
+Way drain under load
+~~~~~~~~~~~~~~~~~~~~
+
+top_way_drain_load runs in the Large build with 80 to 200 cycles of memory
+latency. Before the drain we fill way 9 by the allocation rule. Only way 9 is
+enabled while the lines are placed, so it is the only allocatable way and every
+line that misses goes there. One line is placed in each set whose number
+modulo 8 is below 5 (1,280 sets), and then every way is enabled again.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 12 58
+
+   * - Entry in way 9
+     - Share
+     - How it is made
+   * - UX, clean
+     - 50%
+     - ReadShared on a miss.
+   * - UX, dirty
+     - 20%
+     - ReadUnique and a store.
+   * - SC, two sharers
+     - 10%
+     - Two ReadShared.
+   * - SD
+     - 10%
+     - ReadUnique and a store, then a ReadShared of another agent.
+   * - SC, three sharers
+     - 7.5%
+     - Three ReadShared.
+   * - Coarse vector
+     - 2.5%
+     - Six ReadShared from agents in six different groups.
+
+Just before the commit, the test also puts these in place:
+
+* double-bit body errors on four idle UX entries,
+* four dirty UX entries made SA, each by a double-bit body error while a
+  ReadShared of another agent waits 400 cycles for the owner's snoop answer,
+  and a lookup of a second line of the set finds the error (the test reads the
+  entry state through the SF backdoor and fails unless all four are SA),
+* 32 Upgrades (16 from SC sharers, 16 from SD owners) and 48 reads (ReadShared
+  of 32 clean UX lines and ReadUnique of 16 dirty ones) in flight.
+
+The test counts the sets of way 9 that hold an entry as the placed lines that
+some agent still holds in the reference model at the commit
+(``way_drain_sets``), and it fails below 1,024.
+
+The load is random traffic from all 64 agents on 512 pool lines, which sit in
+the populated sets so that they allocate only the other ways. Every agent keeps
+two requests outstanding and tops up after every cycle, so that 128 requests
+compete for the 96 tracker entries and an agent issues its next request in the
+cycle after one completes. On a pool line it does not hold, an agent sends
+ReadShared (60%) or ReadUnique (40%), or evicts one of its pool lines when it
+already holds six. On an S or O line it sends an Upgrade or an eviction with
+equal chance, and on an E or M line it stores (60%) or evicts.
+
+The undisturbed rate is the grant rate (read and Upgrade grants per cycle) over
+4,000 cycles after a 2,000-cycle warm-up, before the commit. The drain rate is
+the grant rate from the commit to STATUS done, less the test's own 88 requests
+issued before the commit. The whole run is checked by the reference model, and
+the final memory image after all agents flush.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Per cycle, ``make test`` seed 1
+     - Undisturbed window
+     - Drain window
+   * - Grants
+     - 0.502
+     - 0.393
+   * - REQ flits taken
+     - 0.873
+     - 0.670
+   * - RSP in flits
+     - 0.763
+     - 0.999
+   * - RSP in flits waiting in the fabric (mean)
+     - 2.0
+     - 63.6
+   * - SNP flits from back-invalidation slots
+     - 0
+     - 0.476
+   * - Other SNP flits
+     - 0.286
+     - 0.218
+   * - AXI W beats
+     - 0.333
+     - 0.379
+   * - AXI AR
+     - 0.426
+     - 0.341
+
+The drain misses the target, so the test is listed in the known issues. The
+drain sends about 2,950 back-invalidation snoops. The 32 coarse entries take
+about 770 of them and the SA broadcasts up to 512. Almost every answer comes
+back on RSP in, which then carries one flit in every cycle, and the answers
+wait behind CompAcks and live snoop answers. SNP and W have room left.
+
+We also ran the test by hand, with the simulator command of ``make test``,
+other seeds and two plusargs that exist only for such probes
+(``+drain_depth`` sets the requests each agent keeps outstanding,
+``+drain_sweep_share`` writes the sweep share before the commit). These runs
+are not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Seed
+     - Sweep share 3 (reset value)
+     - Sweep share 2
+   * - 1
+     - 6,188 cycles, 75.5%
+     - 6,132 cycles, 74.6%
+   * - 2
+     - 6,128 cycles, 76.0%
+     - 5,984 cycles, 74.4%
+   * - 3
+     - 6,172 cycles, 76.2%
+     - 6,072 cycles, 75.2%
+   * - 4
+     - 6,316 cycles, 75.6%
+     - 6,096 cycles, 73.5%
+
+Seed 1 at sweep share 3 is the ``make test`` run, and the other seven are hand
+runs. With the reset sweep share the drain is 2% to 5% over its target on
+every seed, while the traffic keeps 5 to 6 points more than it must. Sweep
+share 2 takes 56 to 220 cycles off the drain and meets both targets only on
+seed 2. Seed 1 with no traffic drains in 3,260 cycles, and with sweep share 1
+it drains in 3,260 cycles while the traffic keeps 9.4%. The test keeps the
+reset configuration.
+
 Cover points
 ------------
 
-There are no covergroups and no cover properties in ``dv/``. The plan relies
-instead on counters in the tests, which fail the test when a scenario did not
-happen:
+The cover points of the plan are cover properties in ``fb_cover``
+(``dv/tb/fb_cover.sv``), which ``tb_top`` instantiates in both builds. A
+watcher class (``fb_cover_watch``) reads the pins after each cycle's outputs
+have reached the agent models, together with the agents' own state (pending
+requests, eviction buffers) and the APB writes of the configuration. Each
+cover property fires in a cycle in which the watcher counted its scenario. A
+covergroup on REQ counts every request type.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Counted when
+   * - snoop_crosses_dirty_eviction
+     - A snoop is answered from the eviction buffer of a pending EvictDirty of
+       the same agent.
+   * - snoop_crosses_clean_eviction
+     - The same for a pending EvictClean.
+   * - migratory_grant_races_writeback
+     - SNP_UNIQUE_FWD_CLEAN (a migratory grant) is answered from the dirty
+       eviction buffer of the prior owner.
+   * - upgrade_served_with_data
+     - An Upgrade is granted with DAT_COMP_DATA, because its copy was taken.
+   * - victim_backinv
+     - A snoop round of a back-invalidation slot that is not a broadcast,
+       while no sweep runs.
+   * - victim_under_transaction
+     - Such a round, where an agent had a request other than an eviction
+       pending on the victim line when the first snoop left.
+   * - multicast_over_four
+     - One slot snoops more than four agents of one line, short of a
+       broadcast (a coarse sharer field in the Large build).
+   * - broadcast_invalidation
+     - One slot snoops every snoopable agent for one line (SA or tag-lost).
+   * - uncorrectable_busy_entry
+     - A broadcast of a line that was in flight (a request pending at an
+       agent, or a snoop of it unanswered) when a backdoor write changed its
+       SF set.
+   * - way_drain_upgrade_line
+     - During a way drain, a back-invalidation snoops a line that had an
+       Upgrade pending at the disable commit.
+   * - way_drain_broadcast
+     - A broadcast during a way drain.
+   * - way_drain_dirty_data
+     - Dirty snoop data for a back-invalidation slot during a way drain.
+   * - way_drained
+     - A bit of ``way_drained_o`` rises.
+   * - way_enable_waits_power
+     - A way enable is committed while the way's power-good input is low.
+   * - offline_monitor_armed
+     - An agent goes offline with its ReadExcl granted by the home and no
+       StoreExcl sent since.
+   * - reset_in_traffic
+     - Reset is asserted while an agent has a request pending.
+   * - shared_forward, unique_forward, migratory_grant
+     - SNP_SHARED_FWD, SNP_UNIQUE_FWD and SNP_UNIQUE_FWD_CLEAN.
+   * - request_retried, credit_granted
+     - RSP_RETRY_ACK and RSP_CREDIT_GRANT.
+   * - store_excl_failed, request_refused
+     - RSP_EXCL_FAIL, and any response with ``err`` set.
+   * - axi_read_error, axi_write_error
+     - RRESP or BRESP other than OKAY.
+   * - request_types (covergroup)
+     - One bin for each of the 13 request opcodes taken on REQ.
+
+Some definitions are looser than the scenario they stand for, because the
+ports do not show the SF way or the tracker state. A victim round and a
+broadcast are told apart by the number of agents snooped, and a sweep is taken
+to run from an accepted commit until a STATUS read shows BUSY clear.
+
+``make coverage`` builds every bench with ``--coverage-user``, so the cover
+properties and covergroup bins go into the coverage data of each passing
+test. ``scripts/coverage.py`` reads them from the merged data file, because
+``get_coverage()`` returns 0 in Verilator. It prints every point with its hit
+count, the testbench's first and then any cover property from the RTL's
+assertion sections, and fails the run for a point at zero unless that point is
+listed with its reason. The list is either ``dv/coverage/exclusions.txt``, as
+a line ``cover <point> <reason>``, or ``dv/tests/known_issues.txt`` under the
+point's name as printed. Runs that collect no coverage print the points that a
+test reached in one ``COVER:`` line of the log.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+We ran ``make coverage JOBS=3`` once on the finished work tree. It merged the
+data of the 74 passing tests. The six tests in the known issues were left out
+(tracker_rsp_merge, tracker_random_11, tracker_random_12, top_ecc_correctable,
+top_err_log_compack and top_way_drain_load). The RTL had no cover properties
+of its own in this tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - ``make coverage``
+     - Result
+   * - RTL lines
+     - 1,377 of 1,404 (98.1%)
+   * - RTL branches
+     - 948 of 982 (96.5%)
+   * - Cover points
+     - 37 of 38 hit, one at zero listed as a known issue
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Hits, ``make coverage``
+   * - snoop_crosses_dirty_eviction
+     - 504
+   * - snoop_crosses_clean_eviction
+     - 524
+   * - migratory_grant_races_writeback
+     - 8
+   * - upgrade_served_with_data
+     - 234
+   * - victim_backinv
+     - 6,317
+   * - victim_under_transaction
+     - 5,534
+   * - multicast_over_four
+     - 856
+   * - broadcast_invalidation
+     - 28
+   * - uncorrectable_busy_entry
+     - 2
+   * - way_drain_upgrade_line
+     - 2
+   * - way_drain_broadcast
+     - 0 (known issue)
+   * - way_drain_dirty_data
+     - 3
+   * - way_drained
+     - 3
+   * - way_enable_waits_power
+     - 1
+   * - offline_monitor_armed
+     - 2
+   * - reset_in_traffic
+     - 3
+   * - shared_forward
+     - 12,517
+   * - unique_forward
+     - 4,480
+   * - migratory_grant
+     - 174
+   * - request_retried
+     - 3,275
+   * - credit_granted
+     - 3,275
+   * - store_excl_failed
+     - 489
+   * - request_refused
+     - 8
+   * - axi_read_error
+     - 4
+   * - axi_write_error
+     - 1
+   * - request_types, 13 bins
+     - 344 to 27,499 each
+
+way_drain_broadcast is reached only by top_way_drain_load, which fails its
+target, so its data is not merged. In the ``make test`` run of that test the
+log counts 7 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
+way_drain_upgrade_line hits.
+
+The unit benches still count their own scenarios and fail when one did not
+happen, and these counts are not in the coverage data:
 
 * sf_pipe_basic needs a victim, a coarse sharer field (Large build), a
   forwarding snoop and a migratory grant.
@@ -401,16 +753,12 @@ happen:
 * sf_pipe_bi_full needs a replay for a full back-invalidation table and a
   replay of a lookup whose line has a back-invalidation entry.
 * sf_pipe_ecc needs a corrected error report for every injected flip.
-* top_evict_crossing and top_mig_grant need at least one round in which a
-  snoop crossed the pending eviction.
-* top_victim needs a back-invalidation for every line beyond the ways.
-* top_retry_grant needs at least one retried request.
-* top_way_enable needs the filled set to take no victim after the enable.
 
-The tracker bench prints counts of chained requests, waits behind a
-back-invalidation, victim queries, marks, stale results, replays and cancels,
-but a zero count does not fail it. Line and branch coverage from the
-Verilator builds is not built yet (``make coverage`` fails).
+The top-level tests keep their own checks of the same kind (top_evict_crossing,
+top_mig_grant, top_victim, top_retry_grant and top_way_enable). The tracker
+bench prints counts of chained requests, waits behind a back-invalidation,
+victim queries, marks, stale results, replays and cancels, but a zero count
+does not fail it.
 
 Random initial state
 --------------------
@@ -421,6 +769,16 @@ so every register and memory starts with random values there. The port checks
 flag any unknown control output after reset. top_way_enable and
 sf_pipe_dead_way fill a way with random codewords and check that no error is
 raised while the way is not live.
+
+A test line with ``+initial=zeros`` or ``+initial=ones`` starts every register
+and memory of the slice at that value, in the simulator (a two-state run of
+``fb_home_slice``, with the options in ``tools/tools.mk``) and in Verilator
+(``+verilator+rand+reset+0`` or ``+1``). top_reset_midtraffic,
+top_reset_victims and top_reset_midtraffic_small run that way too, with the
+suffixes ``_zeros`` and ``_ones``. The test runner fails such a test when the
+run has no option for its initial state, and it fails any test whose log holds
+a Verilator error report, because Verilator goes on after an assertion below
+its error limit and exits 0.
 
 Reset in mid-traffic
 --------------------
@@ -439,6 +797,9 @@ before reset stay in memory. The test then checks that:
 Not covered yet
 ---------------
 
+* No test sends a DAT in flit that repeats a flit index, or request data after
+  both its flits are in. top_err_log_agents and top_err_two_snoop cover the
+  other cases of unexpected DAT in.
 * The SF pipe bench raises no uncorrectable error, SA entry or tag-lost set,
   sends no atomic and runs no way drain or offline sweep. These are reached
   only at the top level.
@@ -462,3 +823,9 @@ Not covered yet
 * The unit tests of the tracker fail as listed in the known issues, so the
   tracker's same-cycle victim, forwarded-read completion and RSP out handling
   are not yet shown to work at unit level.
+* Two cases of fb_mem_if were counted with a probe on a copy of the design
+  and never occurred. A cancel that arrives in the cycle in which a read beat
+  of the same slot is taken was not seen in top_rs_random and top_all_random.
+  A parked read that is parked again behind a second write was not seen in
+  top_rs_random_victims, top_all_random_s6 and top_victim. No test is known to
+  reach either case.
