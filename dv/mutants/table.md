@@ -10,7 +10,7 @@ gives the reason a surviving row is accepted.
 | id | file | line | old | new | unit | test | waiver |
 |---|---|---|---|---|---|---|---|
 | M02 | rtl/fb_snoop.sv | 522 | `if (rsp_in_opcode_q == RSP_SNP_RESP_FWDED) begin` | `if (rsp_in_opcode_q != RSP_SNP_RESP_FWDED) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  |
-| M03 | rtl/fb_tracker.sv | 447 | `if (lo_flush[p]) begin` | `if (!(lo_flush[p])) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
+| M03 | rtl/fb_tracker.sv | 450 | `if (lo_flush[p]) begin` | `if (!(lo_flush[p])) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  |
 | M04 | rtl/fb_req_ingress.sv | 275 | `if (cand_load[c]) begin` | `if (!(cand_load[c])) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  |
 | M05 | rtl/fb_atomic.sv | 92 | `if (agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line) begin` | `if (!(agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line)) begin` | atomic | top_atomic,top_excl,top_all_random |  |
 | M07 | rtl/fb_sf_pipe.sv | 614 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  |
