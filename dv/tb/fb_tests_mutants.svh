@@ -10,7 +10,8 @@ class fb_tests_mutants extends fb_tests_req;
       "top_err_log_agents": err_log_agents();
       "top_err_log_compack": err_log_compack();
       "top_retry_single": retry_single();
-      "top_reset_victims", "top_reset_victims_zeros", "top_reset_victims_ones": reset_midtraffic();
+      "top_reset_victims", "top_reset_victims_s5", "top_reset_victims_zeros", "top_reset_victims_ones":
+        reset_midtraffic();
       default: super.run(name);
     endcase
   endtask
