@@ -10,6 +10,7 @@ class fb_tests_mutants extends fb_tests_req;
       "top_err_log_agents": err_log_agents();
       "top_err_log_compack": err_log_compack();
       "top_retry_single": retry_single();
+      "top_reset_backinv", "top_reset_backinv_small": reset_backinv();
       "top_reset_victims", "top_reset_victims_s5", "top_reset_victims_zeros", "top_reset_victims_ones":
         reset_midtraffic();
       default: super.run(name);
@@ -140,4 +141,47 @@ class fb_tests_mutants extends fb_tests_req;
     knobs.mem_lat_max = 100;
     env.flush_and_check();
   endtask
+
+  // RESET WITH A BACK-INVALIDATION LIVE
+  // The holders of a full SF set answer snoops late, so the reset lands while the back-invalidation of the victim
+  // waits for its answer. Every line of the set must be granted again afterwards.
+  task automatic reset_backinv();
+    int unsigned set = 9;
+    int unsigned count = SfWays + 1;
+    int unsigned backinv_before;
+    int reader = int'(knobs.agents) >= 24 ? 16 : 8;
+    int waited = 0;
+    line_t line;
+    start();
+    for (int idx = 0; idx < 8; idx++) begin
+      env.agents[idx].capacity = 8;
+      env.agents[reader + idx].capacity = 8;
+    end
+
+    // Fill the set, then ask for one more line
+    for (int idx = 0; idx < int'(SfWays); idx++) request(idx % 8, REQ_READ_UNIQUE, make_line(idx + 1, set));
+    for (int idx = 0; idx < 8; idx++) env.agents[idx].snoop_delay = 3000;
+    backinv_before = env.fabric.snoops[SNP_CLEAN_INVALID];
+    if (!env.agents[reader].read_unique(make_line(count, set))) tb_fail("the request for the extra line was not sent");
+    while (env.fabric.snoops[SNP_CLEAN_INVALID] == backinv_before) begin
+      if (++waited > 2000) tb_fail("no back-invalidation snoop within 2000 cycles of the extra request");
+      env.cycles(1);
+    end
+    env.cycles(20);
+
+    #3;
+    vif.rst_n = 1'b0;
+    env.cycles(20);
+    vif.rst_n = 1'b1;
+    for (int idx = 0; idx < 8; idx++) env.agents[idx].snoop_delay = 0;
+    start();
+
+    for (int idx = 0; idx < int'(count); idx++) begin
+      line = make_line(idx + 1, set);
+      request(reader + idx % 8, REQ_READ_SHARED, line);
+      expect_grant(reader + idx % 8, line, ST_E, 1'b0);
+    end
+    env.flush_and_check();
+  endtask
+
 endclass
