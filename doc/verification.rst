@@ -350,6 +350,9 @@ Configuration, errors and credits
        the interrupt is raised.
    * - top_reset_midtraffic
      - Reset in mid-traffic, described below.
+   * - top_reset_backinv, top_reset_backinv_small
+     - Reset while a back-invalidation waits for its snoop answer, described
+       below.
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -793,6 +796,15 @@ before reset stay in memory. The test then checks that:
 * the first REQ credit comes at least 256 cycles after reset, and a waiting
   request leaves in the next cycle and gets E,
 * a second round of random traffic runs and the memory image is correct.
+
+top_reset_victims runs the same sequence on one SF set with 40 lines, so that
+most grants need a victim. At seed 3 the reset lands while the back-invalidation
+table is empty, and at seed 5 (top_reset_victims_s5) while entries are live.
+top_reset_backinv does not depend on the seed. The holders of a full SF set
+answer snoops 3,000 cycles late, a further ReadUnique to the set starts the
+back-invalidation of a victim, and reset is asserted 20 cycles after that snoop
+leaves the slice. Every line of the set, the victim included, must then be
+granted E by the home, and the memory image must be correct.
 
 Not covered yet
 ---------------
