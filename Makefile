@@ -99,9 +99,11 @@ model:
 endif
 
 # MUTANTS
+# MUTANTS_RECORD=1 writes each row's verdict into the table
+MUTANTS_RECORD ?=
 mutants:
 	python3 scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) \
-	  --build '$(SIM_BUILD)' --run '$(SIM_RUN)'
+	  --build '$(SIM_BUILD)' --run '$(SIM_RUN)' $(if $(MUTANTS_RECORD),--record)
 
 # LAYOUT
 # The slice is too large for one layout run, so each unit gets its own. A unit that fails does not

@@ -11,7 +11,7 @@ import sys
 
 TABLE = "dv/mutants/table.md"
 ENABLED = "dv/mutants/enabled.txt"
-COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "waiver"]
+COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "waiver", "result"]
 TABLE_HEAD = """# Mutants
 
 Every row below is a deliberate test bug. It is applied by `make mutants` to a copy
@@ -19,7 +19,8 @@ of rtl/ under build/mutants/ and never to the design itself. A row is killed whe
 test fails after the copy builds, the testbench's cycle watchdog included. A build
 error or a wall-clock time-out is not a kill. Rows are only added by later draws, and
 a row leaves the table only when it does not build or its line is gone. A waiver
-gives the reason a surviving row is accepted.
+gives the reason a surviving row is accepted. The result column holds the verdict
+of the last run written back by `make mutants MUTANTS_RECORD=1`.
 
 """
 
@@ -230,7 +231,8 @@ def draw(args):
             continue
         unit = unit_of(path)
         row = {"id": f"M{next_id:02d}", "file": path, "line": str(number), "old": text.strip(),
-               "new": new.strip(), "unit": unit, "test": UNIT_TESTS.get(unit, DEFAULT_TEST), "waiver": ""}
+               "new": new.strip(), "unit": unit, "test": UNIT_TESTS.get(unit, DEFAULT_TEST), "waiver": "",
+               "result": "not run"}
         next_id += 1
         added.append(row)
     if args.dry_run:
@@ -294,6 +296,7 @@ def run(args):
     chosen = [row for row in rows if row["unit"] in enabled]
     for row in rows:
         if row["unit"] not in enabled:
+            row["result"] = "not run, unit not enabled"
             print(f"{row['id']:5s} {row['unit']:12s} not run: unit not enabled")
     if not chosen:
         print("mutants: no enabled unit has rows", file=sys.stderr)
@@ -344,7 +347,11 @@ def run(args):
             unresolved += 1
         print(f"{row['id']:5s} {row['unit']:12s} {row['file']}:{row['line']:5s} {verdict}"
               + (f" ({reason})" if reason else ""))
+        row["result"] = f"killed by {reason}" if verdict == "killed" else verdict
     print("mutants: " + ", ".join(f"{count} {verdict}" for verdict, count in sorted(counts.items())))
+    if args.record:
+        write_table(args.table, rows)
+        print(f"mutants: results written to {args.table}")
     return 1 if unresolved else 0
 
 
@@ -368,6 +375,7 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=300)
     run_parser.add_argument("--build", default="")
     run_parser.add_argument("--run", required=True)
+    run_parser.add_argument("--record", action="store_true", help="write each row's verdict into the table")
     run_parser.add_argument("--known", default="dv/tests/known_issues.txt",
                             help="rows listed here by id are reported as known issues")
 
