@@ -154,8 +154,9 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        top_sweep_hold_end (four rounds of contended lines in and beside the
        drained way of the last set of each pipe, where the sweep ends, and in
        two middle sets that it passes and leaves, the last round with the
-       drain short of back-invalidation entries, then an offline sweep past
-       busy ways), tracker_sweep_hold (a successor held until the next pass,
+       drain short of back-invalidation entries, then two offline sweeps past
+       busy ways, the second of a sharer that answers late),
+       tracker_sweep_hold (a successor held until the next pass,
        and let go when the sweep leaves the set, or ends before the head frees
        or while the successor is held)
      - passed, but in the seeds run the sweep never met the contended line in
