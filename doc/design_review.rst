@@ -24,14 +24,18 @@ stands for the two protocol models. We read the code of every test named here
 and list it only where it drives the failing case or checks the fix directly.
 Random traffic that may reach a case without a check that it did is not counted.
 
-The result column comes from one run of every unit and top-level test with the
-``make test`` runner and simulator commands (four jobs, 300 s per test), and
-from one run of ``make model``, both made for this table. RTL files were being
-edited while the run went on, and each test compiles the sources when it
-starts, so a failing result holds only for the sources of that moment and may
-already be out of date. "Known issue" marks a test that failed and is listed in
-``dv/tests/known_issues.txt``. The failure cases are those of the documents
-*Top-level test failures* (F) and *Tracker unit test failures* (T).
+The result column comes from one run made for this table on 20 December 2026,
+on commit 81fd359, which carries the RTL after the last design change of that
+day. No file of the work tree was edited while the run went on. The 42 tests
+that the table names ran in the simulator with
+``make test ONLY='^(...)$' JOBS=3``, the pattern naming exactly those tests,
+at the runner's limit of 300 s per test. 41 passed, and top_way_drain_load
+failed its drain-time target. ``make model JOBS=3`` followed on the same
+commit, and both models passed, the message model with 299,565 states in 32 s
+and the pipe model with 2,942,297 states in 66 s of wall-clock time. "Known
+issue" marks a test that failed and is listed in ``dv/tests/known_issues.txt``.
+The cover counts of the DR-9 row come from a separate coverage build of the
+same commit.
 
 .. list-table::
    :header-rows: 1
@@ -54,8 +58,7 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - top_victim_wready_hold (dirty victims and dirty evictions while AXI W is
        held for 3,000 cycles and new reads take slots), tracker_completion
        (EvictDirty whose write completes 300 cycles after its data)
-     - top_victim_wready_hold passed. tracker_completion failed (known issue,
-       T1 and T2), and its EvictDirty case reported no error.
+     - both passed
    * - DR-2
      - An owner with EvictDirty pending gets a forwarding snoop for another
        agent's ReadShared and answers with data to the home. The transaction
@@ -68,8 +71,8 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        top_mig_grant (migratory grant racing the EvictDirty), sf_pipe_basic,
        tracker_completion (forwarded ReadShared and ReadUnique answered from an
        eviction buffer), make model
-     - All passed but tracker_completion, which failed on this case (known
-       issue, T2). 24 of 24 and 16 of 16 rounds crossed the eviction.
+     - all passed. 24 of 24 rounds of top_evict_crossing and 16 of 16 of
+       top_mig_grant crossed the eviction.
    * - DR-3
      - In the Large build with more than four sharers, an agent that lost its
        copy sends Upgrade. Its coarse group bit still covers it, it gets unique
@@ -114,7 +117,7 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        t+2.
      - tracker_same_cycle_victim (victim query from one cycle before to three
        cycles after admission)
-     - failed on this case (known issue, T3 and T4)
+     - passed
    * - DR-7
      - WriteUniquePtl data arrives before the owner's dirty line or the memory
        data, and the later full line overwrites the merged bytes.
@@ -125,8 +128,7 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        strobes.
      - top_write_unique (partial writes over a dirty owner that answers 50 to
        490 cycles late, and on a miss), top_atomic (atomics over a dirty owner)
-     - top_write_unique passed. top_atomic failed later, at its misaligned
-       operand step, and its atomics over a dirty owner reported no error.
+     - both passed
    * - DR-8
      - A double-bit error hits the tag of a way that holds a modified line. The
        way is invalidated, another agent's read misses and gets stale memory,
@@ -159,8 +161,7 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        tracker_sweep_hold (a successor held until the next pass,
        and let go when the sweep leaves the set, or ends before the head frees
        or while the successor is held)
-     - passed, but in the seeds run the sweep never met the contended line in
-       the way being drained, so the hold itself was not exercised
+     - all passed
    * - DR-10
      - A powered-down way returns random codewords, which raise fatal errors or
        create SA entries for invented addresses.
@@ -178,7 +179,9 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - top_way_disable (200-cycle memory), top_way_drain_load (way 9 holds
        entries in 1,280 sets, 30% of them dirty or owned, and is drained under
        saturating traffic with 80 to 200 cycles of memory)
-     - passed, 1,776 cycles at 97.5% of the undisturbed rate
+     - top_way_disable passed, 1,784 cycles at 101.7% of the undisturbed rate.
+       top_way_drain_load failed (known issue), 6,188 cycles against the
+       6,000-cycle target, with 75.5% of the undisturbed rate kept.
    * - DR-12
      - A migratory grantee that gets dirty data is always in M, so a later snoop
        never finds it clean and the counter never decays. Read-mostly and
@@ -223,9 +226,8 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - top_evict_coarse_late (coarse cover), top_evict_tag_lost_late (20 rounds
        of a WriteUniqueFull and the owner's EvictDirty in a tag-lost set, 0 to
        19 cycles apart)
-     - top_evict_coarse_late passed in a later run of the simulator suite.
-       top_evict_tag_lost_late passed alone, and in all 20 rounds the eviction
-       missed after the broadcast had emptied its buffer.
+     - both passed. In all 20 rounds of top_evict_tag_lost_late the owner sent
+       its eviction data after the broadcast.
    * - SR-4
      - A dirty eviction from an agent going offline is refused, and the agent
        drops the only copy.
@@ -271,8 +273,7 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - top_victim_back_to_back (the first half, second miss 1 to 6 cycles
        behind), top_victim_admit_race (the second half, the request for the
        UX line one to three cycles ahead of the miss)
-     - both passed alone on the RTL before the change, which does not show
-       the fix
+     - both passed
    * - TR-2
      - AXI W is held and 15 of 16 back-invalidation entries are in use. A
        victim chosen at P4 in cycle c sees one free entry, and so does a victim
@@ -286,9 +287,8 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        serves pipe 0 first when both send in one cycle.
      - top_backinv_table_full (24 misses on two full sets of dirty lines with
        W held, the sets in both pipes and then in one)
-     - passed alone on the RTL before the change, which does not show the
-       fix. 16 back-invalidations were taken and 8 misses waited in each
-       round.
+     - passed. In each round 16 back-invalidations were taken and 8 misses
+       waited.
    * - TR-3
      - The tracker is idle. A ReadShared of line L is admitted in the cycle in
        which P4 picks L as a victim. It matches nothing, so its lookup is taken
@@ -306,7 +306,8 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        an operation one to four cycles ahead victimized, is replayed.
      - top_victim_admit_race (ReadShared and ReadUnique from 3 cycles before
        to 12 cycles after the miss, and the holder's EvictDirty to 10 after)
-     - passed alone on the RTL before the change, which does not show the fix
+     - passed. The racing line was the victim in 34 of 43 rounds and was served
+       first in 9.
    * - TR-4
      - A busy entry gets an uncorrectable body error and is written SA. Its
        ReadUnique completes, and the tracker issues PIPE_BI_RETIRE while it
@@ -320,8 +321,7 @@ already be out of date. "Known issue" marks a test that failed and is listed in
      - top_ecc_busy_retire (ReadShared, ReadUnique, ReadOnce, CleanShared and
        ReadExcl holding an entry that turns SA, with a read of the line
        chained behind)
-     - passed alone on the RTL before the change, which does not show the
-       fix
+     - passed
    * - TR-5
      - An EvictDirty is retried, and its agent is then taken offline. No grant
        is sent to the agent from the commit on, so the eviction is never resent
@@ -340,12 +340,10 @@ already be out of date. "Known issue" marks a test that failed and is listed in
        offline, whose evictions are served and reads refused during the
        operation, one unused grant reclaimed, a grant that reserves no entry
        after a second operation, then six requests of the class admitted at
-       once), make model
-       (grants during and after the offline operation, without tracker
-       capacity or the reclaim)
-     - failed alone on the RTL before the change (known issue). Round 0
-       passed. In round 1 no grant reached the agent after the operation
-       completed, and its EvictDirty never ended.
+       once), make model (grants during and after the offline operation,
+       without tracker capacity or the reclaim)
+     - all passed. The eviction was served during the offline operation in
+       round 0 of top_offline_retried_evict and refused after it in round 1.
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
@@ -353,13 +351,12 @@ agent offline operation.
 * The operation could complete while a victim back-invalidation allocated
   before the sweep was still snooping the agent. The operation now also waits
   for every back-invalidation in flight when the sweep passes its last set.
-  The directed test top_case_offline_victim_snoop passed in the run above,
-  although it is still listed as a known issue (F15).
+  The directed test top_case_offline_victim_snoop passed in the run above.
 * The sweep could pass a way that another agent's CleanInvalid had just written
   I while its snoop to the offline agent was still on its way. A transaction now
   holds its way until it completes, and the sweep leaves a busy way pending even
   when it is invalid. The directed test top_case_offline_cleaninvalid_snoop
-  failed in the run above (known issue, F14).
+  passed in the run above.
 
 Both are checked by ``make model``, which passed in the run above.
 
@@ -371,7 +368,3 @@ WriteUniqueFull broadcasts and empties the eviction buffer, and the eviction
 that follows misses and gets RSP_COMP_DBID. The final memory image and a later
 read must hold the written line. The protocol model leaves out coarse groups
 and tag-lost sets.
-
-The results of the TR rows and of top_evict_tag_lost_late come from runs of
-those tests alone with ``make test`` and ``make test-verilator``, seed 1, on the
-RTL as it stood before the re-timing.
