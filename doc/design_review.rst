@@ -34,8 +34,11 @@ failed its drain-time target. ``make model JOBS=3`` followed on the same
 commit, and both models passed, the message model with 299,565 states in 32 s
 and the pipe model with 2,942,297 states in 66 s of wall-clock time. "Known
 issue" marks a test that failed and is listed in ``dv/tests/known_issues.txt``.
-The cover counts of the DR-9 row come from a separate coverage build of the
-same commit.
+The cover counts of the DR-9 row come from a separate run of
+``make coverage ONLY='^(...)$' JOBS=3`` on the same sources, for the three
+tests of that row named in the pattern. That target reported a failure, as it
+must for three tests against the line, branch and cover point figures of the
+whole suite, and only its cover counts are used here.
 
 .. list-table::
    :header-rows: 1
@@ -161,7 +164,13 @@ same commit.
        tracker_sweep_hold (a successor held until the next pass,
        and let go when the sweep leaves the set, or ends before the head frees
        or while the successor is held)
-     - all passed
+     - all passed. In a Verilator coverage build of the same sources,
+       top_sweep_hold and top_sweep_hold_end hit cover_sweep_hold_set and
+       cover_sweep_hold_pass (2 and 14 times each), so the hold fired and the
+       sweep came back to the set of a held request. Neither hit cover_sweep_hold_end,
+       cover_sweep_flag_left or cover_sweep_flag_end, so no top-level test
+       showed a hold or flag dropped because the sweep ended or left the set
+       (known issue). tracker_sweep_hold hit all five.
    * - DR-10
      - A powered-down way returns random codewords, which raise fatal errors or
        create SA entries for invented addresses.
