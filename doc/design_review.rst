@@ -161,16 +161,16 @@ whole suite, and only its cover counts are used here.
        two middle sets that it passes and leaves, the last round with the
        drain short of back-invalidation entries, then two offline sweeps past
        busy ways, the second of a sharer that answers late),
-       tracker_sweep_hold (a successor held until the next pass,
-       and let go when the sweep leaves the set, or ends before the head frees
-       or while the successor is held)
+       tracker_sweep_hold (a successor held until the next pass, and let go
+       when the sweep leaves the set, or ends before the head frees or while
+       the successor is held)
      - all passed. In a Verilator coverage build of the same sources,
        top_sweep_hold and top_sweep_hold_end hit cover_sweep_hold_set and
        cover_sweep_hold_pass (2 and 14 times each), so the hold fired and the
-       sweep came back to the set of a held request. Neither hit cover_sweep_hold_end,
-       cover_sweep_flag_left or cover_sweep_flag_end, so no top-level test
-       showed a hold or flag dropped because the sweep ended or left the set
-       (known issue). tracker_sweep_hold hit all five.
+       sweep came back to the set of a held request. Neither hit
+       cover_sweep_hold_end, cover_sweep_flag_left or cover_sweep_flag_end, so
+       no top-level test showed a hold or flag dropped because the sweep ended
+       or left the set (known issue). tracker_sweep_hold hit all five.
    * - DR-10
      - A powered-down way returns random codewords, which raise fatal errors or
        create SA entries for invented addresses.
