@@ -33,8 +33,11 @@ export CORE_UTILIZATION  = 65
 endif
 
 # REPAIR
-# Times in ps. Hold is padded past zero because the clock tree and the wires are only estimated when
-# hold is repaired, and the routed design at BC must still hold.
+# Times in ps. Setup is repaired to 30 ps because the routed wires came out later than their
+# estimate (by 10.8 ps at a macro address pin of the data buffer). Hold is padded to 20 ps because
+# the clock tree and the wires are only estimated when hold is repaired, and the routed design must
+# still hold at BC.
+export SETUP_SLACK_MARGIN = 30
 export HOLD_SLACK_MARGIN = 20
 export POST_CTS_TCL      = $(SYN_DIR)hold.tcl
 
