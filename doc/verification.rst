@@ -659,9 +659,12 @@ test reached in one ``COVER:`` line of the log.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-We ran ``make coverage JOBS=3`` on this tree after main was merged into it.
-It merged the data of the 101 passing tests and left out top_way_drain_load,
-the one test in the known issues.
+We ran ``make coverage JOBS=3`` on this tree after the final main was merged
+into it. The first attempt stopped when the build of the Large top-level bench
+passed the runner's 600 s build limit on the loaded machine. The second
+attempt reused that partial build and is the one reported here. It merged the
+data of the 103 passing tests and left out top_way_drain_load, the one test in
+the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -670,9 +673,9 @@ the one test in the known issues.
    * - ``make coverage``
      - Result
    * - RTL lines
-     - 1,490 of 1,515 (98.3%)
+     - 1,506 of 1,531 (98.4%)
    * - RTL branches
-     - 1,037 of 1,068 (97.1%)
+     - 1,050 of 1,081 (97.1%)
    * - Cover points
      - 52 of 53 hit, one at zero listed as a known issue
 
@@ -689,25 +692,25 @@ the one test in the known issues.
    * - migratory_grant_races_writeback
      - 8
    * - upgrade_served_with_data
-     - 384
+     - 388
    * - victim_backinv
-     - 11,023
+     - 11,025
    * - victim_under_transaction
      - 9,595
    * - multicast_over_four
-     - 1,156
+     - 1,180
    * - broadcast_invalidation
      - 87
    * - uncorrectable_busy_entry
      - 7
    * - way_drain_upgrade_line
-     - 4
+     - 5
    * - way_drain_broadcast
      - 0 (known issue)
    * - way_drain_dirty_data
-     - 84
+     - 85
    * - way_drained
-     - 17
+     - 19
    * - way_enable_waits_power
      - 1
    * - offline_monitor_armed
@@ -715,9 +718,9 @@ the one test in the known issues.
    * - reset_in_traffic
      - 9
    * - shared_forward
-     - 17,734
+     - 17,795
    * - unique_forward
-     - 6,958
+     - 7,045
    * - migratory_grant
      - 174
    * - request_retried
@@ -729,11 +732,11 @@ the one test in the known issues.
    * - request_refused
      - 13
    * - axi_read_error
-     - 8
+     - 12
    * - axi_write_error
-     - 5
+     - 9
    * - request_types, 13 bins
-     - 354 to 37,525 each
+     - 354 to 37,634 each
 
 The RTL's own cover properties, from the assertion sections of the units, are
 reported the same way. An unnamed one is printed as its file and line.
@@ -750,7 +753,7 @@ reported the same way. An unnamed one is printed as its file and line.
      - 3,970
    * - ``fb_bi_sweep.sv``
      - c_busy_way
-     - 1,348
+     - 1,413
    * - ``fb_req_ingress.sv``
      - c_grant_going_offline
      - 2
@@ -768,10 +771,10 @@ reported the same way. An unnamed one is printed as its file and line.
      - 1 each
    * - ``fb_tracker.sv``
      - cover_sweep_hold_pass, cover_sweep_hold_set
-     - 14 and 15
+     - 24 and 25
    * - ``fb_tracker.sv``
      - cover_victim_hit, cover_victim_withdraw
-     - 8,529 and 1,093
+     - 8,534 and 1,093
 
 way_drain_broadcast is reached only by top_way_drain_load, which fails its
 target, so its data is not merged. In the ``make test`` run of that test the
