@@ -30,7 +30,7 @@ typedef enum int {
 
 int unsigned cover_hits[CovCount];
 
-// Reads the pins after each cycle's outputs reach the agents, and counts the scenarios of the test plan
+// Reads the pins after each cycle's outputs reach the agents, and counts the scenarios behind the cover properties
 class fb_cover_watch;
   localparam logic [ApbAddrW-1:0] AddrWayEnable = 12'h010;
   localparam logic [ApbAddrW-1:0] AddrOnline0 = 12'h014;
