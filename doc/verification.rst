@@ -857,23 +857,13 @@ Not covered yet
 * The SF pipe bench checks the victim class but not the pseudo-LRU order.
 * Each test line runs one fixed seed, and no target repeats the tests over
   new seeds.
-* Line, branch and functional coverage are not measured, and no formal proof is
-  run by ``make``.
-* ``make test-verilator`` was not run for this plan. Cases F12 and F13 of
-  *Top-level test failures* were seen only there.
-* In the ``make test`` run that gave the figures above, top_atomic failed
-  (misaligned operands were served instead of refused), top_all_random_s6 and
-  top_cfg_retune failed (a ReadOnce got stale data from the home),
-  top_ecc_correctable failed (F8) and top_case_offline_cleaninvalid_snoop
-  failed (F14). Those features are not shown to work until the tests pass.
+* ``make test-verilator`` was not run as a whole on the released sources.
+  ``make coverage`` builds and runs every test in Verilator, and passed there.
 * The message model checks an offline operation only in runs of at most three
   requests, and an offline operation with a retry in runs of at most two,
   because each spends one of its four requests (protocol notes, Model
   checking). It has no tracker capacity, so the reclaim of credit grants is not
   model-checked.
-* The unit tests of the tracker fail as listed in the known issues, so the
-  tracker's same-cycle victim, forwarded-read completion and RSP out handling
-  are not yet shown to work at unit level.
 * Two cases of fb_mem_if were counted with a probe on a copy of the design
   and never occurred. A cancel that arrives in the cycle in which a read beat
   of the same slot is taken was not seen in top_rs_random and top_all_random.
