@@ -1022,10 +1022,9 @@ Model checking
 --------------
 
 Two Murphi models are checked with rumur by ``make model``, which fails on any
-error and on a run past 300 s. The times are wall-clock figures on a shared
-8-core machine under load from other jobs. The message model row comes from a
-run of that target with a load average of about 50, and the pipe model row
-from an earlier run with a load average of about 40.
+error and on a run past 300 s. The times are wall-clock figures of one run of
+``make model JOBS=3`` on the released sources, on a shared 8-core machine under
+load from other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -1040,13 +1039,13 @@ from an earlier run with a load average of about 40.
      - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
        offline commit or a retry counting as one
      - 299,565
-     - 57 s
+     - 32 s
      - no error
    * - fb_sf_pipe.m
      - P0 to P6, 2 ways, 3 lines in one set and 1 in another set of the same
        bank
-     - 3,272,267
-     - 75 s
+     - 2,942,297
+     - 66 s
      - no error
 
 Message model
