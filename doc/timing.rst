@@ -307,7 +307,10 @@ runs one.
    * - Clock
      - ``clk_i``, 2600 ps, 50 ps uncertainty for setup and hold
    * - Floorplan
-     - 45 % core utilization, placement density 0.55, 2 um halo around each macro
+     - 45 % core utilization (65 % for ``fb_sf_pipe``), placement density 0.55, 2 um halo around
+       each macro
+   * - Setup margin
+     - 30 ps, from the second run of ``fb_databuf`` on (commit ``f138727``). Earlier runs had none.
    * - Hold margin
      - 20 ps, repaired at every corner with no cap on the number of hold buffers
        (``syn/hold.tcl``)
@@ -327,11 +330,14 @@ padded. In the runs of ``make pnr-unit`` the hold buffers were 24 to 37 percent 
 of a unit without macros. The flow's own hold repair stops at 20 percent added buffers, so
 ``syn/hold.tcl`` repairs hold once more after the clock tree without that limit.
 
-The clock tree of ``fb_sf_pipe`` is the exception. Its 68 macros spread the die to about 470 um
-square, and the tree is 8 to 16 levels deep, against 3 to 5 in the other units. The launch latency
-of about 590 ps at WC is taken out of the output budget, which is timed from the ideal clock edge
-at the port, and the input paths need far more hold padding (52,042 buffers on 53,019 synthesized
-cells).
+The clock tree of ``fb_sf_pipe`` is the exception. With its 68 macros the tree is 15 or 16 levels
+deep, against 3 to 7 in the other units, with a latency of about 360 to 610 ps at WC. The core at
+65 % instead of 45 % shrank the die from 470 to 391 um square but left the tree as deep, so the
+depth does not come from the die size alone. The launch latency is taken out of the output budget,
+which is timed from the ideal clock edge at the port, and the inputs need far more hold padding.
+That padding lands on paths that run from an input straight to an output. Both runs of the unit
+miss setup at WC, and the second misses on ``peer_bi_valid_i`` to ``sweep_result_complete_o``, a
+path without a register, which carries four hold buffers.
 
 Equivalence
 ~~~~~~~~~~~
@@ -355,7 +361,8 @@ cycle after reset is released, and a single X fails the test:
   ``m_axi_rready_o``
 - ``pready_o``, ``pslverr_o``, ``irq_o`` and ``way_drained_o``
 
-The target is ``make gate-test``, which ``make pnr`` also runs.
+The target is ``make gate-test``, which ``make pnr`` also runs. ``GATE_TEST=<test>`` picks another test
+of ``dv/tests/top_tests.txt``.
 
 Not checked in layout
 ~~~~~~~~~~~~~~~~~~~~~
