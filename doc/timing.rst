@@ -326,8 +326,8 @@ or if a report or one of its lines is missing.
 Hold needs many buffers in every unit. An input arrives 20 ps after the clock edge at the port,
 while the clock tree delays each register clock by about 75 ps at BC in a small unit, and the 50 ps
 uncertainty applies to hold as well. Every input path and most short register paths are therefore
-padded. In the runs of ``make pnr-unit`` the hold buffers were 24 to 37 percent of the routed cells
-of a unit without macros. The flow's own hold repair stops at 20 percent added buffers, so
+padded. In the last run of each unit by ``make pnr-unit`` the hold buffers were 15 to 36 percent of
+the routed cells of a unit without macros, and about 40 percent in the two units with macros. The flow's own hold repair stops at 20 percent added buffers, so
 ``syn/hold.tcl`` repairs hold once more after the clock tree without that limit.
 
 The clock tree of ``fb_sf_pipe`` is the exception. With its 68 macros the tree is 15 or 16 levels
@@ -338,6 +338,11 @@ which is timed from the ideal clock edge at the port, and the inputs need far mo
 That padding lands on paths that run from an input straight to an output. Both runs of the unit
 miss setup at WC, and the second misses on ``peer_bi_valid_i`` to ``sweep_result_complete_o``, a
 path without a register, which carries four hold buffers.
+
+``fb_databuf`` also misses after two attempts. The first run missed setup at WC by 10.8 ps at a
+macro address pin, with 225 ps of skew between the registers and the macros. The setup margin was
+then raised to 30 ps. The second run met timing at both corners but was left with two router DRC
+violations (end-of-line keep-out on M4 between two signal nets).
 
 Equivalence
 ~~~~~~~~~~~

@@ -99,7 +99,9 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
 - In layout (`make pnr`), `fb_sf_pipe` misses after two attempts. Its clock tree
   is 15 levels deep, and the second run misses setup at WC by 390.8 ps on the
   unregistered path from `peer_bi_valid_i` to `sweep_result_complete_o`, and hold
-  at BC by 4.3 ps. See `doc/timing.rst`.
+  at BC by 4.3 ps. `fb_databuf` also misses after two attempts: the first run
+  missed setup at WC by 10.8 ps at a macro address pin, and the second met timing
+  but ended with two router DRC violations. See `doc/timing.rst`.
 - Synthesized alone, `fb_sf_pipe` misses 2.6 ns by 200 ps (P4 victim select to the
   back-invalidation request) and `fb_tracker` by about 385 ps (admission compare to
   the speculative read request). Both meet inside the whole-slice run; see
