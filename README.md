@@ -30,8 +30,8 @@ private caches of its agents, and is the only AXI4 master to memory for those li
 - Two snoop-filter pipes (even and odd sets), each P0 to P5 with SECDED on every
   entry, pseudo-LRU victims that prefer unique lines, back-invalidation of victims
   and a read-modify-write bypass between back-to-back operations on one set.
-- Speculative memory reads issued at admission and cancelled when the data is
-  found on chip, and a 128-entry write table that orders reads behind writes.
+- Speculative memory reads issued in the cycle after admission and cancelled when
+  the data is found on chip, and a 128-entry write table that orders reads behind writes.
 - Far atomics, exclusive monitors and a migratory-sharing detector.
 - Way disable and enable, agent offline and online, and retuning of the migratory
   detector and class reservations while traffic runs, through an APB4 register block
@@ -51,9 +51,9 @@ Each target writes only under `build/`. The test command is `make test`.
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
 | `make test` (`ONLY=regex` narrows it) | every unit test in `dv/unit/*/` and every top-level test in `dv/tests/top_tests.txt`, in the simulator, in parallel |
 | `make test-verilator` | the same tests built with Verilator |
-| `make coverage` | the tests in Verilator with line coverage, merged and reported per file against 90% |
+| `make coverage` | the tests in Verilator with line, branch and cover-point coverage, merged and reported per file against 90%, and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs of the units in `formal/`, and the same properties as concurrent assertions in the simulator |
-| `make mutants` | the deliberate test bugs of `dv/mutants/table.md`, for the units in `dv/mutants/enabled.txt` |
+| `make mutants` | the deliberate test bugs of `dv/mutants/table.md`, for the units in `dv/mutants/enabled.txt` (`MUTANTS_RECORD=1` writes each verdict into the table) |
 | `make synth`, `make synth-unit UNIT=name` | synthesis at the ASAP7 slow corner, 2.6 ns, with a timing summary |
 | `make model` | the two Murphi models of the protocol and the SF pipe (outside CI) |
 | `make pnr`, `make pnr-unit UNIT=name` | layout of each unit at both ASAP7 corners, equivalence of each routed netlist to its RTL, and `make gate-test` (outside CI) |
@@ -71,60 +71,68 @@ without failing its target.
 
 ## Measured results
 
-Figures from the simulator runs of `make test` (seed 1, Large build), and from
-`make model` and `make synth`.
+Figures from the simulator runs of `make test` (seed 1, Large build) on the released
+sources, and from `make model`, `make synth`, `make synth-unit`, `make pnr`,
+`make coverage` and `make mutants`. `doc/timing.rst` gives the synthesis and layout
+figures of every unit, and `doc/verification.rst` the test and coverage results.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 3 to AR | `make test` (top_latency) |
-| Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.494 | `make test` (top_stream) |
-| Disabling one of 16 ways under random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,776 cycles at 97.5% | `make test` (top_way_disable) |
+| Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR | `make test` (top_latency) |
+| Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.486 | `make test` (top_stream) |
+| Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,280 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 6,188 cycles at 75.5%, missed | `make test` (top_way_drain_load) |
+| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,784 cycles at 101.7% | `make test` (top_way_disable) |
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer | `make test` (top_mig_lock_handoff) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer | `make test` (top_mig_read_mostly) |
-| Protocol model, 3 agents, 2 lines, 1-way SF | no error | 1,771,198 states, no error | `make model` |
-| SF pipe model | no error | 3,272,267 states, no error | `make model` |
-| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +14 ps, Small +5 ps | `make synth` |
-| Line and branch coverage of the RTL | 90% each | 98.1% lines, 96.5% branches | `make coverage` |
-| Mutants | every row killed, at most two waived | 27 killed, 2 waived as equivalent, 1 listed as a known issue | `make mutants` |
-
-The way-disable figure was taken with background traffic of about 0.29 grants per
-cycle, which does not saturate the slice. The Small build streams at 0.309 lines
-per cycle in top_stream; the streaming target is stated for 64 agents.
+| Protocol model, 3 agents, 2 lines, 1-way SF | no error | 299,565 states in 32 s, no error | `make model` |
+| SF pipe model | no error | 2,942,297 states in 66 s, no error | `make model` |
+| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +109 ps, Small +18 ps | `make synth` |
+| Each unit alone at 2.6 ns on its own borders (synthesis estimate) | no negative slack | every unit met, from +0.1 ps (`fb_tracker`) to +415 ps (`fb_backinv`) | `make synth-unit` |
+| Each unit laid out at 2.6 ns, WC and BC corners | every net routed, no DRC, no negative setup or hold slack, netlist equal to RTL | 7 of 9 units met every check (`fb_tracker` on the RTL before its last change); `fb_sf_pipe` missed setup by 390.8 ps and hold by 4.3 ps, `fb_databuf` missed on two router DRC violations | `make pnr` |
+| Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic and top_rs_random pass on the Large netlist (529,502 cells), every listed control output known in every cycle after reset | `make gate-test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.4% lines, 97.1% branches, 52 of 53 cover points | `make coverage` |
+| Mutants | every row killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
 
 ## Known issues
 
-Failing tests, surviving mutants and coverage shortfalls are listed one a line,
-with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
+Failing tests and coverage shortfalls are listed one a line, with their reason, in
+`dv/tests/known_issues.txt`. Beyond that list:
 
+- The way drain under saturating load misses its 6,000-cycle target by about 3%
+  (top_way_drain_load, 6,128 to 6,316 cycles over four seeds, with 75.5% to 76.2% of
+  the traffic kept). During the drain RSP in carries one flit every cycle, and the
+  back-invalidation answers queue behind the traffic's own CompAcks and snoop
+  answers. A sweep share of 2 instead of the reset value 3 met both figures on one
+  seed of four, so neither setting is a fix. Under light traffic the drain takes
+  1,784 cycles.
 - In layout (`make pnr`), `fb_sf_pipe` misses after two attempts. Its clock tree
-  is 15 levels deep, and the second run misses setup at WC by 390.8 ps on the
-  unregistered path from `peer_bi_valid_i` to `sweep_result_complete_o`, and hold
-  at BC by 4.3 ps. `fb_databuf` also misses after two attempts: the first run
-  missed setup at WC by 10.8 ps at a macro address pin, and the second met timing
-  but ended with two router DRC violations. See `doc/timing.rst`.
-- Synthesized alone, `fb_sf_pipe` misses 2.6 ns by 200 ps (P4 victim select to the
-  back-invalidation request) and `fb_tracker` by about 385 ps (admission compare to
-  the speculative read request). Both meet inside the whole-slice run; see
-  `doc/timing.rst`.
-- ECC_CORRECTED counts one per pipe operation that corrected any way, not one per
-  corrected way.
+  is 15 levels deep with its 68 macros, and the second run misses setup at WC by
+  390.8 ps on the path from `peer_bi_valid_i` to `sweep_result_complete_o`, which
+  enters and leaves the unit without a register, and hold at BC by 4.3 ps. The
+  first run missed setup by 333.5 ps on an earlier RTL. Registering that path in
+  the RTL is the next step. `fb_databuf` also misses after two attempts: the first
+  run missed setup at WC by 10.8 ps at a macro address pin, and the second met
+  timing but ended with two router DRC violations. See `doc/timing.rst`, Layout.
+- `fb_tracker` was laid out from the RTL before its last change (three outputs that
+  tell the data buffer which request data a slot expects), and met every check
+  there. The final RTL has not been laid out.
+- `fb_tracker` meets 2.6 ns alone by 0.1 ps (synthesis estimate). Its worst path runs
+  from the P5 victim line of a pipe through the withdrawal of a lookup in the issue
+  register to the pipe request, in and out of the unit without a register.
+- Layout is done unit by unit, so the buffered paths between units are never timed
+  after layout. The whole-slice synthesis netlist, timed with ideal clocks and no
+  buffering of wide nets, is 341 ps short (Large) on the path from the request
+  queue of `fb_req_ingress` into the tracker entries, while the synthesis estimate
+  meets by 109 ps (`doc/timing.rst`, Open issues).
+- The two mutant waivers (M24, M30) are argued by reading. An equivalence run of
+  M30 did not finish within 15 minutes.
 - An offline sweep that finds several offline agents in one entry invalidates the
   entry with one back-invalidation instead of removing one agent at a time.
-- The offline sweep cannot see lines whose tags were lost to an uncorrectable tag
-  error, so an agent taken offline after such an error may still hold a line.
-- `make model` runs the message model cut down to four requests per run; it took
-  289 s of its 300 s limit on a loaded machine.
-- The test plan's cover points are counted by the tests, not yet written as cover
-  properties or covergroups.
-- The sweep's hold on a busy line's next request is built, but no test has made
-  it fire yet: in the seeds run, the contended line of top_way_disable was never
-  in the way being drained.
-- Found by reasoning and not tested: a request held for a sweep waits until the
-  sweep passes its set again, so a sweep that ends before coming back would leave
-  it waiting; and a credit grant outstanding to an agent that then goes offline
-  keeps its tracker reservation.
-- The snoop unit and the memory interface pass one error a cycle to the error
-  log, so a second error in the same cycle is not logged.
-- In Verilator with every initial value set to one (not the setting `make test`
-  or `make coverage` uses), an assertion of the tracker's compare block fails at
-  time zero.
+- No test reaches two memory-interface cases (a cancel in the cycle of a read beat
+  of the same slot, and a parked read parked again behind a second write), nor DAT
+  in flits with a repeated flit index or request data after both flits of the line.
+  `doc/verification.rst` lists them.
+- After an uncorrectable tag error the offline sweep cannot show an agent empty.
+  The slice then reports the offline completion as not shown empty (STATUS
+  OFFLINE_TAG_LOST, a fatal error log entry and the interrupt), and the slice and
+  its agents must be reset.
