@@ -2023,6 +2023,14 @@ module tb_tracker;
     return 1'b0;
   endfunction
 
+  // Every agent has a request on the line, which the Small build can reach
+  function automatic logic line_full(line_t line);
+    agent_mask_t present = '0;
+    foreach (live[index]) if (live[index].req.line == line) present[live[index].req.src] = 1'b1;
+    foreach (adm_queue[index]) if (adm_queue[index].req.line == line) present[adm_queue[index].req.src] = 1'b1;
+    return &present;
+  endfunction
+
   task automatic test_random(int unsigned count);
     req_op_e kinds[5] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_EVICT_DIRTY, REQ_EVICT_CLEAN};
     set_t sets[3];
@@ -2044,6 +2052,7 @@ module tb_tracker;
       line_t line = pool[$urandom_range(pool.size() - 1)];
       int agent = $urandom_range(NumAgents - 1);
       txn_c txn;
+      while (line_full(line)) line = pool[$urandom_range(pool.size() - 1)];
       while (agent_on_line(agent, line)) agent = $urandom_range(NumAgents - 1);
       txn = new_txn(opcode, line, agent, random_plan(opcode), $urandom_range(NumClasses - 1));
       if (chance(10)) begin
