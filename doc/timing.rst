@@ -344,6 +344,176 @@ macro address pin, with 225 ps of skew between the registers and the macros. The
 then raised to 30 ps. The second run met timing at both corners but was left with two router DRC
 violations (end-of-line keep-out on M4 between two signal nets).
 
+Results of layout
+~~~~~~~~~~~~~~~~~
+
+The table gives the last run of each unit, one line per unit as ``make pnr`` prints it. Each run was made
+by ``make pnr-unit UNIT=<unit>`` (its layout and check steps), some of them side by side, and a single
+``make pnr`` over all nine units was not run end to end. Every unit was laid out from the RTL of
+``6ab8750``, which the later commits leave unchanged, except ``fb_mem_if`` (``b07dcd8``), whose files
+are the same. The 30 ps setup margin came in at ``f138727``, so the runs of ``fb_mem_if``, ``fb_snoop`` and
+``fb_sf_pipe`` were made without it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis cells
+     - Hold buffers
+     - Routed cells
+     - Area (um²)
+     - Macros
+     - Setup WC (ps)
+     - Setup BC (ps)
+     - Hold WC (ps)
+     - Hold BC (ps)
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Verdict
+     - Commit
+   * - ``fb_backinv``
+     - 9,314
+     - 6,352
+     - 17,910
+     - 2,236
+     - 0
+     - +569.0
+     - +1,044.1
+     - +94.4
+     - +19.2
+     - 0
+     - 0
+     - equal
+     - met
+     - ``eb5111f``
+   * - ``fb_cfg``
+     - 6,717
+     - 3,715
+     - 12,089
+     - 1,466
+     - 0
+     - +76.9
+     - +834.5
+     - +92.8
+     - +16.9
+     - 0
+     - 0
+     - equal
+     - met
+     - ``eb5111f``
+   * - ``fb_req_ingress``
+     - 38,004
+     - 7,504
+     - 50,133
+     - 6,366
+     - 0
+     - +121.1
+     - +309.8
+     - +95.3
+     - +19.1
+     - 0
+     - 0
+     - equal
+     - met
+     - ``eb5111f``
+   * - ``fb_atomic``
+     - 32,199
+     - 12,769
+     - 48,070
+     - 5,881
+     - 0
+     - +154.2
+     - +875.2
+     - +94.2
+     - +18.0
+     - 0
+     - 0
+     - equal
+     - met
+     - ``eb5111f``
+   * - ``fb_mem_if``
+     - 64,985
+     - 38,568
+     - 109,649
+     - 13,155
+     - 0
+     - +65.2
+     - +284.5
+     - +96.8
+     - +17.8
+     - 0
+     - 0
+     - equal
+     - met
+     - ``b07dcd8``
+   * - ``fb_databuf``
+     - 72,914
+     - 54,380
+     - 135,291
+     - 21,031
+     - 4
+     - +44.0
+     - +261.7
+     - +37.0
+     - +16.9
+     - 2
+     - 0
+     - equal
+     - missed
+     - ``225d323``
+   * - ``fb_snoop``
+     - 81,761
+     - 43,215
+     - 135,312
+     - 16,584
+     - 0
+     - +252.0
+     - +933.4
+     - +93.4
+     - +16.5
+     - 0
+     - 0
+     - equal
+     - met
+     - ``6ab8750``
+   * - ``fb_sf_pipe``
+     - 52,056
+     - 43,891
+     - 104,821
+     - 102,679
+     - 68
+     - -390.8
+     - +36.5
+     - +1.4
+     - -4.3
+     - 0
+     - 0
+     - equal
+     - missed
+     - ``4b0e496``
+   * - ``fb_tracker``
+     - 149,175
+     - 46,963
+     - 229,551
+     - 26,857
+     - 0
+     - +52.7
+     - +273.9
+     - +93.5
+     - +19.0
+     - 0
+     - 0
+     - equal
+     - met
+     - ``3920ebd``
+
+``fb_sf_pipe`` and ``fb_databuf`` miss after two attempts each. The first run of ``fb_sf_pipe``, on an
+earlier RTL, missed setup at WC by 333.5 ps at ``bi_req_o`` and hold at BC by 0.9 ps. The first run of
+``fb_databuf``, without the setup margin, missed setup at WC by 10.8 ps at a macro address pin with no
+DRC violation, and the second met timing but ended with two router DRC violations (end-of-line
+keep-out on M4).
+
 Equivalence
 ~~~~~~~~~~~
 

@@ -88,7 +88,7 @@ figures of every unit, and `doc/verification.rst` the test and coverage results.
 | SF pipe model | no error | 2,942,297 states in 66 s, no error | `make model` |
 | Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +109 ps, Small +18 ps | `make synth` |
 | Each unit alone at 2.6 ns on its own borders (synthesis estimate) | no negative slack | every unit met, from +0.1 ps (`fb_tracker`) to +415 ps (`fb_backinv`) | `make synth-unit` |
-| Each unit laid out at 2.6 ns, WC and BC corners | every net routed, no DRC, no negative setup or hold slack, netlist equal to RTL | 7 of 9 units met every check (`fb_tracker` on the RTL before its last change); `fb_sf_pipe` missed setup by 390.8 ps and hold by 4.3 ps, `fb_databuf` missed on two router DRC violations | `make pnr` |
+| Each unit laid out at 2.6 ns, WC and BC corners | every net routed, no DRC, no negative setup or hold slack, netlist equal to RTL | 7 of 9 units met every check; `fb_sf_pipe` missed setup by 390.8 ps and hold by 4.3 ps, `fb_databuf` missed on two router DRC violations | `make pnr` |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic and top_rs_random pass on the Large netlist (529,502 cells), every listed control output known in every cycle after reset | `make gate-test` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.4% lines, 97.1% branches, 52 of 53 cover points | `make coverage` |
 | Mutants | every row killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
@@ -113,9 +113,6 @@ Failing tests and coverage shortfalls are listed one a line, with their reason, 
   the RTL is the next step. `fb_databuf` also misses after two attempts: the first
   run missed setup at WC by 10.8 ps at a macro address pin, and the second met
   timing but ended with two router DRC violations. See `doc/timing.rst`, Layout.
-- `fb_tracker` was laid out from the RTL before its last change (three outputs that
-  tell the data buffer which request data a slot expects), and met every check
-  there. The final RTL has not been laid out.
 - `fb_tracker` meets 2.6 ns alone by 0.1 ps (synthesis estimate). Its worst path runs
   from the P5 victim line of a pipe through the withdrawal of a lookup in the issue
   register to the pipe request, in and out of the unit without a register.
