@@ -282,7 +282,28 @@ The sweep engine walks all 2,048 sets once per reconfiguration, one
 until the pipe reports it complete. A sweep operation takes at most one
 back-invalidation entry. It drains valid entries of disabled ways, removes an
 offline agent from every entry that covers it, and writes newly enabled ways
-invalid. A busy way is left pending, even when it is invalid, its tracker entry
+invalid. A drain first tries to move the entry. When a valid entry of a draining way is
+not busy, the sweep operation copies it at P4 into a free way of the same set and
+writes the draining way I, both at P5, with no snoop. The holders keep their
+lines, so a move costs one pipe slot and nothing on SNP or RSP in. A free way is
+an invalid way that is live, enabled for allocation, not busy and not hit,
+allocated or victimized by an older operation on the set, which is the same
+exclusion that the victim candidate masks apply. The lowest such way is taken.
+The moved entry keeps its tag, state, owner, sharers and migratory field, and
+both codewords are encoded anew from the corrected entry. The PLRU state is left
+as it is. One entry moves per visit, and the sweep revisits the set as before.
+Only an entry with no free way, or whose body had an uncorrectable error in the
+same read, is back-invalidated (``BI_DRAIN``). PERF16 counts the moved entries
+and PERF17 the drain back-invalidations.
+
+The move writes two ways of the set at P5, so the bypasses carry it like any
+other result. A younger operation on the set takes both ways from the P4 result,
+from P5 or from P6, and a lookup of the moved line one to four cycles behind
+finds it in its new way. An older operation that allocates the free way in the
+cycles before takes it out of the free ways through the same exclusion, and a
+younger one sees the target as allocated by an older operation.
+
+A busy way is left pending, even when it is invalid, its tracker entry
 is flagged, and the line's next chained request is held until the sweep
 operation for the set has passed P4. Every sweep operation on the set renews the
 flag, so it drops once the sweep no longer finds the way busy with work, and
@@ -449,6 +470,11 @@ holds 1,024 to 2,048 valid entries, perhaps half of them dirty, so the drain
 needs 0.09 to 0.17 line writes per cycle on top of about 0.2 for live traffic,
 within the 0.5 lines per cycle of AXI W. A back-invalidation entry lives for one
 snoop round trip plus its two W beats, so 16 entries give about 0.5 per cycle.
+Moved entries cost one pipe slot each and no snoop. Only entries of full sets
+are back-invalidated, and each of those costs one RSP in answer per holder (up to
+64 for a coarse or SA entry). Under saturating traffic RSP in carries about one
+flit per cycle for the traffic alone, so a drain that back-invalidated every entry
+missed its target, and the move is what keeps the drain inside it.
 
 Macros in the Large build: 128 fakeram 256x128 and 8 fakeram 256x32 for the SF,
 and 4 fakeram 64x256 for the data buffer, about 0.19 mm2 in all.

@@ -788,8 +788,12 @@ Sweeps
 The sweep engine visits every set once per reconfiguration. For each live way it
 does one of the following, taking one back-invalidation entry per visit.
 
-* Way drain. A valid entry in a disabled way moves to a back-invalidation entry
-  (BI_DRAIN) with all its holders, and the way is written I.
+* Way drain. A valid entry in a disabled way is moved into a free way of the
+  same set (invalid, live, enabled for allocation and not busy), and the disabled
+  way is written I. Agents see nothing of a move, and the entry keeps its holders,
+  state and migratory field. An entry with no free way in its set, or with an
+  uncorrectable body error in the same read, moves to a back-invalidation entry
+  (BI_DRAIN) with all its holders instead, and the way is written I.
 * Agent offline. An entry that covers the agent gets a back-invalidation of that
   agent alone (BI_OFFLINE, SNP_CLEAN_INVALID). The agent is removed from the
   entry where it is named. A coarse group bit stays, so the entry still names a

@@ -145,8 +145,8 @@ Access types:
      - RW
      - 0
      - Enables of the IRQ_STATUS bits, same layout.
-   * - 0x100 to 0x13C
-     - PERF0 to PERF15
+   * - 0x100 to 0x144
+     - PERF0 to PERF17
      - WC
      - 0
      - Performance counters, see below.
@@ -451,3 +451,9 @@ same cycle starts the new count).
    * - 15
      - ECC_CORRECTED
      - Corrected directory ways.
+   * - 16
+     - DRAIN_MOVED
+     - Entries of a draining way moved into a free way of their set.
+   * - 17
+     - DRAIN_BACKINV
+     - Entries of a draining way back-invalidated because their set had no free way.
