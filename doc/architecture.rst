@@ -288,13 +288,31 @@ writes the draining way I, both at P5, with no snoop. The holders keep their
 lines, so a move costs one pipe slot and nothing on SNP or RSP in. A free way is
 an invalid way that is live, enabled for allocation, not busy and not hit,
 allocated or victimized by an older operation on the set, which is the same
-exclusion that the victim candidate masks apply. The lowest such way is taken.
+exclusion that the victim candidate masks apply. The lowest such way is taken, and
+a way whose tag had an uncorrectable error in the same read is never free.
 The moved entry keeps its tag, state, owner, sharers and migratory field, and
-both codewords are encoded anew from the corrected entry. The PLRU state is left
-as it is. One entry moves per visit, and the sweep revisits the set as before.
-Only an entry with no free way, or whose body had an uncorrectable error in the
-same read, is back-invalidated (``BI_DRAIN``). PERF16 counts the moved entries
-and PERF17 the drain back-invalidations.
+both codewords are encoded anew from the corrected entry. The PLRU state and the
+tag-lost mark are left as they are. One entry moves per visit, and the sweep
+revisits the set as before. The visit reports the set complete when no draining
+entry is left after its own writes, so a set whose last entry moves needs no
+further visit.
+
+The draining way is held to the same rule as the free way. It stays pending, and
+its tracker entry is flagged, while it is in the busy mask or an older operation
+on the set one to four cycles ahead hits, allocates or victimizes it. A
+transaction that has just hit the entry therefore finds it where its completion
+pass writes it. The move's two writes take precedence over a corrected-error
+write-back of the same ways in the same P5 write.
+
+Three kinds of entry are not moved. An entry with no free way in its set is
+back-invalidated with all its holders (``BI_DRAIN``). An entry that covers an
+agent being taken offline by the same sweep is back-invalidated in the same way,
+because the move would put it in a way that the visit has already passed. An
+entry whose body had an uncorrectable error in the same read is handled like any
+uncorrectable body error (SA, broadcast ``BI_UNCORR``, error logged), because its
+holders are unknown. PERF16 counts the moved entries and PERF17 the drain
+back-invalidations, both at the P5 write, so that a replayed sweep operation
+counts once.
 
 The move writes two ways of the set at P5, so the bypasses carry it like any
 other result. A younger operation on the set takes both ways from the P4 result,

@@ -791,9 +791,10 @@ does one of the following, taking one back-invalidation entry per visit.
 * Way drain. A valid entry in a disabled way is moved into a free way of the
   same set (invalid, live, enabled for allocation and not busy), and the disabled
   way is written I. Agents see nothing of a move, and the entry keeps its holders,
-  state and migratory field. An entry with no free way in its set, or with an
-  uncorrectable body error in the same read, moves to a back-invalidation entry
-  (BI_DRAIN) with all its holders instead, and the way is written I.
+  state and migratory field. An entry with no free way in its set, or that covers
+  an agent being taken offline by the same sweep, moves to a back-invalidation
+  entry (BI_DRAIN) with all its holders instead, and the way is written I. An
+  entry with an uncorrectable body error is handled as under SA entries.
 * Agent offline. An entry that covers the agent gets a back-invalidation of that
   agent alone (BI_OFFLINE, SNP_CLEAN_INVALID). The agent is removed from the
   entry where it is named. A coarse group bit stays, so the entry still names a
@@ -1016,9 +1017,12 @@ Reconfiguration seen by agents
   lost nothing, because the sweep already took its line from the EB.
 * Agent online. The agent must hold nothing. Its requests are accepted and it
   is snooped from the commit on.
-* Way disable. Other agents see SNP_CLEAN_INVALID for every line held in the
-  drained way. Requests to those lines wait for the back-invalidation and then
-  miss.
+* Way disable. A line held in the drained way keeps its holders when its entry
+  moves to a free way of its set, and agents see nothing. Where its set has no
+  free way, its holders see SNP_CLEAN_INVALID, and requests to the line wait for
+  the back-invalidation and then miss. Which lines move depends on the
+  occupancy of their sets, so the order and the outcome (moved or
+  back-invalidated) of any one line are free.
 * Way enable, migratory mode and threshold, class reservations. Nothing is
   seen at the agent ports apart from timing and retry behaviour.
 
