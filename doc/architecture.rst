@@ -304,13 +304,15 @@ transaction that has just hit the entry therefore finds it where its completion
 pass writes it. The move's two writes take precedence over a corrected-error
 write-back of the same ways in the same P5 write.
 
-Three kinds of entry are not moved. An entry with no free way in its set is
-back-invalidated with all its holders (``BI_DRAIN``). An entry that covers an
-agent being taken offline by the same sweep is back-invalidated in the same way,
-because the move would put it in a way that the visit has already passed. An
-entry whose body had an uncorrectable error in the same read is handled like any
-uncorrectable body error (SA, broadcast ``BI_UNCORR``, error logged), because its
-holders are unknown. PERF16 counts the moved entries and PERF17 the drain
+An entry with no free way in its set is back-invalidated with all its holders
+(``BI_DRAIN``). An SA entry is back-invalidated in the same way, with a
+broadcast, and is never moved. An entry whose body had an uncorrectable error in
+the same read is not moved either and is handled like any uncorrectable body
+error (SA, broadcast, error logged), because its holders are unknown. When a
+sweep also takes an agent offline, the free way that takes a moved entry loses
+its mark in ``pipe_op_t.sweep_done_ways``, and a moved entry that covers the
+agent keeps the set open, so the next visit removes the agent from the entry in
+its new way. PERF16 counts the moved entries and PERF17 the drain
 back-invalidations, both at the P5 write, so that a replayed sweep operation
 counts once.
 

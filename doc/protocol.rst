@@ -791,10 +791,12 @@ does one of the following, taking one back-invalidation entry per visit.
 * Way drain. A valid entry in a disabled way is moved into a free way of the
   same set (invalid, live, enabled for allocation and not busy), and the disabled
   way is written I. Agents see nothing of a move, and the entry keeps its holders,
-  state and migratory field. An entry with no free way in its set, or that covers
-  an agent being taken offline by the same sweep, moves to a back-invalidation
-  entry (BI_DRAIN) with all its holders instead, and the way is written I. An
-  entry with an uncorrectable body error is handled as under SA entries.
+  state and migratory field. An entry with no free way in its set, and every SA
+  entry, moves to a back-invalidation entry (BI_DRAIN) with all its holders
+  instead (a broadcast for SA), and the way is written I. An entry with an
+  uncorrectable body error is handled as under SA entries. When the same sweep
+  takes an agent offline, a moved entry that covers the agent is handled again
+  in its new way.
 * Agent offline. An entry that covers the agent gets a back-invalidation of that
   agent alone (BI_OFFLINE, SNP_CLEAN_INVALID). The agent is removed from the
   entry where it is named. A coarse group bit stays, so the entry still names a

@@ -457,4 +457,4 @@ same cycle starts the new count).
    * - 17
      - DRAIN_BACKINV
      - Entries of a draining way back-invalidated with reason BI_DRAIN (no free
-       way in the set, or an agent of the same sweep going offline).
+       way in the set, or an SA entry).
