@@ -19,7 +19,7 @@ MACRO_NAMES = $(basename $(notdir $(MACRO_MODELS)))
 MACRO_FILES = $(if $(wildcard $(MACRO_LIST)),-f $(MACRO_LIST))
 
 # TESTS
-UNITS := sharer_enc migratory secded atomic_alu sf_pipe tracker
+UNITS := sharer_enc migratory secded atomic_alu sf_pipe tracker mem_if
 TEST_TIMEOUT ?= 300
 # ONLY narrows a run to the tests whose names match a regular expression
 ONLY ?=
@@ -99,11 +99,14 @@ model:
 endif
 
 # MUTANTS
-# MUTANTS_RECORD=1 writes each row's verdict into the table
+# MUTANTS_RECORD=1 writes each row's verdict into the table, and MUTANTS_ONLY=regex runs only the rows
+# whose id or unit matches
 MUTANTS_RECORD ?=
+MUTANTS_ONLY ?=
 mutants:
 	python3 scripts/mutants.py run --out $(BUILD)/mutants --jobs $(JOBS) \
-	  --build '$(SIM_BUILD)' --run '$(SIM_RUN)' $(if $(MUTANTS_RECORD),--record)
+	  --build '$(SIM_BUILD)' --run '$(SIM_RUN)' $(if $(MUTANTS_RECORD),--record) \
+	  $(if $(MUTANTS_ONLY),--only '$(MUTANTS_ONLY)')
 
 # LAYOUT
 # The slice is too large for one layout run, so each unit gets its own. A unit that fails does not

@@ -31,6 +31,7 @@ UNIT_PREFIXES = [
     ("fb_bi_", "backinv"),
     ("fb_secded_", "secded"),
     ("fb_atomic_alu", "atomic_alu"),
+    ("fb_mem_", "mem_if"),
 ]
 UNIT_TESTS = {
     "sf_pipe": "sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc",
@@ -38,6 +39,8 @@ UNIT_TESTS = {
     "migratory": "migratory",
     "secded": "secded",
     "atomic_alu": "atomic_alu",
+    "mem_if": "mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random",
+    "databuf": "top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random",
 }
 DEFAULT_TEST = "top_rs_random"
 SKIP_FILES = {"fb_pkg.sv"}
@@ -130,6 +133,9 @@ def candidates(rtl_dir, macro_dir):
         context = None
         for number, text in enumerate(lines, 1):
             stripped = text.strip()
+            # The assertion section at the end of a module checks the design and is no part of it
+            if stripped == "// ASSERTIONS":
+                break
             if re.match(r"^(always_ff|always_comb|always_latch|always)\b", stripped):
                 context = "always"
             elif re.match(r"^(assign)\b", stripped):
@@ -211,7 +217,14 @@ def draw(args):
     rows = read_table(args.table)
     used = {(row["file"], row["old"].strip()) for row in rows}
     control, other = candidates(args.rtl, args.macros)
-    in_control = len(used & {(row[0], row[2].strip()) for row in control})
+    # A draw for chosen units takes its lines from their files only, and the half rule counts their rows only
+    counted = rows
+    if args.unit:
+        control = [row for row in control if unit_of(row[0]) in args.unit]
+        other = [row for row in other if unit_of(row[0]) in args.unit]
+        counted = [row for row in rows if row["unit"] in args.unit]
+    counted_used = {(row["file"], row["old"].strip()) for row in counted}
+    in_control = len(counted_used & {(row[0], row[2].strip()) for row in control})
     control = [row for row in control if (row[0], row[2].strip()) not in used]
     other = [row for row in other if (row[0], row[2].strip()) not in used]
 
@@ -221,7 +234,7 @@ def draw(args):
         handle.write(f"{args.seed}\n" * 200000)
 
     # Half of the whole table is control logic once the new rows are in
-    half = min(max((len(rows) + args.count) // 2 - in_control, 0), args.count)
+    half = min(max((len(counted) + args.count) // 2 - in_control, 0), args.count)
     picked = shuf_pick(control, half, source) + shuf_pick(other, args.count - half, source)
     next_id = max([int(row["id"].lstrip("M")) for row in rows] + [0]) + 1
     added = []
@@ -294,6 +307,9 @@ def run(args):
         with open(args.enabled) as handle:
             enabled = {line.split("#")[0].strip() for line in handle if line.split("#")[0].strip()}
     chosen = [row for row in rows if row["unit"] in enabled]
+    if args.only:
+        # Rows left out keep the verdict the table holds
+        chosen = [row for row in chosen if re.search(args.only, row["id"]) or re.search(args.only, row["unit"])]
     for row in rows:
         if row["unit"] not in enabled:
             row["result"] = "not run, unit not enabled"
@@ -367,6 +383,7 @@ def main():
     draw_parser.add_argument("--macros", default="rtl/macros")
     draw_parser.add_argument("--out", default="build/mutants")
     draw_parser.add_argument("--dry-run", action="store_true", help="print the rows, write nothing")
+    draw_parser.add_argument("--unit", action="append", default=[], help="draw from this unit's files only")
 
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--out", default="build/mutants")
@@ -376,6 +393,7 @@ def main():
     run_parser.add_argument("--build", default="")
     run_parser.add_argument("--run", required=True)
     run_parser.add_argument("--record", action="store_true", help="write each row's verdict into the table")
+    run_parser.add_argument("--only", default="", help="run the rows whose id or unit matches this expression")
     run_parser.add_argument("--known", default="dv/tests/known_issues.txt",
                             help="rows listed here by id are reported as known issues")
 
