@@ -78,17 +78,18 @@ module fb_sharer_enc
     end
 
     // Remove
-    always_comb begin
-      removed = sharers;
-      if (!sharers.coarse) begin
-        removed.ptr_valid = sharers.ptr_valid & ~match;
-        for (int unsigned index = 0; index < NumPointers; index++) begin
-          if (match[index]) begin
-            removed.payload[index*AgentW+:AgentW] = '0;
-          end
-        end
-      end
+    // Continuous assignments, not a block: in fb_sf_decide and fb_sf_sweep one instance's remove_o
+    // feeds another's sharers_i, and synthesis reports a block that writes removed and reads it
+    // back through that wire as a read-before-write.
+    logic [NumPointers-1:0][AgentW-1:0] kept_pointers;
+
+    for (genvar index = 0; index < NumPointers; index++) begin : gen_keep
+      assign kept_pointers[index] = match[index] ? '0 : pointers[index];
     end
+
+    assign removed.coarse    = sharers.coarse;
+    assign removed.ptr_valid = sharers.coarse ? sharers.ptr_valid : sharers.ptr_valid & ~match;
+    assign removed.payload   = sharers.coarse ? sharers.payload : kept_pointers;
 
     // Expand
     always_comb begin
