@@ -86,6 +86,15 @@ class fb_agent;
   line_t excl_line;  // line of the last ReadExcl
   bit excl_tried = 1'b0;
 
+  // ONE EXTRA DAT FLIT
+  // The next message of extra_op carries one more flit with inverted data and every byte enable set,
+  // either a repeat of flit 0 between flits 0 and 1, or a copy of flit extra_idx after both flits.
+  bit extra_armed = 1'b0;
+  dat_op_e extra_op;
+  bit extra_after = 1'b0;
+  bit extra_idx = 1'b0;
+  int unsigned extra_sent = 0;
+
   function new(int id, fb_fabric fabric, fb_knobs knobs);
     this.id = id;
     this.fabric = fabric;
@@ -313,7 +322,22 @@ class fb_agent;
       if (to_agent) fabric.forward(flit);
       else if (op == DAT_SNP_RESP_DATA && snoop_delay != 0) fabric.send_dat_late(flit, now + snoop_delay);
       else fabric.send_dat(flit);
+      if (!to_agent && extra_armed && op == extra_op && (extra_after ? idx == FlitsPerLine - 1 : idx == 0)) begin
+        flit.flit_idx = extra_after ? extra_idx : 1'b0;
+        flit.be = '1;
+        flit.data = ~value[flit.flit_idx*DataW+:DataW];
+        fabric.send_dat(flit);
+        extra_armed = 1'b0;
+        extra_sent++;
+      end
     end
+  endfunction
+
+  function void arm_extra_flit(dat_op_e op, bit after, bit idx);
+    extra_armed = 1'b1;
+    extra_op = op;
+    extra_after = after;
+    extra_idx = idx;
   endfunction
 
   // SNOOPS

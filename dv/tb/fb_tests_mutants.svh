@@ -9,6 +9,8 @@ class fb_tests_mutants extends fb_tests_req;
     case (name)
       "top_err_log_agents": err_log_agents();
       "top_err_log_compack": err_log_compack();
+      "top_err_dat_repeat": err_dat_extra(1'b0);
+      "top_err_dat_after": err_dat_extra(1'b1);
       "top_retry_single": retry_single();
       "top_reset_backinv", "top_reset_backinv_small": reset_backinv();
       "top_reset_victims", "top_reset_victims_s5", "top_reset_victims_zeros", "top_reset_victims_ones":
@@ -92,6 +94,61 @@ class fb_tests_mutants extends fb_tests_req;
     env.fabric.send_rsp(rsp);
     env.cycles(20);
     expect_error(ErrUnexpectedMsg, "CompAck to an idle slot", 9);
+    env.flush_and_check();
+  endtask
+
+  // EXTRA DAT IN FLITS
+  // Each message carries one flit more than the line, with inverted data: a repeat of flit 0 between its two
+  // flits, or, with after set, a copy of one flit after both. The extra flit must be dropped with one
+  // ERR_UNEXPECTED_MSG event for its sender and the interrupt, and the line keeps the data of the two real
+  // flits, which the reference model checks at every later grant and in the memory image at the end.
+  task automatic err_dat_extra(bit after);
+    dat_op_e ops[4] = '{DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_ATOMIC_DATA, DAT_SNP_RESP_DATA};
+    int rounds = after ? 3 : 4;  // snoop data after both flits is another case
+    start();
+    clear_errors();
+
+    for (int round = 0; round < rounds; round++) begin
+      line_t line = make_line(2600 + round, 600 + round);
+      int sender = 20 + round;
+      int reader = 40 + round;
+      string what = $sformatf("%s with %s", ops[round].name(), after ? $sformatf("flit %0d after both flits",
+                                                                                 round % 2) : "flit 0 repeated");
+
+      case (ops[round])
+        DAT_WRITE_DATA: begin
+          env.agents[sender].arm_extra_flit(DAT_WRITE_DATA, after, round % 2);
+          do_write(sender, line, 1'b1, pattern(round), '1);
+        end
+        DAT_EVICT_DATA: begin
+          make_dirty(sender, line);
+          env.agents[sender].arm_extra_flit(DAT_EVICT_DATA, after, round % 2);
+          request(sender, REQ_EVICT_DIRTY, line);
+        end
+        DAT_ATOMIC_DATA: begin
+          make_dirty(reader, line);
+          env.agents[sender].arm_extra_flit(DAT_ATOMIC_DATA, after, round % 2);
+          do_atomic(sender, line, ATOMIC_ADD, 1'b1, 8, 64'h0123_4567_89ab_cdef);
+        end
+        default: begin
+          // A CleanShared takes the dirty owner's data on DAT_SNP_RESP_DATA
+          make_dirty(sender, line);
+          env.agents[sender].arm_extra_flit(DAT_SNP_RESP_DATA, after, round % 2);
+          do_request(reader, REQ_CLEAN_SHARED, line);
+        end
+      endcase
+      env.wait_quiet(50);
+
+      expect_true(env.agents[sender].extra_sent == 1, $sformatf("%s: the extra flit was not sent", what));
+      expect_error(ErrUnexpectedMsg, what, sender);
+      expect_reg(RegErrStatus, 32'hffff_0000, 32'h0, {what, ": ERR_STATUS overflow count"});
+      expect_reg(RegIrqStatus, 32'h1, 32'h1, {what, ": IRQ_STATUS ERROR"});
+      clear_errors();
+
+      // The line as the model holds it, read back from the slice
+      request(reader + 8, REQ_READ_SHARED, line);
+      expect_no_error({what, ", read back"});
+    end
     env.flush_and_check();
   endtask
 
