@@ -40,7 +40,7 @@ UNIT_TESTS = {
     "secded": "secded",
     "atomic_alu": "atomic_alu",
     "mem_if": "mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random",
-    "databuf": "top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random",
+    "databuf": "top_err_dat_repeat,top_err_dat_after,top_write_unique,top_write_ptl_one_flit,top_atomic,top_rs_random",
 }
 DEFAULT_TEST = "top_rs_random"
 SKIP_FILES = {"fb_pkg.sv"}

@@ -11,6 +11,7 @@ class fb_tests_mutants extends fb_tests_req;
       "top_err_log_compack": err_log_compack();
       "top_err_dat_repeat": err_dat_extra(1'b0);
       "top_err_dat_after": err_dat_extra(1'b1);
+      "top_write_ptl_one_flit": write_ptl_one_flit();
       "top_retry_single": retry_single();
       "top_reset_backinv", "top_reset_backinv_small": reset_backinv();
       "top_reset_victims", "top_reset_victims_s5", "top_reset_victims_zeros", "top_reset_victims_ones":
@@ -149,6 +150,31 @@ class fb_tests_mutants extends fb_tests_req;
       request(reader + 8, REQ_READ_SHARED, line);
       expect_no_error({what, ", read back"});
     end
+    env.flush_and_check();
+  endtask
+
+  // PARTIAL WRITE WITH THE BYTES OF ONE FLIT
+  // A WriteUniquePtl whose byte enables all sit in one flit, on a miss and over clean sharers, must still
+  // reach memory with its strobes. The other flit arrives with every byte enable clear.
+  task automatic write_ptl_one_flit();
+    line_be_t halves[2] = '{64'h0000_0000_f0f0_00ff, 64'h8001_ff00_0000_0000};
+    start();
+    for (int round = 0; round < 4; round++) begin
+      line_t line = make_line(2700 + round, 640 + round);
+      line_be_t be = halves[round % 2];
+      if (round >= 2) begin
+        request(30 + round, REQ_READ_SHARED, line);
+        request(34 + round, REQ_READ_SHARED, line);
+      end
+      do_write(20 + round, line, 1'b0, pattern(40 + round), be);
+      if (round >= 2) begin
+        expect_state(30 + round, line, ST_I);
+        expect_state(34 + round, line, ST_I);
+      end
+      request(40 + round, REQ_READ_SHARED, line);
+      expect_grant(40 + round, line, ST_E, 1'b0);
+    end
+    expect_no_error("partial writes of one flit");
     env.flush_and_check();
   endtask
 

@@ -51,4 +51,4 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M43 | rtl/fb_databuf.sv | 577 | `dat_out_flit_q.state <= out_stage_cmd_q.state;` | `dat_out_flit_q.state <= type(dat_out_flit_q.state)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | not run |
 | M44 | rtl/fb_databuf.sv | 479 | `addr  = head_row;` | `addr  = type(addr)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | not run |
 | M45 | rtl/fb_databuf.sv | 559 | `out_stage_cmd_q  <= cmd;` | `out_stage_cmd_q  <= type(out_stage_cmd_q)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | not run |
-| M46 | rtl/fb_databuf.sv | 652 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | not run |
+| M46 | rtl/fb_databuf.sv | 652 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random,top_write_ptl_one_flit |  | not run |
