@@ -40,15 +40,15 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M32 | rtl/fb_backinv.sv | 395 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  | killed by top_victim |
 | M33 | rtl/fb_cfg.sv | 549 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_credit_overrun |
 | M34 | rtl/fb_cfg.sv | 541 | `err_count    = err_count + PerfSumW'(err_i[s].valid);` | `err_count    = type(err_count)'(0);` | cfg | top_axi_errors,top_credit_overrun,top_agent_offline,top_err_log_agents |  | killed by top_axi_errors |
-| M35 | rtl/fb_mem_wtable.sv | 145 | `if (valid_q[i] && entry_line[i] == cand.line) begin` | `if (valid_q[i] && entry_line[i] != cand.line) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | not run |
-| M36 | rtl/fb_mem_wtable.sv | 179 | `if (park_store) begin` | `if (!(park_store)) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | not run |
-| M37 | rtl/fb_mem_wdata.sv | 110 | `inflight_valid_q <= buf_read;` | `inflight_valid_q <= type(inflight_valid_q)'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | not run |
-| M38 | rtl/fb_mem_wdata.sv | 35 | `localparam int unsigned WriteJobDepth = 4;` | `localparam int unsigned WriteJobDepth = 5;` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | not run |
-| M39 | rtl/fb_mem_if.sv | 565 | `err_d.line  = b_line;` | `err_d.line  = type(err_d.line)'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | not run |
-| M40 | rtl/fb_mem_wtable.sv | 180 | `park_valid_q[park_free]    <= 1'b1;` | `park_valid_q[park_free]    <= type(park_valid_q[park_free])'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | not run |
-| M41 | rtl/fb_databuf.sv | 671 | `if (clear_valid_i[port]) begin` | `if (!(clear_valid_i[port])) begin` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | not run |
-| M42 | rtl/fb_databuf.sv | 714 | `err_q.valid <= 1'b1;` | `err_q.valid <= type(err_q.valid)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | not run |
-| M43 | rtl/fb_databuf.sv | 577 | `dat_out_flit_q.state <= out_stage_cmd_q.state;` | `dat_out_flit_q.state <= type(dat_out_flit_q.state)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | not run |
-| M44 | rtl/fb_databuf.sv | 479 | `addr  = head_row;` | `addr  = type(addr)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | not run |
-| M45 | rtl/fb_databuf.sv | 559 | `out_stage_cmd_q  <= cmd;` | `out_stage_cmd_q  <= type(out_stage_cmd_q)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | not run |
-| M46 | rtl/fb_databuf.sv | 652 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random,top_write_ptl_one_flit |  | not run |
+| M35 | rtl/fb_mem_wtable.sv | 145 | `if (valid_q[i] && entry_line[i] == cand.line) begin` | `if (valid_q[i] && entry_line[i] != cand.line) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
+| M36 | rtl/fb_mem_wtable.sv | 179 | `if (park_store) begin` | `if (!(park_store)) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_cancel_beat |
+| M37 | rtl/fb_mem_wdata.sv | 110 | `inflight_valid_q <= buf_read;` | `inflight_valid_q <= type(inflight_valid_q)'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
+| M38 | rtl/fb_mem_wdata.sv | 35 | `localparam int unsigned WriteJobDepth = 4;` | `localparam int unsigned WriteJobDepth = 5;` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | known issue |
+| M39 | rtl/fb_mem_if.sv | 565 | `err_d.line  = b_line;` | `err_d.line  = type(err_d.line)'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_random |
+| M40 | rtl/fb_mem_wtable.sv | 180 | `park_valid_q[park_free]    <= 1'b1;` | `park_valid_q[park_free]    <= type(park_valid_q[park_free])'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
+| M41 | rtl/fb_databuf.sv | 671 | `if (clear_valid_i[port]) begin` | `if (!(clear_valid_i[port])) begin` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
+| M42 | rtl/fb_databuf.sv | 714 | `err_q.valid <= 1'b1;` | `err_q.valid <= type(err_q.valid)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
+| M43 | rtl/fb_databuf.sv | 577 | `dat_out_flit_q.state <= out_stage_cmd_q.state;` | `dat_out_flit_q.state <= type(dat_out_flit_q.state)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
+| M44 | rtl/fb_databuf.sv | 479 | `addr  = head_row;` | `addr  = type(addr)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_rs_random |
+| M45 | rtl/fb_databuf.sv | 559 | `out_stage_cmd_q  <= cmd;` | `out_stage_cmd_q  <= type(out_stage_cmd_q)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
+| M46 | rtl/fb_databuf.sv | 652 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random,top_write_ptl_one_flit |  | killed by top_write_ptl_one_flit |
