@@ -889,6 +889,38 @@ module tb_mem_if;
     if (held_twice < 6) fail($sformatf("only %0d reads were held behind a second write", held_twice));
   endtask
 
+  // READ BEHIND A QUEUED WRITE
+  // AWREADY is held low, so a write of another line fills the AW register and the write of the line under test
+  // waits in the write queue. A read of that line taken afterwards must wait for the write's B and return its
+  // data.
+  task automatic read_behind_queued_write();
+    for (int round = 0; round < 4; round++) begin
+      line_t line = make_line(300 + round);
+      slot_t read_slot = slot_t'(7 + round);
+      line_data_t value = random_line();
+      int write;
+
+      aw_ready_pct = 0;
+      cycles(2);
+      queue_write(round % 2, round % 2 ? slot_t'(TrkEntries + round) : slot_t'(ReadSlots + round),
+                  make_line(400 + round), random_line(), '1, 1'b0);
+      queue_write(round % 2, round % 2 ? slot_t'(TrkEntries + 4 + round) : slot_t'(ReadSlots + 4 + round), line,
+                  value, '1, 1'b0);
+      cycles(4 + round);
+      queue_read(read_slot, line, round < 2);
+      cycles(10);
+      aw_ready_pct = 100;
+      wait_read_done(read_slot, $sformatf("round %0d read", round));
+      write = write_with_slot(round % 2 ? slot_t'(TrkEntries + 4 + round) : slot_t'(ReadSlots + 4 + round));
+      if (write < 0 || !writes[write].b_seen || reads[read_slot].issue_cycle <= writes[write].b_cycle) begin
+        fail($sformatf("round %0d: read issued before the B of the write it follows", round));
+      end
+      if (reads[read_slot].data != value) fail($sformatf("round %0d: read did not return the written line", round));
+      cycles(5);
+    end
+    drain("reads behind queued writes");
+  endtask
+
   // RANDOM TRAFFIC
   // The tracker's rules: one read per line, and a read or write of a line only when no read of it is pending
   // and every earlier write of it has taken its W beats. B responses may still be owed, so reads and second
@@ -956,6 +988,7 @@ module tb_mem_if;
     case (test_name)
       "mem_if_cancel_beat": cancel_beat();
       "mem_if_repark": repark();
+      "mem_if_read_behind_queued_write": read_behind_queued_write();
       "mem_if_random": random_traffic(3000);
       default: fail($sformatf("no test named %s", test_name));
     endcase
