@@ -117,6 +117,17 @@ Unit testbenches
        summaries, memory and credits. It checks chain order, speculative reads,
        hazards against back-invalidation, slot reuse, the RSP out port and that
        every entry is freed.
+   * - ``mem_if``
+     - mem_if_cancel_beat, mem_if_repark, mem_if_read_behind_queued_write,
+       mem_if_random, and the Small build runs mem_if_random_small
+     - Plays the tracker, the data buffer and an AXI memory around
+       ``fb_mem_if``. It checks that no read or second write of a line is
+       issued while a write of that line taken before it has no B, that each
+       read returns the line memory held at its AR and completes once, dropped
+       exactly when cancelled, that no beat taken at or after a cancel reaches
+       the data buffer, the W data and strobes of each write, the error events
+       and the counters. A write taken in the cycle a read is loaded into AR may
+       go either way.
    * - ``sharer_enc``
      - sharer_enc
      - Checks add, remove, named, covered and expand against a model of the
@@ -218,6 +229,9 @@ Request types
      - Full and partial WriteUnique on a miss, over a dirty owner and over
        clean sharers, and 12 partial writes over an owner whose snoop answer
        comes 50 to 490 cycles late.
+   * - top_write_ptl_one_flit
+     - WriteUniquePtl on a miss and over two clean sharers, with every byte
+       enable in flit 0 or every byte enable in flit 1, each read back.
    * - top_excl, top_excl_small
      - ReadExcl and StoreExcl success, one winner of two, a failed StoreExcl
        after each clearing request of another agent, and a StoreExcl with data
@@ -348,6 +362,14 @@ Configuration, errors and credits
        one cycle before the first R beat to two cycles after it. One event is
        logged with its line and one counted, the read data carries err, and
        the interrupt is raised.
+   * - top_err_dat_repeat
+     - WriteUnique, EvictDirty, atomic and snoop data, each with a copy of
+       flit 0 carrying inverted data sent between its two flits. Each copy is
+       dropped with one ERR_UNEXPECTED_MSG event for its sender and the
+       interrupt, and a later read and the memory image show the real data.
+   * - top_err_dat_after
+     - The same for WriteUnique, EvictDirty and atomic data, with the copy of
+       one flit sent right after both flits.
    * - top_reset_midtraffic
      - Reset in mid-traffic, described below.
    * - top_reset_backinv, top_reset_backinv_small
@@ -848,9 +870,7 @@ granted E by the home, and the memory image must be correct.
 Not covered yet
 ---------------
 
-* No test sends a DAT in flit that repeats a flit index, or request data after
-  both its flits are in. top_err_log_agents and top_err_two_snoop cover the
-  other cases of unexpected DAT in.
+* No test sends snoop data after both flits of its line are in.
 * The SF pipe bench raises no uncorrectable error, SA entry or tag-lost set,
   sends no atomic and runs no way drain or offline sweep. These are reached
   only at the top level.
@@ -864,9 +884,15 @@ Not covered yet
   because each spends one of its four requests (protocol notes, Model
   checking). It has no tracker capacity, so the reclaim of credit grants is not
   model-checked.
-* Two cases of fb_mem_if were counted with a probe on a copy of the design
-  and never occurred. A cancel that arrives in the cycle in which a read beat
-  of the same slot is taken was not seen in top_rs_random and top_all_random.
-  A parked read that is parked again behind a second write was not seen in
-  top_rs_random_victims, top_all_random_s6 and top_victim. No test is known to
-  reach either case.
+* Two cases of fb_mem_if are reached only in its unit bench. We counted them
+  with a probe bound to ``fb_mem_if`` in the runs of the test lines. A cancel
+  in the cycle in which a read beat of the same slot is taken occurred 6 times
+  in mem_if_cancel_beat and 9 times in mem_if_random. A parked read parked
+  again behind a second write occurred 10 times in mem_if_repark. It needs a
+  write of a line whose read is pending, which the tracker does not send.
+  Earlier probe runs saw neither case in top_rs_random, top_all_random,
+  top_rs_random_victims, top_all_random_s6 and top_victim.
+* mem_if_read_behind_queued_write fails and is listed in the known issues. A
+  write that waits in the write queue of ``fb_mem_wtable`` (AWREADY low) is not
+  seen by the read hazard, so a read of its line taken later is issued before
+  its B. No top-level test is known to reach this.

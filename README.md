@@ -91,7 +91,7 @@ figures of every unit, and `doc/verification.rst` the test and coverage results.
 | Each unit laid out at 2.6 ns, WC and BC corners | every net routed, no DRC, no negative setup or hold slack, netlist equal to RTL | 7 of 9 units met every check; `fb_sf_pipe` missed setup by 390.8 ps and hold by 4.3 ps, `fb_databuf` missed on two router DRC violations | `make pnr` |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic and top_rs_random pass on the Large netlist (529,502 cells), every listed control output known in every cycle after reset | `make gate-test` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.4% lines, 97.1% branches, 52 of 53 cover points | `make coverage` |
-| Mutants | every row killed, at most two waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Mutants | every row killed, at most two waived | 28 killed and 2 waived as equivalent in the earlier rows; of the 12 rows in `fb_mem_if` and `fb_databuf` (run alone), 11 killed and M38 survives as a known issue | `make mutants` |
 
 ## Known issues
 
@@ -125,9 +125,12 @@ Failing tests and coverage shortfalls are listed one a line, with their reason, 
   M30 did not finish within 15 minutes.
 - An offline sweep that finds several offline agents in one entry invalidates the
   entry with one back-invalidation instead of removing one agent at a time.
-- No test reaches two memory-interface cases (a cancel in the cycle of a read beat
-  of the same slot, and a parked read parked again behind a second write), nor DAT
-  in flits with a repeated flit index or request data after both flits of the line.
+- Two memory-interface cases (a cancel in the cycle of a read beat of the same
+  slot, and a parked read parked again behind a second write) are reached only in
+  the unit bench of `fb_mem_if`, not at the top level.
+- In `fb_mem_if` a read is not held behind a write of its line that still waits in
+  the write queue (mem_if_read_behind_queued_write, a known issue). No top-level
+  test is known to reach it.
   `doc/verification.rst` lists them.
 - After an uncorrectable tag error the offline sweep cannot show an agent empty.
   The slice then reports the offline completion as not shown empty (STATUS
