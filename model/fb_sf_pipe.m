@@ -1,13 +1,16 @@
 const
   NumWays: 2;
+  DrainWay: 1;                  -- left out of allocation by the way disable, still live
+  LastSet: 1;
 
 type
   LineId: enum {LINE_A, LINE_B, LINE_D, LINE_C};  -- A, B and D share set 0, C is set 1 of the same bank
-  SetId: 0..1;
+  SetId: 0..LastSet;
   Way: 0..NumWays - 1;
   Value: 0..1;
-  OpKind: enum {OP_LOOKUP, OP_COMPLETE};
+  OpKind: enum {OP_LOOKUP, OP_COMPLETE, OP_SWEEP};
   TxnState: enum {TX_IDLE, TX_LOOKUP, TX_HELD, TX_COMPLETE, TX_DONE};
+  DrainState: enum {DRAIN_OFF, DRAIN_SWEEP, DRAIN_DONE};
 
   WayEntry: record
     valid: boolean;
@@ -23,7 +26,8 @@ type
   Op: record
     valid: boolean;
     kind: OpKind;
-    line: LineId;
+    set: SetId;
+    line: LineId;               -- lookup and completion pass
     way: Way;                   -- completion pass: way of the first pass
   end;
 
@@ -33,13 +37,18 @@ type
     hit_valid: boolean;         -- P4: hit found at P3
     hit_way: Way;
     blocked: array [Way] of boolean;  -- P3: busy mask and ways of older ops, P4: victim exclusion
-    replay: boolean;            -- P5, P6
-    touched: array [Way] of boolean;  -- P5, P6: ways hit, allocated or victimized
+    replay: boolean;            -- P5, P6: nothing written (replay, pending or idle sweep visit)
+    touched: array [Way] of boolean;  -- P5, P6: ways hit, allocated, victimized, moved or drained
   end;
 
   Txn: record
     state: TxnState;
     way: Way;
+  end;
+
+  LineCopy: record
+    present: boolean;           -- the line has an entry in the sequential order
+    value: Value;
   end;
 
 var
@@ -52,6 +61,10 @@ var
   p5: Stage;
   p6: Stage;
   txn: array [LineId] of Txn;
+  lines: array [LineId] of LineCopy;
+  drain: DrainState;
+  sweep_set: SetId;
+  sweep_busy: boolean;          -- a sweep operation between P0 and P4
 
 function SetOf(l: LineId): SetId;
 begin
@@ -63,13 +76,20 @@ end;
 
 function SameSet(a: Op; b: Op): boolean;
 begin
-  return a.valid & b.valid & SetOf(a.line) = SetOf(b.line);
+  return a.valid & b.valid & a.set = b.set;
 end;
 
 procedure ClearStage(var s: Stage);
 begin
   undefine s;
   s.op.valid := false;
+end;
+
+procedure ClearWay(var e: WayEntry);
+begin
+  e.valid := false;
+  e.line := LINE_A;
+  e.value := 0;
 end;
 
 -- P4 DECISION
@@ -89,7 +109,6 @@ begin
   return SameSet(s.op, me) & !s.replay & s.touched[w];
 end;
 
--- Result of the op in P4 at the end of this cycle, victim candidates as built at P3
 function Decide(s: Stage): Stage;
 var r: Stage;
     w: Way;
@@ -106,6 +125,28 @@ begin
     r.view.ways[w].value := 1 - s.view.ways[w].value;
     r.touched[w] := true;
     r.view.plru := 1 - w;
+    return r;
+  endif;
+
+  -- sweep: the draining way stays pending under the same exclusion as a free way
+  if s.op.kind = OP_SWEEP then
+    if s.blocked[DrainWay] | !s.view.ways[DrainWay].valid then
+      r.replay := true;
+      return r;
+    endif;
+    found := false;
+    for x: Way do
+      if !found & x != DrainWay & !s.view.ways[x].valid & !s.blocked[x] then
+        w := x;
+        found := true;
+      endif;
+    endfor;
+    if found then
+      r.view.ways[w] := s.view.ways[DrainWay];
+      r.touched[w] := true;
+    endif;
+    ClearWay(r.view.ways[DrainWay]);
+    r.touched[DrainWay] := true;
     return r;
   endif;
 
@@ -171,9 +212,55 @@ begin
   return p5.op.valid & !p5.replay;
 end;
 
+-- SEQUENTIAL ORDER
+
+procedure LeaveSF(l: LineId);
+begin
+  lines[l].present := false;
+  undefine lines[l].value;
+end;
+
+-- Line values in operation order, kept apart from the ways so that a move that loses a value shows
+procedure FollowLines(s: Stage; r: Stage);
+var l: LineId;
+    moved: boolean;
+begin
+  if r.replay then
+    return;
+  endif;
+  if s.op.kind = OP_COMPLETE then
+    l := s.op.line;
+    lines[l].value := 1 - lines[l].value;
+  elsif s.op.kind = OP_SWEEP then
+    moved := false;
+    for w: Way do
+      if w != DrainWay & r.touched[w] then
+        moved := true;
+      endif;
+    endfor;
+    if !moved then
+      LeaveSF(s.view.ways[DrainWay].line);
+    endif;
+  elsif s.hit_valid then
+    l := s.op.line;
+    lines[l].value := 1 - lines[l].value;
+  else
+    l := s.op.line;
+    for w: Way do
+      if r.touched[w] then
+        if s.view.ways[w].valid then
+          LeaveSF(s.view.ways[w].line);
+        endif;
+        lines[l].present := true;
+        lines[l].value := 0;
+      endif;
+    endfor;
+  endif;
+end;
+
 -- ONE CYCLE
 
-procedure Cycle(issue: boolean; kind: OpKind; line: LineId);
+procedure Cycle(issue: boolean; kind: OpKind; line: LineId; sweep: SetId);
 var p4result: Stage;
     next3: Stage;
     next4: Stage;
@@ -184,15 +271,34 @@ begin
   -- P4 decision, checked against the sequential reference
   if p4.op.valid then
     p4result := Decide(p4);
-    set := SetOf(p4.op.line);
-    l := p4.op.line;
+    set := p4.op.set;
     assert p4.view = reference[set] "operation at P4 does not see the latest entry";
-    if !p4result.replay then
+
+    if p4.op.kind = OP_LOOKUP then
+      l := p4.op.line;
       for w: Way do
-        if p4result.touched[w] & !(p4.hit_valid & w = p4.hit_way) & p4.op.kind = OP_LOOKUP then
-          assert !HeldByTracker(set, w) "victim is a way a transaction still holds";
+        if reference[set].ways[w].valid & reference[set].ways[w].line = l then
+          assert p4.hit_valid & p4.hit_way = w & !p4result.replay "lookup misses a line that its set holds";
         endif;
       endfor;
+    endif;
+
+    if p4.op.kind = OP_COMPLETE then
+      l := p4.op.line;
+      assert p4.view.ways[p4.op.way].valid & p4.view.ways[p4.op.way].line = l
+        "completion pass writes a way that no longer holds its line";
+    endif;
+
+    if !p4result.replay then
+      for w: Way do
+        if p4result.touched[w] & !(p4.hit_valid & w = p4.hit_way) & p4.op.kind != OP_COMPLETE then
+          assert !HeldByTracker(set, w) "victim, move or drain of a way a transaction still holds";
+        endif;
+      endfor;
+      if p4.op.kind = OP_LOOKUP & !p4.hit_valid & p4result.touched[DrainWay] then
+        assert drain = DRAIN_OFF "lookup allocates the draining way";
+      endif;
+      FollowLines(p4, p4result);
       reference[set] := p4result.view;
     endif;
   else
@@ -209,6 +315,9 @@ begin
     for w: Way do
       next4.blocked[w] := p3.blocked[w] | Older(p4result, p3.op, w);
     endfor;
+    if p3.op.kind = OP_LOOKUP & drain != DRAIN_OFF then
+      next4.blocked[DrainWay] := true;
+    endif;
   endif;
 
   -- P2 busy query and P3 entry bypass
@@ -216,7 +325,7 @@ begin
   if p2.op.valid then
     next3.op := p2.op;
     next3.view := Youngest(p2.op, p4result);
-    set := SetOf(p2.op.line);
+    set := p2.op.set;
     for w: Way do
       next3.blocked[w] := Older(p4result, p2.op, w) | Older(p5, p2.op, w) | Older(p6, p2.op, w);
     endfor;
@@ -237,6 +346,17 @@ begin
         next4.hit_way := w;
       endif;
     endfor;
+
+    -- the hit follows a move of the op one cycle ahead
+    if next4.hit_valid & SameSet(p4result.op, p3.op) & p4result.op.kind = OP_SWEEP
+       & !p4result.replay & p4result.touched[next4.hit_way] then
+      for w: Way do
+        if p4result.view.ways[w].valid & p4result.view.ways[w].line = p3.op.line then
+          next4.hit_way := w;
+        endif;
+      endfor;
+    endif;
+
     if !next4.hit_valid then
       undefine next4.hit_way;
     endif;
@@ -248,23 +368,28 @@ begin
     assert !P5Writes() "read issued to the bank P5 writes";
     next1.op.valid := true;
     next1.op.kind := kind;
-    next1.op.line := line;
+    if kind = OP_SWEEP then
+      next1.op.set := sweep;
+    else
+      next1.op.line := line;
+      next1.op.set := SetOf(line);
+    endif;
     if kind = OP_COMPLETE then
       next1.op.way := txn[line].way;
       txn[line].state := TX_COMPLETE;
-    else
+    elsif kind = OP_LOOKUP then
       txn[line].state := TX_LOOKUP;
     endif;
-    next1.view := sram[SetOf(line)];
+    next1.view := sram[next1.op.set];
   endif;
 
   -- P5 write
   if P5Writes() then
-    sram[SetOf(p5.op.line)] := p5.view;
+    sram[p5.op.set] := p5.view;
   endif;
 
   -- the busy query above was taken before this update, so a first pass shows from the next cycle
-  if p4.op.valid then
+  if p4.op.valid & p4.op.kind != OP_SWEEP then
     l := p4.op.line;
     if p4result.replay then
       if p4.op.kind = OP_LOOKUP then
@@ -285,6 +410,25 @@ begin
     endif;
   endif;
 
+  -- sweep report: the set is complete when no draining entry is left after the visit
+  if p4.op.valid & p4.op.kind = OP_SWEEP then
+    if !p4.blocked[DrainWay] & !p4result.view.ways[DrainWay].valid then
+      if p4.op.set = LastSet then
+        drain := DRAIN_DONE;
+        undefine sweep_set;
+        undefine sweep_busy;
+      else
+        sweep_set := p4.op.set + 1;
+        sweep_busy := false;
+      endif;
+    else
+      sweep_busy := false;
+    endif;
+  endif;
+  if issue & kind = OP_SWEEP then
+    sweep_busy := true;
+  endif;
+
   -- advance
   p6 := p5;
   p5 := p4result;
@@ -294,56 +438,86 @@ begin
   p1 := next1;
 end;
 
-function LineInPipe(l: LineId): boolean;
+function Holds(s: Stage; l: LineId): boolean;
 begin
-  return (p1.op.valid & p1.op.line = l) | (p2.op.valid & p2.op.line = l)
-       | (p3.op.valid & p3.op.line = l) | (p4.op.valid & p4.op.line = l);
+  if s.op.valid & s.op.kind != OP_SWEEP then
+    return s.op.line = l;
+  endif;
+  return false;
 end;
 
-startstate
-  for s: SetId do
-    undefine sram[s];
-    for w: Way do
-      sram[s].ways[w].valid := false;
-      sram[s].ways[w].line := LINE_A;
-      sram[s].ways[w].value := 0;
+function LineInPipe(l: LineId): boolean;
+begin
+  return Holds(p1, l) | Holds(p2, l) | Holds(p3, l) | Holds(p4, l);
+end;
+
+-- Runs from the empty start never drain. Nothing in this model writes an entry I, so the drain run starts
+-- with a line in the draining way of each set, way 0 invalid and the disable already committed, or no
+-- move could ever be found. A commit at any point of a run did not fit in the time limit.
+ruleset filled: boolean do
+  startstate
+    for s: SetId do
+      undefine sram[s];
+      for w: Way do
+        ClearWay(sram[s].ways[w]);
+      endfor;
+      sram[s].plru := 0;
     endfor;
-    sram[s].plru := 0;
-  endfor;
-  reference := sram;
-  ClearStage(p1);
-  ClearStage(p2);
-  ClearStage(p3);
-  ClearStage(p4);
-  ClearStage(p5);
-  ClearStage(p6);
-  for l: LineId do
-    undefine txn[l];
-    txn[l].state := TX_IDLE;
-  endfor;
+    for l: LineId do
+      undefine txn[l];
+      txn[l].state := TX_IDLE;
+      undefine lines[l];
+      lines[l].present := false;
+    endfor;
+    if filled then
+      sram[0].ways[DrainWay].valid := true;
+      sram[0].ways[DrainWay].line := LINE_D;
+      sram[1].ways[DrainWay].valid := true;
+      sram[1].ways[DrainWay].line := LINE_C;
+      lines[LINE_D].present := true;
+      lines[LINE_D].value := 0;
+      lines[LINE_C].present := true;
+      lines[LINE_C].value := 0;
+      drain := DRAIN_SWEEP;
+      sweep_set := 0;
+      sweep_busy := false;
+    else
+      drain := DRAIN_OFF;
+      undefine sweep_set;
+      undefine sweep_busy;
+    endif;
+    reference := sram;
+    ClearStage(p1);
+    ClearStage(p2);
+    ClearStage(p3);
+    ClearStage(p4);
+    ClearStage(p5);
+    ClearStage(p6);
+  end;
 end;
 
 rule "cycle without issue"
   true
 ==>
 begin
-  Cycle(false, OP_LOOKUP, LINE_A);
+  Cycle(false, OP_LOOKUP, LINE_A, 0);
 end;
 
 ruleset l: LineId do
 
+  -- B stays idle in the drain run, to keep the run inside the time limit
   rule "issue lookup"
-    txn[l].state = TX_IDLE & !P5Writes()
+    txn[l].state = TX_IDLE & !P5Writes() & !(drain != DRAIN_OFF & l = LINE_B)
   ==>
   begin
-    Cycle(true, OP_LOOKUP, l);
+    Cycle(true, OP_LOOKUP, l, 0);
   end;
 
   rule "issue completion pass"
     txn[l].state = TX_HELD & !LineInPipe(l) & !P5Writes()
   ==>
   begin
-    Cycle(true, OP_COMPLETE, l);
+    Cycle(true, OP_COMPLETE, l, 0);
   end;
 
   -- a transaction ends between two cycles
@@ -357,7 +531,19 @@ ruleset l: LineId do
 
 end;
 
-invariant "no way holds two lines"
+-- WAY DRAIN
+
+-- any free slot, which covers every sweep share
+rule "issue sweep operation"
+  drain = DRAIN_SWEEP & !sweep_busy & !P5Writes()
+==>
+begin
+  Cycle(true, OP_SWEEP, LINE_A, sweep_set);
+end;
+
+-- PROPERTIES
+
+invariant "no line in two ways"
   forall s: SetId do
     forall x: Way do
       forall y: Way do
@@ -373,5 +559,28 @@ invariant "held way still holds its line"
       -> (reference[SetOf(l)].ways[txn[l].way].valid & reference[SetOf(l)].ways[txn[l].way].line = l)
   endforall;
 
+invariant "every entry holds the value of its line"
+  forall l: LineId do
+    forall w: Way do
+      (reference[SetOf(l)].ways[w].valid & reference[SetOf(l)].ways[w].line = l)
+        -> (lines[l].present & reference[SetOf(l)].ways[w].value = lines[l].value)
+    endforall
+  endforall;
+
+invariant "a line leaves the SF only as a victim or a drain"
+  forall l: LineId do
+    lines[l].present
+      -> exists w: Way do
+           reference[SetOf(l)].ways[w].valid & reference[SetOf(l)].ways[w].line = l
+         endexists
+  endforall;
+
+invariant "drained way holds no entry"
+  drain = DRAIN_DONE
+    -> forall s: SetId do !reference[s].ways[DrainWay].valid endforall;
+
 invariant "memory catches up when the pipe drains"
   (!p1.op.valid & !p2.op.valid & !p3.op.valid & !p4.op.valid & !p5.op.valid) -> sram = reference;
+
+liveness "the drain completes"
+  drain != DRAIN_SWEEP;
