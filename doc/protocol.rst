@@ -1031,7 +1031,7 @@ Model checking
 
 Two Murphi models are checked with rumur by ``make model``, which fails on any
 error and on a run past 300 s. The times are wall-clock figures of one run of
-``make model JOBS=3`` on the released sources, on a shared 8-core machine under
+``make model JOBS=4`` on the released sources, on a shared 8-core machine under
 load from other jobs.
 
 .. list-table::
@@ -1047,13 +1047,14 @@ load from other jobs.
      - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
        offline commit or a retry counting as one
      - 299,565
-     - 32 s
+     - 55 s
      - no error
    * - fb_sf_pipe.m
      - P0 to P6, 2 ways, 3 lines in one set and 1 in another set of the same
-       bank
-     - 2,942,297
-     - 66 s
+       bank, and a drain run that empties way 1 of both sets with 2 lines in
+       the first set
+     - 3,501,885
+     - 258 s
      - no error
 
 Message model
@@ -1130,26 +1131,85 @@ the victim exclusion is built at P3 from the busy mask and from the ways that
 older operations on the set touch (two to four cycles ahead, as seen at P2, and
 one ahead through its P4 result), and P4 picks from it.
 
+Sweep operations are the third kind. One is in the pipe at a time, and it may
+enter in any cycle in which nothing else is issued, which covers every sweep
+share. They drain way 1, which is left out of allocation from the start of the
+run but still hits. At P4 a sweep operation moves a valid entry of way 1 into
+way 0 when way 0 is free, or else takes the line out of the SF as a victim
+does. Both writes go through P5 and the bypasses like any other result. Way 1
+is pending while it is in the busy mask or an older operation on the set one to
+four cycles ahead hits, allocates or victimizes it, and way 0 is free only under
+the same exclusion. The sweep walks both sets and revisits a set until a visit
+leaves no valid entry in way 1, and the drain is then complete.
+
+Nothing in the model writes an entry I, so a move needs a start of its own.
+Runs from the empty start never drain, and they reach the same 2,942,297 states
+as the model before sweeps. The drain run starts with D in way 1 of set 0, C in
+way 1 of set 1, way 0 of both sets invalid and the way disable committed, and
+line B stays idle in it. It adds 559,588 states.
+
 * At P4 every operation's view of its set, ways and PLRU bit, must equal a
   sequential reference of all older operations in issue order.
-* No way holds two lines, a held way keeps its line, no victim is a way that a
-  transaction holds, no read is issued to the bank that P5 writes, and the SRAM
-  equals the reference whenever the pipe drains.
+* No line is in two ways, a held way keeps its line, no victim, move or drain
+  takes a way that a transaction holds, no read is issued to the bank that P5
+  writes, and the SRAM equals the reference whenever the pipe drains.
+* The value of each line is also followed in operation order apart from the
+  ways, and every entry must hold the value of its line. A move must therefore
+  carry the value, and a line leaves the SF only as a victim or by a drain.
+* A lookup whose line is in its set must hit the way that holds it, which
+  covers a lookup one to four cycles behind a move. A completion pass must
+  find its line in the way that its transaction holds.
+* No lookup allocates way 1 in the drain run, and no entry of way 1 is valid
+  once the drain is complete. From every state of the drain run the drain can
+  still complete (a rumur liveness property).
 
-The model leaves out ECC, sweeps, initialization, the UX preference in victim
-selection, more than two ways, the tracker's victim compare, the
-back-invalidation request sent from P5 and its check against the free entries,
-the replay of a lookup whose line has a back-invalidation entry, and the
-exclusive monitors. These are checked only by the unit and top-level tests. To
-confirm that the checks bite, we ran copies of an earlier version of the model
-(not kept) with the P6 history, the P5 and P6 victim exclusion, the P0 stall or
-the P4-entry bypass removed, and copies of this version with the P3 exclusion
-of the operation one cycle ahead, of those two to four ahead, or of the one two
-ahead left out. Each copy failed within a second.
+The hit vector is formed at P3 from the data the lookup entered with, so a
+lookup one cycle behind a move still names way 1 there. The model lets the
+P4-entry bypass carry the move into the hit vector, so that the lookup hits the
+new way as Back-invalidation and sweeps in the architecture notes requires. A
+pipe that replayed such a lookup would be safe but would fail this check. The
+RTL was not read for this model, so the integration tests must show which of
+the two it does.
 
-``make model MODELS=fb_sf_pipe JOBS=3`` explored 2,942,297 states in
-94 s (three verifier threads, on a machine shared with other jobs),
-well inside the 300 s limit, so the model was not cut down.
+The model leaves out ECC, initialization, the offline and initialization
+sweeps, the UX preference in victim selection, more than two ways, the
+tracker's victim compare, the back-invalidation request sent from P5 and its
+check against the free entries, the replay of a lookup whose line has a
+back-invalidation entry, and the exclusive monitors. Of the drain it leaves
+out the back-invalidation of a drained entry (the line simply leaves the SF at
+P4), the entries that are never moved (offline cover, uncorrectable tag or
+body), the flag of a pending way and the hold of the line's next request, the
+drain counters, more than one sweep operation in the pipe, and a commit of the
+way disable while operations are in flight, so a lookup that allocates way 1
+just before the commit is not covered. These are checked only by the unit and
+top-level tests.
+
+The free-way exclusion is not exercised. Way 0 is invalid only until its first
+allocation, and every way that an older operation touches is valid, so the
+bypassed view already shows it taken. A copy of the model without the
+exclusion passed. Because no lookup allocates way 1 in the drain run, the
+pending rule is exercised only for a way 1 that is busy or that an older
+operation hits.
+
+To confirm that the checks bite, we ran copies of an earlier version of the
+model (not kept) with the P6 history, the P5 and P6 victim exclusion, the P0
+stall or the P4-entry bypass removed, and copies of the model before sweeps
+with the P3 exclusion of the operation one cycle ahead, of those two to four
+ahead, or of the one two ahead left out. Each copy failed within a second. For
+the drain we ran copies of this version (not kept) with the pending rule on
+way 1 left out whole, with only its exclusion of the operation one cycle ahead
+left out, and with the move not carried into the hit vector. Each failed in
+under a second. A copy whose last set never reports complete failed the
+liveness property in 77 s.
+
+With the way disable committed at any point of a run, the pipe model had
+passed 2,370,000 states after 156 s with its queue still growing, and with
+line B active in the drain run 2,260,000 states after 181 s. Both were stopped
+there, on a machine loaded well past its 8 cores, and the drain run was cut to
+the form above. In the run of the table the pipe model took 258 s, of which
+about 20 s went to the liveness property, with a load average near 60. The model
+before sweeps took 83 s alone on the same machine at a load average near 40, so
+the margin to the 300 s limit depends mostly on the load.
 
 Findings
 ~~~~~~~~
@@ -1184,6 +1244,16 @@ Findings
      - Memory may hold older data while the line is held dirty (Data and
        grants). This was a property of the model, not a protocol fault.
      - none
+   * - A sweep operation one cycle behind a lookup that hit the draining way
+       moved the entry at P4. The busy mask did not yet show the lookup's
+       first pass, so its transaction held the old way while the line sat in
+       the free way. With the held-way checks taken out, the completion pass
+       later wrote the old way and the line's value was lost.
+     - The draining way stays pending while it is in the busy mask or an older
+       operation on the set one to four cycles ahead hits, allocates or
+       victimizes it, like the free way (architecture notes, Back-invalidation
+       and sweeps).
+     - top_drain_move_busy_race, not yet written
    * - Copies of the model with one rule removed: the sweep started at the
        commit, evictions refused from the commit, an Upgrade served as one on
        any hit, the requester of a CleanInvalid left out of its snoops.

@@ -85,7 +85,7 @@ figures of every unit, and `doc/verification.rst` the test and coverage results.
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer | `make test` (top_mig_lock_handoff) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer | `make test` (top_mig_read_mostly) |
 | Protocol model, 3 agents, 2 lines, 1-way SF | no error | 299,565 states in 32 s, no error | `make model` |
-| SF pipe model | no error | 2,942,297 states in 66 s, no error | `make model` |
+| SF pipe model, with a way drain by sweep | no error | 3,501,885 states in 258 s, no error | `make model` |
 | Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +109 ps, Small +18 ps | `make synth` |
 | Each unit alone at 2.6 ns on its own borders (synthesis estimate) | no negative slack | every unit met, from +0.1 ps (`fb_tracker`) to +415 ps (`fb_backinv`) | `make synth-unit` |
 | Each unit laid out at 2.6 ns, WC and BC corners | every net routed, no DRC, no negative setup or hold slack, netlist equal to RTL | 7 of 9 units met every check; `fb_sf_pipe` missed setup by 390.8 ps and hold by 4.3 ps, `fb_databuf` missed on two router DRC violations | `make pnr` |
