@@ -456,4 +456,5 @@ same cycle starts the new count).
      - Entries of a draining way moved into a free way of their set.
    * - 17
      - DRAIN_BACKINV
-     - Entries of a draining way back-invalidated because their set had no free way.
+     - Entries of a draining way back-invalidated, because their set had no free way or
+       their body had an uncorrectable error.

@@ -150,6 +150,8 @@
 #define FB_PERF_REPLAY            13u
 #define FB_PERF_ATOMIC            14u
 #define FB_PERF_ECC_CORRECTED     15u
-#define FB_PERF_COUNT             16u
+#define FB_PERF_DRAIN_MOVED       16u
+#define FB_PERF_DRAIN_BACKINV     17u
+#define FB_PERF_COUNT             18u
 
 #endif

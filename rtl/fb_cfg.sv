@@ -82,6 +82,7 @@ module fb_cfg
   localparam int unsigned IrqCommitRejected = 2;
   localparam int unsigned ReserveSumW = TrkCountW + 2;
   localparam int unsigned PerfSumW = $clog2(NumErrSources + 1);
+  localparam int unsigned PerfIndexW = $clog2(NumPerfEvents);  // PERF base is aligned past it
   localparam int unsigned ErrSumW = $clog2(NumErrSources * (2 ** ErrExtraW) + 2);
 
   function automatic word_t apply_strobe(word_t old_value, word_t new_value,
@@ -287,7 +288,7 @@ module fb_cfg
         if (paddr_i >= RegPerfBase && paddr_i < RegPerfBase + reg_addr_t'(4 * NumPerfEvents) &&
             paddr_i[1:0] == 2'b00) begin
           mapped    = 1'b1;
-          read_data = perf_count_q[paddr_i[5:2]];
+          read_data = perf_count_q[paddr_i[2+:PerfIndexW]];
         end
       end
     endcase

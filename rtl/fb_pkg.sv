@@ -315,7 +315,7 @@ package fb_pkg;
   localparam int unsigned NumErrSources = 7;  // ingress, tracker, snoop, pipe 0, pipe 1, mem_if, databuf
 
   // PERFORMANCE EVENTS
-  localparam int unsigned NumPerfEvents = 16;
+  localparam int unsigned NumPerfEvents = 18;
   typedef enum int unsigned {
     PERF_REQ_ACCEPTED   = 0,
     PERF_RETRY          = 1,
@@ -332,7 +332,9 @@ package fb_pkg;
     PERF_MIG_DECAY      = 12,
     PERF_REPLAY         = 13,
     PERF_ATOMIC         = 14,
-    PERF_ECC_CORRECTED  = 15
+    PERF_ECC_CORRECTED  = 15,
+    PERF_DRAIN_MOVED    = 16,
+    PERF_DRAIN_BACKINV  = 17
   } perf_event_e;
   typedef logic [NumPerfEvents-1:0] perf_vec_t;
 
