@@ -571,6 +571,10 @@ module fb_sf_pipe
   // Sweep work
   way_mask_t sweep_change;
   dir_entry_t sweep_entry;
+  way_mask_t sweep_move_to;
+  dir_entry_t sweep_move_entry;
+  logic sweep_moved;
+  logic sweep_drain_bi;
   way_mask_t sweep_done;
   logic sweep_complete;
   way_mask_t sweep_flag_ways;
@@ -585,9 +589,15 @@ module fb_sf_pipe
     .entries_i     (p4_entries_q),
     .live_i        (p4_live_q),
     .blocked_i     (p4_blocked_q),
+    .free_i        (p4_invalid_q),
+    .body_err_i    (p4_body_err_q),
     .bi_free_i     (p4_bi_ok),
     .change_o      (sweep_change),
     .change_entry_o(sweep_entry),
+    .move_to_o     (sweep_move_to),
+    .move_entry_o  (sweep_move_entry),
+    .moved_o       (sweep_moved),
+    .drain_bi_o    (sweep_drain_bi),
     .done_o        (sweep_done),
     .complete_o    (sweep_complete),
     .flag_ways_o   (sweep_flag_ways),
@@ -648,9 +658,12 @@ module fb_sf_pipe
       p4_change[hit_way]  = 1'b1;
     end
 
+    // A move writes its free way with the entry and the drained way I
     if (sweep_op) begin
       for (int unsigned way = 0; way < SfWays; way++) begin
-        if (sweep_change[way]) begin
+        if (sweep_move_to[way]) begin
+          p4_entries[way] = sweep_move_entry;
+        end else if (sweep_change[way]) begin
           p4_entries[way] = (sweep_bi_valid && (sweep_bi_way == way_t'(way))) ? sweep_entry : '0;
         end
       end
@@ -734,11 +747,30 @@ module fb_sf_pipe
   assign mon_update_valid_o       = act && dec_mon_valid;
   assign mon_update_o             = dec_mon_update;
 
-  // Sweep progress
-  assign sweep_result_valid_o     = sweep_op;
-  assign sweep_result_set_o       = p4_set_q;
-  assign sweep_result_done_ways_o = sweep_done;
-  assign sweep_result_complete_o  = sweep_complete;
+  // Sweep progress, sent from P5 so that no input reaches these outputs in the same cycle
+  logic sweep_result_valid_q;
+  set_t sweep_result_set_q;
+  way_mask_t sweep_result_done_ways_q;
+  logic sweep_result_complete_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_result_valid_q <= 1'b0;
+    end else begin
+      sweep_result_valid_q <= sweep_op;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sweep_result_set_q       <= p4_set_q;
+    sweep_result_done_ways_q <= sweep_done;
+    sweep_result_complete_q  <= sweep_complete;
+  end
+
+  assign sweep_result_valid_o     = sweep_result_valid_q;
+  assign sweep_result_set_o       = sweep_result_set_q;
+  assign sweep_result_done_ways_o = sweep_result_done_ways_q;
+  assign sweep_result_complete_o  = sweep_result_complete_q;
   assign sweep_passed_valid_o     = sweep_op;
   assign sweep_passed_set_o       = p4_set_q;
 
@@ -763,6 +795,8 @@ module fb_sf_pipe
     .replay_i       (tracker_op && (replay != REPLAY_NONE)),
     .mig_grant_i    (act && dec_mig_grant),
     .mig_decay_i    (act && dec_mig_decay),
+    .drain_moved_i  (sweep_op && sweep_moved),
+    .drain_bi_i     (sweep_op && sweep_drain_bi),
     .err_o          (err_o),
     .perf_o         (perf_o),
     .ecc_corrected_o(ecc_corrected_o)
@@ -844,8 +878,27 @@ module fb_sf_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    p4_valid_q |-> !(|(p4_write & ~(p4_live_q | sweep_change))));
 
+  // Way drain moves
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_op |-> $onehot0(sweep_move_to));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (sweep_op && sweep_moved) |->
+                   ($onehot(sweep_move_to) && !sweep_bi_valid && !(|(sweep_move_to & uncorr_pick))));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (sweep_op && sweep_moved) |->
+                   (|(sweep_move_to & p4_invalid_q & p4_live_q & ~p4_blocked_q)));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (sweep_op && sweep_moved) |->
+                   ($countones(sweep_change & ~p4_op_q.sweep.init_ways) == 2));
+
   // COVER POINTS
   cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_ALL_BUSY));
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_op && sweep_moved);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_op && sweep_drain_bi);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_NO_BI));
 

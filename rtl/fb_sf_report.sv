@@ -17,6 +17,8 @@ module fb_sf_report
   input logic replay_i,
   input logic mig_grant_i,
   input logic mig_decay_i,
+  input logic drain_moved_i,
+  input logic drain_bi_i,
 
   output err_event_t err_o,
   output perf_vec_t perf_o,
@@ -91,6 +93,8 @@ module fb_sf_report
     perf[PERF_MIG_GRANT] = mig_grant_i;
     perf[PERF_MIG_DECAY] = mig_decay_i;
     perf[PERF_ECC_CORRECTED] = valid_i && (|corrected_i);
+    perf[PERF_DRAIN_MOVED] = drain_moved_i;
+    perf[PERF_DRAIN_BACKINV] = drain_bi_i;
   end
 
   // CORRECTED WAYS

@@ -8,10 +8,16 @@ module fb_sf_sweep
   input dir_entry_t [SfWays-1:0] entries_i,
   input way_mask_t live_i,
   input way_mask_t blocked_i,  // busy in the tracker or held by an older operation
+  input way_mask_t free_i,  // victim candidates that are invalid
+  input way_mask_t body_err_i,  // uncorrectable body in this read
   input logic bi_free_i,
 
-  output way_mask_t change_o,  // ways that take change_entry_o or the invalid entry
+  output way_mask_t change_o,  // ways that take change_entry_o, move_entry_o or the invalid entry
   output dir_entry_t change_entry_o,  // new content of the back-invalidated way
+  output way_mask_t move_to_o,  // free way that takes move_entry_o
+  output dir_entry_t move_entry_o,
+  output logic moved_o,
+  output logic drain_bi_o,
   output way_mask_t done_o,
   output logic complete_o,
   output way_mask_t flag_ways_o,  // ways with work that are busy
@@ -40,6 +46,9 @@ module fb_sf_sweep
   sharer_t picked_removed;
   logic picked_removed_empty;
   way_mask_t done_next;
+  way_mask_t move_target;
+  way_mask_t move_from;
+  logic move;
 
   // PER-WAY WORK
   always_comb begin
@@ -88,12 +97,22 @@ module fb_sf_sweep
 
   assign offline_ready = offline_work & ~blocked_i;
 
-  // ONE BACK-INVALIDATION PER VISIT
+  // ONE MOVE OR BACK-INVALIDATION PER VISIT
   assign drain_pick = drain_ready & ~(drain_ready - 1'b1);
   assign offline_pick = offline_ready & ~(offline_ready - 1'b1);
   assign choice = (|drain_ready) ? drain_pick : offline_pick;
-  assign pick = bi_free_i ? choice : '0;
+
+  // A drained entry goes to the lowest free way unless its body was lost in this read, because
+  // a lost body is SA and its holders are known only to a broadcast
+  assign move_target = free_i & ~(free_i - 1'b1);
+  assign move = (|drain_ready) && (|free_i) && !(|(drain_pick & body_err_i));
+  assign move_from = move ? drain_pick : '0;
+  assign move_to_o = move ? move_target : '0;
+  assign moved_o = move;
+
+  assign pick = (bi_free_i && !move) ? choice : '0;
   assign bi_valid_o = |pick;
+  assign drain_bi_o = bi_valid_o && (|drain_ready);
 
   always_comb begin
     bi_way_o = '0;
@@ -140,6 +159,7 @@ module fb_sf_sweep
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign picked_has_owner = (picked.tag.state == DIR_SD) || (picked.tag.state == DIR_UX);
+  assign move_entry_o = picked;
 
   // An offline agent alone in the entry is removed from it. With several offline agents
   // the whole entry is back-invalidated, which is safe and ends the visit.
@@ -177,18 +197,27 @@ module fb_sf_sweep
   end
 
   // PROGRESS
-  assign change_o = init_work | pick;
-  assign done_next = done_i | init_work | empty_drain | pick;
+  // The free way is not marked done. It takes offline work with the entry, so a moved entry
+  // that covers an offline agent keeps the set open for the next visit.
+  assign change_o = init_work | pick | move_from | move_to_o;
+  assign done_next = done_i | init_work | empty_drain | pick | move_from;
   assign done_o = done_next;
-  assign complete_o = !(|((drain_work | offline_work) & ~done_next));
+  assign complete_o = !(|((drain_work | offline_work) & ~done_next)) &&
+                      !(move && (|picked_holders));
   assign flag_ways_o = (drain_work & holds & blocked_i) | (offline_work & blocked_i);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   always_comb begin
-    if (!$isunknown({drain_ready, offline_ready, bi_free_i})) begin
+    if (!$isunknown({drain_ready, offline_ready, bi_free_i, free_i, body_err_i})) begin
       assert ($onehot0(choice));
       assert (!bi_valid_o || bi_free_i);
+      assert (!(move && bi_valid_o));
+      assert ($onehot0(move_to_o));
+      assert (!move || $onehot(move_from));
+      assert (!(|(move_from & move_to_o)));
+      assert (!(|(move_to_o & (cmd_i.drain_ways | init_work | blocked_i | ~live_i))));
+      assert (!(|(move_to_o & holds)));
     end
   end
 `endif
