@@ -251,11 +251,29 @@ module tb_sf_pipe;
   logic s_sweep_result_valid;
   set_t s_sweep_result_set;
   logic s_sweep_result_complete;
+  way_mask_t s_sweep_result_done;
+  perf_vec_t s_perf;
+  way_mask_t s_move_to_p4;  // free way that the sweep op in P4 moves into
+  way_mask_t s_move_to_p5;
 
-  // Way initialization sweep, played in place of the sweep engine
+  // Way initialization and way drain sweeps, played in place of the sweep engine
   set_t sweep_sets[$];
+  way_mask_t sweep_sets_done[$];
   set_t sweep_pending[$];
+  way_mask_t sweep_pending_done[$];
   way_mask_t sweep_init = '0;
+  way_mask_t sweep_drain = '0;
+  longint unsigned sweep_accepted_at = 0;
+
+  // Way drain bookkeeping
+  longint unsigned touched_at[SfSets][SfWays];  // last P4 of an op that wrote or hit the way
+  int unsigned body_lost[set_t][way_t];  // uncorrectable body injected and not yet read
+  int unsigned seen_moves = 0;
+  int unsigned seen_drain_bi = 0;
+  int unsigned seen_body_drain = 0;
+  int unsigned seen_move_distance[int unsigned];
+  logic watch_valid = 1'b0;  // moved line whose lookup distance to the move is recorded
+  line_t watch_line;
   logic sweep_shown = 1'b0;
   logic s_init_done;
   set_t s_busy_query_set;
@@ -784,9 +802,11 @@ module tb_sf_pipe;
         expect_bi_holders = holders(victim);
       end
       dir[set][chosen] = outcome.next;
+      touched_at[set][chosen] = cycle;
       hold_way(txn, chosen);
     end else begin
       if (hit) begin
+        touched_at[set][way] = cycle;
         if (outcome.change) dir[set][way] = outcome.next;
         if (item.kind == PIPE_LOOKUP) hold_way(txn, way_t'(way));
       end
@@ -875,6 +895,10 @@ module tb_sf_pipe;
     s_sweep_result_valid = sweep_result_valid_o;
     s_sweep_result_set = sweep_result_set_o;
     s_sweep_result_complete = sweep_result_complete_o;
+    s_sweep_result_done = sweep_result_done_ways_o;
+    s_perf = perf_o;
+    s_move_to_p5 = s_move_to_p4;
+    s_move_to_p4 = u_dut.sweep_op ? u_dut.sweep_move_to : '0;
     s_init_done = init_done_o;
     s_busy_query_set = busy_query_set_o;
   end
@@ -907,7 +931,8 @@ module tb_sf_pipe;
 
     if (!s_init_done && (s_hi_accept || s_lo_accept))
       fail("op accepted before initialization finished");
-    if (s_sweep_outputs) fail("busy way flagged by the initialization of a way that is not live");
+    if (s_sweep_outputs && sweep_drain == '0)
+      fail("busy way flagged by the initialization of a way that is not live");
     sweep_step();
 
     // Issue
@@ -984,6 +1009,10 @@ module tb_sf_pipe;
     end
     txn.phase = TXN_FLIGHT;
     flight.push_back(item);
+    if (watch_valid && txn.req.line == watch_line && cycle > sweep_accepted_at) begin
+      seen_move_distance[cycle - sweep_accepted_at]++;
+      watch_valid = 1'b0;
+    end
     foreach (last_accept_set[distance]) begin
       if (last_accept_set[distance] == line_set(txn.req.line)) seen_same_set[distance+1]++;
     end
@@ -1039,6 +1068,12 @@ module tb_sf_pipe;
   function automatic void check_errors();
     if (!s_err.valid) begin
       if (s_ecc_corrected != 0) fail($sformatf("%0d corrected ways without an error event", s_ecc_corrected));
+      return;
+    end
+    if (s_err.code == ERR_ECC_BODY_UNCORR && body_lost.exists(s_err.set) &&
+        body_lost[s_err.set].exists(s_err.way)) begin
+      body_lost[s_err.set].delete(s_err.way);
+      if (body_lost[s_err.set].size() == 0) body_lost.delete(s_err.set);
       return;
     end
     if (!allow_ecc_reports || s_err.code != ERR_ECC_CORRECTED || s_err.fatal) begin
@@ -1126,14 +1161,23 @@ module tb_sf_pipe;
   function automatic void sweep_step();
     if (s_sweep_accept) begin
       sweep_pending.push_back(sweep_sets.pop_front());
+      sweep_pending_done.push_back(sweep_sets_done.pop_front());
+      sweep_accepted_at = cycle;
       sweep_shown = 1'b0;
     end
+    if (!s_sweep_result_valid && (s_perf[PERF_DRAIN_MOVED] || s_perf[PERF_DRAIN_BACKINV]))
+      fail("drain event without a sweep result");
     if (s_sweep_result_valid) begin
       if (sweep_pending.size() == 0 || sweep_pending[0] != s_sweep_result_set) begin
         fail($sformatf("sweep result for set %0h not expected", s_sweep_result_set));
       end else begin
         set_t set = sweep_pending.pop_front();
-        if (!s_sweep_result_complete) sweep_sets.push_back(set);
+        way_mask_t done_before = sweep_pending_done.pop_front();
+        drain_result(set, done_before);
+        if (!s_sweep_result_complete) begin
+          sweep_sets.push_back(set);
+          sweep_sets_done.push_back(s_sweep_result_done);
+        end
       end
     end
     sweep_shown = sweep_shown || sweep_sets.size() != 0;
@@ -1143,6 +1187,84 @@ module tb_sf_pipe;
       sweep_op_i.kind = PIPE_SWEEP;
       sweep_op_i.req.line = make_line('0, sweep_sets[0]);
       sweep_op_i.sweep.init_ways = sweep_init;
+      sweep_op_i.sweep.drain_ways = sweep_drain;
+      sweep_op_i.sweep_done_ways = sweep_sets_done[0];
+    end
+  endfunction
+
+  // A free way may be passed over only while the tracker may still hold it or an op close ahead
+  // touched it
+  function automatic logic way_free(set_t set, int way);
+    return way_alloc_i[way] && !sweep_drain[way] && !dir[set][way].valid && !maybe_busy(set, way) &&
+        !(touched_at[set][way] != 0 && cycle - touched_at[set][way] <= 6);
+  endfunction
+
+  // The sweep result leaves P5 with the back-invalidation and the registered counters of the same
+  // op, and ahead of the P4 result of the op behind it
+  function automatic void drain_result(set_t set, way_mask_t done_before);
+    way_mask_t newly = s_sweep_result_done & ~done_before & sweep_drain;
+    int source = -1;
+    logic moved = s_perf[PERF_DRAIN_MOVED];
+    logic drained = s_perf[PERF_DRAIN_BACKINV];
+    if (done_before & ~s_sweep_result_done) fail($sformatf("set %0h lost done ways", set));
+    for (int way = 0; way < SfWays; way++) begin
+      if (newly[way] && dir[set][way].valid) begin
+        if (source >= 0) fail($sformatf("set %0h drained ways %0d and %0d in one visit", set, source, way));
+        source = way;
+      end
+    end
+    if (moved && drained) fail("one visit both moved and back-invalidated");
+    if ((moved || drained) != (source >= 0)) begin
+      fail($sformatf("set %0h: moved %0b, back-invalidated %0b, drained way %0d", set, moved,
+                     drained, source));
+      return;
+    end
+    if (s_move_to_p5 != '0 && !moved) fail("move target without a move");
+    if (moved) begin
+      int target = -1;
+      for (int way = 0; way < SfWays; way++) begin
+        if (s_move_to_p5[way]) target = way;
+      end
+      if (!$onehot(s_move_to_p5)) begin
+        fail($sformatf("move target mask %h", s_move_to_p5));
+        return;
+      end
+      if (!way_alloc_i[target] || sweep_drain[target] || dir[set][target].valid || held[set][target])
+        fail($sformatf("set %0h moved way %0d into way %0d, which is not free", set, source, target));
+      for (int way = 0; way < target; way++) begin
+        if (way_free(set, way))
+          fail($sformatf("set %0h moved into way %0d past free way %0d", set, target, way));
+      end
+      if (body_lost.exists(set) && body_lost[set].exists(way_t'(source)))
+        fail($sformatf("set %0h way %0d moved with an uncorrectable body", set, source));
+      if (verbose) $display("%0d: set %0h way %0d moved to way %0d", cycle, set, source, target);
+      dir[set][target] = dir[set][source];
+      dir[set][source] = empty_entry();
+      touched_at[set][target] = cycle - 1;
+      touched_at[set][source] = cycle - 1;
+      seen_moves++;
+    end
+    if (drained) begin
+      entry_t entry = dir[set][source];
+      logic lost = body_lost.exists(set) && body_lost[set].exists(way_t'(source));
+      if (!lost) begin
+        for (int way = 0; way < SfWays; way++) begin
+          if (way_free(set, way))
+            fail($sformatf("set %0h way %0d back-invalidated with way %0d free", set, source, way));
+        end
+      end
+      if (expect_bi) fail("two back-invalidations expected from one P5");
+      expect_bi = 1'b1;
+      expect_bi_req = '0;
+      expect_bi_req.line = make_line(entry.tag, set);
+      expect_bi_req.reason = BI_DRAIN;
+      expect_bi_req.state = lost ? DIR_SA : entry.state;
+      expect_bi_req.owner = entry.owner;
+      expect_bi_holders = lost ? '0 : holders(entry);
+      dir[set][source] = empty_entry();
+      touched_at[set][source] = cycle - 1;
+      seen_drain_bi++;
+      if (lost) seen_body_drain++;
     end
   endfunction
 
@@ -1303,6 +1425,7 @@ module tb_sf_pipe;
           line_t line = make_line(dir[set][way].tag, set_t'(set));
           int agent = agent_not_covered(dir[set][way]);
           agent_t reader = (agent < 0) ? agent_not_named(dir[set][way]) : agent_t'(agent);
+          while (free_slot() < 0 && cycle <= max_cycles) step();
           void'(new_txn(REQ_READ_UNIQUE, line, reader));
         end
       end
@@ -1584,7 +1707,10 @@ module tb_sf_pipe;
     sweep_init = '0;
     sweep_init[dead] = 1'b1;
     for (int row = 0; row < SetsPerBank; row++) begin
-      for (int bank = 0; bank < BanksPerPipe; bank++) sweep_sets.push_back(make_set(row, bank));
+      for (int bank = 0; bank < BanksPerPipe; bank++) begin
+        sweep_sets.push_back(make_set(row, bank));
+        sweep_sets_done.push_back('0);
+      end
     end
     while ((sweep_sets.size() != 0 || sweep_pending.size() != 0) && cycle <= max_cycles) begin
       random_traffic(sets, SfWays, 20);
@@ -1646,6 +1772,152 @@ module tb_sf_pipe;
     audit();
   endtask
 
+  // WAY DRAIN
+  task automatic sweep_sets_wait(set_t sets[$]);
+    foreach (sets[index]) begin
+      sweep_sets.push_back(sets[index]);
+      sweep_sets_done.push_back('0);
+    end
+  endtask
+
+  function automatic logic sweep_idle();
+    return sweep_sets.size() == 0 && sweep_pending.size() == 0;
+  endfunction
+
+  // Two flipped bits in the body codeword of a way, which the next read finds uncorrectable
+  task automatic inject_body_loss(set_t set, way_t way);
+    logic [127:0] value = '0;
+    int unsigned first = $urandom_range(DirBodyCodeW - 2);
+    int unsigned bank = bank_of(set);
+    if (!probe_known[bank][way]) begin
+      fail($sformatf("no macro known for bank %0d way %0d", bank, way));
+      return;
+    end
+    value[DirTagCodeW+first] = 1'b1;
+    value[DirTagCodeW+first+1+$urandom_range(DirBodyCodeW-2-first)] = 1'b1;
+    sf_probe_pkg::access (sf_probe_pkg::PROBE_FLIP, probe_of[bank][way], row_of(set), value);
+    body_lost[set][way] = 1;
+  endtask
+
+  // One set drained per round: a move with a lookup of the moved line or a miss behind it, a
+  // full set that falls back to back-invalidation, and a lost body in the draining way
+  task automatic test_drain();
+    set_t sets[$];
+    map_macros('1);
+    for (int round = 0; round < 28; round++) begin
+      set_t set = make_set(80 + round, round % BanksPerPipe);
+      int unsigned kind = (round < 14) ? 0 : (round < 18) ? 1 : (round < 23) ? 2 : 3;
+      int unsigned gap = round % 7;
+      int unsigned drained = (round * 5 + 2) % SfWays;
+      line_t moved_line;
+      txn_c txn;
+      set_t one[$];
+
+      for (int index = 0; index < SfWays; index++) begin
+        serial(REQ_READ_SHARED, test_line(index, set), agent_t'(1));
+        if (index % 3 == 1) serial(REQ_READ_SHARED, test_line(index, set), agent_t'(7));
+        if (index % 3 == 2) serial(REQ_READ_UNIQUE, test_line(index, set), agent_t'(5));
+      end
+      drain();
+
+      // Free one or two ways for a move, never the draining one
+      if (kind <= 1 || kind == 3) begin
+        int unsigned frees = 1 + round % 2;
+        for (int free = 0; free < frees; free++) begin
+          int unsigned way = (drained + 3 + 4 * free + round) % SfWays;
+          if (way == drained) way = (way + 1) % SfWays;
+          if (dir[set][way].valid) begin
+            entry_t entry = dir[set][way];
+            line_t line = make_line(entry.tag, set);
+            for (int agent = 0; agent < NumAgents; agent++) begin
+              if (named(entry, agent_t'(agent)))
+                serial(entry.state inside {DIR_SD, DIR_UX} ? REQ_EVICT_DIRTY : REQ_EVICT_CLEAN,
+                       line, agent_t'(agent));
+              if (!dir[set][way].valid) break;
+            end
+          end
+        end
+        drain();
+      end
+      if (!dir[set][drained].valid) begin
+        fail($sformatf("round %0d: set %0h way %0d holds nothing to drain", round, set, drained));
+        continue;
+      end
+      if (kind == 3) inject_body_loss(set, way_t'(drained));
+
+      moved_line = make_line(dir[set][drained].tag, set);
+      way_alloc_i[drained] = 1'b0;
+      sweep_drain = '0;
+      sweep_drain[drained] = 1'b1;
+      one.delete();
+      one.push_back(set);
+      run_cycles(3);
+      sweep_sets_wait(one);
+      // At gap 0 the lookup is shown with the sweep op, which wins, so it follows one cycle behind
+      if (gap != 0 || kind != 0) begin
+        while (sweep_pending.size() == 0 && cycle <= max_cycles) step();
+        if (gap > 1) run_cycles(gap - 1);
+      end
+      if (kind == 0) begin
+        int agent = agent_not_covered(entry_of(moved_line));
+        watch_valid = 1'b1;
+        watch_line = moved_line;
+        txn = new_txn(REQ_READ_SHARED, moved_line,
+                      (agent < 0) ? agent_t'(9) : agent_t'(agent));
+        txn.due = cycle;
+      end else if (kind == 1) begin
+        txn = new_txn(REQ_READ_SHARED, test_line(200 + round, set), agent_t'(3));
+        txn.due = cycle;
+      end
+      while (!sweep_idle() && cycle <= max_cycles) step();
+      drain();
+      watch_valid = 1'b0;
+      if (dir[set][drained].valid) fail($sformatf("set %0h way %0d not drained", set, drained));
+      way_alloc_i = '1;
+      sweep_drain = '0;
+    end
+    audit();
+
+    // Drains under random traffic, with the back-invalidation table squeezed now and then
+    sets.push_back(make_set(90, 0));
+    sets.push_back(make_set(90, 1));
+    sets.push_back(make_set(91, 2));
+    max_active = TrkEntries / 2;
+    for (int pass = 0; pass < 6; pass++) begin
+      int unsigned drained = (pass * 7 + 1) % SfWays;
+      random_traffic(sets, SfWays + 4, 400);
+      drain();
+      way_alloc_i[drained] = 1'b0;
+      run_cycles(3);
+      sweep_drain = '0;
+      sweep_drain[drained] = 1'b1;
+      sweep_sets_wait(sets);
+      while (!sweep_idle() && cycle <= max_cycles) random_traffic(sets, SfWays + 4, 4);
+      drain();
+      foreach (sets[index]) begin
+        if (dir[sets[index]][drained].valid)
+          fail($sformatf("set %0h way %0d not drained", sets[index], drained));
+      end
+      way_alloc_i = '1;
+      sweep_drain = '0;
+    end
+    audit();
+
+    $display("way drain: %0d moved, %0d back-invalidated (%0d with a lost body)", seen_moves,
+             seen_drain_bi, seen_body_drain);
+    foreach (seen_move_distance[distance])
+      $display("lookups of a moved line %0d cycles behind the move: %0d", distance,
+               seen_move_distance[distance]);
+    if (seen_moves == 0) fail("no entry was moved");
+    if (seen_drain_bi == 0) fail("no drain fell back to back-invalidation");
+    if (seen_body_drain == 0) fail("no entry with a lost body was back-invalidated");
+    if (body_lost.size() != 0) fail("an injected body loss was never reported");
+    for (int distance = 1; distance <= 4; distance++) begin
+      if (!seen_move_distance.exists(distance))
+        fail($sformatf("no lookup of a moved line %0d cycles behind the move", distance));
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf_pipe_basic";
@@ -1678,6 +1950,7 @@ module tb_sf_pipe;
       for (int way = 0; way < SfWays; way++) begin
         dir[set][way] = empty_entry();
         released_at[set][way] = 0;
+        touched_at[set][way] = 0;
       end
     end
     foreach (slot_used[slot]) slot_used[slot] = 1'b0;
@@ -1711,6 +1984,7 @@ module tb_sf_pipe;
       "sf_pipe_ecc": test_ecc();
       "sf_pipe_requests": test_requests();
       "sf_pipe_bi_full": test_bi_full();
+      "sf_pipe_drain": test_drain();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
