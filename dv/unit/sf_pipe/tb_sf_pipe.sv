@@ -255,6 +255,7 @@ module tb_sf_pipe;
   perf_vec_t s_perf;
   way_mask_t s_move_to_p4;  // free way that the sweep op in P4 moves into
   way_mask_t s_move_to_p5;
+  logic s_sweep_enter;
 
   // Way initialization and way drain sweeps, played in place of the sweep engine
   set_t sweep_sets[$];
@@ -263,7 +264,7 @@ module tb_sf_pipe;
   way_mask_t sweep_pending_done[$];
   way_mask_t sweep_init = '0;
   way_mask_t sweep_drain = '0;
-  longint unsigned sweep_accepted_at = 0;
+  longint unsigned sweep_entered_at = 0;  // last sweep op into P0
 
   // Way drain bookkeeping
   longint unsigned touched_at[SfSets][SfWays];  // last P4 of an op that wrote or hit the way
@@ -899,6 +900,7 @@ module tb_sf_pipe;
     s_perf = perf_o;
     s_move_to_p5 = s_move_to_p4;
     s_move_to_p4 = u_dut.sweep_op ? u_dut.sweep_move_to : '0;
+    s_sweep_enter = u_dut.sweep_head_ready;
     s_init_done = init_done_o;
     s_busy_query_set = busy_query_set_o;
   end
@@ -1009,8 +1011,8 @@ module tb_sf_pipe;
     end
     txn.phase = TXN_FLIGHT;
     flight.push_back(item);
-    if (watch_valid && txn.req.line == watch_line && cycle > sweep_accepted_at) begin
-      seen_move_distance[cycle - sweep_accepted_at]++;
+    if (watch_valid && txn.req.line == watch_line && cycle > sweep_entered_at) begin
+      seen_move_distance[cycle - sweep_entered_at]++;
       watch_valid = 1'b0;
     end
     foreach (last_accept_set[distance]) begin
@@ -1162,9 +1164,9 @@ module tb_sf_pipe;
     if (s_sweep_accept) begin
       sweep_pending.push_back(sweep_sets.pop_front());
       sweep_pending_done.push_back(sweep_sets_done.pop_front());
-      sweep_accepted_at = cycle;
       sweep_shown = 1'b0;
     end
+    if (s_sweep_enter) sweep_entered_at = cycle;
     if (!s_sweep_result_valid && (s_perf[PERF_DRAIN_MOVED] || s_perf[PERF_DRAIN_BACKINV]))
       fail("drain event without a sweep result");
     if (s_sweep_result_valid) begin
@@ -1853,11 +1855,9 @@ module tb_sf_pipe;
       one.push_back(set);
       run_cycles(3);
       sweep_sets_wait(one);
-      // At gap 0 the lookup is shown with the sweep op, which wins, so it follows one cycle behind
-      if (gap != 0 || kind != 0) begin
-        while (sweep_pending.size() == 0 && cycle <= max_cycles) step();
-        if (gap > 1) run_cycles(gap - 1);
-      end
+      // The op waits a cycle in the sweep port, so a lookup made now follows it one cycle behind
+      while (sweep_pending.size() == 0 && cycle <= max_cycles) step();
+      run_cycles(gap);
       if (kind == 0) begin
         int agent = agent_not_covered(entry_of(moved_line));
         watch_valid = 1'b1;
