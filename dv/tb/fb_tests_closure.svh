@@ -174,8 +174,14 @@ class fb_tests_closure extends fb_tests_cases;
     contend(lines, 200);
     stop_contention(lines);
 
-    expect_true(env.fabric.snoops[SNP_CLEAN_INVALID] > invalidations,
-                "the disable sent no SnpCleanInvalid, so the contended line was not drained from the way");
+    // The drain moves the line to a free way of its set, so it may send no snoop at all
+    $display("INFO: %0d SnpCleanInvalid sent during the drain", env.fabric.snoops[SNP_CLEAN_INVALID] - invalidations);
+    begin
+      logic [SfRowW-1:0] row;
+      sf_read(lines[0], way, row);
+      expect_true(row[tag_offset+:TagW] !== line_tag(lines[0]) || row[tag_offset-3+:3] === 3'b000,
+                  "the contended line is still valid in the drained way");
+    end
     expect_true(acquired() > handoffs_before, "no handoff completed while the way drained");
     expect_reg(RegWayDrained, 32'h1 << way, 32'h1 << way, "WAY_DRAINED after the disable");
     expect_reg(RegWayState, (32'h1 << way) | (32'h1 << (16 + way)), 32'h0, "WAY_STATE after the disable");
