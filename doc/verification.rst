@@ -420,7 +420,7 @@ whose RTL was still being edited, so they describe only that run and seed.
        ``way_drain_throughput_pct``, with the way holding entries in
        ``way_drain_sets`` sets, saturating load, 80 to 200-cycle memory
      - within 6,000 cycles at 70% or more of the undisturbed rate
-     - 6,188 cycles, 75.5% (fails), 1,280 sets
+     - 2,560 cycles, 84.6%, 1,280 sets
    * - top_mig_lock_handoff
      - ``mig_handoff_cut_pct``, 8 agents, 64 handoffs
      - at least 30% fewer messages per handoff
@@ -511,40 +511,43 @@ the final memory image after all agents flush.
      - Drain window
    * - Grants
      - 0.502
-     - 0.393
+     - 0.459
    * - REQ flits taken
      - 0.873
-     - 0.670
+     - 0.781
    * - RSP in flits
      - 0.763
-     - 0.999
+     - 0.809
    * - RSP in flits waiting in the fabric (mean)
      - 2.0
-     - 63.6
+     - 13.8
    * - SNP flits from back-invalidation slots
      - 0
-     - 0.476
+     - 0.100
    * - Other SNP flits
      - 0.286
-     - 0.218
+     - 0.274
    * - AXI W beats
      - 0.333
-     - 0.379
+     - 0.290
    * - AXI AR
      - 0.426
-     - 0.341
+     - 0.400
 
-The drain misses the target, so the test is listed in the known issues. The
-drain sends about 2,950 back-invalidation snoops. The 32 coarse entries take
-about 770 of them and the SA broadcasts up to 512. Almost every answer comes
-back on RSP in, which then carries one flit in every cycle, and the answers
-wait behind CompAcks and live snoop answers. SNP and W have room left.
+The drain meets the target. Almost every entry of way 9 moves into a free way
+of its set, which costs a pipe slot and no snoop, so RSP in stays below one
+flit per cycle and its backlog stays short. The populated sets keep free ways,
+so the few drain back-invalidations left should be entries whose body the
+sweep's own read found uncorrectable. The counters do not tell the two causes
+apart.
 
-We also ran the test by hand, with the simulator command of ``make test``,
-other seeds and two plusargs that exist only for such probes
-(``+drain_depth`` sets the requests each agent keeps outstanding,
-``+drain_sweep_share`` writes the sweep share before the commit). These runs
-are not part of ``make test``.
+We also ran seeds 2 to 4 by hand, with the simulator command of ``make test``,
+in a copy of the test that reads PERF16 (DRAIN_MOVED) and PERF17
+(DRAIN_BACKINV) after the drain, and seed 1 the same way for the counts. These
+runs are not part of ``make test``. The counters cover the whole run, so they
+also hold the drains of the test's own set-up commits. Two plusargs exist for
+such probes (``+drain_depth`` sets the requests each agent keeps outstanding,
+``+drain_sweep_share`` writes the sweep share before the commit).
 
 .. list-table::
    :header-rows: 1
@@ -552,27 +555,23 @@ are not part of ``make test``.
 
    * - Seed
      - Sweep share 3 (reset value)
-     - Sweep share 2
+     - Moved, back-invalidated
    * - 1
-     - 6,188 cycles, 75.5%
-     - 6,132 cycles, 74.6%
+     - 2,560 cycles, 84.6%
+     - 1,276, 2
    * - 2
-     - 6,128 cycles, 76.0%
-     - 5,984 cycles, 74.4%
+     - 2,656 cycles, 85.9%
+     - 1,276, 2
    * - 3
-     - 6,172 cycles, 76.2%
-     - 6,072 cycles, 75.2%
+     - 2,568 cycles, 86.7%
+     - 1,276, 3
    * - 4
-     - 6,316 cycles, 75.6%
-     - 6,096 cycles, 73.5%
+     - 2,656 cycles, 86.1%
+     - 1,276, 2
 
-Seed 1 at sweep share 3 is the ``make test`` run, and the other seven are hand
-runs. With the reset sweep share the drain is 2% to 5% over its target on
-every seed, while the traffic keeps 5 to 6 points more than it must. Sweep
-share 2 takes 56 to 220 cycles off the drain and meets both targets only on
-seed 2. Seed 1 with no traffic drains in 3,260 cycles, and with sweep share 1
-it drains in 3,260 cycles while the traffic keeps 9.4%. The test keeps the
-reset configuration.
+The drain figures of seed 1 are those of the ``make test`` run. On every seed
+the drain takes less than half of its 6,000-cycle budget, and the traffic keeps
+14 to 17 points more than the 70% it must.
 
 Cover points
 ------------
@@ -779,8 +778,10 @@ reported the same way. An unnamed one is printed as its file and line.
      - cover_victim_hit, cover_victim_withdraw
      - 8,534 and 1,093
 
-way_drain_broadcast is reached only by top_way_drain_load, which fails its
-target, so its data is not merged. In the ``make test`` run of that test the
+way_drain_broadcast is reached only by top_way_drain_load, which failed its
+target when this coverage run was made, so its data was not merged. The test
+now passes and its log counts 4 way_drain_broadcast hits, but ``make coverage``
+has not been run again since. In the ``make test`` run of that test the
 log counts 8 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
 way_drain_upgrade_line hits.
 
