@@ -287,8 +287,13 @@ module fb_cfg
         mapped = 1'b0;
         if (paddr_i >= RegPerfBase && paddr_i < RegPerfBase + reg_addr_t'(4 * NumPerfEvents) &&
             paddr_i[1:0] == 2'b00) begin
-          mapped    = 1'b1;
-          read_data = perf_count_q[paddr_i[2+:PerfIndexW]];
+          // 18 counters do not fill the index, so the select is a mux over the counters alone
+          mapped = 1'b1;
+          for (int e = 0; e < NumPerfEvents; e++) begin
+            if (paddr_i[2+:PerfIndexW] == PerfIndexW'(e)) begin
+              read_data = perf_count_q[e];
+            end
+          end
         end
       end
     endcase
