@@ -197,10 +197,11 @@ module fb_sf_sweep
   end
 
   // PROGRESS
-  // The free way is not marked done. It takes offline work with the entry, so a moved entry
-  // that covers an offline agent keeps the set open for the next visit.
+  // The free way takes offline work with the entry, so a moved entry that covers an offline
+  // agent keeps the set open, and the free way loses its done mark from an earlier offline
+  // back-invalidation that left it empty.
   assign change_o = init_work | pick | move_from | move_to_o;
-  assign done_next = done_i | init_work | empty_drain | pick | move_from;
+  assign done_next = (done_i | init_work | empty_drain | pick | move_from) & ~move_to_o;
   assign done_o = done_next;
   assign complete_o = !(|((drain_work | offline_work) & ~done_next)) &&
                       !(move && (|picked_holders));

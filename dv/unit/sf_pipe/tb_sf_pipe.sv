@@ -1208,7 +1208,8 @@ module tb_sf_pipe;
     int source = -1;
     logic moved = s_perf[PERF_DRAIN_MOVED];
     logic drained = s_perf[PERF_DRAIN_BACKINV];
-    if (done_before & ~s_sweep_result_done) fail($sformatf("set %0h lost done ways", set));
+    if (done_before & ~s_sweep_result_done & ~s_move_to_p5)
+      fail($sformatf("set %0h lost done ways", set));
     for (int way = 0; way < SfWays; way++) begin
       if (newly[way] && dir[set][way].valid) begin
         if (source >= 0) fail($sformatf("set %0h drained ways %0d and %0d in one visit", set, source, way));
