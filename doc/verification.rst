@@ -414,7 +414,7 @@ whose RTL was still being edited, so they describe only that run and seed.
      - ``way_disable_cycles`` and ``way_disable_throughput_pct``, 200-cycle
        memory
      - within 6,000 cycles at 70% or more of the undisturbed rate
-     - 1,776 cycles, 97.5%
+     - 1,740 cycles, 95.8%
    * - top_way_drain_load
      - ``way_drain_cycles`` (commit to STATUS done) and
        ``way_drain_throughput_pct``, with the way holding entries in

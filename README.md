@@ -81,7 +81,7 @@ figures of every unit, and `doc/verification.rst` the test and coverage results.
 | Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR | `make test` (top_latency) |
 | Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.486 | `make test` (top_stream) |
 | Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,280 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,560 cycles at 84.6% | `make test` (top_way_drain_load) |
-| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,784 cycles at 101.7% | `make test` (top_way_disable) |
+| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,740 cycles at 95.8% | `make test` (top_way_disable) |
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer | `make test` (top_mig_lock_handoff) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer | `make test` (top_mig_read_mostly) |
 | Protocol model, 3 agents, 2 lines, 1-way SF | no error | 299,565 states in 32 s, no error | `make model` |
