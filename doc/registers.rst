@@ -457,4 +457,4 @@ same cycle starts the new count).
    * - 17
      - DRAIN_BACKINV
      - Entries of a draining way back-invalidated with reason BI_DRAIN (no free
-       way in the set, or an SA entry).
+       way in the set, an SA entry, or an uncorrectable body in the same read).
