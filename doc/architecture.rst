@@ -316,8 +316,9 @@ sweep also takes an agent offline, the free way that takes a moved entry loses
 its mark in ``pipe_op_t.sweep_done_ways``, and a moved entry that covers the
 agent keeps the set open, so the next visit removes the agent from the entry in
 its new way. PERF16 counts the moved entries and PERF17 the drain
-back-invalidations, both at the P5 write, so that a replayed sweep operation
-counts once.
+back-invalidations. Both count at P4, where the sweep operation's move or
+back-invalidation is final, so an operation that waits for a back-invalidation
+entry and visits the set again counts once.
 
 The move writes two ways of the set at P5, so the bypasses carry it like any
 other result. A younger operation on the set takes both ways from the P4 result,

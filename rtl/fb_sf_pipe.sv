@@ -635,7 +635,7 @@ module fb_sf_pipe
     .entries_i     (p4_entries_q),
     .live_i        (p4_live_q),
     .blocked_i     (p4_blocked_q),
-    .free_i        (p4_invalid_q),
+    .free_i        (p4_invalid_q & ~p4_tag_err_q),
     .body_err_i    (p4_body_err_q),
     .bi_free_i     (p4_bi_ok),
     .change_o      (sweep_change),

@@ -102,10 +102,11 @@ module fb_sf_sweep
   assign offline_pick = offline_ready & ~(offline_ready - 1'b1);
   assign choice = (|drain_ready) ? drain_pick : offline_pick;
 
-  // A drained entry goes to the lowest free way unless its body was lost in this read, because
-  // a lost body is SA and its holders are known only to a broadcast
+  // A drained entry goes to the lowest free way unless it is SA or its body was lost in this
+  // read, because then its holders are known only to a broadcast
   assign move_target = free_i & ~(free_i - 1'b1);
-  assign move = (|drain_ready) && (|free_i) && !(|(drain_pick & body_err_i));
+  assign move = (|drain_ready) && (|free_i) && !(|(drain_pick & body_err_i)) &&
+                (picked.tag.state != DIR_SA);
   assign move_from = move ? drain_pick : '0;
   assign move_to_o = move ? move_target : '0;
   assign moved_o = move;
