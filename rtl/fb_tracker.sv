@@ -9,7 +9,7 @@ module fb_tracker
   input  logic rst_ni,
   input  fb_cfg_t cfg_i,
 
-  // Admission
+  // Admission, taken while free_o is high
   output logic free_o,
   input  logic admit_valid_i,
   input  req_info_t admit_req_i,
@@ -172,9 +172,12 @@ module fb_tracker
   // ==========================================================================
 
   // The next free entry is chosen a cycle ahead, so the admission cycle only selects between two
-  // precomputed candidates.
+  // precomputed candidates. The ingress offers a request without looking at free_o, and the request
+  // is taken only while the tracker shows a free entry, which keeps the ingress valid free of a path
+  // that comes back out of the tracker.
   slot_t alloc_slot_q;
   logic free_q;
+  logic admit;
   entry_mask_t free_mask;
   entry_mask_t free_after_admit;
   entry_mask_t alloc_onehot;
@@ -186,14 +189,16 @@ module fb_tracker
     free_after_admit[index_of(alloc_slot_q)] = 1'b0;
     alloc_slot_onehot = '0;
     alloc_slot_onehot[index_of(alloc_slot_q)] = 1'b1;
-    alloc_onehot = admit_valid_i ? alloc_slot_onehot : '0;
+    alloc_onehot = admit ? alloc_slot_onehot : '0;
   end
+
+  assign admit = admit_valid_i && free_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_slot_q <= '0;
       free_q <= 1'b0;
-    end else if (admit_valid_i) begin
+    end else if (admit) begin
       alloc_slot_q <= first_slot(free_after_admit);
       free_q <= |free_after_admit;
     end else begin
@@ -282,53 +287,33 @@ module fb_tracker
   // SPECULATIVE READ
   // ==========================================================================
 
-  // The speculative read leaves from a register in the cycle after admission, so the hazard
-  // compare ends at a flop. A read that finds the port busy or stalled then is not sent, and the
-  // request reads on demand after its lookup.
-  logic spec_valid_q;
-  mem_read_t spec_read_q;
-  entry_mask_t spec_onehot_q;
-  logic spec_fire;
+  // A speculative read claims the read register of the memory port in its admission cycle, ahead of
+  // any demand read, and leaves from that register in the next cycle. The hazard compare only drops
+  // the claim, so it ends at the valid flop. A read register still held by the memory interface
+  // refuses the claim, and the request then reads on demand after its lookup.
+  logic spec_claim;
+  logic spec_taken;
+  entry_mask_t spec_issue_q;
   entry_mask_t spec_issue;
-  logic rd_hold_q;
   logic rd_port_valid;
   logic rd_port_ready;
   mem_read_t rd_port_data;
 
+  assign spec_claim = admit && cfg_i.speculation_enable && reads_data(admit_req_i.opcode);
+
+  // The entry learns of its read in the cycle after allocation, when the read is offered
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      spec_valid_q <= 1'b0;
-      spec_read_q <= '0;
-      spec_onehot_q <= '0;
+      spec_issue_q <= '0;
     end else begin
-      spec_valid_q <= admit_valid_i && admit_clear && cfg_i.speculation_enable && reads_data(
-        admit_req_i.opcode
-      );
-      if (admit_valid_i) begin
-        spec_read_q <= '0;
-        spec_read_q.slot <= alloc_slot_q;
-        spec_read_q.line <= admit_req_i.line;
-        spec_read_q.spec <= 1'b1;
-        spec_onehot_q <= alloc_slot_onehot;
-      end
+      spec_issue_q <= spec_taken ? alloc_slot_onehot : '0;
     end
   end
 
-  // A demand read left waiting at the port keeps it, so the request never changes under a stall
-  assign spec_fire = spec_valid_q && mem_rd_ready_i && !rd_hold_q;
-  assign spec_issue = spec_fire ? spec_onehot_q : '0;
-  assign rd_port_ready = mem_rd_ready_i && !spec_fire;
-
-  assign mem_rd_valid_o = spec_fire || rd_port_valid;
-  assign mem_rd_o = spec_fire ? spec_read_q : rd_port_data;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rd_hold_q <= 1'b0;
-    end else begin
-      rd_hold_q <= rd_port_valid && !rd_port_ready;
-    end
-  end
+  assign spec_issue = spec_issue_q;
+  assign rd_port_ready = mem_rd_ready_i;
+  assign mem_rd_valid_o = rd_port_valid;
+  assign mem_rd_o = rd_port_data;
 
   // ==========================================================================
   // PIPE ISSUE
@@ -344,8 +329,6 @@ module fb_tracker
   logic [NumPipes-1:0] lo_bypass_taken;
   logic [NumPipes-1:0] lo_flush;
   logic [NumPipes-1:0] hi_flush;
-  logic [NumPipes-1:0] lo_victim;
-  logic [NumPipes-1:0] hi_victim;
   logic [NumPipes-1:0] lo_pending;
   logic [NumPipes-1:0] hi_pending;
   pipe_op_t [NumPipes-1:0] lo_held;
@@ -376,19 +359,15 @@ module fb_tracker
       end
     end
 
-    assign lo_bypass_valid[p] = admit_valid_i && admit_clear &&
-        (line_pipe(admit_req_i.line) == 1'(p));
+    assign lo_bypass_valid[p] = admit && admit_clear && (line_pipe(admit_req_i.line) == 1'(p));
 
-    // A lookup whose line was victimized after it was picked is never offered. The mark is a registered
-    // one, which keeps the victim compare out of the arbiter. A lookup of the line in the pipe's P5
-    // victim register is withdrawn too, and its entry marked, because a request admitted in the
-    // victim cycle reaches the issue register before the victim query can mark it.
-    assign lo_victim[p] = (|lo_winner[p]) && (lo_held[p].kind == PIPE_LOOKUP) &&
-        p5_victim_valid_i[p] && (lo_held[p].req.line == p5_victim_line_i[p]);
-    assign hi_victim[p] = (|hi_winner[p]) && (hi_held[p].kind == PIPE_LOOKUP) &&
-        p5_victim_valid_i[p] && (hi_held[p].req.line == p5_victim_line_i[p]);
-    assign lo_flush[p] = |(lo_winner[p] & entry_bi_wait) || lo_victim[p];
-    assign hi_flush[p] = |(hi_winner[p] & entry_bi_wait) || hi_victim[p];
+    // A lookup whose line was victimized after it was picked is never offered. The mark is a
+    // registered one, which keeps the victim compare out of the arbiter and the port valid. A lookup
+    // of the line in the pipe's P5 victim register is still offered in that cycle, because the pipe
+    // holds it for the P5 write to the same bank, and the victim query marks its entry in time for
+    // the next cycle.
+    assign lo_flush[p] = |(lo_winner[p] & entry_bi_wait);
+    assign hi_flush[p] = |(hi_winner[p] & entry_bi_wait);
     assign pipe_lo_op_o[p] = lo_held[p];
     assign pipe_hi_op_o[p] = hi_held[p];
 
@@ -405,6 +384,7 @@ module fb_tracker
       .bypass_onehot_i(alloc_slot_onehot),
       .bypass_open_o  (lo_bypass_open[p]),
       .bypass_taken_o (lo_bypass_taken[p]),
+      .bypass_drop_i  (1'b0),
       .flush_i        (lo_flush[p]),
       .pending_o      (lo_pending[p]),
       .winner_o       (lo_winner[p]),
@@ -426,6 +406,7 @@ module fb_tracker
       .bypass_onehot_i('0),
       .bypass_open_o  (unused_hi_bypass_open[p]),
       .bypass_taken_o (unused_hi_bypass[p]),
+      .bypass_drop_i  (1'b0),
       .flush_i        (hi_flush[p]),
       .pending_o      (hi_pending[p]),
       .winner_o       (hi_winner[p]),
@@ -435,18 +416,9 @@ module fb_tracker
     );
   end
 
-  entry_mask_t victim_mark;
-
   always_comb begin
     flush_mask = '0;
-    victim_mark = '0;
     for (int p = 0; p < NumPipes; p++) begin
-      if (lo_victim[p]) begin
-        victim_mark |= lo_winner[p];
-      end
-      if (hi_victim[p]) begin
-        victim_mark |= hi_winner[p];
-      end
       if (lo_flush[p]) begin
         flush_mask |= lo_winner[p];
       end
@@ -486,6 +458,10 @@ module fb_tracker
     .rst_ni            (rst_ni),
     .entry_i           (entry),
     .want_i            (want),
+    .spec_claim_i      (spec_claim),
+    .spec_drop_i       (!admit_clear),
+    .spec_onehot_i     (alloc_slot_onehot),
+    .spec_taken_o      (spec_taken),
     .rd_port_valid_o   (rd_port_valid),
     .rd_port_o         (rd_port_data),
     .rd_port_ready_i   (rd_port_ready),
@@ -621,14 +597,14 @@ module fb_tracker
       .alloc_issued_i     (lo_bypass_open[line_pipe(admit_req_i.line)]),
       .release_grant_i    (release_grant[i]),
       .release_i          (release_onehot[i]),
-      .lost_tail_i        (admit_valid_i && chain_tail[i]),
+      .lost_tail_i        (admit && chain_tail[i]),
       .pred_free_valid_i  (release_any),
       .pred_free_slot_i   (release_slot),
       .pred_free_flagged_i(slot_bit(entry_sweep_flag, release_slot)),
       .bi_release_i       (bi_release_hit[i]),
       .bi_release_any_i   (bi_release_valid_i),
       .replay_tick_i      (replay_tick),
-      .victim_hit_i       (victim_hit[i] || victim_mark[i]),
+      .victim_hit_i       (victim_hit[i]),
       .sweep_flag_i       (sweep_flag_hit[i]),
       .sweep_passed_i     (sweep_passed_hit[i]),
       .sweep_busy_i       (sweep_busy_i),
@@ -679,7 +655,7 @@ module fb_tracker
           agent_busy_q[entry[i].req.src] <= 1'b1;
         end
       end
-      buf_clear_valid_q <= admit_valid_i;
+      buf_clear_valid_q <= admit;
       buf_clear_slot_q <= alloc_slot_q;
     end
   end
@@ -737,21 +713,34 @@ module fb_tracker
   assign unused_cfg = ^{cfg_i.way_enable, cfg_i.agent_online, cfg_i.migratory_enable,
                         cfg_i.migratory_threshold, cfg_i.class_reserve, cfg_i.sweep_share};
 
+  // Events leave from a register, a cycle after they happen
+  perf_vec_t perf_d;
+  perf_vec_t perf_q;
+
   always_comb begin
-    perf_o = '0;
-    perf_o[PERF_SPEC_READ] = spec_fire;
-    perf_o[PERF_SPEC_CANCEL] = mem_cancel_valid_o;
+    perf_d = '0;
+    perf_d[PERF_SPEC_READ] = spec_taken;
+    perf_d[PERF_SPEC_CANCEL] = mem_cancel_valid_o;
     for (int p = 0; p < NumPipes; p++) begin
-      perf_o[PERF_REPLAY] |= pipe_result_valid_i[p] && (pipe_result_i[p].replay != REPLAY_NONE);
+      perf_d[PERF_REPLAY] |= pipe_result_valid_i[p] && (pipe_result_i[p].replay != REPLAY_NONE);
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_q <= '0;
+    end else begin
+      perf_q <= perf_d;
+    end
+  end
+
+  assign perf_o = perf_q;
 
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid_i |-> free_q);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid_i |-> !entry_valid[index_of(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> !entry_valid[index_of(
     alloc_slot_q
   )]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_onehot));
@@ -759,7 +748,7 @@ module fb_tracker
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_onehot));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lo_bypass_taken));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      admit_valid_i |-> (|lo_bypass_taken) == (lo_bypass_open[line_pipe(
+      admit |-> (|lo_bypass_taken) == (lo_bypass_open[line_pipe(
     admit_req_i.line
   )] && admit_clear));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -769,8 +758,9 @@ module fb_tracker
   ) && !slot_bit(
     entry_wr_out, release_slot
   ));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_fire |-> $past(
-    admit_valid_i && !chain && !admit_wait_bi
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_taken |-> spec_claim && admit_clear);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|spec_issue) |-> $past(
+    admit && !chain && !admit_wait_bi
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(spec_issue));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -788,7 +778,7 @@ module fb_tracker
   cover_victim_hit :
   cover property (@(posedge clk_i) disable iff (!rst_ni) victim_hit != '0);
   cover_victim_withdraw :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) victim_mark != '0);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (lo_flush | hi_flush) != '0);
 
   // Sweep hold
   cover_sweep_hold_set :

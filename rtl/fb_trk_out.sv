@@ -10,7 +10,12 @@ module fb_trk_out
   input  trk_entry_t [TrkEntries-1:0] entry_i,
   input  trk_want_t [TrkEntries-1:0] want_i,
 
-  // Demand reads, merged with speculative reads by the tracker
+  // Memory reads. A speculative read claims the register in its admission cycle, ahead of the
+  // demand reads, and is dropped there if the admission compare finds a hazard.
+  input  logic spec_claim_i,
+  input  logic spec_drop_i,
+  input  trk_mask_t spec_onehot_i,
+  output logic spec_taken_o,
   output logic rd_port_valid_o,
   output mem_read_t rd_port_o,
   input  logic rd_port_ready_i,
@@ -65,10 +70,11 @@ module fb_trk_out
   logic trk_rsp_valid;
   rsp_flit_t trk_rsp_flit;
   logic trk_rsp_ready;
-  logic unused_read_bypass;
-  logic unused_read_bypass_open;
   logic unused_read_pending;
   trk_mask_t read_winner;
+  mem_read_t read_data;
+  logic read_open;
+  logic read_spec_q;
   logic unused_write_bypass;
   logic unused_write_bypass_open;
   logic unused_write_pending;
@@ -119,25 +125,42 @@ module fb_trk_out
   end
 
   fb_trk_port #(
-    .T(mem_read_t),
-    .N(TrkEntries)
+    .T          (mem_read_t),
+    .N          (TrkEntries),
+    .BypassFirst(1'b1)
   ) u_read_port (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .req_i          (read_req),
     .data_i         (entry_read),
     .take_o         (read_take_o),
-    .bypass_valid_i (1'b0),
-    .bypass_onehot_i('0),
-    .bypass_open_o  (unused_read_bypass_open),
-    .bypass_taken_o (unused_read_bypass),
+    .bypass_valid_i (spec_claim_i),
+    .bypass_onehot_i(spec_onehot_i),
+    .bypass_open_o  (read_open),
+    .bypass_taken_o (spec_taken_o),
+    .bypass_drop_i  (spec_drop_i),
     .flush_i        (1'b0),
     .pending_o      (unused_read_pending),
     .winner_o       (read_winner),
     .valid_o        (rd_port_valid_o),
-    .data_o         (rd_port_o),
+    .data_o         (read_data),
     .ready_i        (rd_port_ready_i)
   );
+
+  // The speculative read is built from its entry, which is written in the admission cycle, and
+  // only the flag is kept apart
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_spec_q <= 1'b0;
+    end else if (read_open) begin
+      read_spec_q <= spec_claim_i;
+    end
+  end
+
+  always_comb begin
+    rd_port_o = read_data;
+    rd_port_o.spec = read_spec_q;
+  end
 
   fb_trk_port #(
     .T(mem_write_t),
@@ -152,6 +175,7 @@ module fb_trk_out
     .bypass_onehot_i('0),
     .bypass_open_o  (unused_write_bypass_open),
     .bypass_taken_o (unused_write_bypass),
+    .bypass_drop_i  (1'b0),
     .flush_i        (1'b0),
     .pending_o      (unused_write_pending),
     .winner_o       (unused_write_winner),
@@ -173,6 +197,7 @@ module fb_trk_out
     .bypass_onehot_i('0),
     .bypass_open_o  (unused_data_bypass_open),
     .bypass_taken_o (unused_data_bypass),
+    .bypass_drop_i  (1'b0),
     .flush_i        (1'b0),
     .pending_o      (unused_data_pending),
     .winner_o       (unused_data_winner),
@@ -197,6 +222,7 @@ module fb_trk_out
     .bypass_onehot_i('0),
     .bypass_open_o  (unused_rsp_bypass_open),
     .bypass_taken_o (unused_rsp_bypass),
+    .bypass_drop_i  (1'b0),
     .flush_i        (1'b0),
     .pending_o      (unused_rsp_pending),
     .winner_o       (unused_rsp_winner),
@@ -342,5 +368,8 @@ module fb_trk_out
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_cancel_valid_o |-> !slot_is_backinv(
     mem_cancel_slot_o
   ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_claim_i |-> $onehot(spec_onehot_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      spec_taken_o |=> rd_port_valid_o && rd_port_o.spec);
 
 endmodule

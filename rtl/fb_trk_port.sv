@@ -2,7 +2,8 @@
 module fb_trk_port #(
   parameter type T = logic,
   parameter int unsigned N = 4,
-  parameter bit Capture = 1'b0  // register the payload, so the entry may change once taken
+  parameter bit Capture = 1'b0,  // register the payload, so the entry may change once taken
+  parameter bit BypassFirst = 1'b0  // a bypass takes the register ahead of the arbiter
 ) (
   input  logic clk_i,
   input  logic rst_ni,
@@ -16,6 +17,7 @@ module fb_trk_port #(
   input  logic [N-1:0] bypass_onehot_i,
   output logic bypass_open_o,  // the register would take a bypass in this cycle
   output logic bypass_taken_o,
+  input  logic bypass_drop_i,  // BypassFirst only: the claimed bypass leaves the register empty
 
   input  logic flush_i,  // drop the register instead of offering it
 
@@ -33,9 +35,13 @@ module fb_trk_port #(
   logic load;
   logic any_req;
   logic [N-1:0] grant;
+  logic bypass_first;
+  logic arb_load;
 
   assign load = !valid_q || ready_i || flush_i;
   assign any_req = |req_i;
+  assign bypass_first = BypassFirst && bypass_valid_i;
+  assign arb_load = load && !bypass_first;
 
   fb_trk_arb #(
     .N(N)
@@ -44,20 +50,27 @@ module fb_trk_port #(
     .rst_ni   (rst_ni),
     .req_i    (req_i),
     .gnt_o    (grant),
-    .advance_i(load && any_req)
+    .advance_i(arb_load && any_req)
   );
 
-  assign take_o = load ? grant : '0;
-  assign bypass_open_o = load && !any_req;
-  assign bypass_taken_o = bypass_open_o && bypass_valid_i;
+  // A claimed bypass holds back the arbiter even when it is dropped, so the drop, which comes late,
+  // reaches only the valid flop.
+  assign take_o = arb_load ? grant : '0;
+  assign bypass_open_o = BypassFirst ? load : load && !any_req;
+  assign bypass_taken_o = bypass_open_o && bypass_valid_i && !(BypassFirst && bypass_drop_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= 1'b0;
       winner_q <= '0;
     end else if (load) begin
-      valid_q <= any_req || bypass_valid_i;
-      winner_q <= any_req ? grant : bypass_onehot_i;
+      if (bypass_first) begin
+        valid_q <= !bypass_drop_i;
+        winner_q <= bypass_onehot_i;
+      end else begin
+        valid_q <= any_req || bypass_valid_i;
+        winner_q <= any_req ? grant : bypass_onehot_i;
+      end
     end
   end
 
@@ -66,7 +79,7 @@ module fb_trk_port #(
     T data_d;
     logic [N-1:0] pick;
 
-    assign pick = any_req ? grant : bypass_onehot_i;
+    assign pick = (any_req && !bypass_first) ? grant : bypass_onehot_i;
 
     always_comb begin
       data_d = '0;
@@ -110,5 +123,11 @@ module fb_trk_port #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) bypass_valid_i |-> $onehot(
     bypass_onehot_i
   ));
+
+  if (BypassFirst) begin : g_bypass_first_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bypass_valid_i |-> take_o == '0);
+  end else begin : g_bypass_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !bypass_drop_i);
+  end
 
 endmodule

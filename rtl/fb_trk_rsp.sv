@@ -25,16 +25,21 @@ module fb_trk_rsp
 
   out_credit_t credits_q;
   logic ing_first_q;  // ingress wins the next tie
+  logic credit;
+  logic ing_open;
   logic pick_ing;
   logic send;
   logic valid_q;
   rsp_flit_t flit_q;
 
   // Arbitration
-  assign pick_ing = ing_valid_i && (!trk_valid_i || ing_first_q);
-  assign send = (credits_q != '0) && (trk_valid_i || ing_valid_i);
-  assign ing_ready_o = send && pick_ing;
-  assign trk_ready_o = send && !pick_ing;
+  // The ingress ready is built from flops only, so the ingress valid never runs back out of the unit
+  assign credit = (credits_q != '0);
+  assign ing_open = credit && (!trk_valid_i || ing_first_q);
+  assign pick_ing = ing_valid_i && ing_open;
+  assign send = pick_ing || (credit && trk_valid_i);
+  assign ing_ready_o = ing_open;
+  assign trk_ready_o = credit && !pick_ing;
 
   // Credits and output register
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -64,7 +69,9 @@ module fb_trk_rsp
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(credits_q) <= OutCreditMax);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_credit_i |-> 32'(credits_q) < OutCreditMax || send);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(trk_ready_o && ing_ready_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(trk_ready_o && ing_valid_i && ing_ready_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ing_valid_i && !ing_ready_o |=> ing_valid_i && $stable(ing_flit_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(rsp_credit_i));
 
 endmodule

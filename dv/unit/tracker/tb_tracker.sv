@@ -307,6 +307,8 @@ module tb_tracker;
   slot_t s_buf_clear_slot;
   logic s_mem_rd_valid, s_mem_rd_ready;
   mem_read_t s_mem_rd;
+  longint s_mem_rd_since = 0;  // first cycle of the current offer, which a stall extends
+  logic mem_rd_held = 1'b0;
   logic s_cancel_valid;
   slot_t s_cancel_slot;
   logic s_mem_wr_valid, s_mem_wr_ready;
@@ -343,6 +345,8 @@ module tb_tracker;
     s_mem_rd_valid = mem_rd_valid_o;
     s_mem_rd_ready = mem_rd_ready_i;
     s_mem_rd = mem_rd_o;
+    if (!mem_rd_held) s_mem_rd_since = now + 1;
+    mem_rd_held = mem_rd_valid_o && !mem_rd_ready_i;
     s_cancel_valid = mem_cancel_valid_o;
     s_cancel_slot = mem_cancel_slot_o;
     s_mem_wr_valid = mem_wr_valid_o;
@@ -677,12 +681,10 @@ module tb_tracker;
   // ADMISSION
   function automatic void commit_admission();
     txn_c txn;
-    if (!s_admit_valid) return;
-    if (!s_free) begin
-      fail("admission driven while free_o was low");
-      return;
-    end
+    // The request is offered regardless of free_o, as the ingress does, and taken only while free_o is high
+    if (!s_admit_valid || !s_free) return;
     txn = d_admit;
+    last_admit = now;
     void'(adm_queue.pop_front());
     void'(adm_at.pop_front());
     txn.admitted = now;
@@ -961,7 +963,7 @@ module tb_tracker;
         slot_owner[s_mem_rd.slot].released) begin
       foreach (live[index]) begin
         if (live[index].slot < 0 && live[index].req.line == s_mem_rd.line &&
-            live[index].admitted + 1 == now) begin
+            live[index].admitted + 1 == s_mem_rd_since) begin
           bind_slot(live[index], s_mem_rd.slot, "mem_rd");
           break;
         end
@@ -973,19 +975,23 @@ module tb_tracker;
       fail($sformatf("memory read of line %h for %s", s_mem_rd.line, txn_text(txn)));
     if (txn.reads_out != 0)
       fail($sformatf("second memory read for slot %0d while one is outstanding", txn.slot));
+    // A speculative read is judged in the cycle it was first offered, because the memory interface
+    // may hold it for some cycles
     if (s_mem_rd.spec) begin
+      if (s_mem_rd_since != txn.admitted + 1)
+        fail($sformatf("speculative read for %s first offered at %0d", txn_text(txn), s_mem_rd_since));
       if (txn.spec_read != null) fail($sformatf("second speculative read for %s", txn_text(txn)));
       if (txn.pred_live) fail($sformatf("speculative read for chained %s", txn_text(txn)));
       if (txn.hazard)
         fail($sformatf("speculative read for %s, admitted behind a back-invalidation", txn_text(
                        txn)));
-      else if (txn.waiting && now > txn.mark_edge)
+      else if (txn.waiting && s_mem_rd_since > txn.mark_edge)
         fail($sformatf("speculative read for %s while it waits for a back-invalidation", txn_text(
                        txn)));
       if (never_reads(txn.req.opcode)) fail($sformatf("speculative read for %s", txn_text(txn)));
       if (!cfg_i.speculation_enable)
         fail($sformatf("speculative read for %s with speculation off", txn_text(txn)));
-      if (txn.first_done)
+      if (txn.first_done && txn.first_edge < s_mem_rd_since)
         fail_kind("late_spec", $sformatf("speculative read for %s after its first pass", txn_text(
                                          txn)));
       txn.spec_edge = now;
@@ -1382,9 +1388,8 @@ module tb_tracker;
     admit_valid_i = 1'b0;
     admit_req_i = '0;
     d_admit = null;
-    if (adm_queue.size() != 0 && adm_at[0] <= next && free_o && chance(admit_pct) &&
+    if (adm_queue.size() != 0 && adm_at[0] <= next && chance(admit_pct) &&
         next > last_admit + longint'(admit_gap)) begin
-      last_admit = next;
       admit_valid_i = 1'b1;
       admit_req_i = adm_queue[0].req;
       d_admit = adm_queue[0];
@@ -2226,10 +2231,6 @@ module tb_tracker;
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_rd_valid_o && !mem_rd_ready_i |=> mem_rd_valid_o && $stable(mem_rd_o))
   else fail_kind("rd_hold", "mem_rd dropped or changed before it was taken");
-
-  a_admit_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_valid_i |-> free_o)
-  else fail("testbench admitted while free_o was low");
 
   a_ing_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
