@@ -16,7 +16,7 @@ module fb_req_ingress
   input  req_flit_t req_flit_i,
   output logic req_credit_o,
 
-  // Admission to the tracker
+  // Admission to the tracker, taken while trk_free_i is high
   input  logic trk_free_i,  // tracker can allocate an entry this cycle
   output logic admit_valid_o,
   output req_info_t admit_req_o,
@@ -43,6 +43,46 @@ module fb_req_ingress
   typedef logic [ReserveSumW-1:0] reserve_sum_t;
 
   // ==========================================================================
+  // CONFIGURATION
+  // ==========================================================================
+
+  // The agent masks and the class reserves are taken a cycle late, from flops, so that no
+  // configuration input reaches the admission or response outputs. A change therefore applies
+  // to requests at the head from the second cycle after it.
+  agent_mask_t online_q;
+  agent_mask_t evict_ok_q;
+  occupancy_t [NumClasses-1:0] reserve_q;
+  reserve_sum_t shared_size_q;  // entries outside every class reserve
+  logic init_done_q;
+  reserve_sum_t reserve_sum;
+
+  always_comb begin
+    reserve_sum = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      reserve_sum = reserve_sum + reserve_sum_t'(cfg_i.class_reserve[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      online_q <= '1;
+      evict_ok_q <= '1;
+      reserve_q <= '0;
+      shared_size_q <= reserve_sum_t'(TrkEntries);
+      init_done_q <= 1'b0;
+    end else begin
+      online_q <= cfg_i.agent_online;
+      evict_ok_q <= agent_evict_ok_i;
+      for (int c = 0; c < NumClasses; c++) begin
+        reserve_q[c] <= occupancy_t'(cfg_i.class_reserve[c]);
+      end
+      shared_size_q <= (reserve_sum < reserve_sum_t'(TrkEntries)) ?
+          reserve_sum_t'(TrkEntries) - reserve_sum : '0;
+      init_done_q <= init_done_i;
+    end
+  end
+
+  // ==========================================================================
   // LINK CREDITS AND PORT QUEUE
   // ==========================================================================
 
@@ -53,10 +93,7 @@ module fb_req_ingress
   logic credit_room;
   logic overrun;
   logic flit_push;
-  logic queue_ready;
-  logic head_valid;
   logic head_pop;
-  req_flit_t head;
 
   // A credit is withheld unless every flit on the link or in the queue would still find a tracker entry.
   // A full tracker otherwise retries each later request, and the resends wait behind fresh requests while
@@ -64,7 +101,7 @@ module fb_req_ingress
   // credits too.
   assign credit_room = (occupancy_t'(ReqCredits) - occupancy_t'(credit_owed_q)) <
       (occupancy_t'(TrkEntries) - used_total_q);
-  assign credit_return = init_done_i && (credit_owed_q != '0) && credit_room;
+  assign credit_return = init_done_q && (credit_owed_q != '0) && credit_room;
   assign overrun = req_valid_i && (link_credits_q == '0);
   assign flit_push = req_valid_i && !overrun;
   assign req_credit_o = credit_return;
@@ -79,99 +116,143 @@ module fb_req_ingress
     end
   end
 
-  // The queue is the port register: a flit pushed in cycle 0 is decoded at the head in cycle 1.
+  // The head of the port queue is a register of its own, decoded as it is loaded. A flit pushed in
+  // cycle 0 is at the head in cycle 1, straight from the link when the queue behind it is empty.
+  // The queue keeps a power-of-two depth, one more than the credits need, so that its read never
+  // passes the last entry.
+  logic queue_in_valid;
+  logic queue_ready;
+  logic queue_valid;
+  logic queue_pop;
+  req_flit_t queue_data;
+  logic head_valid_q;
+  logic head_open;
+  logic head_load;
+  req_flit_t head_next;
+
+  assign head_open = !head_valid_q || head_pop;
+  assign head_load = head_open && (queue_valid || flit_push);
+  assign queue_pop = head_open && queue_valid;
+  assign queue_in_valid = flit_push && (queue_valid || !head_open);
+  assign head_next = queue_valid ? queue_data : req_flit_i;
+
   fb_fifo #(
     .T    (req_flit_t),
     .Depth(ReqCredits)
   ) u_port_queue (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .in_valid_i (flit_push),
+    .in_valid_i (queue_in_valid),
     .in_ready_o (queue_ready),
     .in_data_i  (req_flit_i),
-    .out_valid_o(head_valid),
-    .out_ready_i(head_pop),
-    .out_data_o (head)
+    .out_valid_o(queue_valid),
+    .out_ready_i(queue_pop),
+    .out_data_o (queue_data)
   );
 
   // ==========================================================================
   // DECODE
   // ==========================================================================
 
-  logic opcode_bad;
-  logic atomic_bad;
-  logic atomic_misaligned;
-  logic atomic_cas_misaligned;
-  logic source_bad;
-  logic is_evict;
+  // Fields that depend on the flit alone are decoded into the head register
+  typedef struct packed {
+    req_info_t info;
+    logic opcode_bad;
+    logic atomic_bad;
+    logic source_bad;
+    logic is_evict;
+    logic resend;
+  } head_t;
+
+  function automatic head_t decode(req_flit_t flit);
+    head_t result;
+    logic atomic_misaligned;
+    logic atomic_cas_misaligned;
+    result = '0;
+    result.info.opcode = flit.opcode;
+    result.info.src = flit.src;
+    result.info.txn_id = flit.txn_id;
+    result.info.line = paddr_line(flit.addr);
+    result.info.offset = flit.addr[LineOffW-1:0];
+    result.info.qos = flit.qos;
+    result.info.atomic_op = flit.atomic_op;
+    result.info.atomic_dword = flit.atomic_dword;
+    result.opcode_bad = (flit.opcode > REQ_ATOMIC);
+    // Misaligned operands, and a compare-swap pair not aligned to twice its size, are malformed
+    atomic_misaligned = flit.atomic_dword ? (flit.addr[2:0] != '0) : (flit.addr[1:0] != '0);
+    atomic_cas_misaligned = (flit.atomic_op == ATOMIC_CAS)
+        && (flit.atomic_dword ? flit.addr[3] : flit.addr[2]);
+    result.atomic_bad = (flit.opcode == REQ_ATOMIC)
+        && ((flit.atomic_op > ATOMIC_UMAX) || atomic_misaligned || atomic_cas_misaligned);
+    result.source_bad = (32'(flit.src) >= NumAgents);
+    result.is_evict = (flit.opcode == REQ_EVICT_CLEAN) || (flit.opcode == REQ_EVICT_DIRTY);
+    result.resend = !flit.allow_retry;
+    return result;
+  endfunction
+
+  head_t head_q;
+  req_info_t head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_open) begin
+      head_valid_q <= head_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= decode(head_next);
+    end
+  end
+
+  assign head = head_q.info;
+
+  logic head_valid;
   logic offline;
   logic resend;
   logic resend_granted;
   logic malformed;
+  logic source_bad;
   logic head_error;
-  req_info_t head_info;
 
   retry_count_t [NumClasses-1:0][NumAgents-1:0] retried_q;
   retry_count_t [NumClasses-1:0][NumAgents-1:0] granted_q;
   agent_mask_t reclaim_q;  // agents whose grants are to be taken back
 
-  assign opcode_bad = (head.opcode > REQ_ATOMIC);
-  // Misaligned operands, and a compare-swap pair not aligned to twice its size, are malformed
-  assign atomic_misaligned = head.atomic_dword ? (head.addr[2:0] != '0) : (head.addr[1:0] != '0);
-  assign atomic_cas_misaligned = (head.atomic_op == ATOMIC_CAS)
-      && (head.atomic_dword ? head.addr[3] : head.addr[2]);
-  assign atomic_bad = (head.opcode == REQ_ATOMIC)
-      && ((head.atomic_op > ATOMIC_UMAX) || atomic_misaligned || atomic_cas_misaligned);
-  assign source_bad = (32'(head.src) >= NumAgents);
-  assign is_evict = (head.opcode == REQ_EVICT_CLEAN) || (head.opcode == REQ_EVICT_DIRTY);
-  assign offline = !cfg_i.agent_online[head.src] && !(is_evict && agent_evict_ok_i[head.src]);
-  assign resend = !head.allow_retry;
+  assign head_valid = head_valid_q;
+  assign source_bad = head_q.source_bad;
+  assign offline = !online_q[head.src] && !(head_q.is_evict && evict_ok_q[head.src]);
+  assign resend = head_q.resend;
   assign resend_granted = (granted_q[head.qos][head.src] != '0);
   // A resend of an offline agent is refused as offline, also when its grant reserved no entry or was
   // reclaimed
-  assign malformed = opcode_bad || atomic_bad || source_bad || (resend && !resend_granted && !offline);
+  assign malformed = head_q.opcode_bad || head_q.atomic_bad || source_bad ||
+      (resend && !resend_granted && !offline);
   assign head_error = malformed || offline;
-
-  always_comb begin
-    head_info = '0;
-    head_info.opcode = head.opcode;
-    head_info.src = head.src;
-    head_info.txn_id = head.txn_id;
-    head_info.line = paddr_line(head.addr);
-    head_info.offset = head.addr[LineOffW-1:0];
-    head_info.qos = head.qos;
-    head_info.atomic_op = head.atomic_op;
-    head_info.atomic_dword = head.atomic_dword;
-  end
 
   // ==========================================================================
   // CLASS OCCUPANCY
   // ==========================================================================
 
+  // The occupancy of a class, entries held plus grants not yet used, is kept in a register of its
+  // own, which keeps the sum out of the room compare.
   occupancy_t [NumClasses-1:0] used_q;  // tracker entries held
   occupancy_t [NumClasses-1:0] reserved_q;  // credit grants not yet used
-  occupancy_t [NumClasses-1:0] occupancy;
-  occupancy_t [NumClasses-1:0] reserve;
+  occupancy_t [NumClasses-1:0] occupancy_q;
   occupancy_t [NumClasses-1:0] overflow;
-  reserve_sum_t reserve_sum;
-  reserve_sum_t shared_size;
   reserve_sum_t shared_used;
   logic [NumClasses-1:0] room;
 
   always_comb begin
-    reserve_sum = '0;
     shared_used = '0;
     for (int c = 0; c < NumClasses; c++) begin
-      reserve[c] = occupancy_t'(cfg_i.class_reserve[c]);
-      occupancy[c] = used_q[c] + reserved_q[c];
-      overflow[c] = (occupancy[c] > reserve[c]) ? occupancy[c] - reserve[c] : '0;
-      reserve_sum = reserve_sum + reserve_sum_t'(reserve[c]);
+      overflow[c] = (occupancy_q[c] > reserve_q[c]) ? occupancy_q[c] - reserve_q[c] : '0;
       shared_used = shared_used + reserve_sum_t'(overflow[c]);
     end
-    shared_size = (reserve_sum < reserve_sum_t'(TrkEntries)) ?
-        reserve_sum_t'(TrkEntries) - reserve_sum : '0;
     for (int c = 0; c < NumClasses; c++) begin
-      room[c] = (occupancy[c] < reserve[c]) || (shared_used < shared_size);
+      room[c] = (occupancy_q[c] < reserve_q[c]) || (shared_used < shared_size_q);
     end
   end
 
@@ -194,7 +275,7 @@ module fb_req_ingress
   class_t grant_class;
   agent_t grant_agent;
 
-  assign retired = ~(cfg_i.agent_online | agent_evict_ok_i);
+  assign retired = ~(online_q | evict_ok_q);
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
@@ -325,55 +406,87 @@ module fb_req_ingress
   // A fresh request waits while a grant is pending, so grants take free entries first. It also waits
   // when its class has room but the tracker has not yet shown the freed entry, which avoids a
   // needless retry.
+  // The head is offered to the tracker whether or not it has a free entry, and both sides take it
+  // while trk_free_i is high, so the tracker's free flop does not run back out through admit_valid_o.
   logic fresh;
   logic fresh_room;
-  logic fresh_admit;
+  logic fresh_offer;
+  logic resend_offer;
+  logic admit_offer;
   logic resend_admit;
   logic admit;
   logic retry_fire;
   logic error_fire;
   logic error_frees_grant;
+  logic rsp_open;
 
   assign fresh = head_valid && !head_error && !resend;
   assign fresh_room = room[head.qos] && !class_waiting[head.qos];
-  assign fresh_admit = fresh && !grant_candidate && fresh_room && trk_free_i;
-  assign resend_admit = head_valid && !head_error && resend && trk_free_i;
-  assign admit = fresh_admit || resend_admit;
-  assign retry_fire = fresh && !grant_candidate && !fresh_room && rsp_ready_i;
-  assign error_fire = head_valid && head_error && rsp_ready_i;
-  assign grant_fire = grant_candidate && !(head_valid && head_error) && rsp_ready_i;
+  assign fresh_offer = fresh && !grant_candidate && fresh_room;
+  assign resend_offer = head_valid && !head_error && resend;
+  assign admit_offer = fresh_offer || resend_offer;
+  assign resend_admit = resend_offer && trk_free_i;
+  assign admit = admit_offer && trk_free_i;
+  assign retry_fire = fresh && !grant_candidate && !fresh_room && rsp_open;
+  assign error_fire = head_valid && head_error && rsp_open;
+  assign grant_fire = grant_candidate && !(head_valid && head_error) && rsp_open;
   assign head_pop = admit || retry_fire || error_fire;
   assign error_frees_grant = error_fire && resend && !source_bad && resend_granted;
   assign grant_used = resend_admit || error_frees_grant;
   assign grant_entry = grant_fire && !retired[grant_agent];
 
-  assign admit_valid_o = admit;
-  assign admit_req_o = head_info;
+  assign admit_valid_o = admit_offer;
+  assign admit_req_o = head;
 
   // Responses
+  // A response leaves from a register, which the tracker empties when it takes the flit
+  logic rsp_want;
+  rsp_flit_t rsp_flit;
+  logic rsp_valid_q;
+  rsp_flit_t rsp_flit_q;
+
+  assign rsp_open = !rsp_valid_q || rsp_ready_i;
+
   always_comb begin
-    rsp_flit_o = '0;
-    rsp_valid_o = 1'b0;
+    rsp_flit = '0;
+    rsp_want = 1'b0;
     if (head_valid && head_error) begin
-      rsp_valid_o = 1'b1;
-      rsp_flit_o.opcode = RSP_COMP;
-      rsp_flit_o.tgt = head.src;
-      rsp_flit_o.txn_id = head.txn_id;
-      rsp_flit_o.qos = head.qos;
-      rsp_flit_o.err = 1'b1;
+      rsp_want = 1'b1;
+      rsp_flit.opcode = RSP_COMP;
+      rsp_flit.tgt = head.src;
+      rsp_flit.txn_id = head.txn_id;
+      rsp_flit.qos = head.qos;
+      rsp_flit.err = 1'b1;
     end else if (grant_candidate) begin
-      rsp_valid_o = 1'b1;
-      rsp_flit_o.opcode = RSP_CREDIT_GRANT;
-      rsp_flit_o.tgt = grant_agent;
-      rsp_flit_o.qos = grant_class;
+      rsp_want = 1'b1;
+      rsp_flit.opcode = RSP_CREDIT_GRANT;
+      rsp_flit.tgt = grant_agent;
+      rsp_flit.qos = grant_class;
     end else if (fresh && !fresh_room) begin
-      rsp_valid_o = 1'b1;
-      rsp_flit_o.opcode = RSP_RETRY_ACK;
-      rsp_flit_o.tgt = head.src;
-      rsp_flit_o.txn_id = head.txn_id;
-      rsp_flit_o.qos = head.qos;
+      rsp_want = 1'b1;
+      rsp_flit.opcode = RSP_RETRY_ACK;
+      rsp_flit.tgt = head.src;
+      rsp_flit.txn_id = head.txn_id;
+      rsp_flit.qos = head.qos;
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else if (rsp_open) begin
+      rsp_valid_q <= rsp_want;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_open && rsp_want) begin
+      rsp_flit_q <= rsp_flit;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_flit_o = rsp_flit_q;
 
   // Occupancy and retry bookkeeping
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -381,6 +494,7 @@ module fb_req_ingress
       used_q <= '0;
       used_total_q <= '0;
       reserved_q <= '0;
+      occupancy_q <= '0;
       retried_q <= '0;
       granted_q <= '0;
     end else begin
@@ -389,6 +503,10 @@ module fb_req_ingress
         used_q[c] <= used_q[c] + occupancy_t'(admit && (head.qos == class_t'(c))) -
             occupancy_t'(release_valid_i && (release_class_i == class_t'(c)));
         reserved_q[c] <= reserved_q[c] + occupancy_t'(grant_entry && (grant_class == class_t'(c))) -
+            occupancy_t'(grant_used && (head.qos == class_t'(c))) - occupancy_t'(reclaim[c]);
+        occupancy_q[c] <= occupancy_q[c] + occupancy_t'(admit && (head.qos == class_t'(c))) +
+            occupancy_t'(grant_entry && (grant_class == class_t'(c))) -
+            occupancy_t'(release_valid_i && (release_class_i == class_t'(c))) -
             occupancy_t'(grant_used && (head.qos == class_t'(c))) - occupancy_t'(reclaim[c]);
       end
       if (retry_fire) begin
@@ -440,8 +558,8 @@ module fb_req_ingress
         err_q.valid <= 1'b1;
         err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;
         err_q.agent <= head.src;
-        err_q.line <= head_info.line;
-        err_q.set <= line_set(head_info.line);
+        err_q.line <= head.line;
+        err_q.set <= line_set(head.line);
       end else if (overrun_q.valid) begin
         err_q <= overrun_q;
       end
@@ -461,11 +579,20 @@ module fb_req_ingress
   assign unused_cfg = ^{cfg_i.way_enable, cfg_i.migratory_enable, cfg_i.migratory_threshold,
                         cfg_i.sweep_share, cfg_i.speculation_enable};
 
-  always_comb begin
-    perf_o = '0;
-    perf_o[PERF_REQ_ACCEPTED] = admit;
-    perf_o[PERF_RETRY] = retry_fire;
+  // Events leave from a register, a cycle after they happen
+  perf_vec_t perf_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      perf_q <= '0;
+    end else begin
+      perf_q <= '0;
+      perf_q[PERF_REQ_ACCEPTED] <= admit;
+      perf_q[PERF_RETRY] <= retry_fire;
+    end
   end
+
+  assign perf_o = perf_q;
 
   // ==========================================================================
   // ASSERTIONS
@@ -479,7 +606,7 @@ module fb_req_ingress
     total_occupancy = '0;
     used_sum = '0;
     for (int c = 0; c < NumClasses; c++) begin
-      total_occupancy = total_occupancy + (OccupancyW + 2)'(occupancy[c]);
+      total_occupancy = total_occupancy + (OccupancyW + 2)'(occupancy_q[c]);
       used_sum = used_sum + (OccupancyW + 2)'(used_q[c]);
       granted_sum[c] = '0;
       for (int a = 0; a < NumAgents; a++) begin
@@ -490,11 +617,13 @@ module fb_req_ingress
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_grant_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q[c]) == granted_sum[c]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(occupancy_q[c]) == 32'(used_q[c]) + 32'(reserved_q[c]));
   end
 
   c_grant_going_offline :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_fire && !cfg_i.agent_online[grant_agent] && agent_evict_ok_i[grant_agent]);
+      grant_fire && !online_q[grant_agent] && evict_ok_q[grant_agent]);
 
   c_grant_without_entry :
   cover property (@(posedge clk_i) disable iff (!rst_ni) grant_fire && !grant_entry);
@@ -504,8 +633,11 @@ module fb_req_ingress
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(credit_owed_q) + 32'(link_credits_q) <= ReqCredits);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flit_push |-> queue_ready);
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> trk_free_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_in_valid |-> queue_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_valid |-> head_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_pop |-> head_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_flit_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(total_occupancy) <= TrkEntries);
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(used_total_q) == 32'(used_sum));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
