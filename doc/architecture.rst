@@ -218,6 +218,32 @@ choice among candidates in UX state, else the PLRU choice among all
 candidates. A way is busy while a tracker entry that hit or allocated it at its
 first pass has not completed, whether or not the way is still valid.
 
+Admission
+---------
+
+The REQ port queue of ``fb_req_ingress`` ends in a head register, which is
+loaded straight from the link when the queue behind it is empty. The head is
+decoded as it is loaded, so ``admit_req_o`` leaves from flops. In the cycle
+after the flit arrived, the ingress offers the head to the tracker without
+looking at ``trk_free_i``, and both units take it in a cycle where the tracker
+shows a free entry. The offer depends on ingress flops only and the free flag
+on tracker flops only, so no path crosses the border twice.
+
+The ingress works from its own copies of the agent masks and the class
+reservations, one cycle behind ``fb_cfg``, and keeps the occupancy of each
+class (entries held plus unused grants) in a register. Retries, credit grants
+and refusals leave the ingress from a register, one cycle after the decision,
+and the RSP out merge of the tracker answers them with a ready built from its
+own flops.
+
+A speculative read claims the read register of the tracker's memory port in
+its admission cycle, ahead of any demand read. The hazard compare only drops
+the claim. The read is built from its entry, which is written in the same
+cycle, and is offered to ``fb_mem_if`` in the next one. A read register still
+held by the memory interface refuses the claim, and the request then reads on
+demand after its first pass. The performance events of both units leave from a
+register, one cycle after they happen.
+
 Per-line serialization
 ----------------------
 
@@ -240,10 +266,11 @@ both pipes.
   admission compare as the P5 victim, and from t+2 as a back-invalidation
   entry.
 * A request admitted in cycle t meets neither compare in t. In t+1 the victim
-  compare marks its entry, and the tracker withdraws its lookup from the issue
-  register while the line is a P5 victim. A lookup of the line cannot read the
-  set in t+1 anyway, because P5 writes that bank, and one that still reaches
-  P2 while the line has a back-invalidation entry replays.
+  compare marks its entry, and from t+2 the mark withdraws its lookup from the
+  issue register. The lookup stays offered in t+1, but the pipe does not take
+  it then, because P5 writes that bank. A lookup that still reaches P2 while
+  the line has a back-invalidation entry replays, and one that the pipe took
+  before the mark comes back stale and is made again after the release.
 
 A tracker entry and its data buffer slot live until the transaction is
 complete: every snoop response in, all data sent, the CompAck received where one
@@ -330,7 +357,7 @@ Reconfiguration points:
      - next operation entering P4, both pipes
      - at once
    * - Class reservations
-     - next admission decision
+     - admission decisions from the second cycle after the commit
      - at once
    * - Way disable
      - allocation mask at once, the way still hits until drained
@@ -340,12 +367,13 @@ Reconfiguration points:
        initialization sweep
      - sweep done, the way is live and allocates
    * - Agent offline
-     - new non-eviction requests refused, monitor cleared, wait for the agent's
+     - new non-eviction requests refused from the second cycle after the
+       commit, monitor cleared, wait for the agent's
        line-installing transactions, then the offline sweep
      - sweep done, every back-invalidation in flight at its end freed, no
        transaction of the agent left. Evictions accepted until then.
    * - Agent online
-     - next admission, included in snoops
+     - admission from the second cycle after the commit, included in snoops
      - at once
 
 A commit while another is in flight, or of an invalid configuration, is

@@ -520,7 +520,8 @@ Configuration
 * A commit of an invalid configuration (no enabled way, class reservations
   above the tracker size, threshold 0) is rejected the same way.
 * An agent offline commit refuses the agent's new requests other than
-  evictions from the next request on. Requests admitted before it finish
+  evictions that reach the head of the REQ queue from the second cycle after
+  the commit on. Requests admitted before it finish
   normally.
 * The agent's retried requests get RSP_CREDIT_GRANT in their turn while its
   offline operation runs. A resend that arrives while the agent holds a grant
