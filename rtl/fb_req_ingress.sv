@@ -241,15 +241,14 @@ module fb_req_ingress
   occupancy_t [NumClasses-1:0] used_q;  // tracker entries held
   occupancy_t [NumClasses-1:0] reserved_q;  // credit grants not yet used
   occupancy_t [NumClasses-1:0] occupancy_q;
-  occupancy_t [NumClasses-1:0] overflow;
+  occupancy_t [NumClasses-1:0] overflow_q;  // occupancy past the class reserve
   reserve_sum_t shared_used;
   logic [NumClasses-1:0] room;
 
   always_comb begin
     shared_used = '0;
     for (int c = 0; c < NumClasses; c++) begin
-      overflow[c] = (occupancy_q[c] > reserve_q[c]) ? occupancy_q[c] - reserve_q[c] : '0;
-      shared_used = shared_used + reserve_sum_t'(overflow[c]);
+      shared_used = shared_used + reserve_sum_t'(overflow_q[c]);
     end
     for (int c = 0; c < NumClasses; c++) begin
       room[c] = (occupancy_q[c] < reserve_q[c]) || (shared_used < shared_size_q);
@@ -489,12 +488,41 @@ module fb_req_ingress
   assign rsp_flit_o = rsp_flit_q;
 
   // Occupancy and retry bookkeeping
+  // The overflow is registered with the occupancy. It is taken from the occupancy less the reserve,
+  // formed from flops and the configuration ahead of the counter steps, which come late and so pass
+  // through one small adder only. The difference is biased by ExcessBias to keep it unsigned, and
+  // the reserve is the one that reserve_q holds in the next cycle.
+  localparam int unsigned ExcessW = OccupancyW + 1;
+  localparam logic [ExcessW-1:0] ExcessBias = ExcessW'(1) << OccupancyW;
+
+  typedef logic [ExcessW-1:0] excess_t;
+
+  logic [NumClasses-1:0][1:0] class_up;
+  logic [NumClasses-1:0][2:0] class_down;
+  excess_t [NumClasses-1:0] excess;
+  excess_t [NumClasses-1:0] excess_next;
+  occupancy_t [NumClasses-1:0] overflow_next;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      class_up[c] = {admit && (head.qos == class_t'(c)),
+                     grant_entry && (grant_class == class_t'(c))};
+      class_down[c] = {release_valid_i && (release_class_i == class_t'(c)),
+                       grant_used && (head.qos == class_t'(c)), reclaim[c]};
+      excess[c] = ExcessBias + excess_t'(occupancy_q[c]) - excess_t'(cfg_i.class_reserve[c]);
+      excess_next[c] = excess[c] + excess_t'(class_up[c][1]) + excess_t'(class_up[c][0]) -
+          excess_t'(class_down[c][2]) - excess_t'(class_down[c][1]) - excess_t'(class_down[c][0]);
+      overflow_next[c] = excess_next[c][OccupancyW] ? excess_next[c][OccupancyW-1:0] : '0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q <= '0;
       used_total_q <= '0;
       reserved_q <= '0;
       occupancy_q <= '0;
+      overflow_q <= '0;
       retried_q <= '0;
       granted_q <= '0;
     end else begin
@@ -504,10 +532,11 @@ module fb_req_ingress
             occupancy_t'(release_valid_i && (release_class_i == class_t'(c)));
         reserved_q[c] <= reserved_q[c] + occupancy_t'(grant_entry && (grant_class == class_t'(c))) -
             occupancy_t'(grant_used && (head.qos == class_t'(c))) - occupancy_t'(reclaim[c]);
-        occupancy_q[c] <= occupancy_q[c] + occupancy_t'(admit && (head.qos == class_t'(c))) +
-            occupancy_t'(grant_entry && (grant_class == class_t'(c))) -
-            occupancy_t'(release_valid_i && (release_class_i == class_t'(c))) -
-            occupancy_t'(grant_used && (head.qos == class_t'(c))) - occupancy_t'(reclaim[c]);
+        occupancy_q[c] <= occupancy_q[c] + occupancy_t'(class_up[c][1]) +
+            occupancy_t'(class_up[c][0]) -
+            occupancy_t'(class_down[c][2]) - occupancy_t'(class_down[c][1]) -
+            occupancy_t'(class_down[c][0]);
+        overflow_q[c] <= overflow_next[c];
       end
       if (retry_fire) begin
         retried_q[head.qos][head.src] <= retried_q[head.qos][head.src] + 1'b1;
@@ -619,6 +648,8 @@ module fb_req_ingress
     assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q[c]) == granted_sum[c]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(occupancy_q[c]) == 32'(used_q[c]) + 32'(reserved_q[c]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        overflow_q[c] == ((occupancy_q[c] > reserve_q[c]) ? occupancy_q[c] - reserve_q[c] : '0));
   end
 
   c_grant_going_offline :
