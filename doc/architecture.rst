@@ -231,10 +231,11 @@ on tracker flops only, so no path crosses the border twice.
 
 The ingress works from its own copies of the agent masks and the class
 reservations, one cycle behind ``fb_cfg``, and keeps the occupancy of each
-class (entries held plus unused grants) in a register. Retries, credit grants
-and refusals leave the ingress from a register, one cycle after the decision,
-and the RSP out merge of the tracker answers them with a ready built from its
-own flops.
+class (entries held plus unused grants) and its overflow past the class
+reserve in registers, so the room check only adds the overflows. Retries,
+credit grants and refusals leave the ingress from a register, one cycle after
+the decision, and the RSP out merge of the tracker answers them with a ready
+built from its own flops.
 
 A speculative read claims the read register of the tracker's memory port in
 its admission cycle, ahead of any demand read. The hazard compare only drops
