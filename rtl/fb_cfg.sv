@@ -414,7 +414,22 @@ module fb_cfg
 
   assign launch_drain   = pend_drain_q;
   assign launch_init    = pend_init_q & way_power_good_i;
-  assign launch_offline = pend_offline_q & ~agent_busy_i;
+  // The ingress applies an offline commit from the second cycle after it, and a request it
+  // admitted until then shows in agent_busy_i two cycles later, so the busy check waits.
+  localparam int unsigned OfflineSettle = 3;
+  logic [1:0] offline_settle_q;
+
+  assign launch_offline = (offline_settle_q == '0) ? (pend_offline_q & ~agent_busy_i) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offline_settle_q <= '0;
+    end else if (commit_accept && (agents_off != '0)) begin
+      offline_settle_q <= 2'(OfflineSettle);
+    end else if (offline_settle_q != '0) begin
+      offline_settle_q <= offline_settle_q - 1'b1;
+    end
+  end
   assign launch = !sweep_active_q && !sweep_busy_i && init_done_i &&
                   ((|launch_drain) || (|launch_init) || (|launch_offline));
 
@@ -710,6 +725,8 @@ module fb_cfg
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_done_i |-> sweep_active_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_cmd_valid_o |=> sweep_active_q || sweep_done_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_accept |-> !busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (offline_settle_q != '0) |-> (launch_offline == '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.way_enable != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.migratory_threshold != 2'd0);
 
