@@ -175,6 +175,52 @@ module fb_sf_pipe
   tag_t p6_bi_tag_q;
 
   // ==========================================================================
+  // SWEEP PORT
+  // ==========================================================================
+
+  // The sweep port ends in a FIFO, so its ready comes from a register and not from the
+  // arbitration against the lookup ports
+  typedef struct packed {
+    set_t set;
+    sweep_cmd_t cmd;
+    way_mask_t done_ways;
+  } sweep_slot_t;
+
+  sweep_slot_t sweep_in;
+  sweep_slot_t sweep_head;
+  logic sweep_head_valid;
+  logic sweep_head_ready;
+  pipe_op_t sweep_head_op;
+
+  assign sweep_in = '{
+      set: line_set(sweep_op_i.req.line),
+      cmd: sweep_op_i.sweep,
+      done_ways: sweep_op_i.sweep_done_ways
+  };
+
+  fb_fifo #(
+    .T    (sweep_slot_t),
+    .Depth(2)
+  ) u_sweep_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (sweep_valid_i),
+    .in_ready_o (sweep_ready_o),
+    .in_data_i  (sweep_in),
+    .out_valid_o(sweep_head_valid),
+    .out_ready_i(sweep_head_ready),
+    .out_data_o (sweep_head)
+  );
+
+  always_comb begin
+    sweep_head_op = '0;
+    sweep_head_op.kind = PIPE_SWEEP;
+    sweep_head_op.req.line = line_t'(sweep_head.set);
+    sweep_head_op.sweep = sweep_head.cmd;
+    sweep_head_op.sweep_done_ways = sweep_head.done_ways;
+  end
+
+  // ==========================================================================
   // P0 ARBITRATION
   // ==========================================================================
 
@@ -188,9 +234,9 @@ module fb_sf_pipe
     .hi_valid_i   (hi_valid_i),
     .hi_op_i      (hi_op_i),
     .hi_ready_o   (hi_ready_o),
-    .sweep_valid_i(sweep_valid_i),
-    .sweep_op_i   (sweep_op_i),
-    .sweep_ready_o(sweep_ready_o),
+    .sweep_valid_i(sweep_head_valid),
+    .sweep_op_i   (sweep_head_op),
+    .sweep_ready_o(sweep_head_ready),
     .lo_valid_i   (lo_valid_i),
     .lo_op_i      (lo_op_i),
     .lo_ready_o   (lo_ready_o),
@@ -571,6 +617,10 @@ module fb_sf_pipe
   // Sweep work
   way_mask_t sweep_change;
   dir_entry_t sweep_entry;
+  way_mask_t sweep_move_to;
+  dir_entry_t sweep_move_entry;
+  logic sweep_moved;
+  logic sweep_drain_bi;
   way_mask_t sweep_done;
   logic sweep_complete;
   way_mask_t sweep_flag_ways;
@@ -585,9 +635,15 @@ module fb_sf_pipe
     .entries_i     (p4_entries_q),
     .live_i        (p4_live_q),
     .blocked_i     (p4_blocked_q),
+    .free_i        (p4_invalid_q),
+    .body_err_i    (p4_body_err_q),
     .bi_free_i     (p4_bi_ok),
     .change_o      (sweep_change),
     .change_entry_o(sweep_entry),
+    .move_to_o     (sweep_move_to),
+    .move_entry_o  (sweep_move_entry),
+    .moved_o       (sweep_moved),
+    .drain_bi_o    (sweep_drain_bi),
     .done_o        (sweep_done),
     .complete_o    (sweep_complete),
     .flag_ways_o   (sweep_flag_ways),
@@ -648,9 +704,12 @@ module fb_sf_pipe
       p4_change[hit_way]  = 1'b1;
     end
 
+    // A move writes its free way with the entry and the drained way I
     if (sweep_op) begin
       for (int unsigned way = 0; way < SfWays; way++) begin
-        if (sweep_change[way]) begin
+        if (sweep_move_to[way]) begin
+          p4_entries[way] = sweep_move_entry;
+        end else if (sweep_change[way]) begin
           p4_entries[way] = (sweep_bi_valid && (sweep_bi_way == way_t'(way))) ? sweep_entry : '0;
         end
       end
@@ -734,11 +793,30 @@ module fb_sf_pipe
   assign mon_update_valid_o       = act && dec_mon_valid;
   assign mon_update_o             = dec_mon_update;
 
-  // Sweep progress
-  assign sweep_result_valid_o     = sweep_op;
-  assign sweep_result_set_o       = p4_set_q;
-  assign sweep_result_done_ways_o = sweep_done;
-  assign sweep_result_complete_o  = sweep_complete;
+  // Sweep progress, sent from P5 so that no input reaches these outputs in the same cycle
+  logic sweep_result_valid_q;
+  set_t sweep_result_set_q;
+  way_mask_t sweep_result_done_ways_q;
+  logic sweep_result_complete_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_result_valid_q <= 1'b0;
+    end else begin
+      sweep_result_valid_q <= sweep_op;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    sweep_result_set_q       <= p4_set_q;
+    sweep_result_done_ways_q <= sweep_done;
+    sweep_result_complete_q  <= sweep_complete;
+  end
+
+  assign sweep_result_valid_o     = sweep_result_valid_q;
+  assign sweep_result_set_o       = sweep_result_set_q;
+  assign sweep_result_done_ways_o = sweep_result_done_ways_q;
+  assign sweep_result_complete_o  = sweep_result_complete_q;
   assign sweep_passed_valid_o     = sweep_op;
   assign sweep_passed_set_o       = p4_set_q;
 
@@ -763,6 +841,8 @@ module fb_sf_pipe
     .replay_i       (tracker_op && (replay != REPLAY_NONE)),
     .mig_grant_i    (act && dec_mig_grant),
     .mig_decay_i    (act && dec_mig_decay),
+    .drain_moved_i  (sweep_op && sweep_moved),
+    .drain_bi_i     (sweep_op && sweep_drain_bi),
     .err_o          (err_o),
     .perf_o         (perf_o),
     .ecc_corrected_o(ecc_corrected_o)
@@ -813,6 +893,9 @@ module fb_sf_pipe
   // ==========================================================================
 
   logic unused_inputs;
+  logic unused_sweep_op;
+
+  assign unused_sweep_op = ^sweep_op_i;
 
   assign unused_inputs = ^{cfg_i.way_enable, cfg_i.class_reserve,
                            cfg_i.speculation_enable,
@@ -844,8 +927,27 @@ module fb_sf_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    p4_valid_q |-> !(|(p4_write & ~(p4_live_q | sweep_change))));
 
+  // Way drain moves
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_op |-> $onehot0(sweep_move_to));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (sweep_op && sweep_moved) |->
+                   ($onehot(sweep_move_to) && !sweep_bi_valid && !(|(sweep_move_to & uncorr_pick))));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (sweep_op && sweep_moved) |->
+                   (|(sweep_move_to & p4_invalid_q & p4_live_q & ~p4_blocked_q)));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (sweep_op && sweep_moved) |->
+                   ($countones(sweep_change & ~p4_op_q.sweep.init_ways) == 2));
+
   // COVER POINTS
   cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_ALL_BUSY));
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_op && sweep_moved);
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_op && sweep_drain_bi);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_NO_BI));
 
