@@ -176,5 +176,6 @@ package fb_tb_pkg;
   `include "fb_tests_closure.svh"
   `include "fb_tests_race.svh"
   `include "fb_tests_drain.svh"
+  `include "fb_tests_move.svh"
 
 endpackage

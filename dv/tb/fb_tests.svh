@@ -1,4 +1,5 @@
 typedef class fb_tests_drain;
+typedef class fb_tests_move;
 
 class fb_tests;
   fb_env env;
@@ -79,7 +80,8 @@ class fb_tests;
         drain.way_drain_load();
       end
       default: begin
-        if (name.substr(0, 12) == "top_rs_random") random_traffic();
+        if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
+        else if (name.substr(0, 12) == "top_rs_random") random_traffic();
         else tb_fail($sformatf("no test named %s", name));
       end
     endcase
@@ -88,6 +90,11 @@ class fb_tests;
   task automatic run_closure(string name);
     fb_tests_closure closure = new(env);
     closure.run_closure(name);
+  endtask
+
+  task automatic run_move(string name);
+    fb_tests_move move = new(env);
+    move.run_move(name);
   endtask
 
   virtual task automatic race_test(string name);
