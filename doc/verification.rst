@@ -354,6 +354,57 @@ Configuration, errors and credits
      - Reset while a back-invalidation waits for its snoop answer, described
        below.
 
+Way drain moves
+~~~~~~~~~~~~~~~
+
+These tests place their lines in empty sets, where a miss takes the lowest
+invalid way, and read the SF macros through the testbench backdoor to see
+where each entry sits before and after the drain. The reference model checks
+every response and line value, and each test ends with the memory image check.
+Each test also runs in the Small build (``_small``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_drain_move_busy_race
+     - A dirty line in way 0 of set 16 is read by a ReadUnique (14 rounds)
+       and by a ReadShared with a forward (14 rounds), the request sent 4 to
+       17 cycles after the way 0 disable commit. Witness lines in sets 14 and
+       18 of the same way show when the sweep passed, and the rounds must
+       include the sweep writing set 16 one, two, three and four cycles after
+       the lookup, and the move coming before the lookup. The holder gets only
+       its forwarding snoop, the line leaves way 0, PERF16 and PERF17 count
+       every entry once, and a full set afterwards (victims) keeps one copy
+       of each line.
+   * - top_drain_move_offline
+     - One commit disables way 0 and takes agent 5 offline while it is the
+       only holder (clean and dirty), a sharer and the owner of lines in way 0
+       of sets with free ways. It gets one SnpCleanInvalid per line and ends
+       with nothing, the other holders keep their lines and are not snooped,
+       every entry is counted as moved, the agent is never snooped
+       afterwards, and its reads after it comes back online return the
+       model's values.
+   * - top_drain_move_ecc
+     - Way 0 drains three times: over one corrected body bit and one corrected
+       tag bit (the entries move with no snoop, ECC_CORRECTED 2, no interrupt,
+       and the owner and sharer are snooped later), over two body bits
+       (broadcast, the dirty data reaches memory, ERR_ECC_BODY_UNCORR, the
+       interrupt, counted in neither PERF16 nor PERF17), and over two tag bits
+       in the lowest free way of the set (the entry moves past that way, a
+       fatal ERR_ECC_TAG_UNCORR, and a later miss in the set broadcasts).
+   * - top_drain_move_counters
+     - A drain of way 0 holding 24 lines alone in their sets (clean, dirty,
+       two sharers, owned) moves every entry with no snoop and no change at
+       the agents (PERF16 24, PERF17 0). Then 24 sets are filled with dirty
+       lines, one agent for each way, and a way that holds entries only in
+       those sets is drained with AXI W held for 3,000 cycles. At most 16
+       back-invalidations may start while W is held, the commit must wait,
+       and at the end PERF17 equals the entries of the way and each holder
+       gets one SnpCleanInvalid per entry.
+
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

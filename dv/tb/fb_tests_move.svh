@@ -4,6 +4,8 @@ class fb_tests_move extends fb_tests_race;
 
   typedef logic [SfRowW-1:0] set_rows_t[SfWays];
 
+  string late_failures[$];  // checks that let the test run on, reported at its end
+
   function new(fb_env env);
     super.new(env);
   endfunction
@@ -101,15 +103,30 @@ class fb_tests_move extends fb_tests_race;
     expect_true(found != way, $sformatf("%s: line 0x%0h is still in the drained way %0d", what, line, way));
   endtask
 
-  task automatic expect_counts(int unsigned want_moved, int unsigned want_backinv, string what);
+  task automatic expect_counts(int unsigned want_moved, int unsigned want_backinv, string what, bit late = 1'b0);
     int unsigned moved;
     int unsigned backinv;
     perf_drain(moved, backinv);
     $display("INFO: %s: PERF16 DRAIN_MOVED %0d, PERF17 DRAIN_BACKINV %0d", what, moved, backinv);
-    expect_true(moved == want_moved && backinv == want_backinv,
-                $sformatf("%s: PERF16 %0d and PERF17 %0d, expected %0d and %0d", what, moved, backinv, want_moved,
-                          want_backinv));
+    if (moved != want_moved || backinv != want_backinv) begin
+      string why = $sformatf("%s: PERF16 %0d and PERF17 %0d, expected %0d and %0d", what, moved, backinv, want_moved,
+                             want_backinv);
+      if (!late) tb_fail(why);
+      $display("ERROR: %s (cycle %0d)", why, now);
+      late_failures.push_back(why);
+    end
   endtask
+
+  function void expect_late(bit condition, string why);
+    if (condition) return;
+    $display("ERROR: %s (cycle %0d)", why, now);
+    late_failures.push_back(why);
+  endfunction
+
+  function void report_late_failures();
+    if (late_failures.size() != 0) tb_fail($sformatf("%0d checks failed, first: %s", late_failures.size(),
+                                                     late_failures[0]));
+  endfunction
 
   // Issue all, then wait for all
   task automatic read_all(int agents[$], line_t lines[$], bit unique_read);
@@ -123,11 +140,13 @@ class fb_tests_move extends fb_tests_race;
 
   // BUSY ENTRY MEETING THE SWEEP
   // The holder answers late, so the racing transaction holds the way for a while. A witness line in the same way of
-  // the sets two below and two above in the same pipe shows when the sweep passed, because both move.
+  // the sets two below and two above in the same pipe shows when the sweep passed, because both move. Every round
+  // uses the same sets and empties them at its end, so only the delay between the commit and the request changes
+  // where the sweep meets the lookup.
   task automatic busy_race();
     req_op_e kinds[2] = '{REQ_READ_UNIQUE, REQ_READ_SHARED};
-    int lowest = -14;
-    int highest = 4;
+    int lowest = 4;
+    int highest = 17;
     int unsigned round = 0;
     int unsigned behind[2];
     int unsigned moved_first[2];
@@ -169,7 +188,7 @@ class fb_tests_move extends fb_tests_race;
   endtask
 
   task automatic race_move_round(int unsigned round, req_op_e kind, int delay, output int offset, output bit first);
-    int unsigned set = 16 + 6 * round;
+    int unsigned set = 16;
     int holder = 0;
     int racer = 1;
     int auditor = 2;
@@ -216,12 +235,12 @@ class fb_tests_move extends fb_tests_race;
     // Race
     fork
       begin
-        if (delay > 0) env.cycles(delay);
+        if (delay < 0) env.cycles(-delay);
         commit_cycle = now;
         reg_write(RegCommit, 32'h1);
       end
       begin
-        if (delay < 0) env.cycles(-delay);
+        if (delay > 0) env.cycles(delay);
         if (!race_issue(racer, kind, line)) tb_fail($sformatf("round %0d: racing request not issued", round));
         req_sent(req_cycle);
       end
@@ -248,17 +267,21 @@ class fb_tests_move extends fb_tests_race;
     env.wait_agent(racer);
     env.agents[holder].snoop_delay = 0;
 
-    // The sweep passed this set between the two witnesses
+    // The sweep wrote this set between the two witnesses, in a cycle that the lookup did not take. With two such
+    // cycles left the offset stays unknown.
+    offset = -100;
     if (way_below == way && way_above == way && t_below >= 0 && t_above >= 0 && t_txn >= 0) begin
-      offset = int'((t_below + t_above) / 2 - t_txn);
-    end else begin
-      offset = -100;
+      longint candidates[$];
+      for (longint cycle = t_below + 1; cycle < t_above; cycle++) begin
+        if (cycle != t_txn) candidates.push_back(cycle);
+      end
+      if (candidates.size() == 1) offset = int'(candidates[0] - t_txn);
     end
     first = t_move >= 0 && (t_txn < 0 || t_move <= t_txn);
-    what = $sformatf("round %0d, %s %0d cycles from the commit", round, kind.name(), int'(longint'(req_cycle) -
-                                                                                          longint'(commit_cycle)));
-    $display("INFO: %s: lookup written at %0d, sweep near %0d (witnesses %0d and %0d), entry left way %0d at %0d, offset %0d, %s",
-             what, t_txn, (t_below + t_above) / 2, t_below, t_above, way, t_move, offset,
+    what = $sformatf("round %0d, %s sent %0d cycles after the commit write began", round, kind.name(),
+                     int'(longint'(req_cycle) - longint'(commit_cycle)));
+    $display("INFO: %s: lookup written at %0d, witnesses moved at %0d and %0d, entry left way %0d at %0d, offset %0d, %s",
+             what, t_txn, t_below, t_above, way, t_move, offset,
              first ? "moved first" : "transaction first");
 
     // Outcome
@@ -283,7 +306,7 @@ class fb_tests_move extends fb_tests_race;
     // The line and a full set afterwards, with the drained way still disabled
     lines.push_back(line);
     for (int idx = 0; idx < int'(SfWays); idx++) begin
-      lines.push_back(make_line(7200 + idx, set));
+      lines.push_back(make_line(7200 + 32 * round + idx, set));
       fillers.push_back(4 + idx);
     end
     request(auditor, REQ_READ_UNIQUE, line);
@@ -294,9 +317,7 @@ class fb_tests_move extends fb_tests_race;
     request(auditor, REQ_READ_UNIQUE, line);
     expect_single_copies(what, lines);
     foreach (fillers[idx]) env.agents[fillers[idx]].flush_some();
-    env.agents[auditor].flush_some();
-    env.agents[racer].flush_some();
-    env.agents[holder].flush_some();
+    for (int agent = 0; agent < 4; agent++) env.agents[agent].flush_some();
     env.wait_quiet(20);
     enable_every_way($sformatf("round %0d, way %0d enabled again", round, way));
   endtask
@@ -486,7 +507,7 @@ class fb_tests_move extends fb_tests_race;
     expect_state(6, lost_body, ST_I);
     expect_state(7, bystander, ST_E);
     expect_left_way(bystander, way, "beside an uncorrectable body");
-    expect_counts(valid - 1, 0, "drain over an uncorrectable body");
+    expect_counts(valid - 1, 0, "drain over an uncorrectable body", 1'b1);
     expect_error(ErrEccBodyUncorr, "uncorrectable body in the draining way");
     expect_reg(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS ERROR after an uncorrectable body");
     env.cycles(2);
@@ -513,7 +534,7 @@ class fb_tests_move extends fb_tests_race;
     drain(way, "drain over a tag error in a free way");
     expect_true(snoops_total_since() == 0, $sformatf("drain over a tag error sent %0d snoops", snoops_total_since()));
     find_way(lost_tag_set, found);
-    expect_true(found != way && found != free_way,
+    expect_late(found != way && found != free_way,
                 $sformatf("the moved entry sits in way %0d (drained way %0d, way with the tag error %0d)", found, way,
                           free_way));
     expect_counts(valid, 0, "drain over a tag error in a free way");
@@ -537,6 +558,7 @@ class fb_tests_move extends fb_tests_race;
     $display("INFO: ECC_CORRECTED reads %0d at the end", value);
     enable_every_way("way enabled after the tag error");
     env.flush_and_check();
+    report_late_failures();
   endtask
 
   // DRAIN COUNTERS
