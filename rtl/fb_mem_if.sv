@@ -150,6 +150,7 @@ module fb_mem_if
   logic head_valid_q;
   slot_t head_slot_q;
   line_t head_line_q;
+  logic head_cancel_q;
   logic head_free;
   logic head_direct;
 
@@ -176,20 +177,30 @@ module fb_mem_if
     .out_data_o (fifo_slot)
   );
 
+  // The cancel flag of the head read is kept beside it, so that the candidate does not look up
+  // the slot flags on its way to the read completion port.
+  logic cancel_hits;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_valid_q <= 1'b0;
-      head_slot_q  <= '0;
-      head_line_q  <= '0;
+      head_valid_q  <= 1'b0;
+      head_slot_q   <= '0;
+      head_line_q   <= '0;
+      head_cancel_q <= 1'b0;
     end else if (head_free) begin
       head_valid_q <= fifo_valid || head_direct;
       if (fifo_valid) begin
-        head_slot_q <= fifo_slot;
-        head_line_q <= rd_line_view[slot_index(fifo_slot)];
+        head_slot_q   <= fifo_slot;
+        head_line_q   <= rd_line_view[slot_index(fifo_slot)];
+        head_cancel_q <= rd_cancel_view[slot_index(fifo_slot)] ||
+                         (cancel_hits && cancel_slot_i == fifo_slot);
       end else if (head_direct) begin
-        head_slot_q <= rd_i.slot;
-        head_line_q <= rd_i.line;
+        head_slot_q   <= rd_i.slot;
+        head_line_q   <= rd_i.line;
+        head_cancel_q <= cancel_hits && cancel_slot_i == rd_i.slot;
       end
+    end else if (cancel_hits && cancel_slot_i == head_slot_q) begin
+      head_cancel_q <= 1'b1;
     end
   end
 
@@ -206,10 +217,10 @@ module fb_mem_if
   // Parked reads wait for the B of the write they collided with
   logic [ParkEntries-1:0] park_valid_q;
   logic [ParkEntries-1:0] park_released_q;
+  logic [ParkEntries-1:0] park_cancel_q;
   slot_t [ParkEntries-1:0] park_slot_q;
   line_t [ParkEntries-1:0] park_line_q;
   wt_index_t [ParkEntries-1:0] park_wait_q;
-  logic [ParkEntries-1:0] park_cancel;
   logic [ParkEntries-1:0] park_ready;
   logic [ParkEntries-1:0] park_free_onehot;
   logic [ParkEntries-1:0] park_pick_onehot;
@@ -227,8 +238,7 @@ module fb_mem_if
 
   always_comb begin
     for (int i = 0; i < ParkEntries; i++) begin
-      park_cancel[i] = rd_cancel_view[slot_index(park_slot_q[i])];
-      park_ready[i]  = park_valid_q[i] && (park_released_q[i] || park_cancel[i]);
+      park_ready[i] = park_valid_q[i] && (park_released_q[i] || park_cancel_q[i]);
     end
     park_pick_onehot = park_ready & ~(park_ready - 1'b1);
     park_free_onehot = ~park_valid_q & ~(~park_valid_q - 1'b1);
@@ -258,7 +268,7 @@ module fb_mem_if
 
   // A cancel that arrives in the cycle the read is loaded into AR is too late to stop it,
   // so that read's data is dropped on return instead.
-  assign cand_cancel = rd_cancel_view[slot_index(cand_slot)];
+  assign cand_cancel = park_any_ready ? park_cancel_q[park_pick] : head_cancel_q;
 
   // AR register
   logic ar_valid_q;
@@ -303,6 +313,7 @@ module fb_mem_if
     if (!rst_ni) begin
       park_valid_q    <= '0;
       park_released_q <= '0;
+      park_cancel_q   <= '0;
       park_slot_q     <= '0;
       park_line_q     <= '0;
       park_wait_q     <= '0;
@@ -310,6 +321,9 @@ module fb_mem_if
       for (int i = 0; i < ParkEntries; i++) begin
         if (b_fire && park_valid_q[i] && park_wait_q[i] == b_index) begin
           park_released_q[i] <= 1'b1;
+        end
+        if (cancel_hits && park_valid_q[i] && cancel_slot_i == park_slot_q[i]) begin
+          park_cancel_q[i] <= 1'b1;
         end
       end
       if (cand_from_park && cand_consume) begin
@@ -325,6 +339,7 @@ module fb_mem_if
         park_line_q[park_free]     <= cand_line;
         park_wait_q[park_free]     <= cand_hit_index;
         park_released_q[park_free] <= b_fire && b_index == cand_hit_index;
+        park_cancel_q[park_free]   <= cancel_hits && cancel_slot_i == cand_slot;
       end
     end
   end
@@ -431,7 +446,6 @@ module fb_mem_if
   assign rd_done_dropped_o = r_done ? r_dropped : 1'b1;
 
   // Per-slot state update
-  logic cancel_hits;
   logic cancel_pending;
   logic cancel_completes;
 
@@ -648,6 +662,14 @@ module fb_mem_if
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cand_valid |-> cand_line == rd_line_view[slot_index(cand_slot)]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) fifo_valid |-> queue_valid);
+
+  // Cancel flags held beside the head and the parked reads against the slot flags
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_valid_q |-> head_cancel_q == rd_cancel_view[slot_index(head_slot_q)]);
+  for (genvar entry = 0; entry < ParkEntries; entry++) begin : g_park_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      park_valid_q[entry] |-> park_cancel_q[entry] == rd_cancel_view[slot_index(park_slot_q[entry])]);
+  end
 
   // B ids name write-table entries
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> m_axi_bid_i < AxiIdW'(WriteTableEntries));

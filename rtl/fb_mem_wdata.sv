@@ -41,6 +41,13 @@ module fb_mem_wdata
     logic strobed;
   } write_job_t;
 
+  // A buffer read waiting for its data
+  typedef struct packed {
+    slot_t slot;
+    logic strobed;
+    logic last;
+  } inflight_t;
+
   typedef struct packed {
     data_t data;
     be_t strb;
@@ -81,9 +88,10 @@ module fb_mem_wdata
   logic beat_in_ready;
   write_beat_t beat;
   write_beat_t beat_in;
-  logic inflight_valid_q;
-  write_job_t inflight_job_q;
-  logic inflight_last_q;
+  inflight_t inflight_in;
+  inflight_t inflight;
+  logic inflight_valid;
+  logic inflight_ready;
 
   assign buf_rd_valid_o = job_valid && (beats_reserved_q < BeatCountW'(WriteBeatDepth));
   assign buf_rd_slot_o  = job.slot;
@@ -95,9 +103,6 @@ module fb_mem_wdata
     if (!rst_ni) begin
       read_beat_q      <= 1'b0;
       beats_reserved_q <= '0;
-      inflight_valid_q <= 1'b0;
-      inflight_job_q   <= '0;
-      inflight_last_q  <= 1'b0;
     end else begin
       if (buf_read) begin
         read_beat_q <= !read_beat_q;
@@ -107,19 +112,34 @@ module fb_mem_wdata
       end else if (!buf_read && beat_pop) begin
         beats_reserved_q <= beats_reserved_q - 1'b1;
       end
-      inflight_valid_q <= buf_read;
-      if (buf_read) begin
-        inflight_job_q  <= job;
-        inflight_last_q <= read_beat_q;
-      end
     end
   end
 
+  // The data buffer answers a read one or more cycles after taking it, in order, so the reads
+  // wait for their data in a queue as deep as the beats they have reserved.
+  assign inflight_in.slot    = job.slot;
+  assign inflight_in.strobed = job.strobed;
+  assign inflight_in.last    = read_beat_q;
+
+  fb_fifo #(
+      .T    (inflight_t),
+      .Depth(WriteBeatDepth)
+  ) u_inflight (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (buf_read),
+    .in_ready_o (inflight_ready),
+    .in_data_i  (inflight_in),
+    .out_valid_o(inflight_valid),
+    .out_ready_i(buf_rd_data_valid_i),
+    .out_data_o (inflight)
+  );
+
   // W BEATS
   assign beat_in.data = buf_rd_data_i;
-  assign beat_in.strb = inflight_job_q.strobed ? buf_rd_strb_i : '1;
-  assign beat_in.last = inflight_last_q;
-  assign beat_in.slot = inflight_job_q.slot;
+  assign beat_in.strb = inflight.strobed ? buf_rd_strb_i : '1;
+  assign beat_in.last = inflight.last;
+  assign beat_in.slot = inflight.slot;
 
   fb_fifo #(
       .T    (write_beat_t),
@@ -172,7 +192,8 @@ module fb_mem_wdata
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_stall |=> $stable(buf_rd_payload));
 
   // Room for every beat is reserved before its buffer read
-  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_data_valid_i |-> inflight_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_data_valid_i |-> inflight_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) buf_read |-> inflight_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni) buf_rd_data_valid_i |-> beat_in_ready);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     beats_reserved_q <= BeatCountW'(WriteBeatDepth));

@@ -47,44 +47,48 @@ module fb_mem_wtable
   logic [WriteTableEntries-1:0] b_select;
 
   // ==========================================================================
-  // WRITE QUEUE
+  // WRITE QUEUES
   // ==========================================================================
 
+  // Each port has its own queue, so that its ready comes from the queue count alone and never
+  // from the valid of the other port. The arbiter picks between the two queue heads.
+  logic [1:0] port_valid;
+  mem_write_t [1:0] port_head;
   logic [1:0] port_grant;
-  logic queue_in_ready;
-  logic queue_push;
-  mem_write_t queue_in;
+  logic [1:0] port_pop;
   logic queue_valid;
   mem_write_t queue_head;
   logic queue_pop;
 
-  assign queue_push = |(wr_valid_i & port_grant) && queue_in_ready;
-  assign queue_in   = port_grant[1] ? wr_i[1] : wr_i[0];
-  assign wr_ready_o = port_grant & {2{queue_in_ready}};
+  for (genvar port = 0; port < 2; port++) begin : g_port
+    fb_fifo #(
+        .T    (mem_write_t),
+        .Depth(QueueDepth)
+    ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (wr_valid_i[port]),
+      .in_ready_o (wr_ready_o[port]),
+      .in_data_i  (wr_i[port]),
+      .out_valid_o(port_valid[port]),
+      .out_ready_i(port_pop[port]),
+      .out_data_o (port_head[port])
+    );
+  end
 
   fb_rr_arb #(
       .N(2)
   ) u_port_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .req_i    (wr_valid_i),
+    .req_i    (port_valid),
     .gnt_o    (port_grant),
-    .advance_i(queue_push)
+    .advance_i(queue_pop)
   );
 
-  fb_fifo #(
-      .T    (mem_write_t),
-      .Depth(QueueDepth)
-  ) u_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (queue_push),
-    .in_ready_o (queue_in_ready),
-    .in_data_i  (queue_in),
-    .out_valid_o(queue_valid),
-    .out_ready_i(queue_pop),
-    .out_data_o (queue_head)
-  );
+  assign queue_valid = |port_valid;
+  assign queue_head  = port_grant[1] ? port_head[1] : port_head[0];
+  assign port_pop    = port_grant & {2{queue_pop}};
 
   // ==========================================================================
   // PARKED WRITES
@@ -295,6 +299,10 @@ module fb_mem_wtable
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !valid_q[alloc_index]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !(b_valid_i && b_index_i == alloc_index));
   assert property (@(posedge clk_i) disable iff (!rst_ni) park_store |-> park_valid_q != '1);
+
+  // A queue head is taken only on its grant
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_pop |-> queue_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(port_pop));
 `endif
 
 endmodule
