@@ -76,11 +76,17 @@ module fb_databuf
   localparam int unsigned RowW = 6;
   localparam int unsigned InCountW = $clog2(DatInCredits + 1);
   localparam int unsigned SendDepth = 2;
+  localparam int unsigned WriteDataDepth = 2;
   localparam int unsigned SlotIndexW = $clog2(NumSlots);
 
   typedef logic [1:0] bank_t;
   typedef logic [RowW-1:0] row_t;
   typedef logic [SlotIndexW-1:0] slot_index_t;
+
+  typedef struct packed {
+    slot_t slot;
+    logic  flit;
+  } bank_read_t;
 
   typedef enum logic [1:0] {
     IN_IDLE,
@@ -383,6 +389,71 @@ module fb_databuf
   end
 
   // ==========================================================================
+  // REQUEST BUFFERS
+  // ==========================================================================
+
+  // The memory write data and atomic ports take their requests into buffers, so that their
+  // readies come from the buffer state alone.
+  logic w_queue_valid;
+  logic w_queue_push;
+  logic w_queue_pop;
+  bank_read_t w_queue_in;
+  bank_read_t w_queue;
+  logic w_valid;
+  bank_read_t w_req;
+
+  // Write data reads always pass through the buffer, because their byte enable lookup over every
+  // slot does not fit behind a port. Two entries keep one flit a cycle.
+  assign w_queue_in.slot = mem_rd_slot_i;
+  assign w_queue_in.flit = mem_rd_beat_i;
+
+  fb_fifo #(
+    .T    (bank_read_t),
+    .Depth(WriteDataDepth)
+  ) u_w_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (w_queue_push),
+    .in_ready_o (mem_rd_ready_o),
+    .in_data_i  (w_queue_in),
+    .out_valid_o(w_queue_valid),
+    .out_ready_i(w_queue_pop),
+    .out_data_o (w_queue)
+  );
+
+  assign w_valid = w_queue_valid;
+  assign w_req   = w_queue;
+
+  // One entry each, because the atomic unit has one read and one write up at a time. An atomic
+  // request that finds its buffer empty goes to the banks in the same cycle and is stored only
+  // when it loses its bank.
+  logic atom_rd_held_q;
+  bank_read_t atom_rd_held_req_q;
+  bank_read_t atom_rd_in;
+  logic atom_rd_valid;
+  bank_read_t atom_rd_req;
+  logic atom_wr_held_q;
+  bank_read_t atom_wr_held_req_q;
+  data_t atom_wr_held_data_q;
+  bank_read_t atom_wr_in;
+  logic atom_wr_valid;
+  bank_read_t atom_wr_req;
+  data_t atom_wr_data;
+
+  assign atom_rd_in.slot = atom_rd_slot_i;
+  assign atom_rd_in.flit = atom_rd_flit_i;
+  assign atom_wr_in.slot = atom_wr_slot_i;
+  assign atom_wr_in.flit = atom_wr_flit_i;
+
+  assign atom_rd_ready_o = !atom_rd_held_q;
+  assign atom_rd_valid   = atom_rd_held_q || atom_rd_valid_i;
+  assign atom_rd_req     = atom_rd_held_q ? atom_rd_held_req_q : atom_rd_in;
+  assign atom_wr_ready_o = !atom_wr_held_q;
+  assign atom_wr_valid   = atom_wr_held_q || atom_wr_valid_i;
+  assign atom_wr_req     = atom_wr_held_q ? atom_wr_held_req_q : atom_wr_in;
+  assign atom_wr_data    = atom_wr_held_q ? atom_wr_held_data_q : atom_wr_data_i;
+
+  // ==========================================================================
   // BANK ARBITRATION
   // ==========================================================================
 
@@ -406,9 +477,9 @@ module fb_databuf
   logic stream_conflict;
   logic prefer_w_q;
 
-  assign atom_wr_bank = {atom_wr_slot_i[0], atom_wr_flit_i};
-  assign atom_rd_bank = {atom_rd_slot_i[0], atom_rd_flit_i};
-  assign w_bank = {mem_rd_slot_i[0], mem_rd_beat_i};
+  assign atom_wr_bank = {atom_wr_req.slot[0], atom_wr_req.flit};
+  assign atom_rd_bank = {atom_rd_req.slot[0], atom_rd_req.flit};
+  assign w_bank = {w_req.slot[0], w_req.flit};
 
   always_comb begin
     r_use = '0;
@@ -422,16 +493,16 @@ module fb_databuf
     in_use[head_bank] = in_gnt;
     taken = r_use | in_use;
 
-    atom_wr_gnt = atom_wr_valid_i && !taken[atom_wr_bank];
+    atom_wr_gnt = atom_wr_valid && !taken[atom_wr_bank];
     atom_wr_use[atom_wr_bank] = atom_wr_gnt;
     taken |= atom_wr_use;
 
-    atom_rd_gnt = atom_rd_valid_i && !taken[atom_rd_bank];
+    atom_rd_gnt = atom_rd_valid && !taken[atom_rd_bank];
     atom_rd_use[atom_rd_bank] = atom_rd_gnt;
     taken |= atom_rd_use;
 
     out_free = out_req && !taken[out_bank];
-    w_free = mem_rd_valid_i && !taken[w_bank];
+    w_free = w_valid && !taken[w_bank];
     stream_conflict = out_free && w_free && (out_bank == w_bank);
     out_gnt = out_free && !(stream_conflict && prefer_w_q);
     w_gnt = w_free && !(stream_conflict && !prefer_w_q);
@@ -447,9 +518,29 @@ module fb_databuf
     end
   end
 
-  assign atom_wr_ready_o = atom_wr_gnt;
-  assign atom_rd_ready_o = atom_rd_gnt;
-  assign mem_rd_ready_o  = w_gnt;
+  // Request buffer updates
+  assign w_queue_push = mem_rd_valid_i && mem_rd_ready_o;
+  assign w_queue_pop  = w_gnt;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      atom_rd_held_q <= 1'b0;
+      atom_wr_held_q <= 1'b0;
+    end else begin
+      atom_rd_held_q <= atom_rd_valid && !atom_rd_gnt;
+      atom_wr_held_q <= atom_wr_valid && !atom_wr_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!atom_rd_held_q && atom_rd_valid_i) begin
+      atom_rd_held_req_q <= atom_rd_in;
+    end
+    if (!atom_wr_held_q && atom_wr_valid_i) begin
+      atom_wr_held_req_q  <= atom_wr_in;
+      atom_wr_held_data_q <= atom_wr_data_i;
+    end
+  end
 
   // The slot holds the new line by now, so an atomic result takes its old value from the atomic unit.
   // The request does not wait for the bank grant, which keeps the arbitration off this port, and the
@@ -479,16 +570,16 @@ module fb_databuf
         addr  = head_row;
         wdata = in_wdata;
       end else if (atom_wr_use[bank]) begin
-        addr  = atom_wr_slot_i[SlotW-1:1];
-        wdata = atom_wr_data_i;
+        addr  = atom_wr_req.slot[SlotW-1:1];
+        wdata = atom_wr_data;
       end else begin
-        wdata = atom_wr_data_i;
+        wdata = atom_wr_data;
         if (atom_rd_use[bank]) begin
-          addr = atom_rd_slot_i[SlotW-1:1];
+          addr = atom_rd_req.slot[SlotW-1:1];
         end else if (out_use[bank]) begin
           addr = out_row;
         end else begin
-          addr = mem_rd_slot_i[SlotW-1:1];
+          addr = w_req.slot[SlotW-1:1];
         end
       end
     end
@@ -548,8 +639,8 @@ module fb_databuf
   always_comb begin
     w_strb = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (32'(mem_rd_slot_i) == slot) begin
-        w_strb = be_mask_q[slot][mem_rd_beat_i];
+      if (32'(w_req.slot) == slot) begin
+        w_strb = be_mask_q[slot][w_req.flit];
       end
     end
   end
@@ -747,7 +838,7 @@ module fb_databuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_wr_valid_i |-> 32'(mem_wr_slot_i) < NumSlots);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_rd_valid_i |-> 32'(mem_rd_slot_i) < NumSlots);
+      w_valid |-> 32'(w_req.slot) < NumSlots);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       send_valid_i |-> 32'(send_i.slot) < NumSlots);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -756,5 +847,18 @@ module fb_databuf
       head_pop |-> !(clear_valid_i[0] && clear_slot_i[0] == head.slot)
                    && !(clear_valid_i[1] && clear_slot_i[1] == head.slot));
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_state_q != IN_IDLE |-> head_valid);
+
+  // Request buffers: a held request stays until its grant, and nothing ahead of it in the bank
+  // order writes its flit while it waits
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      atom_rd_held_q && !atom_rd_gnt |=> atom_rd_held_q && $stable(atom_rd_held_req_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      atom_wr_held_q && !atom_wr_gnt |=> atom_wr_held_q && $stable(atom_wr_held_req_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      atom_wr_held_q && r_valid_q
+      |-> !(r_slot_q == atom_wr_held_req_q.slot && r_beat_q == atom_wr_held_req_q.flit));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      atom_wr_held_q && in_gnt && in_write
+      |-> !(head.slot == atom_wr_held_req_q.slot && head.flit_idx == atom_wr_held_req_q.flit));
 
 endmodule
