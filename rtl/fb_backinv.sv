@@ -128,13 +128,6 @@ module fb_backinv
   assign first_free = lowest(free_mask);
   assign second_free = lowest(free_mask & ~first_free);
 
-  always_comb begin
-    free_count_o = '0;
-    for (int e = 0; e < BiEntries; e++) begin
-      free_count_o = free_count_o + (BiW + 1)'(free_mask[e]);
-    end
-  end
-
   assign alloc_mask[0] = req_valid_i[0] ? first_free : '0;
   assign alloc_mask[1] = !req_valid_i[1] ? '0 : req_valid_i[0] ? second_free : first_free;
 
@@ -295,6 +288,33 @@ module fb_backinv
   assign release_line_o  = release_line_q;
 
   // ==========================================================================
+  // FREE COUNT
+  // ==========================================================================
+
+  // The count is kept in a register so that the pipes read it from a flop. An entry leaves FREE
+  // on each request and returns to it on a release grant.
+  logic [BiW:0] free_count_q;
+  logic [BiW:0] free_count_d;
+
+  always_comb begin
+    free_count_d = free_count_q;
+    for (int p = 0; p < NumPipes; p++) begin
+      free_count_d = free_count_d - (BiW + 1)'(req_valid_i[p]);
+    end
+    free_count_d = free_count_d + (BiW + 1)'(|release_grant);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= (BiW + 1)'(BiEntries);
+    end else begin
+      free_count_q <= free_count_d;
+    end
+  end
+
+  assign free_count_o = free_count_q;
+
+  // ==========================================================================
   // ENTRY STATE
   // ==========================================================================
 
@@ -405,6 +425,18 @@ module fb_backinv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((alloc_mask[0] & alloc_mask[1]) == '0)
         && (((alloc_mask[0] | alloc_mask[1]) & ~free_mask) == '0));
+
+  logic [BiW:0] free_total;
+
+  always_comb begin
+    free_total = '0;
+    for (int e = 0; e < BiEntries; e++) begin
+      free_total = free_total + (BiW + 1)'(free_mask[e]);
+    end
+  end
+
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == free_total);
 
   a_release_valid_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
