@@ -88,6 +88,15 @@ module fb_databuf
     logic  flit;
   } bank_read_t;
 
+  // Control fields of a DAT in flit, queued beside the flit
+  typedef struct packed {
+    slot_t slot;
+    logic  flit;
+    logic  full;  // every byte enabled
+    logic  empty;  // no byte enabled
+    logic  snoop;  // snoop response data
+  } in_info_t;
+
   typedef enum logic [1:0] {
     IN_IDLE,
     IN_MERGE_READ,  // old flit on the bank output
@@ -147,6 +156,8 @@ module fb_databuf
   logic in_fifo_ready;
   logic head_valid;
   logic head_pop;
+  in_info_t in_info;
+  in_info_t head_info;
   // The target and transaction id of an incoming flit are not needed once it is in its slot
   /* verilator lint_off UNUSEDSIGNAL */
   dat_flit_t head;
@@ -164,23 +175,29 @@ module fb_databuf
 
   assign in_is_req_data = dat_in_flit_i.opcode inside {DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_ATOMIC_DATA};
 
+  // Slot lookups are AND-OR selects over the slots that exist, because a 7-bit slot can point
+  // past the end of the Large build's 112 entries and a priority mux would be too deep.
+  logic [NumSlots-1:0] in_select;
+  logic [NumSlots-1:0] in_expect;
+
   always_comb begin
-    in_slot_expect = 1'b0;
+    unique case (dat_in_flit_i.opcode)
+      DAT_SNP_RESP_DATA: in_expect = snoop_expect_i;
+      DAT_WRITE_DATA: in_expect = write_expect;
+      DAT_EVICT_DATA: in_expect = evict_expect;
+      DAT_ATOMIC_DATA: in_expect = atomic_expect;
+      default: in_expect = '0;
+    endcase
+  end
+
+  always_comb begin
     in_slot_seen = '0;
-    in_slot_req_done = 1'b0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (32'(dat_in_flit_i.slot) == slot) begin
-        in_slot_seen = in_seen_q[slot];
-        in_slot_req_done = in_req_done_q[slot];
-        unique case (dat_in_flit_i.opcode)
-          DAT_SNP_RESP_DATA: in_slot_expect = snoop_expect_i[slot];
-          DAT_WRITE_DATA: in_slot_expect = write_expect[slot];
-          DAT_EVICT_DATA: in_slot_expect = evict_expect[slot];
-          DAT_ATOMIC_DATA: in_slot_expect = atomic_expect[slot];
-          default: in_slot_expect = 1'b0;
-        endcase
-      end
+      in_select[slot] = 32'(dat_in_flit_i.slot) == slot;
+      in_slot_seen |= in_seen_q[slot] & {FlitsPerLine{in_select[slot]}};
     end
+    in_slot_expect = |(in_expect & in_select);
+    in_slot_req_done = |(in_req_done_q & in_select);
   end
 
   // A flit that its slot does not expect, that repeats a flit index of the line coming in, or that
@@ -251,6 +268,31 @@ module fb_databuf
     .out_data_o (head)
   );
 
+  // The bank arbitration and the slot lookups read the head through a narrow copy of the queue,
+  // whose read pointer does not also drive the wide flit mux.
+  logic info_valid;
+  logic info_ready;
+
+  assign in_info.slot  = dat_in_flit_i.slot;
+  assign in_info.flit  = dat_in_flit_i.flit_idx;
+  assign in_info.full  = &dat_in_flit_i.be;
+  assign in_info.empty = !(|dat_in_flit_i.be);
+  assign in_info.snoop = dat_in_flit_i.opcode == DAT_SNP_RESP_DATA;
+
+  fb_fifo #(
+    .T    (in_info_t),
+    .Depth(DatInCredits)
+  ) u_in_info (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (in_push),
+    .in_ready_o (info_ready),
+    .in_data_i  (in_info),
+    .out_valid_o(info_valid),
+    .out_ready_i(head_pop),
+    .out_data_o (head_info)
+  );
+
   // ==========================================================================
   // DAT IN WRITE AND MERGE
   // ==========================================================================
@@ -270,21 +312,19 @@ module fb_databuf
   data_t in_wdata;
   data_t [NumBanks-1:0] bank_rdata;
 
-  assign snoop_write = head_pop && (head.opcode == DAT_SNP_RESP_DATA) && !head_empty;
-  assign head_bank  = {head.slot[0], head.flit_idx};
-  assign head_row   = head.slot[SlotW-1:1];
-  assign head_full  = &head.be;
-  assign head_empty = !(|head.be);
+  assign snoop_write = head_pop && head_info.snoop && !head_empty;
+  assign head_bank  = {head_info.slot[0], head_info.flit};
+  assign head_row   = head_info.slot[SlotW-1:1];
+  assign head_full  = head_info.full;
+  assign head_empty = head_info.empty;
 
   // Snoop data wins over memory data whichever comes first. A read that was cancelled too late
   // can still return after the snoop data, so its beat is dropped here, also when the snoop flit
   // is written in the same cycle.
   always_comb begin
-    r_after_snoop = snoop_write && (head.slot == mem_wr_slot_i) && (head.flit_idx == mem_wr_beat_i);
+    r_after_snoop = snoop_write && (head_info.slot == mem_wr_slot_i) && (head_info.flit == mem_wr_beat_i);
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (32'(mem_wr_slot_i) == slot) begin
-        r_after_snoop |= snoop_written_q[slot][mem_wr_beat_i];
-      end
+      r_after_snoop |= snoop_written_q[slot][mem_wr_beat_i] && 32'(mem_wr_slot_i) == slot;
     end
   end
 
@@ -393,7 +433,7 @@ module fb_databuf
   // ==========================================================================
 
   // The memory write data and atomic ports take their requests into buffers, so that their
-  // readies come from the buffer state alone.
+  // readies come from the buffer state alone and the bank arbitration starts from registers.
   logic w_queue_valid;
   logic w_queue_push;
   logic w_queue_pop;
@@ -402,8 +442,7 @@ module fb_databuf
   logic w_valid;
   bank_read_t w_req;
 
-  // Write data reads always pass through the buffer, because their byte enable lookup over every
-  // slot does not fit behind a port. Two entries keep one flit a cycle.
+  // Two entries keep one write data flit a cycle
   assign w_queue_in.slot = mem_rd_slot_i;
   assign w_queue_in.flit = mem_rd_beat_i;
 
@@ -424,34 +463,19 @@ module fb_databuf
   assign w_valid = w_queue_valid;
   assign w_req   = w_queue;
 
-  // One entry each, because the atomic unit has one read and one write up at a time. An atomic
-  // request that finds its buffer empty goes to the banks in the same cycle and is stored only
-  // when it loses its bank.
+  // One entry each, because the atomic unit has one read and one write up at a time
   logic atom_rd_held_q;
-  bank_read_t atom_rd_held_req_q;
-  bank_read_t atom_rd_in;
-  logic atom_rd_valid;
   bank_read_t atom_rd_req;
+  logic atom_rd_valid;
   logic atom_wr_held_q;
-  bank_read_t atom_wr_held_req_q;
-  data_t atom_wr_held_data_q;
-  bank_read_t atom_wr_in;
-  logic atom_wr_valid;
   bank_read_t atom_wr_req;
   data_t atom_wr_data;
-
-  assign atom_rd_in.slot = atom_rd_slot_i;
-  assign atom_rd_in.flit = atom_rd_flit_i;
-  assign atom_wr_in.slot = atom_wr_slot_i;
-  assign atom_wr_in.flit = atom_wr_flit_i;
+  logic atom_wr_valid;
 
   assign atom_rd_ready_o = !atom_rd_held_q;
-  assign atom_rd_valid   = atom_rd_held_q || atom_rd_valid_i;
-  assign atom_rd_req     = atom_rd_held_q ? atom_rd_held_req_q : atom_rd_in;
+  assign atom_rd_valid   = atom_rd_held_q;
   assign atom_wr_ready_o = !atom_wr_held_q;
-  assign atom_wr_valid   = atom_wr_held_q || atom_wr_valid_i;
-  assign atom_wr_req     = atom_wr_held_q ? atom_wr_held_req_q : atom_wr_in;
-  assign atom_wr_data    = atom_wr_held_q ? atom_wr_held_data_q : atom_wr_data_i;
+  assign atom_wr_valid   = atom_wr_held_q;
 
   // ==========================================================================
   // BANK ARBITRATION
@@ -527,18 +551,20 @@ module fb_databuf
       atom_rd_held_q <= 1'b0;
       atom_wr_held_q <= 1'b0;
     end else begin
-      atom_rd_held_q <= atom_rd_valid && !atom_rd_gnt;
-      atom_wr_held_q <= atom_wr_valid && !atom_wr_gnt;
+      atom_rd_held_q <= atom_rd_held_q ? !atom_rd_gnt : atom_rd_valid_i;
+      atom_wr_held_q <= atom_wr_held_q ? !atom_wr_gnt : atom_wr_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!atom_rd_held_q && atom_rd_valid_i) begin
-      atom_rd_held_req_q <= atom_rd_in;
+    if (atom_rd_valid_i && atom_rd_ready_o) begin
+      atom_rd_req.slot <= atom_rd_slot_i;
+      atom_rd_req.flit <= atom_rd_flit_i;
     end
-    if (!atom_wr_held_q && atom_wr_valid_i) begin
-      atom_wr_held_req_q  <= atom_wr_in;
-      atom_wr_held_data_q <= atom_wr_data_i;
+    if (atom_wr_valid_i && atom_wr_ready_o) begin
+      atom_wr_req.slot <= atom_wr_slot_i;
+      atom_wr_req.flit <= atom_wr_flit_i;
+      atom_wr_data     <= atom_wr_data_i;
     end
   end
 
@@ -634,14 +660,10 @@ module fb_databuf
     end
   end
 
-  // Slot lookups are written as muxes over the slots that exist, because a 7-bit slot
-  // can point past the end of the Large build's 112 entries.
   always_comb begin
     w_strb = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (32'(w_req.slot) == slot) begin
-        w_strb = be_mask_q[slot][w_req.flit];
-      end
+      w_strb |= be_mask_q[slot][w_req.flit] & {BeW{32'(w_req.slot) == slot}};
     end
   end
 
@@ -706,21 +728,21 @@ module fb_databuf
   logic arrival_valid_q;
   dat_arrival_t arrival_q;
 
+  logic [NumSlots-1:0] head_select;
+
   always_comb begin
     head_arrived = '0;
-    head_line_be_any = 1'b0;
     head_be_mask = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      if (32'(head.slot) == slot) begin
-        head_arrived = arrived_q[slot];
-        head_line_be_any = line_be_any_q[slot];
-        head_be_mask = be_mask_q[slot][head.flit_idx];
-      end
+      head_select[slot] = 32'(head_info.slot) == slot;
+      head_arrived |= arrived_q[slot] & {FlitsPerLine{head_select[slot]}};
+      head_be_mask |= be_mask_q[slot][head_info.flit] & {BeW{head_select[slot]}};
     end
+    head_line_be_any = |(line_be_any_q & head_select);
   end
 
-  assign head_index  = slot_index_t'(head.slot);
-  assign head_last   = head_arrived[!head.flit_idx];
+  assign head_index  = slot_index_t'(head_info.slot);
+  assign head_last   = head_arrived[!head_info.flit];
   assign head_be_any = head_line_be_any || !head_empty;
 
   // A clear of the slot in the same cycle as a flit completes wins, because the
@@ -732,14 +754,14 @@ module fb_databuf
       snoop_written_q <= '0;
     end else begin
       if (snoop_write) begin
-        snoop_written_q[head_index][head.flit_idx] <= 1'b1;
+        snoop_written_q[head_index][head_info.flit] <= 1'b1;
       end
       if (head_pop) begin
         if (head_last) begin
           arrived_q[head_index] <= '0;
           line_be_any_q[head_index] <= 1'b0;
         end else begin
-          arrived_q[head_index][head.flit_idx] <= 1'b1;
+          arrived_q[head_index][head_info.flit] <= 1'b1;
           line_be_any_q[head_index] <= head_be_any;
         end
       end
@@ -756,7 +778,7 @@ module fb_databuf
   // Byte enables are data: every slot is cleared at allocation before use
   always_ff @(posedge clk_i) begin
     if (head_pop) begin
-      be_mask_q[head_index][head.flit_idx] <= head_be_mask | head.be;
+      be_mask_q[head_index][head_info.flit] <= head_be_mask | head.be;
     end
     for (int unsigned port = 0; port < 2; port++) begin
       if (clear_valid_i[port]) begin
@@ -844,21 +866,25 @@ module fb_databuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_valid_i[0] && clear_valid_i[1] |-> clear_slot_i[0] != clear_slot_i[1]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_pop |-> !(clear_valid_i[0] && clear_slot_i[0] == head.slot)
-                   && !(clear_valid_i[1] && clear_slot_i[1] == head.slot));
+      head_pop |-> !(clear_valid_i[0] && clear_slot_i[0] == head_info.slot)
+                   && !(clear_valid_i[1] && clear_slot_i[1] == head_info.slot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) info_valid == head_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_push |-> info_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid |-> head_info.slot == head.slot && head_info.flit == head.flit_idx
+                     && head_info.full == (&head.be) && head_info.empty == !(|head.be));
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_state_q != IN_IDLE |-> head_valid);
 
   // Request buffers: a held request stays until its grant, and nothing ahead of it in the bank
   // order writes its flit while it waits
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      atom_rd_held_q && !atom_rd_gnt |=> atom_rd_held_q && $stable(atom_rd_held_req_q));
+      atom_rd_held_q && !atom_rd_gnt |=> atom_rd_held_q && $stable(atom_rd_req));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      atom_wr_held_q && !atom_wr_gnt |=> atom_wr_held_q && $stable(atom_wr_held_req_q));
+      atom_wr_held_q && !atom_wr_gnt |=> atom_wr_held_q && $stable(atom_wr_req));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      atom_wr_held_q && r_valid_q
-      |-> !(r_slot_q == atom_wr_held_req_q.slot && r_beat_q == atom_wr_held_req_q.flit));
+      atom_wr_held_q && r_valid_q |-> !(r_slot_q == atom_wr_req.slot && r_beat_q == atom_wr_req.flit));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       atom_wr_held_q && in_gnt && in_write
-      |-> !(head.slot == atom_wr_held_req_q.slot && head.flit_idx == atom_wr_held_req_q.flit));
+      |-> !(head_info.slot == atom_wr_req.slot && head_info.flit == atom_wr_req.flit));
 
 endmodule
