@@ -357,6 +357,13 @@ Memory interface and ordering
 Speculative and demand reads share one AR queue. A queued read can be
 cancelled, and the data of a cancelled read already issued is dropped on
 return. Every read reports its completion to the tracker, dropped or not.
+The read at the head of the queue and the reads parked behind a write keep
+their cancel flag beside them, so the completion of a cancelled read leaves
+the unit through a short path from registers.
+
+The tracker and ``fb_backinv`` each have their own two-entry write queue, and
+the write table takes the two queue heads in round robin. The ready of each
+write port comes from its queue count alone.
 
 The write table holds the line of every write until its B response. No read and
 no second write to a line is issued while a write to it is outstanding, so a
@@ -377,6 +384,17 @@ flits of a line sit in different banks. Writers are AXI R, DAT in and
 through small skid buffers and are always accepted. A partial write merges by
 reading the old flit, replacing the enabled bytes and writing the whole flit,
 because the macros have no write mask.
+
+The W reads of the memory interface and the reads and writes of ``fb_atomic``
+are taken into request buffers, so the readies of these ports come from buffer
+state and the bank arbitration starts from registers. W reads have a two-entry
+buffer that takes one read per cycle, and their data returns two cycles after
+the read is taken, or later when the read loses its bank. The memory interface
+keeps the reads it is owed in a queue and matches the data to them in order.
+The atomic read and write have a one-entry buffer each, and their data or
+write lands one cycle later than a direct grant would give. A buffered request
+keeps its place in the bank order, so no later access from a port of lower
+priority can pass it.
 
 The data buffer id for a WriteUnique or an atomic is sent only after every
 snoop response is in, and for an atomic only after the old line is in the slot,
