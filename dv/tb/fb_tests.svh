@@ -315,6 +315,7 @@ class fb_tests;
 
   // RESET IN TRAFFIC
   task automatic reset_midtraffic();
+    int unsigned in_bp_pct;
     logic [ApbDataW-1:0] rdata;
     bit err;
     int waits;
@@ -337,7 +338,9 @@ class fb_tests;
     expect_true(!err && rdata == 32'h4642_0001,
                 $sformatf("ID read right after reset returned 0x%08h, error %0b", rdata, err));
 
-    // A request waits in the fabric for the first credit
+    // A request waits in the fabric for the first credit, with no random hold-back on REQ in
+    in_bp_pct = knobs.in_bp_pct;
+    knobs.in_bp_pct = 0;
     void'(env.agents[0].read_shared(line));
     while (env.fabric.first_credit_cycle == 0) env.cycles(1);
     expect_true(env.fabric.first_credit_cycle - env.reset_release >= 256,
@@ -346,6 +349,7 @@ class fb_tests;
     env.cycles(2);
     expect_true(env.fabric.req_sent != 0 && env.fabric.last_req_cycle == env.fabric.first_credit_cycle + 1,
                 "request was not sent in the first cycle after the credit");
+    knobs.in_bp_pct = in_bp_pct;
     env.wait_agent(0);
     expect_grant(0, line, ST_E, 1'b0);
 
