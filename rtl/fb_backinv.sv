@@ -131,6 +131,15 @@ module fb_backinv
   assign alloc_mask[0] = req_valid_i[0] ? first_free : '0;
   assign alloc_mask[1] = !req_valid_i[1] ? '0 : req_valid_i[0] ? second_free : first_free;
 
+  // Free entries load the request info every cycle, whether a request comes or not, so that the
+  // request valids reach only the stage registers and one info mux.
+  entry_info_t [NumPipes-1:0] req_info;
+  entry_info_t first_info;
+
+  assign req_info[0] = request_info(req_i[0]);
+  assign req_info[1] = request_info(req_i[1]);
+  assign first_info  = req_valid_i[0] ? req_info[0] : req_info[1];
+
   // ==========================================================================
   // SNOOP ISSUE
   // ==========================================================================
@@ -326,11 +335,9 @@ module fb_backinv
       for (int e = 0; e < BiEntries; e++) begin
         case (stage_q[e])
           STAGE_FREE: begin
-            for (int p = 0; p < NumPipes; p++) begin
-              if (alloc_mask[p][e]) begin
-                stage_q[e] <= STAGE_ISSUE;
-                info_q[e]  <= request_info(req_i[p]);
-              end
+            info_q[e] <= first_free[e] ? first_info : req_info[1];
+            if (alloc_mask[0][e] || alloc_mask[1][e]) begin
+              stage_q[e] <= STAGE_ISSUE;
             end
           end
           STAGE_ISSUE: begin
