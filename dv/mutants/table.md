@@ -16,9 +16,9 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M05 | rtl/fb_atomic.sv | 92 | `if (agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line) begin` | `if (!(agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line)) begin` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_excl |
 | M07 | rtl/fb_sf_pipe.sv | 614 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
 | M08 | rtl/fb_cfg.sv | 550 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  | killed by top_axi_errors |
-| M09 | rtl/fb_backinv.sv | 322 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_backinv,top_reset_backinv_small,top_reset_victims_s5 |  | killed by top_reset_backinv |
+| M09 | rtl/fb_backinv.sv | 331 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_backinv,top_reset_backinv_small,top_reset_victims_s5 |  | killed by top_reset_backinv |
 | M10 | rtl/fb_trk_entry.sv | 251 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
-| M11 | rtl/fb_backinv.sv | 352 | `if (wr_done_hit && (wr_done_index == entry_t'(e))) begin` | `if (wr_done_hit && (wr_done_index != entry_t'(e))) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_victim |
+| M11 | rtl/fb_backinv.sv | 359 | `if (wr_done_hit && (wr_done_index == entry_t'(e))) begin` | `if (wr_done_hit && (wr_done_index != entry_t'(e))) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_victim |
 | M12 | rtl/fb_snoop.sv | 168 | `if (job_bypass[k]) begin` | `if (!(job_bypass[k])) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  | killed by top_rs_random |
 | M13 | rtl/fb_req_ingress.sv | 397 | `if (grant_fire) begin` | `if (!(grant_fire)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
 | M14 | rtl/fb_req_ingress.sv | 357 | `if (head_valid && head_error) begin` | `if (!(head_valid && head_error)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
@@ -37,6 +37,6 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M29 | rtl/fb_req_ingress.sv | 444 | `err_q.set <= line_set(head_info.line);` | `err_q.set <= type(err_q.set)'(0);` | req_ingress | top_agent_offline |  | killed by top_agent_offline |
 | M30 | rtl/fb_trk_out.sv | 310 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims | equivalent: ATOMIC_ADD is encoded as zero, so the new text assigns the same value | waived |
 | M31 | rtl/fb_cfg.sv | 606 | `if (err_clear) begin` | `if (!(err_clear)) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_axi_errors |
-| M32 | rtl/fb_backinv.sv | 415 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  | killed by top_victim |
+| M32 | rtl/fb_backinv.sv | 422 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  | killed by top_victim |
 | M33 | rtl/fb_cfg.sv | 549 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_credit_overrun |
 | M34 | rtl/fb_cfg.sv | 541 | `err_count    = err_count + PerfSumW'(err_i[s].valid);` | `err_count    = type(err_count)'(0);` | cfg | top_axi_errors,top_credit_overrun,top_agent_offline,top_err_log_agents |  | killed by top_axi_errors |
