@@ -128,15 +128,17 @@ module fb_backinv
   assign first_free = lowest(free_mask);
   assign second_free = lowest(free_mask & ~first_free);
 
-  always_comb begin
-    free_count_o = '0;
-    for (int e = 0; e < BiEntries; e++) begin
-      free_count_o = free_count_o + (BiW + 1)'(free_mask[e]);
-    end
-  end
-
   assign alloc_mask[0] = req_valid_i[0] ? first_free : '0;
   assign alloc_mask[1] = !req_valid_i[1] ? '0 : req_valid_i[0] ? second_free : first_free;
+
+  // Free entries load the request info every cycle, whether a request comes or not, so that the
+  // request valids reach only the stage registers and one info mux.
+  entry_info_t [NumPipes-1:0] req_info;
+  entry_info_t first_info;
+
+  assign req_info[0] = request_info(req_i[0]);
+  assign req_info[1] = request_info(req_i[1]);
+  assign first_info  = req_valid_i[0] ? req_info[0] : req_info[1];
 
   // ==========================================================================
   // SNOOP ISSUE
@@ -295,6 +297,33 @@ module fb_backinv
   assign release_line_o  = release_line_q;
 
   // ==========================================================================
+  // FREE COUNT
+  // ==========================================================================
+
+  // The count is kept in a register so that the pipes read it from a flop. An entry leaves FREE
+  // on each request and returns to it on a release grant.
+  logic [BiW:0] free_count_q;
+  logic [BiW:0] free_count_d;
+
+  always_comb begin
+    free_count_d = free_count_q;
+    for (int p = 0; p < NumPipes; p++) begin
+      free_count_d = free_count_d - (BiW + 1)'(req_valid_i[p]);
+    end
+    free_count_d = free_count_d + (BiW + 1)'(|release_grant);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_count_q <= (BiW + 1)'(BiEntries);
+    end else begin
+      free_count_q <= free_count_d;
+    end
+  end
+
+  assign free_count_o = free_count_q;
+
+  // ==========================================================================
   // ENTRY STATE
   // ==========================================================================
 
@@ -306,11 +335,9 @@ module fb_backinv
       for (int e = 0; e < BiEntries; e++) begin
         case (stage_q[e])
           STAGE_FREE: begin
-            for (int p = 0; p < NumPipes; p++) begin
-              if (alloc_mask[p][e]) begin
-                stage_q[e] <= STAGE_ISSUE;
-                info_q[e]  <= request_info(req_i[p]);
-              end
+            info_q[e] <= first_free[e] ? first_info : req_info[1];
+            if (alloc_mask[0][e] || alloc_mask[1][e]) begin
+              stage_q[e] <= STAGE_ISSUE;
             end
           end
           STAGE_ISSUE: begin
@@ -405,6 +432,18 @@ module fb_backinv
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ((alloc_mask[0] & alloc_mask[1]) == '0)
         && (((alloc_mask[0] | alloc_mask[1]) & ~free_mask) == '0));
+
+  logic [BiW:0] free_total;
+
+  always_comb begin
+    free_total = '0;
+    for (int e = 0; e < BiEntries; e++) begin
+      free_total = free_total + (BiW + 1)'(free_mask[e]);
+    end
+  end
+
+  a_free_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == free_total);
 
   a_release_valid_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
