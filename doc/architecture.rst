@@ -176,10 +176,11 @@ Stalls and bypasses are exactly these.
 * P0 never issues a read to the bank that P5 writes in the same cycle. There is
   no other stall.
 * The P3-entry bypass is a mux in front of the P3 register, so it acts in the
-  cycle in which the operation is in P2. For each way, and for the PLRU state,
-  it takes the value of the youngest older operation on the same set that is in
-  P4 (its result at the end of that cycle), in P5 or in P6, else the operation's
-  own read.
+  cycle in which the operation is in P2. For each way, and for the PLRU row
+  (the PLRU state with the tag-lost mark), it takes the value of the youngest
+  older operation on the same set that is in P4 (its result at the end of that
+  cycle), in P5 or in P6, else the operation's own read. The row is written
+  whole, so a mark set by an older operation is never written back unmarked.
 * The P4-entry bypass is a mux in front of the P4 register, acting while the
   operation is in P3. It takes the result of the operation one cycle ahead
   (then in P4) when that operation is on the same set.
