@@ -139,6 +139,14 @@ first: completion passes and replays, sweep operations within their share (one
 slot in every ``sweep_share`` cycles while lookups wait, every idle slot
 otherwise), and new lookups.
 
+Each source has a hold register in front of P0. A source is ready whenever its
+hold register is empty, so the ready signals come from registers and never from
+the operations offered. An accepted operation that does not win P0 in its cycle
+(a higher source won, or its bank is written at P5) waits in the hold register,
+competes from there in the next cycle and goes ahead of the next operation of
+its source. An operation that wins at once reaches P0 in the cycle it is
+accepted, as before.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 90
@@ -173,8 +181,8 @@ otherwise), and new lookups.
 
 Stalls and bypasses are exactly these.
 
-* P0 never issues a read to the bank that P5 writes in the same cycle. There is
-  no other stall.
+* P0 never issues a read to the bank that P5 writes in the same cycle. The
+  operation waits in the hold register of its source. There is no other stall.
 * The P3-entry bypass is a mux in front of the P3 register, so it acts in the
   cycle in which the operation is in P2. For each way, and for the PLRU state,
   it takes the value of the youngest older operation on the same set that is in
@@ -199,11 +207,13 @@ Stalls and bypasses are exactly these.
   cycles ahead, when its line has a valid back-invalidation entry at P2, when
   every candidate way is busy or excluded, or when ``fb_backinv`` has no free
   entry for a needed back-invalidation. The free count of ``fb_backinv`` is
-  read at P4 and the request leaves P5 a cycle later, so the requests that
-  both pipes send from P5 in that cycle count as taken. Pipe 0 needs one more
-  free entry than that, and pipe 1 two, because ``fb_backinv`` serves pipe 0
-  first when both send in one cycle. The tracker reissues a replay on the
-  high-priority port once the cause clears.
+  registered at P3 and the request leaves P5 two cycles after that read. The
+  pipe's own requests sent from P5 in the P3 and the P4 cycle count as taken,
+  and so does the other pipe's request of the P3 cycle. The other pipe's
+  request of the P4 cycle is not known in time, so one is always counted.
+  Pipe 0 needs one more free entry than that, and pipe 1 two, because
+  ``fb_backinv`` serves pipe 0 first when both send in one cycle. The tracker
+  reissues a replay on the high-priority port once the cause clears.
 
 With these rules an operation sees every older write on its set: the
 operations one to four cycles ahead through the bypasses, the one five cycles

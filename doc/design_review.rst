@@ -290,10 +290,12 @@ whole suite, and only its cover counts are used here.
        of c+1. The second request finds the table full after its P5 write has
        replaced the victim entry, so the victim's owner is never snooped.
      - data corruption, or a hang of requests waiting on the P5 victim
-     - The free count is read at P4, and the requests that both pipes send
-       from P5 in that cycle, sweep removals included, count as taken. Pipe 0
-       needs one free entry more than that and pipe 1 two, because fb_backinv
-       serves pipe 0 first when both send in one cycle.
+     - The free count is registered at P3. The requests that the pipe sends
+       from P5 in the P3 and the P4 cycle, the other pipe's request of the P3
+       cycle and one assumed request of the other pipe in the P4 cycle, sweep
+       removals included, count as taken. Pipe 0 needs one free entry more
+       than that and pipe 1 two, because fb_backinv serves pipe 0 first when
+       both send in one cycle.
      - top_backinv_table_full (24 misses on two full sets of dirty lines with
        W held, the sets in both pipes and then in one)
      - passed. In each round 16 back-invalidations were taken and 8 misses

@@ -24,12 +24,10 @@ module fb_sf_arb
 );
 
   localparam int unsigned ShareCountW = 4;
-
-  logic hi_open;
-  logic sweep_open;
-  logic lo_open;
-  logic sweep_turn;
-  logic [ShareCountW-1:0] share_count_q;
+  localparam int unsigned NumSources = 3;
+  localparam int unsigned SourceHi = 0;
+  localparam int unsigned SourceSweep = 1;
+  localparam int unsigned SourceLo = 2;
 
   typedef struct packed {
     logic [BankRowW-1:0] row;
@@ -37,65 +35,127 @@ module fb_sf_arb
     logic parity;
   } set_fields_t;
 
-  set_fields_t hi_fields;
-  set_fields_t sweep_fields;
-  set_fields_t lo_fields;
+  logic [NumSources-1:0] in_valid;
+  pipe_op_t [NumSources-1:0] in_op;
+  logic [NumSources-1:0] ready;
+  logic [NumSources-1:0] held_q;  // accepted, not yet issued
+  pipe_op_t [NumSources-1:0] held_op_q;
+  pipe_op_t [NumSources-1:0] cand_op;
+  set_fields_t [NumSources-1:0] cand_fields;
+  logic [NumSources-1:0] cand_open;
+  logic [NumSources-1:0] grant;
+  logic sweep_turn;
+  logic [ShareCountW-1:0] share_count_q;
 
-  assign hi_fields = set_fields_t'(line_set(hi_op_i.req.line));
-  assign sweep_fields = set_fields_t'(line_set(sweep_op_i.req.line));
-  assign lo_fields = set_fields_t'(line_set(lo_op_i.req.line));
+  assign in_valid[SourceHi] = hi_valid_i;
+  assign in_valid[SourceSweep] = sweep_valid_i;
+  assign in_valid[SourceLo] = lo_valid_i;
+  assign in_op[SourceHi] = hi_op_i;
+  assign in_op[SourceSweep] = sweep_op_i;
+  assign in_op[SourceLo] = lo_op_i;
+
+  // HOLD REGISTERS
+  // A source is ready whenever its hold register is empty, so ready comes from registers only.
+  // An accepted operation that loses the P0 slot waits in the hold register and goes ahead of
+  // the next operation of its source.
+  assign ready = open_i ? ~held_q : '0;
+
+  assign hi_ready_o = ready[SourceHi];
+  assign sweep_ready_o = ready[SourceSweep];
+  assign lo_ready_o = ready[SourceLo];
 
   // BANK CONFLICT
-  assign hi_open = open_i && !(bank_write_i && (hi_fields.bank == bank_i));
-  assign sweep_open = open_i && !(bank_write_i && (sweep_fields.bank == bank_i));
-  assign lo_open = open_i && !(bank_write_i && (lo_fields.bank == bank_i));
+  always_comb begin
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      cand_op[source] = held_q[source] ? held_op_q[source] : in_op[source];
+      cand_fields[source] = set_fields_t'(line_set(cand_op[source].req.line));
+      cand_open[source] = open_i && (held_q[source] || in_valid[source]) &&
+                          !(bank_write_i && (cand_fields[source].bank == bank_i));
+    end
+  end
 
   // PRIORITY
   // The sweep goes ahead of waiting lookups once sweep_share cycles have passed
   // since its last slot, so a share of 0 or 1 lets it win every time.
   assign sweep_turn = ({1'b0, share_count_q} + 1'b1) >= {1'b0, sweep_share_i};
 
-  assign hi_ready_o = hi_valid_i && hi_open;
-  assign sweep_ready_o = !hi_ready_o && sweep_valid_i && sweep_open &&
-                         (sweep_turn || !(lo_valid_i && lo_open));
-  assign lo_ready_o = !hi_ready_o && !sweep_ready_o && lo_valid_i && lo_open;
+  assign grant[SourceHi] = cand_open[SourceHi];
+  assign grant[SourceSweep] = !cand_open[SourceHi] && cand_open[SourceSweep] &&
+                              (sweep_turn || !cand_open[SourceLo]);
+  assign grant[SourceLo] = !cand_open[SourceHi] && !grant[SourceSweep] && cand_open[SourceLo];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       share_count_q <= '0;
-    end else if (sweep_ready_o) begin
+    end else if (grant[SourceSweep]) begin
       share_count_q <= '0;
     end else if (share_count_q != '1) begin
       share_count_q <= share_count_q + 1'b1;
     end
   end
 
-  always_comb begin
-    op_o = lo_op_i;
-    if (hi_ready_o) begin
-      op_o = hi_op_i;
-    end else if (sweep_ready_o) begin
-      op_o = sweep_op_i;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+    end else begin
+      for (int unsigned source = 0; source < NumSources; source++) begin
+        if (grant[source]) begin
+          held_q[source] <= 1'b0;
+        end else if (in_valid[source] && ready[source]) begin
+          held_q[source] <= 1'b1;
+        end
+      end
     end
   end
 
-  assign valid_o = hi_ready_o || sweep_ready_o || lo_ready_o;
+  always_ff @(posedge clk_i) begin
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      if (!held_q[source]) begin
+        held_op_q[source] <= in_op[source];
+      end
+    end
+  end
+
+  // ISSUE
+  always_comb begin
+    op_o = cand_op[SourceLo];
+    if (grant[SourceHi]) begin
+      op_o = cand_op[SourceHi];
+    end else if (grant[SourceSweep]) begin
+      op_o = cand_op[SourceSweep];
+    end
+  end
+
+  assign valid_o = |grant;
 
   logic unused_fields;
 
-  assign unused_fields = ^{hi_fields.row, hi_fields.parity, sweep_fields.row, sweep_fields.parity,
-                           lo_fields.row, lo_fields.parity};
+  always_comb begin
+    unused_fields = 1'b0;
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      unused_fields ^= ^{cand_fields[source].row, cand_fields[source].parity};
+    end
+  end
 
   // ASSERTIONS
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {hi_ready_o, sweep_ready_o, lo_ready_o}
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !open_i |-> !(hi_ready_o || sweep_ready_o || lo_ready_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !open_i |-> !(|grant) && !(|ready));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   !(hi_ready_o && !hi_valid_i) && !(sweep_ready_o && !sweep_valid_i) &&
-                   !(lo_ready_o && !lo_valid_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(held_q & ready)));
+
+  for (genvar source = 0; source < NumSources; source++) begin : g_source_checks
+    // an accepted operation that loses the slot waits, unchanged, in its hold register
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     in_valid[source] && ready[source] && !grant[source] |=>
+                     held_q[source] && (held_op_q[source] === $past(in_op[source])));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     held_q[source] && !grant[source] |=>
+                     held_q[source] && $stable(held_op_q[source]));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     grant[source] |-> held_q[source] || (in_valid[source] && ready[source]));
+  end
 
 endmodule

@@ -67,6 +67,8 @@ module fb_sf_pipe
   output logic [WayW:0] ecc_corrected_o  // ways corrected by the op that left P4
 );
 
+  localparam int unsigned PeerLeastFree = 2 - PipeIndex;  // fewest free entries the peer sends on
+
   typedef logic [BankW-1:0] bank_t;
   typedef dir_entry_t [SfWays-1:0] set_entries_t;
 
@@ -138,6 +140,12 @@ module fb_sf_pipe
   way_mask_t p4_other_q;
   way_mask_t p4_blocked_q;
   logic p4_lost_q;
+  logic [BiW:0] p4_bi_free_q;  // free count read at P3
+  logic p4_peer_bi_q;  // peer request sent while this op was in P3
+  logic p4_peer_may_q;  // peer may send while this op is in P4
+  logic [BiW:0] bi_free_last_q;  // free count of the cycle before
+  logic p4_mig_enable_q;
+  logic [1:0] p4_mig_threshold_q;
   set_entries_t p4_entries;  // end-of-cycle result
   plru_t p4_plru;
   logic p4_tag_lost;
@@ -429,8 +437,10 @@ module fb_sf_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p4_valid_q <= 1'b0;
+      bi_free_last_q <= '0;
     end else begin
       p4_valid_q <= p3_valid_q;
+      bi_free_last_q <= bi_free_count_i;
     end
   end
 
@@ -445,6 +455,11 @@ module fb_sf_pipe
     p4_other_q   <= p3_other & ~p3_blocked;
     p4_blocked_q <= p3_blocked;
     p4_lost_q    <= p3_lost_q || (p3_same4 && p4_bi_valid && (p4_bi_tag == p3_tag));
+    p4_bi_free_q <= bi_free_count_i;
+    p4_peer_bi_q <= peer_bi_valid_i;
+    p4_peer_may_q <= (bi_free_last_q >= (BiW + 1)'(PeerLeastFree));
+    p4_mig_enable_q    <= cfg_i.migratory_enable;
+    p4_mig_threshold_q <= cfg_i.migratory_threshold;
     if (p3_same4) begin
       p4_entries_q   <= p4_entries;
       p4_plru_q      <= p4_plru;
@@ -520,8 +535,8 @@ module fb_sf_pipe
     .entry_i              (hit_entry),
     .tag_lost_i           (p4_tag_lost),
     .mon_armed_i          (p4_armed_q),
-    .migratory_enable_i   (cfg_i.migratory_enable),
-    .migratory_threshold_i(cfg_i.migratory_threshold),
+    .migratory_enable_i   (p4_mig_enable_q),
+    .migratory_threshold_i(p4_mig_threshold_q),
     .write_o              (dec_write),
     .alloc_o              (dec_alloc),
     .bi_hit_o             (dec_bi_hit),
@@ -596,12 +611,16 @@ module fb_sf_pipe
     .bi_req_o      (sweep_bi_req)
   );
 
-  // The request chosen now leaves P5 in the next cycle, so the requests that both pipes send
-  // from P5 in this cycle count as taken. Pipe 1 also leaves one entry for pipe 0, which is
-  // served first when both send in one cycle.
-  assign bi_needed = (BiW + 2)'(PipeIndex + 1) + (BiW + 2)'(p5_bi_valid) +
-                     (BiW + 2)'(peer_bi_valid_i);
-  assign p4_bi_ok = ({1'b0, bi_free_count_i} >= bi_needed);
+  // The free count was registered at P3 and the request chosen now leaves P5 in the next cycle,
+  // so the requests sent from P5 in the last cycle and in this one count as taken. The peer's
+  // request of this cycle is not known in time and counts whenever the peer could have chosen
+  // it: the peer decided on the count of the cycle before the P3 cycle and needs at least one
+  // entry, pipe 1 two. Pipe 1 also leaves one entry for pipe 0, which is served first when
+  // both send in one cycle.
+  assign bi_needed = (BiW + 2)'(PipeIndex + 1) + (BiW + 2)'(p6_bi_valid_q) +
+                     (BiW + 2)'(p5_bi_valid) + (BiW + 2)'(p4_peer_bi_q) +
+                     (BiW + 2)'(p4_peer_may_q);
+  assign p4_bi_ok = ({1'b0, p4_bi_free_q} >= bi_needed);
 
   // Replay
   always_comb begin

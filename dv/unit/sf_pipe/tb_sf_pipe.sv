@@ -3,7 +3,7 @@ module tb_sf_pipe;
   import sf_pipe_tb_pkg::*;
 
   localparam int unsigned PipeIndex = 1;
-  localparam int unsigned Latency = 4;  // P0 accept to P4 result
+  localparam int unsigned Latency = 4;  // P0 issue to P4 result
   localparam int unsigned BusyWindow = 6;  // cycles a released way may still look busy to the pipe
   localparam int unsigned MaxErrors = 20;
 
@@ -186,6 +186,8 @@ module tb_sf_pipe;
   flight_c flight[$];
   txn_c hi_shown;
   txn_c lo_shown;
+  txn_c hi_waiting[$];  // accepted, held in the arbiter until P0
+  txn_c lo_waiting[$];
   logic slot_used[TrkEntries];
 
   int unsigned bi_used = 0;
@@ -228,6 +230,8 @@ module tb_sf_pipe;
   // Sampled at the clock edge, before the DUT updates
   logic s_hi_accept;
   logic s_lo_accept;
+  logic s_hi_issue;
+  logic s_lo_issue;
   logic s_result_valid;
   pipe_result_t s_result;
   logic s_snoop_valid;
@@ -236,6 +240,11 @@ module tb_sf_pipe;
   backinv_req_t s_bi;
   int unsigned s_bi_free;
   logic s_peer_bi_valid;
+  int unsigned last_bi_free;  // the samples of the cycle before
+  int unsigned older_bi_free;  // and of the one before that
+  int unsigned last_bi_sent;  // requests of both pipes
+  logic last_peer_bi_valid;
+  logic last_bi_valid;
   logic s_victim_valid;
   line_t s_victim_line;
   logic s_p5_valid;
@@ -515,6 +524,16 @@ module tb_sf_pipe;
         flight[index].txn.victimized = 1'b1;
       end
     end
+    foreach (hi_waiting[index]) begin
+      if (hi_waiting[index].req.line == line && hi_waiting[index].kind == PIPE_LOOKUP) begin
+        hi_waiting[index].victimized = 1'b1;
+      end
+    end
+    foreach (lo_waiting[index]) begin
+      if (lo_waiting[index].req.line == line && lo_waiting[index].kind == PIPE_LOOKUP) begin
+        lo_waiting[index].victimized = 1'b1;
+      end
+    end
     if (chains.exists(line)) begin
       txn_c head = chains[line][0];
       if (head.phase inside {TXN_HOLD, TXN_COMP_WAIT}) begin
@@ -594,9 +613,11 @@ module tb_sf_pipe;
       REPLAY_ALL_BUSY:
       if (any_free) fail($sformatf("slot %0d replayed as all busy with a free way", txn.slot));
       REPLAY_NO_BI: begin
-        // Requests leaving P5 in the same cycle, from either pipe, count as taking entries, and
-        // pipe 1 leaves one for pipe 0
-        if (s_bi_free >= PipeIndex + 1 + (s_bi_valid ? 1 : 0) + (s_peer_bi_valid ? 1 : 0))
+        // The count is read at P3. Own requests leaving P5 in that cycle and this one, the
+        // other pipe's in that cycle and, if the count before let it, one assumed in this one
+        // take entries, and pipe 1 leaves one for pipe 0.
+        if (last_bi_free >= PipeIndex + 1 + (last_bi_valid ? 1 : 0) + (s_bi_valid ? 1 : 0) +
+                            (last_peer_bi_valid ? 1 : 0) + (older_bi_free >= 2 - PipeIndex ? 1 : 0))
           fail($sformatf("slot %0d replayed for lack of a back-invalidation entry", txn.slot));
         if (any_invalid)
           fail($sformatf("slot %0d replayed for a victim while an invalid way was free", txn.slot));
@@ -849,6 +870,8 @@ module tb_sf_pipe;
     cycle <= cycle + 1;
     s_hi_accept = hi_valid_i && hi_ready_o;
     s_lo_accept = lo_valid_i && lo_ready_o;
+    s_hi_issue = u_dut.u_arb.grant[0];
+    s_lo_issue = u_dut.u_arb.grant[2];
     s_result_valid = result_valid_o;
     s_result = result_o;
     s_snoop_valid = snoop_job_valid_o;
@@ -910,18 +933,30 @@ module tb_sf_pipe;
     if (s_sweep_outputs) fail("busy way flagged by the initialization of a way that is not live");
     sweep_step();
 
-    // Issue
+    // Accept, then issue at P0 from the arbiter's hold register or straight from the port
+    if ((hi_valid_i || lo_valid_i || hi_waiting.size() != 0 || lo_waiting.size() != 0) &&
+        !s_hi_issue && !s_lo_issue && s_init_done) stall_streak++;
+    else stall_streak = 0;
     if (s_hi_accept) begin
       accept(hi_shown, hi_queue);
+      hi_waiting.push_back(hi_shown);
       hi_shown = null;
     end
     if (s_lo_accept) begin
       accept(lo_shown, lo_queue);
+      lo_waiting.push_back(lo_shown);
       lo_shown = null;
     end
-    if ((hi_valid_i || lo_valid_i) && !s_hi_accept && !s_lo_accept && s_init_done) stall_streak++;
-    else stall_streak = 0;
-    if (stall_streak > 6) fail($sformatf("pipe accepted nothing for %0d cycles", stall_streak));
+    if (s_hi_issue) begin
+      if (hi_waiting.size() == 0) fail("high-priority op issued that was not accepted");
+      else issue(hi_waiting.pop_front());
+    end
+    if (s_lo_issue) begin
+      if (lo_waiting.size() == 0) fail("lookup issued that was not accepted");
+      else issue(lo_waiting.pop_front());
+    end
+    if (hi_waiting.size() > 1 || lo_waiting.size() > 1) fail("more than one op held per port");
+    if (stall_streak > 6) fail($sformatf("pipe issued nothing for %0d cycles", stall_streak));
 
     // The busy mask is asked for the set of the op in P1
     foreach (flight[index]) begin
@@ -960,11 +995,14 @@ module tb_sf_pipe;
     end
 
     advance_txns();
+    older_bi_free = last_bi_free;
+    last_bi_free = s_bi_free;
+    last_peer_bi_valid = s_peer_bi_valid;
+    last_bi_valid = s_bi_valid;
     drive();
   endfunction
 
   function automatic void accept(txn_c txn, ref txn_c queue[$]);
-    flight_c item = new();
     if (txn == null) begin
       fail("accepted an op that was not shown");
       return;
@@ -975,6 +1013,12 @@ module tb_sf_pipe;
         break;
       end
     end
+    txn.phase = TXN_FLIGHT;
+  endfunction
+
+  function automatic void issue(txn_c txn);
+    flight_c item = new();
+    if (txn == null) return;
     item.txn = txn;
     item.kind = txn.kind;
     item.accepted = cycle;
@@ -982,7 +1026,6 @@ module tb_sf_pipe;
       $display("%0d: issue slot %0d %s %s from %0d line %h", cycle, txn.slot, txn.kind.name(),
                txn.req.opcode.name(), txn.req.src, txn.req.line);
     end
-    txn.phase = TXN_FLIGHT;
     flight.push_back(item);
     foreach (last_accept_set[distance]) begin
       if (last_accept_set[distance] == line_set(txn.req.line)) seen_same_set[distance+1]++;
@@ -1032,7 +1075,10 @@ module tb_sf_pipe;
       bi_used++;
       start_backinv(s_bi.line);
     end
-    peer_bi_legal = free_before >= 1 + needed;
+    // The other pipe decides on the count of the cycle before, as the pipe does, and is taken as
+    // counting every request of both pipes in that cycle and this one
+    peer_bi_legal = free_before >= 1 + needed && last_bi_free >= 2 + last_bi_sent + needed;
+    last_bi_sent = needed;
     expect_bi = 1'b0;
   endfunction
 
