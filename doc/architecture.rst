@@ -210,7 +210,10 @@ Stalls and bypasses are exactly these.
   registered at P3 and the request leaves P5 two cycles after that read. The
   pipe's own requests sent from P5 in the P3 and the P4 cycle count as taken,
   and so does the other pipe's request of the P3 cycle. The other pipe's
-  request of the P4 cycle is not known in time, so one is always counted.
+  request of the P4 cycle is not known in time. It is counted whenever the
+  count of the cycle before P3, on which the other pipe decided, showed the
+  fewest free entries that the other pipe sends on (one for pipe 0, two for
+  pipe 1).
   Pipe 0 needs one more free entry than that, and pipe 1 two, because
   ``fb_backinv`` serves pipe 0 first when both send in one cycle. The tracker
   reissues a replay on the high-priority port once the cause clears.

@@ -292,8 +292,9 @@ whole suite, and only its cover counts are used here.
      - data corruption, or a hang of requests waiting on the P5 victim
      - The free count is registered at P3. The requests that the pipe sends
        from P5 in the P3 and the P4 cycle, the other pipe's request of the P3
-       cycle and one assumed request of the other pipe in the P4 cycle, sweep
-       removals included, count as taken. Pipe 0 needs one free entry more
+       cycle and, when the count of the cycle before P3 allowed it, one
+       assumed request of the other pipe in the P4 cycle, sweep removals
+       included, count as taken. Pipe 0 needs one free entry more
        than that and pipe 1 two, because fb_backinv serves pipe 0 first when
        both send in one cycle.
      - top_backinv_table_full (24 misses on two full sets of dirty lines with
