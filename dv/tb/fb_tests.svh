@@ -66,7 +66,7 @@ class fb_tests;
       "top_victim_wready_hold": victim(1'b1);
       "top_rs_random": random_traffic();
       "top_reset_midtraffic", "top_reset_midtraffic_zeros", "top_reset_midtraffic_ones": reset_midtraffic();
-      "top_sweep_hold", "top_sweep_hold_end", "top_offline_grant", "top_err_two_snoop", "top_err_two_mem",
+      "top_sweep_hold", "top_sweep_hold_end", "top_sweep_hold_release", "top_offline_grant", "top_err_two_snoop", "top_err_two_mem",
           "top_offline_tag_lost": run_closure(name);
       "top_latency": latency();
       "top_stream": stream();
@@ -77,6 +77,10 @@ class fb_tests;
       "top_way_drain_load": begin
         fb_tests_drain drain = new(env);
         drain.way_drain_load();
+      end
+      "top_way_drain_full": begin
+        fb_tests_drain drain = new(env);
+        drain.way_drain_full();
       end
       default: begin
         if (name.substr(0, 12) == "top_rs_random") random_traffic();

@@ -19,6 +19,7 @@ class fb_tests_closure extends fb_tests_cases;
     case (name)
       "top_sweep_hold": sweep_hold();
       "top_sweep_hold_end": sweep_hold_end();
+      "top_sweep_hold_release": sweep_hold_release();
       "top_offline_grant": offline_grant();
       "top_err_two_snoop": err_two_snoop();
       "top_err_two_mem": err_two_mem();
@@ -145,7 +146,9 @@ class fb_tests_closure extends fb_tests_cases;
     line_t lines[$];
     longint unsigned begin_cycle;
     longint unsigned cycles;
-    int unsigned invalidations;
+    logic [ApbDataW-1:0] moved;
+    logic [ApbDataW-1:0] backinv;
+    int found;
     int unsigned handoffs_before;
     bit done;
     start();
@@ -160,7 +163,8 @@ class fb_tests_closure extends fb_tests_cases;
     expect_true(acquired() != 0, "no agent took the line before the disable");
     handoffs_before = acquired();
 
-    invalidations = env.fabric.snoops[SNP_CLEAN_INVALID];
+    reg_write(RegPerf0 + 4 * PerfDrainMoved, 0);
+    reg_write(RegPerf0 + 4 * PerfDrainBackinv, 0);
     contended_cycles = 0;
     outstanding_cycles = 0;
     begin_cycle = now;
@@ -174,8 +178,14 @@ class fb_tests_closure extends fb_tests_cases;
     contend(lines, 200);
     stop_contention(lines);
 
-    expect_true(env.fabric.snoops[SNP_CLEAN_INVALID] > invalidations,
-                "the disable sent no SnpCleanInvalid, so the contended line was not drained from the way");
+    // The set has free ways, so the entry moves and no holder is snooped for the drain
+    reg_read(RegPerf0 + 4 * PerfDrainMoved, moved);
+    reg_read(RegPerf0 + 4 * PerfDrainBackinv, backinv);
+    $display("INFO: PERF16 %0d, PERF17 %0d", moved, backinv);
+    expect_true(moved == 1 && backinv == 0,
+                $sformatf("PERF16 %0d and PERF17 %0d, expected the contended entry moved once", moved, backinv));
+    find_way(lines[0], found);
+    expect_true(found != way, $sformatf("the contended line is still in way %0d after the drain", way));
     expect_true(acquired() > handoffs_before, "no handoff completed while the way drained");
     expect_reg(RegWayDrained, 32'h1 << way, 32'h1 << way, "WAY_DRAINED after the disable");
     expect_reg(RegWayState, (32'h1 << way) | (32'h1 << (16 + way)), 32'h0, "WAY_STATE after the disable");
@@ -297,6 +307,118 @@ class fb_tests_closure extends fb_tests_cases;
     reg_write(RegCfgControl, 32'h0000_0321);
     commit_and_wait(200, "sweep share back to 3");
     expect_no_error("sweeps ending beside busy ways");
+    env.flush_and_check();
+  endtask
+
+  // HOLDS RELEASED BY THE END OR THE DEPARTURE OF A SWEEP
+  // One drain round: the contended lines sit in the drained way, and every other set of the way is empty. The
+  // lines are checked to have moved, because their sets keep free ways.
+  task automatic release_round(int way, int round, int share, int delay, line_t drained[$], line_t others[$]);
+    line_t lines[$];
+    longint unsigned begin_cycle;
+    longint unsigned cycles;
+    logic [ApbDataW-1:0] moved;
+    logic [ApbDataW-1:0] backinv;
+    int unsigned handoffs_before;
+    int found;
+    bit done;
+
+    lines = {drained, others};
+    reg_write(RegCfgControl, 32'h0000_0021 | (32'(share) << 8));
+    steer(way, drained);
+    if (others.size() != 0) steer((way + 1) % SfWays, others, drained.size());
+    for (int agent = 0; agent < 8 * lines.size(); agent++) env.agents[agent].snoop_delay = delay + agent % 5;
+
+    sync_grants();
+    contend(lines, 200 + 53 * round);
+    handoffs_before = acquired();
+    reg_write(RegPerf0 + 4 * PerfDrainMoved, 0);
+    reg_write(RegPerf0 + 4 * PerfDrainBackinv, 0);
+    contended_cycles = 0;
+    outstanding_cycles = 0;
+    begin_cycle = now;
+    disable_way(way);
+    contend_until_done(lines, begin_cycle, 8000, cycles, done);
+    contend(lines, 100);
+    stop_contention(lines);
+    if (!done) wait_commit(30000, $sformatf("round %0d way disable", round), cycles);
+    cycles = now - begin_cycle;
+    reg_read(RegPerf0 + 4 * PerfDrainMoved, moved);
+    reg_read(RegPerf0 + 4 * PerfDrainBackinv, backinv);
+    $display("INFO: round %0d, way %0d, share %0d, snoop delay %0d: drained in %0d cycles, %0d handoffs, PERF16 %0d, PERF17 %0d, every line outstanding in %0d of %0d cycles",
+             round, way, share, delay, cycles, acquired() - handoffs_before, moved, backinv, outstanding_cycles,
+             contended_cycles);
+    expect_true(done, $sformatf("round %0d: way disable not done %0d cycles after the commit, bound %0d", round, cycles,
+                                WayDisableBound));
+    expect_true(acquired() > handoffs_before, $sformatf("round %0d: no handoff completed during the drain", round));
+    expect_true(moved == drained.size() && backinv == 0,
+                $sformatf("round %0d: PERF16 %0d and PERF17 %0d, expected %0d entries moved", round, moved, backinv,
+                          drained.size()));
+    foreach (drained[idx]) begin
+      find_way(drained[idx], found);
+      expect_true(found != way, $sformatf("round %0d: line 0x%0h still in way %0d", round, drained[idx], way));
+    end
+    expect_reg(RegWayDrained, 32'h1 << way, 32'h1 << way, $sformatf("round %0d WAY_DRAINED", round));
+    for (int agent = 0; agent < 8 * lines.size(); agent++) env.agents[agent].snoop_delay = 0;
+    env.flush_and_check();
+  endtask
+
+  // Rounds 0 to 5 end the walk at the contended sets, the last set of each pipe, so the sweep ends beside a way it
+  // found busy. Rounds 6 to 9 put them in the middle of the walk, which the sweep leaves for the sets after. Two
+  // offline sweeps follow over a late sharer, whose removal by the contended transactions leaves their ways busy
+  // with no work for the sweep, once in the last sets and once in the middle.
+  task automatic sweep_hold_release();
+    int shares[10] = '{1, 3, 3, 2, 15, 7, 1, 3, 15, 2};
+    int delays[10] = '{0, 0, 25, 60, 8, 150, 0, 30, 5, 90};
+    int ways[10];
+    line_t drained[$];
+    line_t others[$];
+    line_t lines[$];
+    longint unsigned begin_cycle;
+    longint unsigned cycles;
+    bit done;
+    start();
+    calibrate();
+    clear_errors();
+    foreach (ways[round]) ways[round] = (3 + 5 * round) % SfWays;
+
+    for (int round = 0; round < 10; round++) begin
+      int unsigned set = round < 6 ? SfSets - 2 : SfSets / 2 + 2 * (round - 6);
+      drained = '{make_line(3200 + round, set), make_line(3200 + round, set + 1)};
+      others.delete();
+      if (round >= 6) others = '{make_line(3220 + round, SfSets - 2), make_line(3220 + round, SfSets - 1)};
+      release_round(ways[round], round, shares[round], delays[round], drained, others);
+    end
+
+    for (int round = 0; round < 2; round++) begin
+      int unsigned set = round == 0 ? SfSets - 2 : SfSets / 2;
+      int late = 60 + round;
+      lines = '{make_line(3240 + round, set), make_line(3240 + round, set + 1)};
+      foreach (lines[idx]) request(late, REQ_READ_SHARED, lines[idx]);
+      env.agents[late].snoop_delay = 120;
+      sync_grants();
+      contend(lines, 150);
+      contended_cycles = 0;
+      outstanding_cycles = 0;
+      begin_cycle = now;
+      if (late >= 32) reg_write(RegCfgOnline1, ~(32'h1 << (late - 32)));
+      fbm_set_online(late, 0);
+      commit_expect(1'b1, $sformatf("agent %0d offline", late));
+      contend_until_done(lines, begin_cycle, 8000, cycles, done);
+      stop_contention(lines);
+      if (!done) wait_commit(30000, $sformatf("agent %0d offline", late), cycles);
+      $display("INFO: offline sweep of late sharer %0d in sets %0d and %0d done %0d cycles after the commit, every line outstanding in %0d of %0d cycles",
+               late, set, set + 1, now - begin_cycle, outstanding_cycles, contended_cycles);
+      expect_true(env.agents[late].state.num() == 0, "offline agent still holds lines");
+      env.agents[late].snoop_delay = 0;
+      reg_write(RegCfgOnline1, '1);
+      commit_and_wait(200, $sformatf("agent %0d online", late));
+      fbm_set_online(late, 1);
+    end
+
+    reg_write(RegCfgControl, 32'h0000_0321);
+    commit_and_wait(200, "sweep share back to 3");
+    expect_no_error("sweeps ending or leaving beside busy ways");
     env.flush_and_check();
   endtask
 

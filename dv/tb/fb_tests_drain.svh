@@ -94,10 +94,11 @@ class fb_tests_drain extends fb_tests_cases;
     end while (busy);
   endtask
 
-  task automatic populate();
+  // With spread_kinds every set class of the full-filter test gets each kind in turn
+  task automatic populate(bit spread_kinds = 1'b0);
     for (int unsigned idx = 0; idx < set_count; idx++) begin
       way_lines.push_back(make_line(4000 + idx % 7, populated_set(idx)));
-      way_kinds.push_back(kind_of(idx));
+      way_kinds.push_back(spread_kinds ? kind_of(idx / 5 + 8 * (idx % 5)) : kind_of(idx));
     end
     for (int unsigned role = 0; role < 6; role++) begin
       foreach (way_lines[idx]) begin
@@ -379,6 +380,254 @@ class fb_tests_drain extends fb_tests_cases;
     env.report();
     expect_true(sets_held >= SfSets / 2, $sformatf("only %0d sets of the way held entries at the commit", sets_held));
     expect_true(sa_seen == 4, $sformatf("%0d of 4 busy entries with a body error were written SA", sa_seen));
+    expect_true(cycles <= 6000, $sformatf("way drain took %0d cycles, above the 6,000-cycle target", cycles));
+    expect_true(pct >= 70.0, $sformatf("traffic kept %0.1f%% of its undisturbed rate, below the 70%% target", pct));
+  endtask
+  // FULL FILTER
+  // Classes by set % 8: 0 and 1 are full, 2 to 4 keep free ways beside their way-9 entry, 5 to 7 hold the pool
+  function int unsigned others_in(int unsigned set);
+    case (set % 8)
+      0, 1: return SfWays - 1;
+      2, 3, 4: return 7;
+      default: return 3;
+    endcase
+  endfunction
+
+  function bit in_full_set(line_t line);
+    return line_set(line) % 8 < 2;
+  endfunction
+
+  function int unsigned pool_set(int unsigned idx);
+    return 8 * (idx / 3) + 5 + idx % 3;
+  endfunction
+
+  function int index_in(kind_e kind, bit full, int unsigned nth);
+    int unsigned seen = 0;
+    foreach (way_kinds[idx]) begin
+      if (way_kinds[idx] == kind && in_full_set(way_lines[idx]) == full) begin
+        if (seen == nth) return idx;
+        seen++;
+      end
+    end
+    tb_fail($sformatf("fewer than %0d lines of kind %s in %s sets", nth + 1, kind.name(), full ? "full" : "free"));
+    return 0;
+  endfunction
+
+  // One clean line per holder in every other way the class asks for
+  task automatic fill_other_ways(output int unsigned placed);
+    placed = 0;
+    for (int unsigned set = 0; set < SfSets; set++) begin
+      for (int unsigned nth = 0; nth < others_in(set); nth++) begin
+        job_t job;
+        job.line = make_line(7000 + nth, set);
+        job.op = REQ_READ_SHARED;
+        jobs[(set * 5 + nth * 7) % knobs.agents].push_back(job);
+        placed++;
+      end
+    end
+    run_jobs(4);
+  endtask
+
+  function bit row_valid(logic [SfRowW-1:0] row);
+    return row[tag_offset-3+:3] !== 3'b000;
+  endfunction
+
+  task automatic way_drain_full();
+    way_mask_t all_ways = '1;
+    int unsigned warmup = 2000;
+    int unsigned window = 4000;
+    int unsigned placed;
+    int unsigned injected = 0;
+    int unsigned upgrades = 0;
+    int unsigned occupied = 0;
+    int unsigned held_full = 0;
+    int unsigned held_free = 0;
+    int unsigned bad_layout = 0;
+    int unsigned errors_free = 0;
+    int unsigned errors_full = 0;
+    int unsigned expected_moved;
+    int unsigned expected_backinv;
+    int unsigned kept = 0;
+    int unsigned invalidated = 0;
+    int unsigned misplaced = 0;
+    int unsigned checked = 0;
+    port_counts_t base_first;
+    port_counts_t base_last;
+    port_counts_t drain_first;
+    port_counts_t drain_last;
+    logic [ApbDataW-1:0] control;
+    logic [ApbDataW-1:0] moved;
+    logic [ApbDataW-1:0] backinv;
+    longint unsigned begin_cycle;
+    longint unsigned cycles;
+    real base_rate;
+    real drain_rate;
+    real pct;
+    int error_idx[$];
+    bit touched[int];
+    int holders_before[int];
+
+    if (!IsLarge) tb_fail("top_way_drain_full is written for the Large build");
+    start();
+    calibrate();
+    clear_errors();
+
+    // Way 9 first, alone allocatable, then the other ways by class
+    reg_write(RegCfgWayEnable, 32'h1 << drain_way);
+    commit_and_wait(30000, "restrict allocation to one way");
+    populate(1'b1);
+    reg_write(RegCfgWayEnable, 32'(all_ways));
+    commit_and_wait(30000, "enable the other ways");
+    expect_reg(RegWayState, 32'hffff_ffff, 32'hffff_ffff, "WAY_STATE after every way is enabled");
+    fill_other_ways(placed);
+    $display("INFO: %0d lines placed in way %0d and %0d in the other ways", way_lines.size(), drain_way, placed);
+    foreach (way_lines[idx]) begin
+      if (idx % 97 == 0) expect_in_way(way_lines[idx], drain_way);
+    end
+
+    for (int unsigned idx = 0; idx < 512; idx++) begin
+      line_t line = make_line(5000 + idx % 3, pool_set((idx * 7) % 768));
+      pool.push_back(line);
+      in_pool[line] = 1'b1;
+    end
+
+    // Undisturbed rate
+    traffic_on = 1'b1;
+    fork
+      traffic();
+    join_none
+    env.cycles(warmup);
+    base_first = snapshot();
+    env.cycles(window);
+    base_last = snapshot();
+    base_rate = real'(base_last.grants - base_first.grants) / real'(window);
+
+    // Idle entries with an uncorrectable body error, four in full sets and four in sets with free ways
+    for (int nth = 0; nth < 8; nth++) begin
+      int idx = index_in(KIND_CLEAN, nth < 4, 150 + nth % 4);
+      expect_in_way(way_lines[idx], drain_way);
+      sf_flip(way_lines[idx], drain_way, body_bits[0], body_bits[1]);
+      error_idx.push_back(idx);
+      touched[idx] = 1'b1;
+    end
+
+    // Upgrades and reads in flight at the commit, as in top_way_drain_load
+    for (int nth = 0; nth < 16; nth++) begin
+      int idx = index_of(KIND_SHARED_TWO, nth);
+      if (env.agents[holder(idx, 1)].upgrade(way_lines[idx])) upgrades++;
+      touched[idx] = 1'b1;
+      idx = index_of(KIND_OWNED, nth);
+      if (env.agents[holder(idx, 0)].upgrade(way_lines[idx])) upgrades++;
+      touched[idx] = 1'b1;
+    end
+    for (int nth = 0; nth < 32; nth++) begin
+      int idx = index_of(KIND_CLEAN, nth);
+      if (touched.exists(idx)) tb_fail("a line with a body error is also read before the commit");
+      if (env.agents[(holder(idx, 0) + 32) % 64].read_shared(way_lines[idx])) injected++;
+      touched[idx] = 1'b1;
+    end
+    for (int nth = 0; nth < 16; nth++) begin
+      int idx = index_of(KIND_DIRTY, nth);
+      if (env.agents[(holder(idx, 0) + 32) % 64].read_unique(way_lines[idx])) injected++;
+      touched[idx] = 1'b1;
+    end
+    injected += upgrades;
+
+    // The SF rows as they stand at the commit. Reads through the backdoor take no simulation time.
+    for (int unsigned set = 0; set < SfSets; set++) begin
+      logic [SfRowW-1:0] row;
+      int unsigned valid = 0;
+      bit drained_valid;
+      for (int way = 0; way < int'(SfWays); way++) begin
+        sf_read(make_line(0, set), way, row);
+        valid += row_valid(row);
+        if (way == drain_way) drained_valid = row_valid(row);
+      end
+      occupied += valid;
+      if (set % 8 < 2 && valid != SfWays) bad_layout++;
+      if (set % 8 >= 2 && valid == SfWays) bad_layout++;
+      if (drained_valid && valid == SfWays) held_full++;
+      else if (drained_valid) held_free++;
+    end
+    foreach (error_idx[nth]) begin
+      logic [SfRowW-1:0] row;
+      sf_read(way_lines[error_idx[nth]], drain_way, row);
+      if (!row_valid(row)) continue;
+      if (in_full_set(way_lines[error_idx[nth]])) errors_full++;
+      else errors_free++;
+    end
+    foreach (way_lines[idx]) holders_before[idx] = fbm_holders(longint'(way_lines[idx]));
+    // Entries with a body error leave as SA broadcasts, which neither counter counts
+    expected_moved = held_free - errors_free;
+    expected_backinv = held_full - errors_full;
+    $display("INFO: %0d of %0d SF entries valid at the commit (%0.1f%%), way %0d holds %0d in full sets and %0d in sets with a free way, %0d and %0d of them with a body error",
+             occupied, SfWays * SfSets, 100.0 * real'(occupied) / real'(SfWays * SfSets), drain_way, held_full,
+             held_free, errors_full, errors_free);
+    $display("INFO: %0d Upgrades and %0d other requests in flight at the commit", upgrades, injected - upgrades);
+    expect_true(bad_layout == 0, $sformatf("%0d sets do not have the occupancy the fill asked for", bad_layout));
+
+    // Drain
+    reg_read(RegActControl, control);
+    reg_write(RegPerf0 + 4 * PerfDrainMoved, 0);
+    reg_write(RegPerf0 + 4 * PerfDrainBackinv, 0);
+    reg_write(RegCfgWayEnable, 32'(all_ways & ~(way_mask_t'(1) << drain_way)));
+    drain_first = snapshot();
+    begin_cycle = now;
+    commit_expect(1'b1, "way disable");
+    wait_commit(30000, "way disable", cycles);
+    cycles = now - begin_cycle;
+    drain_last = snapshot();
+    drain_rate = real'(drain_last.grants - drain_first.grants - injected) / real'(cycles);
+    pct = base_rate > 0.0 ? 100.0 * drain_rate / base_rate : 0.0;
+    traffic_on = 1'b0;
+    reg_read(RegPerf0 + 4 * PerfDrainMoved, moved);
+    reg_read(RegPerf0 + 4 * PerfDrainBackinv, backinv);
+
+    // Lines the test did not touch: a moved one keeps its holders and sits in another way, a back-invalidated one
+    // is held by no agent
+    env.cycles(50);
+    foreach (way_lines[idx]) begin
+      int way;
+      if (touched.exists(idx) || holders_before[idx] == 0) continue;
+      checked++;
+      if (in_full_set(way_lines[idx])) begin
+        if (fbm_holders(longint'(way_lines[idx])) == 0) invalidated++;
+      end else begin
+        if (fbm_holders(longint'(way_lines[idx])) == holders_before[idx]) kept++;
+        find_way(way_lines[idx], way);
+        if (way == drain_way) misplaced++;
+      end
+    end
+
+    print_window("undisturbed", base_first, base_last);
+    print_window("drain", drain_first, drain_last);
+    $display("INFO: sweep share %0d, %0d requests of the test's own left out of the drain rate", control[11:8], injected);
+    $display("INFO: of %0d untouched lines, %0d in sets with a free way kept their holders, %0d in full sets lost them",
+             checked, kept, invalidated);
+    $display("FIGURE way_drain_full_entries %0d", held_full + held_free);
+    $display("FIGURE way_drain_full_cycles %0d", cycles);
+    $display("FIGURE way_drain_full_throughput_pct %0.1f", pct);
+    $display("FIGURE way_drain_full_moved %0d", moved);
+    $display("FIGURE way_drain_full_backinv %0d", backinv);
+
+    expect_reg(RegWayDrained, 32'h1 << drain_way, 32'h1 << drain_way, "WAY_DRAINED after the disable");
+    expect_true(vif.way_drained[drain_way], "way_drained_o not set for the drained way");
+    expect_error(ErrEccBodyUncorr, "body errors in the drained way");
+    env.cycles(2);
+    env.flush_and_check();
+    env.report();
+    expect_true(occupied >= SfWays * SfSets * 45 / 100, $sformatf("only %0d SF entries valid at the commit", occupied));
+    expect_true(moved + backinv == held_full + held_free - errors_full - errors_free,
+                $sformatf("PERF16 %0d + PERF17 %0d differ from the %0d valid entries of way %0d at the commit without the %0d with a body error",
+                          moved, backinv, held_full + held_free, drain_way, errors_full + errors_free));
+    expect_true(moved == expected_moved && backinv == expected_backinv,
+                $sformatf("PERF16 %0d and PERF17 %0d, expected %0d moved and %0d back-invalidated", moved, backinv,
+                          expected_moved, expected_backinv));
+    expect_true(misplaced == 0, $sformatf("%0d lines of sets with a free way are still in way %0d after the drain",
+                                          misplaced, drain_way));
+    expect_true(kept + invalidated == checked,
+                $sformatf("%0d of %0d untouched lines: a moved line lost holders or a back-invalidated one kept them",
+                          checked - kept - invalidated, checked));
     expect_true(cycles <= 6000, $sformatf("way drain took %0d cycles, above the 6,000-cycle target", cycles));
     expect_true(pct >= 70.0, $sformatf("traffic kept %0.1f%% of its undisturbed rate, below the 70%% target", pct));
   endtask

@@ -32,6 +32,8 @@ class fb_tests_req extends fb_tests;
   localparam int unsigned PerfMigGrant = 11;
   localparam int unsigned PerfMigDecay = 12;
   localparam int unsigned PerfEccCorrected = 15;
+  localparam int unsigned PerfDrainMoved = 16;
+  localparam int unsigned PerfDrainBackinv = 17;
 
   localparam int unsigned ErrReqOffline = 1;
   localparam int unsigned ErrReqMalformed = 2;
