@@ -300,8 +300,9 @@ Configuration, errors and credits
      - The contended line is allocated while way 5 is the only allocatable
        way, so it sits there. Eight agents take it in turn (ReadShared,
        Upgrade, store) while way 5 is disabled. The commit must finish within
-       6,000 cycles, the drain must invalidate the line's holders, and every
-       handoff completes.
+       6,000 cycles, and every handoff completes. The set has free ways, so the
+       entry must move out of way 5 (PERF16 1, PERF17 0) and the line is found
+       in another way.
    * - top_sweep_hold_end
      - Four way drains and two offline sweeps (the second of a sharer of the
        contended lines that answers snoops late), with contended lines in the
@@ -309,6 +310,20 @@ Configuration, errors and credits
        sets and of two sets in the middle, random traffic in the last 64 sets,
        and in the fourth drain 48 more lines whose holders answer late, so
        back-invalidation entries run short. Nothing may hang.
+   * - top_sweep_hold_release
+     - Ten way drains with two contended lines in the drained way and nothing
+       else in it, each line taken in turn by eight agents that answer snoops
+       0 to 154 cycles late, at sweep shares 1 to 15. In rounds 0 to 5 the
+       lines sit in the last set of each pipe, so the sweep ends beside the
+       busy way and releases the held request by its end. In rounds 6 to 9 they
+       sit in the middle of the walk, and two more contended lines in another
+       way of the last sets keep the sweep going after it has left them. Each
+       round must drain within 6,000 cycles, complete handoffs during the
+       drain, move both entries (PERF16 2, PERF17 0) out of the way and leave
+       memory correct. Two offline sweeps follow of a sharer of two contended
+       lines that answers snoops 120 cycles late, in the last sets and in the
+       middle, so the contended transactions have already removed it from
+       the entries when the sweep finds their ways busy. Large build only.
    * - top_offline_tag_lost
      - An offline operation before any tag loss reports nothing. After a tag
        loss, one agent's operation sets STATUS.OFFLINE_TAG_LOST, logs a fatal
