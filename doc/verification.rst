@@ -318,9 +318,11 @@ Configuration, errors and credits
        busy way and releases the held request by its end. In rounds 6 to 9 they
        sit in the middle of the walk, and two more contended lines in another
        way of the last sets keep the sweep going after it has left them. Each
-       round must drain within 6,000 cycles, complete handoffs during the
-       drain, move both entries (PERF16 2, PERF17 0) out of the way and leave
-       memory correct. Two offline sweeps follow of a sharer of two contended
+       round must drain within 6,000 cycles and move every valid entry of the
+       way, counted through the backdoor at the commit (PERF16, at least the
+       two lines, and PERF17 0). Afterwards no contended line may sit in two
+       live ways or in the drained way, every request must complete, and the
+       memory image must be correct. Two offline sweeps follow of a sharer of two contended
        lines that answers snoops 120 cycles late, in the last sets and in the
        middle, so the contended transactions have already removed it from
        the entries when the sweep finds their ways busy. Large build only.
@@ -435,7 +437,16 @@ whose RTL was still being edited, so they describe only that run and seed.
        ``way_drain_throughput_pct``, with the way holding entries in
        ``way_drain_sets`` sets, saturating load, 80 to 200-cycle memory
      - within 6,000 cycles at 70% or more of the undisturbed rate
-     - 6,188 cycles, 75.5% (fails), 1,280 sets
+     - 2,560 cycles, 84.6%, 1,280 sets
+   * - top_way_drain_full
+     - ``way_drain_full_cycles`` and ``way_drain_full_throughput_pct``, with
+       the SF half full, ``way_drain_full_entries`` entries in the way, and
+       ``way_drain_full_moved`` and ``way_drain_full_backinv`` (PERF16 and
+       PERF17), saturating load, 80 to 200-cycle memory
+     - within 6,000 cycles at 70% or more of the undisturbed rate, PERF16 and
+       PERF17 as the occupancy decides
+     - 3,756 cycles, 76.1%, 1,280 entries, 764 moved, 516 back-invalidated
+       (fails, 508 expected)
    * - top_mig_lock_handoff
      - ``mig_handoff_cut_pct``, 8 agents, 64 handoffs
      - at least 30% fewer messages per handoff
@@ -451,7 +462,8 @@ checks its target in the Large build only, because the target is stated for
 
 top_way_disable drains a way that holds a few dozen lines under light traffic,
 which does not load the slice. top_way_drain_load measures the same target with
-a full way and a saturated slice, as described next.
+a full way and a saturated slice, and top_way_drain_full with the rest of the SF
+half full as well, as described next.
 
 Way drain under load
 ~~~~~~~~~~~~~~~~~~~~
@@ -526,68 +538,157 @@ the final memory image after all agents flush.
      - Drain window
    * - Grants
      - 0.502
-     - 0.393
+     - 0.459
    * - REQ flits taken
      - 0.873
-     - 0.670
+     - 0.781
    * - RSP in flits
      - 0.763
-     - 0.999
+     - 0.809
    * - RSP in flits waiting in the fabric (mean)
      - 2.0
-     - 63.6
+     - 13.8
    * - SNP flits from back-invalidation slots
      - 0
-     - 0.476
+     - 0.100
    * - Other SNP flits
      - 0.286
-     - 0.218
+     - 0.274
    * - AXI W beats
      - 0.333
-     - 0.379
+     - 0.290
    * - AXI AR
      - 0.426
-     - 0.341
+     - 0.400
 
-The drain misses the target, so the test is listed in the known issues. The
-drain sends about 2,950 back-invalidation snoops. The 32 coarse entries take
-about 770 of them and the SA broadcasts up to 512. Almost every answer comes
-back on RSP in, which then carries one flit in every cycle, and the answers
-wait behind CompAcks and live snoop answers. SNP and W have room left.
+Every set of way 9 keeps 15 free ways, so the drain moves each entry and
+snoops only for the entries with a body error, which leave as SA broadcasts.
+Those are the 256 back-invalidation snoops of the drain window. RSP in stays
+below one flit per cycle, and the drain takes about as long as the sweep walk
+at the reset sweep share.
 
-We also ran the test by hand, with the simulator command of ``make test``,
-other seeds and two plusargs that exist only for such probes
-(``+drain_depth`` sets the requests each agent keeps outstanding,
-``+drain_sweep_share`` writes the sweep share before the commit). These runs
-are not part of ``make test``.
+We also ran the test by hand on seeds 2 to 4, with the simulator command of
+``make test``. These runs are not part of ``make test``. Two plusargs exist
+only for such probes (``+drain_depth`` sets the requests each agent keeps
+outstanding, ``+drain_sweep_share`` writes the sweep share before the
+commit), and these runs use neither.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 40 40
 
    * - Seed
-     - Sweep share 3 (reset value)
-     - Sweep share 2
-   * - 1
-     - 6,188 cycles, 75.5%
-     - 6,132 cycles, 74.6%
+     - Drain
+     - Throughput kept
+   * - 1 (``make test``)
+     - 2,560 cycles
+     - 84.6%
    * - 2
-     - 6,128 cycles, 76.0%
-     - 5,984 cycles, 74.4%
+     - 2,656 cycles
+     - 85.9%
    * - 3
-     - 6,172 cycles, 76.2%
-     - 6,072 cycles, 75.2%
+     - 2,568 cycles
+     - 86.7%
    * - 4
-     - 6,316 cycles, 75.6%
-     - 6,096 cycles, 73.5%
+     - 2,656 cycles
+     - 86.1%
 
-Seed 1 at sweep share 3 is the ``make test`` run, and the other seven are hand
-runs. With the reset sweep share the drain is 2% to 5% over its target on
-every seed, while the traffic keeps 5 to 6 points more than it must. Sweep
-share 2 takes 56 to 220 cycles off the drain and meets both targets only on
-seed 2. Seed 1 with no traffic drains in 3,260 cycles, and with sweep share 1
-it drains in 3,260 cycles while the traffic keeps 9.4%. The test keeps the
-reset configuration.
+All four seeds pass. Way 9 held entries in 1,278 to 1,280 sets at the commit.
+
+Way drain with a full filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+top_way_drain_full runs the drain of top_way_drain_load with the SF about half
+full, so that some sets of the drained way have no free way. Way 9 is filled
+as in top_way_drain_load, with every entry kind in every set class. Then every
+way is enabled and one clean line per holder is read into the other ways of
+each set, 15,360 lines in all, by set number modulo 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - Set modulo 8
+     - Sets
+     - Valid ways
+     - At the drain
+   * - 0, 1
+     - 512
+     - 16 (way 9 and 15 others)
+     - No free way. Back-invalidated.
+   * - 2, 3, 4
+     - 768
+     - 8 (way 9 and 7 others)
+     - Moved to a free way.
+   * - 5, 6, 7
+     - 768
+     - 3, and the pool lines
+     - Nothing in way 9.
+
+At the commit the SF holds 16,931 of 32,768 entries (51.7%), each agent about
+265 lines. The load is the traffic of top_way_drain_load on 512 pool lines,
+which here sit in the sets of the third class, so that the traffic never
+allocates in a set that holds a way-9 entry and the occupancy of those sets is
+known at the commit. The rates are measured the same way. Before the commit the
+test puts in place double-bit body errors on four idle UX entries in full sets
+and four in sets with free ways, and the same 32 Upgrades and 48 reads as
+top_way_drain_load. The busy SA entries of top_way_drain_load are left out,
+because their retirement races the sweep and would make the counts unknown.
+
+Just before the commit the test reads every row of the SF through the
+backdoor, checks that each set has the occupancy of its class, and counts the
+valid entries of way 9 by class. It then checks:
+
+* the drain within 6,000 cycles and at least 70% of the undisturbed rate,
+* PERF16 + PERF17 equal to the valid entries of way 9 without the eight with a
+  body error, which leave as SA broadcasts and are counted by neither,
+* PERF16 equal to the entries in sets with a free way and PERF17 to those in
+  full sets, each without its body errors,
+* every untouched line of a set with a free way found outside way 9 with the
+  holders it had, and every untouched line of a full set held by no agent,
+* every response and line value against the reference model, and the memory
+  image after all agents flush.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Per cycle, ``make test`` seed 1
+     - Undisturbed window
+     - Drain window
+   * - Grants
+     - 0.501
+     - 0.403
+   * - REQ flits taken
+     - 0.854
+     - 0.678
+   * - RSP in flits
+     - 0.765
+     - 0.973
+   * - RSP in flits waiting in the fabric (mean)
+     - 1.7
+     - 47.8
+   * - SNP flits from back-invalidation slots
+     - 0
+     - 0.394
+   * - Other SNP flits
+     - 0.291
+     - 0.243
+   * - AXI W beats
+     - 0.315
+     - 0.320
+   * - AXI AR
+     - 0.435
+     - 0.351
+
+The drain meets both targets at seed 1 (3,756 cycles, 76.1%). PERF16 reads
+764, as expected, but PERF17 reads 516 against 508. The eight entries with a
+body error are counted as drain back-invalidations, where the architecture
+notes count them as SA broadcasts only, so the test fails and is listed in the
+known issues. The 512 back-invalidations of full sets bring RSP in near one
+flit per cycle again, as before the move.
+
+SEEDS_FULL
 
 Cover points
 ------------

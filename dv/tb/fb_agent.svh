@@ -239,9 +239,10 @@ class fb_agent;
     return 1'b1;
   endfunction
 
+  // Checks for a free transaction id first, because the model and the cache state change before the issue
   function bit evict(line_t line);
     bit dirty;
-    if (!state.exists(line) || line_txn.exists(line)) return 1'b0;
+    if (!state.exists(line) || line_txn.exists(line) || pending.num() >= (1 << TxnW)) return 1'b0;
     dirty = state[line] inside {ST_M, ST_O};
     model_check(fbm_evict(id, longint'(line), int'(dirty)));
     evict_buf[line] = '{dirty: dirty, snooped: 1'b0, data: data[line]};

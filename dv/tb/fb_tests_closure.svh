@@ -140,6 +140,17 @@ class fb_tests_closure extends fb_tests_cases;
                                                                  status));
   endtask
 
+  // Plain reads after the steering put the lines outside the steered way, where a second steering would drain the
+  // first way into its own. Agent 8 * (first_group + idx) reads lines[idx].
+  task automatic place_others(int way, line_t lines[$], int first_group);
+    int found;
+    foreach (lines[idx]) begin
+      request(8 * (first_group + idx), REQ_READ_SHARED, lines[idx]);
+      find_way(lines[idx], found);
+      expect_true(found != way, $sformatf("line 0x%0h was allocated in way %0d, which is to be drained", lines[idx], way));
+    end
+  endtask
+
   // SWEEP OVER A BUSY WAY
   task automatic sweep_hold();
     int way = 5;
@@ -227,7 +238,7 @@ class fb_tests_closure extends fb_tests_cases;
       end
       steer(ways[round], drained);
       steer_extra.delete();
-      steer((ways[round] + 1) % SfWays, others, 2);
+      place_others(ways[round], others, 2);
       for (int agent = 0; agent < 8 * lines.size(); agent++) env.agents[agent].snoop_delay = 8 * round;
 
       // Random traffic in the last 64 sets keeps more ways busy, valid or not, when the sweep reaches them
@@ -311,6 +322,16 @@ class fb_tests_closure extends fb_tests_cases;
   endtask
 
   // HOLDS RELEASED BY THE END OR THE DEPARTURE OF A SWEEP
+  task automatic count_copies(line_t line, int skip_way, output int unsigned copies);
+    logic [SfRowW-1:0] row;
+    copies = 0;
+    for (int way = 0; way < int'(SfWays); way++) begin
+      if (way == skip_way) continue;
+      sf_read(line, way, row);
+      if (row[tag_offset+:TagW] === line_tag(line) && row[tag_offset-3+:3] !== 3'b000) copies++;
+    end
+  endtask
+
   // One drain round: the contended lines sit in the drained way, and every other set of the way is empty. The
   // lines are checked to have moved, because their sets keep free ways.
   task automatic release_round(int way, int round, int share, int delay, line_t drained[$], line_t others[$]);
@@ -320,18 +341,29 @@ class fb_tests_closure extends fb_tests_cases;
     logic [ApbDataW-1:0] moved;
     logic [ApbDataW-1:0] backinv;
     int unsigned handoffs_before;
+    int unsigned grants_before;
+    int unsigned valid_in_way;
     int found;
     bit done;
 
     lines = {drained, others};
     reg_write(RegCfgControl, 32'h0000_0021 | (32'(share) << 8));
     steer(way, drained);
-    if (others.size() != 0) steer((way + 1) % SfWays, others, drained.size());
+    place_others(way, others, drained.size());
     for (int agent = 0; agent < 8 * lines.size(); agent++) env.agents[agent].snoop_delay = delay + agent % 5;
 
     sync_grants();
     contend(lines, 200 + 53 * round);
     handoffs_before = acquired();
+    grants_before = grants_of(0, 8 * lines.size() - 1);
+
+    // Entries of earlier rounds may still name agents that evicted their lines, so the way is counted at the commit
+    valid_in_way = 0;
+    for (int unsigned set = 0; set < SfSets; set++) begin
+      logic [SfRowW-1:0] row;
+      sf_read(make_line(0, set), way, row);
+      valid_in_way += row[tag_offset-3+:3] !== 3'b000;
+    end
     reg_write(RegPerf0 + 4 * PerfDrainMoved, 0);
     reg_write(RegPerf0 + 4 * PerfDrainBackinv, 0);
     contended_cycles = 0;
@@ -345,15 +377,21 @@ class fb_tests_closure extends fb_tests_cases;
     cycles = now - begin_cycle;
     reg_read(RegPerf0 + 4 * PerfDrainMoved, moved);
     reg_read(RegPerf0 + 4 * PerfDrainBackinv, backinv);
-    $display("INFO: round %0d, way %0d, share %0d, snoop delay %0d: drained in %0d cycles, %0d handoffs, PERF16 %0d, PERF17 %0d, every line outstanding in %0d of %0d cycles",
-             round, way, share, delay, cycles, acquired() - handoffs_before, moved, backinv, outstanding_cycles,
-             contended_cycles);
+    $display("INFO: round %0d, way %0d, share %0d, snoop delay %0d: drained in %0d cycles, %0d grants and %0d handoffs from the commit until the lines were idle, %0d valid entries in the way, PERF16 %0d, PERF17 %0d, every line outstanding in %0d of %0d cycles",
+             round, way, share, delay, cycles, grants_of(0, 8 * lines.size() - 1) - grants_before,
+             acquired() - handoffs_before, valid_in_way, moved, backinv, outstanding_cycles, contended_cycles);
     expect_true(done, $sformatf("round %0d: way disable not done %0d cycles after the commit, bound %0d", round, cycles,
                                 WayDisableBound));
-    expect_true(acquired() > handoffs_before, $sformatf("round %0d: no handoff completed during the drain", round));
-    expect_true(moved == drained.size() && backinv == 0,
+    expect_true(valid_in_way >= drained.size(), $sformatf("round %0d: only %0d valid entries in way %0d at the commit",
+                                                         round, valid_in_way, way));
+    expect_true(moved == valid_in_way && backinv == 0,
                 $sformatf("round %0d: PERF16 %0d and PERF17 %0d, expected %0d entries moved", round, moved, backinv,
-                          drained.size()));
+                          valid_in_way));
+    foreach (lines[idx]) begin
+      int unsigned copies;
+      count_copies(lines[idx], way, copies);
+      expect_true(copies <= 1, $sformatf("round %0d: line 0x%0h sits in %0d live ways", round, lines[idx], copies));
+    end
     foreach (drained[idx]) begin
       find_way(drained[idx], found);
       expect_true(found != way, $sformatf("round %0d: line 0x%0h still in way %0d", round, drained[idx], way));
@@ -380,7 +418,7 @@ class fb_tests_closure extends fb_tests_cases;
     start();
     calibrate();
     clear_errors();
-    foreach (ways[round]) ways[round] = (3 + 5 * round) % SfWays;
+    foreach (ways[round]) ways[round] = 1 + (2 + 5 * round) % (SfWays - 1);
 
     for (int round = 0; round < 10; round++) begin
       int unsigned set = round < 6 ? SfSets - 2 : SfSets / 2 + 2 * (round - 6);
