@@ -646,6 +646,7 @@ valid entries of way 9 by class. It then checks:
   full sets, each without its body errors,
 * every untouched line of a set with a free way found outside way 9 with the
   holders it had, and every untouched line of a full set held by no agent,
+* every line with a body error held by no agent and in no live way,
 * every response and line value against the reference model, and the memory
   image after all agents flush.
 

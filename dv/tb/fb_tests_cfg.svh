@@ -64,6 +64,17 @@ class fb_tests_cfg extends fb_tests_mutants;
     if (way < 0) tb_fail($sformatf("line 0x%0h not found in any way of its SF set", line));
   endtask
 
+  // Ways other than skip_way whose row holds the line's tag with a state other than I
+  task automatic count_copies(line_t line, int skip_way, output int unsigned copies);
+    logic [SfRowW-1:0] row;
+    copies = 0;
+    for (int way = 0; way < int'(SfWays); way++) begin
+      if (way == skip_way) continue;
+      sf_read(line, way, row);
+      if (row[tag_offset+:TagW] === line_tag(line) && row[tag_offset-3+:3] !== 3'b000) copies++;
+    end
+  endtask
+
   // Allocate a line with a distinctive tag, find the tag in the row, then change only the owner and keep the bits
   // that moved as body bits
   task automatic calibrate();

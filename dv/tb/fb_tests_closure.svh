@@ -322,15 +322,6 @@ class fb_tests_closure extends fb_tests_cases;
   endtask
 
   // HOLDS RELEASED BY THE END OR THE DEPARTURE OF A SWEEP
-  task automatic count_copies(line_t line, int skip_way, output int unsigned copies);
-    logic [SfRowW-1:0] row;
-    copies = 0;
-    for (int way = 0; way < int'(SfWays); way++) begin
-      if (way == skip_way) continue;
-      sf_read(line, way, row);
-      if (row[tag_offset+:TagW] === line_tag(line) && row[tag_offset-3+:3] !== 3'b000) copies++;
-    end
-  endtask
 
   // One drain round: the contended lines sit in the drained way, and every other set of the way is empty. The
   // lines are checked to have moved, because their sets keep free ways.

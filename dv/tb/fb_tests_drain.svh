@@ -445,6 +445,7 @@ class fb_tests_drain extends fb_tests_cases;
     int unsigned bad_layout = 0;
     int unsigned errors_free = 0;
     int unsigned errors_full = 0;
+    int unsigned errors_kept = 0;
     int unsigned expected_moved;
     int unsigned expected_backinv;
     int unsigned kept = 0;
@@ -599,6 +600,18 @@ class fb_tests_drain extends fb_tests_cases;
       end
     end
 
+    // An entry with a body error leaves as an SA broadcast, so no agent keeps the line and no live way holds it
+    foreach (error_idx[nth]) begin
+      line_t line = way_lines[error_idx[nth]];
+      int unsigned copies;
+      count_copies(line, drain_way, copies);
+      if (copies != 0 || fbm_holders(longint'(line)) != 0) begin
+        errors_kept++;
+        $display("INFO: line 0x%0h had a body error in way %0d and is still in %0d live ways with %0d holders", line,
+                 drain_way, copies, fbm_holders(longint'(line)));
+      end
+    end
+
     print_window("undisturbed", base_first, base_last);
     print_window("drain", drain_first, drain_last);
     $display("INFO: sweep share %0d, %0d requests of the test's own left out of the drain rate", control[11:8], injected);
@@ -617,6 +630,8 @@ class fb_tests_drain extends fb_tests_cases;
     env.flush_and_check();
     env.report();
     expect_true(occupied >= SfWays * SfSets * 45 / 100, $sformatf("only %0d SF entries valid at the commit", occupied));
+    expect_true(errors_kept == 0, $sformatf("%0d of 8 lines with a body error were kept instead of broadcast",
+                                            errors_kept));
     expect_true(moved + backinv == held_full + held_free - errors_full - errors_free,
                 $sformatf("PERF16 %0d + PERF17 %0d differ from the %0d valid entries of way %0d at the commit without the %0d with a body error",
                           moved, backinv, held_full + held_free, drain_way, errors_full + errors_free));
