@@ -689,7 +689,42 @@ notes count them as SA broadcasts only, so the test fails and is listed in the
 known issues. The 512 back-invalidations of full sets bring RSP in near one
 flit per cycle again, as before the move.
 
-SEEDS_FULL
+We ran seeds 2 to 4 by hand in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 20 22 22
+
+   * - Seed
+     - Drain
+     - Throughput kept
+     - PERF16
+     - PERF17
+   * - 1 (``make test``)
+     - 3,756 cycles
+     - 76.1%
+     - 764
+     - 516
+   * - 2
+     - 3,856 cycles
+     - 77.9%
+     - 764
+     - 516
+   * - 3
+     - 3,800 cycles
+     - 77.2%
+     - 764
+     - 516
+   * - 4
+     - 3,688 cycles
+     - 79.3%
+     - 765
+     - 515
+
+The drain meets both targets on every seed. On seed 4 one entry with a body
+error, in a set with free ways, was moved like a clean entry instead of being
+broadcast, so its holder kept the line. The check on lines with a body error
+catches this, and the case is in the known issues with the count.
 
 Cover points
 ------------
