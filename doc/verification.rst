@@ -309,23 +309,25 @@ Configuration, errors and credits
        drained way of the last two sets of the walk, in another way of those
        sets and of two sets in the middle, random traffic in the last 64 sets,
        and in the fourth drain 48 more lines whose holders answer late, so
-       back-invalidation entries run short. Nothing may hang.
+       back-invalidation entries run short. Nothing may hang. The lines of
+       the other way are read after the steering into the drained way, because
+       a second steering would drain that way into its own.
    * - top_sweep_hold_release
      - Ten way drains with two contended lines in the drained way and nothing
        else in it, each line taken in turn by eight agents that answer snoops
        0 to 154 cycles late, at sweep shares 1 to 15. In rounds 0 to 5 the
-       lines sit in the last set of each pipe, so the sweep ends beside the
-       busy way and releases the held request by its end. In rounds 6 to 9 they
-       sit in the middle of the walk, and two more contended lines in another
-       way of the last sets keep the sweep going after it has left them. Each
-       round must drain within 6,000 cycles and move every valid entry of the
-       way, counted through the backdoor at the commit (PERF16, at least the
-       two lines, and PERF17 0). Afterwards no contended line may sit in two
-       live ways or in the drained way, every request must complete, and the
-       memory image must be correct. Two offline sweeps follow of a sharer of two contended
-       lines that answers snoops 120 cycles late, in the last sets and in the
-       middle, so the contended transactions have already removed it from
-       the entries when the sweep finds their ways busy. Large build only.
+       lines sit in the last set of each pipe, so that the sweep ends beside
+       the busy way. In rounds 6 to 9 they sit in the middle of the walk, and
+       two more contended lines in another way of the last sets keep the sweep
+       going after it has left them. Each round must drain within 6,000
+       cycles and move every valid entry of the way, counted through the
+       backdoor at the commit (PERF16, at least the two lines, and PERF17 0).
+       Afterwards no contended line may sit in two live ways or in the drained
+       way, every request must complete, and the memory image must be correct.
+       Two offline sweeps follow of a sharer of two contended lines that
+       answers snoops 120 cycles late, in the last sets and in the middle, so
+       the contended transactions have already removed it from the entries
+       when the sweep finds their ways busy. Large build only.
    * - top_offline_tag_lost
      - An offline operation before any tag loss reports nothing. After a tag
        loss, one agent's operation sets STATUS.OFFLINE_TAG_LOST, logs a fatal
