@@ -933,10 +933,62 @@ reported the same way. An unnamed one is printed as its file and line.
      - cover_victim_hit, cover_victim_withdraw
      - 8,534 and 1,093
 
-way_drain_broadcast is reached only by top_way_drain_load, which fails its
-target, so its data is not merged. In the ``make test`` run of that test the
-log counts 8 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
-way_drain_upgrade_line hits.
+way_drain_broadcast is reached only by top_way_drain_load, which failed its
+target at the time, so its data is not merged. In the ``make test`` run of that
+test the log counts 8 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
+way_drain_upgrade_line hits. The three tracker points with one hit each come
+from the tracker unit bench.
+
+Drain and sweep-hold subset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the drain move was merged, we ran ``make coverage`` on top_sweep_hold,
+top_sweep_hold_end, top_sweep_hold_release and top_way_drain_load only
+(``ONLY``, ``JOBS=2``). The first attempt passed the runner's build limit on
+the loaded machine, and the second reused its build. Every test printed
+``TEST PASSED``, but the runner failed all four, because an assertion of the
+sweep port (``fb_sf_sweep.sv``, line 219) fails at time 0 with Verilator's
+random initial values. No data was merged, so the hits below were read from
+each test's own data file. The assertion is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 18 16
+
+   * - Cover point
+     - top_sweep_hold
+     - top_sweep_hold_end
+     - top_sweep_hold_release
+     - top_way_drain_load
+   * - way_drain_broadcast
+     - 0
+     - 0
+     - 0
+     - 4
+   * - cover_sweep_hold_set
+     - 1
+     - 27
+     - 23
+     - 0
+   * - cover_sweep_hold_pass
+     - 1
+     - 26
+     - 22
+     - 0
+   * - cover_sweep_hold_end, cover_sweep_flag_left, cover_sweep_flag_end
+     - 0
+     - 0
+     - 0
+     - 0
+
+top_sweep_hold_release ends ten drain sweeps and two offline sweeps beside
+busy contended ways, and leaves them in the middle of the walk. 22 of its 23
+holds were released at the next pass of their set, and none counted a release
+by the end or the departure of the sweep. The protocol notes
+let a flag stand only while the sweep has the way pending, which keeps the
+sweep on the set, so a release by the end or the departure of the sweep may
+need a timing window that these tests do not reach. The three points stay in
+the known issues.
 
 The unit benches still count their own scenarios and fail when one did not
 happen, and these counts are not in the coverage data:
