@@ -314,15 +314,34 @@ Configuration, errors and credits
      - The contended line is allocated while way 5 is the only allocatable
        way, so it sits there. Eight agents take it in turn (ReadShared,
        Upgrade, store) while way 5 is disabled. The commit must finish within
-       6,000 cycles, the drain must invalidate the line's holders, and every
-       handoff completes.
+       6,000 cycles, and every handoff completes. The set has free ways, so the
+       entry must move out of way 5 (PERF16 1, PERF17 0) and the line is found
+       in another way.
    * - top_sweep_hold_end
      - Four way drains and two offline sweeps (the second of a sharer of the
        contended lines that answers snoops late), with contended lines in the
        drained way of the last two sets of the walk, in another way of those
        sets and of two sets in the middle, random traffic in the last 64 sets,
        and in the fourth drain 48 more lines whose holders answer late, so
-       back-invalidation entries run short. Nothing may hang.
+       back-invalidation entries run short. Nothing may hang. The lines of
+       the other way are read after the steering into the drained way, because
+       a second steering would drain that way into its own.
+   * - top_sweep_hold_release
+     - Ten way drains with two contended lines in the drained way and nothing
+       else in it, each line taken in turn by eight agents that answer snoops
+       0 to 154 cycles late, at sweep shares 1 to 15. In rounds 0 to 5 the
+       lines sit in the last set of each pipe, so that the sweep ends beside
+       the busy way. In rounds 6 to 9 they sit in the middle of the walk, and
+       two more contended lines in another way of the last sets keep the sweep
+       going after it has left them. Each round must drain within 6,000
+       cycles and move every valid entry of the way, counted through the
+       backdoor at the commit (PERF16, at least the two lines, and PERF17 0).
+       Afterwards no contended line may sit in two live ways or in the drained
+       way, every request must complete, and the memory image must be correct.
+       Two offline sweeps follow of a sharer of two contended lines that
+       answers snoops 120 cycles late, in the last sets and in the middle, so
+       the contended transactions have already removed it from the entries
+       when the sweep finds their ways busy. Large build only.
    * - top_offline_tag_lost
      - An offline operation before any tag loss reports nothing. After a tag
        loss, one agent's operation sets STATUS.OFFLINE_TAG_LOST, logs a fatal
@@ -494,6 +513,15 @@ whose RTL was still being edited, so they describe only that run and seed.
        ``way_drain_sets`` sets, saturating load, 80 to 200-cycle memory
      - within 6,000 cycles at 70% or more of the undisturbed rate
      - 2,560 cycles, 84.6%, 1,280 sets
+   * - top_way_drain_full
+     - ``way_drain_full_cycles`` and ``way_drain_full_throughput_pct``, with
+       the SF half full, ``way_drain_full_entries`` entries in the way, and
+       ``way_drain_full_moved`` and ``way_drain_full_backinv`` (PERF16 and
+       PERF17), saturating load, 80 to 200-cycle memory
+     - within 6,000 cycles at 70% or more of the undisturbed rate, PERF16 and
+       PERF17 as the occupancy decides
+     - 3,756 cycles, 76.1%, 1,280 entries, 764 moved, 516 back-invalidated
+       (fails, 508 expected)
    * - top_mig_lock_handoff
      - ``mig_handoff_cut_pct``, 8 agents, 64 handoffs
      - at least 30% fewer messages per handoff
@@ -509,7 +537,8 @@ checks its target in the Large build only, because the target is stated for
 
 top_way_disable drains a way that holds a few dozen lines under light traffic,
 which does not load the slice. top_way_drain_load measures the same target with
-a full way and a saturated slice, as described next.
+a full way and a saturated slice, and top_way_drain_full with the rest of the SF
+half full as well, as described next.
 
 Way drain under load
 ~~~~~~~~~~~~~~~~~~~~
@@ -607,44 +636,170 @@ the final memory image after all agents flush.
      - 0.426
      - 0.400
 
-The drain meets the target. Almost every entry of way 9 moves into a free way
-of its set, which costs a pipe slot and no snoop, so RSP in stays below one
-flit per cycle and its backlog stays short. The populated sets keep free ways,
-so the few drain back-invalidations left should be entries whose body the
-sweep's own read found uncorrectable. The counters do not tell the two causes
-apart.
+Every set of way 9 keeps 15 free ways, so the drain moves each entry and
+snoops only for the entries with a body error, which leave as SA broadcasts.
+Those are the 256 back-invalidation snoops of the drain window. RSP in stays
+below one flit per cycle, and the drain takes about as long as the sweep walk
+at the reset sweep share.
 
-We also ran seeds 2 to 4 by hand, with the simulator command of ``make test``,
-in a copy of the test that reads PERF16 (DRAIN_MOVED) and PERF17
-(DRAIN_BACKINV) after the drain, and seed 1 the same way for the counts. These
-runs are not part of ``make test``. The counters cover the whole run, so they
-also hold the drains of the test's own set-up commits. Two plusargs exist for
-such probes (``+drain_depth`` sets the requests each agent keeps outstanding,
-``+drain_sweep_share`` writes the sweep share before the commit).
+We also ran the test by hand on seeds 2 to 4, with the simulator command of
+``make test``. These runs are not part of ``make test``. Two plusargs exist
+only for such probes (``+drain_depth`` sets the requests each agent keeps
+outstanding, ``+drain_sweep_share`` writes the sweep share before the
+commit), and these runs use neither.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 40 40
 
    * - Seed
-     - Sweep share 3 (reset value)
-     - Moved, back-invalidated
-   * - 1
-     - 2,560 cycles, 84.6%
-     - 1,276, 2
+     - Drain
+     - Throughput kept
+   * - 1 (``make test``)
+     - 2,560 cycles
+     - 84.6%
    * - 2
-     - 2,656 cycles, 85.9%
-     - 1,276, 2
+     - 2,656 cycles
+     - 85.9%
    * - 3
-     - 2,568 cycles, 86.7%
-     - 1,276, 3
+     - 2,568 cycles
+     - 86.7%
    * - 4
-     - 2,656 cycles, 86.1%
-     - 1,276, 2
+     - 2,656 cycles
+     - 86.1%
 
-The drain figures of seed 1 are those of the ``make test`` run. On every seed
-the drain takes less than half of its 6,000-cycle budget, and the traffic keeps
-14 to 17 points more than the 70% it must.
+All four seeds pass. Way 9 held entries in 1,278 to 1,280 sets at the commit.
+
+Way drain with a full filter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+top_way_drain_full runs the drain of top_way_drain_load with the SF about half
+full, so that some sets of the drained way have no free way. Way 9 is filled
+as in top_way_drain_load, with every entry kind in every set class. Then every
+way is enabled and one clean line per holder is read into the other ways of
+each set, 15,360 lines in all, by set number modulo 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 40
+
+   * - Set modulo 8
+     - Sets
+     - Valid ways
+     - At the drain
+   * - 0, 1
+     - 512
+     - 16 (way 9 and 15 others)
+     - No free way. Back-invalidated.
+   * - 2, 3, 4
+     - 768
+     - 8 (way 9 and 7 others)
+     - Moved to a free way.
+   * - 5, 6, 7
+     - 768
+     - 3, and the pool lines
+     - Nothing in way 9.
+
+At the commit the SF holds 16,931 of 32,768 entries (51.7%), each agent about
+265 lines. The load is the traffic of top_way_drain_load on 512 pool lines,
+which here sit in the sets of the third class, so that the traffic never
+allocates in a set that holds a way-9 entry and the occupancy of those sets is
+known at the commit. The rates are measured the same way. Before the commit the
+test puts in place double-bit body errors on four idle UX entries in full sets
+and four in sets with free ways, and the same 32 Upgrades and 48 reads as
+top_way_drain_load. The busy SA entries of top_way_drain_load are left out,
+because their retirement races the sweep and would make the counts unknown.
+
+Just before the commit the test reads every row of the SF through the
+backdoor, checks that each set has the occupancy of its class, and counts the
+valid entries of way 9 by class. It then checks:
+
+* the drain within 6,000 cycles and at least 70% of the undisturbed rate,
+* PERF16 + PERF17 equal to the valid entries of way 9 without the eight with a
+  body error, which leave as SA broadcasts and are counted by neither,
+* PERF16 equal to the entries in sets with a free way and PERF17 to those in
+  full sets, each without its body errors,
+* every untouched line of a set with a free way found outside way 9 with the
+  holders it had, and every untouched line of a full set held by no agent,
+* every line with a body error held by no agent and in no live way,
+* every response and line value against the reference model, and the memory
+  image after all agents flush.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Per cycle, ``make test`` seed 1
+     - Undisturbed window
+     - Drain window
+   * - Grants
+     - 0.501
+     - 0.403
+   * - REQ flits taken
+     - 0.854
+     - 0.678
+   * - RSP in flits
+     - 0.765
+     - 0.973
+   * - RSP in flits waiting in the fabric (mean)
+     - 1.7
+     - 47.8
+   * - SNP flits from back-invalidation slots
+     - 0
+     - 0.394
+   * - Other SNP flits
+     - 0.291
+     - 0.243
+   * - AXI W beats
+     - 0.315
+     - 0.320
+   * - AXI AR
+     - 0.435
+     - 0.351
+
+The drain meets both targets at seed 1 (3,756 cycles, 76.1%). PERF16 reads
+764, as expected, but PERF17 reads 516 against 508. The eight entries with a
+body error are counted as drain back-invalidations, where the architecture
+notes count them as SA broadcasts only, so the test fails and is listed in the
+known issues. The 512 back-invalidations of full sets bring RSP in near one
+flit per cycle again, as before the move.
+
+We ran seeds 2 to 4 by hand in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 20 22 22
+
+   * - Seed
+     - Drain
+     - Throughput kept
+     - PERF16
+     - PERF17
+   * - 1 (``make test``)
+     - 3,756 cycles
+     - 76.1%
+     - 764
+     - 516
+   * - 2
+     - 3,856 cycles
+     - 77.9%
+     - 764
+     - 516
+   * - 3
+     - 3,800 cycles
+     - 77.2%
+     - 764
+     - 516
+   * - 4
+     - 3,688 cycles
+     - 79.3%
+     - 765
+     - 515
+
+The drain meets both targets on every seed. On seed 4 one entry with a body
+error, in a set with free ways, was moved like a clean entry instead of being
+broadcast, so its holder kept the line. The check on lines with a body error
+catches this, and the case is in the known issues with the count.
 
 Cover points
 ------------
@@ -852,11 +1007,61 @@ reported the same way. An unnamed one is printed as its file and line.
      - 8,534 and 1,093
 
 way_drain_broadcast is reached only by top_way_drain_load, which failed its
-target when this coverage run was made, so its data was not merged. The test
-now passes and its log counts 4 way_drain_broadcast hits, but ``make coverage``
-has not been run again since. In the ``make test`` run of that test the
-log counts 8 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
-way_drain_upgrade_line hits.
+target at the time, so its data is not merged. In the ``make test`` run of that
+test the log counts 8 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
+way_drain_upgrade_line hits. The three tracker points with one hit each come
+from the tracker unit bench.
+
+Drain and sweep-hold subset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the drain move was merged, we ran ``make coverage`` on top_sweep_hold,
+top_sweep_hold_end, top_sweep_hold_release and top_way_drain_load only
+(``ONLY``, ``JOBS=2``). The first attempt passed the runner's build limit on
+the loaded machine, and the second reused its build. Every test printed
+``TEST PASSED``, but the runner failed all four, because an assertion of the
+sweep port (``fb_sf_sweep.sv``, line 219) fails at time 0 with Verilator's
+random initial values. No data was merged, so the hits below were read from
+each test's own data file. The assertion is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 18 16
+
+   * - Cover point
+     - top_sweep_hold
+     - top_sweep_hold_end
+     - top_sweep_hold_release
+     - top_way_drain_load
+   * - way_drain_broadcast
+     - 0
+     - 0
+     - 0
+     - 4
+   * - cover_sweep_hold_set
+     - 1
+     - 27
+     - 23
+     - 0
+   * - cover_sweep_hold_pass
+     - 1
+     - 26
+     - 22
+     - 0
+   * - cover_sweep_hold_end, cover_sweep_flag_left, cover_sweep_flag_end
+     - 0
+     - 0
+     - 0
+     - 0
+
+top_sweep_hold_release ends ten drain sweeps and two offline sweeps beside
+busy contended ways, and leaves them in the middle of the walk. 22 of its 23
+holds were released at the next pass of their set, and none counted a release
+by the end or the departure of the sweep. The protocol notes
+let a flag stand only while the sweep has the way pending, which keeps the
+sweep on the set, so a release by the end or the departure of the sweep may
+need a timing window that these tests do not reach. The three points stay in
+the known issues.
 
 The unit benches still count their own scenarios and fail when one did not
 happen, and these counts are not in the coverage data:

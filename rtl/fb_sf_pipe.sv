@@ -644,6 +644,7 @@ module fb_sf_pipe
   backinv_req_t sweep_bi_req;
 
   fb_sf_sweep u_sweep (
+    .valid_i       (sweep_op),
     .cmd_i         (p4_op_q.sweep),
     .set_i         (p4_set_q),
     .done_i        (p4_op_q.sweep_done_ways),

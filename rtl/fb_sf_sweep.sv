@@ -2,6 +2,7 @@
 module fb_sf_sweep
   import fb_pkg::*;
 (
+  input logic valid_i,  // a sweep operation is at P4
   input sweep_cmd_t cmd_i,
   input set_t set_i,
   input way_mask_t done_i,  // ways handled by earlier visits
@@ -105,13 +106,13 @@ module fb_sf_sweep
   // A drained entry goes to the lowest free way unless it is SA or its body was lost in this
   // read, because then its holders are known only to a broadcast
   assign move_target = free_i & ~(free_i - 1'b1);
-  assign move = (|drain_ready) && (|free_i) && !(|(drain_pick & body_err_i)) &&
+  assign move = valid_i && (|drain_ready) && (|free_i) && !(|(drain_pick & body_err_i)) &&
                 (picked.tag.state != DIR_SA);
   assign move_from = move ? drain_pick : '0;
   assign move_to_o = move ? move_target : '0;
   assign moved_o = move;
 
-  assign pick = (bi_free_i && !move) ? choice : '0;
+  assign pick = (valid_i && bi_free_i && !move) ? choice : '0;
   assign bi_valid_o = |pick;
   assign drain_bi_o = bi_valid_o && (|drain_ready);
 
@@ -211,7 +212,7 @@ module fb_sf_sweep
   // ASSERTIONS
 `ifndef SYNTHESIS
   always_comb begin
-    if (!$isunknown({drain_ready, offline_ready, bi_free_i, free_i, body_err_i})) begin
+    if (valid_i && !$isunknown({drain_ready, offline_ready, bi_free_i, free_i, body_err_i})) begin
       assert ($onehot0(choice));
       assert (!bi_valid_o || bi_free_i);
       assert (!(move && bi_valid_o));
