@@ -424,6 +424,13 @@ later read of the line returns the written data. With 128 entries the table
 covers 0.64 line writes per cycle at a 200-cycle memory, more than the
 0.5 lines per cycle that AXI W carries.
 
+For a read, a write is outstanding from the cycle after its port handshake
+until its B response. The read hazard therefore compares the read's line with
+the port queue entries and the parked writes as well as the table. A read that
+hits a write with no table entry yet is parked until that write is allocated,
+and then waits for the write's B like any other parked read. Every compare
+starts from registers, so the unit keeps no path from an input to an output.
+
 Snoop data replaces memory read data in a slot, whichever arrives first, so
 the requester always gets the snoop data when a snoop returned data.
 

@@ -214,8 +214,10 @@ module fb_mem_if
     end
   end
 
-  // Parked reads wait for the B of the write they collided with
+  // Parked reads wait for the B of the write they collided with. A read that hit a write still
+  // queued ahead of the table first waits for that write to be allocated, and then for its B.
   logic [ParkEntries-1:0] park_valid_q;
+  logic [ParkEntries-1:0] park_wait_alloc_q;  // hit write not in the table yet
   logic [ParkEntries-1:0] park_released_q;
   logic [ParkEntries-1:0] park_cancel_q;
   slot_t [ParkEntries-1:0] park_slot_q;
@@ -260,6 +262,12 @@ module fb_mem_if
   logic cand_cancel;
   logic cand_hit;
   wt_index_t cand_hit_index;
+  logic cand_hit_queued;
+
+  // Write entering the table
+  logic alloc_valid;
+  wt_index_t alloc_index;
+  line_t alloc_line;
 
   assign cand_from_park = park_any_ready;
   assign cand_valid     = park_any_ready || queue_valid;
@@ -311,16 +319,21 @@ module fb_mem_if
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      park_valid_q    <= '0;
-      park_released_q <= '0;
-      park_cancel_q   <= '0;
-      park_slot_q     <= '0;
-      park_line_q     <= '0;
-      park_wait_q     <= '0;
+      park_valid_q      <= '0;
+      park_wait_alloc_q <= '0;
+      park_released_q   <= '0;
+      park_cancel_q     <= '0;
+      park_slot_q       <= '0;
+      park_line_q       <= '0;
+      park_wait_q       <= '0;
     end else begin
       for (int i = 0; i < ParkEntries; i++) begin
-        if (b_fire && park_valid_q[i] && park_wait_q[i] == b_index) begin
+        if (b_fire && park_valid_q[i] && !park_wait_alloc_q[i] && park_wait_q[i] == b_index) begin
           park_released_q[i] <= 1'b1;
+        end
+        if (alloc_valid && park_valid_q[i] && park_wait_alloc_q[i] && alloc_line == park_line_q[i]) begin
+          park_wait_alloc_q[i] <= 1'b0;
+          park_wait_q[i]       <= alloc_index;
         end
         if (cancel_hits && park_valid_q[i] && cancel_slot_i == park_slot_q[i]) begin
           park_cancel_q[i] <= 1'b1;
@@ -330,16 +343,18 @@ module fb_mem_if
         park_valid_q[park_pick] <= 1'b0;
       end
       if (park_rearm) begin
-        park_wait_q[park_pick]     <= cand_hit_index;
-        park_released_q[park_pick] <= b_fire && b_index == cand_hit_index;
+        park_wait_alloc_q[park_pick] <= cand_hit_queued;
+        park_wait_q[park_pick]       <= cand_hit_index;
+        park_released_q[park_pick]   <= !cand_hit_queued && b_fire && b_index == cand_hit_index;
       end
       if (park_store) begin
-        park_valid_q[park_free]    <= 1'b1;
-        park_slot_q[park_free]     <= cand_slot;
-        park_line_q[park_free]     <= cand_line;
-        park_wait_q[park_free]     <= cand_hit_index;
-        park_released_q[park_free] <= b_fire && b_index == cand_hit_index;
-        park_cancel_q[park_free]   <= cancel_hits && cancel_slot_i == cand_slot;
+        park_valid_q[park_free]      <= 1'b1;
+        park_wait_alloc_q[park_free] <= cand_hit_queued;
+        park_slot_q[park_free]       <= cand_slot;
+        park_line_q[park_free]       <= cand_line;
+        park_wait_q[park_free]       <= cand_hit_index;
+        park_released_q[park_free]   <= !cand_hit_queued && b_fire && b_index == cand_hit_index;
+        park_cancel_q[park_free]     <= cancel_hits && cancel_slot_i == cand_slot;
       end
     end
   end
@@ -506,6 +521,10 @@ module fb_mem_if
     .read_issue_i    (ar_load),
     .read_hit_o      (cand_hit),
     .read_hit_index_o(cand_hit_index),
+    .read_hit_queued_o(cand_hit_queued),
+    .alloc_valid_o   (alloc_valid),
+    .alloc_index_o   (alloc_index),
+    .alloc_line_o    (alloc_line),
     .aw_valid_o      (m_axi_awvalid_o),
     .aw_index_o      (aw_index),
     .aw_line_o       (aw_line),
@@ -673,5 +692,85 @@ module fb_mem_if
 
   // B ids name write-table entries
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> m_axi_bid_i < AxiIdW'(WriteTableEntries));
+
+  // A parked read waits on a table index only once its write has one
+  for (genvar entry = 0; entry < ParkEntries; entry++) begin : g_park_wait_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      park_valid_q[entry] && park_wait_alloc_q[entry] |-> !park_released_q[entry]);
+  end
+
+`ifndef SYNTHESIS
+  // Every write from its port handshake to its B, kept from the AXI ports alone and apart from
+  // the write table. A B frees a record in the next cycle, as the table frees its entry.
+  localparam int unsigned ShadowEntries = WriteTableEntries + 16;
+
+  logic [ShadowEntries-1:0] shadow_valid_q;
+  logic [ShadowEntries-1:0] shadow_valid_d;
+  logic [ShadowEntries-1:0] shadow_issued_q;
+  logic [ShadowEntries-1:0] shadow_issued_d;
+  line_t shadow_line_q[ShadowEntries];
+  line_t shadow_line_d[ShadowEntries];
+  logic [AxiIdW-1:0] shadow_id_q[ShadowEntries];
+  logic [AxiIdW-1:0] shadow_id_d[ShadowEntries];
+  logic [1:0] shadow_placed;
+  logic shadow_aw_found;
+  logic ar_line_written;
+
+  always_comb begin
+    shadow_valid_d  = shadow_valid_q;
+    shadow_issued_d = shadow_issued_q;
+    shadow_line_d   = shadow_line_q;
+    shadow_id_d     = shadow_id_q;
+    shadow_placed   = '0;
+    shadow_aw_found = 1'b0;
+    ar_line_written = 1'b0;
+
+    for (int i = 0; i < ShadowEntries; i++) begin
+      if (b_fire && shadow_valid_q[i] && shadow_issued_q[i] && shadow_id_q[i] == m_axi_bid_i) begin
+        shadow_valid_d[i] = 1'b0;
+      end
+      if (m_axi_awvalid_o && m_axi_awready_i && !shadow_aw_found && shadow_valid_q[i] &&
+          !shadow_issued_q[i] && line_addr(shadow_line_q[i]) == m_axi_awaddr_o) begin
+        shadow_issued_d[i] = 1'b1;
+        shadow_id_d[i]     = m_axi_awid_o;
+        shadow_aw_found    = 1'b1;
+      end
+      if (shadow_valid_q[i] && shadow_line_q[i] == cand_line) ar_line_written = 1'b1;
+    end
+
+    for (int port = 0; port < 2; port++) begin
+      for (int i = 0; i < ShadowEntries; i++) begin
+        if (wr_valid_i[port] && wr_ready_o[port] && !shadow_placed[port] && !shadow_valid_d[i]) begin
+          shadow_valid_d[i]   = 1'b1;
+          shadow_issued_d[i]  = 1'b0;
+          shadow_line_d[i]    = wr_i[port].line;
+          shadow_placed[port] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_valid_q  <= '0;
+      shadow_issued_q <= '0;
+    end else begin
+      shadow_valid_q  <= shadow_valid_d;
+      shadow_issued_q <= shadow_issued_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    shadow_line_q <= shadow_line_d;
+    shadow_id_q   <= shadow_id_d;
+  end
+
+  // No AR for a line with a write outstanding anywhere in the unit
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_load |-> !ar_line_written);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    m_axi_awvalid_o && m_axi_awready_i |-> shadow_aw_found);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (wr_valid_i & wr_ready_o) == shadow_placed);
+`endif
 
 endmodule

@@ -21,6 +21,12 @@ module fb_mem_wtable
   input  logic read_issue_i,  // read_line_i is loaded into AR this cycle
   output logic read_hit_o,
   output logic [WriteTableW-1:0] read_hit_index_o,
+  output logic read_hit_queued_o,  // the hit write has no table entry yet
+
+  // Write entering the table, for reads parked behind a queued write
+  output logic alloc_valid_o,
+  output logic [WriteTableW-1:0] alloc_index_o,
+  output line_t alloc_line_o,
 
   // AW and B
   output logic aw_valid_o,
@@ -35,6 +41,8 @@ module fb_mem_wtable
 );
 
   localparam int unsigned QueueDepth = 2;
+  localparam int unsigned QueueW = $clog2(QueueDepth);
+  localparam logic [QueueW-1:0] QueueLast = QueueW'(QueueDepth - 1);
   localparam int unsigned ParkEntries = 4;
   localparam int unsigned ParkW = $clog2(ParkEntries);
 
@@ -50,30 +58,53 @@ module fb_mem_wtable
   // WRITE QUEUES
   // ==========================================================================
 
-  // Each port has its own queue, so that its ready comes from the queue count alone and never
-  // from the valid of the other port. The arbiter picks between the two queue heads.
+  // Each port has its own queue, so that its ready comes from the queue entries alone and never
+  // from the valid of the other port. The arbiter picks between the two queue heads. The entries
+  // are flops with their own valid bits, because the read hazard compares every one of them.
   logic [1:0] port_valid;
   mem_write_t [1:0] port_head;
   logic [1:0] port_grant;
   logic [1:0] port_pop;
+  logic [1:0] port_push;
   logic queue_valid;
   mem_write_t queue_head;
   logic queue_pop;
 
+  logic [1:0][QueueDepth-1:0] queue_entry_valid_q;
+  mem_write_t [1:0][QueueDepth-1:0] queue_entry_q;
+  logic [1:0][QueueW-1:0] queue_write_ptr_q;
+  logic [1:0][QueueW-1:0] queue_read_ptr_q;
+
   for (genvar port = 0; port < 2; port++) begin : g_port
-    fb_fifo #(
-        .T    (mem_write_t),
-        .Depth(QueueDepth)
-    ) u_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (wr_valid_i[port]),
-      .in_ready_o (wr_ready_o[port]),
-      .in_data_i  (wr_i[port]),
-      .out_valid_o(port_valid[port]),
-      .out_ready_i(port_pop[port]),
-      .out_data_o (port_head[port])
-    );
+    assign wr_ready_o[port] = !(&queue_entry_valid_q[port]);
+    assign port_push[port]  = wr_valid_i[port] && wr_ready_o[port];
+    assign port_valid[port] = queue_entry_valid_q[port][queue_read_ptr_q[port]];
+    assign port_head[port]  = queue_entry_q[port][queue_read_ptr_q[port]];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        queue_entry_valid_q[port] <= '0;
+        queue_write_ptr_q[port]   <= '0;
+        queue_read_ptr_q[port]    <= '0;
+      end else begin
+        if (port_pop[port]) begin
+          queue_entry_valid_q[port][queue_read_ptr_q[port]] <= 1'b0;
+          queue_read_ptr_q[port] <= (queue_read_ptr_q[port] == QueueLast) ? '0 :
+                                    queue_read_ptr_q[port] + 1'b1;
+        end
+        if (port_push[port]) begin
+          queue_entry_valid_q[port][queue_write_ptr_q[port]] <= 1'b1;
+          queue_write_ptr_q[port] <= (queue_write_ptr_q[port] == QueueLast) ? '0 :
+                                     queue_write_ptr_q[port] + 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (port_push[port]) begin
+        queue_entry_q[port][queue_write_ptr_q[port]] <= wr_i[port];
+      end
+    end
   end
 
   fb_rr_arb #(
@@ -160,6 +191,9 @@ module fb_mem_wtable
   assign queue_pop  = !cand_from_park && (alloc || park_store);
 
   assign job_valid_o   = alloc;
+  assign alloc_valid_o = alloc;
+  assign alloc_index_o = alloc_index;
+  assign alloc_line_o  = cand.line;
   assign job_slot_o    = cand.slot;
   assign job_strobed_o = cand.strobed;
 
@@ -249,24 +283,41 @@ module fb_mem_wtable
   // READ HAZARD
   // ==========================================================================
 
-  // The write allocated in this cycle counts as well, because the read and its AW would
-  // otherwise leave in the same cycle.
+  // A write counts from the cycle after it is taken on its port, wherever it waits: in a port
+  // queue, parked, or in the table. A hit on a write that has no table entry yet gives no index,
+  // so the read parks until that write is allocated. The write allocated in this cycle gives its
+  // new index, because the read and its AW would otherwise leave in the same cycle.
+  logic table_hit;
+  logic queued_hit;
+  logic alloc_hit;
+  wt_index_t table_hit_index;
+
   always_comb begin
-    read_hit_o       = 1'b0;
-    read_hit_index_o = '0;
+    table_hit       = 1'b0;
+    table_hit_index = '0;
     for (int i = 0; i < WriteTableEntries; i++) begin
       if (valid_q[i] && entry_line[i] == read_line_i) begin
-        read_hit_o       = 1'b1;
-        read_hit_index_o = WriteTableW'(i);
+        table_hit       = 1'b1;
+        table_hit_index = WriteTableW'(i);
       end
     end
-    if (alloc && cand.line == read_line_i) begin
-      read_hit_o       = 1'b1;
-      read_hit_index_o = alloc_index;
+    queued_hit = 1'b0;
+    for (int port = 0; port < 2; port++) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line == read_line_i) queued_hit = 1'b1;
+      end
+    end
+    for (int i = 0; i < ParkEntries; i++) begin
+      if (park_valid_q[i] && park_write_q[i].line == read_line_i) queued_hit = 1'b1;
     end
   end
 
-  assign idle_o = !(|valid_q) && !queue_valid && !(|park_valid_q) && !aw_valid_o;
+  assign alloc_hit         = alloc && cand.line == read_line_i;
+  assign read_hit_o        = table_hit || queued_hit;
+  assign read_hit_index_o  = alloc_hit ? alloc_index : table_hit_index;
+  assign read_hit_queued_o = queued_hit && !table_hit && !alloc_hit;
+
+  assign idle_o = !(|valid_q) && !(|queue_entry_valid_q) && !(|park_valid_q) && !aw_valid_o;
 
   // ==========================================================================
   // ASSERTIONS
@@ -279,13 +330,21 @@ module fb_mem_wtable
   logic [WriteTableW:0] occupancy;
 
   always_comb begin
-    read_line_busy = alloc && cand.line == read_line_i;
+    read_line_busy = 1'b0;
     aw_line_busy   = 1'b0;
     occupancy      = '0;
     for (int i = 0; i < WriteTableEntries; i++) begin
       if (valid_q[i] && entry_line[i] == read_line_i) read_line_busy = 1'b1;
       if (valid_q[i] && i != int'(aw_index_o) && entry_line[i] == aw_line_o) aw_line_busy = 1'b1;
       occupancy = occupancy + (WriteTableW + 1)'(valid_q[i]);
+    end
+    for (int port = 0; port < 2; port++) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line == read_line_i) read_line_busy = 1'b1;
+      end
+    end
+    for (int i = 0; i < ParkEntries; i++) begin
+      if (park_valid_q[i] && park_write_q[i].line == read_line_i) read_line_busy = 1'b1;
     end
   end
 
@@ -303,6 +362,11 @@ module fb_mem_wtable
   // A queue head is taken only on its grant
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_pop |-> queue_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(port_pop));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (port_pop & ~port_valid) == '0);
+
+  // A hit without an index only for a write that is not in the table
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_hit_queued_o |-> !table_hit && !alloc_hit);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_hit |-> !table_hit);
 `endif
 
 endmodule

@@ -121,9 +121,6 @@ Failing tests and coverage shortfalls are listed one a line, with their reason, 
 - Two memory-interface cases (a cancel in the cycle of a read beat of the same
   slot, and a parked read parked again behind a second write) are reached only in
   the unit bench of `fb_mem_if`, not at the top level.
-- In `fb_mem_if` a read is not held behind a write of its line that still waits in
-  the write queue (mem_if_read_behind_queued_write, a known issue). No top-level
-  test is known to reach it.
   `doc/verification.rst` lists them.
 - After an uncorrectable tag error the offline sweep cannot show an agent empty.
   The slice then reports the offline completion as not shown empty (STATUS
