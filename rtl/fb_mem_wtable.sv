@@ -78,7 +78,7 @@ module fb_mem_wtable
   for (genvar port = 0; port < 2; port++) begin : g_port
     assign wr_ready_o[port] = !(&queue_entry_valid_q[port]);
     assign port_push[port]  = wr_valid_i[port] && wr_ready_o[port];
-    assign port_valid[port] = queue_entry_valid_q[port][queue_read_ptr_q[port]];
+    assign port_valid[port] = |queue_entry_valid_q[port];
     assign port_head[port]  = queue_entry_q[port][queue_read_ptr_q[port]];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -363,6 +363,10 @@ module fb_mem_wtable
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_pop |-> queue_valid);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(port_pop));
   assert property (@(posedge clk_i) disable iff (!rst_ni) (port_pop & ~port_valid) == '0);
+  for (genvar port = 0; port < 2; port++) begin : g_queue_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      port_valid[port] |-> queue_entry_valid_q[port][queue_read_ptr_q[port]]);
+  end
 
   // A hit without an index only for a write that is not in the table
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_hit_queued_o |-> !table_hit && !alloc_hit);
