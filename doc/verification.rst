@@ -944,7 +944,8 @@ Not covered yet
   write of a line whose read is pending, which the tracker does not send.
   Earlier probe runs saw neither case in top_rs_random, top_all_random,
   top_rs_random_victims, top_all_random_s6 and top_victim.
-* mem_if_read_behind_queued_write fails and is listed in the known issues. A
-  write that waits in the write queue of ``fb_mem_wtable`` (AWREADY low) is not
-  seen by the read hazard, so a read of its line taken later is issued before
-  its B. No top-level test is known to reach this.
+* mem_if_read_behind_queued_write holds AWREADY low while a write waits in a
+  write port queue of ``fb_mem_wtable``, takes a read of the same line, and
+  checks that the read is issued after the write's B and returns the written
+  line. A concurrent assertion in ``fb_mem_if`` checks in every test that no AR
+  is loaded for a line with a write taken and not yet answered by its B.
