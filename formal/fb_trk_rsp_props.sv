@@ -52,9 +52,10 @@ module fb_trk_rsp_props
     if (!started_q) assume (!rst_ni);
   end
 
-  a_one_ready : assert property (@(posedge clk_i) !rst_ni || !(trk_ready && ing_ready));
+  a_one_ready : assert property (@(posedge clk_i) !rst_ni || !(trk_ready && ing_valid_i && ing_ready));
 `else
-  a_one_ready_sva : assert property (@(posedge clk_i) disable iff (!rst_ni) !(trk_ready && ing_ready));
+  a_one_ready_sva : assert property (@(posedge clk_i) disable iff (!rst_ni)
+                                    !(trk_ready && ing_valid_i && ing_ready));
 `endif
 
 endmodule

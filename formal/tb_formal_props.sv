@@ -258,9 +258,13 @@ module tb_formal_props;
     secded_second <= 6'($urandom);
 
     trk_valid <= chance(50);
-    ing_valid <= chance(50);
     trk_flit  <= fb_rsp_flit_t'({$urandom, $urandom, $urandom, $urandom});
-    ing_flit  <= fb_rsp_flit_t'({$urandom, $urandom, $urandom, $urandom});
+
+    // The ingress holds a refused flit, as fb_trk_rsp expects of it
+    if (!(ing_valid && !u_trk_rsp.ing_ready)) begin
+      ing_valid <= chance(50);
+      ing_flit  <= fb_rsp_flit_t'({$urandom, $urandom, $urandom, $urandom});
+    end
 
     wr_valid  <= 2'($urandom);
     wr[0]     <= '{slot: slot_t'($urandom_range(NumSlots - 1)), line: line_t'($urandom_range(3)),
