@@ -231,6 +231,7 @@ module tb_sf_pipe;
   logic s_hi_accept;
   logic s_lo_accept;
   logic s_hi_issue;
+  logic s_sweep_issue;
   logic s_lo_issue;
   logic s_result_valid;
   pipe_result_t s_result;
@@ -264,7 +265,6 @@ module tb_sf_pipe;
   perf_vec_t s_perf;
   way_mask_t s_move_to_p4;  // free way that the sweep op in P4 moves into
   way_mask_t s_move_to_p5;
-  logic s_sweep_enter;
 
   // Way initialization and way drain sweeps, played in place of the sweep engine
   set_t sweep_sets[$];
@@ -892,6 +892,7 @@ module tb_sf_pipe;
     s_hi_accept = hi_valid_i && hi_ready_o;
     s_lo_accept = lo_valid_i && lo_ready_o;
     s_hi_issue = u_dut.u_arb.grant[0];
+    s_sweep_issue = u_dut.u_arb.grant[1];
     s_lo_issue = u_dut.u_arb.grant[2];
     s_result_valid = result_valid_o;
     s_result = result_o;
@@ -923,7 +924,6 @@ module tb_sf_pipe;
     s_perf = perf_o;
     s_move_to_p5 = s_move_to_p4;
     s_move_to_p4 = u_dut.sweep_op ? u_dut.sweep_move_to : '0;
-    s_sweep_enter = u_dut.sweep_head_ready;
     s_init_done = init_done_o;
     s_busy_query_set = busy_query_set_o;
   end
@@ -1212,7 +1212,7 @@ module tb_sf_pipe;
       sweep_pending_done.push_back(sweep_sets_done.pop_front());
       sweep_shown = 1'b0;
     end
-    if (s_sweep_enter) sweep_entered_at = cycle;
+    if (s_sweep_issue) sweep_entered_at = cycle;
     if (!s_sweep_result_valid && (s_perf[PERF_DRAIN_MOVED] || s_perf[PERF_DRAIN_BACKINV]))
       fail("drain event without a sweep result");
     if (s_sweep_result_valid) begin
