@@ -321,10 +321,11 @@ frees after both W beats are accepted.
 
 The sweep engine walks all 2,048 sets once per reconfiguration, one
 ``PIPE_SWEEP`` operation per set into the pipe that owns it, and revisits a set
-until the pipe reports it complete. The pipe takes sweep operations through a
-two-entry FIFO and reports a set's progress from P5, one cycle after the
-operation's P4, so neither the sweep port's ready nor the report depends on a
-pipe input in the same cycle. A sweep operation takes at most one
+until the pipe reports it complete. Sweep operations enter the pipe through the
+sweep source's hold register like any other source, and the pipe reports a
+set's progress from P5, one cycle after the operation's P4. Neither the sweep
+port's ready nor the report depends on a pipe input in the same cycle. A sweep
+operation takes at most one
 back-invalidation entry. It drains valid entries of disabled ways, removes an
 offline agent from every entry that covers it, and writes newly enabled ways
 invalid. A drain first tries to move the entry. When a valid entry of a draining way is

@@ -183,52 +183,6 @@ module fb_sf_pipe
   tag_t p6_bi_tag_q;
 
   // ==========================================================================
-  // SWEEP PORT
-  // ==========================================================================
-
-  // The sweep port ends in a FIFO, so its ready comes from a register and not from the
-  // arbitration against the lookup ports
-  typedef struct packed {
-    set_t set;
-    sweep_cmd_t cmd;
-    way_mask_t done_ways;
-  } sweep_slot_t;
-
-  sweep_slot_t sweep_in;
-  sweep_slot_t sweep_head;
-  logic sweep_head_valid;
-  logic sweep_head_ready;
-  pipe_op_t sweep_head_op;
-
-  assign sweep_in = '{
-      set: line_set(sweep_op_i.req.line),
-      cmd: sweep_op_i.sweep,
-      done_ways: sweep_op_i.sweep_done_ways
-  };
-
-  fb_fifo #(
-    .T    (sweep_slot_t),
-    .Depth(2)
-  ) u_sweep_fifo (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (sweep_valid_i),
-    .in_ready_o (sweep_ready_o),
-    .in_data_i  (sweep_in),
-    .out_valid_o(sweep_head_valid),
-    .out_ready_i(sweep_head_ready),
-    .out_data_o (sweep_head)
-  );
-
-  always_comb begin
-    sweep_head_op = '0;
-    sweep_head_op.kind = PIPE_SWEEP;
-    sweep_head_op.req.line = line_t'(sweep_head.set);
-    sweep_head_op.sweep = sweep_head.cmd;
-    sweep_head_op.sweep_done_ways = sweep_head.done_ways;
-  end
-
-  // ==========================================================================
   // P0 ARBITRATION
   // ==========================================================================
 
@@ -242,9 +196,9 @@ module fb_sf_pipe
     .hi_valid_i   (hi_valid_i),
     .hi_op_i      (hi_op_i),
     .hi_ready_o   (hi_ready_o),
-    .sweep_valid_i(sweep_head_valid),
-    .sweep_op_i   (sweep_head_op),
-    .sweep_ready_o(sweep_head_ready),
+    .sweep_valid_i(sweep_valid_i),
+    .sweep_op_i   (sweep_op_i),
+    .sweep_ready_o(sweep_ready_o),
     .lo_valid_i   (lo_valid_i),
     .lo_op_i      (lo_op_i),
     .lo_ready_o   (lo_ready_o),
@@ -913,9 +867,6 @@ module fb_sf_pipe
   // ==========================================================================
 
   logic unused_inputs;
-  logic unused_sweep_op;
-
-  assign unused_sweep_op = ^sweep_op_i;
 
   assign unused_inputs = ^{cfg_i.way_enable, cfg_i.class_reserve,
                            cfg_i.speculation_enable,

@@ -274,6 +274,7 @@ module tb_sf_pipe;
   way_mask_t sweep_init = '0;
   way_mask_t sweep_drain = '0;
   longint unsigned sweep_entered_at = 0;  // last sweep op into P0
+  longint unsigned sweep_offered_at = 0;  // cycle before the watched move's set was offered
 
   // Way drain bookkeeping
   longint unsigned touched_at[SfSets][SfWays];  // last P4 of an op that wrote or hit the way
@@ -1054,8 +1055,10 @@ module tb_sf_pipe;
                txn.req.opcode.name(), txn.req.src, txn.req.line);
     end
     flight.push_back(item);
-    if (watch_valid && txn.req.line == watch_line && cycle > sweep_entered_at) begin
-      seen_move_distance[cycle - sweep_entered_at]++;
+    // A lookup that goes ahead of the move gives no distance
+    if (watch_valid && txn.req.line == watch_line) begin
+      if (sweep_entered_at > sweep_offered_at && cycle > sweep_entered_at)
+        seen_move_distance[cycle - sweep_entered_at]++;
       watch_valid = 1'b0;
     end
     foreach (last_accept_set[distance]) begin
@@ -1901,10 +1904,15 @@ module tb_sf_pipe;
       one.delete();
       one.push_back(set);
       run_cycles(3);
+      sweep_offered_at = cycle;
       sweep_sets_wait(one);
-      // The op waits a cycle in the sweep port, so a lookup made now follows it one cycle behind
-      while (sweep_pending.size() == 0 && cycle <= max_cycles) step();
-      run_cycles(gap);
+
+      // A lookup offered with the sweep op loses P0 to it and follows one cycle behind. One made
+      // after the sweep op's issue reaches P0 two cycles later at the earliest.
+      if (gap != 0 || kind != 0) begin
+        while (sweep_entered_at <= sweep_offered_at && cycle <= max_cycles) step();
+        if (gap > 1) run_cycles(gap - 1);
+      end
       if (kind == 0) begin
         int agent = agent_not_covered(entry_of(moved_line));
         watch_valid = 1'b1;
