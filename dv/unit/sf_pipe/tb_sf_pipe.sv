@@ -231,6 +231,7 @@ module tb_sf_pipe;
   logic s_hi_accept;
   logic s_lo_accept;
   logic s_hi_issue;
+  logic s_sweep_issue;
   logic s_lo_issue;
   logic s_result_valid;
   pipe_result_t s_result;
@@ -264,7 +265,6 @@ module tb_sf_pipe;
   perf_vec_t s_perf;
   way_mask_t s_move_to_p4;  // free way that the sweep op in P4 moves into
   way_mask_t s_move_to_p5;
-  logic s_sweep_enter;
 
   // Way initialization and way drain sweeps, played in place of the sweep engine
   set_t sweep_sets[$];
@@ -274,6 +274,7 @@ module tb_sf_pipe;
   way_mask_t sweep_init = '0;
   way_mask_t sweep_drain = '0;
   longint unsigned sweep_entered_at = 0;  // last sweep op into P0
+  longint unsigned sweep_offered_at = 0;  // cycle before the watched move's set was offered
 
   // Way drain bookkeeping
   longint unsigned touched_at[SfSets][SfWays];  // last P4 of an op that wrote or hit the way
@@ -892,6 +893,7 @@ module tb_sf_pipe;
     s_hi_accept = hi_valid_i && hi_ready_o;
     s_lo_accept = lo_valid_i && lo_ready_o;
     s_hi_issue = u_dut.u_arb.grant[0];
+    s_sweep_issue = u_dut.u_arb.grant[1];
     s_lo_issue = u_dut.u_arb.grant[2];
     s_result_valid = result_valid_o;
     s_result = result_o;
@@ -923,7 +925,6 @@ module tb_sf_pipe;
     s_perf = perf_o;
     s_move_to_p5 = s_move_to_p4;
     s_move_to_p4 = u_dut.sweep_op ? u_dut.sweep_move_to : '0;
-    s_sweep_enter = u_dut.sweep_head_ready;
     s_init_done = init_done_o;
     s_busy_query_set = busy_query_set_o;
   end
@@ -1054,8 +1055,10 @@ module tb_sf_pipe;
                txn.req.opcode.name(), txn.req.src, txn.req.line);
     end
     flight.push_back(item);
-    if (watch_valid && txn.req.line == watch_line && cycle > sweep_entered_at) begin
-      seen_move_distance[cycle - sweep_entered_at]++;
+    // A lookup that goes ahead of the move gives no distance
+    if (watch_valid && txn.req.line == watch_line) begin
+      if (sweep_entered_at > sweep_offered_at && cycle > sweep_entered_at)
+        seen_move_distance[cycle - sweep_entered_at]++;
       watch_valid = 1'b0;
     end
     foreach (last_accept_set[distance]) begin
@@ -1212,7 +1215,7 @@ module tb_sf_pipe;
       sweep_pending_done.push_back(sweep_sets_done.pop_front());
       sweep_shown = 1'b0;
     end
-    if (s_sweep_enter) sweep_entered_at = cycle;
+    if (s_sweep_issue) sweep_entered_at = cycle;
     if (!s_sweep_result_valid && (s_perf[PERF_DRAIN_MOVED] || s_perf[PERF_DRAIN_BACKINV]))
       fail("drain event without a sweep result");
     if (s_sweep_result_valid) begin
@@ -1901,10 +1904,15 @@ module tb_sf_pipe;
       one.delete();
       one.push_back(set);
       run_cycles(3);
+      sweep_offered_at = cycle;
       sweep_sets_wait(one);
-      // The op waits a cycle in the sweep port, so a lookup made now follows it one cycle behind
-      while (sweep_pending.size() == 0 && cycle <= max_cycles) step();
-      run_cycles(gap);
+
+      // A lookup offered with the sweep op loses P0 to it and follows one cycle behind. One made
+      // after the sweep op's issue reaches P0 two cycles later at the earliest.
+      if (gap != 0 || kind != 0) begin
+        while (sweep_entered_at <= sweep_offered_at && cycle <= max_cycles) step();
+        if (gap > 1) run_cycles(gap - 1);
+      end
       if (kind == 0) begin
         int agent = agent_not_covered(entry_of(moved_line));
         watch_valid = 1'b1;
