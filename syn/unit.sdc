@@ -5,6 +5,21 @@ set clk_port [get_ports clk_i]
 create_clock -name clk -period $clk_period $clk_port
 set_clock_uncertainty 50 [get_clocks clk]
 
+# The unit is the top of the run. current_design gives its name in layout, and an object that
+# get_name resolves in synthesis.
+set unit [current_design]
+if {![regexp {^[A-Za-z_][A-Za-z0-9_]*$} $unit]} {
+  set unit [get_name $unit]
+}
+
+proc ports_of {patterns} {
+  set ports {}
+  foreach pattern $patterns {
+    set ports [concat $ports [get_ports -quiet $pattern]]
+  }
+  return $ports
+}
+
 # UNIT BORDERS
 # The driving unit's output delay and the receiving unit's input delay add up to the period and a
 # 10 percent wire margin, so each side of a border keeps 45 percent of the period. A path that
@@ -15,23 +30,58 @@ set_input_delay -min 20 -clock clk $io_inputs
 set_output_delay -max [expr {$clk_period * 0.55}] -clock clk [all_outputs]
 set_output_delay -min -20 -clock clk [all_outputs]
 
-# CONFIGURATION
-# fb_cfg drives the configuration and the way and agent masks straight from registers, so its
-# outputs are given 85 percent and the units that read them 25 percent.
-set config_outputs {}
-foreach pattern {cfg_o* way_live_o* way_alloc_o* agent_snoopable_o* agent_evict_ok_o*} {
-  set config_outputs [concat $config_outputs [get_ports -quiet $pattern]]
+# SLICE PORTS
+# A unit port wired straight to a port of the slice takes the slice budgets of fb_home_slice.sdc.
+set slice_ports {
+  fb_cfg {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i* prdata_o* pready_o
+    pslverr_o irq_o way_drained_o* way_power_good_i*}
+  fb_req_ingress {req_valid_i req_flit_i* req_credit_o}
+  fb_tracker {rsp_valid_o rsp_flit_o* rsp_credit_i}
+  fb_snoop {snp_valid_o snp_flit_o* snp_credit_i rsp_valid_i rsp_flit_i* rsp_credit_o}
+  fb_mem_if {m_axi_*}
+  fb_databuf {dat_in_valid_i dat_in_flit_i* dat_in_credit_o dat_out_valid_o dat_out_flit_o*
+    dat_out_credit_i}
 }
+if {[dict exists $slice_ports $unit]} {
+  set ports [ports_of [dict get $slice_ports $unit]]
+  set inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+  set slice_inputs {}
+  set slice_outputs {}
+  foreach port $ports {
+    if {[lsearch -exact $inputs $port] >= 0} {
+      lappend slice_inputs $port
+    } else {
+      lappend slice_outputs $port
+    }
+  }
+  if {[llength $slice_inputs]} {
+    set_input_delay -max [expr {$clk_period * 0.4}] -clock clk $slice_inputs
+    set_input_delay -min 20 -clock clk $slice_inputs
+  }
+  if {[llength $slice_outputs]} {
+    set_output_delay -max [expr {$clk_period * 0.4}] -clock clk $slice_outputs
+    set_output_delay -min -20 -clock clk $slice_outputs
+  }
+}
+
+# CONFIGURATION
+# fb_cfg drives the configuration and the way and agent masks straight from registers (each bit
+# of its netlist is a register output, at most buffered), so its outputs are given 85 percent and
+# the units that read them 25 percent.
+set config_outputs [ports_of {cfg_o* way_live_o* way_alloc_o* agent_snoopable_o* agent_evict_ok_o*}]
 if {[llength $config_outputs]} {
   set_output_delay -max [expr {$clk_period * 0.85}] -clock clk $config_outputs
 }
-set config_inputs {}
-foreach pattern {cfg_i* way_live_i* way_alloc_i* agent_snoopable_i* agent_evict_ok_i*} {
-  set config_inputs [concat $config_inputs [get_ports -quiet $pattern]]
-}
+set config_inputs [ports_of {cfg_i* way_live_i* way_alloc_i* agent_snoopable_i* agent_evict_ok_i*}]
 if {[llength $config_inputs]} {
   set_input_delay -max [expr {$clk_period * 0.25}] -clock clk $config_inputs
 }
 
-# Reset is asynchronous and comes from the slice's reset synchronizer
+# RESET
+# rst_ni stands for the output of the slice's reset synchronizer, a register of fb_home_slice, so
+# it arrives as a register output does at a configuration input. The reset is unbuffered until
+# placement and is not timed before the clock tree. The layout hooks lift this false path after
+# clock tree synthesis, and recovery and removal are timed from then on.
+set_input_delay -max [expr {$clk_period * 0.25}] -clock clk [get_ports rst_ni]
+set_input_delay -min 20 -clock clk [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]

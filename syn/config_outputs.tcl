@@ -1,0 +1,56 @@
+# CONFIGURATION OUTPUTS OF FB_CFG
+# The 85/25 budget of syn/unit.sdc holds only while every bit of these outputs leaves a register
+# with at most one buffer on the way. The ASAP7 registers with reset have only an inverted
+# output, so one inverter that restores the polarity is allowed as well. A bit with neither a
+# register nor an input behind it is tied to a constant, has no timed path and passes. Runs on the linked
+# netlist of fb_cfg, writes one line per bit that breaks the rule or is constant, and returns the
+# count of broken bits.
+proc check_netlist {file_name} {
+  set out [open $file_name w]
+  set checked 0
+  set broken 0
+  set constant 0
+  foreach pattern {cfg_o* way_live_o* way_alloc_o* agent_snoopable_o* agent_evict_ok_o*} {
+    foreach port [get_ports -quiet $pattern] {
+      incr checked
+      set registers 0
+      set others {}
+      foreach cell [get_fanin -to $port -only_cells -flat] {
+        set master [get_property $cell ref_name]
+        if {[get_full_name $cell] eq ""} {
+          continue
+        } elseif {[string match "DFF*" $master]} {
+          incr registers
+        } else {
+          lappend others $master
+        }
+      }
+      set ties [llength [lsearch -all -glob $others TIE*]]
+      set others [lsearch -all -inline -not -glob $others TIE*]
+      set inputs 0
+      foreach start [get_fanin -to $port -startpoints_only -flat] {
+        if {[string first "/" [get_full_name $start]] < 0} {
+          incr inputs
+        }
+      }
+      set inverters [llength [lsearch -all -glob $others INV*]]
+      set buffers [llength [lsearch -all -glob $others BUF*]]
+      set drive [expr {$inverters <= 1 && $buffers <= 1 && $inverters + $buffers == [llength $others]}]
+      if {$registers == 0 && $inputs == 0 && $drive} {
+        incr constant
+        puts $out "constant: [get_full_name $port]"
+      } elseif {$registers != 1 || $ties || !$drive} {
+        incr broken
+        puts $out "not from a register: [get_full_name $port], $registers registers, cells $others"
+      }
+    }
+  }
+  puts $out "configuration outputs checked: $checked"
+  puts $out "configuration outputs tied to a constant: $constant"
+  puts $out "configuration outputs not straight from a register: $broken"
+  close $out
+  if {$checked == 0} {
+    error "config_outputs.tcl: no configuration output found"
+  }
+  return $broken
+}
