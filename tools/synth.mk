@@ -28,8 +28,12 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_UNITS ?= fb_sf_pipe fb_tracker fb_snoop fb_mem_if fb_databuf fb_req_ingress fb_backinv \
   fb_cfg fb_atomic
 
+# The budgets of fb_cfg's configuration outputs hold only while they leave registers
+SYNTH_CHECK_fb_cfg := syn/config_outputs.tcl
+
 # $(1) top, $(2) file list, $(3) constraints, $(4) output folder
 SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) \
+  $(if $(SYNTH_CHECK_$(1)),-check $(SYNTH_CHECK_$(1))) \
   -threads $(SYNTH_THREADS) -effort $(SYNTH_EFFORT) \
   -memory_max_bits $(SYNTH_MEMORY_MAX_BITS) \
   $(foreach lib,$(SYNTH_STD_LIBS) $(SYNTH_MACRO_LIBS),-lib $(lib)) \
@@ -38,6 +42,16 @@ SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) \
 # A run that stops early leaves a summary without "timing: met", so the verdict fails.
 SYNTH_VERDICT = grep -q '^timing: met$$' $(1)/summary.txt || \
   { echo "$(2): timing missed or not measured, see $(1)" >&2; exit 1; }
+
+# A unit border cannot hold a path without a register, and a summary without the count fails too
+SYNTH_UNIT_VERDICT = $(call SYNTH_VERDICT,$(1),$(2)); \
+  grep -q '^paths through the unit without a register: 0$$' $(1)/summary.txt || \
+  { echo "$(2): paths through the unit without a register, or none counted, see $(1)" >&2; exit 1; }; \
+  ! grep -q '^netlist check .*: [1-9][0-9]* faults' $(1)/summary.txt || \
+  { echo "$(2): netlist check failed, see $(1)/check.txt" >&2; exit 1; }
+
+# Each build has its own unit folders
+SYNTH_UNIT_DIR = $(SYNTH_DIR)/unit/$(SYNTH_BUILD)
 
 .PHONY: synth-unit synth-units
 
@@ -55,25 +69,29 @@ synth:
 # Each unit run keeps going after a failure so that every unit gets a summary
 synth-unit-%:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set" >&2; exit 1; }
-	@rm -rf $(SYNTH_DIR)/unit/$*
-	@mkdir -p $(SYNTH_DIR)/unit/$*
-	@echo "synth: $*, log in $(SYNTH_DIR)/unit/$*/synth.log"
-	@$(call SYNTH_RUN,$*,$(SYNTH_FILES),$(SYNTH_UNIT_SDC),$(SYNTH_DIR)/unit/$*) \
-	  > $(SYNTH_DIR)/unit/$*/synth.log 2>&1 || \
-	  { tail -5 $(SYNTH_DIR)/unit/$*/synth.log >&2; \
-	    echo "timing: not measured, synthesis stopped" >> $(SYNTH_DIR)/unit/$*/summary.txt; }
-	@cat $(SYNTH_DIR)/unit/$*/summary.txt
+	@rm -rf $(SYNTH_UNIT_DIR)/$*
+	@mkdir -p $(SYNTH_UNIT_DIR)/$*
+	@echo "synth: $*, $(SYNTH_BUILD) build, log in $(SYNTH_UNIT_DIR)/$*/synth.log"
+	@$(call SYNTH_RUN,$*,$(SYNTH_FILES),$(SYNTH_UNIT_SDC),$(SYNTH_UNIT_DIR)/$*) \
+	  > $(SYNTH_UNIT_DIR)/$*/synth.log 2>&1 || \
+	  { tail -5 $(SYNTH_UNIT_DIR)/$*/synth.log >&2; \
+	    echo "timing: not measured, synthesis stopped" >> $(SYNTH_UNIT_DIR)/$*/summary.txt; }
+	@cat $(SYNTH_UNIT_DIR)/$*/summary.txt
 
 synth-unit: $(addprefix synth-unit-,$(UNIT))
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=name" >&2; exit 1; }
-	@$(call SYNTH_VERDICT,$(SYNTH_DIR)/unit/$(UNIT),$(UNIT))
+	@$(call SYNTH_UNIT_VERDICT,$(SYNTH_UNIT_DIR)/$(UNIT),$(UNIT))
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
+	@echo "synth-units: $(SYNTH_BUILD) build"
 	@failed=0; \
 	for unit in $(SYNTH_UNITS); do \
-	  verdict=$$(grep -h '^timing:' $(SYNTH_DIR)/unit/$$unit/summary.txt 2>/dev/null || \
-	    echo 'timing: no summary'); \
-	  printf '%-16s %s\n' $$unit "$$verdict"; \
+	  summary=$(SYNTH_UNIT_DIR)/$$unit/summary.txt; \
+	  verdict=$$(grep -h '^timing:' $$summary 2>/dev/null || echo 'timing: no summary'); \
+	  through=$$(grep -h '^paths through the unit without a register:' $$summary 2>/dev/null || \
+	    echo 'paths through the unit without a register: not counted'); \
+	  printf '%-16s %-22s %s\n' $$unit "$$verdict" "$$through"; \
 	  test "$$verdict" = 'timing: met' || failed=1; \
+	  test "$$through" = 'paths through the unit without a register: 0' || failed=1; \
 	done; \
 	exit $$failed

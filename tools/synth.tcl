@@ -8,6 +8,7 @@ array set option {
   -effort medium
   -memory_max_bits 4096
   -stages ""
+  -check ""
 }
 set libs {}
 set dont_use {}
@@ -94,6 +95,8 @@ report_checks -path_count 1 > $out/worst.txt
 report_checks -path_count 30 -format end > $out/endpoints.txt
 report_checks -from [all_registers -clock_pins] -to [all_registers -data_pins] > $out/worst_internal.txt
 report_check_types > $out/limits.txt
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -group_path_count 1000000 -format end \
+  -as_given > $out/through.txt
 write_netlist $out/netlist.v
 
 # PATHS OF THE ESTIMATE
@@ -148,6 +151,39 @@ foreach path $paths {
   }
 }
 
+# PATHS WITHOUT A REGISTER
+# One line per output that an input reaches through logic alone. A report that is neither such
+# lines nor the word that no path was found stops the run.
+proc read_through_paths {file_name} {
+  set paths {}
+  set handle [open $file_name r]
+  set text [read $handle]
+  close $handle
+  set none [regexp -nocase {no path(s)? (is |was )?found} $text]
+  foreach line [split $text "\n"] {
+    if {[regexp {^Endpoint (\S+), slack (-?[0-9.]+|\S+), from (\S+)} $line -> end slack start]} {
+      lappend paths [list $start $end $slack]
+    }
+  }
+  if {!$none && [llength $paths] == 0} {
+    error "synth.tcl: cannot read the paths from inputs to outputs in $file_name"
+  }
+  if {$none && [llength $paths]} {
+    error "synth.tcl: $file_name lists paths and says that none was found"
+  }
+  return $paths
+}
+
+set through_paths [read_through_paths $out/through.txt]
+
+# NETLIST CHECK
+# A check file defines check_netlist, which writes its report and returns the count of faults
+set check_faults ""
+if {$option(-check) ne ""} {
+  source $option(-check)
+  set check_faults [check_netlist $out/check.txt]
+}
+
 # SUMMARY
 set cells [get_cells *]
 set macros {}
@@ -180,5 +216,13 @@ if {[llength $worst_internal]} {
   puts $summary "worst register path: none among the paths of the estimate"
 }
 puts $summary [format "worst slack (netlist, ideal clock, no repair): %.0f ps" [worst_slack -max]]
+puts $summary "paths through the unit without a register: [llength $through_paths]"
+foreach path [lrange $through_paths 0 9] {
+  lassign $path start end slack
+  puts $summary "path without a register: $start -> $end, slack $slack ps"
+}
+if {$check_faults ne ""} {
+  puts $summary "netlist check $option(-check): $check_faults faults, see check.txt"
+}
 puts $summary "timing: [expr {[dict get $worst slack] < 0 ? "missed" : "met"}]"
 close $summary
