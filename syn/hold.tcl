@@ -1,3 +1,10 @@
+# RESET TIMING
+# The reset tree is buffered and the clock tree is built by now, so the false path on rst_ni is
+# lifted here and recovery and removal are timed and repaired at every register from this step on.
+# The constraints of the later steps are written after this hook and keep the change.
+set ::sta_recovery_removal_checks_enabled 1
+unset_path_exceptions -from [get_ports rst_ni]
+
 # HOLD REPAIR
 # Inputs arrive 20 ps after the edge at the port, while the tree delays every register clock, and
 # the clock uncertainty counts for hold too. Nearly every input and register path then takes hold

@@ -1,3 +1,9 @@
+# RESET TIMING
+# The clock tree step lifted the false path on rst_ni. Lifting it again here keeps recovery and
+# removal timed even if the constraints of this step were written before that.
+set ::sta_recovery_removal_checks_enabled 1
+unset_path_exceptions -from [get_ports rst_ni]
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set out [open $::env(REPORTS_DIR)/6_signoff.rpt w]
@@ -24,9 +30,17 @@ puts $out "macros $macros"
 puts $out [format "area %.1f" $area]
 
 # WORST SLACK PER CORNER
+# Setup and hold are the paths of the clock groups, recovery and removal those of the reset pins,
+# which the timer keeps in a group of their own
+set clock_groups {}
+foreach clock [all_clocks] {
+  lappend clock_groups [get_name $clock]
+}
 foreach corner $::env(CORNERS) {
-  foreach {check delay} {setup max hold min} {
-    set paths [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1 -sort_by_slack]
+  foreach {check delay groups} [list setup max $clock_groups hold min $clock_groups \
+                                  recovery max asynchronous removal min asynchronous] {
+    set paths [find_timing_paths -path_group $groups -path_delay $delay -corner $corner \
+      -group_path_count 1 -sort_by_slack]
     if {[llength $paths] == 0} {
       puts $out "$check $corner none"
       continue
