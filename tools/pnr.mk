@@ -2,18 +2,20 @@
 # Smallest first, so that a flow problem shows on a short run
 PNR_UNITS ?= fb_backinv fb_cfg fb_req_ingress fb_atomic fb_mem_if fb_databuf fb_snoop fb_sf_pipe \
   fb_tracker
-PNR_DIR ?= $(BUILD)/pnr
+# Each build has its own unit folders
+PNR_DIR ?= $(BUILD)/pnr/$(SYNTH_BUILD)
 PNR_CORES ?= 4
 PNR_CONFIG := syn/config.mk
 PNR_EXE = $(shell command -v laypnr)
 PNR_MACROS := fakeram_256x128 fakeram7_256x32 fakeram7_64x256
-PNR_REPORT = python3 tools/pnr_report.py --dir $(PNR_DIR)
+PNR_REPORT = python3 tools/pnr_report.py --dir $(PNR_DIR) --build $(SYNTH_BUILD)
 
 # The stock flow takes the netlist as it is and runs every step on laypnr. MAKEFLAGS is cleared so
-# that none of this Makefile's settings reach the flow.
+# that none of this Makefile's settings reach the flow. The build is passed on, because the settings
+# of a unit may differ between builds.
 # $(1) unit
 PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL make -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) WORK_HOME=. \
+  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) SLICE_BUILD=$(SYNTH_BUILD) WORK_HOME=. \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/netlist.v) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish
 
@@ -52,7 +54,7 @@ pnr-layout-%:
 	@test -n "$(PNR_EXE)" || { echo "pnr: laypnr is not on PATH" >&2; exit 1; }
 	@rm -rf $(PNR_DIR)/$*
 	@mkdir -p $(PNR_DIR)/$*/synth $(PNR_DIR)/$*/eq/in
-	@echo "pnr: $*, synthesis"
+	@echo "pnr: $*, $(SYNTH_BUILD) build, synthesis"
 	@$(call SYNTH_RUN,$*,$(SYNTH_FILES),$(SYNTH_UNIT_SDC),$(PNR_DIR)/$*/synth) \
 	  -stages $(abspath $(PNR_DIR)/$*/eq/in/stages) > $(PNR_DIR)/$*/synth/synth.log 2>&1 || \
 	  { tail -5 $(PNR_DIR)/$*/synth/synth.log >&2; exit 1; }

@@ -6,6 +6,7 @@ import re
 import sys
 
 CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold", "recovery", "removal")
 EQUIV_EXITS = {
     0: "equal",
     1: "not equal",
@@ -39,7 +40,7 @@ def read_signoff(path):
                 figures[words[0]] = int(words[1])
             elif words[0] == "area" and len(words) == 2:
                 figures["area"] = float(words[1])
-            elif words[0] in ("setup", "hold") and len(words) in (3, 4) and words[1] in CORNERS:
+            elif words[0] in CHECKS and len(words) in (3, 4) and words[1] in CORNERS:
                 if words[2] == "none":
                     raise Unreadable(f"{path}:{number}: no timed path for {words[0]} at {words[1]}")
                 figures[(words[0], words[1])] = (float(words[2]), words[3] if len(words) == 4 else "")
@@ -49,7 +50,7 @@ def read_signoff(path):
                 raise ValueError
         except ValueError:
             raise Unreadable(f"{path}:{number}: cannot parse: {line}")
-    wanted = ["cells", "macros", "area", "unrouted"] + [(check, corner) for check in ("setup", "hold")
+    wanted = ["cells", "macros", "area", "unrouted"] + [(check, corner) for check in CHECKS
                                                          for corner in CORNERS]
     missing = [name if isinstance(name, str) else " ".join(name) for name in wanted if name not in figures]
     if missing:
@@ -117,7 +118,7 @@ def read_unit(folder, unit):
 
 def faults_of(figures):
     faults = []
-    for check in ("setup", "hold"):
+    for check in CHECKS:
         for corner in CORNERS:
             slack, endpoint = figures[(check, corner)]
             if slack < 0:
@@ -134,13 +135,14 @@ def faults_of(figures):
 def main():
     parser = argparse.ArgumentParser(description="One line of layout figures per unit.")
     parser.add_argument("--dir", required=True, help="folder that holds one folder per unit")
+    parser.add_argument("--build", required=True, help="build of the units, printed on each line")
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    columns = ["unit", "synth cells", "hold bufs", "cells", "area um2", "macros"] + [f"{check} {corner}" for check in ("setup", "hold")
-                                                         for corner in CORNERS]
+    columns = ["unit", "build", "synth cells", "hold bufs", "cells", "area um2", "macros"]
+    columns += [f"{check} {corner}" for check in CHECKS for corner in CORNERS]
     columns += ["DRC", "unrouted", "equivalence", "verdict"]
-    row_format = "{:<16}{:>12}{:>10}{:>9}{:>11}{:>7}" + "{:>10}" * 4 + "{:>6}{:>9}  {:<12} {}"
+    row_format = "{:<16}{:<7}{:>12}{:>10}{:>9}{:>11}{:>7}" + "{:>12}" * 8 + "{:>6}{:>9}  {:<12} {}"
     print(row_format.format(*columns))
 
     failed = 0
@@ -148,17 +150,17 @@ def main():
         try:
             figures = read_unit(args.dir, unit)
         except (Unreadable, json.JSONDecodeError) as error:
-            print(f"{unit:<16}unreadable: {error}")
+            print(f"{unit:<16}{args.build:<7}unreadable: {error}")
             failed += 1
             continue
         faults = faults_of(figures)
-        slacks = [f"{figures[(check, corner)][0]:+.1f}" for check in ("setup", "hold") for corner in CORNERS]
-        print(row_format.format(unit, f"{figures['synth_cells']:,}", f"{figures['hold_buffers']:,}",
+        slacks = [f"{figures[(check, corner)][0]:+.1f}" for check in CHECKS for corner in CORNERS]
+        print(row_format.format(unit, args.build, f"{figures['synth_cells']:,}", f"{figures['hold_buffers']:,}",
                                 f"{figures['cells']:,}", f"{figures['area']:,.0f}", figures["macros"],
                                 *slacks, figures["drc"], figures["unrouted"], figures["equivalence"][1],
                                 "met" if not faults else "FAILED"))
         for fault in faults:
-            print(f"{'':<16}{fault}")
+            print(f"{'':<23}{fault}")
         failed += bool(faults)
 
     print(f"pnr: {len(args.units) - failed} of {len(args.units)} units met every check")
