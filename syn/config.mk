@@ -26,10 +26,27 @@ export GDS_ALLOW_EMPTY   = fake.*
 export CORE_UTILIZATION  = 45
 export PLACE_DENSITY     = 0.55
 
-# The 68 macros of the SF pipe fill most of its die, and at 45 percent the clock tree spans about
-# 470 um in 8 to 16 levels. A fuller core shortens the tree.
+# The build is passed on by the layout target. The Large build's SF pipe has 68 macros and the
+# Small build's 36.
+export SLICE_BUILD      ?= large
+
+# SF PIPE
+# The macros fill most of the die, and at 45 percent the clock tree spanned about 470 um in 8 to
+# 16 levels. A fuller core shortens the tree. The settings hold for either count of macros.
 ifeq ($(DESIGN_NAME),fb_sf_pipe)
 export CORE_UTILIZATION  = 65
+endif
+
+# DATA BUFFER
+# The routed data buffer was left with two end-of-line spacing faults on M4, the layer of the macro
+# pins. The global router keeps 45 instead of 25 percent of M4 free, and the macros get a wider
+# halo, so that wires reach their pins with room to spare. The floorplan step sets up the global
+# router, and the layers are set again before global routing, which runs in a step of its own.
+ifeq ($(DESIGN_NAME),fb_databuf)
+export FASTROUTE_TCL     = $(SYN_DIR)fastroute.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)fastroute.tcl
+export M4_ROUTING_ADJUSTMENT = 0.45
+export MACRO_PLACE_HALO  = 5 5
 endif
 
 # REPAIR
@@ -39,6 +56,11 @@ endif
 # still hold at BC.
 export SETUP_SLACK_MARGIN = 30
 export HOLD_SLACK_MARGIN = 20
+# The SF pipe missed hold at BC by 4.3 ps after routing. Its deep clock tree over the macros moves
+# more between the estimate and the routed wires, so its hold is padded to 45 ps.
+ifeq ($(DESIGN_NAME),fb_sf_pipe)
+export HOLD_SLACK_MARGIN = 45
+endif
 export POST_CTS_TCL      = $(SYN_DIR)hold.tcl
 
 # SIGNOFF FIGURES
