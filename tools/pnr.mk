@@ -10,6 +10,14 @@ PNR_EXE = $(shell command -v laypnr)
 PNR_MACROS := fakeram_256x128 fakeram7_256x32 fakeram7_64x256
 PNR_REPORT = python3 tools/pnr_report.py --dir $(PNR_DIR) --build $(SYNTH_BUILD)
 
+# CLOCK TREE
+# laypnr's clock_tree_synthesis allows a skew of 10 percent of the period unless -max_skew is given.
+# Over the 68 macros of fb_sf_pipe that left 245 ps of skew in 16 levels (latency 373 to 618 ps),
+# and hold padding on every input, register and reset path. With a limit of 75 ps the same placed
+# unit got 63 ps in 10 levels (366 to 429 ps). The option is laypnr's own, so it is set here and
+# passed to the flow as its CTS_ARGS, which replaces the flow's arguments.
+PNR_CTS_ARGS_fb_sf_pipe := -sink_clustering_enable -repair_clock_nets -max_skew 75
+
 # The stock flow takes the netlist as it is and runs every step on laypnr. MAKEFLAGS is cleared so
 # that none of this Makefile's settings reach the flow. The build is passed on, because the settings
 # of a unit may differ between builds.
@@ -17,6 +25,7 @@ PNR_REPORT = python3 tools/pnr_report.py --dir $(PNR_DIR) --build $(SYNTH_BUILD)
 PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL make -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) SLICE_BUILD=$(SYNTH_BUILD) WORK_HOME=. \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/netlist.v) \
+  $(if $(PNR_CTS_ARGS_$(1)),CTS_ARGS='$(PNR_CTS_ARGS_$(1))') \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish
 
 PNR_RESULTS = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
