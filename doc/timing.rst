@@ -20,7 +20,8 @@ Setup
    * - Clock
      - ``clk_i``, 2600 ps, 50 ps uncertainty
    * - Build
-     - Large (``rtl/fb_large.f``), and the whole slice also in the Small build (``rtl/fb_small.f``)
+     - Large (``rtl/fb_large.f``) by default, Small (``rtl/fb_small.f``) with
+       ``SYNTH_BUILD=small``, for the whole slice and for the units
    * - Macros
      - ``fakeram_256x128``, ``fakeram7_256x32`` and ``fakeram7_64x256`` as black boxes, timed from
        their Liberty models
@@ -31,8 +32,12 @@ Setup
    * - Flop memories
      - at most 4,096 bits, as in the layout flow
 
-Every unit is read from the same file list with the unit as top, so each run reads every file of
-``rtl/fb_large.f`` and builds only what the top instantiates. The macro simulation models in
+Every unit is read from the file list of its build with the unit as top, so each run reads every
+file of the list and builds only what the top instantiates. ``make synth-unit UNIT=<unit>`` runs
+one unit and ``make synth-units`` all nine, into ``build/synth/unit/<build>/<unit>``, and both take
+``SYNTH_BUILD=small`` for the Small build. A unit run fails if it misses the clock, if it has a path
+from an input to an output without a register (listed in its summary and in ``through.txt``), or,
+for ``fb_cfg``, if a configuration output does not leave a register. The macro simulation models in
 ``rtl/macros/`` are never read. The macro Liberty files give times in ns and the standard cells in
 ps. The standard cells are read first, so ps is the unit. In the run of
 ``make synth-unit UNIT=fb_sf_pipe`` listed under Results, the required time at a macro chip enable is
@@ -45,16 +50,106 @@ At the top level every input except ``clk_i`` and ``rst_ni`` arrives 40 percent 
 every output must be valid 40 percent of the period before the next edge. Minimum delays of 20 ps
 (inputs) and -20 ps (outputs) are set for the hold checks of layout.
 
-A unit alone gets the same 40 percent on each border, because its neighbours are unknown to the run.
-The configuration outputs of ``fb_cfg`` (``cfg_i``, ``way_live_i``, ``way_alloc_i``,
-``agent_snoopable_i`` and ``agent_evict_ok_i`` at the units) leave straight from registers, so they
-arrive at 10 percent instead. A path that enters and leaves a unit without a register has only
-20 percent of the period (470 ps after uncertainty) in a unit run. Such a path is judged by the
-top-level run, where the real neighbours replace the budgets.
+The slice is laid out unit by unit, so the unit budgets are the only timing that a path between two
+units gets after layout. The budgets of the two sides of a border must therefore add up to at least
+110 percent of the period: the period, and a 10 percent margin for the wire between the units. By
+default every unit port gets 55 percent as input or output delay, which leaves each side 45 percent
+(1170 ps, 1120 ps after uncertainty). The minimum delays are 20 ps and -20 ps, as at the top. A path
+that enters and leaves a unit without a register cannot meet both budgets, so every such path must be
+registered. The unit runs of synthesis list these paths and fail on any of them.
 
-``rst_ni`` is a false path in both files. At the top it only feeds the reset synchronizer. Inside a
-unit it stands for the synchronized reset. Its recovery and removal timing is not checked in
-synthesis, nor in the unit layouts (see Layout).
+A unit port that is wired straight to a port of ``fb_home_slice`` takes the slice budgets instead
+(40 percent, minimum 20 ps and -20 ps), because the fabric, not a unit, is on the other side. These
+ports are named per unit in ``syn/unit.sdc``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Ports with the slice budgets
+   * - ``fb_cfg``
+     - APB (``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``,
+       ``pprot_i``, ``prdata_o``, ``pready_o``, ``pslverr_o``), ``irq_o``, ``way_drained_o``,
+       ``way_power_good_i``
+   * - ``fb_req_ingress``
+     - ``req_valid_i``, ``req_flit_i``, ``req_credit_o``
+   * - ``fb_tracker``
+     - ``rsp_valid_o``, ``rsp_flit_o``, ``rsp_credit_i`` (the RSP out channel)
+   * - ``fb_snoop``
+     - ``snp_valid_o``, ``snp_flit_o``, ``snp_credit_i``, ``rsp_valid_i``, ``rsp_flit_i``,
+       ``rsp_credit_o`` (the SNP channel and the RSP in channel)
+   * - ``fb_mem_if``
+     - every ``m_axi_*`` port
+   * - ``fb_databuf``
+     - ``dat_in_valid_i``, ``dat_in_flit_i``, ``dat_in_credit_o``, ``dat_out_valid_o``,
+       ``dat_out_flit_o``, ``dat_out_credit_i``
+
+``fb_sf_pipe``, ``fb_backinv`` and ``fb_atomic`` have no slice port.
+
+One pair of borders has other figures. ``fb_cfg`` drives the configuration and the way and agent
+masks from registers, so its outputs get 85 percent and the inputs that read them 25 percent, which
+again adds up to 110 percent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45 15
+
+   * - Output of ``fb_cfg``
+     - Output delay
+     - Inputs of the reading units
+     - Input delay
+   * - ``cfg_o``
+     - 85 %
+     - ``cfg_i`` (``fb_req_ingress``, ``fb_tracker``, ``fb_sf_pipe``, ``fb_backinv``,
+       ``fb_atomic``)
+     - 25 %
+   * - ``way_live_o``, ``way_alloc_o``
+     - 85 %
+     - ``way_live_i``, ``way_alloc_i`` (``fb_sf_pipe``)
+     - 25 %
+   * - ``agent_snoopable_o``
+     - 85 %
+     - ``agent_snoopable_i`` (``fb_snoop``)
+     - 25 %
+   * - ``agent_evict_ok_o``
+     - 85 %
+     - ``agent_evict_ok_i`` (``fb_req_ingress``)
+     - 25 %
+
+The pair holds only while every bit of these outputs leaves a register with at most one buffer on
+the way. The ASAP7 registers with reset have only an inverted output, so the inverter that restores
+the polarity is allowed too. ``syn/config_outputs.tcl`` checks this on the netlist of every unit run
+of ``fb_cfg``, and the run fails on a bit that breaks it. On the RTL of this change (``make
+synth-unit UNIT=fb_cfg`` in both builds) every bit passes. Each bit leaves its register through
+one inverter. The bits of ``agent_evict_ok_o`` (64 in the Large build, 16 in the Small build) pass
+one buffer after it, because synthesis shares their registers with those of ``agent_snoopable_o``,
+which always hold the same value. In the Small build four bits of ``cfg_o`` (bits 11, 18, 25 and
+32) are constants with no timed path.
+
+The pair is tight for ``fb_cfg`` itself. Its outputs have 340 ps after the clock edge, and the
+synthesis estimate of the Large build spends about 184 ps of that on the clock tree, 126 ps on the
+register and 35 ps on the inverter, so ``make synth-unit UNIT=fb_cfg`` misses by 5 ps at
+``cfg_o[65]``, a path of one cell. The Small build meets, with 12 ps on another path.
+
+Reset
+~~~~~
+
+``rst_ni`` only feeds the reset synchronizer at the top, and is a false path in
+``syn/fb_home_slice.sdc``. Inside a unit it stands for the output of that synchronizer, a register
+of ``fb_home_slice``, so ``syn/unit.sdc`` gives it the input delay of a register output, the same
+as a configuration input: 25 percent at most and 20 ps at least.
+
+The reset of a unit is not buffered until placement, so ``syn/unit.sdc`` keeps ``rst_ni`` a false
+path, and synthesis and the layout steps up to the clock tree do not time it. Each step of the
+layout flow reads the constraints that the step before it wrote, so the exception is lifted in the
+flow itself. The hook after clock tree synthesis (``syn/hold.tcl``) removes the false path and turns
+on the recovery and removal checks before it repairs hold, so removal is repaired with hold. The
+constraints of every later step are written after that hook and no longer hold the exception.
+``syn/signoff.tcl`` lifts it once more before the final figures are taken, in case the constraints
+of that step were written earlier. From the clock tree on, every register with an asynchronous reset
+is timed for recovery (setup-like, 650 ps after the edge at most) and removal (hold-like, 20 ps at
+least) at WC and at BC, and a routed unit passes only if both are met.
 
 Reading the slack
 ~~~~~~~~~~~~~~~~~
@@ -78,6 +173,12 @@ the same RTL.
 
 Results
 -------
+
+The figures of this section and of Failing paths are from the earlier unit budgets, which gave
+each side of a border 40 percent, and have not been measured again under the budgets above. The
+unit runs will be repeated on the final RTL in both builds (``make synth-units`` and
+``make synth-units SYNTH_BUILD=small``). The top-level runs are not affected, because the slice
+budgets did not change.
 
 Every run below was made with ``JOBS=3`` and the default flop memory limit of 4,096 bits, and
 every one met the clock. The write table of ``fb_mem_if`` holds each line in its own register, so
@@ -261,7 +362,8 @@ estimate of neither build lists a path from an input port to an output port.
 Failing paths
 -------------
 
-No unit run and no top-level run misses 2.6 ns, so no path is listed here. The paths that failed
+Under the earlier budgets no unit run and no top-level run missed 2.6 ns, so no path is listed
+here. The paths that failed
 in the earlier unit runs of ``fb_sf_pipe`` and ``fb_tracker`` are gone:
 
 - ``fb_sf_pipe`` builds the victim candidate masks at P3 and registers the back-invalidation
@@ -273,7 +375,9 @@ in the earlier unit runs of ``fb_sf_pipe`` and ``fb_tracker`` are gone:
   the 96-input arbiters and the atomic command select now meet, and the worst register path of the
   unit has 95 ps.
 
-The paths with the least margin are these. They are where a change will show first.
+The paths with the least margin under the earlier budgets are these. They are where a change will
+show first. A path without a register, such as the first one, fails every unit run under the
+current budgets.
 
 - ``fb_tracker`` alone meets by less than 1 ps on ``p5_victim_line_i`` to ``pipe_lo_valid_o``
   (7 cells). This is the withdrawal of a lookup whose line is in its pipe's P5 victim register,
@@ -291,10 +395,11 @@ Layout
 The slice is laid out unit by unit, because at more than 480,000 cells (``make synth``) it is far past
 the 40,000 cells up to which a block is laid out whole. Each unit is synthesized with
 ``syn/unit.sdc``, then placed, clock-tree synthesized and routed by the stock OpenROAD flow on ASAP7
-from the one configuration ``syn/config.mk``, in its own folder ``build/pnr/<unit>``. The unit
-constraints give every port a maximum and a minimum delay, so each unit border is timed for setup
-and for hold. ``make pnr`` runs the nine units one after the other, and ``make pnr-unit UNIT=<unit>``
-runs one.
+from the one configuration ``syn/config.mk``, in its own folder ``build/pnr/<build>/<unit>``. The
+unit constraints give every port a maximum and a minimum delay, so each unit border is timed for
+setup and for hold. ``make pnr`` runs the nine units one after the other, and ``make pnr-unit
+UNIT=<unit>`` runs one. Both take the Large build unless ``SYNTH_BUILD=small`` is given, and the
+build is passed on to ``syn/config.mk`` as ``SLICE_BUILD``.
 
 .. list-table::
    :header-rows: 1
@@ -314,40 +419,154 @@ runs one.
    * - Hold margin
      - 20 ps, repaired at every corner with no cap on the number of hold buffers
        (``syn/hold.tcl``)
+   * - Reset
+     - false path up to the clock tree, then recovery and removal timed and repaired at every
+       register (``syn/hold.tcl``)
    * - Parasitics
      - extracted from the routed design with the platform's rules, then timed at each corner
        (``syn/signoff.tcl``)
 
-A unit passes when every net is routed, the router reports no DRC violation, the worst setup and
-hold slack at WC and at BC are zero or more, and the routed netlist is proved equal to the RTL.
-``make pnr`` prints one line per unit with these figures and fails if any unit misses one of them,
-or if a report or one of its lines is missing.
+A unit passes when every net is routed, the router reports no DRC violation, the worst setup, hold,
+recovery and removal slack at WC and at BC are zero or more, and the routed netlist is proved equal
+to the RTL. ``make pnr`` prints one line per unit and build with these figures and fails if any unit
+misses one of them, or if a report or one of its lines is missing.
 
 Hold needs many buffers in every unit. An input arrives 20 ps after the clock edge at the port,
 while the clock tree delays each register clock by about 75 ps at BC in a small unit, and the 50 ps
 uncertainty applies to hold as well. Every input path and most short register paths are therefore
-padded. In the last run of each unit by ``make pnr-unit`` the hold buffers were 15 to 36 percent of
-the routed cells of a unit without macros, and about 40 percent in the two units with macros. The flow's own hold repair stops at 20 percent added buffers, so
-``syn/hold.tcl`` repairs hold once more after the clock tree without that limit.
+padded. In the last run of each unit under the earlier budgets the hold buffers were 15 to 36
+percent of the routed cells of a unit without macros, and about 40 percent in the two units with
+macros. The flow's own hold repair stops at 20 percent added buffers, so ``syn/hold.tcl`` repairs
+hold once more after the clock tree without that limit. The reset takes hold buffers too since it
+is timed for removal, because it also arrives 20 ps after the edge at the port.
 
-The clock tree of ``fb_sf_pipe`` is the exception. With its 68 macros the tree is 15 or 16 levels
+The clock tree of ``fb_sf_pipe`` is the exception. With its 68 macros the tree was 15 or 16 levels
 deep, against 3 to 7 in the other units, with a latency of about 360 to 610 ps at WC. The core at
 65 % instead of 45 % shrank the die from 470 to 391 um square but left the tree as deep, so the
-depth does not come from the die size alone. The launch latency is taken out of the output budget,
-which is timed from the ideal clock edge at the port, and the inputs need far more hold padding.
-That padding lands on paths that run from an input straight to an output. Both runs of the unit
-miss setup at WC, and the second misses on ``peer_bi_valid_i`` to ``sweep_result_complete_o``, a
-path without a register, which carries four hold buffers.
+depth does not come from the die size alone. The router's clock tree allows a skew of 10 percent of
+the period unless told otherwise, and on the placed unit it used 245 ps of it (latency 373 to
+618 ps). The launch latency is taken out of the output budget, which is timed from the ideal clock
+edge at the port, and every input, every short register path and now the reset need hold padding
+against the late registers. Under the earlier budgets both runs of the unit missed setup at WC, and
+the last one missed hold at BC by 4.3 ps after routing, with hold repaired to a 20 ps margin. Two
+settings now apply to this unit:
 
-``fb_databuf`` also misses after two attempts. The first run missed setup at WC by 10.8 ps at a
+- Hold is repaired to 45 ps instead of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
+- The skew of the clock tree is limited to 75 ps (``tools/pnr.mk``, because the limit is an option
+  of the router's own). Clock tree synthesis alone on the placed trial unit then gave 63 ps of skew
+  in 7 to 10 levels, with a latency of 366 to 429 ps.
+
+``fb_databuf`` also missed after two attempts. The first run missed setup at WC by 10.8 ps at a
 macro address pin, with 225 ps of skew between the registers and the macros. The setup margin was
 then raised to 30 ps. The second run met timing at both corners but was left with two router DRC
-violations (end-of-line keep-out on M4 between two signal nets).
+violations (end-of-line keep-out on M4 between two signal nets). M4 holds the pins of the macros.
+The global router now keeps 45 percent of M4 free instead of the platform's 25 percent
+(``syn/fastroute.tcl``), and the macros get a 5 um halo instead of 2 um, so that the wires reach
+the macro pins with room for the end-of-line spacing. Both settings apply to ``fb_databuf`` alone.
+
+Flow trials
+~~~~~~~~~~~
+
+The flow was tried under the current budgets on the RTL of this change, by ``make pnr-unit
+UNIT=<unit> PNR_CORES=4`` (with ``SYNTH_BUILD=small`` for the Small build), one unit at a time on
+8 cores that other jobs shared. These runs check the flow and its settings, and the RTL of several
+units will still change, so they are not results of the units. Run time is the whole target, from
+synthesis to the equivalence check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Run time
+     - Hold buffers
+     - Routed cells
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Recovery WC / BC (ps)
+     - Removal WC / BC (ps)
+     - DRC
+     - Verdict
+   * - ``fb_backinv``
+     - Large
+     - 7 min 40 s
+     - 6,495
+     - 18,045
+     - +182.7 / +657.8
+     - +95.2 / +18.0
+     - +1,334.1 / +1,641.7
+     - +151.7 / +43.7
+     - 0
+     - met
+   * - ``fb_backinv``
+     - Small
+     - 4 min 53 s
+     - 4,812
+     - 14,318
+     - +152.1 / +640.3
+     - +94.4 / +17.7
+     - +1,051.2 / +1,503.0
+     - +124.6 / +33.8
+     - 0
+     - met
+   * - ``fb_cfg``
+     - Large
+     - 6 min 1 s
+     - 3,510
+     - 12,183
+     - +31.9 / +180.1
+     - +93.3 / +18.3
+     - +1,289.4 / +1,630.8
+     - +162.2 / +48.1
+     - 0
+     - met
+   * - ``fb_cfg``
+     - Small
+     - 3 min 32 s
+     - 2,305
+     - 8,437
+     - +49.4 / +195.6
+     - +94.1 / +18.2
+     - +1,577.1 / +1,754.0
+     - +112.7 / +30.1
+     - 0
+     - met
+   * - ``fb_sf_pipe``, hold margin 45 ps, default skew
+     - Large
+     - 22 min 46 s
+     - 77,158
+     - 131,714
+     - -830.8 / -584.1
+     - +12.9 / +16.5
+     - +435.2 / +1,189.9
+     - +371.8 / +148.7
+     - 0
+     - missed (setup)
+
+Every routed unit was proved equal to its RTL. The clock trees of ``fb_backinv`` and ``fb_cfg`` have
+3 levels and 2 to 3 ps of skew. The worst setup path of ``fb_cfg`` is a configuration output
+(``cfg_o``) in both builds, at 31.9 ps in the Large build, where synthesis had estimated -5 ps.
+Removal is the check with the least room at BC after hold, with 30 to 48 ps, and recovery has more
+than 1 ns everywhere. The hold buffers of ``fb_backinv`` and ``fb_cfg`` (Large build) stayed within
+6 percent of the last runs under the earlier budgets, which did not time the reset (6,352 and
+3,715).
+
+With the hold margin of 45 ps ``fb_sf_pipe`` holds at BC by 16.5 ps, against -4.3 ps before, so
+the routed hold came out 28.5 ps under the margin that it was repaired to. The repair itself
+reported that it could not reach the margin at every endpoint. It took 77,158 hold buffers, 59
+percent of the routed cells and 33,000 more than the last run, because the margin is higher and the
+reset is now padded for removal as well, over the same 245 ps of skew. Its setup misses at both
+corners on paths that the RTL must change: ``p4_hit_q`` to ``result_o`` at WC, where the late
+registers of the tree leave too little of the output budget, and ``sweep_result_complete_o`` at BC,
+which is reached from inputs without a register.
 
 Results of layout
 ~~~~~~~~~~~~~~~~~
 
-The table gives the last run of each unit, one line per unit as ``make pnr`` prints it. Each run was made
+The table gives the last run of each unit under the earlier budgets (40 percent on each side of a
+border, reset not timed), in the Large build, one line per unit as ``make pnr`` then printed it.
+None of these runs timed recovery and removal, and the figures will be replaced by runs on the
+final RTL under the current budgets. Each run was made
 by ``make pnr-unit UNIT=<unit>`` (its layout and check steps), some of them side by side, and a single
 ``make pnr`` over all nine units was not run end to end. Every unit was laid out from the RTL of
 ``6ab8750``, which the later commits leave unchanged, except ``fb_mem_if`` (``b07dcd8``), whose files
@@ -542,10 +761,14 @@ of ``dv/tests/top_tests.txt``.
 Not checked in layout
 ~~~~~~~~~~~~~~~~~~~~~
 
-- Recovery and removal of the reset. ``rst_ni`` is a false path in ``syn/unit.sdc``, so the buffered
-  reset tree of a unit is not timed.
-- Paths that cross units. The port budgets stand in for the neighbours, and the whole slice is
-  timed only by ``make synth``.
+- The wires between units. Each border is timed against the budgets of its two sides, which leave
+  10 percent of the period for the wire between them. The routed wires of the slice are never
+  timed, because the slice is not laid out whole.
+- Recovery and removal before the clock tree. ``rst_ni`` is a false path up to clock tree synthesis,
+  because the reset is not buffered before placement. From the clock tree on it is timed at every
+  register (see Reset).
+- The reset synchronizer and the reset wires of ``fb_home_slice`` outside the units. The units take
+  the reset at 25 percent of the period, and the top-level run keeps ``rst_ni`` a false path.
 - DRC and LVS beyond the router's own check. The platform has no sign-off deck for them.
 
 Open issues
@@ -556,17 +779,25 @@ Open issues
   ``fb_req_ingress`` (``u_req_ingress.u_port_queue.read_ptr_q``) into the tracker entries
   (``u_tracker.g_entry[38].u_entry.wants_q``). In the Small build it runs from ``paddr_i`` into the
   agent masks of ``fb_cfg`` (``u_cfg.snoopable_q``). The estimate assumes that layout buffers the
-  wide nets of these paths. The slice is laid out unit by unit, and a path
-  that crosses two units is timed as a whole only by ``make synth``, so the buffered path from
-  ``fb_req_ingress`` into ``fb_tracker`` is never timed.
+  wide nets of these paths. The slice is laid out unit by unit, so the buffered path from
+  ``fb_req_ingress`` into ``fb_tracker`` is timed in layout only against the budgets of its two
+  sides, and the wire between the units only against the 10 percent margin.
+- ``fb_cfg`` misses its 85 percent output budget by 5 ps in ``make synth-unit UNIT=fb_cfg`` (Large
+  build), on a register and one inverter (see Port budgets).
+- Under the current budgets ``make synth-units`` fails every unit with a path from an input to an
+  output. On the RTL of this change these are ``fb_sf_pipe``, ``fb_tracker``, ``fb_req_ingress``,
+  ``fb_databuf`` and ``fb_mem_if`` in both builds.
 
 Not run
 -------
 
-- The units in the Small build. Only the whole slice was run in that build.
-- Hold timing and the fast corner. Synthesis times setup at the slow corner only, and hold is left
-  to layout.
-- Recovery and removal of the reset, which is a false path in both constraint files.
+- The unit runs of synthesis under the current budgets for the Results tables. The tables hold the
+  runs under the earlier budgets, and the new runs wait for the final RTL.
+- The units in the Small build, in the tables. ``make synth-units SYNTH_BUILD=small`` runs them,
+  and its results wait for the final RTL as well.
+- Hold timing and the fast corner in synthesis. Synthesis times setup at the slow corner only, and
+  hold is left to layout.
+- Recovery and removal in synthesis, where ``rst_ni`` is a false path in both constraint files.
 - Equivalence of the synthesized netlists with the RTL. The checks on the routed units and the
   gate-level test of the whole slice are described under Layout.
 - Repeats of most runs. Each figure comes from one run, and only two unit runs were repeated.
