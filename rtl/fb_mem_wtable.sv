@@ -75,6 +75,12 @@ module fb_mem_wtable
   logic [1:0][QueueW-1:0] queue_write_ptr_q;
   logic [1:0][QueueW-1:0] queue_read_ptr_q;
 
+  // Older writes of the same line in the other port queue, one bit per entry there
+  logic [1:0][QueueDepth-1:0][QueueDepth-1:0] queue_older_q;
+  logic [1:0][QueueDepth-1:0] queue_older_next;
+  logic [1:0][QueueDepth-1:0] queue_leave;
+  logic [1:0] port_clear;
+
   for (genvar port = 0; port < 2; port++) begin : g_port
     assign wr_ready_o[port] = !(&queue_entry_valid_q[port]);
     assign port_push[port]  = wr_valid_i[port] && wr_ready_o[port];
@@ -107,17 +113,60 @@ module fb_mem_wtable
     end
   end
 
+  // WRITE ORDER ACROSS PORTS
+  // A head waits while an older write of its line sits in the other queue, because the arbiter alone
+  // could send the later write first. The bits are set when a write is taken, from every entry of
+  // the other queue that stays, and cleared when that entry leaves. Two writes taken in the same
+  // cycle count port 0 as the older.
+  always_comb begin
+    for (int port = 0; port < 2; port++) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        queue_leave[port][i] = port_pop[port] && queue_read_ptr_q[port] == QueueW'(i);
+      end
+    end
+    for (int port = 0; port < 2; port++) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        queue_older_next[port][i] = queue_entry_valid_q[1-port][i] && !queue_leave[1-port][i] &&
+                                    queue_entry_q[1-port][i].line == wr_i[port].line;
+      end
+    end
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (port_push[0] && queue_write_ptr_q[0] == QueueW'(i) && wr_i[0].line == wr_i[1].line) begin
+        queue_older_next[1][i] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_older_q <= '0;
+    end else begin
+      for (int port = 0; port < 2; port++) begin
+        for (int i = 0; i < QueueDepth; i++) begin
+          queue_older_q[port][i] <= queue_older_q[port][i] & ~queue_leave[1-port];
+        end
+        if (port_push[port]) begin
+          queue_older_q[port][queue_write_ptr_q[port]] <= queue_older_next[port];
+        end
+      end
+    end
+  end
+
+  for (genvar port = 0; port < 2; port++) begin : g_port_clear
+    assign port_clear[port] = port_valid[port] && !(|queue_older_q[port][queue_read_ptr_q[port]]);
+  end
+
   fb_rr_arb #(
       .N(2)
   ) u_port_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .req_i    (port_valid),
+    .req_i    (port_clear),
     .gnt_o    (port_grant),
     .advance_i(queue_pop)
   );
 
-  assign queue_valid = |port_valid;
+  assign queue_valid = |port_clear;
   assign queue_head  = port_grant[1] ? port_head[1] : port_head[0];
   assign port_pop    = port_grant & {2{queue_pop}};
 
@@ -130,6 +179,10 @@ module fb_mem_wtable
   logic [ParkEntries-1:0] park_released_q;
   mem_write_t [ParkEntries-1:0] park_write_q;
   wt_index_t [ParkEntries-1:0] park_wait_q;
+  logic [ParkEntries-1:0][ParkEntries-1:0] park_older_q;  // older parked writes of the same line
+  logic [ParkEntries-1:0] park_older_next;
+  logic [ParkEntries-1:0] park_leave;
+  logic [ParkEntries-1:0] park_first;
   logic [ParkEntries-1:0] park_ready;
   logic [ParkEntries-1:0] park_pick_onehot;
   logic [ParkEntries-1:0] park_free_onehot;
@@ -137,7 +190,8 @@ module fb_mem_wtable
   logic [ParkW-1:0] park_free;
 
   always_comb begin
-    park_ready       = park_valid_q & park_released_q;
+    for (int i = 0; i < ParkEntries; i++) park_first[i] = !(|park_older_q[i]);
+    park_ready       = park_valid_q & park_released_q & park_first;
     park_pick_onehot = park_ready & ~(park_ready - 1'b1);
     park_free_onehot = ~park_valid_q & ~(~park_valid_q - 1'b1);
     park_pick        = '0;
@@ -189,6 +243,30 @@ module fb_mem_wtable
   assign park_rearm = cand_valid && cand_hit && cand_from_park;
   assign park_store = cand_valid && cand_hit && !cand_from_park && (|park_free_onehot);
   assign queue_pop  = !cand_from_park && (alloc || park_store);
+
+  // PARK ORDER
+  // Every write of a line that waits in the park is older than the writes of that line still in the
+  // queues, so a write entering the park marks the parked writes of its line as older, and only the
+  // oldest of a line may leave.
+  always_comb begin
+    for (int i = 0; i < ParkEntries; i++) begin
+      park_older_next[i] = park_valid_q[i] && park_write_q[i].line == queue_head.line;
+      park_leave[i]      = alloc && cand_from_park && park_pick == ParkW'(i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_older_q <= '0;
+    end else begin
+      for (int i = 0; i < ParkEntries; i++) begin
+        park_older_q[i] <= park_older_q[i] & ~park_leave;
+      end
+      if (park_store) begin
+        park_older_q[park_free] <= park_older_next;
+      end
+    end
+  end
 
   assign job_valid_o   = alloc;
   assign alloc_valid_o = alloc;
@@ -367,6 +445,50 @@ module fb_mem_wtable
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_valid[port] |-> queue_entry_valid_q[port][queue_read_ptr_q[port]]);
   end
+
+  // Write order, from a stamp taken at the port handshake, port 0 first in a cycle
+  int unsigned taken_count;
+  int unsigned queue_stamp[2][QueueDepth];
+  int unsigned park_stamp[ParkEntries];
+  int unsigned head_stamp;
+  int unsigned cand_stamp;
+  logic older_in_queues;
+  logic older_anywhere;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_count <= 0;
+    end else begin
+      taken_count <= taken_count + 32'(port_push[0]) + 32'(port_push[1]);
+      if (port_push[0]) queue_stamp[0][queue_write_ptr_q[0]] <= taken_count;
+      if (port_push[1]) queue_stamp[1][queue_write_ptr_q[1]] <= taken_count + 32'(port_push[0]);
+      if (park_store) park_stamp[park_free] <= head_stamp;
+    end
+  end
+
+  always_comb begin
+    head_stamp      = port_grant[1] ? queue_stamp[1][queue_read_ptr_q[1]] : queue_stamp[0][queue_read_ptr_q[0]];
+    cand_stamp      = cand_from_park ? park_stamp[park_pick] : head_stamp;
+    older_in_queues = 1'b0;
+    older_anywhere  = 1'b0;
+    for (int port = 0; port < 2; port++) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line == cand.line &&
+            queue_stamp[port][i] < cand_stamp) begin
+          older_in_queues = 1'b1;
+        end
+      end
+    end
+    older_anywhere = older_in_queues;
+    for (int i = 0; i < ParkEntries; i++) begin
+      if (park_valid_q[i] && park_write_q[i].line == cand.line && park_stamp[i] < cand_stamp) older_anywhere = 1'b1;
+    end
+  end
+
+  // A write leaves its queue after every older write of its line there, and takes a table entry
+  // after every older write of its line that is still waiting
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_pop |-> !older_in_queues);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc |-> !older_anywhere);
 
   // A hit without an index only for a write that is not in the table
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_hit_queued_o |-> !table_hit && !alloc_hit);

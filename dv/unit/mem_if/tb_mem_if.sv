@@ -305,10 +305,69 @@ module tb_mem_if;
   } cancel_job_t;
   cancel_job_t cancel_jobs[$];
 
+  // AXI-side record of line writes, kept apart from the tracker-side bookkeeping: AW ids and W bursts
+  // paired in order, the W data of one line under test in bus order, and memory as B responses land it
+  int unsigned aw_ids[$];
+  line_t aw_lines[$];
+  line_data_t w_bursts[$];
+  line_be_t w_burst_strbs[$];
+  line_data_t w_cur_axi_data;
+  line_be_t w_cur_axi_strb;
+  bit w_cur_axi_first = 1'b0;
+  line_t id_line[WriteTableEntries];
+  line_data_t id_data[WriteTableEntries];
+  line_be_t id_strb[WriteTableEntries];
+  line_data_t axi_memory[line_t];
+  line_t order_line = '1;
+  line_data_t order_history[$];
+
+  function automatic void record_axi_writes();
+    if (awvalid && awready) begin
+      aw_ids.push_back(int'(awid));
+      aw_lines.push_back(awaddr[AxiAddrW-1:LineOffW]);
+    end
+    if (wvalid && wready) begin
+      if (!w_cur_axi_first) begin
+        w_cur_axi_data[DataW-1:0] = wdata;
+        w_cur_axi_strb[BeW-1:0] = wstrb;
+        w_cur_axi_first = 1'b1;
+      end else begin
+        w_cur_axi_data[2*DataW-1:DataW] = wdata;
+        w_cur_axi_strb[2*BeW-1:BeW] = wstrb;
+        w_bursts.push_back(w_cur_axi_data);
+        w_burst_strbs.push_back(w_cur_axi_strb);
+        w_cur_axi_first = 1'b0;
+      end
+    end
+    while (aw_ids.size() != 0 && w_bursts.size() != 0) begin
+      int unsigned id = aw_ids.pop_front();
+      line_t line = aw_lines.pop_front();
+      if (id < WriteTableEntries) begin
+        id_line[id] = line;
+        id_data[id] = w_bursts[0];
+        id_strb[id] = w_burst_strbs[0];
+      end
+      if (line == order_line) order_history.push_back(w_bursts[0]);
+      void'(w_bursts.pop_front());
+      void'(w_burst_strbs.pop_front());
+    end
+    if (bvalid && bready && int'(bid) < WriteTableEntries) begin
+      line_t line = id_line[bid];
+      line_data_t value = axi_memory.exists(line) ? axi_memory[line] : initial_line(line);
+      for (int byte_index = 0; byte_index < 2 * BeW; byte_index++) begin
+        if (id_strb[bid][byte_index]) value[byte_index*8+:8] = id_data[bid][byte_index*8+:8];
+      end
+      axi_memory[line] = value;
+    end
+  endfunction
+
   // MONITOR
   // Takes every handshake of the cycle that ends at this edge
   always @(posedge clk_i) begin
-    if (rst_ni) monitor();
+    if (rst_ni) begin
+      monitor();
+      record_axi_writes();
+    end
   end
 
   function automatic void monitor();
@@ -430,7 +489,8 @@ module tb_mem_if;
       end
     end
 
-    // AW: the oldest waiting write of the line, and no other write of the line without its B
+    // AW: the oldest waiting write of the line (port 0 first in a cycle), and no other write of the line issued
+    // without its B
     if (awvalid && awready) begin
       line_t line = awaddr[AxiAddrW-1:LineOffW];
       int k = first_unissued_write(line);
@@ -443,8 +503,7 @@ module tb_mem_if;
         fail($sformatf("AW for line 0x%0h, which has no write waiting", line));
       end else begin
         foreach (writes[other]) begin
-          if (other != k && writes[other].line == line && writes[other].accept_cycle <= writes[k].accept_cycle &&
-              !writes[other].b_seen) begin
+          if (other != k && writes[other].line == line && writes[other].issued && !writes[other].b_seen) begin
             fail($sformatf("write of slot %0d issued to line 0x%0h while the write of slot %0d has no B",
                            writes[k].slot, line, writes[other].slot));
           end
@@ -921,6 +980,109 @@ module tb_mem_if;
     drain("reads behind queued writes");
   endtask
 
+  // WRITE ORDER OF ONE LINE
+  // Two writes of one line with different data wait together, first one in each port queue behind a write
+  // of another line held in AW, then both parked behind the held B of a first write of the line. The order
+  // of the port handshakes sets the expected order on W (port 0 first for writes taken in one cycle), and
+  // the last-taken data must end in memory.
+  function automatic slot_t port_slot(int port, int k);
+    return port ? slot_t'(TrkEntries + k) : slot_t'(ReadSlots + k);
+  endfunction
+
+  task automatic wait_history(int unsigned count, string what);
+    int unsigned waited = 0;
+    while (order_history.size() < count) begin
+      if (++waited > 2000) begin
+        fail($sformatf("watchdog: %s: %0d of %0d W bursts of the line within 2000 cycles", what,
+                       order_history.size(), count));
+        return;
+      end
+      cycles(1);
+    end
+  endtask
+
+  task automatic check_order(line_data_t want[$], string what);
+    for (int k = 0; k < want.size(); k++) begin
+      if (k >= order_history.size()) return;
+      if (order_history[k] != want[k]) fail($sformatf("%s: W burst %0d of the line is not the write taken %0d", what, k, k));
+    end
+  endtask
+
+  task automatic write_order();
+    // Both writes in the port queues
+    for (int round = 0; round < 6; round++) begin
+      int variant = round % 3;
+      int filler_port = round % 2;
+      int older_port = variant == 0 ? 1 : 0;
+      line_t line = make_line(500 + round);
+      line_data_t first_value = random_line();
+      line_data_t second_value = random_line();
+      string what = $sformatf("queue round %0d", round);
+
+      aw_ready_pct = 0;
+      cycles(2);
+      queue_write(filler_port, port_slot(filler_port, 0), make_line(520 + round), random_line(), '1, 1'b0);
+      cycles(4);
+      order_line = line;
+      order_history.delete();
+      queue_write(older_port, port_slot(older_port, 1), line, first_value, '1, 1'b0);
+      if (variant != 2) cycles(2);
+      queue_write(1 - older_port, port_slot(1 - older_port, 2), line, second_value, '1, 1'b0);
+      cycles(6);
+      if (order_history.size() != 0) fail($sformatf("%s: a write of the line left with AWREADY low", what));
+      aw_ready_pct = 100;
+      wait_history(2, what);
+      check_order('{first_value, second_value}, what);
+      drain(what);
+      if (!axi_memory.exists(line) || axi_memory[line] != second_value) fail($sformatf("%s: memory does not hold the last write", what));
+      cycles(5);
+    end
+
+    // Both writes parked behind one B. A write of another line takes park entry 0 and leaves it before the
+    // second write of the line under test parks, so the later write sits in the lower entry.
+    b_auto = 1'b0;
+    for (int round = 0; round < 4; round++) begin
+      int first_port = round % 2;
+      int second_port = round / 2;
+      line_t line = make_line(600 + round);
+      line_t other = make_line(620 + round);
+      line_data_t base_value = random_line();
+      line_data_t first_value = random_line();
+      line_data_t second_value = random_line();
+      string what = $sformatf("park round %0d", round);
+      int k;
+
+      order_line = line;
+      order_history.delete();
+      queue_write(0, port_slot(0, 3), other, random_line(), '1, 1'b0);
+      queue_write(0, port_slot(0, 4), line, base_value, '1, 1'b0);
+      wait_write(port_slot(0, 3), $sformatf("%s first write of the other line", what), 1'b0);
+      wait_write(port_slot(0, 4), $sformatf("%s first write", what), 1'b0);
+      queue_write(1, port_slot(1, 5), other, random_line(), '1, 1'b0);
+      cycles(6);
+      queue_write(first_port, port_slot(first_port, 6), line, first_value, '1, 1'b0);
+      cycles(6);
+      k = write_with_slot(port_slot(0, 3));
+      if (k >= 0) writes[k].b_allowed = 1'b1;
+      wait_write(port_slot(1, 5), $sformatf("%s second write of the other line", what), 1'b0);
+      queue_write(second_port, port_slot(second_port, 7), line, second_value, '1, 1'b0);
+      cycles(6);
+      if (order_history.size() != 1) fail($sformatf("%s: %0d W bursts of the line before its first B", what,
+                                                    order_history.size()));
+      k = write_with_slot(port_slot(0, 4));
+      if (k >= 0) writes[k].b_allowed = 1'b1;
+      wait_history(2, what);
+      b_auto = 1'b1;
+      wait_history(3, what);
+      check_order('{base_value, first_value, second_value}, what);
+      drain(what);
+      if (!axi_memory.exists(line) || axi_memory[line] != second_value) fail($sformatf("%s: memory does not hold the last write", what));
+      b_auto = 1'b0;
+      cycles(5);
+    end
+    b_auto = 1'b1;
+  endtask
+
   // RANDOM TRAFFIC
   // The tracker's rules: one read per line, and a read or write of a line only when no read of it is pending
   // and every earlier write of it has taken its W beats. B responses may still be owed, so reads and second
@@ -989,6 +1151,7 @@ module tb_mem_if;
       "mem_if_cancel_beat": cancel_beat();
       "mem_if_repark": repark();
       "mem_if_read_behind_queued_write": read_behind_queued_write();
+      "mem_if_write_order": write_order();
       "mem_if_random": random_traffic(3000);
       default: fail($sformatf("no test named %s", test_name));
     endcase
