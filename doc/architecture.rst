@@ -432,6 +432,20 @@ The tracker and ``fb_backinv`` each have their own two-entry write queue, and
 the write table takes the two queue heads in round robin. The ready of each
 write port comes from its queue count alone.
 
+Writes of one line reach memory in the order they were taken on the ports,
+with port 0 counted first when both ports take a write in the same cycle. Each
+queue entry keeps one bit per entry of the other queue, set when the write is
+taken if that entry holds an older write of the same line and cleared when
+the entry leaves. A head with a bit set is not offered to the round robin. A
+write that finds its line in the table is parked until that write's B, and
+each parked write keeps one bit per older parked write of its line, so only
+the oldest parked write of a line goes to the table. Parked writes are always
+older than the writes of their line still queued, and a released parked write
+goes ahead of the queues, so the two sets of bits keep the whole order. All
+of these bits are set from registers and the port inputs, and none reaches an
+output. At the top level the tracker's order of transactions on a line
+already keeps two writes of a line from waiting together.
+
 The write table holds the line of every write until its B response. No read and
 no second write to a line is issued while a write to it is outstanding, so a
 later read of the line returns the written data. With 128 entries the table

@@ -121,7 +121,10 @@ Failing tests and coverage shortfalls are listed one a line, with their reason, 
 - Two memory-interface cases (a cancel in the cycle of a read beat of the same
   slot, and a parked read parked again behind a second write) are reached only in
   the unit bench of `fb_mem_if`, not at the top level.
-  `doc/verification.rst` lists them.
+  `doc/verification.rst` lists them. The write order of two writes of one line
+  that wait together in the write table (`mem_if_write_order`) is also reached
+  only in that bench, because the tracker's order of transactions on a line is
+  expected to keep two such writes apart.
 - After an uncorrectable tag error the offline sweep cannot show an agent empty.
   The slice then reports the offline completion as not shown empty (STATUS
   OFFLINE_TAG_LOST, a fatal error log entry and the interrupt), and the slice and
