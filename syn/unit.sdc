@@ -66,15 +66,15 @@ if {[dict exists $slice_ports $unit]} {
 
 # CONFIGURATION
 # fb_cfg drives the configuration and the way and agent masks straight from registers (each bit
-# of its netlist is a register output, at most buffered), so its outputs are given 85 percent and
-# the units that read them 25 percent.
+# of its netlist is a register output, at most buffered), so its outputs are given 80 percent and
+# the units that read them 30 percent.
 set config_outputs [ports_of {cfg_o* way_live_o* way_alloc_o* agent_snoopable_o* agent_evict_ok_o*}]
 if {[llength $config_outputs]} {
-  set_output_delay -max [expr {$clk_period * 0.85}] -clock clk $config_outputs
+  set_output_delay -max [expr {$clk_period * 0.8}] -clock clk $config_outputs
 }
 set config_inputs [ports_of {cfg_i* way_live_i* way_alloc_i* agent_snoopable_i* agent_evict_ok_i*}]
 if {[llength $config_inputs]} {
-  set_input_delay -max [expr {$clk_period * 0.25}] -clock clk $config_inputs
+  set_input_delay -max [expr {$clk_period * 0.3}] -clock clk $config_inputs
 }
 
 # RESET
