@@ -138,8 +138,8 @@ Reset
 
 ``rst_ni`` only feeds the reset synchronizer at the top, and is a false path in
 ``syn/fb_home_slice.sdc``. Inside a unit it stands for the output of that synchronizer, a register
-of ``fb_home_slice``, so ``syn/unit.sdc`` gives it the input delay of a register output, the same
-as a configuration input: 25 percent at most and 20 ps at least.
+of ``fb_home_slice`` with only the wire behind it, so ``syn/unit.sdc`` gives it 25 percent at most
+and 20 ps at least.
 
 The reset of a unit is not buffered until placement, so ``syn/unit.sdc`` keeps ``rst_ni`` a false
 path, and synthesis and the layout steps up to the clock tree do not time it. Each step of the

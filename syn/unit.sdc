@@ -79,7 +79,7 @@ if {[llength $config_inputs]} {
 
 # RESET
 # rst_ni stands for the output of the slice's reset synchronizer, a register of fb_home_slice, so
-# it arrives as a register output does at a configuration input. The reset is unbuffered until
+# it arrives early, at a quarter of the period. The reset is unbuffered until
 # placement and is not timed before the clock tree. The layout hooks lift this false path after
 # clock tree synthesis, and recovery and removal are timed from then on.
 set_input_delay -max [expr {$clk_period * 0.25}] -clock clk [get_ports rst_ni]
