@@ -67,7 +67,8 @@ class fb_tests;
       "top_victim_wready_hold": victim(1'b1);
       "top_rs_random": random_traffic();
       "top_reset_midtraffic", "top_reset_midtraffic_zeros", "top_reset_midtraffic_ones": reset_midtraffic();
-      "top_sweep_hold", "top_sweep_hold_end", "top_sweep_hold_release", "top_offline_grant", "top_err_two_snoop", "top_err_two_mem",
+      "top_sweep_hold", "top_sweep_hold_end", "top_sweep_hold_release", "top_sweep_flag_drop",
+          "top_offline_grant", "top_err_two_snoop", "top_err_two_mem",
           "top_offline_tag_lost": run_closure(name);
       "top_latency": latency();
       "top_stream": stream();

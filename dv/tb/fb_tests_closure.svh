@@ -20,6 +20,7 @@ class fb_tests_closure extends fb_tests_cases;
       "top_sweep_hold": sweep_hold();
       "top_sweep_hold_end": sweep_hold_end();
       "top_sweep_hold_release": sweep_hold_release();
+      "top_sweep_flag_drop": sweep_flag_drop();
       "top_offline_grant": offline_grant();
       "top_err_two_snoop": err_two_snoop();
       "top_err_two_mem": err_two_mem();
@@ -448,6 +449,78 @@ class fb_tests_closure extends fb_tests_cases;
     reg_write(RegCfgControl, 32'h0000_0321);
     commit_and_wait(200, "sweep share back to 3");
     expect_no_error("sweeps ending or leaving beside busy ways");
+    env.flush_and_check();
+  endtask
+
+  // FLAG DROPPED WHILE THE TRANSACTION IS STILL OPEN
+  // A ReadOnce snoops the owner of a UX entry in the drained way, and the owner's EvictClean is already in its
+  // buffer, so the late answer is I and the completion pass writes the entry I. The read then waits for memory, and
+  // the next sweep operation on the set finds the way empty while the ReadOnce still holds it. Round 0 uses the first
+  // set of the walk, round 1 the last set of pipe 1, with the snoop answer later than the walk.
+  task automatic flag_drop_round(int round, int unsigned set, int unsigned delay, int unsigned latency);
+    int owner = 2 * round;
+    int reader = 2 * round + 1;
+    line_t line = make_line(3300 + round, set);
+    longint unsigned begin_cycle;
+    longint unsigned cycles;
+    int unsigned buffer_before;
+    int unsigned snoops_before;
+    int unsigned copies;
+    int way;
+    int guard;
+
+    request(owner, REQ_READ_SHARED, line);
+    expect_state(owner, line, ST_E);
+    find_way(line, way);
+    env.agents[owner].snoop_delay = delay;
+    knobs.mem_lat_min = latency;
+    knobs.mem_lat_max = latency;
+    buffer_before = env.agents[owner].buffer_snoops;
+    snoops_before = env.agents[owner].snoops_seen;
+
+    // The eviction must be buffered before the snoop arrives and admitted behind the read
+    if (!env.agents[reader].read_once(line)) tb_fail($sformatf("round %0d: ReadOnce not issued", round));
+    env.cycles(1);
+    if (!env.agents[owner].evict(line)) tb_fail($sformatf("round %0d: EvictClean not issued", round));
+    guard = 0;
+    while (env.agents[owner].snoops_seen == snoops_before) begin
+      env.cycles(1);
+      if (++guard > 500) tb_fail($sformatf("round %0d: the owner was not snooped", round));
+    end
+
+    begin_cycle = now;
+    disable_way(way);
+    wait_commit(30000, $sformatf("round %0d way disable", round), cycles);
+    $display("INFO: round %0d, set %0d, way %0d: drained %0d cycles after the commit, ReadOnce %s", round, set, way,
+             now - begin_cycle, env.agents[reader].busy() ? "still open" : "done");
+    env.wait_agent(reader);
+    env.wait_agent(owner);
+    $display("INFO: round %0d: ReadOnce done %0d cycles after the commit", round, now - begin_cycle);
+    knobs.mem_lat_min = 100;
+    knobs.mem_lat_max = 100;
+    env.agents[owner].snoop_delay = 0;
+
+    expect_true(env.agents[owner].buffer_snoops == buffer_before + 1,
+                $sformatf("round %0d: the snoop did not meet the owner's EvictClean", round));
+    expect_state(owner, line, ST_I);
+    expect_state(reader, line, ST_I);
+    count_copies(line, -1, copies);
+    expect_true(copies == 0, $sformatf("round %0d: line 0x%0h still in %0d ways after the completion pass", round,
+                                       line, copies));
+    expect_reg(RegWayDrained, 32'h1 << way, 32'h1 << way, $sformatf("round %0d WAY_DRAINED", round));
+
+    reg_write(RegCfgWayEnable, all_ways());
+    commit_and_wait(30000, $sformatf("round %0d: every way enabled again", round));
+    env.flush_and_check();
+  endtask
+
+  task automatic sweep_flag_drop();
+    start();
+    calibrate();
+    clear_errors();
+    flag_drop_round(0, 0, 300, 2000);
+    flag_drop_round(1, SfSets - 1, 6000, 9000);
+    expect_no_error("sweep flag dropped under an open transaction");
     env.flush_and_check();
   endtask
 
