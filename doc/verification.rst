@@ -342,6 +342,18 @@ Configuration, errors and credits
        answers snoops 120 cycles late, in the last sets and in the middle, so
        the contended transactions have already removed it from the entries
        when the sweep finds their ways busy. Large build only.
+   * - top_sweep_flag_drop
+     - A line that one agent holds E (UX entry) is read by ReadOnce from a
+       second agent while the owner's EvictClean sits in its buffer, so the
+       owner answers the snoop I, 300 cycles late in round 0 and 6,000 in
+       round 1. The line's way is disabled once the snoop has reached the
+       owner. The completion pass writes the entry I and the read then waits
+       on memory (latency 2,000 and 9,000 cycles), so the sweep passes the set
+       again while the ReadOnce still holds the way. The line sits in set 0,
+       the first of the walk, and then in the last set of pipe 1. The snoop
+       must meet the eviction buffer, both agents must end in I, the line
+       must be in no way, the drain must finish and the memory image must be
+       correct. Large build only.
    * - top_offline_tag_lost
      - An offline operation before any tag loss reports nothing. After a tag
        loss, one agent's operation sets STATUS.OFFLINE_TAG_LOST, logs a fatal
@@ -1057,11 +1069,41 @@ each test's own data file. The assertion is listed in the known issues.
 top_sweep_hold_release ends ten drain sweeps and two offline sweeps beside
 busy contended ways, and leaves them in the middle of the walk. 22 of its 23
 holds were released at the next pass of their set, and none counted a release
-by the end or the departure of the sweep. The protocol notes
-let a flag stand only while the sweep has the way pending, which keeps the
-sweep on the set, so a release by the end or the departure of the sweep may
-need a timing window that these tests do not reach. The three points stay in
-the known issues.
+by the end or the departure of the sweep.
+
+We then ran ``make coverage ONLY='top_sweep_flag_drop' JOBS=2`` on its own.
+The test passed, the sweep port assertion no longer stopped the run, and the
+make target failed only against the whole-suite figures. The counts below were
+read from the test's data file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Cover point
+     - top_sweep_flag_drop
+   * - cover_sweep_flag_left
+     - 2
+   * - cover_sweep_hold_set, cover_sweep_hold_pass
+     - 0
+   * - cover_sweep_hold_end, cover_sweep_flag_end
+     - 0
+
+A flag drops on a pass that leaves the set when the flagged transaction is
+still open but its way no longer holds a valid entry. In top_sweep_flag_drop
+the ReadOnce's completion pass writes the drained way I, so the next sweep
+operation counts the way done, and the ReadOnce still waits on memory.
+
+cover_sweep_hold_end and cover_sweep_flag_end cannot be reached at the top
+level. The sweep engine lowers its busy signal only after every set has come
+back complete. A sweep operation that flags a way also leaves that way
+undone, because drain work on a busy valid way and offline work on a busy live
+way are both skipped, and a newly enabled way is not live until the sweep
+ends. The last operation on each set therefore flags nothing, and it clears
+every flag and hold of the set. A hold needs a flagged predecessor, so none
+can start afterwards. Only the tracker unit test tracker_sweep_hold drives
+sweep_busy_i low under a standing flag or hold. Both points stay in the known
+issues.
 
 The unit benches still count their own scenarios and fail when one did not
 happen, and these counts are not in the coverage data:
