@@ -810,9 +810,12 @@ Every sweep operation on the set renews it, and it drops when the sweep ends. A
 request is therefore held only by a sweep that will pass its set again, and a
 held request goes on when the sweep ends. A transaction holds the way it hit or
 allocated until it completes, also when its first pass wrote the entry I
-(CleanInvalid, WriteUnique, Atomic, EvictClean, EvictDirty). The sweep leaves
-such a way pending although it is invalid, because the transaction may still be
-snooping agents that its first pass removed from the entry. For the offline
+(CleanInvalid, WriteUnique, Atomic, EvictClean, EvictDirty). The offline sweep
+leaves such a way pending although it is invalid, because the transaction may
+still be snooping agents that its first pass removed from the entry. A drain
+counts an invalid way as done even while it is busy, because no later pass of
+the transaction writes it valid again (a completion pass changes only an entry
+that it finds valid), and the drain only has to empty the way. For the offline
 sweep, the sweep operation carries a mask of the ways already handled in the
 current set (``pipe_op_t.sweep_done_ways``). Each way is handled once per
 offline sweep, busy ways stay pending, and the sweep moves to the next set once
