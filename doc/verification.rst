@@ -371,6 +371,10 @@ Configuration, errors and credits
    * - top_credit_overrun
      - REQ, RSP and DAT flits sent with no credit during SF initialization are
        dropped and logged as ERR_CREDIT_OVERRUN with an overflow count of 2.
+   * - top_err_log_overrun_line
+     - A REQ flit sent alone with no credit during SF initialization is logged
+       as ERR_CREDIT_OVERRUN with its agent, the flit's line in ERR_LINE0 and
+       ERR_LINE1 and no overflow, and the same request later gets E.
    * - top_err_two_snoop
      - Pairs of events 0 to 2 cycles apart either way: an RSP and a DAT
        overrun during SF initialization, then an unexpected RSP_SNP_RESP and a

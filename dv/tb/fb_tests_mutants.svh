@@ -9,6 +9,7 @@ class fb_tests_mutants extends fb_tests_req;
     case (name)
       "top_err_log_agents": err_log_agents();
       "top_err_log_compack": err_log_compack();
+      "top_err_log_overrun_line": err_log_overrun_line();
       "top_err_dat_repeat": err_dat_extra(1'b0);
       "top_err_dat_after": err_dat_extra(1'b1);
       "top_write_ptl_one_flit": write_ptl_one_flit();
@@ -95,6 +96,38 @@ class fb_tests_mutants extends fb_tests_req;
     env.fabric.send_rsp(rsp);
     env.cycles(20);
     expect_error(ErrUnexpectedMsg, "CompAck to an idle slot", 9);
+    env.flush_and_check();
+  endtask
+
+  // ERROR LOG LINE OF A REQ OVERRUN
+  task automatic err_log_overrun_line();
+    fb_req_flit_t req;
+    line_t line = make_line(31'h5a3c_e1b7, 1234);
+
+    // The REQ flit is sent alone during SF initialization, so its event is the first in the log
+    overrun_test = 1'b1;
+    env.cycles(40);
+    req = '0;
+    req.opcode = REQ_READ_SHARED;
+    req.src = agent_t'(9);
+    req.txn_id = 8'd17;
+    req.addr = {line, {LineOffW{1'b0}}};
+    req.allow_retry = 1'b1;
+    env.fabric.overrun_req.push_back(req);
+    env.cycles(5);
+    expect_error(ErrCreditOverrun, "REQ flit sent with no credit", 9);
+    expect_reg(RegErrStatus, 32'hffff_0000, 32'h0, "ERR_STATUS overflow after one REQ overrun");
+    expect_reg(RegErrLine0, '1, line[31:0], "ERR_LINE0 of the REQ overrun");
+    expect_reg(RegErrLine1, 32'h3ff, 32'(line[LineW-1:32]), "ERR_LINE1 of the REQ overrun");
+    expect_true(env.fabric.first_credit_cycle == 0, "SF initialization ended before the overrun check");
+    start();
+    overrun_test = 1'b0;
+    clear_errors();
+
+    // The dropped request leaves nothing behind
+    request(9, REQ_READ_SHARED, line);
+    expect_grant(9, line, ST_E, 1'b0);
+    expect_no_error("traffic after the REQ overrun");
     env.flush_and_check();
   endtask
 
