@@ -19,6 +19,12 @@ architecture and protocol notes. The monitor query of a StoreExcl moved to P2
 after that review, with its answer at P3. No review of that change is
 recorded here.
 
+A fourth review took the way drain that moves entries into free ways of their
+set, from the architecture and protocol notes and the register map alone. It
+reported eight cases, MV-1 to MV-8, and their fixes are part of those notes. Two
+findings of the plan itself come first: WD-1, the drain that missed its target
+under load, and TB-1, unit budgets that did not add up across a border.
+
 The covering tests are named as ``make test`` names them, and ``make model``
 stands for the two protocol models. We read the code of every test named here
 and list it only where it drives the failing case or checks the fix directly.
@@ -357,6 +363,114 @@ whole suite, and only its cover counts are used here.
      - all passed. The eviction was served during the offline operation in
        round 0 of top_offline_retried_evict and refused after it in round 1.
 
+   * - WD-1
+     - Under saturating traffic from 64 agents, the drain of a way valid in
+       1,280 sets took 6,188 cycles and kept 75.5% of the traffic, because
+       every entry was back-invalidated and RSP in already carried one flit
+       every cycle. The budget counted snoop slots and AXI W but not the
+       snoop answers.
+     - missed target
+     - A drain moves the entry into a free way of its set in the same pipe
+       pass, with no snoop, and back-invalidates only entries with nowhere to
+       go.
+     - top_way_drain_load (way valid in 1,280 sets, saturating load),
+       top_way_drain_full (the other 15 ways at the occupancy of full private
+       caches, 512 full sets), make model
+     - @WD1@
+   * - TB-1
+     - Each side of a unit border had 60% of the period, so a path between two
+       units could take 120% and pass both unit runs. A path through a unit
+       without a register had 470 ps in its unit run and was never timed after
+       layout. The whole-slice netlist was 341 ps short from the REQ queue of
+       fb_req_ingress into the tracker entries.
+     - a slice whose laid-out units meet but whose whole does not
+     - Output and input delays of every border add up to the period and a 10%
+       wire margin (55% each way, named pairs otherwise), every path through a
+       unit is registered, and a unit run of synthesis fails on a path from an
+       input to an output.
+     - make synth-units in both builds, make pnr in both builds
+     - @TB1@
+   * - MV-1
+     - Way D drains and holds line L. A ReadUnique hits D at P4 in cycle t, one
+       cycle ahead of the sweep operation on the set, and is not yet in the busy
+       mask. The sweep moves L into free way F, so the transaction's completion
+       pass later writes D, or F is victimized while the transaction still
+       holds D, and the new owner has no entry.
+     - data corruption, inclusion loss
+     - The draining way stays pending while it is busy or an older operation
+       on the set one to four cycles ahead hits, allocates or victimizes it, as
+       the free way does.
+     - top_drain_move_busy_race (sweep one to four cycles behind a ReadUnique
+       and a forwarded ReadShared), sf_pipe_drain, make model (the rule left out
+       of a copy fails at once)
+     - @MV1@
+   * - MV-2
+     - One commit disables way D and takes agent A offline. D holds L shared
+       only by A, and F is free. The visit moves L into F, marks the ways done
+       and leaves the set, so A is never snooped and leaves holding L.
+     - data corruption
+     - The free way that takes a moved entry loses its done mark, and a moved
+       entry that covers the agent keeps the set open for the next visit.
+     - top_drain_move_offline (A sharer, only holder and owner of lines in the
+       draining way)
+     - @MV2@
+   * - MV-3
+     - An entry of the draining way has an uncorrectable body. Sent to BI_DRAIN
+       with the holders of the corrupt body, the real owner is never snooped
+       and keeps its dirty line with no entry.
+     - data corruption, missed log
+     - An entry with a lost body is read as SA, is never moved, and leaves by a
+       broadcast, logged like any uncorrectable body.
+     - top_drain_move_ecc, top_way_drain_full (eight entries with a double-bit
+       body error)
+     - @MV3@
+   * - MV-4
+     - In one P5 write the move meets the write-back of a corrected way, or a
+       free way with an uncorrectable tag. If the write-back wins, L is in two
+       ways, and if the invalidation wins, L has no entry.
+     - inclusion loss
+     - The move's writes take precedence, and a way whose tag is uncorrectable
+       in the same read is not a free way.
+     - top_drain_move_ecc (corrected errors in the draining way, a lost tag in
+       the lowest free way)
+     - @MV4@
+   * - MV-5
+     - If the visit that moves the last entry of a set did not report the set
+       complete, each pipe would need up to 2,048 visits, 6,144 cycles at the
+       reset sweep share.
+     - missed target
+     - A visit reports the set complete when no draining entry is left after
+       its own writes.
+     - top_way_drain_load, top_way_drain_full, sf_pipe_drain
+     - @MV5@
+   * - MV-6
+     - The protocol notes still said that agents see SNP_CLEAN_INVALID for every
+       line of a drained way, PERF17 had two definitions, and a sweep operation
+       counted before it was final would count twice.
+     - false error
+     - The notes say a moved line keeps its holders and that which lines move
+       is free. PERF17 counts BI_DRAIN back-invalidations, SA and lost bodies
+       included, where the sweep operation decides.
+     - top_drain_move_counters (free sets, then full sets with AXI W held)
+     - @MV6@
+   * - MV-7
+     - The pipe model left out sweeps and the message model has one SF way, so
+       MV-1 and MV-2 fell outside both.
+     - missed check
+     - The pipe model has a sweep operation with a move from a draining way.
+     - make model
+     - @MV7@
+   * - MV-8
+     - The tag-lost mark shares its row with the PLRU state. An operation one to
+       four cycles behind the one that marks a set could write the row back
+       unmarked.
+     - inclusion loss
+     - None needed in the RTL. The bypass carries the whole row, mark included,
+       and the architecture notes now say so.
+     - no directed test. The tag-lost tests (top_ecc_uncorrectable,
+       top_evict_tag_lost_late) do not place an operation one to four cycles
+       behind the marking one.
+     - not covered
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
 

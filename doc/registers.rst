@@ -358,6 +358,9 @@ that arrives in the cycle in which that write takes effect is logged.
      - An agent offline operation finished while a set was tag-lost. Fatal,
        with the agent's id.
 
+An event that names a line also gives the line's set in ERR_LOCATION. The way
+field is set only for the ECC events.
+
 ECC_CORRECTED counts corrected directory ways, whether or not an event for
 them was logged. An SF pipe operation reports the lowest way with its most
 severe error, counts every other way with an error as a further event, and adds

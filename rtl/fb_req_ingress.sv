@@ -575,6 +575,7 @@ module fb_req_ingress
     overrun_event.irq = 1'b1;
     overrun_event.agent = req_flit_i.src;
     overrun_event.line = paddr_line(req_flit_i.addr);
+    overrun_event.set = line_set(paddr_line(req_flit_i.addr));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

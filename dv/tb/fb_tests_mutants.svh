@@ -119,6 +119,7 @@ class fb_tests_mutants extends fb_tests_req;
     expect_reg(RegErrStatus, 32'hffff_0000, 32'h0, "ERR_STATUS overflow after one REQ overrun");
     expect_reg(RegErrLine0, '1, line[31:0], "ERR_LINE0 of the REQ overrun");
     expect_reg(RegErrLine1, 32'h3ff, 32'(line[LineW-1:32]), "ERR_LINE1 of the REQ overrun");
+    expect_reg(RegErrLocation, 32'h0000_07ff, 32'(line_set(line)), "ERR_LOCATION set of the REQ overrun");
     expect_true(env.fabric.first_credit_cycle == 0, "SF initialization ended before the overrun check");
     start();
     overrun_test = 1'b0;
