@@ -22,7 +22,7 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M12 | rtl/fb_snoop.sv | 168 | `if (job_bypass[k]) begin` | `if (!(job_bypass[k])) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  | killed by top_rs_random |
 | M13 | rtl/fb_req_ingress.sv | 544 | `if (grant_fire) begin` | `if (!(grant_fire)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
 | M14 | rtl/fb_req_ingress.sv | 452 | `if (head_valid && head_error) begin` | `if (!(head_valid && head_error)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
-| M15 | rtl/fb_req_ingress.sv | 588 | `err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;` | `err_q.code <= type(err_q.code)'(0);` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_agent_offline |
+| M15 | rtl/fb_req_ingress.sv | 589 | `err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;` | `err_q.code <= type(err_q.code)'(0);` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_agent_offline |
 | M17 | rtl/fb_atomic.sv | 408 | `cmd_state_q[read_index] <= CMD_ALU;` | `cmd_state_q[read_index] <= type(cmd_state_q[read_index])'(0);` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_all_random |
 | M18 | rtl/fb_sf_decide.sv | 453 | `need_comp_pass_o = 1'b1;` | `need_comp_pass_o = type(need_comp_pass_o)'(0);` | sf_pipe | top_read_once_targets_small,top_read_once_targets,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_read_once_targets_small |
 | M19 | rtl/fb_atomic.sv | 366 | `result_be = be_t'(size_mask) << result_offset[LineOffW-2:0];` | `result_be = type(result_be)'(0);` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_atomic |
