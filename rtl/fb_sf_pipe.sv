@@ -909,6 +909,11 @@ module fb_sf_pipe
                    (sweep_op && sweep_moved) |->
                    (|(sweep_move_to & p4_invalid_q & p4_live_q & ~p4_blocked_q)));
 
+  // The free ways a move may take never include a draining or initialized way
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (sweep_op && sweep_moved) |->
+                   !(|(sweep_move_to & (p4_op_q.sweep.drain_ways | p4_op_q.sweep.init_ways))));
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (sweep_op && sweep_moved) |->
                    ($countones(sweep_change & ~p4_op_q.sweep.init_ways) == 2));

@@ -218,9 +218,6 @@ module fb_sf_sweep
       assert (!(move && bi_valid_o));
       assert ($onehot0(move_to_o));
       assert (!move || $onehot(move_from));
-      assert (!(|(move_from & move_to_o)));
-      assert (!(|(move_to_o & (cmd_i.drain_ways | init_work | blocked_i | ~live_i))));
-      assert (!(|(move_to_o & holds)));
     end
   end
 `endif
