@@ -175,23 +175,176 @@ the same RTL.
 Results
 -------
 
-The figures of this section and of Failing paths are from the earlier unit budgets, which gave
-each side of a border 40 percent, and have not been measured again under the budgets above. The
-unit runs will be repeated on the final RTL in both builds (``make synth-units`` and
-``make synth-units SYNTH_BUILD=small``). The top-level runs are not affected, because the slice
-budgets did not change.
+Every unit run below was made by ``make -j3 synth-units SYNTH_THREADS=2`` and
+``make -j3 synth-units SYNTH_BUILD=small SYNTH_THREADS=2`` on commit ``2325ac8``, whose RTL the
+later commits change only in assertions. Every run met the clock and had no path from an input to
+an output, and the configuration outputs of ``fb_cfg`` left registers in both builds. Each figure
+comes from one run. The depth counts the cells on a path after the launching register or input
+buffer. Area includes the macros. Registers are flip-flops, without the macros.
 
-Every run below was made with ``JOBS=3`` and the default flop memory limit of 4,096 bits, and
-every one met the clock. The write table of ``fb_mem_if`` holds each line in its own register, so
-no run needs a raised limit. The depth counts the cells on a path after the launching register or
-input buffer. Area includes the macros. Registers are flip-flops, without the macros.
+Large build:
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 8 8 8 5 8 7 8 26
+   :widths: 16 10 10 7 10 8 39
 
-   * - Make target
-     - Commit
+   * - Unit
+     - Cells
+     - Registers
+     - Macros
+     - Area (um²)
+     - Slack (ps)
+     - Worst path (depth)
+   * - ``fb_sf_pipe``
+     - 56,816
+     - 8,102
+     - 68
+     - 97,056
+     - 43
+     - ``p4_entries_q`` to ``sweep_flag_valid_o`` (13)
+   * - ``fb_tracker``
+     - 147,462
+     - 16,773
+     - 0
+     - 20,399
+     - 3
+     - ``victim_query_line_i`` to ``wants_q`` of an entry (21)
+   * - ``fb_snoop``
+     - 81,366
+     - 16,151
+     - 0
+     - 11,932
+     - 32
+     - ``slot_outstanding_q`` to ``u_done_arb.mask_q`` (50)
+   * - ``fb_mem_if``
+     - 67,364
+     - 13,297
+     - 0
+     - 9,472
+     - 52
+     - ``u_wtable.queue_entry_valid_q`` to ``u_wtable.park_released_q`` (54)
+   * - ``fb_databuf``
+     - 55,249
+     - 11,983
+     - 4
+     - 13,895
+     - 62
+     - ``clear_slot_i`` to ``be_mask_q`` (10)
+   * - ``fb_req_ingress``
+     - 34,712
+     - 6,004
+     - 0
+     - 5,293
+     - 17
+     - ``head_q`` to ``admit_valid_o`` (14)
+   * - ``fb_backinv``
+     - 9,285
+     - 2,206
+     - 0
+     - 1,509
+     - 261
+     - ``stage_q`` to ``line_valid_o`` (4)
+   * - ``fb_cfg``
+     - 6,999
+     - 1,445
+     - 0
+     - 1,097
+     - 42
+     - ``paddr_i`` to ``perf_count_q`` (29)
+   * - ``fb_atomic``
+     - 32,522
+     - 5,036
+     - 0
+     - 4,440
+     - 22
+     - ``mon_update_valid_i`` to ``mon_armed_o`` (22)
+
+Small build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 7 10 8 39
+
+   * - Unit
+     - Cells
+     - Registers
+     - Macros
+     - Area (um²)
+     - Slack (ps)
+     - Worst path (depth)
+   * - ``fb_sf_pipe``
+     - 21,731
+     - 3,692
+     - 36
+     - 48,372
+     - 7
+     - ``p4_entries_q`` to ``p4_hit_q`` (33)
+   * - ``fb_tracker``
+     - 68,168
+     - 8,167
+     - 0
+     - 9,541
+     - 7
+     - ``victim_query_line_i`` to ``wants_q`` of an entry (20)
+   * - ``fb_snoop``
+     - 35,418
+     - 7,701
+     - 0
+     - 5,525
+     - 17
+     - ``slot_outstanding_q`` to ``done_summary_q`` (53)
+   * - ``fb_mem_if``
+     - 55,616
+     - 10,638
+     - 0
+     - 7,823
+     - 70
+     - ``u_wtable.queue_entry_valid_q`` to ``u_wtable.park_released_q`` (63)
+   * - ``fb_databuf``
+     - 38,411
+     - 8,499
+     - 4
+     - 11,604
+     - 28
+     - ``clear_valid_i`` to ``arrived_q`` (13)
+   * - ``fb_req_ingress``
+     - 11,971
+     - 2,177
+     - 0
+     - 1,725
+     - 20
+     - ``head_q`` to ``admit_valid_o`` (14)
+   * - ``fb_backinv``
+     - 7,618
+     - 1,743
+     - 0
+     - 1,232
+     - 157
+     - ``stage_q`` to ``idle_o`` (5)
+   * - ``fb_cfg``
+     - 5,275
+     - 1,014
+     - 0
+     - 811
+     - 3
+     - ``ecc_corrected_i`` to ``perf_count_q`` (22)
+   * - ``fb_atomic``
+     - 15,478
+     - 2,972
+     - 0
+     - 2,178
+     - 5
+     - ``mon_update_i`` to ``mon_armed_o`` (18)
+
+The whole slice was run by ``make synth`` and ``make synth SYNTH_BUILD=small`` on commit
+``9fc9b9e``, whose RTL differs from the unit runs only in the set of a REQ credit overrun in the
+error log.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 7 11 9 10 33
+
+   * - Build
      - Cells
      - Registers
      - Macros
@@ -199,196 +352,50 @@ input buffer. Area includes the macros. Registers are flip-flops, without the ma
      - Slack (ps)
      - Netlist slack (ps)
      - Worst path (depth)
-   * - ``make synth-unit UNIT=fb_sf_pipe``
-     - ``6ab8750``
-     - 52,056
-     - 7,501
-     - 68
-     - 96,440
-     - 21
-     - -121
-     - ``p4_entries_q`` to ``sweep_result_complete_o`` (22)
-   * - ``make synth-unit UNIT=fb_tracker``
-     - ``6ab8750``
-     - 149,175
-     - 16,821
-     - 0
-     - 20,551
-     - 0
-     - -133
-     - ``p5_victim_line_i`` to ``pipe_lo_valid_o`` (7)
-   * - ``make synth-unit UNIT=fb_snoop``
-     - ``6ab8750``
-     - 81,761
-     - 16,151
-     - 0
-     - 11,958
-     - 49
-     - -27
-     - ``slot_outstanding_q`` to ``u_done_arb.mask_q`` (47)
-   * - ``make synth-unit UNIT=fb_mem_if``
-     - ``6ab8750``
-     - 64,985
-     - 13,130
-     - 0
-     - 9,210
-     - 73
-     - 138
-     - ``park_slot_q`` to ``rd_done_valid_o`` (23)
-   * - ``make synth-unit UNIT=fb_databuf``
-     - ``6ab8750``
-     - 72,914
-     - 11,591
-     - 4
-     - 15,582
-     - 33
-     - -193
-     - ``mem_rd_beat_i`` to ``w_stage_strb_q`` (19)
-   * - ``make synth-unit UNIT=fb_req_ingress``
-     - ``6ab8750``
-     - 38,004
-     - 5,752
-     - 0
-     - 5,364
-     - 50
-     - -255
-     - ``u_port_queue.read_ptr_q`` to ``rsp_flit_o`` (24)
-   * - ``make synth-unit UNIT=fb_backinv``
-     - ``6ab8750``
-     - 9,314
-     - 2,201
-     - 0
-     - 1,510
-     - 415
-     - 279
-     - ``req_valid_i`` to ``stage_q`` (10)
-   * - ``make synth-unit UNIT=fb_cfg``
-     - ``6ab8750``
-     - 6,717
-     - 1,379
-     - 0
-     - 1,034
-     - 45
-     - -96
-     - ``ecc_corrected_i`` to ``ecc_count_q`` (30)
-   * - ``make synth-unit UNIT=fb_atomic``
-     - ``6ab8750``
-     - 32,199
-     - 5,036
-     - 0
-     - 4,468
-     - 31
-     - -53
-     - ``alu_op_q`` to ``result_flit_q`` (41)
-   * - ``make synth`` (``fb_home_slice``, Large build)
-     - ``6ab8750``
-     - 529,502
-     - 84,575
+   * - Large
+     - 531,771
+     - 85,993
      - 140
-     - 259,023
-     - 109
-     - -341
-     - ``g_pipe[0].u_sf_pipe.p4_hit_q`` to ``u_atomic.mon_armed_o`` (41)
-   * - ``make synth SYNTH_BUILD=small`` (``fb_home_slice``, Small build)
-     - ``6ab8750``
-     - 272,273
-     - 47,590
+     - 259,414
+     - 58
+     - -393
+     - ``u_mem_if.u_wtable.queue_read_ptr_q`` to ``u_mem_if.u_wtable.park_released_q`` (57)
+   * - Small
+     - 277,743
+     - 48,754
      - 76
-     - 135,526
-     - 18
-     - -343
-     - ``u_atomic.alu_op_q`` to ``u_atomic.result_flit_q`` (53)
-
-The worst path of a unit run often has a port at one end, where the budget stands in for the
-neighbour. The same runs give the worst path between two registers of the run as follows.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 10 44 10
-
-   * - Make target
-     - Commit
-     - Worst register path (depth)
-     - Slack (ps)
-   * - ``make synth-unit UNIT=fb_sf_pipe``
-     - ``6ab8750``
-     - ``p4_entries_q`` to ``p4_hit_q`` (41)
-     - 73
-   * - ``make synth-unit UNIT=fb_tracker``
-     - ``6ab8750``
-     - ``g_issue[1].u_hi_port.valid_q`` to ``g_entry[48].u_entry.wants_q`` (29)
-     - 95
-   * - ``make synth-unit UNIT=fb_snoop``
-     - ``6ab8750``
-     - ``slot_outstanding_q`` to ``u_done_arb.mask_q`` (47)
-     - 49
-   * - ``make synth-unit UNIT=fb_mem_if``
-     - ``6ab8750``
-     - ``park_slot_q`` to ``head_line_q`` (43)
-     - 84
-   * - ``make synth-unit UNIT=fb_databuf``
-     - ``6ab8750``
-     - ``u_in_fifo.read_ptr_q`` to ``be_mask_q`` (43)
-     - 65
-   * - ``make synth-unit UNIT=fb_req_ingress``
-     - ``6ab8750``
-     - ``u_port_queue.read_ptr_q`` to ``reserved_q`` (39)
-     - 141
-   * - ``make synth-unit UNIT=fb_backinv``
-     - ``6ab8750``
-     - ``stage_q`` to ``u_release_arb.mask_q`` (23)
-     - 1,024
-   * - ``make synth-unit UNIT=fb_cfg``
-     - ``6ab8750``
-     - ``u_offline.report_q`` to ``err_log_q`` (57)
-     - 105
-   * - ``make synth-unit UNIT=fb_atomic``
-     - ``6ab8750``
-     - ``alu_op_q`` to ``result_flit_q`` (41)
-     - 31
-
-At the top level the clock is met by 109 ps in the Large build and by 18 ps in the Small build,
-and the worst path of each build runs between two registers. In the Large build it starts at the P4
-hit register of SF pipe 0 and ends at the exclusive monitor of ``fb_atomic``
-(``u_atomic.mon_armed_o``). The next paths run from the data buffer's input queue to
-``u_databuf.r_valid_q`` (124 ps) and inside the write table of ``fb_mem_if`` to
-``park_released_q`` (126 ps). In the Small build the worst path is the atomic ALU, from
-``u_atomic.alu_op_q`` to the result flit register, and the four worst register paths of that build
-all end in that register.
-
-The APB read now leaves ``fb_cfg`` from a register, with one wait state on ``pready_o``, so it no
-longer runs between the two port budgets. It is not among the worst paths of either build, and the
-estimate of neither build lists a path from an input port to an output port.
+     - 136,257
+     - 79
+     - -257
+     - ``u_atomic.alu_op_q`` to ``u_atomic.result_flit_q`` (72)
 
 Failing paths
 -------------
 
-Under the earlier budgets no unit run and no top-level run missed 2.6 ns, so no path is listed
-here. The paths that failed
-in the earlier unit runs of ``fb_sf_pipe`` and ``fb_tracker`` are gone:
+No unit run and no whole-slice run misses 2.6 ns under the current budgets. The paths that entered
+and left a unit without a register, and so failed every unit run once the budgets added up, were
+registered in the RTL:
 
-- ``fb_sf_pipe`` builds the victim candidate masks at P3 and registers the back-invalidation
-  request at the end of P4. ``bi_req_o`` and ``victim_query_line_o`` now leave from that register
-  at P5. The monitor answer ``mon_armed_i`` arrives at P3 and is registered into P4, so it no
-  longer runs through the P4 decision table.
-- ``fb_tracker`` registers the speculative read at admission and offers it to the memory interface
-  in the next cycle, so ``admit_req_i`` no longer reaches ``mem_rd_o``. The register paths through
-  the 96-input arbiters and the atomic command select now meet, and the worst register path of the
-  unit has 95 ps.
+- ``fb_tracker`` takes the speculative read into the memory read register in its admission cycle,
+  so ``mem_rd_o`` leaves a register. The lookup whose line is in a P5 victim register is withdrawn
+  one cycle later by the victim mark instead of in the same cycle, which the pipe allows because it
+  cannot take that lookup while P5 writes the bank.
+- ``fb_req_ingress`` decodes the head of its port queue into a register, so ``admit_req_o`` and
+  ``admit_valid_o`` leave registers. The tracker applies its own free count. Responses, events and
+  the configuration copies go through registers.
+- ``fb_sf_pipe`` has a hold register per source in front of P0, so every ready comes from a
+  register. The back-invalidation free count and the peer's request are registered at P3, and the
+  migratory settings are registered into P4. The sweep results leave from P5.
+- ``fb_mem_if`` and ``fb_databuf`` take their write, W and atomic ports through queues or buffers
+  whose ready comes from registers. ``fb_backinv`` keeps its free count in a register.
 
-The paths with the least margin under the earlier budgets are these. They are where a change will
-show first. A path without a register, such as the first one, fails every unit run under the
-current budgets.
+The paths with the least margin are these. They are where a change will show first.
 
-- ``fb_tracker`` alone meets by less than 1 ps on ``p5_victim_line_i`` to ``pipe_lo_valid_o``
-  (7 cells). This is the withdrawal of a lookup whose line is in its pipe's P5 victim register,
-  which compares the victim line with the held request of the issue port. The path enters and
-  leaves the unit without a register, so the unit run gives it only the 470 ps between the two
-  budgets. At the top it starts at the back-invalidation register of the SF pipe, and it is not
-  among the worst paths of ``make synth``.
-- The atomic ALU of ``fb_atomic`` (``alu_op_q`` to ``result_flit_q``) has 31 ps alone and 18 ps in
-  the Small build, at depths of 41 and 53 cells.
-- ``fb_sf_pipe`` alone has 21 ps from the P4 entries to ``sweep_result_complete_o`` (22 cells).
+- ``fb_tracker`` meets by 3 ps (Large) and 7 ps (Small) on the victim compare from
+  ``victim_query_line_i`` into the request registers of the entries.
+- ``fb_cfg`` meets by 3 ps in the Small build on the ECC corrected count into the performance
+  counters, and ``fb_atomic`` by 5 ps on the monitor update from the pipes.
+- ``fb_sf_pipe`` meets by 7 ps in the Small build inside P4, from the entries to the hit register.
 
 Layout
 ------

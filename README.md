@@ -54,10 +54,10 @@ Each target writes only under `build/`. The test command is `make test`.
 | `make coverage` | the tests in Verilator with line, branch and cover-point coverage, merged and reported per file against 90%, and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs of the units in `formal/`, and the same properties as concurrent assertions in the simulator |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.md`, for the units in `dv/mutants/enabled.txt` (`MUTANTS_RECORD=1` writes each verdict into the table) |
-| `make synth`, `make synth-unit UNIT=name` | synthesis at the ASAP7 slow corner, 2.6 ns, with a timing summary |
+| `make synth`, `make synth-unit UNIT=name`, `make synth-units` | synthesis at the ASAP7 slow corner, 2.6 ns, with a timing summary, of the whole slice, one unit or all nine units (`SYNTH_BUILD=small` for the Small build); a unit run also fails on a path from an input to an output |
 | `make model` | the two Murphi models of the protocol and the SF pipe (outside CI) |
-| `make pnr`, `make pnr-unit UNIT=name` | layout of each unit at both ASAP7 corners, equivalence of each routed netlist to its RTL, and `make gate-test` (outside CI) |
-| `make gate-test` | `top_rs_basic` on the netlist of `make synth`, started from X, with every control output checked after reset |
+| `make pnr`, `make pnr-unit UNIT=name` | layout of each unit at both ASAP7 corners, with setup, hold, recovery and removal, equivalence of each routed netlist to its RTL, and `make gate-test` (`SYNTH_BUILD=small` for the Small build, outside CI) |
+| `make gate-test` | `top_rs_basic` on the netlist of `make synth`, started from X, with every control output checked after reset (`SYNTH_BUILD=small GATE_TEST=top_latency_small` for the Small build) |
 
 Layout is done unit by unit, because the whole slice synthesizes to more than
 480,000 cells in `make synth`, far more than the 40,000 up to which a block is laid
@@ -72,59 +72,54 @@ without failing its target.
 ## Measured results
 
 Figures from the simulator runs of `make test` (seed 1, Large build) on the released
-sources, and from `make model`, `make synth`, `make synth-unit`, `make pnr`,
-`make coverage` and `make mutants`. `doc/timing.rst` gives the synthesis and layout
-figures of every unit, and `doc/verification.rst` the test and coverage results.
+sources, and from `make model`, `make synth`, `make synth-units`, `make pnr`,
+`make gate-test`, `make coverage` and `make mutants`. `doc/timing.rst` gives the
+synthesis and layout figures of every unit, and `doc/verification.rst` the test and
+coverage results.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR | `make test` (top_latency) |
-| Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.486 | `make test` (top_stream) |
-| Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,280 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,560 cycles at 84.6% | `make test` (top_way_drain_load) |
-| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,740 cycles at 95.8% | `make test` (top_way_disable) |
+| Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR (both builds) | `make test` (top_latency, top_latency_small) |
+| Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.494 | `make test` (top_stream) |
+| Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,279 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,404 cycles at 78.0% | `make test` (top_way_drain_load) |
+| The same with the other 15 ways at the occupancy of full private caches (51.7% of the SF, 512 full sets) | within 6,000 cycles at 70% of undisturbed throughput | 3,956 cycles at 80.2%, 764 entries moved and 516 back-invalidated | `make test` (top_way_drain_full) |
+| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,672 cycles at 94.3% | `make test` (top_way_disable) |
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer | `make test` (top_mig_lock_handoff) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer | `make test` (top_mig_read_mostly) |
-| Protocol model, 3 agents, 2 lines, 1-way SF | no error | 299,565 states in 32 s, no error | `make model` |
-| SF pipe model, with a way drain by sweep | no error | 3,501,885 states in 258 s, no error | `make model` |
-| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +109 ps, Small +18 ps | `make synth` |
-| Each unit alone at 2.6 ns on its own borders (synthesis estimate) | no negative slack | every unit met, from +0.1 ps (`fb_tracker`) to +415 ps (`fb_backinv`) | `make synth-unit` |
-| Each unit laid out at 2.6 ns, WC and BC corners | every net routed, no DRC, no negative setup or hold slack, netlist equal to RTL | 7 of 9 units met every check; `fb_sf_pipe` missed setup by 390.8 ps and hold by 4.3 ps, `fb_databuf` missed on two router DRC violations | `make pnr` |
-| Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic and top_rs_random pass on the Large netlist (529,502 cells), every listed control output known in every cycle after reset | `make gate-test` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.4% lines, 97.1% branches, 52 of 53 cover points | `make coverage` |
-| Mutants | every row killed, at most two waived | 28 killed and 2 waived as equivalent in the earlier rows; of the 12 rows in `fb_mem_if` and `fb_databuf` (run alone), 11 killed and M38 survives as a known issue | `make mutants` |
+| Protocol model, 3 agents, 2 lines, 1-way SF | no error | @MODEL1@ | `make model` |
+| SF pipe model, with a way drain by sweep | no error | @MODEL2@ | `make model` |
+| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +58 ps, Small +79 ps | `make synth` |
+| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +3 ps (`fb_tracker` Large, `fb_cfg` Small) to +261 ps (`fb_backinv` Large), no such path | `make synth-units` |
+| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | @PNR@ | `make pnr` |
+| Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist (531,771 cells) and top_latency_small on the Small netlist (277,743 cells), every listed control output known in every cycle after reset | `make gate-test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | @COV@ | `make coverage` |
+| Mutants | every row killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (M24, M30), M38 survives as a known issue | `make mutants` |
 
 ## Known issues
 
-Failing tests and coverage shortfalls are listed one a line, with their reason, in
-`dv/tests/known_issues.txt`. Beyond that list:
+Failing tests, surviving mutant rows and coverage shortfalls are listed one a line,
+with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
 
-- In layout (`make pnr`), `fb_sf_pipe` misses after two attempts. Its clock tree
-  is 15 levels deep with its 68 macros, and the second run misses setup at WC by
-  390.8 ps on the path from `peer_bi_valid_i` to `sweep_result_complete_o`, which
-  enters and leaves the unit without a register, and hold at BC by 4.3 ps. The
-  first run missed setup by 333.5 ps on an earlier RTL. Registering that path in
-  the RTL is the next step. `fb_databuf` also misses after two attempts: the first
-  run missed setup at WC by 10.8 ps at a macro address pin, and the second met
-  timing but ended with two router DRC violations. See `doc/timing.rst`, Layout.
-- `fb_tracker` meets 2.6 ns alone by 0.1 ps (synthesis estimate). Its worst path runs
-  from the P5 victim line of a pipe through the withdrawal of a lookup in the issue
-  register to the pipe request, in and out of the unit without a register.
-- Layout is done unit by unit, so the buffered paths between units are never timed
-  after layout. The whole-slice synthesis netlist, timed with ideal clocks and no
-  buffering of wide nets, is 341 ps short (Large) on the path from the request
-  queue of `fb_req_ingress` into the tracker entries, while the synthesis estimate
-  meets by 109 ps (`doc/timing.rst`, Open issues).
+@PNRISSUE@
+- Layout is done unit by unit, so the wires between units are timed only against the
+  10 percent margin that the unit budgets leave on every border. The whole-slice
+  synthesis netlist, timed with ideal clocks and no repair, is 393 ps short (Large)
+  inside the write table of `fb_mem_if` and 257 ps short (Small) inside the atomic ALU,
+  while the synthesis estimate meets by 58 ps and 79 ps (`doc/timing.rst`, Open
+  issues). Both paths lie inside one unit, and the unit layouts time them after repair.
+- Two cover points of the sweep hold, a hold or a flag standing when the sweep ends,
+  are reached only by the tracker unit bench. The slice cannot make them: the sweep
+  ends only after every set came back complete, and the last operation on a set clears
+  its flags and holds.
 - The two mutant waivers (M24, M30) are argued by reading. An equivalence run of
   M30 did not finish within 15 minutes.
 - An offline sweep that finds several offline agents in one entry invalidates the
   entry with one back-invalidation instead of removing one agent at a time.
-- Two memory-interface cases (a cancel in the cycle of a read beat of the same
-  slot, and a parked read parked again behind a second write) are reached only in
-  the unit bench of `fb_mem_if`, not at the top level.
-  `doc/verification.rst` lists them. The write order of two writes of one line
-  that wait together in the write table (`mem_if_write_order`) is also reached
-  only in that bench, because the tracker's order of transactions on a line is
-  expected to keep two such writes apart.
+- Three memory-interface cases (a cancel in the cycle of a read beat of the same
+  slot, a parked read parked again behind a second write, and two writes of one line
+  waiting together in the write table) are reached only in the unit bench of
+  `fb_mem_if`, because the tracker's order of transactions on a line keeps the top
+  level from making them. `doc/verification.rst` lists them.
 - After an uncorrectable tag error the offline sweep cannot show an agent empty.
   The slice then reports the offline completion as not shown empty (STATUS
   OFFLINE_TAG_LOST, a fatal error log entry and the interrupt), and the slice and
