@@ -77,6 +77,17 @@ if {[llength $config_inputs]} {
   set_input_delay -max [expr {$clk_period * 0.3}] -clock clk $config_inputs
 }
 
+# ADMITTED REQUEST
+# fb_req_ingress drives admit_req_o straight from the register at the head of its queue, so it is
+# given 80 percent, and fb_tracker, which writes the request into its free entries, reads it at
+# 30 percent.
+if {$unit eq "fb_req_ingress"} {
+  set_output_delay -max [expr {$clk_period * 0.8}] -clock clk [ports_of {admit_req_o*}]
+}
+if {$unit eq "fb_tracker"} {
+  set_input_delay -max [expr {$clk_period * 0.3}] -clock clk [ports_of {admit_req_i*}]
+}
+
 # RESET
 # rst_ni stands for the output of the slice's reset synchronizer, a register of fb_home_slice, so
 # it arrives early, at a quarter of the period. The reset is unbuffered until

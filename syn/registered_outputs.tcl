@@ -1,16 +1,30 @@
-# CONFIGURATION OUTPUTS OF FB_CFG
-# The 85/25 budget of syn/unit.sdc holds only while every bit of these outputs leaves a register
-# with at most one buffer on the way. The ASAP7 registers with reset have only an inverted
+# OUTPUTS WITH A REGISTERED BUDGET
+# The named output budgets of syn/unit.sdc (80 percent at the driving unit, 30 percent at the
+# reading one) hold only while every bit of these outputs leaves a register with at most one
+# buffer on the way. The ASAP7 registers with reset have only an inverted
 # output, so one inverter that restores the polarity is allowed as well. A bit with neither a
 # register nor an input behind it is tied to a constant, has no timed path and passes. Runs on the linked
-# netlist of fb_cfg, writes one line per bit that breaks the rule or is constant, and returns the
-# count of broken bits.
+# netlist of fb_cfg or fb_req_ingress, writes one line per bit that breaks the rule or is constant, and
+# returns the count of broken bits.
+set registered_outputs {
+  fb_cfg {cfg_o* way_live_o* way_alloc_o* agent_snoopable_o* agent_evict_ok_o*}
+  fb_req_ingress {admit_req_o*}
+}
+
 proc check_netlist {file_name} {
+  global registered_outputs
   set out [open $file_name w]
   set checked 0
   set broken 0
   set constant 0
-  foreach pattern {cfg_o* way_live_o* way_alloc_o* agent_snoopable_o* agent_evict_ok_o*} {
+  set unit [current_design]
+  if {![regexp {^[A-Za-z_][A-Za-z0-9_]*$} $unit]} {
+    set unit [get_name $unit]
+  }
+  if {![dict exists $registered_outputs $unit]} {
+    error "registered_outputs.tcl: no outputs are named for $unit"
+  }
+  foreach pattern [dict get $registered_outputs $unit] {
     foreach port [get_ports -quiet $pattern] {
       incr checked
       set registers 0
@@ -45,12 +59,12 @@ proc check_netlist {file_name} {
       }
     }
   }
-  puts $out "configuration outputs checked: $checked"
-  puts $out "configuration outputs tied to a constant: $constant"
-  puts $out "configuration outputs not straight from a register: $broken"
+  puts $out "registered outputs checked: $checked"
+  puts $out "registered outputs tied to a constant: $constant"
+  puts $out "registered outputs not straight from a register: $broken"
   close $out
   if {$checked == 0} {
-    error "config_outputs.tcl: no configuration output found"
+    error "registered_outputs.tcl: no registered output found"
   }
   return $broken
 }
