@@ -28,8 +28,9 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_UNITS ?= fb_sf_pipe fb_tracker fb_snoop fb_mem_if fb_databuf fb_req_ingress fb_backinv \
   fb_cfg fb_atomic
 
-# The budgets of fb_cfg's configuration outputs hold only while they leave registers
-SYNTH_CHECK_fb_cfg := syn/config_outputs.tcl
+# The registered-output budgets of fb_cfg and fb_req_ingress hold only while those outputs leave registers
+SYNTH_CHECK_fb_cfg := syn/registered_outputs.tcl
+SYNTH_CHECK_fb_req_ingress := syn/registered_outputs.tcl
 
 # $(1) top, $(2) file list, $(3) constraints, $(4) output folder
 SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) \
