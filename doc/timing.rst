@@ -87,9 +87,14 @@ ports are named per unit in ``syn/unit.sdc``:
 
 ``fb_sf_pipe``, ``fb_backinv`` and ``fb_atomic`` have no slice port.
 
-One pair of borders has other figures. ``fb_cfg`` drives the configuration and the way and agent
-masks from registers, so its outputs get 80 percent and the inputs that read them 30 percent, which
-again adds up to 110 percent.
+Two borders have other figures, each named in ``syn/unit.sdc`` with its partner. ``fb_cfg`` drives
+the configuration and the way and agent masks from registers, so its outputs get 80 percent and the
+inputs that read them 30 percent, which again adds up to 110 percent. ``fb_req_ingress`` drives the
+admitted request (``admit_req_o``) straight from the register at the head of its queue, and
+``fb_tracker`` writes it into every free entry, a fan-out of 96 in the Large build. The first
+layout of ``fb_tracker`` missed setup at WC by 71.4 ps from ``admit_req_i`` into an entry with the
+default 55 percent, so this border also takes 80 percent at the ingress and 30 percent at the
+tracker. Its valid (``admit_valid_o``) keeps the default.
 
 .. list-table::
    :header-rows: 1
@@ -117,10 +122,10 @@ again adds up to 110 percent.
      - ``agent_evict_ok_i`` (``fb_req_ingress``)
      - 30 %
 
-The pair holds only while every bit of these outputs leaves a register with at most one buffer on
+Such a pair holds only while every bit of the outputs leaves a register with at most one buffer on
 the way. The ASAP7 registers with reset have only an inverted output, so the inverter that restores
-the polarity is allowed too. ``syn/config_outputs.tcl`` checks this on the netlist of every unit run
-of ``fb_cfg``, and the run fails on a bit that breaks it. On the RTL of this change (``make
+the polarity is allowed too. ``syn/registered_outputs.tcl`` checks this on the netlist of every unit
+run of ``fb_cfg`` and ``fb_req_ingress``, and the run fails on a bit that breaks it. On the RTL of this change (``make
 synth-unit UNIT=fb_cfg`` in both builds) every bit passes. Each bit leaves its register through
 one inverter. The bits of ``agent_evict_ok_o`` (64 in the Large build, 16 in the Small build) pass
 one buffer after it, because synthesis shares their registers with those of ``agent_snoopable_o``,
