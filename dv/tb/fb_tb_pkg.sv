@@ -80,6 +80,12 @@ package fb_tb_pkg;
   logic [SfRowW-1:0] sf_rdata;
   int sf_hits = 0;
 
+  // Triggering sf_dump copies every macro into sf_image at once. A scan of many rows should use it, because each
+  // sf_poke costs a scheduler iteration of its own and a simulator may cap the iterations of one time step.
+  event sf_dump;
+  logic [SfRowW-1:0] sf_image[NumPipes][BanksPerPipe][SfWays][SetsPerBank];
+  int sf_copies = 0;
+
   // Stimulus uses its own generator so that a seed gives the same run in every simulator.
   class fb_rand;
     static bit [63:0] state = 64'h2545_f491_4f6c_dd1d;

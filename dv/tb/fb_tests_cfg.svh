@@ -75,6 +75,40 @@ class fb_tests_cfg extends fb_tests_mutants;
     end
   endtask
 
+  // Copy of every SF row, taken in one step without advancing time
+  task automatic sf_snapshot();
+    sf_copies = 0;
+    ->sf_dump;
+    wait (sf_copies == int'(NumPipes * BanksPerPipe * SfWays));
+  endtask
+
+  function logic [SfRowW-1:0] image_row(line_t line, int way);
+    set_t set = line_set(line);
+    return sf_image[set[0]][set[2:1]][way][set[10:3]];
+  endfunction
+
+  function bit image_holds(line_t line, int way);
+    logic [SfRowW-1:0] row = image_row(line, way);
+    return row[tag_offset+:TagW] === line_tag(line) && row[tag_offset-3+:3] !== 3'b000;
+  endfunction
+
+  // As find_way and count_copies, on the last snapshot
+  function int image_way(line_t line);
+    int way = -1;
+    for (int idx = 0; idx < int'(SfWays); idx++) begin
+      if (image_holds(line, idx)) way = idx;
+    end
+    return way;
+  endfunction
+
+  function int unsigned image_copies(line_t line, int skip_way);
+    int unsigned copies = 0;
+    for (int way = 0; way < int'(SfWays); way++) begin
+      if (way != skip_way && image_holds(line, way)) copies++;
+    end
+    return copies;
+  endfunction
+
   // Allocate a line with a distinctive tag, find the tag in the row, then change only the owner and keep the bits
   // that moved as body bits
   task automatic calibrate();

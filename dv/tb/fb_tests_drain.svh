@@ -534,13 +534,14 @@ class fb_tests_drain extends fb_tests_cases;
     end
     injected += upgrades;
 
-    // The SF rows as they stand at the commit. Reads through the backdoor take no simulation time.
+    // The SF rows as they stand at the commit. A snapshot takes no simulation time, and one poke per row would run
+    // 32,768 scheduler iterations in this time step, above the cap of some simulators.
+    sf_snapshot();
     for (int unsigned set = 0; set < SfSets; set++) begin
-      logic [SfRowW-1:0] row;
       int unsigned valid = 0;
       bit drained_valid;
       for (int way = 0; way < int'(SfWays); way++) begin
-        sf_read(make_line(0, set), way, row);
+        logic [SfRowW-1:0] row = image_row(make_line(0, set), way);
         valid += row_valid(row);
         if (way == drain_way) drained_valid = row_valid(row);
       end
@@ -551,9 +552,7 @@ class fb_tests_drain extends fb_tests_cases;
       else if (drained_valid) held_free++;
     end
     foreach (error_idx[nth]) begin
-      logic [SfRowW-1:0] row;
-      sf_read(way_lines[error_idx[nth]], drain_way, row);
-      if (!row_valid(row)) continue;
+      if (!row_valid(image_row(way_lines[error_idx[nth]], drain_way))) continue;
       if (in_full_set(way_lines[error_idx[nth]])) errors_full++;
       else errors_free++;
     end
@@ -587,6 +586,7 @@ class fb_tests_drain extends fb_tests_cases;
     // Lines the test did not touch: a moved one keeps its holders and sits in another way, a back-invalidated one
     // is held by no agent
     env.cycles(50);
+    sf_snapshot();
     foreach (way_lines[idx]) begin
       int way;
       if (touched.exists(idx) || holders_before[idx] == 0) continue;
@@ -595,7 +595,8 @@ class fb_tests_drain extends fb_tests_cases;
         if (fbm_holders(longint'(way_lines[idx])) == 0) invalidated++;
       end else begin
         if (fbm_holders(longint'(way_lines[idx])) == holders_before[idx]) kept++;
-        find_way(way_lines[idx], way);
+        way = image_way(way_lines[idx]);
+        if (way < 0) tb_fail($sformatf("line 0x%0h not found in any way of its SF set", way_lines[idx]));
         if (way == drain_way) misplaced++;
       end
     end
@@ -603,8 +604,7 @@ class fb_tests_drain extends fb_tests_cases;
     // An entry with a body error leaves as an SA broadcast, so no agent keeps the line and no live way holds it
     foreach (error_idx[nth]) begin
       line_t line = way_lines[error_idx[nth]];
-      int unsigned copies;
-      count_copies(line, drain_way, copies);
+      int unsigned copies = image_copies(line, drain_way);
       if (copies != 0 || fbm_holders(longint'(line)) != 0) begin
         errors_kept++;
         $display("INFO: line 0x%0h had a body error in way %0d and is still in %0d live ways with %0d holders", line,

@@ -102,6 +102,14 @@ module tb_top;
             sf_hits++;
           end
         end
+
+        always @(fb_tb_pkg::sf_dump) begin
+          for (int row = 0; row < SetsPerBank; row++) begin
+            sf_image[pipe][bank][way][row] =
+                dut.g_pipe[pipe].u_sf_pipe.u_array.g_bank[bank].g_way[way].u_way_ram.gen_macro.gen_256x128.u_macro.mem[row];
+          end
+          sf_copies++;
+        end
       end
     end
   end
