@@ -60,17 +60,14 @@ class fb_tests_move extends fb_tests_race;
 
   // Valid entries of a way, and how many of them sit in sets with no other free way
   task automatic scan_way(int way, output int unsigned valid, output int unsigned in_full);
-    set_rows_t rows;
     valid = 0;
     in_full = 0;
+    sf_snapshot();
     for (int unsigned set = 0; set < SfSets; set++) begin
-      logic [SfRowW-1:0] row;
       int unsigned count = 0;
-      sf_read(make_line(0, set), way, row);
-      if (!row_valid(row)) continue;
+      if (!row_valid(image_row(make_line(0, set), way))) continue;
       valid++;
-      read_set(set, rows);
-      foreach (rows[other]) count += row_valid(rows[other]);
+      for (int other = 0; other < int'(SfWays); other++) count += row_valid(image_row(make_line(0, set), other));
       if (count == SfWays) in_full++;
     end
   endtask
