@@ -25,6 +25,12 @@ reported eight cases, MV-1 to MV-8, and their fixes are part of those notes. Two
 findings of the plan itself come first: WD-1, the drain that missed its target
 under load, and TB-1, unit budgets that did not add up across a border.
 
+The WD, TB and MV rows take their results from later runs than the rest of the
+table: ``make test`` on commit 9fc9b9e (131 tests, all passed), ``make model``
+on commit 2325ac8, and the synthesis and layout runs that the timing notes list.
+Their tests were written for these cases and are described here as the
+verification notes describe them. Their code was not read again for this table.
+
 The covering tests are named as ``make test`` names them, and ``make model``
 stands for the two protocol models. We read the code of every test named here
 and list it only where it drives the failing case or checks the fix directly.
@@ -376,7 +382,7 @@ whole suite, and only its cover counts are used here.
      - top_way_drain_load (way valid in 1,280 sets, saturating load),
        top_way_drain_full (the other 15 ways at the occupancy of full private
        caches, 512 full sets), make model
-     - @WD1@
+     - both passed, 2,404 cycles at 78.0% and 3,956 cycles at 80.2% of the undisturbed rate. make model passed.
    * - TB-1
      - Each side of a unit border had 60% of the period, so a path between two
        units could take 120% and pass both unit runs. A path through a unit
@@ -403,7 +409,7 @@ whole suite, and only its cover counts are used here.
      - top_drain_move_busy_race (sweep one to four cycles behind a ReadUnique
        and a forwarded ReadShared), sf_pipe_drain, make model (the rule left out
        of a copy fails at once)
-     - @MV1@
+     - all passed. The pipe model with the rule left out of a copy failed at once.
    * - MV-2
      - One commit disables way D and takes agent A offline. D holds L shared
        only by A, and F is free. The visit moves L into F, marks the ways done
@@ -413,7 +419,7 @@ whole suite, and only its cover counts are used here.
        entry that covers the agent keeps the set open for the next visit.
      - top_drain_move_offline (A sharer, only holder and owner of lines in the
        draining way)
-     - @MV2@
+     - passed
    * - MV-3
      - An entry of the draining way has an uncorrectable body. Sent to BI_DRAIN
        with the holders of the corrupt body, the real owner is never snooped
@@ -423,7 +429,7 @@ whole suite, and only its cover counts are used here.
        broadcast, logged like any uncorrectable body.
      - top_drain_move_ecc, top_way_drain_full (eight entries with a double-bit
        body error)
-     - @MV3@
+     - both passed
    * - MV-4
      - In one P5 write the move meets the write-back of a corrected way, or a
        free way with an uncorrectable tag. If the write-back wins, L is in two
@@ -433,7 +439,7 @@ whole suite, and only its cover counts are used here.
        in the same read is not a free way.
      - top_drain_move_ecc (corrected errors in the draining way, a lost tag in
        the lowest free way)
-     - @MV4@
+     - passed
    * - MV-5
      - If the visit that moves the last entry of a set did not report the set
        complete, each pipe would need up to 2,048 visits, 6,144 cycles at the
@@ -442,7 +448,7 @@ whole suite, and only its cover counts are used here.
      - A visit reports the set complete when no draining entry is left after
        its own writes.
      - top_way_drain_load, top_way_drain_full, sf_pipe_drain
-     - @MV5@
+     - all passed
    * - MV-6
      - The protocol notes still said that agents see SNP_CLEAN_INVALID for every
        line of a drained way, PERF17 had two definitions, and a sweep operation
@@ -452,14 +458,14 @@ whole suite, and only its cover counts are used here.
        is free. PERF17 counts BI_DRAIN back-invalidations, SA and lost bodies
        included, where the sweep operation decides.
      - top_drain_move_counters (free sets, then full sets with AXI W held)
-     - @MV6@
+     - passed
    * - MV-7
      - The pipe model left out sweeps and the message model has one SF way, so
        MV-1 and MV-2 fell outside both.
      - missed check
      - The pipe model has a sweep operation with a move from a draining way.
      - make model
-     - @MV7@
+     - passed, 3,501,885 states
    * - MV-8
      - The tag-lost mark shares its row with the PLRU state. An operation one to
        four cycles behind the one that marks a set could write the row back

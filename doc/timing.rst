@@ -426,12 +426,17 @@ build is passed on to ``syn/config.mk`` as ``SLICE_BUILD``.
      - ``clk_i``, 2600 ps, 50 ps uncertainty for setup and hold
    * - Floorplan
      - 45 % core utilization (65 % for ``fb_sf_pipe``), placement density 0.55, 2 um halo around
-       each macro
+       each macro (5 um for ``fb_databuf``)
+   * - Clock tree
+     - skew limited to 75 ps for ``fb_sf_pipe``, the router's default elsewhere
+   * - Global routing
+     - 45 % of M4 kept free for ``fb_databuf`` (``syn/fastroute.tcl``), the platform's 25 %
+       elsewhere
    * - Setup margin
-     - 30 ps, from the second run of ``fb_databuf`` on (commit ``f138727``). Earlier runs had none.
+     - 30 ps (100 ps for ``fb_sf_pipe``)
    * - Hold margin
-     - 20 ps, repaired at every corner with no cap on the number of hold buffers
-       (``syn/hold.tcl``)
+     - 20 ps (45 ps for ``fb_sf_pipe``), repaired at every corner with no cap on the number of hold
+       buffers (``syn/hold.tcl``)
    * - Reset
      - false path up to the clock tree, then recovery and removal timed and repaired at every
        register (``syn/hold.tcl``)
