@@ -433,7 +433,7 @@ build is passed on to ``syn/config.mk`` as ``SLICE_BUILD``.
      - 45 % of M4 kept free for ``fb_databuf`` (``syn/fastroute.tcl``), the platform's 25 %
        elsewhere
    * - Setup margin
-     - 30 ps (100 ps for ``fb_sf_pipe``)
+     - 30 ps
    * - Hold margin
      - 20 ps (45 ps for ``fb_sf_pipe``), repaired at every corner with no cap on the number of hold
        buffers (``syn/hold.tcl``)

@@ -61,11 +61,6 @@ export HOLD_SLACK_MARGIN = 20
 ifeq ($(DESIGN_NAME),fb_sf_pipe)
 export HOLD_SLACK_MARGIN = 45
 endif
-# The first run of the SF pipe under the current budgets missed setup at WC by 45 ps at a macro
-# address pin, with setup repaired to 30 ps, so its setup is repaired to 100 ps.
-ifeq ($(DESIGN_NAME),fb_sf_pipe)
-export SETUP_SLACK_MARGIN = 100
-endif
 export POST_CTS_TCL      = $(SYN_DIR)hold.tcl
 
 # SIGNOFF FIGURES
