@@ -579,6 +579,23 @@ module tb_sf_pipe;
     end
   endfunction
 
+  // A lookup that an older op did not victimize one to four cycles ahead replays only while its
+  // line has a back-invalidation entry at its P2. One held in the arbiter until the release, or
+  // issued in the cycle of the release or the one before, finds none there and goes on; the
+  // tracker takes such a result as stale.
+  function automatic void forget_victim(line_t line);
+    foreach (flight[index]) begin
+      if (flight[index].txn.req.line == line && flight[index].accepted + 1 >= cycle)
+        flight[index].txn.victimized = 1'b0;
+    end
+    foreach (hi_waiting[index]) begin
+      if (hi_waiting[index].req.line == line) hi_waiting[index].victimized = 1'b0;
+    end
+    foreach (lo_waiting[index]) begin
+      if (lo_waiting[index].req.line == line) lo_waiting[index].victimized = 1'b0;
+    end
+  endfunction
+
   // CHECKS ON ONE RESULT
   function automatic void check_victim_choice(txn_c txn, way_t way, logic valid_victim);
     set_t set = line_set(txn.req.line);
@@ -1015,6 +1032,7 @@ module tb_sf_pipe;
     // Back-invalidation entries free after their own delay
     for (int index = bi_release_at.size() - 1; index >= 0; index--) begin
       if (bi_release_at[index] <= cycle) begin
+        forget_victim(bi_release_line[index]);
         bi_lines.delete(bi_release_line[index]);
         bi_release_line.delete(index);
         bi_release_at.delete(index);
