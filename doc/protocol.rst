@@ -1036,8 +1036,8 @@ Model checking
 
 Two Murphi models are checked with rumur by ``make model``, which fails on any
 error and on a run past 300 s. The times are wall-clock figures of one run of
-``make model JOBS=4`` on the released sources, on a shared 8-core machine under
-load from other jobs.
+``make model JOBS=4`` on commit 2325ac8, on a shared 8-core machine with a load
+average near 19 from layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -1052,14 +1052,14 @@ load from other jobs.
      - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
        offline commit or a retry counting as one
      - 299,565
-     - 55 s
+     - 44 s
      - no error
    * - fb_sf_pipe.m
      - P0 to P6, 2 ways, 3 lines in one set and 1 in another set of the same
        bank, and a drain run that empties way 1 of both sets with 2 lines in
        the first set
      - 3,501,885
-     - 258 s
+     - 66 s
      - no error
 
 Message model
@@ -1211,10 +1211,9 @@ With the way disable committed at any point of a run, the pipe model had
 passed 2,370,000 states after 156 s with its queue still growing, and with
 line B active in the drain run 2,260,000 states after 181 s. Both were stopped
 there, on a machine loaded well past its 8 cores, and the drain run was cut to
-the form above. In the run of the table the pipe model took 258 s, of which
-about 20 s went to the liveness property, with a load average near 60. The model
-before sweeps took 83 s alone on the same machine at a load average near 40, so
-the margin to the 300 s limit depends mostly on the load.
+the form above. In an earlier run at a load average near 60 the pipe model took
+258 s, of which about 20 s went to the liveness property, against 66 s in the run
+of the table, so the margin to the 300 s limit depends mostly on the load.
 
 Findings
 ~~~~~~~~
