@@ -395,7 +395,9 @@ whole suite, and only its cover counts are used here.
        unit is registered, and a unit run of synthesis fails on a path from an
        input to an output.
      - make synth-units in both builds, make pnr in both builds
-     - @TB1@
+     - make synth-units met in both builds with no such path. make pnr met
+       every check in 17 of 18 units. fb_sf_pipe in the Large build missed
+       setup at WC by 45.0 ps (listed in the known issues).
    * - MV-1
      - Way D drains and holds line L. A ReadUnique hits D at P4 in cycle t, one
        cycle ahead of the sweep operation on the set, and is not yet in the busy

@@ -452,9 +452,8 @@ misses one of them, or if a report or one of its lines is missing.
 Hold needs many buffers in every unit. An input arrives 20 ps after the clock edge at the port,
 while the clock tree delays each register clock by about 75 ps at BC in a small unit, and the 50 ps
 uncertainty applies to hold as well. Every input path and most short register paths are therefore
-padded. In the last run of each unit under the earlier budgets the hold buffers were 15 to 36
-percent of the routed cells of a unit without macros, and about 40 percent in the two units with
-macros. The flow's own hold repair stops at 20 percent added buffers, so ``syn/hold.tcl`` repairs
+padded. In the runs of Results of layout the hold buffers were 21 to 46 percent of the routed
+cells of a unit, the most in ``fb_databuf`` of the Small build. The flow's own hold repair stops at 20 percent added buffers, so ``syn/hold.tcl`` repairs
 hold once more after the clock tree without that limit. The reset takes hold buffers too since it
 is timed for removal, because it also arrives 20 ps after the edge at the port.
 
@@ -474,7 +473,7 @@ settings now apply to this unit:
   of the router's own). Clock tree synthesis alone on the placed trial unit then gave 63 ps of skew
   in 7 to 10 levels, with a latency of 366 to 429 ps.
 
-``fb_databuf`` also missed after two attempts. The first run missed setup at WC by 10.8 ps at a
+Under the earlier budgets ``fb_databuf`` also missed after two attempts. The first run missed setup at WC by 10.8 ps at a
 macro address pin, with 225 ps of skew between the registers and the macros. The setup margin was
 then raised to 30 ps. The second run met timing at both corners but was left with two router DRC
 violations (end-of-line keep-out on M4 between two signal nets). M4 holds the pins of the macros.
@@ -482,274 +481,400 @@ The global router now keeps 45 percent of M4 free instead of the platform's 25 p
 (``syn/fastroute.tcl``), and the macros get a 5 um halo instead of 2 um, so that the wires reach
 the macro pins with room for the end-of-line spacing. Both settings apply to ``fb_databuf`` alone.
 
-Flow trials
-~~~~~~~~~~~
+Results of layout
+~~~~~~~~~~~~~~~~~
 
-The flow was tried under the current budgets on the RTL of this change, by ``make pnr-unit
-UNIT=<unit> PNR_CORES=4`` (with ``SYNTH_BUILD=small`` for the Small build), one unit at a time on
-8 cores that other jobs shared. These runs check the flow and its settings, and the RTL of several
-units will still change, so they are not results of the units. Run time is the whole target, from
-synthesis to the equivalence check.
+Every unit of both builds was laid out under the current budgets by ``make pnr-unit UNIT=<unit>
+PNR_CORES=3`` (or 2, with ``SYNTH_BUILD=small`` for the Small build), up to four units at a time on
+8 cores that other jobs shared, and a single ``make pnr`` over all units was not run end to end.
+The runs were made from commits ``bbe5a4f`` to ``ff4c9d9``. In that range the synthesized RTL changed
+only in ``fb_req_ingress`` (the set of a credit overrun in the error log), and the constraints only
+in the border of the admitted request between ``fb_req_ingress`` and ``fb_tracker``.
+``fb_req_ingress`` in both builds and ``fb_tracker`` in the Large build were laid out after both
+changes. ``fb_tracker`` in the Small build was laid out before the border change, with 55 percent
+on ``admit_req_i`` instead of the final 30 percent, which is the stricter figure, and was not run
+again. The later commits change only assertions, tests and documents. The table gives one line per
+unit as ``make pnr`` prints it, and for ``fb_sf_pipe`` in the Large build the better of its two runs.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Build
-     - Run time
-     - Hold buffers
-     - Routed cells
-     - Setup WC / BC (ps)
-     - Hold WC / BC (ps)
-     - Recovery WC / BC (ps)
-     - Removal WC / BC (ps)
-     - DRC
-     - Verdict
-   * - ``fb_backinv``
-     - Large
-     - 7 min 40 s
-     - 6,495
-     - 18,045
-     - +182.7 / +657.8
-     - +95.2 / +18.0
-     - +1,334.1 / +1,641.7
-     - +151.7 / +43.7
-     - 0
-     - met
-   * - ``fb_backinv``
-     - Small
-     - 4 min 53 s
-     - 4,812
-     - 14,318
-     - +152.1 / +640.3
-     - +94.4 / +17.7
-     - +1,051.2 / +1,503.0
-     - +124.6 / +33.8
-     - 0
-     - met
-   * - ``fb_cfg``
-     - Large
-     - 6 min 1 s
-     - 3,510
-     - 12,183
-     - +31.9 / +180.1
-     - +93.3 / +18.3
-     - +1,289.4 / +1,630.8
-     - +162.2 / +48.1
-     - 0
-     - met
-   * - ``fb_cfg``
-     - Small
-     - 3 min 32 s
-     - 2,305
-     - 8,437
-     - +49.4 / +195.6
-     - +94.1 / +18.2
-     - +1,577.1 / +1,754.0
-     - +112.7 / +30.1
-     - 0
-     - met
-   * - ``fb_sf_pipe``, hold margin 45 ps, default skew
-     - Large
-     - 22 min 46 s
-     - 77,158
-     - 131,714
-     - -830.8 / -584.1
-     - +12.9 / +16.5
-     - +435.2 / +1,189.9
-     - +371.8 / +148.7
-     - 0
-     - missed (setup)
-
-Every routed unit was proved equal to its RTL. The clock trees of ``fb_backinv`` and ``fb_cfg`` have
-3 levels and 2 to 3 ps of skew. The worst setup path of ``fb_cfg`` is a configuration output
-(``cfg_o``) in both builds, at 31.9 ps in the Large build, where synthesis had estimated -5 ps.
-Removal is the check with the least room at BC after hold, with 30 to 48 ps, and recovery has more
-than 1 ns everywhere. The hold buffers of ``fb_backinv`` and ``fb_cfg`` (Large build) stayed within
-6 percent of the last runs under the earlier budgets, which did not time the reset (6,352 and
-3,715).
-
-With the hold margin of 45 ps ``fb_sf_pipe`` holds at BC by 16.5 ps, against -4.3 ps before, so
-the routed hold came out 28.5 ps under the margin that it was repaired to. The repair itself
-reported that it could not reach the margin at every endpoint. It took 77,158 hold buffers, 59
-percent of the routed cells and 33,000 more than the last run, because the margin is higher and the
-reset is now padded for removal as well, over the same 245 ps of skew. Its setup misses at both
-corners on paths that the RTL must change: ``p4_hit_q`` to ``result_o`` at WC, where the late
-registers of the tree leave too little of the output budget, and ``sweep_result_complete_o`` at BC,
-which is reached from inputs without a register.
-
-Results of layout
-~~~~~~~~~~~~~~~~~
-
-The table gives the last run of each unit under the earlier budgets (40 percent on each side of a
-border, reset not timed), in the Large build, one line per unit as ``make pnr`` then printed it.
-None of these runs timed recovery and removal, and the figures will be replaced by runs on the
-final RTL under the current budgets. Each run was made
-by ``make pnr-unit UNIT=<unit>`` (its layout and check steps), some of them side by side, and a single
-``make pnr`` over all nine units was not run end to end. Every unit was laid out from the RTL of
-``6ab8750``, which the later commits leave unchanged, except ``fb_mem_if`` (``b07dcd8``), whose files
-are the same. The 30 ps setup margin came in at ``f138727``, so the runs of ``fb_mem_if``, ``fb_snoop`` and
-``fb_sf_pipe`` were made without it.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
      - Synthesis cells
      - Hold buffers
      - Routed cells
      - Area (um²)
      - Macros
-     - Setup WC (ps)
-     - Setup BC (ps)
-     - Hold WC (ps)
-     - Hold BC (ps)
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC
+     - Recovery BC
+     - Removal WC
+     - Removal BC
      - DRC
      - Unrouted
      - Equivalence
      - Verdict
-     - Commit
    * - ``fb_backinv``
-     - 9,314
-     - 6,352
-     - 17,910
-     - 2,236
+     - Large
+     - 9,285
+     - 6,257
+     - 17,774
+     - 2,206
      - 0
-     - +569.0
-     - +1,044.1
-     - +94.4
-     - +19.2
+     - +319.0
+     - +751.7
+     - +95.2
+     - +18.9
+     - +742.1
+     - +1361.0
+     - +136.0
+     - +44.4
      - 0
      - 0
      - equal
      - met
-     - ``eb5111f``
    * - ``fb_cfg``
-     - 6,717
-     - 3,715
-     - 12,089
-     - 1,466
+     - Large
+     - 6,999
+     - 4,127
+     - 12,792
+     - 1,571
      - 0
-     - +76.9
-     - +834.5
-     - +92.8
-     - +16.9
+     - +73.0
+     - +289.0
+     - +93.8
+     - +18.2
+     - +1186.9
+     - +1563.9
+     - +145.3
+     - +42.4
      - 0
      - 0
      - equal
      - met
-     - ``eb5111f``
    * - ``fb_req_ingress``
-     - 38,004
-     - 7,504
-     - 50,133
-     - 6,366
+     - Large
+     - 35,004
+     - 10,493
+     - 49,580
+     - 6,572
      - 0
-     - +121.1
-     - +309.8
-     - +95.3
-     - +19.1
+     - +17.1
+     - +261.6
+     - +98.4
+     - +17.9
+     - +958.6
+     - +1468.5
+     - +184.0
+     - +60.2
      - 0
      - 0
      - equal
      - met
-     - ``eb5111f``
    * - ``fb_atomic``
-     - 32,199
-     - 12,769
-     - 48,070
-     - 5,881
+     - Large
+     - 32,522
+     - 14,637
+     - 50,453
+     - 6,037
      - 0
-     - +154.2
-     - +875.2
-     - +94.2
-     - +18.0
+     - +22.9
+     - +614.0
+     - +95.6
+     - +18.7
+     - +1383.8
+     - +1653.5
+     - +148.3
+     - +41.9
      - 0
      - 0
      - equal
      - met
-     - ``eb5111f``
    * - ``fb_mem_if``
-     - 64,985
-     - 38,568
-     - 109,649
-     - 13,155
+     - Large
+     - 67,364
+     - 35,957
+     - 109,113
+     - 13,247
      - 0
-     - +65.2
-     - +284.5
-     - +96.8
-     - +17.8
+     - +158.6
+     - +672.2
+     - +96.1
+     - +18.1
+     - +1144.3
+     - +1549.9
+     - +196.2
+     - +62.5
      - 0
      - 0
      - equal
      - met
-     - ``b07dcd8``
    * - ``fb_databuf``
-     - 72,914
-     - 54,380
-     - 135,291
-     - 21,031
+     - Large
+     - 55,249
+     - 45,719
+     - 106,976
+     - 18,580
      - 4
-     - +44.0
-     - +261.7
-     - +37.0
-     - +16.9
-     - 2
+     - +126.4
+     - +600.1
+     - +93.8
+     - +15.7
+     - +1085.5
+     - +1521.6
+     - +216.1
+     - +74.0
+     - 0
      - 0
      - equal
-     - missed
-     - ``225d323``
+     - met
    * - ``fb_snoop``
-     - 81,761
-     - 43,215
-     - 135,312
-     - 16,584
+     - Large
+     - 81,366
+     - 41,674
+     - 132,857
+     - 16,357
      - 0
-     - +252.0
-     - +933.4
-     - +93.4
-     - +16.5
+     - +102.3
+     - +652.9
+     - +90.6
+     - +18.9
+     - +949.9
+     - +1453.7
+     - +223.8
+     - +73.6
      - 0
      - 0
      - equal
      - met
-     - ``6ab8750``
    * - ``fb_sf_pipe``
-     - 52,056
-     - 43,891
-     - 104,821
-     - 102,679
+     - Large
+     - 56,816
+     - 39,215
+     - 110,273
+     - 103,362
      - 68
-     - -390.8
-     - +36.5
-     - +1.4
-     - -4.3
+     - -45.0
+     - +505.6
+     - +93.5
+     - +29.0
+     - +726.5
+     - +1334.7
+     - +342.2
+     - +128.5
      - 0
      - 0
      - equal
      - missed
-     - ``4b0e496``
    * - ``fb_tracker``
-     - 149,175
-     - 46,963
-     - 229,551
-     - 26,857
+     - Large
+     - 147,627
+     - 57,173
+     - 235,810
+     - 27,502
      - 0
-     - +52.7
-     - +273.9
-     - +93.5
-     - +19.0
+     - +55.0
+     - +587.1
+     - +92.6
+     - +17.7
+     - +426.0
+     - +1189.9
+     - +268.3
+     - +92.6
      - 0
      - 0
      - equal
      - met
-     - ``3920ebd``
+   * - ``fb_backinv``
+     - Small
+     - 7,618
+     - 4,545
+     - 13,997
+     - 1,746
+     - 0
+     - +250.9
+     - +718.1
+     - +95.7
+     - +18.4
+     - +1320.0
+     - +1621.8
+     - +159.9
+     - +50.4
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_cfg``
+     - Small
+     - 5,275
+     - 2,482
+     - 9,057
+     - 1,110
+     - 0
+     - +68.3
+     - +312.6
+     - +94.8
+     - +18.7
+     - +1426.1
+     - +1679.8
+     - +129.5
+     - +38.2
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_req_ingress``
+     - Small
+     - 11,863
+     - 4,311
+     - 17,218
+     - 2,183
+     - 0
+     - +69.4
+     - +288.5
+     - +94.3
+     - +18.2
+     - +1178.0
+     - +1566.3
+     - +169.8
+     - +58.5
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_atomic``
+     - Small
+     - 15,478
+     - 10,051
+     - 27,495
+     - 3,249
+     - 0
+     - +84.9
+     - +631.4
+     - +93.6
+     - +17.9
+     - +1640.3
+     - +1782.6
+     - +154.4
+     - +50.7
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_mem_if``
+     - Small
+     - 55,616
+     - 26,915
+     - 88,011
+     - 10,747
+     - 0
+     - +174.7
+     - +682.8
+     - +97.3
+     - +17.6
+     - +1075.0
+     - +1514.9
+     - +171.5
+     - +59.0
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_databuf``
+     - Small
+     - 38,411
+     - 37,082
+     - 80,228
+     - 15,466
+     - 4
+     - +174.3
+     - +602.7
+     - +100.6
+     - +18.4
+     - +1350.4
+     - +1642.8
+     - +203.3
+     - +68.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_snoop``
+     - Small
+     - 35,418
+     - 25,439
+     - 65,292
+     - 8,098
+     - 0
+     - +160.4
+     - +672.9
+     - +96.1
+     - +18.0
+     - +861.7
+     - +1404.8
+     - +154.2
+     - +40.4
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_sf_pipe``
+     - Small
+     - 21,731
+     - 19,978
+     - 48,682
+     - 51,591
+     - 36
+     - +80.3
+     - +597.0
+     - +105.5
+     - +30.2
+     - +289.4
+     - +1151.9
+     - +360.5
+     - +146.3
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_tracker``
+     - Small
+     - 68,168
+     - 24,001
+     - 105,296
+     - 12,602
+     - 0
+     - +61.3
+     - +605.0
+     - +95.7
+     - +19.2
+     - +423.9
+     - +1214.5
+     - +239.2
+     - +87.8
+     - 0
+     - 0
+     - equal
+     - met
 
-``fb_sf_pipe`` and ``fb_databuf`` miss after two attempts each. The first run of ``fb_sf_pipe``, on an
-earlier RTL, missed setup at WC by 333.5 ps at ``bi_req_o`` and hold at BC by 0.9 ps. The first run of
-``fb_databuf``, without the setup margin, missed setup at WC by 10.8 ps at a macro address pin with no
-DRC violation, and the second met timing but ended with two router DRC violations (end-of-line
-keep-out on M4).
+In the Large build eight of nine units met every check and ``fb_sf_pipe`` missed after two attempts.
+Its first run missed setup at WC by 45.0 ps at the address pin of a way macro
+(``u_array.g_bank[3].g_way[11]``), with hold, recovery and removal met at both corners. The second
+run repaired setup to 100 ps instead of 30 ps and missed by 408.1 ps at the chip enable of another
+way macro, so the setting was taken back. Both misses are on the P0 paths that drive the address and
+chip enable of every way of a bank from the arbitration of that cycle, into macros whose clock pins
+sit early on the tree. ``fb_tracker`` missed setup at WC by 71.4 ps on its first run, from
+``admit_req_i`` into an entry, and met on its second after the admitted request got its registered
+border (see Port budgets). In the Small build every unit met every check on its first run.
+
+Earlier runs of the SF pipe and the data buffer under the earlier budgets and settings are in the
+history of this file. The skew limit and the 45 ps hold margin of ``fb_sf_pipe`` took its hold at
+BC from -4.3 ps to +29.0 ps, and the M4 setting and the 5 um halo of ``fb_databuf`` took its router
+DRC violations from 2 to 0.
 
 Equivalence
 ~~~~~~~~~~~
@@ -774,7 +899,10 @@ cycle after reset is released, and a single X fails the test:
 - ``pready_o``, ``pslverr_o``, ``irq_o`` and ``way_drained_o``
 
 The target is ``make gate-test``, which ``make pnr`` also runs. ``GATE_TEST=<test>`` picks another test
-of ``dv/tests/top_tests.txt``.
+of ``dv/tests/top_tests.txt``, and ``SYNTH_BUILD=small`` takes the Small netlist, which needs a test of
+that build. On the netlists of ``make synth`` on commit ``9fc9b9e``, ``top_rs_basic`` passed on the
+Large netlist (879 cycles) and ``top_latency_small`` on the Small netlist (881 cycles), and every
+listed output was known in every cycle after reset in both.
 
 Not checked in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -792,31 +920,23 @@ Not checked in layout
 Open issues
 -----------
 
-- The netlist slack of the whole slice is -341 ps in the Large build and -343 ps in the Small
-  build. In the Large build the worst netlist path runs from the REQ port queue of
-  ``fb_req_ingress`` (``u_req_ingress.u_port_queue.read_ptr_q``) into the tracker entries
-  (``u_tracker.g_entry[38].u_entry.wants_q``). In the Small build it runs from ``paddr_i`` into the
-  agent masks of ``fb_cfg`` (``u_cfg.snoopable_q``). The estimate assumes that layout buffers the
-  wide nets of these paths. The slice is laid out unit by unit, so the buffered path from
-  ``fb_req_ingress`` into ``fb_tracker`` is timed in layout only against the budgets of its two
-  sides, and the wire between the units only against the 10 percent margin.
-- Under the current budgets ``make synth-units`` fails every unit with a path from an input to an
-  output. On the RTL of this change these are ``fb_sf_pipe``, ``fb_tracker``, ``fb_req_ingress``,
-  ``fb_databuf`` and ``fb_mem_if`` in both builds.
+- ``fb_sf_pipe`` misses layout in the Large build by 45.0 ps of setup at WC, on the P0 path into the
+  address pins of its way macros (see Results of layout). The Small build meets.
+- The netlist slack of the whole slice, timed with ideal clocks and no repair, is -393 ps in the
+  Large build, inside the write table of ``fb_mem_if`` (``park_valid_q`` to ``park_released_q``), and
+  -257 ps in the Small build, inside the atomic ALU of ``fb_atomic``. Both paths lie inside one unit,
+  and the layout of that unit met them after repair. The paths between units are timed in layout only
+  against the budgets of their two sides, and the wires between the units only against the
+  10 percent margin.
 
 Not run
 -------
 
-- The unit runs of synthesis under the current budgets for the Results tables. The tables hold the
-  runs under the earlier budgets, and the new runs wait for the final RTL.
-- The units in the Small build, in the tables. ``make synth-units SYNTH_BUILD=small`` runs them,
-  and its results wait for the final RTL as well.
+- A single ``make pnr`` over all units of a build. The units were laid out one by one with
+  ``make pnr-unit`` (see Results of layout).
 - Hold timing and the fast corner in synthesis. Synthesis times setup at the slow corner only, and
   hold is left to layout.
 - Recovery and removal in synthesis, where ``rst_ni`` is a false path in both constraint files.
 - Equivalence of the synthesized netlists with the RTL. The checks on the routed units and the
   gate-level test of the whole slice are described under Layout.
-- Repeats of most runs. Each figure comes from one run, and only two unit runs were repeated.
-  ``make synth-unit UNIT=fb_tracker`` gave the same figures a second time on ``6ab8750``, and
-  ``make synth-unit UNIT=fb_sf_pipe`` gave the same figures on ``86f37b3``, where the RTL of the
-  unit was the same.
+- Repeats of the synthesis runs. Each figure comes from one run.

@@ -90,7 +90,7 @@ coverage results.
 | SF pipe model, with a way drain by sweep | no error | 3,501,885 states in 66 s, no error | `make model` |
 | Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +58 ps, Small +79 ps | `make synth` |
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +3 ps (`fb_tracker` Large, `fb_cfg` Small) to +261 ps (`fb_backinv` Large), no such path | `make synth-units` |
-| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | @PNR@ | `make pnr` |
+| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | Small: 9 of 9 units met every check. Large: 8 of 9 met; `fb_sf_pipe` missed setup at WC by 45.0 ps (best of two runs), with every other check met | `make pnr` |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist (531,771 cells) and top_latency_small on the Small netlist (277,743 cells), every listed control output known in every cycle after reset | `make gate-test` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | @COV@ | `make coverage` |
 | Mutants | every row killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (M24, M30), M38 survives as a known issue | `make mutants` |
@@ -100,7 +100,12 @@ coverage results.
 Failing tests, surviving mutant rows and coverage shortfalls are listed one a line,
 with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
 
-@PNRISSUE@
+- In layout (`make pnr`), `fb_sf_pipe` misses in the Large build after two attempts.
+  Its better run misses setup at WC by 45.0 ps at the address pin of a way macro, on
+  the P0 path that drives the address and chip enable of every way of a bank from the
+  arbitration of that cycle. The second run, with setup repaired to 100 ps instead of
+  30 ps, missed by 408.1 ps at a chip enable. Every other unit of both builds meets
+  every check (`doc/timing.rst`, Results of layout).
 - Layout is done unit by unit, so the wires between units are timed only against the
   10 percent margin that the unit budgets leave on every border. The whole-slice
   synthesis netlist, timed with ideal clocks and no repair, is 393 ps short (Large)
