@@ -905,12 +905,9 @@ test reached in one ``COVER:`` line of the log.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-We ran ``make coverage JOBS=3`` on this tree after the final main was merged
-into it. The first attempt stopped when the build of the Large top-level bench
-passed the runner's 600 s build limit on the loaded machine. The second
-attempt reused that partial build and is the one reported here. It merged the
-data of the 103 passing tests and left out top_way_drain_load, the one test in
-the known issues.
+The figures below come from ``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit
+``f286a86``, with an empty ``HOME`` and ``CI=true``. It merged the data of all 132 tests, every one
+of which passed in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -919,11 +916,11 @@ the known issues.
    * - ``make coverage``
      - Result
    * - RTL lines
-     - 1,506 of 1,531 (98.4%)
+     - 1,643 of 1,664 (98.7%)
    * - RTL branches
-     - 1,050 of 1,081 (97.1%)
+     - 1,138 of 1,165 (97.7%)
    * - Cover points
-     - 52 of 53 hit, one at zero listed as a known issue
+     - 55 of 55 hit
 
 .. list-table::
    :header-rows: 1
@@ -931,75 +928,75 @@ the known issues.
 
    * - Testbench cover point
      - Hits
-   * - snoop_crosses_dirty_eviction
-     - 698
-   * - snoop_crosses_clean_eviction
-     - 739
-   * - migratory_grant_races_writeback
-     - 8
-   * - upgrade_served_with_data
-     - 388
-   * - victim_backinv
-     - 11,025
-   * - victim_under_transaction
-     - 9,595
-   * - multicast_over_four
-     - 1,180
-   * - broadcast_invalidation
-     - 87
-   * - uncorrectable_busy_entry
-     - 7
-   * - way_drain_upgrade_line
-     - 5
-   * - way_drain_broadcast
-     - 0 (known issue)
-   * - way_drain_dirty_data
-     - 85
-   * - way_drained
-     - 19
-   * - way_enable_waits_power
-     - 1
-   * - offline_monitor_armed
-     - 2
-   * - reset_in_traffic
-     - 9
-   * - shared_forward
-     - 17,795
-   * - unique_forward
-     - 7,045
-   * - migratory_grant
-     - 174
-   * - request_retried
-     - 3,317
-   * - credit_granted
-     - 3,317
-   * - store_excl_failed
-     - 480
-   * - request_refused
-     - 13
    * - axi_read_error
      - 12
    * - axi_write_error
      - 9
+   * - broadcast_invalidation
+     - 104
+   * - credit_granted
+     - 3,302
+   * - migratory_grant
+     - 174
+   * - migratory_grant_races_writeback
+     - 8
+   * - multicast_over_four
+     - 1,217
+   * - offline_monitor_armed
+     - 2
+   * - request_refused
+     - 13
+   * - request_retried
+     - 3,302
+   * - reset_in_traffic
+     - 12
+   * - shared_forward
+     - 20,652
+   * - snoop_crosses_clean_eviction
+     - 1,089
+   * - snoop_crosses_dirty_eviction
+     - 1,003
+   * - store_excl_failed
+     - 464
+   * - uncorrectable_busy_entry
+     - 11
+   * - unique_forward
+     - 8,683
+   * - upgrade_served_with_data
+     - 437
+   * - victim_backinv
+     - 13,446
+   * - victim_under_transaction
+     - 11,798
+   * - way_drain_broadcast
+     - 17
+   * - way_drain_dirty_data
+     - 238
+   * - way_drain_upgrade_line
+     - 14
+   * - way_drained
+     - 109
+   * - way_enable_waits_power
+     - 1
    * - request_types, 13 bins
-     - 354 to 37,634 each
+     - 352 to 63,049 each
 
 The RTL's own cover properties, from the assertion sections of the units, are
 reported the same way. An unnamed one is printed as its file and line.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 45 30
+   :widths: 30 45 25
 
    * - File
      - Cover property
      - Hits
    * - ``fb_backinv.sv``
      - c_table_full
-     - 3,970
+     - 10,211
    * - ``fb_bi_sweep.sv``
      - c_busy_way
-     - 1,413
+     - 9,524
    * - ``fb_req_ingress.sv``
      - c_grant_going_offline
      - 2
@@ -1010,23 +1007,45 @@ reported the same way. An unnamed one is printed as its file and line.
      - c_grant_without_entry
      - 2
    * - ``fb_sf_pipe.sv``
-     - three unnamed, lines 848, 850 and 853
-     - 50,835, 16,858 and 7
+     - unnamed, line 922
+     - 63,292
+   * - ``fb_sf_pipe.sv``
+     - unnamed, line 924
+     - 2,574
+   * - ``fb_sf_pipe.sv``
+     - unnamed, line 926
+     - 658
+   * - ``fb_sf_pipe.sv``
+     - unnamed, line 928
+     - 19,889
+   * - ``fb_sf_pipe.sv``
+     - unnamed, line 931
+     - 11
    * - ``fb_tracker.sv``
-     - cover_sweep_flag_end, cover_sweep_flag_left, cover_sweep_hold_end
-     - 1 each
+     - cover_sweep_flag_end
+     - 2
    * - ``fb_tracker.sv``
-     - cover_sweep_hold_pass, cover_sweep_hold_set
-     - 24 and 25
+     - cover_sweep_flag_left
+     - 4
    * - ``fb_tracker.sv``
-     - cover_victim_hit, cover_victim_withdraw
-     - 8,534 and 1,093
+     - cover_sweep_hold_end
+     - 2
+   * - ``fb_tracker.sv``
+     - cover_sweep_hold_pass
+     - 65
+   * - ``fb_tracker.sv``
+     - cover_sweep_hold_set
+     - 67
+   * - ``fb_tracker.sv``
+     - cover_victim_hit
+     - 10,601
+   * - ``fb_tracker.sv``
+     - cover_victim_withdraw
+     - 998
 
-way_drain_broadcast is reached only by top_way_drain_load, which failed its
-target at the time, so its data is not merged. In the ``make test`` run of that
-test the log counts 8 way_drain_broadcast, 4 uncorrectable_busy_entry and 32
-way_drain_upgrade_line hits. The three tracker points with one hit each come
-from the tracker unit bench.
+cover_sweep_hold_end and cover_sweep_flag_end come from the tracker unit bench
+alone, and cover_sweep_flag_left from it and from top_sweep_flag_drop. The
+slice cannot make the first two (see the known issues).
 
 Drain and sweep-hold subset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1038,7 +1057,9 @@ the loaded machine, and the second reused its build. Every test printed
 ``TEST PASSED``, but the runner failed all four, because an assertion of the
 sweep port (``fb_sf_sweep.sv``, line 219) fails at time 0 with Verilator's
 random initial values. No data was merged, so the hits below were read from
-each test's own data file. The assertion is listed in the known issues.
+each test's own data file. The assertion has since been moved into the pipe as
+a property that waits for reset, and the run of Coverage results merged all
+four tests.
 
 .. list-table::
    :header-rows: 1

@@ -92,7 +92,7 @@ coverage results.
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +3 ps (`fb_tracker` Large, `fb_cfg` Small) to +261 ps (`fb_backinv` Large), no such path | `make synth-units` |
 | Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | Small: 9 of 9 units met every check. Large: 8 of 9 met; `fb_sf_pipe` missed setup at WC by 45.0 ps (best of two runs), with every other check met | `make pnr` |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist (531,771 cells) and top_latency_small on the Small netlist (277,743 cells), every listed control output known in every cycle after reset | `make gate-test` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | @COV@ | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.7% lines, 97.7% branches, 55 of 55 cover points | `make coverage` |
 | Mutants | every row killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (M24, M30), M38 survives as a known issue | `make mutants` |
 
 ## Known issues
