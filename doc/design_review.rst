@@ -202,7 +202,8 @@ whole suite, and only its cover counts are used here.
        saturating traffic with 80 to 200 cycles of memory)
      - top_way_disable passed, 1,784 cycles at 101.7% of the undisturbed rate.
        top_way_drain_load failed (known issue), 6,188 cycles against the
-       6,000-cycle target, with 75.5% of the undisturbed rate kept.
+       6,000-cycle target, with 75.5% of the undisturbed rate kept. WD-1 gives
+       the figures after the drain move.
    * - DR-12
      - A migratory grantee that gets dirty data is always in M, so a later snoop
        never finds it clean and the counter never decays. Read-mostly and
