@@ -134,18 +134,44 @@ A newly enabled way becomes live when its initialization sweep completes.
 SF pipe
 -------
 
-Each pipe accepts one operation per cycle from three sources, highest priority
+Each pipe accepts one operation per cycle from four sources, highest priority
 first: completion passes and replays, sweep operations within their share (one
 slot in every ``sweep_share`` cycles while lookups wait, every idle slot
-otherwise), and new lookups.
+otherwise), lookups from the tracker's issue port, and the request that is being
+admitted in this cycle.
 
-Each source has a hold register in front of P0. A source is ready whenever its
-hold register is empty, so the ready signals come from registers and never from
-the operations offered. An accepted operation that does not win P0 in its cycle
-(a higher source won, or its bank is written at P5) waits in the hold register,
-competes from there in the next cycle and goes ahead of the next operation of
-its source. An operation that wins at once reaches P0 in the cycle it is
-accepted, as before.
+Each tracker and sweep source has a hold register in front of P0. A source is
+ready whenever its hold register is empty, so the ready signals come from
+registers and never from the operations offered. An accepted operation that does
+not win P0 in its cycle (a higher source won, or its bank is written at P5)
+waits in the hold register, competes from there in the next cycle and goes ahead
+of the next operation of its source. An operation that wins at once reaches P0
+in the cycle it is accepted.
+
+The admitted request has no hold register. The pipe reads it from the ingress
+(``admit_valid_o``, ``admit_req_o``) together with the tracker's free flag and
+the slot that the tracker gives to the next admitted request, all of them
+register outputs. It is a candidate when the ingress offers it, the tracker
+shows a free entry and its set belongs to the pipe. It competes as a lookup,
+below the issue port, and it is taken only when the issue port offers nothing.
+The hazard compare of the admission cycle is not known to the pipe in that
+cycle, so the lookup is chosen on speculation. In the next cycle the tracker
+tells the pipe from a register whether the request matched nothing
+(``fast_clear_o``), and the pipe tells the tracker from a register whether it
+took the lookup (``fast_taken_o``). A lookup that was taken but is not clear is
+dropped in PA, before anything acts on it, and its read is wasted. A clear
+request that was not taken goes back to the tracker's issue port and competes
+from the cycle after. The tracker no longer loads a new request straight into
+its issue register.
+
+Every pin of every SF macro (address, chip enable, write enable, write data, for
+the way macros and the PLRU macro) is driven from a register with only buffers
+between register and pin. The choice between the read of P0, the write of P5 and
+the initialization is made in front of these registers. The address, chip enable
+and write enable registers are kept per bank and per group of four ways, and the
+write data registers per way, shared by the four banks. A read or write chosen in
+a cycle therefore reaches the macro in the cycle after, and the macro samples it
+at the end of that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -154,8 +180,11 @@ accepted, as before.
    * - Stage
      - Work
    * - P0
-     - Arbitrate, check the bank conflict, drive address and chip enable to every
-       live way and the PLRU macro of the bank.
+     - Arbitrate, check the bank conflict, load the macro pin registers of the
+       bank with the read of every live way and the PLRU macro.
+   * - PA
+     - Macro address from the pin registers, sampled at the end of the cycle. An
+       admitted lookup that is not clear is dropped.
    * - P1
      - SRAM read, outputs registered. Busy query to the tracker
        (``busy_query_set_o``).
@@ -172,23 +201,29 @@ accepted, as before.
        tracker, snoop job. The back-invalidation request (victim, SA hit, sweep
        removal or uncorrectable body) is chosen and registered.
    * - P5
-     - Encode and write the changed ways and the PLRU state. Write back any way
-       that had a corrected error. Back-invalidation request to ``fb_backinv``,
-       and its line to the tracker for the victim compare and the admission
-       compare.
+     - Encode the changed ways and the PLRU state and load them into the pin
+       registers of the bank, with the write-back of any way that had a
+       corrected error. Back-invalidation request to ``fb_backinv``, and its
+       line to the tracker for the victim compare and the admission compare.
    * - P6
-     - Write history, one cycle. Holds the P5 result for the bypass.
+     - Macro write from the pin registers, sampled at the end of the cycle.
+       Holds the result for the bypass.
+   * - P7
+     - Write history, one cycle. Holds the result for the bypass.
 
 Stalls and bypasses are exactly these.
 
-* P0 never issues a read to the bank that P5 writes in the same cycle. The
-  operation waits in the hold register of its source. There is no other stall.
+* P0 never chooses a read of the bank that P5 writes in the same cycle, because
+  both would load the same pin registers. The operation waits in the hold
+  register of its source, and an admitted lookup goes to the issue port. There
+  is no other stall.
 * The P3-entry bypass is a mux in front of the P3 register, so it acts in the
   cycle in which the operation is in P2. For each way, and for the PLRU row
   (the PLRU state with the tag-lost mark), it takes the value of the youngest
   older operation on the same set that is in P4 (its result at the end of that
-  cycle), in P5 or in P6, else the operation's own read. The row is written
-  whole, so a mark set by an older operation is never written back unmarked.
+  cycle), in P5, in P6 or in P7, else the operation's own read. The row is
+  written whole, so a mark set by an older operation is never written back
+  unmarked.
 * The P4-entry bypass is a mux in front of the P4 register, acting while the
   operation is in P3. It takes the result of the operation one cycle ahead
   (then in P4) when that operation is on the same set.
@@ -219,12 +254,16 @@ Stalls and bypasses are exactly these.
   ``fb_backinv`` serves pipe 0 first when both send in one cycle. The tracker
   reissues a replay on the high-priority port once the cause clears.
 
-With these rules an operation sees every older write on its set: the
-operations one to four cycles ahead through the bypasses, the one five cycles
-ahead through the stall (it writes in the cycle the newer one would read), and
-anything older through the SRAM. The pipe model in the protocol notes checks
-this cycle by cycle. Reading the P3-entry bypass as a mux in the P3 cycle
-misses the operation four cycles ahead, which the model showed.
+With these rules an operation sees every older write on its set. The macro
+samples an operation's read at the end of its PA cycle and an older operation's
+write at the end of that operation's P6 cycle. The operations one to five cycles
+ahead write after the read and reach it through the bypasses, the one six cycles
+ahead would write in the read's own cycle and is kept off by the stall, and
+anything older is in the SRAM. A line victimized by an operation five or more
+cycles ahead has its back-invalidation entry by the time the lookup reaches P2.
+The pipe model in the protocol notes checks this cycle by cycle. Reading the
+P3-entry bypass as a mux in the P3 cycle misses the operation five cycles ahead,
+which the model showed for the pipe without pin registers at four.
 
 The candidates are the live, allocatable ways that are neither busy nor
 excluded. Victim selection takes an invalid candidate first, else the PLRU
@@ -271,8 +310,10 @@ both pipes.
   speculatively.
 * A line that matches a back-invalidation entry or a P5 victim waits for the
   release of that back-invalidation.
-* A line that matches nothing issues to its pipe in the next cycle and, if it
-  reads data and speculation is on, queues a speculative read at once.
+* A line that matches nothing has its lookup chosen by its pipe in the
+  admission cycle when the pipe has nothing else to do (see SF pipe), and
+  otherwise issues from the tracker's issue port. If it reads data and
+  speculation is on, it queues a speculative read at once.
 * A victim chosen at P4 in cycle t leaves P5 for ``fb_backinv`` in cycle t+1.
   In t+1 its line is compared with every entry that has not done its first
   pass, including an entry whose first-pass result arrives in t+1 and the
@@ -282,10 +323,11 @@ both pipes.
   entry.
 * A request admitted in cycle t meets neither compare in t. In t+1 the victim
   compare marks its entry, and from t+2 the mark withdraws its lookup from the
-  issue register. The lookup stays offered in t+1, but the pipe does not take
-  it then, because P5 writes that bank. A lookup that still reaches P2 while
-  the line has a back-invalidation entry replays, and one that the pipe took
-  before the mark comes back stale and is made again after the release.
+  issue register. A lookup that the pipe chose in t from the admission reaches
+  P2 in t+3, when the line already has its back-invalidation entry, so it
+  replays. A lookup that still reaches P2 while the line has a
+  back-invalidation entry replays, and one that the pipe took before the mark
+  comes back stale and is made again after the release.
 
 A tracker entry and its data buffer slot live until the transaction is
 complete: every snoop response in, all data sent, the CompAck received where one
@@ -363,9 +405,9 @@ back-invalidations. Both count at P4, where the sweep operation's move or
 back-invalidation is final, so an operation that waits for a back-invalidation
 entry and visits the set again counts once.
 
-The move writes two ways of the set at P5, so the bypasses carry it like any
+The move writes two ways of the set from P5, so the bypasses carry it like any
 other result. A younger operation on the set takes both ways from the P4 result,
-from P5 or from P6, and a lookup of the moved line one to four cycles behind
+from P5, P6 or P7, and a lookup of the moved line one to five cycles behind
 finds it in its new way. An older operation that allocates the free way in the
 cycles before takes it out of the free ways through the same exclusion, and a
 younger one sees the target as allocated by an older operation.
@@ -547,10 +589,11 @@ the port, target at most 8 cycles:
    * - 0
      - REQ flit registered at the port.
    * - 1
-     - Decode, admission, tracker write, hazard compare.
+     - Decode, admission, tracker write, hazard compare. P0 of the admitted
+       lookup, macro pin registers loaded.
    * - 2
-     - P0. Speculative read sent to the memory interface, AR valid at the port
-       in cycle 4.
+     - PA, macro address. Clear verdict from the tracker. Speculative read sent
+       to the memory interface, AR valid at the port in cycle 4.
    * - 3 to 6
      - P1 to P4.
    * - 7
@@ -565,7 +608,7 @@ lines per cycle. REQ in then carries about 0.9 flits per cycle (reads and
 evictions), each pipe about 0.45 operations per cycle, and AXI R and DAT out
 about 0.9 beats per cycle. About 70 of the 96 tracker entries are busy (about
 140 cycles per read and 10 per eviction). REQ in, AXI R and DAT out must run at
-full rate with no bubble per line. Each operation writes its bank at P5, so a
+full rate with no bubble per line. Each operation writes its bank from P5, so a
 P0 issue is held one cycle when it meets a P5 write to the same bank. With four
 banks per pipe and 0.45 operations per cycle this holds roughly one issue in
 nine for a cycle, which the pipe absorbs.
