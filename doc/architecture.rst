@@ -157,8 +157,8 @@ below the issue port, and it is taken only when the issue port offers nothing.
 The hazard compare of the admission cycle is not known to the pipe in that
 cycle, so the lookup is chosen on speculation. In the next cycle the tracker
 tells the pipe from a register whether the request matched nothing
-(``fast_clear_o``), and the pipe tells the tracker from a register whether it
-took the lookup (``fast_taken_o``). A lookup that was taken but is not clear is
+(``admit_clear_o``), and the pipe tells the tracker from a register whether it
+took the lookup (``admit_taken_o``). A lookup that was taken but is not clear is
 dropped in PA, before anything acts on it, and its read is wasted. A clear
 request that was not taken goes back to the tracker's issue port and competes
 from the cycle after. The tracker no longer loads a new request straight into
