@@ -495,6 +495,21 @@ later read of the line returns the written data. With 128 entries the table
 covers 0.64 line writes per cycle at a 200-cycle memory, more than the
 0.5 lines per cycle that AXI W carries.
 
+AW runs at most six writes ahead of W. Every write sent on AW leaves a data job
+in ``fb_mem_wdata``, which queues up to four jobs and reads at most four W
+beats from the data buffer ahead of the W channel. A job leaves the queue when
+the second beat of its line is read, so the six are two lines of read beats
+and four queued jobs. Counted at the ports, AW handshakes never exceed WLAST
+handshakes by more than six. With WREADY low from reset, AWREADY high, writes
+waiting on both ports and the data buffer taking every W read, six AW
+handshakes complete and AWVALID then stays low. The seventh write waits in its
+port queue because the job queue is full. Its AW handshake comes three cycles
+or more after the WLAST handshake of the oldest write. A W stall between the
+two beats of a line stops AW at the same count. The half-sent line is one of
+the six, so five more writes are sent on AW with no beat taken, and the next
+AW again waits for the WLAST of the half-sent line. While the data buffer
+refuses the W reads, jobs stay queued and AW stops after four writes.
+
 For a read, a write is outstanding from the cycle after its port handshake
 until its B response. The read hazard therefore compares the read's line with
 the port queue entries and the parked writes as well as the table. A read that
