@@ -167,11 +167,14 @@ its issue register.
 Every pin of every SF macro (address, chip enable, write enable, write data, for
 the way macros and the PLRU macro) is driven from a register with only buffers
 between register and pin. The choice between the read of P0, the write of P5 and
-the initialization is made in front of these registers. The address, chip enable
-and write enable registers are kept per bank and per group of four ways, and the
-write data registers per way, shared by the four banks. A read or write chosen in
-a cycle therefore reaches the macro in the cycle after, and the macro samples it
-at the end of that cycle.
+the initialization is made in front of these registers. The address and write
+enable registers are kept per bank and per group of four ways, the chip enable
+registers per bank and way, and the write data registers per way, shared by the
+four banks. Only a way whose chip enable is set is read or written, so a write
+touches only the ways that it changes, whatever the other ways of its group hold
+in the shared data registers, and a way that is not live is never selected. A
+read or write chosen in a cycle therefore reaches the macro in the cycle after,
+and the macro samples it at the end of that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -215,18 +218,23 @@ Stalls and bypasses are exactly these.
 
 * P0 never chooses a read of the bank that P5 writes in the same cycle, because
   both would load the same pin registers. The operation waits in the hold
-  register of its source, and an admitted lookup goes to the issue port. There
-  is no other stall.
+  register of its source. An admitted lookup of that bank is not a candidate,
+  so it goes to the issue port and reaches P0 two cycles after its admission at
+  the earliest. There is no other stall.
 * The P3-entry bypass is a mux in front of the P3 register, so it acts in the
   cycle in which the operation is in P2. For each way, and for the PLRU row
   (the PLRU state with the tag-lost mark), it takes the value of the youngest
   older operation on the same set that is in P4 (its result at the end of that
   cycle), in P5, in P6 or in P7, else the operation's own read. The row is
   written whole, so a mark set by an older operation is never written back
-  unmarked.
+  unmarked. When the set comes from an older operation, the error flags of the
+  operation's own read are dropped with it, because the older operation read the
+  same or newer rows and has already corrected, invalidated, counted and logged
+  what they held. Only flags of the operation's own read act.
 * The P4-entry bypass is a mux in front of the P4 register, acting while the
   operation is in P3. It takes the result of the operation one cycle ahead
-  (then in P4) when that operation is on the same set.
+  (then in P4) when that operation is on the same set, and drops the error
+  flags of the operation's own read in the same way.
 * The victim candidate masks are built at P3 and registered into P4. They leave
   out every way in the busy mask and every way that an older operation on the
   same set hits, allocates or victimizes: the operation one cycle ahead through
@@ -602,10 +610,10 @@ the port, target at most 8 cycles:
    * - Cycle
      - Work
    * - 0
-     - REQ flit registered at the port.
+     - REQ flit at the port, decoded into the head register of the ingress.
    * - 1
-     - Decode, admission, tracker write, hazard compare. P0 of the admitted
-       lookup, macro pin registers loaded.
+     - Admission from the decoded head register, tracker write, hazard compare.
+       P0 of the admitted lookup, macro pin registers loaded.
    * - 2
      - PA, macro address. Clear verdict from the tracker. Speculative read sent
        to the memory interface, AR valid at the port in cycle 4.
@@ -624,7 +632,8 @@ evictions), each pipe about 0.45 operations per cycle, and AXI R and DAT out
 about 0.9 beats per cycle. About 70 of the 96 tracker entries are busy (about
 140 cycles per read and 10 per eviction). REQ in, AXI R and DAT out must run at
 full rate with no bubble per line. Each operation writes its bank from P5, so a
-P0 issue is held one cycle when it meets a P5 write to the same bank. With four
+P0 issue is held one cycle when it meets a P5 write to the same bank, and an
+admitted lookup that meets one goes to the issue port and loses two cycles. With four
 banks per pipe and 0.45 operations per cycle this holds roughly one issue in
 nine for a cycle, which the pipe absorbs.
 
