@@ -6,6 +6,8 @@ module tb_mem_if;
   localparam int unsigned LinePool = 12;
   localparam longint unsigned CycleLimit = 400000;
   localparam longint unsigned StallLimit = 5000;
+  localparam int unsigned AwAheadMax = 6;  // AW handshakes ahead of WLAST handshakes
+  localparam int unsigned AwAheadNoRead = 4;  // the same while the data buffer refuses W reads
 
   typedef logic [2*DataW-1:0] line_data_t;
   typedef logic [2*BeW-1:0] line_be_t;
@@ -248,6 +250,13 @@ module tb_mem_if;
   int unsigned cancels_hit = 0;
   int unsigned ar_count = 0;
   int unsigned aw_count = 0;
+  int unsigned w_beat_count = 0;
+  int unsigned wlast_count = 0;
+  int unsigned aw_slots[$];  // slot of every AW handshake, in bus order
+  longint unsigned aw_cycles[$];
+  longint unsigned wlast_cycles[$];
+  int unsigned done_slots[$];  // slot of every wr_done, in order
+  bit aw_ahead_failed = 1'b0;
   int unsigned perf_counts[NumPerfEvents];
   line_t read_err_lines[$];  // must be logged
   line_t read_err_optional[$];  // errors of dropped reads, which may be logged
@@ -291,6 +300,7 @@ module tb_mem_if;
   int unsigned r_err_permille = 0;
   int unsigned b_err_permille = 0;
   int r_slot = -1;  // read whose second beat is owed
+  int unsigned w_pass = 0;  // W beats let through while w_ready_pct is 0
   bit buf_answer = 1'b0;
   slot_t buf_answer_slot;
   logic buf_answer_beat;
@@ -495,6 +505,7 @@ module tb_mem_if;
       line_t line = awaddr[AxiAddrW-1:LineOffW];
       int k = first_unissued_write(line);
       aw_count++;
+      aw_cycles.push_back(now);
       if (awlen != 8'd1 || awsize != 3'd5 || awburst != 2'b01 || awlock || awcache != 4'b0011 || awprot != 3'b000 ||
           awqos != 4'd0 || awaddr[LineOffW-1:0] != '0) begin
         fail("AW attributes differ from one 64-byte INCR burst with the fixed cache, protection and QoS values");
@@ -511,8 +522,24 @@ module tb_mem_if;
         if (int'(awid) >= WriteTableEntries || by_index[awid] >= 0) fail($sformatf("AW id %0d in use", awid));
         writes[k].issued = 1'b1;
         writes[k].index = int'(awid);
+        aw_slots.push_back(int'(writes[k].slot));
         if (int'(awid) < WriteTableEntries) by_index[awid] = k;
       end
+    end
+
+    // AW ahead of WLAST
+    if (wvalid && wready) begin
+      w_beat_count++;
+      if (w_pass != 0) w_pass--;
+      if (wlast) begin
+        wlast_count++;
+        wlast_cycles.push_back(now);
+      end
+    end
+    if (aw_count > wlast_count + AwAheadMax && !aw_ahead_failed) begin
+      fail($sformatf("%0d AW handshakes against %0d WLAST handshakes, more than %0d ahead", aw_count, wlast_count,
+                     AwAheadMax));
+      aw_ahead_failed = 1'b1;
     end
 
     // W beats, two per burst, data and strobes checked when wr_done names the slot
@@ -536,6 +563,7 @@ module tb_mem_if;
       int k = live_write_of_slot(wr_done_slot_o);
       line_be_t want_strb;
       last_progress = now;
+      done_slots.push_back(int'(wr_done_slot_o));
       if (k < 0 || w_fin_data.size() == 0) begin
         fail($sformatf("wr_done for slot %0d with no write whose W burst ended", wr_done_slot_o));
       end else begin
@@ -623,7 +651,7 @@ module tb_mem_if;
     if (rst_ni) begin
       arready <= chance(ar_ready_pct);
       awready <= chance(aw_ready_pct);
-      wready <= chance(w_ready_pct);
+      wready <= chance(w_ready_pct) || w_pass != 0;
       buf_rd_ready_i <= chance(buf_ready_pct);
       buf_rd_data_valid_i <= buf_answer;
       if (buf_answer) begin
@@ -1083,6 +1111,163 @@ module tb_mem_if;
     b_auto = 1'b1;
   endtask
 
+  // AW AHEAD OF W
+  // Both ports offer writes of distinct lines with AWREADY high. With WREADY low from reset, exactly AwAheadMax
+  // writes are sent on AW, and the next one comes three cycles or more after the WLAST of the oldest write. With
+  // one line stalled between its two beats AW stops at the same count and goes on only after that line's WLAST.
+  // While the data buffer refuses the W reads, AW stops after AwAheadNoRead writes.
+  typedef struct {
+    int unsigned aw;
+    int unsigned beats;
+    int unsigned wlast;
+    int unsigned done;
+    line_t lines[$];
+    line_data_t values[$];
+    slot_t slots[2][$];
+  } ahead_round_t;
+
+  task automatic offer_writes(int unsigned per_port, int unsigned first_line, output ahead_round_t round);
+    round.aw = aw_slots.size();
+    round.beats = w_beat_count;
+    round.wlast = wlast_count;
+    round.done = done_slots.size();
+    round.lines.delete();
+    round.values.delete();
+    for (int port = 0; port < 2; port++) round.slots[port].delete();
+    for (int k = 0; k < int'(per_port); k++) begin
+      for (int port = 0; port < 2; port++) begin
+        line_t line = make_line(first_line + 2 * k + port);
+        line_data_t value = random_line();
+        slot_t slot = port_slot(port, k);
+        queue_write(port, slot, line, value, '1, 1'b0);
+        round.lines.push_back(line);
+        round.values.push_back(value);
+        round.slots[port].push_back(slot);
+      end
+    end
+  endtask
+
+  function automatic int unsigned aw_since(ahead_round_t round);
+    return aw_slots.size() - round.aw;
+  endfunction
+
+  function automatic int unsigned beats_since(ahead_round_t round);
+    return w_beat_count - round.beats;
+  endfunction
+
+  function automatic void expect_held(ahead_round_t round, int unsigned aw_want, int unsigned beats_want, string what);
+    if (aw_since(round) != aw_want) begin
+      fail($sformatf("%s: %0d AW handshakes, expected %0d", what, aw_since(round), aw_want));
+    end
+    if (beats_since(round) != beats_want) begin
+      fail($sformatf("%s: %0d W beats taken, expected %0d", what, beats_since(round), beats_want));
+    end
+    if (write_jobs[0].size() == 0 || write_jobs[1].size() == 0) begin
+      fail($sformatf("%s: a write port ran out of offered writes", what));
+    end
+  endfunction
+
+  // Every write of the round completed W in the order of its AW, each port in its own order, and memory
+  // holds every line
+  task automatic finish_round(ahead_round_t round, string what);
+    int unsigned count = round.lines.size();
+    int next[2] = '{0, 0};
+    drain(what);
+    if (aw_since(round) != count || done_slots.size() - round.done != count) begin
+      fail($sformatf("%s: %0d AW handshakes and %0d completions for %0d writes", what, aw_since(round),
+                     done_slots.size() - round.done, count));
+      return;
+    end
+    for (int k = 0; k < int'(count); k++) begin
+      int unsigned slot = aw_slots[round.aw+k];
+      int port = slot >= TrkEntries;
+      if (done_slots[round.done+k] != slot) begin
+        fail($sformatf("%s: write %0d on AW was slot %0d, but slot %0d completed W in its place", what, k, slot,
+                       done_slots[round.done+k]));
+      end
+      if (next[port] >= round.slots[port].size() || slot != round.slots[port][next[port]]) begin
+        fail($sformatf("%s: slot %0d left port %0d out of its order", what, slot, port));
+      end
+      next[port]++;
+    end
+    foreach (round.lines[k]) begin
+      if (!axi_memory.exists(round.lines[k]) || axi_memory[round.lines[k]] != round.values[k]) begin
+        fail($sformatf("%s: memory does not hold the write of line 0x%0h", what, round.lines[k]));
+      end
+    end
+  endtask
+
+  task automatic aw_ahead();
+    ahead_round_t round;
+    string what;
+    int unsigned next_aw;
+    int unsigned first_wlast;
+
+    // From reset, with WREADY low since reset
+    what = "from reset";
+    offer_writes(10, 700, round);
+    cycles(200);
+    expect_held(round, AwAheadMax, 0, what);
+    next_aw = round.aw + AwAheadMax;
+    first_wlast = wlast_count;
+    w_ready_pct = 100;
+    for (int waited = 0; aw_cycles.size() <= next_aw; waited++) begin
+      if (waited > 2000) begin
+        fail($sformatf("watchdog: %s: no AW within 2000 cycles after WREADY rose", what));
+        return;
+      end
+      cycles(1);
+    end
+    if (wlast_cycles.size() <= first_wlast) begin
+      fail($sformatf("%s: AW %0d at edge %0d, before any WLAST", what, AwAheadMax + 1, aw_cycles[next_aw]));
+    end else if (aw_cycles[next_aw] < wlast_cycles[first_wlast] + 3) begin
+      fail($sformatf("%s: AW %0d at edge %0d, less than three cycles after the first WLAST at edge %0d", what,
+                     AwAheadMax + 1, aw_cycles[next_aw], wlast_cycles[first_wlast]));
+    end else begin
+      $display("INFO: %s: AW %0d came %0d cycles after the first WLAST", what, AwAheadMax + 1,
+               aw_cycles[next_aw] - wlast_cycles[first_wlast]);
+    end
+    finish_round(round, what);
+
+    // The first line stalls between its beats
+    what = "stall between beats";
+    w_ready_pct = 0;
+    cycles(2);
+    w_pass = 1;
+    offer_writes(10, 740, round);
+    cycles(200);
+    expect_held(round, AwAheadMax, 1, what);
+    if (wlast_count != round.wlast) fail($sformatf("%s: WLAST taken with one beat let through", what));
+    next_aw = round.aw + AwAheadMax;
+    first_wlast = wlast_count;
+    w_pass = 1;
+    cycles(200);
+    expect_held(round, AwAheadMax + 1, 2, what);
+    if (aw_cycles.size() > next_aw && wlast_cycles.size() > first_wlast) begin
+      if (aw_cycles[next_aw] <= wlast_cycles[first_wlast]) begin
+        fail($sformatf("%s: AW %0d at edge %0d, not after the WLAST of the stalled line at edge %0d", what,
+                       AwAheadMax + 1, aw_cycles[next_aw], wlast_cycles[first_wlast]));
+      end else begin
+        $display("INFO: %s: AW %0d came %0d cycles after the WLAST of the stalled line", what, AwAheadMax + 1,
+                 aw_cycles[next_aw] - wlast_cycles[first_wlast]);
+      end
+    end
+    w_ready_pct = 100;
+    finish_round(round, what);
+
+    // The data buffer refuses the W reads
+    what = "W reads refused";
+    buf_ready_pct = 0;
+    cycles(2);
+    offer_writes(10, 780, round);
+    cycles(200);
+    expect_held(round, AwAheadNoRead, 0, what);
+    buf_ready_pct = 100;
+    finish_round(round, what);
+
+    $display("INFO: %0d writes in three rounds", aw_count);
+  endtask
+
   // RANDOM TRAFFIC
   // The tracker's rules: one read per line, and a read or write of a line only when no read of it is pending
   // and every earlier write of it has taken its W beats. B responses may still be owed, so reads and second
@@ -1142,6 +1327,10 @@ module tb_mem_if;
     void'($value$plusargs("test=%s", test_name));
     label = test_name;
     void'($value$plusargs("label=%s", label));
+    if (test_name == "mem_if_aw_ahead") begin
+      w_ready_pct = 0;
+      wready = 1'b0;
+    end
     foreach (by_index[k]) by_index[k] = -1;
     repeat (5) @(negedge clk_i);
     rst_ni = 1'b1;
@@ -1152,6 +1341,7 @@ module tb_mem_if;
       "mem_if_repark": repark();
       "mem_if_read_behind_queued_write": read_behind_queued_write();
       "mem_if_write_order": write_order();
+      "mem_if_aw_ahead": aw_ahead();
       "mem_if_random": random_traffic(3000);
       default: fail($sformatf("no test named %s", test_name));
     endcase
