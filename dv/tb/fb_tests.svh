@@ -74,7 +74,7 @@ class fb_tests;
       "top_stream": stream();
       "top_victim_admit_race", "top_read_once_targets", "top_evict_tag_lost_late", "top_offline_retried_evict",
           "top_backinv_table_full", "top_ecc_busy_retire",
-          "top_victim_back_to_back":
+          "top_victim_back_to_back", "top_tag_lost_follow":
         race_test(name);
       "top_way_drain_load": begin
         fb_tests_drain drain = new(env);

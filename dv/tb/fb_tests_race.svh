@@ -1,6 +1,8 @@
 class fb_tests_race extends fb_tests_cases;
   int unsigned opcode_mark[8];
   int unsigned target_mark[NumAgents];
+  longint unsigned req_cycle[line_t];  // last REQ flit of the line at the port
+  longint unsigned first_snoop[line_t];  // first SNP flit of the line at the port
 
   function new(fb_env env);
     super.new(env);
@@ -15,6 +17,7 @@ class fb_tests_race extends fb_tests_cases;
       "top_backinv_table_full": backinv_table_full();
       "top_ecc_busy_retire": ecc_busy_retire();
       "top_victim_back_to_back": victim_back_to_back();
+      "top_tag_lost_follow": tag_lost_follow();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -593,5 +596,154 @@ class fb_tests_race extends fb_tests_cases;
       $display("INFO: %s passed", what);
     end
     env.flush_and_check();
+  endtask
+
+  // REQUEST BEHIND A TAG-LOST MARK
+  // Two dirty lines of one set lose their tags. A ReadShared of a third line finds both errors and marks the set,
+  // and a request for one of the lost lines reaches the REQ port 1 to 5 cycles behind it. The follower must still
+  // treat the set as tag-lost, and a later read of the other lost line must find the mark kept.
+  task automatic watch_ports();
+    fork
+      forever begin
+        @(negedge vif.clk);
+        #2;
+        if (vif.req_valid) req_cycle[paddr_line(vif.req_flit.addr)] = now;
+        if (vif.snp_valid && !first_snoop.exists(vif.snp_flit.line)) first_snoop[vif.snp_flit.line] = now;
+      end
+    join_none
+  endtask
+
+  // Only SnpCleanInvalid since the mark, count broadcasts to every agent
+  function void expect_broadcasts(string what, int unsigned count);
+    int unsigned total = 0;
+    foreach (opcode_mark[op]) total += env.fabric.snoops[op] - opcode_mark[op];
+    if (total != count * knobs.agents || snoops_since(SNP_CLEAN_INVALID) != total) begin
+      tb_fail($sformatf("%s: %0d snoops, %0d of them SnpCleanInvalid, expected %0d broadcasts to %0d agents", what,
+                        total, snoops_since(SNP_CLEAN_INVALID), count, knobs.agents));
+    end
+    for (int agent = 0; agent < int'(knobs.agents); agent++) begin
+      if (snoops_to_since(agent) != count) begin
+        tb_fail($sformatf("%s: agent %0d got %0d snoops, expected %0d", what, agent, snoops_to_since(agent), count));
+      end
+    end
+  endfunction
+
+  task automatic tag_lost_follow();
+    req_op_e kinds[3] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_EVICT_DIRTY};
+    int unsigned round = 0;
+    int unsigned marker_led = 0;
+    start();
+    calibrate();
+    watch_ports();
+
+    foreach (kinds[kind]) begin
+      for (int spacing = 1; spacing <= 5; spacing++) begin
+        bit led;
+        follow_round(round, kinds[kind], spacing, led);
+        if (led) marker_led++;
+        round++;
+      end
+    end
+
+    $display("INFO: %0d rounds, the marking read broadcast first in %0d of the 10 rounds with a read behind it", round,
+             marker_led);
+    expect_true(marker_led != 0, "the marking read never broadcast ahead of the read behind it");
+    env.flush_and_check();
+  endtask
+
+  task automatic follow_round(int unsigned round, req_op_e kind, int spacing, output bit marker_led);
+    int unsigned set = 1100 + round;
+    int holder = 1;
+    int probe_holder = 2;
+    int marker = 3;
+    int follower = kind == REQ_EVICT_DIRTY ? holder : 4;
+    int reader = 5;
+    line_t lost = make_line(5000 + round, set);
+    line_t probe = make_line(5100 + round, set);
+    line_t fresh = make_line(5200 + round, set);
+    int way_lost;
+    int way_probe;
+    int unsigned writes_before;
+    int unsigned dbids_before;
+    longint unsigned marker_cycle;
+    longint unsigned follower_cycle;
+    logic [ApbDataW-1:0] status;
+    string what;
+
+    // Two dirty lines lose their tags
+    make_dirty(holder, lost);
+    make_dirty(probe_holder, probe);
+    env.wait_quiet(20);
+    find_way(lost, way_lost);
+    find_way(probe, way_probe);
+    sf_flip(lost, way_lost, tag_offset + round % 13, tag_offset + 14 + round % 11);
+    sf_flip(probe, way_probe, tag_offset + 1 + round % 7, tag_offset + 20 + round % 9);
+    clear_errors();
+
+    // Marking read and follower
+    snoop_mark();
+    req_cycle.delete();
+    first_snoop.delete();
+    writes_before = env.mem.writes_done;
+    dbids_before = env.agents[holder].buffer_dbids;
+    if (!env.agents[marker].read_shared(fresh)) tb_fail($sformatf("round %0d: marking read not issued", round));
+    // A flit queued after the fabric drive of a cycle leaves in the next cycle
+    if (spacing > 1) begin
+      req_sent(marker_cycle);
+      while (now + 1 < marker_cycle + longint'(spacing)) begin
+        env.cycles(1);
+        #3;
+      end
+    end
+    if (!race_issue(follower, kind, lost)) tb_fail($sformatf("round %0d: follower not issued", round));
+    req_sent(follower_cycle);
+    expect_true(req_cycle.exists(fresh) && req_cycle.exists(lost), $sformatf("round %0d: REQ flits not seen", round));
+    what = $sformatf("round %0d, %s %0d cycles behind the marking read", round, kind.name(),
+                     req_cycle[lost] - req_cycle[fresh]);
+    expect_true(req_cycle[lost] == req_cycle[fresh] + longint'(spacing), $sformatf("%s, wanted %0d", what, spacing));
+    env.wait_agent(marker);
+    env.wait_agent(follower);
+    env.wait_quiet(20);
+
+    // One lookup found both errors, the lowest way logged
+    reg_read(RegErrStatus, status);
+    expect_true(status[0] && status[1] && status[7:4] == 4'(ErrEccTagUncorr) && status[31:16] == 16'd1,
+                $sformatf("%s: ERR_STATUS 0x%08h, expected a fatal tag error and one more counted", what, status));
+    expect_reg(RegErrLocation, 32'h000f_07ff,
+               {12'h0, 4'(way_lost < way_probe ? way_lost : way_probe), 5'h0, line_set(lost)},
+               {what, ": ERR_LOCATION"});
+
+    // The follower was served as in a tag-lost set
+    expect_grant(marker, fresh, ST_E, 1'b0);
+    expect_state(holder, lost, ST_I);
+    expect_true(env.mem.writes_done - writes_before == 1,
+                $sformatf("%s: %0d memory writes, expected the dirty line once", what,
+                          env.mem.writes_done - writes_before));
+    if (kind == REQ_EVICT_DIRTY) begin
+      expect_broadcasts(what, 1);
+      expect_true(env.agents[holder].buffer_dbids == dbids_before,
+                  {what, ": the eviction buffer was snooped before the data was asked for"});
+      request(reader, REQ_READ_SHARED, lost);
+      expect_grant(reader, lost, ST_E, 1'b0);
+      marker_led = 1'b0;
+    end else begin
+      expect_broadcasts(what, 2);
+      expect_grant(follower, lost, ST_E, 1'b0);
+      marker_led = first_snoop.exists(fresh) && first_snoop.exists(lost) && first_snoop[fresh] < first_snoop[lost];
+    end
+
+    // The mark outlived the follower
+    snoop_mark();
+    writes_before = env.mem.writes_done;
+    request(reader, REQ_READ_SHARED, probe);
+    env.wait_quiet(20);
+    expect_grant(reader, probe, ST_E, 1'b0);
+    expect_state(probe_holder, probe, ST_I);
+    expect_broadcasts({what, ", later read of the other lost line"}, 1);
+    expect_true(env.mem.writes_done - writes_before == 1,
+                $sformatf("%s: later read of the other lost line made %0d memory writes, expected 1", what,
+                          env.mem.writes_done - writes_before));
+    $display("INFO: %s passed, %s", what, kind == REQ_EVICT_DIRTY ? "eviction taken with its data" :
+             (marker_led ? "marking broadcast first" : "follower broadcast first"));
   endtask
 endclass
