@@ -476,10 +476,11 @@ whole suite, and only its cover counts are used here.
      - inclusion loss
      - None needed in the RTL. The bypass carries the whole row, mark included,
        and the architecture notes now say so.
-     - no directed test. The tag-lost tests (top_ecc_uncorrectable,
-       top_evict_tag_lost_late) do not place an operation one to four cycles
-       behind the marking one.
-     - not covered
+     - top_tag_lost_follow (a read, a ReadUnique or the holder's EvictDirty of
+       a lost dirty line 1 to 5 cycles behind the read that marks the set at
+       the REQ port, then a read of a second lost dirty line of the set)
+     - passed at seed 1. A probe on the pipe result port in that run showed
+       the follower 1, 2, 3, 4 and 6 cycles behind the marking operation.
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
 

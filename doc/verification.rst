@@ -119,7 +119,8 @@ Unit testbenches
        every entry is freed.
    * - ``mem_if``
      - mem_if_cancel_beat, mem_if_repark, mem_if_read_behind_queued_write,
-       mem_if_random, and the Small build runs mem_if_random_small
+       mem_if_random, mem_if_aw_ahead, and the Small build runs
+       mem_if_random_small and mem_if_aw_ahead_small
      - Plays the tracker, the data buffer and an AXI memory around
        ``fb_mem_if``. It checks that no read or second write of a line is
        issued while a write of that line taken before it has no B, that each
@@ -127,7 +128,13 @@ Unit testbenches
        exactly when cancelled, that no beat taken at or after a cancel reaches
        the data buffer, the W data and strobes of each write, the error events
        and the counters. A write taken in the cycle a read is loaded into AR may
-       go either way.
+       go either way. In every test, AW handshakes may lead WLAST handshakes by
+       at most six. mem_if_aw_ahead holds WREADY low from reset while both
+       ports offer writes, and needs exactly six AW handshakes, the seventh at
+       least three cycles after the first WLAST, and every write done in AW
+       order with its data in memory. It then stalls a line between its beats
+       (six, and the seventh only after that line's WLAST) and refuses the W
+       reads of the data buffer (four).
    * - ``sharer_enc``
      - sharer_enc
      - Checks add, remove, named, covered and expand against a model of the
@@ -377,6 +384,17 @@ Configuration, errors and credits
      - A dirty line loses its tag, then a WriteUniqueFull and the owner's
        EvictDirty follow 0 to 19 cycles apart. An eviction answered after the
        broadcast sends clear byte enables, and memory keeps the written line.
+   * - top_tag_lost_follow
+     - Two dirty lines of a set lose their tags, a ReadShared of a third line
+       finds both errors, and a ReadShared, a ReadUnique or the holder's
+       EvictDirty of one lost line reaches the REQ port 1 to 5 cycles behind it.
+       The follower must broadcast SnpCleanInvalid and get the dirty data, or
+       the eviction must be taken with its data. One error is logged with one
+       more counted, and a later read of the other lost line must still
+       broadcast and collect its dirty data. A probe bound to the result port
+       of ``fb_sf_pipe`` for one run at seed 1, not part of the testbench,
+       showed the follower's result 1, 2, 3, 4 and 6 cycles behind the marking
+       one. At spacing 5 the follower's P0 waits for the P5 write of its bank.
    * - top_axi_errors
      - Read and write SLVERR, ERR_LINE0 and ERR_LINE1, the interrupt, log
        overflow, and an atomic over a read error.
