@@ -79,13 +79,13 @@ Ports
      - 1
      - DAT out credit return.
    * - ``m_axi_*``
+     - in, out
      - 
+     - AXI4 master, ports listed under AXI4 master.
+   * - ``psel_i`` to ``pslverr_o``
+     - in, out
      - 
-     - AXI4 master, see AXI4 master.
-   * - ``psel_i`` ... ``pslverr_o``
-     - 
-     - 
-     - APB4 slave, see APB4 slave.
+     - APB4 slave, ports listed under APB4 slave.
    * - ``way_drained_o``
      - out
      - 16 (8)
@@ -382,7 +382,39 @@ are zero when the slice sends them and are ignored when it receives them.
 AXI4 master
 -----------
 
-The slice is the only master of its lines toward the memory controller.
+The slice is the only master of its lines toward the memory controller. Every
+AXI4 port is present and has the same width in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - Channel
+     - Outputs (width)
+     - Inputs (width)
+   * - AW
+     - ``m_axi_awid_o`` (8), ``m_axi_awaddr_o`` (48), ``m_axi_awlen_o`` (8),
+       ``m_axi_awsize_o`` (3), ``m_axi_awburst_o`` (2), ``m_axi_awlock_o`` (1),
+       ``m_axi_awcache_o`` (4), ``m_axi_awprot_o`` (3), ``m_axi_awqos_o`` (4),
+       ``m_axi_awvalid_o`` (1)
+     - ``m_axi_awready_i`` (1)
+   * - W
+     - ``m_axi_wdata_o`` (256), ``m_axi_wstrb_o`` (32), ``m_axi_wlast_o`` (1),
+       ``m_axi_wvalid_o`` (1)
+     - ``m_axi_wready_i`` (1)
+   * - B
+     - ``m_axi_bready_o`` (1)
+     - ``m_axi_bid_i`` (8), ``m_axi_bresp_i`` (2), ``m_axi_bvalid_i`` (1)
+   * - AR
+     - ``m_axi_arid_o`` (8), ``m_axi_araddr_o`` (48), ``m_axi_arlen_o`` (8),
+       ``m_axi_arsize_o`` (3), ``m_axi_arburst_o`` (2), ``m_axi_arlock_o`` (1),
+       ``m_axi_arcache_o`` (4), ``m_axi_arprot_o`` (3), ``m_axi_arqos_o`` (4),
+       ``m_axi_arvalid_o`` (1)
+     - ``m_axi_arready_i`` (1)
+   * - R
+     - ``m_axi_rready_o`` (1)
+     - ``m_axi_rid_i`` (8), ``m_axi_rdata_i`` (256), ``m_axi_rresp_i`` (2),
+       ``m_axi_rlast_i`` (1), ``m_axi_rvalid_i`` (1)
 
 .. list-table::
    :header-rows: 1
@@ -426,9 +458,47 @@ Ordering and errors:
 APB4 slave
 ----------
 
-The APB4 slave has a 12-bit address and 32-bit data. It answers every access
-with exactly one wait state, so ``pready_o`` is low in the first cycle of the
-access phase and high in the second. ``prdata_o``, ``pready_o`` and
+The APB4 slave has a 12-bit address and 32-bit data.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - Select, enable and write.
+   * - ``paddr_i``
+     - in
+     - 12
+     - Byte address.
+   * - ``pwdata_i``
+     - in
+     - 32
+     - Write data.
+   * - ``pstrb_i``
+     - in
+     - 4
+     - Write strobes.
+   * - ``pprot_i``
+     - in
+     - 3
+     - Ignored.
+   * - ``prdata_o``
+     - out
+     - 32
+     - Read data.
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1 each
+     - Ready and error.
+
+The slave answers every access with exactly one wait state, so ``pready_o`` is
+low in the first cycle of the access phase and high in the second. ``prdata_o``, ``pready_o`` and
 ``pslverr_o`` are driven from registers, and no slice input reaches them
 without one. ``pslverr_o`` is set for an unmapped address or a write to a
 read-only register. ``pprot_i`` is ignored and ``pstrb_i`` selects the bytes
@@ -549,10 +619,11 @@ Errors in one cycle
 
 Each unit passes one error event a cycle to the error log. fb_snoop, fb_mem_if
 and each fb_sf_pipe also pass the number of further events they found in the
-same cycle.
-The error log keeps at most one event and adds every other event of the cycle,
-those further events included, to the overflow count of ERR_STATUS, so no event
-of these units is lost without a trace.
+same cycle. The error log keeps at most one event and adds every other event of
+the cycle, those further events included, to the overflow count of ERR_STATUS,
+so no event of these units is lost without a trace. fb_req_ingress and
+fb_tracker pass no such number, and the events of theirs that are not counted
+are given below.
 
 .. list-table::
    :header-rows: 1
@@ -560,6 +631,15 @@ of these units is lost without a trace.
 
    * - Unit
      - Order of its events in one cycle, first reported
+   * - fb_req_ingress
+     - A refused request (REQ_OFFLINE or REQ_MALFORMED), then a REQ flit
+       without a credit. The overrun waits in a one-entry slot until a cycle
+       without a refusal. A second overrun that arrives while the first still
+       waits behind a refusal replaces it, and the replaced one is not counted.
+   * - fb_tracker
+     - An unexpected CompAck, memory read completion or memory write
+       completion, as one UNEXPECTED_MSG event (with the agent's id for a
+       CompAck). Further ones in the same cycle are not counted.
    * - fb_snoop
      - RSP flit without a credit, then an unexpected RSP flit, then unexpected
        snoop data.
@@ -570,6 +650,9 @@ of these units is lost without a trace.
        kind: uncorrectable tag, then uncorrectable body, then corrected, the
        lowest way first within a kind. All ways of a set can count, so the
        further-event field holds up to 15 (7 in the Small build).
+   * - fb_databuf
+     - A DAT in flit without a credit, or an unexpected DAT in flit. One flit
+       arrives a cycle, so there is at most one event.
    * - fb_cfg
      - OFFLINE_TAG_LOST events, one agent a cycle, lowest id first.
 

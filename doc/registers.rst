@@ -129,12 +129,14 @@ Access types:
      - ERR_LOCATION
      - RO
      - 0
-     - SF set in [10:0] and way in [19:16] of the logged error.
+     - SF set in [10:0] and way in [19:16] (Small [18:16]) of the logged
+       error.
    * - 0x090
      - ECC_CORRECTED
      - WC
      - 0
-     - Number of corrected directory ways, saturating at 0xFFFFFFFF.
+     - Number of corrected directory ways, saturating at 0xFFFFFFFF. Ways
+       corrected in the cycle of a write start the new count.
    * - 0x0A0
      - IRQ_STATUS
      - W1C
@@ -346,7 +348,7 @@ that arrives in the cycle in which that write takes effect is logged.
      - Uncorrectable error in an entry body.
    * - 7
      - ECC_TAG_UNCORR
-     - Uncorrectable error in an entry tag.
+     - Uncorrectable error in an entry tag. Fatal.
    * - 8
      - AXI_READ
      - RRESP error on a memory read.
@@ -359,7 +361,8 @@ that arrives in the cycle in which that write takes effect is logged.
        with the agent's id.
 
 An event that names a line also gives the line's set in ERR_LOCATION. The way
-field is set only for the ECC events.
+field is set only for the ECC events. An uncorrectable tag error gives the set
+and the way, but ERR_LINE0 and ERR_LINE1 read 0 because the tag is lost.
 
 ECC_CORRECTED counts corrected directory ways, whether or not an event for
 them was logged. An SF pipe operation reports the lowest way with its most
@@ -370,7 +373,8 @@ Interrupts
 ~~~~~~~~~~
 
 ``irq_o`` is high while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set.
-The output is registered, so it follows a status change by one cycle.
+The output is registered. It changes in the same cycle as the IRQ_STATUS bit
+that causes the change, and one cycle after IRQ_ENABLE changes.
 
 .. list-table::
    :header-rows: 1
