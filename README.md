@@ -112,20 +112,40 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   inside the write table of `fb_mem_if` and 257 ps short (Small) inside the atomic ALU,
   while the synthesis estimate meets by 58 ps and 79 ps (`doc/timing.rst`, Open
   issues). Both paths lie inside one unit, and the unit layouts time them after repair.
-- Two cover points of the sweep hold, a hold or a flag standing when the sweep ends,
-  are reached only by the tracker unit bench. The slice cannot make them: the sweep
-  ends only after every set came back complete, and the last operation on a set clears
-  its flags and holds.
-- The two mutant waivers (M24, M30) are argued by reading. An equivalence run of
-  M30 did not finish within 15 minutes.
-- An offline sweep that finds several offline agents in one entry invalidates the
-  entry with one back-invalidation instead of removing one agent at a time.
+- Two cover points of the sweep hold (`cover_sweep_hold_end` and
+  `cover_sweep_flag_end`, a hold or a flag still standing when the sweep ends) are
+  reached only by the tracker unit bench. The slice cannot make them, because the
+  sweep ends only after every set has come back complete, and the last operation on
+  a set clears its flags and holds.
+- The two mutant waivers (M24, M30) rest on reading the RTL and are not proved by an
+  equivalence run. M24 had no such run, and the run of M30 did not finish within
+  15 minutes.
+- When one sweep takes several agents offline, an entry that covers more than one of
+  them is back-invalidated whole instead of losing one agent at a time, because a
+  back-invalidation of the offline sweep names a single agent. The online holders of
+  that entry then lose their copies too and miss on their next access. Dirty data is
+  written to memory as in any back-invalidation.
 - Three memory-interface cases (a cancel in the cycle of a read beat of the same
   slot, a parked read parked again behind a second write, and two writes of one line
   waiting together in the write table) are reached only in the unit bench of
   `fb_mem_if`, because the tracker's order of transactions on a line keeps the top
   level from making them. `doc/verification.rst` lists them.
-- After an uncorrectable tag error the offline sweep cannot show an agent empty.
-  The slice then reports the offline completion as not shown empty (STATUS
-  OFFLINE_TAG_LOST, a fatal error log entry and the interrupt), and the slice and
-  its agents must be reset.
+- After an uncorrectable tag error the offline sweep cannot show an agent empty,
+  because the sweep works from entries and the lost tag leaves the agent's lines of
+  that set in no entry. Once the offline operation completes, such a line is never
+  snooped again and the agent's evictions are refused, so dirty data that the agent
+  still holds in it can no longer reach memory. The slice reports the offline
+  completion as not shown empty (STATUS OFFLINE_TAG_LOST, a fatal error log entry and
+  the interrupt), and the slice and its agents must be reset.
+- PERF6 (SPEC_READ), PERF7 (SPEC_CANCEL) and PERF13 (REPLAY) do not count their
+  events once each, because two units report each of them. The tracker and the
+  memory interface both report speculative reads and cancels, and the tracker and
+  the SF pipe both report replays. PERF6 therefore reads twice the number of
+  speculative reads, PERF7 the cancels that the tracker sends plus those that found
+  the read still pending, and PERF13 the replays plus the cycles with a replay result. This was
+  found by reading the RTL, and no test checks these three counters at the top level.
+- The overflow count of ERR_STATUS does not count every event of the REQ ingress and
+  the tracker, because neither unit passes a count of further events. A second REQ
+  credit overrun that arrives while the first waits behind a refused request replaces
+  it, and the tracker reports an unexpected CompAck, read completion and write
+  completion of one cycle as one event (interface notes, Errors in one cycle).
