@@ -498,9 +498,9 @@ The APB4 slave has a 12-bit address and 32-bit data.
      - Ready and error.
 
 The slave answers every access with exactly one wait state, so ``pready_o`` is
-low in the first cycle of the access phase and high in the second. ``prdata_o``, ``pready_o`` and
-``pslverr_o`` are driven from registers, and no slice input reaches them
-without one. ``pslverr_o`` is set for an unmapped address or a write to a
+low in the first cycle of the access phase and high in the second.
+``prdata_o``, ``pready_o`` and ``pslverr_o`` are driven from registers, and no
+slice input reaches them without one. ``pslverr_o`` is set for an unmapped address or a write to a
 read-only register. ``pprot_i`` is ignored and ``pstrb_i`` selects the bytes
 written. The slave is usable from the first cycle after reset, including during
 SF initialization.
