@@ -1,14 +1,14 @@
-// Snoop-filter macros of one pipe with their initialization, SECDED decode and encode.
+// Snoop-filter macros of one pipe with their pin registers, initialization, SECDED decode and encode.
 module fb_sf_array
   import fb_pkg::*;
 (
   input  logic clk_i,
   input  logic rst_ni,
-  output logic init_done_o,
+  output logic open_o,  // no initialization write left to reach a macro
 
-  // P0 read
-  input logic read_valid_i,
-  input set_t read_set_i,
+  // P0 read, into the pin registers
+  input logic [BanksPerPipe-1:0] read_banks_i,  // one-hot, or none
+  input logic [BankRowW-1:0] read_row_i,
   input way_mask_t read_ways_i,
 
   // P2 decoded set
@@ -22,7 +22,7 @@ module fb_sf_array
   output logic tag_lost_o,
   output logic plru_fix_o,
 
-  // P5 write
+  // P5 write, encoded into the pin registers
   input logic write_valid_i,
   input set_t write_set_i,
   input way_mask_t write_ways_i,
@@ -35,6 +35,8 @@ module fb_sf_array
   localparam int unsigned RowCodeW = DirTagCodeW + DirBodyCodeW;
   localparam int unsigned TagLostCopies = 3;
   localparam int unsigned PlruUsedW = PlruW + TagLostCopies;
+  localparam int unsigned GroupWays = 4;  // ways per copy of the address and write enable
+  localparam int unsigned NumGroups = SfWays / GroupWays;
 
   typedef logic [BankW-1:0] bank_t;
   typedef logic [BankRowW-1:0] row_t;
@@ -46,39 +48,57 @@ module fb_sf_array
     logic  parity;
   } set_fields_t;
 
-  set_fields_t read_fields;
+  if (SfWays % GroupWays != 0) begin : gen_bad_groups
+    $fatal(1, "fb_sf_array: %0d ways do not split into groups of %0d", SfWays, GroupWays);
+  end
+
+  logic read_valid;
+  bank_t read_bank;
   set_fields_t write_fields;
-  bank_t read_bank_q;
   row_code_t [SfWays-1:0] code_q;
   logic [PlruUsedW-1:0] plru_row_q;
   row_code_t [SfWays-1:0] write_code;
 
-  assign read_fields  = set_fields_t'(read_set_i);
   assign write_fields = set_fields_t'(write_set_i);
+  assign read_valid   = |read_banks_i;
+
+  always_comb begin
+    read_bank = '0;
+    for (int unsigned bank = 0; bank < BanksPerPipe; bank++) begin
+      read_bank |= read_banks_i[bank] ? bank_t'(bank) : '0;
+    end
+  end
 
   // ==========================================================================
   // INITIALIZATION
   // ==========================================================================
 
   logic init_done_q;
+  logic open_q;
   row_t init_row_q;
   logic [DirTagCodeW-1:0] init_tag_code;
   logic [DirBodyCodeW-1:0] init_body_code;
-  logic [SfRowW-1:0] init_row_word;
+  row_code_t init_code;
 
+  // The last initialization write still sits in the pin registers in the cycle in which
+  // init_done_q rises, so the pipe opens one cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       init_done_q <= 1'b0;
+      open_q      <= 1'b0;
       init_row_q  <= '0;
-    end else if (!init_done_q) begin
-      init_row_q <= init_row_q + 1'b1;
-      if (init_row_q == '1) begin
-        init_done_q <= 1'b1;
+    end else begin
+      open_q <= init_done_q;
+      if (!init_done_q) begin
+        init_row_q <= init_row_q + 1'b1;
+        if (init_row_q == '1) begin
+          init_done_q <= 1'b1;
+        end
       end
     end
   end
 
-  assign init_done_o = init_done_q;
+  assign open_o = open_q;
 
   fb_secded_enc #(
     .DataW(DirTagDataW)
@@ -94,48 +114,88 @@ module fb_sf_array
     .code_o(init_body_code)
   );
 
-  assign init_row_word = SfRowW'({init_body_code, init_tag_code});
+  assign init_code = {init_body_code, init_tag_code};
 
   // ==========================================================================
-  // MACROS
+  // PIN REGISTERS AND MACROS
   // ==========================================================================
 
+  // Every macro pin is driven straight from a register, which takes the initialization, else the
+  // P5 write, else the P0 read. The address and write enable are copied per bank and per group of
+  // four ways to keep the load of each register small, and the copies carry keep so that
+  // synthesis does not join them again. The write data is kept per way and shared by the banks.
   logic [BanksPerPipe-1:0][SfWays-1:0][SfRowW-1:0] way_rdata;
   logic [BanksPerPipe-1:0][PlruRowW-1:0] plru_rdata;
   logic [BanksPerPipe-1:0] bank_read;
   logic [BanksPerPipe-1:0] bank_write;
+  logic load_wdata;
+
+  row_code_t [SfWays-1:0] wdata_q;
+  logic [PlruUsedW-1:0] plru_wdata_q;
+
+  // Write data
+  assign load_wdata = !init_done_q || write_valid_i;
+
+  always_ff @(posedge clk_i) begin
+    if (load_wdata) begin
+      for (int unsigned way = 0; way < SfWays; way++) begin
+        wdata_q[way] <= init_done_q ? write_code[way] : init_code;
+      end
+      plru_wdata_q <= init_done_q ? {{TagLostCopies{tag_lost_i}}, plru_i} : '0;
+    end
+  end
 
   for (genvar bank = 0; bank < BanksPerPipe; bank++) begin : g_bank
-    logic plru_ce;
-    logic plru_we;
-    row_t plru_addr;
-    logic [PlruRowW-1:0] plru_wdata;
+    way_mask_t ce_q;
+    (* keep *) logic [NumGroups-1:0] we_q;
+    (* keep *) row_t [NumGroups-1:0] addr_q;
+    logic plru_ce_q;
+    (* keep *) logic plru_we_q;
+    (* keep *) row_t plru_addr_q;
+    row_t row;
 
-    assign bank_read[bank]  = read_valid_i && (read_fields.bank == bank_t'(bank));
+    assign bank_read[bank]  = read_banks_i[bank];
     assign bank_write[bank] = write_valid_i && (write_fields.bank == bank_t'(bank));
 
-    for (genvar way = 0; way < SfWays; way++) begin : g_way
-      logic ce;
-      logic we;
-      row_t addr;
-      logic [SfRowW-1:0] wdata;
-
-      always_comb begin
-        ce = bank_read[bank] && read_ways_i[way];
-        we = 1'b0;
-        addr = read_fields.row;
-        wdata = SfRowW'(write_code[way]);
-        if (!init_done_q) begin
-          ce = 1'b1;
-          we = 1'b1;
-          addr = init_row_q;
-          wdata = init_row_word;
-        end else if (bank_write[bank]) begin
-          ce   = write_ways_i[way];
-          we   = 1'b1;
-          addr = write_fields.row;
-        end
+    // Control
+    // P0 never reads the bank that P5 writes, so the read and the write simply add up here and
+    // the late read passes two gates.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ce_q      <= '0;
+        we_q      <= '0;
+        plru_ce_q <= 1'b0;
+        plru_we_q <= 1'b0;
+      end else if (!init_done_q) begin
+        ce_q      <= '1;
+        we_q      <= '1;
+        plru_ce_q <= 1'b1;
+        plru_we_q <= 1'b1;
+      end else begin
+        ce_q      <= (bank_write[bank] ? write_ways_i : '0) | (bank_read[bank] ? read_ways_i : '0);
+        we_q      <= {NumGroups{bank_write[bank]}};
+        plru_ce_q <= (bank_write[bank] && write_plru_i) || bank_read[bank];
+        plru_we_q <= bank_write[bank];
       end
+    end
+
+    // Address, the read row last because it arrives last
+    always_comb begin
+      row = read_row_i;
+      if (!init_done_q) begin
+        row = init_row_q;
+      end else if (bank_write[bank]) begin
+        row = write_fields.row;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      addr_q      <= {NumGroups{row}};
+      plru_addr_q <= row;
+    end
+
+    for (genvar way = 0; way < SfWays; way++) begin : g_way
+      localparam int unsigned Group = way / GroupWays;
 
       fb_ram_sp #(
         .Depth     (SetsPerBank),
@@ -143,29 +203,12 @@ module fb_sf_array
         .ForceMacro(1'b1)
       ) u_way_ram (
         .clk_i  (clk_i),
-        .ce_i   (ce),
-        .we_i   (we),
-        .addr_i (addr),
-        .wdata_i(wdata),
+        .ce_i   (ce_q[way]),
+        .we_i   (we_q[Group]),
+        .addr_i (addr_q[Group]),
+        .wdata_i(SfRowW'(wdata_q[way])),
         .rdata_o(way_rdata[bank][way])
       );
-    end
-
-    always_comb begin
-      plru_ce = bank_read[bank];
-      plru_we = 1'b0;
-      plru_addr = read_fields.row;
-      plru_wdata = PlruRowW'({{TagLostCopies{tag_lost_i}}, plru_i});
-      if (!init_done_q) begin
-        plru_ce = 1'b1;
-        plru_we = 1'b1;
-        plru_addr = init_row_q;
-        plru_wdata = '0;
-      end else if (bank_write[bank]) begin
-        plru_ce   = write_plru_i;
-        plru_we   = 1'b1;
-        plru_addr = write_fields.row;
-      end
     end
 
     fb_ram_sp #(
@@ -174,10 +217,10 @@ module fb_sf_array
       .ForceMacro(1'b1)
     ) u_plru_ram (
       .clk_i  (clk_i),
-      .ce_i   (plru_ce),
-      .we_i   (plru_we),
-      .addr_i (plru_addr),
-      .wdata_i(plru_wdata),
+      .ce_i   (plru_ce_q),
+      .we_i   (plru_we_q),
+      .addr_i (plru_addr_q),
+      .wdata_i(PlruRowW'(plru_wdata_q)),
       .rdata_o(plru_rdata[bank])
     );
   end
@@ -186,24 +229,31 @@ module fb_sf_array
   // P1 READ REGISTER
   // ==========================================================================
 
-  logic read_valid_q;
+  // The macro samples the pin registers at the end of PA and its output arrives late in P1,
+  // so the bank's rows are registered before decode.
+  logic pa_read_q;
+  logic p1_read_q;
+  bank_t pa_bank_q;
+  bank_t p1_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
+      pa_read_q <= 1'b0;
+      p1_read_q <= 1'b0;
     end else begin
-      read_valid_q <= read_valid_i;
+      pa_read_q <= read_valid;
+      p1_read_q <= pa_read_q;
     end
   end
 
-  // The macro output arrives late in P1, so the bank's rows are registered before decode.
   always_ff @(posedge clk_i) begin
-    read_bank_q <= read_fields.bank;
-    if (read_valid_q) begin
+    pa_bank_q <= read_bank;
+    p1_bank_q <= pa_bank_q;
+    if (p1_read_q) begin
       for (int unsigned way = 0; way < SfWays; way++) begin
-        code_q[way] <= way_rdata[read_bank_q][way][RowCodeW-1:0];
+        code_q[way] <= way_rdata[p1_bank_q][way][RowCodeW-1:0];
       end
-      plru_row_q <= plru_rdata[read_bank_q][PlruUsedW-1:0];
+      plru_row_q <= plru_rdata[p1_bank_q][PlruUsedW-1:0];
     end
   end
 
@@ -309,10 +359,30 @@ module fb_sf_array
 
   logic unused_bits;
 
-  assign unused_bits = ^{way_rdata, plru_rdata, read_fields.parity, write_fields.parity};
+  assign unused_bits = ^{way_rdata, plru_rdata, write_fields.parity};
 
+  // no read and write of one bank's pin registers in one cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(|(bank_read & bank_write)));
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !init_done_q |-> !read_valid_i);
+  // initialization finished before the first read or write
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (read_valid || write_valid_i) |-> open_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(read_banks_i));
+
+  for (genvar bank = 0; bank < BanksPerPipe; bank++) begin : g_bank_checks
+    // the copies of one bank always agree
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (g_bank[bank].we_q == '0) || (g_bank[bank].we_q == '1));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     (|g_bank[bank].ce_q || g_bank[bank].plru_ce_q) |->
+                     (g_bank[bank].addr_q == {NumGroups{g_bank[bank].plru_addr_q}}));
+
+    // a read reaches a macro only after every initialization write
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     ((|g_bank[bank].ce_q) && !g_bank[bank].we_q[0]) ||
+                     (g_bank[bank].plru_ce_q && !g_bank[bank].plru_we_q) |-> open_q);
+  end
 
 endmodule

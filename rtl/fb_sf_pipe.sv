@@ -1,4 +1,4 @@
-// Snoop-filter lookup pipe, P0 to P5, for the sets of one parity.
+// Snoop-filter lookup pipe, P0 to P7, for the sets of one parity.
 module fb_sf_pipe
   import fb_pkg::*;
 #(
@@ -9,7 +9,7 @@ module fb_sf_pipe
   input fb_cfg_t cfg_i,
   input way_mask_t way_live_i,  // enabled, or disabled and not yet drained
   input way_mask_t way_alloc_i,  // enabled and initialized
-  output logic init_done_o,
+  output logic init_done_o,  // open for operations
 
   // Operations in, highest priority first
   input logic hi_valid_i,
@@ -21,6 +21,14 @@ module fb_sf_pipe
   input logic lo_valid_i,
   input pipe_op_t lo_op_i,
   output logic lo_ready_o,
+
+  // Admitted request, offered in its admission cycle only
+  input logic admit_valid_i,
+  input req_info_t admit_req_i,
+  input logic admit_free_i,  // the tracker has an entry for it
+  input slot_t admit_slot_i,  // the entry it takes
+  output logic admit_taken_o,  // its lookup was chosen at P0 in the last cycle
+  input logic admit_clear_i,  // the request admitted in the last cycle may look up
 
   // Results to the tracker
   output logic result_valid_o,
@@ -83,8 +91,19 @@ module fb_sf_pipe
   // P0
   logic init_done;
   logic p0_valid;
+  logic p0_admit;  // from the admitted request
   pipe_op_t p0_op;
   set_t p0_set;
+  logic [BanksPerPipe-1:0] p0_read_banks;
+  logic [BankRowW-1:0] p0_read_row;
+
+  // PA
+  logic pa_valid_q;
+  logic pa_admit_q;
+  pipe_op_t pa_op_q;
+  set_t pa_set_q;
+  way_mask_t pa_read_q;
+  logic pa_valid;  // after the admission verdict
 
   // P1
   logic p1_valid_q;
@@ -172,7 +191,7 @@ module fb_sf_pipe
   logic p5_write;
   bank_t p5_bank;
 
-  // P6 write history
+  // P6 macro write
   logic p6_valid_q;
   set_t p6_set_q;
   set_entries_t p6_entries_q;
@@ -182,9 +201,30 @@ module fb_sf_pipe
   logic p6_bi_valid_q;
   tag_t p6_bi_tag_q;
 
+  // P7 write history
+  logic p7_valid_q;
+  set_t p7_set_q;
+  set_entries_t p7_entries_q;
+  plru_t p7_plru_q;
+  logic p7_tag_lost_q;
+
   // ==========================================================================
   // P0 ARBITRATION
   // ==========================================================================
+
+  logic admit_candidate;
+  pipe_op_t admit_op;
+
+  assign admit_candidate = admit_valid_i && admit_free_i &&
+                           (line_pipe(admit_req_i.line) == PipeIndex[0]);
+
+  // The lookup that the tracker would issue for the new entry
+  always_comb begin
+    admit_op      = '0;
+    admit_op.kind = PIPE_LOOKUP;
+    admit_op.slot = admit_slot_i;
+    admit_op.req  = admit_req_i;
+  end
 
   fb_sf_arb u_arb (
     .clk_i        (clk_i),
@@ -202,14 +242,19 @@ module fb_sf_pipe
     .lo_valid_i   (lo_valid_i),
     .lo_op_i      (lo_op_i),
     .lo_ready_o   (lo_ready_o),
+    .admit_valid_i(admit_candidate),
+    .admit_op_i   (admit_op),
     .valid_o      (p0_valid),
-    .op_o         (p0_op)
+    .op_o         (p0_op),
+    .admit_o      (p0_admit),
+    .read_banks_o (p0_read_banks),
+    .read_row_o   (p0_read_row)
   );
 
   assign p0_set = line_set(p0_op.req.line);
 
   // ==========================================================================
-  // SF ARRAY, P1 AND P2
+  // SF ARRAY, PA, P1 AND P2
   // ==========================================================================
 
   way_mask_t p2_live;
@@ -225,9 +270,9 @@ module fb_sf_pipe
   fb_sf_array u_array (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .init_done_o    (init_done),
-    .read_valid_i   (p0_valid),
-    .read_set_i     (p0_set),
+    .open_o         (init_done),
+    .read_banks_i   (p0_read_banks),
+    .read_row_i     (p0_read_row),
     .read_ways_i    (way_live_i),
     .live_i         (p2_live),
     .entries_o      (p2_entries),
@@ -249,23 +294,36 @@ module fb_sf_pipe
 
   assign init_done_o = init_done;
 
+  // An admitted lookup that the tracker does not call clear is dropped in PA, before
+  // anything acts on it. Its read is wasted.
+  assign pa_valid = pa_valid_q && (!pa_admit_q || admit_clear_i);
+  assign admit_taken_o = pa_admit_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      pa_valid_q <= 1'b0;
+      pa_admit_q <= 1'b0;
       p1_valid_q <= 1'b0;
       p2_valid_q <= 1'b0;
+      pa_read_q  <= '0;
       p1_read_q  <= '0;
       p2_read_q  <= '0;
     end else begin
-      p1_valid_q <= p0_valid;
+      pa_valid_q <= p0_valid;
+      pa_admit_q <= p0_admit;
+      p1_valid_q <= pa_valid;
       p2_valid_q <= p1_valid_q;
-      p1_read_q  <= p0_valid ? way_live_i : '0;
+      pa_read_q  <= p0_valid ? way_live_i : '0;
+      p1_read_q  <= pa_valid ? pa_read_q : '0;
       p2_read_q  <= p1_read_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    p1_op_q  <= p0_op;
-    p1_set_q <= p0_set;
+    pa_op_q  <= p0_op;
+    pa_set_q <= p0_set;
+    p1_op_q  <= pa_op_q;
+    p1_set_q <= pa_set_q;
     p2_op_q  <= p1_op_q;
     p2_set_q <= p1_set_q;
   end
@@ -287,6 +345,7 @@ module fb_sf_pipe
   logic p2_same4;
   logic p2_same5;
   logic p2_same6;
+  logic p2_same7;
   logic p2_lost4;
   logic p2_lost5;
   logic p2_lost6;
@@ -297,6 +356,7 @@ module fb_sf_pipe
   assign p2_same4 = p4_valid_q && (p4_set_q == p2_set_q);
   assign p2_same5 = p5_valid_q && (p5_set_q == p2_set_q);
   assign p2_same6 = p6_valid_q && (p6_set_q == p2_set_q);
+  assign p2_same7 = p7_valid_q && (p7_set_q == p2_set_q);
   assign p2_lost4 = p2_same4 && p4_bi_valid && (p4_bi_tag == p2_tag);
   assign p2_lost5 = p2_same5 && p5_bi_valid && (line_tag(p5_bi_line) == p2_tag);
   assign p2_lost6 = p2_same6 && p6_bi_valid_q && (p6_bi_tag_q == p2_tag);
@@ -331,7 +391,7 @@ module fb_sf_pipe
 
     // The youngest older operation on the set supplies the whole set, and it has
     // already corrected and reported what this read found.
-    if (p2_same4 || p2_same5 || p2_same6) begin
+    if (p2_same4 || p2_same5 || p2_same6 || p2_same7) begin
       p3_fix_q       <= '0;
       p3_corrected_q <= '0;
       p3_tag_err_q   <= '0;
@@ -357,6 +417,10 @@ module fb_sf_pipe
       p3_entries_q  <= p6_entries_q;
       p3_plru_q     <= p6_plru_q;
       p3_tag_lost_q <= p6_tag_lost_q;
+    end else if (p2_same7) begin
+      p3_entries_q  <= p7_entries_q;
+      p3_plru_q     <= p7_plru_q;
+      p3_tag_lost_q <= p7_tag_lost_q;
     end else begin
       p3_entries_q  <= p2_entries;
       p3_plru_q     <= p2_plru;
@@ -823,9 +887,11 @@ module fb_sf_pipe
   );
 
   // ==========================================================================
-  // P5 WRITE AND P6 HISTORY
+  // P5 WRITE, P6 AND P7 HISTORY
   // ==========================================================================
 
+  // P5 loads the pin registers and the macro writes at the end of P6. P6 and P7 hold the
+  // result for the P3-entry bypass until the read of a younger operation can see the write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p5_valid_q      <= 1'b0;
@@ -833,12 +899,14 @@ module fb_sf_pipe
       p5_plru_write_q <= 1'b0;
       p6_valid_q      <= 1'b0;
       p6_bi_valid_q   <= 1'b0;
+      p7_valid_q      <= 1'b0;
     end else begin
       p5_valid_q      <= p4_valid_q;
       p5_write_q      <= p4_write;
       p5_plru_write_q <= p4_plru_write;
       p6_valid_q      <= p5_valid_q;
       p6_bi_valid_q   <= p5_bi_valid;
+      p7_valid_q      <= p6_valid_q;
     end
   end
 
@@ -854,6 +922,10 @@ module fb_sf_pipe
     p6_tag_lost_q <= p5_tag_lost_q;
     p6_touch_q    <= p5_touch_q;
     p6_bi_tag_q   <= line_tag(p5_bi_line);
+    p7_set_q      <= p6_set_q;
+    p7_entries_q  <= p6_entries_q;
+    p7_plru_q     <= p6_plru_q;
+    p7_tag_lost_q <= p6_tag_lost_q;
   end
 
   assign p5_write = p5_valid_q && ((|p5_write_q) || p5_plru_write_q);
@@ -882,6 +954,17 @@ module fb_sf_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni) p0_valid |-> (line_pipe(
       p0_op.req.line
   ) == PipeIndex[0]));
+
+  // Admitted lookups
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p0_admit |-> p0_valid && admit_candidate);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_taken_o |-> pa_valid_q);
+
+  // an admitted op dropped in PA never reaches P1
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pa_valid_q && pa_admit_q && !admit_clear_i |=> !p1_valid_q);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p1_valid_q |-> $past(pa_valid_q));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) tracker_op |-> $onehot0(p4_hit_q));
 
