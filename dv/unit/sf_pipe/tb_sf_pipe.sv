@@ -28,6 +28,12 @@ module tb_sf_pipe;
   logic lo_valid_i = 1'b0;
   pipe_op_t lo_op_i = '0;
   logic lo_ready_o;
+  logic admit_valid_i = 1'b0;  // no admitted request in this bench
+  req_info_t admit_req_i = '0;
+  logic admit_free_i = 1'b0;
+  slot_t admit_slot_i = '0;
+  logic admit_taken_o;
+  logic admit_clear_i = 1'b0;
   logic result_valid_o;
   pipe_result_t result_o;
   set_t busy_query_set_o;
@@ -91,6 +97,12 @@ module tb_sf_pipe;
     .lo_valid_i(lo_valid_i),
     .lo_op_i(lo_op_i),
     .lo_ready_o(lo_ready_o),
+    .admit_valid_i(admit_valid_i),
+    .admit_req_i(admit_req_i),
+    .admit_free_i(admit_free_i),
+    .admit_slot_i(admit_slot_i),
+    .admit_taken_o(admit_taken_o),
+    .admit_clear_i(admit_clear_i),
     .result_valid_o(result_valid_o),
     .result_o(result_o),
     .busy_query_set_o(busy_query_set_o),
