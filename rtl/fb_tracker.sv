@@ -13,6 +13,9 @@ module fb_tracker
   output logic free_o,
   input  logic admit_valid_i,
   input  req_info_t admit_req_i,
+  output slot_t alloc_slot_o,  // slot of the next admitted request
+  output logic [NumPipes-1:0] admit_clear_o,  // request admitted in the previous cycle matched nothing
+  input  logic [NumPipes-1:0] admit_taken_i,  // its pipe chose the lookup in the admission cycle
   output logic release_valid_o,
   output class_t release_class_o,
 
@@ -208,6 +211,7 @@ module fb_tracker
   end
 
   assign free_o = free_q;
+  assign alloc_slot_o = alloc_slot_q;
 
   // ==========================================================================
   // HAZARD COMPARE
@@ -284,6 +288,32 @@ module fb_tracker
   assign admit_clear = !chain && !admit_wait_bi && !admit_sweep_hold;
 
   // ==========================================================================
+  // ADMITTED LOOKUP
+  // ==========================================================================
+
+  // The pipe may take the lookup of a request in its admission cycle, before the hazard compare is
+  // known, so a clear entry is written as issued and the pipe drops a lookup that is not clear. A
+  // clear lookup that the pipe did not take is un-issued in the next cycle and goes to the lo port.
+  logic [NumPipes-1:0] admit_clear_q;
+  slot_t admit_slot_q;
+  logic admit_untaken;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_clear_q <= '0;
+      admit_slot_q <= '0;
+    end else begin
+      for (int p = 0; p < NumPipes; p++) begin
+        admit_clear_q[p] <= admit && admit_clear && (line_pipe(admit_req_i.line) == 1'(p));
+      end
+      admit_slot_q <= alloc_slot_q;
+    end
+  end
+
+  assign admit_clear_o = admit_clear_q;
+  assign admit_untaken = |(admit_clear_q & ~admit_taken_i);
+
+  // ==========================================================================
   // SPECULATIVE READ
   // ==========================================================================
 
@@ -324,9 +354,6 @@ module fb_tracker
   entry_mask_t [NumPipes-1:0] hi_req;
   entry_mask_t [NumPipes-1:0] lo_take;
   entry_mask_t [NumPipes-1:0] hi_take;
-  logic [NumPipes-1:0] lo_bypass_valid;
-  logic [NumPipes-1:0] lo_bypass_open;
-  logic [NumPipes-1:0] lo_bypass_taken;
   logic [NumPipes-1:0] lo_flush;
   logic [NumPipes-1:0] hi_flush;
   logic [NumPipes-1:0] lo_pending;
@@ -346,6 +373,8 @@ module fb_tracker
     end
   end
 
+  logic [NumPipes-1:0] unused_lo_bypass;
+  logic [NumPipes-1:0] unused_lo_bypass_open;
   logic [NumPipes-1:0] unused_hi_bypass;
   logic [NumPipes-1:0] unused_hi_bypass_open;
   entry_mask_t [NumPipes-1:0] lo_winner;
@@ -358,8 +387,6 @@ module fb_tracker
         hi_req[p][i] = want[i].pipe_hi && (line_pipe(entry[i].req.line) == 1'(p));
       end
     end
-
-    assign lo_bypass_valid[p] = admit && admit_clear && (line_pipe(admit_req_i.line) == 1'(p));
 
     // A lookup whose line was victimized after it was picked is never offered. The mark is a
     // registered one, which keeps the victim compare out of the arbiter and the port valid. A lookup
@@ -380,10 +407,10 @@ module fb_tracker
       .req_i          (lo_req[p]),
       .data_i         (entry_op),
       .take_o         (lo_take[p]),
-      .bypass_valid_i (lo_bypass_valid[p]),
-      .bypass_onehot_i(alloc_slot_onehot),
-      .bypass_open_o  (lo_bypass_open[p]),
-      .bypass_taken_o (lo_bypass_taken[p]),
+      .bypass_valid_i (1'b0),
+      .bypass_onehot_i('0),
+      .bypass_open_o  (unused_lo_bypass_open[p]),
+      .bypass_taken_o (unused_lo_bypass[p]),
       .bypass_drop_i  (1'b0),
       .flush_i        (lo_flush[p]),
       .pending_o      (lo_pending[p]),
@@ -425,6 +452,9 @@ module fb_tracker
       if (hi_flush[p]) begin
         flush_mask |= hi_winner[p];
       end
+    end
+    for (int i = 0; i < N; i++) begin
+      flush_mask[i] |= slot_hit(admit_untaken, admit_slot_q, slot_t'(i));
     end
   end
 
@@ -594,7 +624,6 @@ module fb_tracker
       .alloc_bi_wait_i    (admit_wait_bi),
       .alloc_sweep_hold_i (admit_sweep_hold),
       .alloc_victim_i     (admit_victim),
-      .alloc_issued_i     (lo_bypass_open[line_pipe(admit_req_i.line)]),
       .release_grant_i    (release_grant[i]),
       .release_i          (release_onehot[i]),
       .lost_tail_i        (admit && chain_tail[i]),
@@ -740,17 +769,20 @@ module fb_tracker
   // ASSERTIONS
   // ==========================================================================
 
+  index_t admitted_index;  // entry admitted in the previous cycle
+
+  assign admitted_index = index_of(admit_slot_q);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni) admit |-> !entry_valid[index_of(
     alloc_slot_q
   )]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_onehot));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(admit_tail));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_onehot));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lo_bypass_taken));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(admit_clear_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      admit |-> (|lo_bypass_taken) == (lo_bypass_open[line_pipe(
-    admit_req_i.line
-  )] && admit_clear));
+      (|admit_clear_q) |-> entry_valid[admitted_index] && entry[admitted_index].issued &&
+      !entry_first_done[admitted_index] && admit_clear_q[line_pipe(entry_line[admitted_index])]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (sweep_flag_valid_i & ~sweep_passed_valid_i) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) release_any |-> !slot_bit(

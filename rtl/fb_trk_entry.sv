@@ -14,7 +14,6 @@ module fb_trk_entry
   input  logic alloc_bi_wait_i,
   input  logic alloc_sweep_hold_i,
   input  logic alloc_victim_i,  // victimized in the admission cycle
-  input  logic alloc_issued_i,  // lo issue register open to a bypass, taken unless the entry waits
   input  logic release_grant_i,  // chosen for release, freed in the next cycle
   input  logic release_i,
 
@@ -33,7 +32,7 @@ module fb_trk_entry
 
   // Pipe
   input  logic issue_i,
-  input  logic flush_i,  // taken out of an issue register before the pipe accepted it
+  input  logic flush_i,  // lookup not accepted by the pipe, from an issue register or at admission
   input  logic result_valid_i,
   input  pipe_result_t result_i,
 
@@ -191,7 +190,10 @@ module fb_trk_entry
     entry_alloc.bi_wait = alloc_bi_wait_i;
     entry_alloc.sweep_hold = alloc_sweep_hold_i;
     entry_alloc.lookup_hi = alloc_victim_i;
-    entry_alloc.issued = alloc_issued_i && !alloc_chain_i && !alloc_bi_wait_i && !alloc_sweep_hold_i;
+
+    // The pipe may have taken the lookup in the admission cycle. If it did not, the entry is
+    // flushed in the next cycle.
+    entry_alloc.issued = !alloc_chain_i && !alloc_bi_wait_i && !alloc_sweep_hold_i;
   end
 
   always_comb begin

@@ -11,13 +11,13 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | id | file | line | old | new | unit | test | waiver | result |
 |---|---|---|---|---|---|---|---|---|
 | M02 | rtl/fb_snoop.sv | 522 | `if (rsp_in_opcode_q == RSP_SNP_RESP_FWDED) begin` | `if (rsp_in_opcode_q != RSP_SNP_RESP_FWDED) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  | killed by top_rs_random |
-| M03 | rtl/fb_tracker.sv | 422 | `if (lo_flush[p]) begin` | `if (!(lo_flush[p])) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  | killed by tracker_basic |
+| M03 | rtl/fb_tracker.sv | 449 | `if (lo_flush[p]) begin` | `if (!(lo_flush[p])) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  | killed by tracker_basic |
 | M04 | rtl/fb_req_ingress.sv | 355 | `if (cand_load[c]) begin` | `if (!(cand_load[c])) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_retry_grant |
 | M05 | rtl/fb_atomic.sv | 92 | `if (agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line) begin` | `if (!(agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line)) begin` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_excl |
 | M07 | rtl/fb_sf_pipe.sv | 644 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
 | M08 | rtl/fb_cfg.sv | 571 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  | killed by top_axi_errors |
 | M09 | rtl/fb_backinv.sv | 331 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_backinv,top_reset_backinv_small,top_reset_victims_s5 |  | killed by top_reset_backinv |
-| M10 | rtl/fb_trk_entry.sv | 251 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
+| M10 | rtl/fb_trk_entry.sv | 253 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
 | M11 | rtl/fb_backinv.sv | 359 | `if (wr_done_hit && (wr_done_index == entry_t'(e))) begin` | `if (wr_done_hit && (wr_done_index != entry_t'(e))) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_victim |
 | M12 | rtl/fb_snoop.sv | 168 | `if (job_bypass[k]) begin` | `if (!(job_bypass[k])) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  | killed by top_rs_random |
 | M13 | rtl/fb_req_ingress.sv | 544 | `if (grant_fire) begin` | `if (!(grant_fire)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
