@@ -132,6 +132,9 @@ module fb_home_slice
   logic trk_free;
   logic admit_valid;
   req_info_t admit_req;
+  slot_t alloc_slot;
+  logic [NumPipes-1:0] admit_clear;
+  logic [NumPipes-1:0] admit_taken;
   logic release_valid;
   class_t release_class;
   logic ing_rsp_valid;
@@ -331,6 +334,9 @@ module fb_home_slice
     .free_o               (trk_free),
     .admit_valid_i        (admit_valid),
     .admit_req_i          (admit_req),
+    .alloc_slot_o         (alloc_slot),
+    .admit_clear_o        (admit_clear),
+    .admit_taken_i        (admit_taken),
     .release_valid_o      (release_valid),
     .release_class_o      (release_class),
     .bi_line_valid_i      (bi_line_valid),
@@ -417,6 +423,12 @@ module fb_home_slice
       .way_live_i              (way_live),
       .way_alloc_i             (way_alloc),
       .init_done_o             (pipe_init_done[pipe]),
+      .admit_valid_i           (admit_valid),
+      .admit_req_i             (admit_req),
+      .admit_free_i            (trk_free),
+      .admit_slot_i            (alloc_slot),
+      .admit_taken_o           (admit_taken[pipe]),
+      .admit_clear_i           (admit_clear[pipe]),
       .hi_valid_i              (pipe_hi_valid[pipe]),
       .hi_op_i                 (pipe_hi_op[pipe]),
       .hi_ready_o              (pipe_hi_ready[pipe]),
