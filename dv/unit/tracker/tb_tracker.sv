@@ -2,7 +2,7 @@ module tb_tracker;
   import fb_pkg::*;
   import tracker_tb_pkg::*;
 
-  localparam int unsigned PipeLatency = 4;  // P0 accept to P4 result
+  localparam int unsigned PipeLatency = 5;  // P0 accept to P4 result, through PA
   localparam int unsigned MaxErrors = 40;
   localparam int unsigned TxnTimeout = 4000;
 
@@ -18,6 +18,9 @@ module tb_tracker;
   logic free_o;
   logic admit_valid_i;
   req_info_t admit_req_i;
+  slot_t alloc_slot_o;
+  logic [NumPipes-1:0] admit_clear_o;
+  logic [NumPipes-1:0] admit_taken_i;
   logic release_valid_o;
   class_t release_class_o;
   logic [BiEntries-1:0] bi_line_valid_i;
@@ -108,6 +111,9 @@ module tb_tracker;
     .free_o(free_o),
     .admit_valid_i(admit_valid_i),
     .admit_req_i(admit_req_i),
+    .alloc_slot_o(alloc_slot_o),
+    .admit_clear_o(admit_clear_o),
+    .admit_taken_i(admit_taken_i),
     .release_valid_o(release_valid_o),
     .release_class_o(release_class_o),
     .bi_line_valid_i(bi_line_valid_i),
@@ -210,6 +216,9 @@ module tb_tracker;
   int unsigned wr_latency = 6;
   longint hold_wr_until = 0;  // no write completes before this edge
   longint hold_ack_until = 0;  // no CompAck arrives before this edge
+  longint lo_stall_until = 0;  // the pipe takes nothing from the lo port before this edge
+  int unsigned take_pct = 100;  // pipe with nothing else takes the admitted lookup
+  int unsigned taken_noise_pct = 0;  // admit_taken_i raised while admit_clear_o is low
 
   // MODEL STATE
   txn_c live[$];  // admitted and not yet released
@@ -272,6 +281,8 @@ module tb_tracker;
 
   // Inputs driven for the coming edge and what they stand for
   txn_c d_admit;
+  logic [NumPipes-1:0] d_take = '0;  // the pipe chose the admitted lookup at P0
+  txn_c verdict_txn;  // admitted at the last edge, its verdict is due at this one
   flight_c d_result[NumPipes];
   item_c d_snp;
   item_c d_ack;
@@ -290,10 +301,16 @@ module tb_tracker;
   int unsigned seen_chained = 0;
   int unsigned seen_hazard = 0;
   int unsigned busy_checks = 0;
+  int unsigned seen_taken = 0;
+  int unsigned seen_dropped = 0;
+  int unsigned seen_untaken = 0;
+  int unsigned seen_noise = 0;
 
   // Sampled at the rising edge, before the DUT updates
   logic s_free;
   logic s_admit_valid;
+  slot_t s_alloc_slot;
+  logic [NumPipes-1:0] s_admit_clear;
   logic s_release_valid;
   class_t s_release_class;
   logic [NumPipes-1:0] s_hi_valid, s_hi_ready, s_lo_valid, s_lo_ready;
@@ -326,6 +343,8 @@ module tb_tracker;
   always @(posedge clk_i) begin
     s_free = free_o;
     s_admit_valid = admit_valid_i;
+    s_alloc_slot = alloc_slot_o;
+    s_admit_clear = admit_clear_o;
     s_release_valid = release_valid_o;
     s_release_class = release_class_o;
     s_hi_valid = pipe_hi_valid_o;
@@ -681,8 +700,12 @@ module tb_tracker;
   // ADMISSION
   function automatic void commit_admission();
     txn_c txn;
+    int pipe;
     // The request is offered regardless of free_o, as the ingress does, and taken only while free_o is high
-    if (!s_admit_valid || !s_free) return;
+    if (!s_admit_valid || !s_free) begin
+      if (d_take != '0) fail("testbench: the pipe model took a lookup that was not admitted");
+      return;
+    end
     txn = d_admit;
     last_admit = now;
     void'(adm_queue.pop_front());
@@ -690,14 +713,19 @@ module tb_tracker;
     txn.admitted = now;
     live.push_back(txn);
     all_txns.push_back(txn);
+    bind_slot(txn, int'(s_alloc_slot), "alloc_slot_o");
     if (!line_txns.exists(txn.req.line)) line_txns[txn.req.line] = {};
     for (int index = 0; index < line_txns[txn.req.line].size(); index++) begin
       if (!line_txns[txn.req.line][index].complete) txn.pred_live = 1'b1;
     end
-    if (line_txns[txn.req.line].size() != 0) seen_chained++;
+    if (line_txns[txn.req.line].size() != 0) begin
+      seen_chained++;
+      txn.line_busy = 1'b1;
+    end
     line_txns[txn.req.line].push_back(txn);
     for (int p = 0; p < NumPipes; p++) begin
       if (p5_victim_valid_i[p] && p5_victim_line_i[p] == txn.req.line) txn.hazard = 1'b1;
+      if (victim_query_valid_i[p] && victim_query_line_i[p] == txn.req.line) txn.victim_at_admit = 1'b1;
     end
     if (bi_active(txn.req.line, now)) txn.hazard = 1'b1;
     if (txn.hazard) begin
@@ -706,9 +734,81 @@ module tb_tracker;
       txn.mark_edge = now;
       txn.fresh_after = 64'h7fff_ffff_ffff_ffff;
     end
+    verdict_txn = txn;
+
+    // A lookup taken at admission is in the pipe from this edge, and PA drops it a cycle later
+    // unless the tracker finds the request clear
+    pipe = int'(line_pipe(txn.req.line));
+    if ((d_take & ~(NumPipes'(1) << pipe)) != '0)
+      fail("testbench: the pipe model took an admitted lookup of the other pipe");
+    if (d_take[pipe]) begin
+      flight_c flight = new();
+      flight.txn = txn;
+      flight.kind = PIPE_LOOKUP;
+      flight.accepted = now;
+      flight.stale = txn.waiting;
+      flight.admitted = 1'b1;
+      flights[pipe].push_back(flight);
+      txn.in_flight++;
+      txn.admit_taken = 1'b1;
+    end
     if (verbose)
-      $display("%0d: admit %s%s%s", now, txn_text(txn), txn.pred_live ? " chained" : "",
-               txn.hazard ? " behind a back-invalidation" : "");
+      $display("%0d: admit %s%s%s%s", now, txn_text(txn), txn.pred_live ? " chained" : "",
+               txn.hazard ? " behind a back-invalidation" : "",
+               txn.admit_taken ? ", lookup taken by the pipe" : "");
+  endfunction
+
+  // Verdict on the request admitted at the last edge. It must not be clear where the line has a
+  // transaction in flight, a back-invalidation, a P5 victim or a victim query, and it must be clear
+  // where the line had nothing. A line whose last transaction is complete but not yet seen freed
+  // may go either way.
+  function automatic void take_admit_verdict();
+    txn_c txn = verdict_txn;
+    int pipe;
+    logic must_wait;
+    logic may_wait;
+    verdict_txn = null;
+    if (txn == null) begin
+      if (s_admit_clear != '0)
+        fail($sformatf("admit_clear_o %b with no admission in the cycle before", s_admit_clear));
+      return;
+    end
+    pipe = int'(line_pipe(txn.req.line));
+    if ((s_admit_clear & ~(NumPipes'(1) << pipe)) != '0)
+      fail($sformatf("admit_clear_o %b for %s of pipe %0d", s_admit_clear, txn_text(txn), pipe));
+    txn.admit_clear = s_admit_clear[pipe];
+    must_wait = txn.pred_live || txn.hazard || txn.victim_at_admit;
+    may_wait = must_wait || txn.line_busy;
+    if (txn.admit_clear && must_wait)
+      fail($sformatf("%s shown clear, admitted%s%s%s", txn_text(txn),
+                     txn.pred_live ? " behind a transaction in flight" : "",
+                     txn.hazard ? " behind a back-invalidation" : "",
+                     txn.victim_at_admit ? " with a victim query on its line" : ""));
+    if (!txn.admit_clear && !may_wait)
+      fail($sformatf("%s not shown clear, admitted with nothing on its line", txn_text(txn)));
+
+    if (!txn.admit_taken) begin
+      if (txn.admit_clear) seen_untaken++;
+      return;
+    end
+    for (int index = 0; index < flights[pipe].size(); index++) begin
+      flight_c flight = flights[pipe][index];
+      if (!flight.admitted || flight.txn != txn) continue;
+      if (txn.admit_clear) begin
+        seen_taken++;
+        txn.lookups++;
+        if (txn.issue_edge < 0) txn.issue_edge = flight.accepted;
+        if (verbose) $display("%0d: pipe %0d keeps the admitted lookup of %s", now, pipe, txn_text(txn));
+      end else begin
+        seen_dropped++;
+        flights[pipe].delete(index);
+        txn.in_flight--;
+        txn.admit_dropped = 1'b1;
+        if (verbose) $display("%0d: pipe %0d drops the admitted lookup of %s", now, pipe, txn_text(txn));
+      end
+      return;
+    end
+    fail($sformatf("testbench lost the admitted lookup of %s", txn_text(txn)));
   endfunction
 
   // INPUTS TAKEN AT THIS EDGE
@@ -858,10 +958,10 @@ module tb_tracker;
     txn_c txn = null;
     if (!s_buf_clear_valid) return;
 
-    // A clear one cycle after admission, for a request already bound by its speculative read
+    // A clear one cycle after admission, for the slot that alloc_slot_o named
     if (slot_owner.exists(s_buf_clear_slot) && slot_owner[s_buf_clear_slot] != null &&
         !slot_owner[s_buf_clear_slot].released && !slot_owner[s_buf_clear_slot].cleared &&
-        now - slot_owner[s_buf_clear_slot].admitted <= 1) begin
+        now - slot_owner[s_buf_clear_slot].admitted == 1) begin
       slot_owner[s_buf_clear_slot].cleared = 1'b1;
       return;
     end
@@ -923,8 +1023,10 @@ module tb_tracker;
       if (txn.replay_pending && !hi)
         fail_kind("replay_lo", $sformatf("%s replayed on the lo port", txn_text(txn)));
       txn.replay_pending = 1'b0;
-      if (txn.lo_first_edge < 0) txn.lo_first_edge = now;
+      if (txn.issue_edge < 0) txn.issue_edge = now;
       txn.lookups++;
+      if (hi) txn.hi_lookups++;
+      else txn.lo_lookups++;
     end else if (op.kind == PIPE_COMPLETE) begin
       if (!hi) fail($sformatf("completion pass of %s on the lo port", txn_text(txn)));
       if (!txn.first_done || !txn.first.need_comp_pass)
@@ -1389,10 +1491,27 @@ module tb_tracker;
     admit_req_i = '0;
     d_admit = null;
     if (adm_queue.size() != 0 && adm_at[0] <= next && chance(admit_pct) &&
-        next > last_admit + longint'(admit_gap)) begin
+        next > last_admit + longint'(admit_gap) && (!adm_queue[0].on_release || release_valid_o)) begin
       admit_valid_i = 1'b1;
       admit_req_i = adm_queue[0].req;
       d_admit = adm_queue[0];
+    end
+
+    // The pipe chooses the admitted lookup only when neither tracker port offers an op, and tells
+    // the tracker from a register in the next cycle. take_pct stands for the sweep, a bank written
+    // at P5 and the hold registers, which the model does not keep.
+    admit_taken_i = d_take;
+    d_take = '0;
+    if (d_admit != null && free_o) begin
+      int pipe = int'(line_pipe(d_admit.req.line));
+      logic wanted = (d_admit.take_plan < 0) ? chance(take_pct) : (d_admit.take_plan == 1);
+      if (wanted && !pipe_hi_valid_o[pipe] && !pipe_lo_valid_o[pipe]) d_take[pipe] = 1'b1;
+    end
+    for (int p = 0; p < NumPipes; p++) begin
+      if (!admit_clear_o[p] && !admit_taken_i[p] && chance(taken_noise_pct)) begin
+        admit_taken_i[p] = 1'b1;
+        seen_noise++;
+      end
     end
 
     // Ingress responses, held until taken
@@ -1403,7 +1522,7 @@ module tb_tracker;
     // Pipe handshakes and results
     for (int p = 0; p < NumPipes; p++) begin
       hi_allow[p] = chance(ready_pct);
-      lo_allow[p] = chance(ready_pct);
+      lo_allow[p] = chance(ready_pct) && next >= lo_stall_until;
       pipe_result_valid_i[p] = 1'b0;
       pipe_result_i[p] = '0;
       victim_query_valid_i[p] = 1'b0;
@@ -1413,7 +1532,7 @@ module tb_tracker;
       d_result[p] = null;
       busy_query_set_i[p] = random_set(p);
       for (int f = 0; f < flights[p].size(); f++) begin
-        if (flights[p][f].accepted + 1 == next) busy_query_set_i[p] = line_set(flights[p][f].txn.req.line);
+        if (flights[p][f].accepted + 2 == next) busy_query_set_i[p] = line_set(flights[p][f].txn.req.line);
       end
       if (flights[p].size() != 0 && flights[p][0].accepted + PipeLatency == next) begin
         flight_c flight = flights[p].pop_front();
@@ -1546,6 +1665,7 @@ module tb_tracker;
       credits_avail++;
       credits_given++;
     end
+    take_admit_verdict();
     commit_admission();
     commit_inputs();
     take_buf_clear();
@@ -1633,42 +1753,55 @@ module tb_tracker;
     line_t even_line = make_line(6, 11'h020);
     pool = {odd_line, even_line};
 
-    odd = new_txn(REQ_READ_SHARED, odd_line, 3, PLAN_MISS, 1);
-    admit_at(odd, now + 3);
-    drain(2000);
-    even = new_txn(REQ_READ_SHARED, even_line, 5, PLAN_SC, 2);
-    admit_at(even, now + 3);
-    drain(2000);
-    unique_miss = new_txn(REQ_READ_UNIQUE, make_line(7, 11'h013), 9, PLAN_MISS, 3);
-    admit_at(unique_miss, now + 3);
-    drain(2000);
-    evict = new_txn(REQ_EVICT_CLEAN, odd_line, 3, PLAN_EVICT_CLEAN, 0);
-    admit_at(evict, now + 3);
-    drain(2000);
+    // First with every lookup taken by the pipe in the admission cycle, then with none taken
+    for (int round = 0; round < 2; round++) begin
+      logic taken = (round == 0);
+      txn_c txns[$];
+      take_pct = taken ? 100 : 0;
 
-    cfg_i.speculation_enable = 1'b0;
-    run_cycles(2);
-    nospec = new_txn(REQ_READ_SHARED, make_line(8, 11'h055), 4, PLAN_MISS, 1);
-    admit_at(nospec, now + 3);
-    drain(2000);
-    cfg_i.speculation_enable = 1'b1;
+      odd = new_txn(REQ_READ_SHARED, odd_line, 3, PLAN_MISS, 1);
+      admit_at(odd, now + 3);
+      drain(2000);
+      even = new_txn(REQ_READ_SHARED, even_line, 5, PLAN_SC, 2);
+      admit_at(even, now + 3);
+      drain(2000);
+      unique_miss = new_txn(REQ_READ_UNIQUE, make_line(7, 11'h013), 9, PLAN_MISS, 3);
+      admit_at(unique_miss, now + 3);
+      drain(2000);
+      evict = new_txn(REQ_EVICT_CLEAN, odd_line, 3, PLAN_EVICT_CLEAN, 0);
+      admit_at(evict, now + 3);
+      drain(2000);
 
-    foreach (all_txns[index]) begin
-      txn_c txn = all_txns[index];
-      logic spec_wanted = reads_data(txn.req.opcode) && txn != nospec;
-      if (txn.lo_first_edge < 0 || txn.lo_first_edge > txn.admitted + 1)
-        fail($sformatf("%s admitted at %0d first issued on the lo port at %0d, expected by %0d",
-                       txn_text(txn), txn.admitted, txn.lo_first_edge, txn.admitted + 1));
-      if (spec_wanted && txn.spec_edge != txn.admitted + 1)
-        fail($sformatf("%s admitted at %0d: speculative read at %0d, expected in the next cycle",
-                       txn_text(txn), txn.admitted, txn.spec_edge));
-      if (!spec_wanted && txn.spec_read != null)
-        fail($sformatf("%s has a speculative read", txn_text(txn)));
-      if (txn.released && txn.need_ack && !txn.ack_done)
-        fail($sformatf("%s freed before its CompAck", txn_text(txn)));
+      cfg_i.speculation_enable = 1'b0;
+      run_cycles(2);
+      nospec = new_txn(REQ_READ_SHARED, make_line(8, 11'h055), 4, PLAN_MISS, 1);
+      admit_at(nospec, now + 3);
+      drain(2000);
+      cfg_i.speculation_enable = 1'b1;
+
+      txns = {odd, even, unique_miss, evict, nospec};
+      foreach (txns[index]) begin
+        txn_c txn = txns[index];
+        logic spec_wanted = reads_data(txn.req.opcode) && txn != nospec;
+        // The pipe has nothing else to do, so a lookup it takes is taken in the admission cycle.
+        // One it does not take goes to the lo port once the verdict is in.
+        check_lookups("basic", txn, taken, 1'b1, taken ? 0 : 1);
+        if (taken ? txn.issue_edge != txn.admitted :
+            txn.issue_edge < txn.admitted + 2 || txn.issue_edge > txn.admitted + 3)
+          fail($sformatf("%s admitted at %0d first looked up at %0d, expected %s", txn_text(txn),
+                         txn.admitted, txn.issue_edge,
+                         taken ? "at admission" : "on the lo port two or three cycles later"));
+        if (spec_wanted && txn.spec_edge != txn.admitted + 1)
+          fail($sformatf("%s admitted at %0d: speculative read at %0d, expected in the next cycle",
+                         txn_text(txn), txn.admitted, txn.spec_edge));
+        if (!spec_wanted && txn.spec_read != null)
+          fail($sformatf("%s has a speculative read", txn_text(txn)));
+        if (txn.released && txn.need_ack && !txn.ack_done)
+          fail($sformatf("%s freed before its CompAck", txn_text(txn)));
+      end
+      if (nospec.reads_total != 1 || nospec.spec_read != null)
+        fail($sformatf("with speculation off %s made %0d reads", txn_text(nospec), nospec.reads_total));
     end
-    if (nospec.reads_total != 1 || nospec.spec_read != null)
-      fail($sformatf("with speculation off %s made %0d reads", txn_text(nospec), nospec.reads_total));
   endtask
 
   task automatic test_chain();
@@ -1695,14 +1828,14 @@ module tb_tracker;
     admit_at(fourth, base + 5);
     drain(4000);
 
-    if (!(head.lo_first_edge < second.lo_first_edge && second.lo_first_edge < third.lo_first_edge &&
-          third.lo_first_edge < fourth.lo_first_edge))
-      fail($sformatf("line %h looked up out of order: %0d %0d %0d %0d", hot, head.lo_first_edge,
-                     second.lo_first_edge, third.lo_first_edge, fourth.lo_first_edge));
-    if (overtake.lo_first_edge > overtake.admitted + 2 || overtake_far.lo_first_edge >
-        overtake_far.admitted + 2)
+    if (!(head.issue_edge < second.issue_edge && second.issue_edge < third.issue_edge &&
+          third.issue_edge < fourth.issue_edge))
+      fail($sformatf("line %h looked up out of order: %0d %0d %0d %0d", hot, head.issue_edge,
+                     second.issue_edge, third.issue_edge, fourth.issue_edge));
+    if (overtake.issue_edge > overtake.admitted + 3 || overtake_far.issue_edge >
+        overtake_far.admitted + 3)
       fail("a request to another line waited behind the chain");
-    if (second.first_edge >= 0 && second.lo_first_edge < head.complete_edge)
+    if (second.first_edge >= 0 && second.issue_edge < head.complete_edge)
       fail("second request looked up before the head completed");
 
     // Longer chains from several agents on two lines
@@ -1919,20 +2052,24 @@ module tb_tracker;
     sweep_plan.push_back(pass);
   endfunction
 
-  task automatic sweep_hold_case(string name, line_t line, int agent);
+  task automatic sweep_hold_case(string name, line_t line, int agent, output txn_c tail);
     txn_c head;
-    txn_c tail;
     logic head_first;
     logic head_gone;
     longint free_edge;
     longint resume_edge = -1;
     longint lookup_by;
+    tail = null;
     if (!want(name)) return;
     sweep_running = 1'b1;
     hold_ack_until = 64'h7fff_ffff_ffff_ffff;
     head = new_txn(REQ_READ_SHARED, line, agent, PLAN_MISS, 0);
     tail = new_txn(REQ_READ_UNIQUE, line, agent + 1, PLAN_MISS, 1);
     admit_at(head, now + 3);
+    if (name == "successor admitted as the head frees") begin
+      tail.on_release = 1'b1;
+      tail.take_plan = 1;
+    end
     admit_at(tail, now + 4);
 
     // Flag the head once it holds its way
@@ -1963,20 +2100,23 @@ module tb_tracker;
       head_gone = head.released;
     end
     free_edge = head.release_edge;
+    if (tail.on_release && tail.admitted != free_edge)
+      fail($sformatf("testbench: %s: successor admitted at %0d, head freed at %0d", name,
+                     tail.admitted, free_edge));
     case (name)
-      "held until the next pass": begin
+      "held until the next pass", "successor admitted as the head frees": begin
         run_cycles(20);
-        if (tail.lo_first_edge >= 0)
+        if (tail.issue_edge >= 0)
           fail($sformatf("%s: successor looked up at %0d, before the sweep passed the set again", name,
-                         tail.lo_first_edge));
+                         tail.issue_edge));
         resume_edge = now + 2;
         plan_sweep_pass(line, '0, resume_edge);
       end
       "sweep ends while held": begin
         run_cycles(20);
-        if (tail.lo_first_edge >= 0)
+        if (tail.issue_edge >= 0)
           fail($sformatf("%s: successor looked up at %0d, before the sweep ended", name,
-                         tail.lo_first_edge));
+                         tail.issue_edge));
         resume_edge = now + 1;
         sweep_running = 1'b0;
       end
@@ -1987,21 +2127,227 @@ module tb_tracker;
     hold_ack_until = 0;
 
     lookup_by = resume_edge + 4;
-    if (tail.lo_first_edge < 0 || tail.lo_first_edge > lookup_by)
+    if (tail.issue_edge < 0 || tail.issue_edge > lookup_by)
       fail($sformatf("%s: head freed at %0d, hold ended at %0d, successor looked up at %0d, expected by %0d",
-                     name, free_edge, resume_edge, tail.lo_first_edge, lookup_by));
+                     name, free_edge, resume_edge, tail.issue_edge, lookup_by));
     if (verbose)
       $display("%s: head freed %0d, resume %0d, successor lookup %0d", name, free_edge, resume_edge,
-               tail.lo_first_edge);
+               tail.issue_edge);
   endtask
 
   task automatic test_sweep_hold();
+    txn_c tail;
     pool = {};
     ack_delay = 4;
-    sweep_hold_case("held until the next pass", make_line(80, 11'h081), 2);
-    sweep_hold_case("sweep leaves the set", make_line(81, 11'h082), 4);
-    sweep_hold_case("sweep ends before the head frees", make_line(82, 11'h083), 6);
-    sweep_hold_case("sweep ends while held", make_line(83, 11'h084), 8);
+    sweep_hold_case("held until the next pass", make_line(80, 11'h081), 2, tail);
+    sweep_hold_case("sweep leaves the set", make_line(81, 11'h082), 4, tail);
+    sweep_hold_case("sweep ends before the head frees", make_line(82, 11'h083), 6, tail);
+    sweep_hold_case("sweep ends while held", make_line(83, 11'h084), 8, tail);
+  endtask
+
+  // ADMITTED LOOKUPS
+  // Each case checks one request. It must look up exactly once, and a lookup taken at admission
+  // counts only when the request was clear.
+  function automatic void check_lookups(string name, txn_c txn, logic taken, logic clear,
+                                        int lo_count);
+    if (txn == null) return;
+    if (txn.admit_taken != taken)
+      fail($sformatf("testbench: %s: the pipe model %s the admitted lookup of %s", name,
+                     txn.admit_taken ? "took" : "did not take", txn_text(txn)));
+    if (txn.admit_clear != clear)
+      fail($sformatf("%s: admit_clear_o %0b for %s, expected %0b", name, txn.admit_clear,
+                     txn_text(txn), clear));
+    if (txn.admit_dropped != (taken && !clear))
+      fail($sformatf("%s: admitted lookup of %s %s", name, txn_text(txn),
+                     txn.admit_dropped ? "dropped" : "kept"));
+    if (!txn.first_done || txn.lookups != 1)
+      fail($sformatf("%s: %s looked up %0d times, first pass %0b, expected one lookup", name,
+                     txn_text(txn), txn.lookups, txn.first_done));
+    if (lo_count >= 0 && (txn.lo_lookups != lo_count || txn.hi_lookups != 0))
+      fail($sformatf("%s: %s made %0d lookups on the lo port and %0d on the hi port, expected %0d and 0",
+                     name, txn_text(txn), txn.lo_lookups, txn.hi_lookups, lo_count));
+  endfunction
+
+  task automatic test_admit_taken();
+    req_op_e opcodes[7] = '{REQ_READ_SHARED, REQ_READ_SHARED, REQ_READ_SHARED, REQ_READ_UNIQUE,
+                            REQ_UPGRADE, REQ_EVICT_DIRTY, REQ_EVICT_CLEAN};
+    plan_e plans[7] = '{PLAN_MISS, PLAN_SC, PLAN_FWD, PLAN_UNIQUE_SNOOP, PLAN_UPGRADE,
+                        PLAN_EVICT_DIRTY, PLAN_EVICT_CLEAN};
+    txn_c txns[$];
+    pool = {};
+    take_pct = 0;
+
+    // One request at a time, on both pipes
+    foreach (opcodes[index]) begin
+      txn_c txn = new_txn(opcodes[index], make_line(90 + index, set_t'(11'h0a0 + index)), index,
+                          plans[index], index % 4);
+      txn.take_plan = 1;
+      pool.push_back(txn.req.line);
+      txns.push_back(txn);
+      admit_at(txn, now + 3);
+      drain(3000);
+    end
+
+    // Back to back, alternating between the pipes
+    for (int index = 0; index < 8; index++) begin
+      txn_c txn = new_txn(REQ_READ_SHARED, make_line(100 + index, set_t'(11'h0b0 + index)),
+                          8 + index, index % 2 ? PLAN_SC : PLAN_MISS, index % 4);
+      txn.take_plan = 1;
+      pool.push_back(txn.req.line);
+      txns.push_back(txn);
+      admit_at(txn, now + 3 + index);
+    end
+    drain(3000);
+
+    foreach (txns[index]) begin
+      txn_c txn = txns[index];
+      check_lookups("taken and clear", txn, 1'b1, 1'b1, 0);
+      if (txn.issue_edge != txn.admitted)
+        fail($sformatf("taken and clear: %s admitted at %0d first looked up at %0d", txn_text(txn),
+                       txn.admitted, txn.issue_edge));
+      if (reads_data(txn.req.opcode) && txn.spec_edge != txn.admitted + 1)
+        fail($sformatf("taken and clear: %s admitted at %0d, speculative read at %0d", txn_text(txn),
+                       txn.admitted, txn.spec_edge));
+    end
+  endtask
+
+  task automatic test_admit_dropped();
+    txn_c head, chained, behind_bi, behind_p5, held;
+    line_t line;
+    longint admit_edge;
+    line_event_t p5;
+    pool = {};
+    take_pct = 0;
+    ack_delay = 40;
+
+    // A request on a line with a transaction in flight
+    if (want("chained")) begin
+      line = make_line(110, 11'h0c1);
+      pool = {line};
+      head = new_txn(REQ_READ_SHARED, line, 1, PLAN_MISS, 0);
+      chained = new_txn(REQ_READ_UNIQUE, line, 2, PLAN_MISS, 1);
+      head.take_plan = 1;
+      chained.take_plan = 1;
+      admit_at(head, now + 3);
+      admit_at(chained, now + 6);
+      drain(3000);
+      check_lookups("chained", chained, 1'b1, 1'b0, -1);
+      if (chained.issue_edge <= head.complete_edge)
+        fail($sformatf("chained: looked up at %0d, the transaction ahead completed at %0d",
+                       chained.issue_edge, head.complete_edge));
+    end
+
+    // A line under back-invalidation
+    if (want("back-invalidation")) begin
+      line = make_line(111, 11'h0c3);
+      pool = {line};
+      admit_edge = now + 6;
+      add_bi(line, now + 2, 40);
+      behind_bi = new_txn(REQ_READ_SHARED, line, 3, PLAN_MISS, 2);
+      behind_bi.take_plan = 1;
+      admit_at(behind_bi, admit_edge);
+      drain(3000);
+      check_lookups("back-invalidation", behind_bi, 1'b1, 1'b0, -1);
+      if (behind_bi.issue_edge <= behind_bi.fresh_after)
+        fail($sformatf("back-invalidation: looked up at %0d, the entry freed at %0d",
+                       behind_bi.issue_edge, behind_bi.fresh_after));
+    end
+
+    // The line in a P5 victim register in the admission cycle
+    if (want("P5 victim")) begin
+      line = make_line(112, 11'h0c5);
+      pool = {line};
+      admit_edge = now + 6;
+      p5.at = admit_edge;
+      p5.pipe = line_pipe(line);
+      p5.line = line;
+      p5_plan.push_back(p5);
+      add_bi(line, admit_edge + 1, 30);
+      behind_p5 = new_txn(REQ_READ_SHARED, line, 4, PLAN_MISS, 3);
+      behind_p5.take_plan = 1;
+      admit_at(behind_p5, admit_edge);
+      drain(3000);
+      check_lookups("P5 victim", behind_p5, 1'b1, 1'b0, -1);
+      if (behind_p5.issue_edge <= behind_p5.fresh_after)
+        fail($sformatf("P5 victim: looked up at %0d, the entry freed at %0d", behind_p5.issue_edge,
+                       behind_p5.fresh_after));
+    end
+
+    // A successor admitted in the cycle its flagged head frees, held by the sweep
+    ack_delay = 4;
+    sweep_hold_case("successor admitted as the head frees", make_line(113, 11'h0c7), 5, held);
+    if (held != null) check_lookups("sweep hold", held, 1'b1, 1'b0, 1);
+  endtask
+
+  task automatic test_admit_untaken();
+    txn_c idle[$];
+    txn_c queued, behind, marked;
+    line_t line;
+    longint admit_edge;
+    line_event_t event_at;
+    pool = {};
+    take_pct = 0;
+
+    // The pipe has nothing else to do and still does not take the lookup
+    if (want("idle pipe")) begin
+      for (int index = 0; index < 4; index++) begin
+        txn_c txn = new_txn(index % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED,
+                            make_line(120 + index, set_t'(11'h0d0 + index)), index, PLAN_MISS,
+                            index % 4);
+        pool.push_back(txn.req.line);
+        idle.push_back(txn);
+        admit_at(txn, now + 3);
+        drain(3000);
+      end
+      foreach (idle[index]) begin
+        txn_c txn = idle[index];
+        check_lookups("idle pipe", txn, 1'b0, 1'b1, 1);
+        if (txn.issue_edge < txn.admitted + 2 || txn.issue_edge > txn.admitted + 3)
+          fail($sformatf("idle pipe: %s admitted at %0d on the lo port at %0d, expected at %0d or %0d",
+                         txn_text(txn), txn.admitted, txn.issue_edge, txn.admitted + 2,
+                         txn.admitted + 3));
+      end
+    end
+
+    // The lo port holds an op the pipe does not accept, so the next admission is not taken
+    if (want("lo port busy")) begin
+      queued = new_txn(REQ_READ_SHARED, make_line(124, 11'h0d9), 5, PLAN_MISS, 0);
+      behind = new_txn(REQ_READ_SHARED, make_line(125, 11'h0db), 6, PLAN_SC, 1);
+      pool = {queued.req.line, behind.req.line};
+      queued.take_plan = 0;
+      behind.take_plan = 1;
+      admit_edge = now + 3;
+      lo_stall_until = admit_edge + 12;
+      admit_at(queued, admit_edge);
+      admit_at(behind, admit_edge + 5);
+      drain(3000);
+      lo_stall_until = 0;
+      check_lookups("lo port busy", queued, 1'b0, 1'b1, 1);
+      check_lookups("lo port busy", behind, 1'b0, 1'b1, 1);
+      if (queued.issue_edge < admit_edge + 12 || behind.issue_edge <= queued.issue_edge)
+        fail($sformatf("lo port busy: lookups at %0d and %0d, the pipe takes from the lo port from %0d on",
+                       queued.issue_edge, behind.issue_edge, admit_edge + 12));
+    end
+
+    // A victim query on the line in the cycle of the verdict
+    if (want("victim in the verdict cycle")) begin
+      line = make_line(126, 11'h0dd);
+      pool = {line};
+      admit_edge = now + 6;
+      event_at.at = admit_edge + 1;
+      event_at.pipe = line_pipe(line);
+      event_at.line = line;
+      victim_plan.push_back(event_at);
+      p5_plan.push_back(event_at);
+      add_bi(line, admit_edge + 2, 30);
+      marked = new_txn(REQ_READ_SHARED, line, 7, PLAN_MISS, 2);
+      admit_at(marked, admit_edge);
+      drain(3000);
+      check_lookups("victim in the verdict cycle", marked, 1'b0, 1'b1, -1);
+      if (marked.issue_edge <= marked.fresh_after)
+        fail($sformatf("victim in the verdict cycle: looked up at %0d, the entry freed at %0d",
+                       marked.issue_edge, marked.fresh_after));
+    end
   endtask
 
   function automatic plan_e random_plan(req_op_e opcode);
@@ -2046,6 +2392,8 @@ module tb_tracker;
     foreach (sets[s]) for (int tag = 1; tag <= 3; tag++) pool.push_back(make_line(tag + 16 * s, sets[s]));
     ready_pct = 75;
     admit_pct = 60;
+    take_pct = 50;
+    taken_noise_pct = 10;
     credit_pct = 50;
     victim_pct = 25;
     ing_pct = 20;
@@ -2077,6 +2425,9 @@ module tb_tracker;
       if (now >= max_cycles) break;
     end
     drain(30000);
+    if (seen_taken == 0 || seen_dropped == 0 || seen_untaken == 0 || seen_noise == 0)
+      fail($sformatf("admitted lookups not all seen: %0d taken and clear, %0d dropped, %0d not taken, %0d stray taken flags",
+                     seen_taken, seen_dropped, seen_untaken, seen_noise));
   endtask
 
   // MAIN
@@ -2094,6 +2445,7 @@ module tb_tracker;
     cfg_i = cfg_default();
     admit_valid_i = 1'b0;
     admit_req_i = '0;
+    admit_taken_i = '0;
     bi_line_valid_i = '0;
     bi_line_i = '0;
     bi_release_valid_i = 1'b0;
@@ -2157,6 +2509,9 @@ module tb_tracker;
       "tracker_rsp_merge": test_rsp_merge();
       "tracker_sweep_hold": test_sweep_hold();
       "tracker_random": test_random(600);
+      "tracker_admit_taken": test_admit_taken();
+      "tracker_admit_dropped": test_admit_dropped();
+      "tracker_admit_untaken": test_admit_untaken();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
@@ -2165,6 +2520,8 @@ module tb_tracker;
     $display("%0d transactions, %0d chained, %0d behind a back-invalidation, %0d victim queries, %0d marks, %0d stale results, %0d replays, %0d cancels, %0d RSP flits, %0d busy checks",
              all_txns.size(), seen_chained, seen_hazard, seen_victims, seen_marks, seen_stale,
              seen_replays, seen_cancels, rsp_flits, busy_checks);
+    $display("admitted lookups: %0d taken and clear, %0d taken and dropped, %0d clear and not taken, %0d taken flags with no clear verdict",
+             seen_taken, seen_dropped, seen_untaken, seen_noise);
     foreach (repeats[kind]) if (repeats[kind] > 1) $display("%s: %0d times in all", kind, repeats[kind]);
     if (errors == 0) begin
       $display("TEST PASSED: %s", label);
@@ -2239,7 +2596,7 @@ module tb_tracker;
 
   a_outputs_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !$isunknown({free_o, release_valid_o, pipe_hi_valid_o, pipe_lo_valid_o, dat_send_valid_o,
+      !$isunknown({free_o, admit_clear_o, release_valid_o, pipe_hi_valid_o, pipe_lo_valid_o, dat_send_valid_o,
                    mem_rd_valid_o, mem_cancel_valid_o, mem_wr_valid_o, rsp_valid_o, ing_rsp_ready_o,
                    buf_clear_valid_o, atom_cmd_valid_o, idle_o}))
   else fail("a valid output of the tracker is unknown");

@@ -39,7 +39,16 @@ package tracker_tb_pkg;
     int slot = -1;
     bit cleared;  // buf_clear seen for its slot
     bit pred_live;  // a transaction ahead on the line had not completed at admission
+    bit line_busy;  // a transaction ahead on the line had not been seen freed at admission
     bit hazard;  // back-invalidation or P5 victim on the line at admission
+    bit victim_at_admit;  // victim query on the line in the admission cycle
+
+    // Lookup chosen by the pipe in the admission cycle
+    int take_plan = -1;  // -1 at take_pct, 0 never, 1 whenever the pipe has nothing else
+    bit on_release;  // admitted only in a cycle in which an entry frees
+    bit admit_taken;
+    bit admit_clear;  // admit_clear_o seen in the cycle after admission
+    bit admit_dropped;  // taken but not clear, dropped by the pipe
 
     // Back-invalidation wait
     bit waiting;
@@ -49,6 +58,8 @@ package tracker_tb_pkg;
     // Pipe passes
     int in_flight;
     int lookups;
+    int lo_lookups;
+    int hi_lookups;
     int stale_results;
     bit first_done;
     pipe_result_t first;
@@ -59,7 +70,7 @@ package tracker_tb_pkg;
     way_t stale_way;
     bit comp_issued;
     bit comp_done;
-    longint lo_first_edge = -1;
+    longint issue_edge = -1;  // first lookup, from a port or at admission
 
     // Snoops and data
     bit snoop;
@@ -104,6 +115,7 @@ package tracker_tb_pkg;
     longint accepted;
     bit stale;
     bit hi;
+    bit admitted;  // taken at admission, dropped in PA unless the request is clear
   endclass
 
   // One entry of an input port queue

@@ -86,3 +86,13 @@ These do not fail a test as it stands.
   breaks the rule that a port holds its op until it is taken, but it keeps the entry from looking up during the
   back-invalidation. The hold assertion makes an exception for it.
 - `buf_clear_valid_o` comes one cycle after admission.
+
+## Limits of the testbench
+
+- `admit_clear_o` is checked both ways only where the testbench knows the state of the line. When the last
+  transaction on the line is complete but its release is not yet tied to it (`release_valid_o` names only a
+  class), either value is accepted. A successor admitted in the cycle in which its flagged head frees falls in
+  this gap, so `tracker_admit_dropped` checks it in a case of its own.
+- The pipe model takes an admitted lookup only when neither issue port of its pipe offers an op, and then at
+  `take_pct` or as a case asks. It does not model the sweep share, the P5 bank conflict or the hold registers
+  of the pipe.
