@@ -49,11 +49,12 @@ versions:
 # The four runs go in parallel, and every log is shown, so that one report holds all that fails.
 lint:
 	@mkdir -p $(BUILD)/lint
+	@rm -f $(BUILD)/lint/*.rc
 	@for build in $(BUILDS); do \
-	  ( verilator --lint-only -Wall lint/verilator.vlt -f rtl/fb_$$build.f $(MACRO_FILES) --top-module $(TOP) \
-	      > $(BUILD)/lint/verilator_$$build.log 2>&1; echo $$? > $(BUILD)/lint/verilator_$$build.rc ) & \
-	  ( slang -Werror --error-limit=0 -f rtl/fb_$$build.f $(MACRO_FILES) --top $(TOP) \
-	      > $(BUILD)/lint/slang_$$build.log 2>&1; echo $$? > $(BUILD)/lint/slang_$$build.rc ) & \
+	  ( rc=0; verilator --lint-only -Wall lint/verilator.vlt -f rtl/fb_$$build.f $(MACRO_FILES) --top-module $(TOP) \
+	      > $(BUILD)/lint/verilator_$$build.log 2>&1 || rc=$$?; echo $$rc > $(BUILD)/lint/verilator_$$build.rc ) & \
+	  ( rc=0; slang -Werror --error-limit=0 -f rtl/fb_$$build.f $(MACRO_FILES) --top $(TOP) \
+	      > $(BUILD)/lint/slang_$$build.log 2>&1 || rc=$$?; echo $$rc > $(BUILD)/lint/slang_$$build.rc ) & \
 	done; \
 	wait; \
 	status=0; \
@@ -61,7 +62,7 @@ lint:
 	  for tool in verilator slang; do \
 	    echo "lint: $$tool, $$build build"; \
 	    cat $(BUILD)/lint/$${tool}_$$build.log; \
-	    [ "$$(cat $(BUILD)/lint/$${tool}_$$build.rc)" = 0 ] || status=1; \
+	    [ "$$(cat $(BUILD)/lint/$${tool}_$$build.rc 2>/dev/null)" = 0 ] || status=1; \
 	  done; \
 	done; \
 	if [ $$status = 0 ]; then echo "lint: clean in both builds"; else echo "lint: FAILED"; fi; \
