@@ -461,13 +461,27 @@ Reconfiguration points:
        commit, monitor cleared, wait for the agent's
        line-installing transactions, then the offline sweep
      - sweep done, every back-invalidation in flight at its end freed, no
-       transaction of the agent left. Evictions accepted until then.
+       transaction of the agent left. Evictions accepted until then, and the
+       agent leaves ``agent_snoopable_o`` and ``agent_evict_ok_o``.
    * - Agent online
      - admission from the second cycle after the commit, included in snoops
      - at once
 
 A commit while another is in flight, or of an invalid configuration, is
-rejected.
+rejected. So is a commit that takes an agent offline while a set is tag-lost,
+because the offline sweep works from entries and cannot find the agent's lines
+of that set. fb_cfg counts a set as tag-lost for this check from the cycle after
+an ECC_TAG_UNCORR event reaches its error input until reset.
+
+An offline operation that is already in flight when a tag is lost still
+completes, and fb_cfg reports it with STATUS.OFFLINE_TAG_LOST, one fatal
+OFFLINE_TAG_LOST event per agent and the ERROR interrupt, as before. An event in
+the completion cycle counts. Its agents then keep their bits in
+``agent_snoopable_o`` and ``agent_evict_ok_o``, so tag-lost broadcasts still
+reach them and their EvictDirty is still taken. The bits are cleared only by
+reset, and bringing the agent online again leaves them set. The REQ ingress
+treats such an agent as one whose offline operation still runs, so it refuses
+its other requests and does not reclaim its grants.
 
 Memory interface and ordering
 -----------------------------
@@ -579,7 +593,11 @@ Errors
        transaction completes.
    * - Uncorrectable tag error
      - Way invalidated, set marked tag-lost until reset, logged as fatal with
-       set and way, interrupt.
+       set and way, interrupt. From the next cycle on, a commit that takes an
+       agent offline is rejected.
+   * - Agent offline operation completes while a set is tag-lost
+     - Completes, STATUS.OFFLINE_TAG_LOST, logged as fatal with the agent's
+       id, interrupt. The agent stays snoopable and its evictions are taken.
    * - AXI read error
      - Data delivered with err set, logged.
    * - AXI write error

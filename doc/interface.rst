@@ -589,6 +589,9 @@ Configuration
   status register and changes nothing. It is not queued.
 * A commit of an invalid configuration (no enabled way, class reservations
   above the tracker size, threshold 0) is rejected the same way.
+* A commit that takes an agent offline is rejected the same way from the cycle
+  after an ECC_TAG_UNCORR event reaches the configuration block, until reset
+  (STATUS.REJECT_TAG_LOST).
 * An agent offline commit refuses the agent's new requests other than
   evictions that reach the head of the REQ queue from the second cycle after
   the commit on. Requests admitted before it finish
@@ -612,7 +615,12 @@ Configuration
 * An agent offline operation that completes while any set has been marked
   tag-lost since reset is reported as not shown empty (STATUS.OFFLINE_TAG_LOST,
   a fatal OFFLINE_TAG_LOST error event with the agent's id, and the ERROR
-  interrupt). The agent may still hold lines of a tag-lost set.
+  interrupt). The agent may still hold lines of a tag-lost set. It is
+  therefore still snooped, broadcasts included, and its EvictClean and
+  EvictDirty are still served until it is brought online again or the slice is
+  reset. Its other requests get RSP_COMP with err set. Its retried requests
+  still get RSP_CREDIT_GRANT with an entry reserved, and its grants are not
+  reclaimed.
 
 Errors in one cycle
 ~~~~~~~~~~~~~~~~~~~

@@ -757,19 +757,29 @@ ReadUnique, and the broadcast collects the requester's own dirty data before the
 home supplies the line.
 
 The offline sweep works from entries, so it cannot find a line whose tag was
-lost. An agent taken offline after an uncorrectable tag error may therefore
-still hold such a line, which is never snooped again. When an agent's offline
-operation completes while any set of the slice has been marked tag-lost since
-reset, the completion is reported as not shown empty:
+lost. An agent removed from the snoop set after a tag loss could keep a dirty
+line of a tag-lost set that no broadcast reaches and no eviction can return.
+The home therefore never lets an agent leave the snoop set while a set is
+tag-lost.
 
-* STATUS.OFFLINE_TAG_LOST is set.
-* The error log receives a fatal OFFLINE_TAG_LOST event with the agent's id,
-  one for each agent of the sweep.
-* The ERROR interrupt is raised.
+* From the cycle after an ECC_TAG_UNCORR event reaches the configuration block,
+  until reset, a commit that takes an agent offline is rejected like an invalid
+  configuration (STATUS.REJECTED and STATUS.REJECT_TAG_LOST, COMMIT_REJECTED
+  interrupt). Nothing changes, and the agent stays online.
+* An offline operation that is in flight when a set becomes tag-lost still
+  completes. A tag error whose event reaches the configuration block in the
+  cycle of the commit or of the completion counts as well. The completion is
+  reported as not shown empty (STATUS.OFFLINE_TAG_LOST, a fatal
+  OFFLINE_TAG_LOST event with the agent's id, one for each agent of the sweep,
+  and the ERROR interrupt).
+* The agents of such an operation stay in the snoop set, and their EvictClean
+  and EvictDirty are still served, until they are brought online again or the
+  slice is reset. Their other requests are refused as offline. A broadcast for
+  a miss in a tag-lost set therefore still reaches them, and their dirty lines
+  in such a set still reach memory.
 
-The slice and its agents must then be reset before the agent's lines can be
-trusted. A tag error whose event reaches the error log in the cycle of the
-completion counts as well.
+Such an agent must keep answering snoops, and it must not be powered down or
+detached before it is brought online again or the slice is reset.
 
 Victims and back-invalidation
 -----------------------------
@@ -992,6 +1002,10 @@ Retry and errors
 * A resend of an agent whose offline operation has completed is refused as
   offline, also when its grant was reclaimed. An agent brought online again
   gets its next grant only after the reclaim.
+* An agent kept in the snoop set after a tag loss (Tag-lost sets) is treated
+  as while its offline operation ran, also after the completion. Its grants go
+  on, none is reclaimed, a resent eviction is admitted, and any other resend
+  is refused as offline.
 * A request from an agent that is offline gets RSP_COMP with err set and is
   logged (ERR_REQ_OFFLINE). While the agent's offline operation runs, its
   EvictClean and EvictDirty are still accepted and served normally.
@@ -1020,8 +1034,21 @@ Reconfiguration seen by agents
 * Evictions are accepted until the operation completes, and refused with an
   error after that. An eviction that arrives after the operation has completed
   lost nothing, because the sweep already took its line from the EB.
+* Agent offline with a tag lost in flight (Tag-lost sets). The operation
+  completes as above, but the agent may still hold lines of a tag-lost set,
+  and it goes on seeing what it saw while the operation ran until it is
+  brought online again or the slice is reset. It is snooped like any other
+  agent (broadcasts included), its EvictClean and EvictDirty are served, its
+  other requests get RSP_COMP with err set, and its retried requests still get
+  RSP_CREDIT_GRANT. Its grants are not reclaimed, and a resent eviction is
+  admitted.
+* Agent offline after a tag loss. The commit is rejected, so the agent sees
+  nothing and stays online.
 * Agent online. The agent must hold nothing. Its requests are accepted and it
-  is snooped from the commit on.
+  is snooped from the commit on. An agent that was kept in the snoop set after
+  a tag loss may still hold lines of a tag-lost set when it comes back. That is
+  allowed, because it is then in the same position as any online agent that
+  held such a line when the tag was lost.
 * Way disable. A line held in the drained way keeps its holders when its entry
   moves to a free way of its set, and agents see nothing. Where its set has no
   free way, its holders see SNP_CLEAN_INVALID, and requests to the line wait for

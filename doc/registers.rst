@@ -202,7 +202,16 @@ A commit is rejected, and changes nothing, when:
 * another commit is still in flight (STATUS.BUSY),
 * CFG_WAY_ENABLE is 0,
 * the four class reservations add up to more than the tracker entries,
-* the migratory threshold is 0.
+* the migratory threshold is 0,
+* it takes an agent offline while a set is tag-lost.
+
+A commit takes an agent offline when the agent's bit is set in ACT_AGENT_ONLINE
+and clear in CFG_AGENT_ONLINE. For this check a set is tag-lost from the cycle
+after its ECC_TAG_UNCORR event reaches the configuration block until reset. That
+is the cycle in which the event sets IRQ_STATUS.ERROR, and the cycle in which it
+is logged if the error log is free. Other commits, those that bring agents
+online included, are not affected. After a tag loss an agent can therefore be
+taken offline only after a reset.
 
 An accepted commit copies the whole shadow configuration into the active copy,
 which the units see from the next cycle. The migratory fields, the reservations,
@@ -229,11 +238,17 @@ agent change then proceeds as follows.
        other than evictions get an error response. It stays snoopable and may
        still evict. Once the agent has no transaction in flight, an offline
        sweep removes it from every entry. When that sweep is done, the agent
-       is no longer snoopable and its evictions are refused too. If any set
-       has been marked tag-lost since reset, the sweep cannot show the agent
-       empty. STATUS.OFFLINE_TAG_LOST is then set, an OFFLINE_TAG_LOST event
-       is reported for each agent of the sweep, lowest id first, one a cycle,
-       and the ERROR interrupt is raised.
+       is no longer snoopable and its evictions are refused too.
+   * - Agent offline, tag lost in flight
+     - An ECC_TAG_UNCORR event can reach the configuration block while the
+       operation is in flight, from the cycle of the commit write to the cycle
+       in which the operation completes, both included. The sweep then cannot
+       show the agent empty. The operation still completes and STATUS.DONE is
+       set as usual. STATUS.OFFLINE_TAG_LOST is set as well, an OFFLINE_TAG_LOST
+       event is reported for each agent of the sweep, lowest id first, one a
+       cycle, and the ERROR interrupt is raised. The agent stays snoopable and
+       its evictions are still accepted until it is brought online again or
+       the slice is reset. Its other requests are refused as offline.
    * - Agent online
      - At once, the agent is online and snoopable.
 
@@ -281,7 +296,13 @@ is accepted meanwhile.
    * - OFFLINE_TAG_LOST
      - [12]
      - An agent offline operation of the last accepted commit finished while a
-       set was tag-lost, so the agent is not shown empty. Cleared by the next
+       set was tag-lost. The agent is not shown empty and stays snoopable.
+       Cleared by the next accepted commit.
+   * - REJECT_TAG_LOST
+     - [13]
+     - The last commit write was rejected because it takes an agent offline
+       while a set is tag-lost. Written with REJECT_CAUSE by every rejected
+       commit, so it can be set together with any cause. Cleared by the next
        accepted commit.
 
 Error log
@@ -357,8 +378,8 @@ that arrives in the cycle in which that write takes effect is logged.
      - BRESP error on a memory write.
    * - 10
      - OFFLINE_TAG_LOST
-     - An agent offline operation finished while a set was tag-lost. Fatal,
-       with the agent's id.
+     - An agent offline operation finished while a set was tag-lost, and the
+       agent stays snoopable. Fatal, with the agent's id.
 
 An event that names a line also gives the line's set in ERR_LOCATION. The way
 field is set only for the ECC events. An uncorrectable tag error gives the set
