@@ -160,8 +160,10 @@ module fb_cfg
 
   logic status_done_q;
   logic status_rejected_q;
-  logic [3:0] reject_cause_q;  // busy, no way, reservations, threshold
+  logic [4:0] reject_cause_q;  // busy, no way, reservations, threshold, offline after a tag loss
   logic status_tag_lost;  // last offline finished while a set was tag-lost
+  logic tag_lost;
+  agent_mask_t offline_kept;
 
   logic err_valid_q;
   err_event_t err_log_q;
@@ -223,8 +225,9 @@ module fb_cfg
         read_data[5]    = (|pend_offline_q) || (|sweep_offline_q);
         read_data[6]    = pend_mig_q;
         read_data[7]    = pend_reserve_q;
-        read_data[11:8] = reject_cause_q;
+        read_data[11:8] = reject_cause_q[3:0];
         read_data[12]   = status_tag_lost;
+        read_data[13]   = reject_cause_q[4];
         read_only       = 1'b1;
       end
       RegActWayEnable: begin
@@ -375,7 +378,7 @@ module fb_cfg
 
   logic commit;
   logic [ReserveSumW-1:0] reserve_sum;
-  logic [3:0] reject_cause;
+  logic [4:0] reject_cause;
   logic commit_accept;
   logic commit_reject;
 
@@ -388,14 +391,6 @@ module fb_cfg
     end
   end
 
-  assign reject_cause[0] = busy;
-  assign reject_cause[1] = shadow_q.way_enable == '0;
-  assign reject_cause[2] = reserve_sum > ReserveSumW'(TrkEntries);
-  assign reject_cause[3] = shadow_q.migratory_threshold == 2'd0;
-
-  assign commit_accept = commit && (reject_cause == '0);
-  assign commit_reject = commit && (reject_cause != '0);
-
   way_mask_t ways_off;
   way_mask_t ways_on;
   agent_mask_t agents_off;
@@ -405,6 +400,17 @@ module fb_cfg
   assign ways_on    = ~active_q.way_enable & shadow_q.way_enable;
   assign agents_off = active_q.agent_online & ~shadow_q.agent_online;
   assign agents_on  = ~active_q.agent_online & shadow_q.agent_online;
+
+  // The offline sweep cannot find an agent's lines in a tag-lost set, so no agent may leave the
+  // snoop set once a set is tag-lost.
+  assign reject_cause[0] = busy;
+  assign reject_cause[1] = shadow_q.way_enable == '0;
+  assign reject_cause[2] = reserve_sum > ReserveSumW'(TrkEntries);
+  assign reject_cause[3] = shadow_q.migratory_threshold == 2'd0;
+  assign reject_cause[4] = tag_lost && (agents_off != '0);
+
+  assign commit_accept = commit && (reject_cause == '0);
+  assign commit_reject = commit && (reject_cause != '0);
 
   // Sweep launch: drains at once, enabled ways once powered, offline agents once idle
   way_mask_t launch_drain;
@@ -478,8 +484,8 @@ module fb_cfg
         way_live_q      <= (way_live_q & ~sweep_drain_q) | sweep_init_q;
         way_alloc_q     <= way_alloc_q | sweep_init_q;
         way_drained_q   <= way_drained_q | sweep_drain_q;
-        snoopable_q     <= snoopable_q & ~sweep_offline_q;
-        evict_ok_q      <= evict_ok_q & ~sweep_offline_q;
+        snoopable_q     <= snoopable_q & ~(sweep_offline_q & ~offline_kept);
+        evict_ok_q      <= evict_ok_q & ~(sweep_offline_q & ~offline_kept);
         sweep_drain_q   <= '0;
         sweep_init_q    <= '0;
         sweep_offline_q <= '0;
@@ -666,6 +672,8 @@ module fb_cfg
     .offline_done_i   (sweep_finish),
     .offline_agents_i (sweep_offline_q),
     .commit_accept_i  (commit_accept),
+    .tag_lost_o       (tag_lost),
+    .offline_kept_o   (offline_kept),
     .status_tag_lost_o(status_tag_lost),
     .err_o            (own_err)
   );
@@ -722,6 +730,10 @@ module fb_cfg
   assert property (@(posedge clk_i) disable iff (!rst_ni) (way_drained_o & way_live_o) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) (cfg_o.agent_online & ~agent_snoopable_o) == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) agent_snoopable_o == agent_evict_ok_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   !busy && !tag_lost |-> agent_snoopable_o == cfg_o.agent_online);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_accept && tag_lost |-> agents_off == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_done_i |-> sweep_active_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_cmd_valid_o |=> sweep_active_q || sweep_done_i);
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_accept |-> !busy);

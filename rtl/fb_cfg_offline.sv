@@ -10,6 +10,8 @@ module fb_cfg_offline
     input agent_mask_t offline_agents_i,
     input logic commit_accept_i,
 
+    output logic tag_lost_o,  // a set was marked tag-lost before this cycle
+    output agent_mask_t offline_kept_o,  // agents to keep snoopable at the completion
     output logic status_tag_lost_o,
     output err_event_t err_o
 );
@@ -29,6 +31,8 @@ module fb_cfg_offline
   end
 
   assign offline_tag_lost = offline_done_i && (offline_agents_i != '0) && tag_lost;
+  assign offline_kept_o   = offline_tag_lost ? offline_agents_i : '0;
+  assign tag_lost_o       = tag_lost_q;
 
   // ONE EVENT PER AGENT, LOWEST FIRST
   assign report_first = report_q & (~report_q + 1'b1);
