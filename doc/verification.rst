@@ -362,10 +362,13 @@ Configuration, errors and credits
        must be in no way, the drain must finish and the memory image must be
        correct. Large build only.
    * - top_offline_tag_lost
-     - An offline operation before any tag loss reports nothing. After a tag
-       loss, one agent's operation sets STATUS.OFFLINE_TAG_LOST, logs a fatal
-       OFFLINE_TAG_LOST event with the agent's id and raises the interrupt.
-       Two agents in one operation give two events, the lower id logged.
+     - An offline operation before any tag loss reports nothing. A tag lost
+       while the offline operation of two agents runs sets
+       STATUS.OFFLINE_TAG_LOST, gives two fatal OFFLINE_TAG_LOST events (the
+       lower id logged, the other in the overflow count) and raises the
+       interrupt. After the loss an online commit is accepted, and an offline
+       commit is rejected with STATUS.REJECT_TAG_LOST and changes nothing. The
+       test does not check that the agents of the operation stay snoopable.
    * - top_ecc_correctable
      - Single-bit errors in tag and body bits, ERR_LOCATION, ECC_CORRECTED and
        PERF15 counts, and no interrupt. With one error in every way of a set,

@@ -1,6 +1,7 @@
 class fb_tests_closure extends fb_tests_cases;
-  // STATUS.OFFLINE_TAG_LOST and the OFFLINE_TAG_LOST error code
+  // STATUS.OFFLINE_TAG_LOST, STATUS.REJECT_TAG_LOST and the OFFLINE_TAG_LOST error code
   localparam int unsigned StOfflineTagLost = 12;
+  localparam int unsigned StRejectTagLost = 13;
   localparam int unsigned ErrOfflineTagLost = 10;
 
   localparam longint unsigned WayDisableBound = 6000;  // cycles from the commit to STATUS done
@@ -898,47 +899,59 @@ class fb_tests_closure extends fb_tests_cases;
     commit_and_wait(200, "agent online");
     fbm_set_online(first, 1);
 
-    // Two tag bits
-    make_dirty(8, line_tag);
-    find_way(line_tag, way);
-    sf_flip(line_tag, way, tag_offset + 4, tag_offset + 9);
-    request(10, REQ_READ_SHARED, line_tag);
-    expect_error(ErrEccTagUncorr, "two tag bits");
-
-    // Offline after the loss
-    make_dirty(second, line_second);
-    clear_errors();
-    go_offline(second);
-    wait_commit(30000, "offline after a tag loss", cycles);
-    reg_read(RegStatus, status);
-    expect_true(status[StOfflineTagLost],
-                $sformatf("STATUS 0x%08h does not flag the offline agent as not shown empty after a tag loss", status));
-    reg_read(RegErrStatus, value);
-    expect_true(value[0] && value[1] && value[7:4] == 4'(ErrOfflineTagLost) && value[15:8] == 8'(second),
-                $sformatf("ERR_STATUS 0x%08h, expected a fatal event with code %0d and agent %0d", value,
-                          ErrOfflineTagLost, second));
-    expect_reg(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS ERROR after an offline operation with a tag lost");
-    env.cycles(2);
-    expect_true(vif.irq, "irq_o low after an offline operation with a tag lost");
-    expect_true(env.agents[second].state.num() == 0, "offline agent still holds lines");
-
-    // Two agents in one operation give one event each, lowest id first
-    reg_write(RegCfgOnline0, '1);
-    commit_and_wait(200, "agent online");
-    fbm_set_online(second, 1);
+    // Tag lost while two agents go offline: one event each, lowest id first
     make_dirty(second, make_line(3403, 723));
     make_dirty(second + 1, make_line(3404, 724));
+    make_dirty(8, line_tag);
+    find_way(line_tag, way);
     clear_errors();
     reg_write(RegCfgOnline0, ~(32'h3 << second));
     fbm_set_online(second, 0);
     fbm_set_online(second + 1, 0);
-    commit_and_wait(30000, "offline of two agents after a tag loss");
+    commit_expect(1'b1, "offline of two agents before the tag loss");
+    sf_flip(line_tag, way, tag_offset + 4, tag_offset + 9);
+    request(10, REQ_READ_SHARED, line_tag);
+    expect_error(ErrEccTagUncorr, "two tag bits during an offline operation");
+    clear_errors();
+    reg_read(RegStatus, status);
+    expect_true(status[StBusy], $sformatf("STATUS 0x%08h: the offline operation finished before the tag loss was seen",
+                                          status));
+    wait_commit(30000, "offline of two agents with a tag lost in flight", cycles);
     reg_read(RegErrStatus, value);
     expect_true(value[0] && value[1] && value[7:4] == 4'(ErrOfflineTagLost) && value[15:8] == 8'(second) &&
                 value[31:16] == 16'd1,
                 $sformatf("ERR_STATUS 0x%08h, expected a fatal event with code %0d, agent %0d and one more in the overflow count",
                           value, ErrOfflineTagLost, second));
-    expect_reg(RegStatus, 32'h1 << StOfflineTagLost, 32'h1 << StOfflineTagLost, "STATUS after two agents went offline");
+    expect_reg(RegStatus, 32'h1 << StOfflineTagLost, 32'h1 << StOfflineTagLost,
+               "STATUS after two agents went offline with a tag lost in flight");
+    expect_reg(RegIrqStatus, 32'h1, 32'h1, "IRQ_STATUS ERROR after an offline operation with a tag lost");
+    env.cycles(2);
+    expect_true(vif.irq, "irq_o low after an offline operation with a tag lost");
+    expect_true(env.agents[second].state.num() == 0 && env.agents[second + 1].state.num() == 0,
+                "offline agent still holds lines outside the tag-lost set");
+
+    // Bringing agents online is still accepted
+    reg_write(RegCfgOnline0, '1);
+    commit_and_wait(200, "agents online after a tag loss");
+    fbm_set_online(second, 1);
+    fbm_set_online(second + 1, 1);
+
+    // Offline after the loss is rejected and changes nothing
+    make_dirty(second, line_second);
+    clear_errors();
+    reg_write(RegCfgOnline0, ~(32'h1 << second));
+    commit_expect(1'b0, "offline after a tag loss");
+    reg_read(RegStatus, status);
+    expect_true(status[StRejected] && status[StRejectTagLost] && status[11:8] == 4'h0 && !status[StOfflineTagLost],
+                $sformatf("STATUS 0x%08h after an offline commit that follows a tag loss", status));
+    expect_reg(RegActOnline0, 32'h1 << second, 32'h1 << second, "ACT_AGENT_ONLINE0 after the rejected offline commit");
+    expect_reg(RegIrqStatus, 32'h7, 32'h4, "IRQ_STATUS after the rejected offline commit");
+    expect_no_error("rejected offline commit");
+    request(second, REQ_READ_SHARED, line_first);
+    expect_no_error("request of an agent whose offline commit was rejected");
+    reg_write(RegCfgOnline0, '1);
+    commit_and_wait(200, "commit without an offline change after a tag loss");
+    expect_reg(RegStatus, 32'h1 << StRejectTagLost, 32'h0, "STATUS.REJECT_TAG_LOST after an accepted commit");
     env.flush_and_check();
   endtask
 endclass

@@ -15,7 +15,7 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M04 | rtl/fb_req_ingress.sv | 355 | `if (cand_load[c]) begin` | `if (!(cand_load[c])) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_retry_grant |
 | M05 | rtl/fb_atomic.sv | 92 | `if (agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line) begin` | `if (!(agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line)) begin` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_excl |
 | M07 | rtl/fb_sf_pipe.sv | 644 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
-| M08 | rtl/fb_cfg.sv | 571 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  | killed by top_axi_errors |
+| M08 | rtl/fb_cfg.sv | 577 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  | killed by top_axi_errors |
 | M09 | rtl/fb_backinv.sv | 331 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_backinv,top_reset_backinv_small,top_reset_victims_s5 |  | killed by top_reset_backinv |
 | M10 | rtl/fb_trk_entry.sv | 251 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
 | M11 | rtl/fb_backinv.sv | 359 | `if (wr_done_hit && (wr_done_index == entry_t'(e))) begin` | `if (wr_done_hit && (wr_done_index != entry_t'(e))) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_victim |
@@ -27,7 +27,7 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M18 | rtl/fb_sf_decide.sv | 453 | `need_comp_pass_o = 1'b1;` | `need_comp_pass_o = type(need_comp_pass_o)'(0);` | sf_pipe | top_read_once_targets_small,top_read_once_targets,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_read_once_targets_small |
 | M19 | rtl/fb_atomic.sv | 366 | `result_be = be_t'(size_mask) << result_offset[LineOffW-2:0];` | `result_be = type(result_be)'(0);` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_atomic |
 | M20 | rtl/fb_sf_decide.sv | 403 | `write_o = 1'b1;` | `write_o = type(write_o)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
-| M21 | rtl/fb_cfg.sv | 611 | `irq_set[IrqCommitRejected] = commit_reject;` | `irq_set[IrqCommitRejected] = type(irq_set[IrqCommitRejected])'(0);` | cfg | top_cfg_retune |  | killed by top_cfg_retune |
+| M21 | rtl/fb_cfg.sv | 617 | `irq_set[IrqCommitRejected] = commit_reject;` | `irq_set[IrqCommitRejected] = type(irq_set[IrqCommitRejected])'(0);` | cfg | top_cfg_retune |  | killed by top_cfg_retune |
 | M22 | rtl/fb_sf_array.sv | 135 | `we   = 1'b1;` | `we   = type(we)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
 | M23 | rtl/fb_req_ingress.sv | 302 | `cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) \|\|` | `cand_load[c] = !(cand_valid_q[c] \|\| waiting[c][cand_agent_q[c]]) \|\|` | req_ingress | top_retry_single |  | killed by top_retry_single |
 | M24 | rtl/fb_sf_array.sv | 36 | `localparam int unsigned TagLostCopies = 3;` | `localparam int unsigned TagLostCopies = 4;` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc | equivalent: every write to a PLRU row, the initialization included, stores the same bit in all copies, so the fourth copy always agrees with the other three and plru_o, tag_lost_o and plru_fix_o keep their values on every read after initialization. No test reaches the PLRU rows. Argued by reading, no equivalence run | waived |
@@ -35,10 +35,10 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M27 | rtl/fb_backinv.sv | 104 | `info.include_owner   = (req.state == DIR_SD) \|\| (req.state == DIR_UX);` | `info.include_owner   = (req.state != DIR_SD) \|\| (req.state == DIR_UX);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_rs_random_victims |
 | M28 | rtl/fb_sf_pipe.sv | 363 | `p3_tag_lost_q <= p2_tag_lost;` | `p3_tag_lost_q <= type(p3_tag_lost_q)'(0);` | sf_pipe | top_ecc_uncorrectable |  | killed by top_ecc_uncorrectable |
 | M30 | rtl/fb_trk_out.sv | 336 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims | equivalent: ATOMIC_ADD is encoded as zero, so the new text assigns the same value | waived |
-| M31 | rtl/fb_cfg.sv | 627 | `if (err_clear) begin` | `if (!(err_clear)) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_axi_errors |
+| M31 | rtl/fb_cfg.sv | 633 | `if (err_clear) begin` | `if (!(err_clear)) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_axi_errors |
 | M32 | rtl/fb_backinv.sv | 422 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  | killed by top_victim |
-| M33 | rtl/fb_cfg.sv | 570 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_credit_overrun |
-| M34 | rtl/fb_cfg.sv | 562 | `err_count    = err_count + PerfSumW'(err_i[s].valid);` | `err_count    = type(err_count)'(0);` | cfg | top_axi_errors,top_credit_overrun,top_agent_offline,top_err_log_agents |  | killed by top_axi_errors |
+| M33 | rtl/fb_cfg.sv | 576 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_credit_overrun |
+| M34 | rtl/fb_cfg.sv | 568 | `err_count    = err_count + PerfSumW'(err_i[s].valid);` | `err_count    = type(err_count)'(0);` | cfg | top_axi_errors,top_credit_overrun,top_agent_offline,top_err_log_agents |  | killed by top_axi_errors |
 | M35 | rtl/fb_mem_wtable.sv | 234 | `if (valid_q[i] && entry_line[i] == cand.line) begin` | `if (valid_q[i] && entry_line[i] != cand.line) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
 | M36 | rtl/fb_mem_wtable.sv | 295 | `if (park_store) begin` | `if (!(park_store)) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_cancel_beat |
 | M38 | rtl/fb_mem_wdata.sv | 35 | `localparam int unsigned WriteJobDepth = 4;` | `localparam int unsigned WriteJobDepth = 5;` | mem_if | mem_if_aw_ahead,mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | known issue |
