@@ -130,13 +130,16 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   waiting together in the write table) are reached only in the unit bench of
   `fb_mem_if`, because the tracker's order of transactions on a line keeps the top
   level from making them. `doc/verification.rst` lists them.
-- After an uncorrectable tag error the offline sweep cannot show an agent empty,
-  because the sweep works from entries and the lost tag leaves the agent's lines of
-  that set in no entry. Once the offline operation completes, such a line is never
-  snooped again and the agent's evictions are refused, so dirty data that the agent
-  still holds in it can no longer reach memory. The slice reports the offline
-  completion as not shown empty (STATUS OFFLINE_TAG_LOST, a fatal error log entry and
-  the interrupt), and the slice and its agents must be reset.
+- After an uncorrectable tag error no agent can be taken offline until the slice is
+  reset. The offline sweep works from entries, and the lost tag leaves the agent's
+  lines of that set in no entry, so a commit that takes an agent offline is then
+  rejected (STATUS REJECTED and REJECT_TAG_LOST). An offline operation that is
+  already in flight when the tag is lost completes with STATUS OFFLINE_TAG_LOST, a
+  fatal error log entry and the interrupt, and its agents stay snoopable with their
+  evictions accepted until they are brought online again or the slice is reset.
+  Such an agent must keep answering snoops and cannot be detached in that time.
+  No top-level test yet shows a tag-lost broadcast reaching such an agent, or its
+  EvictDirty being written, after the completion.
 - PERF6 (SPEC_READ), PERF7 (SPEC_CANCEL) and PERF13 (REPLAY) do not count their
   events once each, because two units report each of them. The tracker and the
   memory interface both report speculative reads and cancels, and the tracker and
