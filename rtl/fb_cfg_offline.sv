@@ -1,4 +1,4 @@
-// Reports agents taken offline after a tag loss, whose emptiness the offline sweep cannot show.
+// Tracks tag loss since reset and reports the agents of an offline operation that met one.
 module fb_cfg_offline
   import fb_pkg::*;
 (
