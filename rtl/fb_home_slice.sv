@@ -409,8 +409,7 @@ module fb_home_slice
     .rsp_credit_i         (rsp_out_credit_i),
     .agent_busy_o         (agent_busy),
     .idle_o               (trk_idle),
-    .err_o                (err[1]),
-    .perf_o               (perf[1])
+    .err_o                (err[1])
   );
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
@@ -476,6 +475,9 @@ module fb_home_slice
     );
   end
 
+  // Speculative reads and replays are counted by the memory interface and the pipes, so the
+  // tracker adds no events.
+  assign perf[1] = '0;
   assign perf[6] = '0;
   assign err[3] = pipe_err[0];
   assign err[4] = pipe_err[1];

@@ -103,8 +103,7 @@ module fb_tracker
 
   output agent_mask_t agent_busy_o,  // agent has a transaction in flight
   output logic idle_o,
-  output err_event_t err_o,
-  output perf_vec_t perf_o
+  output err_event_t err_o
 );
 
   localparam int unsigned N = TrkEntries;
@@ -742,28 +741,6 @@ module fb_tracker
   assign unused_cfg = ^{cfg_i.way_enable, cfg_i.agent_online, cfg_i.migratory_enable,
                         cfg_i.migratory_threshold, cfg_i.class_reserve, cfg_i.sweep_share};
 
-  // Events leave from a register, a cycle after they happen
-  perf_vec_t perf_d;
-  perf_vec_t perf_q;
-
-  always_comb begin
-    perf_d = '0;
-    perf_d[PERF_SPEC_READ] = spec_taken;
-    perf_d[PERF_SPEC_CANCEL] = mem_cancel_valid_o;
-    for (int p = 0; p < NumPipes; p++) begin
-      perf_d[PERF_REPLAY] |= pipe_result_valid_i[p] && (pipe_result_i[p].replay != REPLAY_NONE);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      perf_q <= '0;
-    end else begin
-      perf_q <= perf_d;
-    end
-  end
-
-  assign perf_o = perf_q;
 
   // ==========================================================================
   // ASSERTIONS

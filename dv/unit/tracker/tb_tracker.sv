@@ -91,7 +91,6 @@ module tb_tracker;
   agent_mask_t agent_busy_o;
   logic idle_o;
   err_event_t err_o;
-  perf_vec_t perf_o;
 
   // The pipe takes one op per cycle, a completion pass or replay ahead of a lookup
   logic [NumPipes-1:0] hi_allow;
@@ -183,8 +182,7 @@ module tb_tracker;
     .rsp_credit_i(rsp_credit_i),
     .agent_busy_o(agent_busy_o),
     .idle_o(idle_o),
-    .err_o(err_o),
-    .perf_o(perf_o)
+    .err_o(err_o)
   );
 
   // TEST CONTROL
