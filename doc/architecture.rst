@@ -609,7 +609,7 @@ Reset and initialization
 Reset clears all control state. After reset every entry of every enabled way is
 written invalid and the PLRU state cleared, all banks in parallel, in 256 cycles.
 The last write reaches its macros from the pin registers one cycle later, and
-only then do the pipes open, 257 cycles after reset.
+only then do the pipes open.
 Input credits are returned only after that. APB works from the first cycle
 after reset.
 

@@ -116,8 +116,8 @@ output is low and ``irq_o`` is low. No port accepts a transfer in reset. Credit
 returns and valid flits that arrive while the slice is in reset are ignored.
 
 After reset the slice initializes the SF. It writes every entry of every enabled
-way invalid and clears the replacement state, all banks in parallel, and is
-done 257 cycles after reset. During initialization no agent channel accepts a flit, because no input
+way invalid and clears the replacement state, all banks in parallel, in 256
+cycles and one more for the last write to reach the SRAMs. During initialization no agent channel accepts a flit, because no input
 credit has been returned yet. The configuration after reset is the default of
 ``fb_cfg_t`` (every way enabled, every agent online, migratory mode off with
 threshold 2, no class reservations, sweep share 3, speculation on).
