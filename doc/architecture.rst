@@ -260,7 +260,14 @@ Stalls and bypasses are exactly these.
   pipe 1).
   Pipe 0 needs one more free entry than that, and pipe 1 two, because
   ``fb_backinv`` serves pipe 0 first when both send in one cycle. The tracker
-  reissues a replay on the high-priority port once the cause clears.
+  reissues a replay on the high-priority port once the cause may have cleared.
+  A lookup whose line was victimized waits for the release of that
+  back-invalidation. A lookup that found every candidate busy, or no free
+  back-invalidation entry, waits for the next release of any back-invalidation
+  entry or the next tick of a free-running 8-cycle timer, whichever comes
+  first, and tries again. Such a lookup therefore replays again and again for as
+  long as its set stays busy, at most once per 8 cycles unless releases come
+  faster, and PERF13 counts every replay.
 
 With these rules an operation sees every older write on its set. The macro
 samples an operation's read at the end of its PA cycle and an older operation's

@@ -463,7 +463,8 @@ same cycle starts the new count).
      - AW handshakes (memory interface).
    * - 10
      - BACKINV
-     - Back-invalidations started.
+     - Back-invalidation requests sent by the SF pipes (victims, SA hits,
+       sweep removals and drains, uncorrectable bodies), counted at P4.
    * - 11
      - MIG_GRANT
      - Migratory exclusive grants.
@@ -475,7 +476,7 @@ same cycle starts the new count).
      - Pipe replays.
    * - 14
      - ATOMIC
-     - Far atomics.
+     - Far atomics, counted at the first pass that is not replayed.
    * - 15
      - ECC_CORRECTED
      - Corrected directory ways.

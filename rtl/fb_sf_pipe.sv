@@ -881,6 +881,8 @@ module fb_sf_pipe
     .mig_decay_i    (act && dec_mig_decay),
     .drain_moved_i  (sweep_op && sweep_moved),
     .drain_bi_i     (sweep_op && sweep_drain_bi),
+    .backinv_i      (p4_bi_valid),
+    .atomic_i       (act && (p4_op_q.kind == PIPE_LOOKUP) && (p4_op_q.req.opcode == REQ_ATOMIC)),
     .err_o          (err_o),
     .perf_o         (perf_o),
     .ecc_corrected_o(ecc_corrected_o)

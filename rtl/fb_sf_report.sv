@@ -19,6 +19,8 @@ module fb_sf_report
   input logic mig_decay_i,
   input logic drain_moved_i,
   input logic drain_bi_i,
+  input logic backinv_i,  // back-invalidation request chosen
+  input logic atomic_i,  // first pass of a far atomic
 
   output err_event_t err_o,
   output perf_vec_t perf_o,
@@ -95,6 +97,8 @@ module fb_sf_report
     perf[PERF_ECC_CORRECTED] = valid_i && (|corrected_i);
     perf[PERF_DRAIN_MOVED] = drain_moved_i;
     perf[PERF_DRAIN_BACKINV] = drain_bi_i;
+    perf[PERF_BACKINV] = backinv_i;
+    perf[PERF_ATOMIC] = atomic_i;
   end
 
   // CORRECTED WAYS
