@@ -47,6 +47,7 @@ class fb_axi_mem;
   int unsigned rd_err_next = 0;  // the next reads answer SLVERR
   int unsigned wr_err_next = 0;  // the next writes answer SLVERR
   int unsigned reads_done = 0;
+  int unsigned ar_count = 0;  // AR handshakes
   int unsigned writes_done = 0;
   int unsigned beats_r = 0;
   longint unsigned last_activity = 0;
@@ -223,6 +224,7 @@ class fb_axi_mem;
       fbm_mem_read(longint'(line), 1, beat_data);
       rd.beat[1] = beat_data;
       reads.push_back(rd);
+      ar_count++;
       if (knobs.verbose != 0) $display("%0d AR id %0d line 0x%0h", now, rd.id, line);
       last_activity = now;
     end

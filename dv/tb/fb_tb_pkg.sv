@@ -183,5 +183,6 @@ package fb_tb_pkg;
   `include "fb_tests_race.svh"
   `include "fb_tests_drain.svh"
   `include "fb_tests_move.svh"
+  `include "fb_tests_perf.svh"
 
 endpackage

@@ -1,5 +1,6 @@
 typedef class fb_tests_drain;
 typedef class fb_tests_move;
+typedef class fb_tests_perf;
 
 class fb_tests;
   fb_env env;
@@ -76,6 +77,7 @@ class fb_tests;
           "top_backinv_table_full", "top_ecc_busy_retire",
           "top_victim_back_to_back", "top_tag_lost_follow":
         race_test(name);
+      "top_perf_spec_replay", "top_perf_spec_replay_small": run_perf(name);
       "top_way_drain_load": begin
         fb_tests_drain drain = new(env);
         drain.way_drain_load();
@@ -95,6 +97,11 @@ class fb_tests;
   task automatic run_closure(string name);
     fb_tests_closure closure = new(env);
     closure.run_closure(name);
+  endtask
+
+  task automatic run_perf(string name);
+    fb_tests_perf perf = new(env);
+    perf.run_perf(name);
   endtask
 
   task automatic run_move(string name);
