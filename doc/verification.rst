@@ -274,6 +274,39 @@ Migratory sharing
      - Messages on read-mostly lines and a spinning lock, same step list with
        the detector off and on.
 
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+Each phase starts once the slice is quiet, clears every counter and ends with a
+read of the counters once the slice is quiet again. The memory latency is 200
+cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_perf_spec_replay, top_perf_spec_replay_small
+     - Eight ReadShared misses sent one at a time with speculation on, so the
+       read register is free at each admission, must give PERF6 8, PERF7 0 and
+       eight AR handshakes. Four ReadShared and four ReadUnique of lines that
+       other agents hold in M are forwarded by the owners (SnpSharedFwd and
+       SnpUniqueFwd), and must give PERF6 8 and PERF7 8, because the data is
+       found on chip while each memory read is still pending. The AR handshakes
+       of these reads are printed but not checked, because the notes leave the
+       order of the AR and the cancel free. With speculation off, every way of
+       one set is held by a ReadUnique whose owner answers late (600 cycles for
+       the first way, 2,500 for the others), and a ReadShared miss in that set
+       must still be waiting when the first owner answers. It must replay once,
+       because the tracker reissues it only when its cause clears, and then
+       take the freed way as its victim (PERF13 1, PERF6 0, PERF7 0, PERF10 1,
+       one SnpCleanInvalid and one AR). Four misses after speculation is turned
+       on again must give PERF6 4. PERF13 must read 0 in every other phase,
+       PERF5 must equal the forwarding snoops and PERF8 the AR handshakes that
+       the testbench counts. Every count is read before the test fails, and
+       the test fails (known issues).
+
 Configuration, errors and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
