@@ -184,5 +184,6 @@ package fb_tb_pkg;
   `include "fb_tests_drain.svh"
   `include "fb_tests_move.svh"
   `include "fb_tests_perf.svh"
+  `include "fb_tests_lost.svh"
 
 endpackage

@@ -1,6 +1,7 @@
 typedef class fb_tests_drain;
 typedef class fb_tests_move;
 typedef class fb_tests_perf;
+typedef class fb_tests_lost;
 
 class fb_tests;
   fb_env env;
@@ -78,6 +79,9 @@ class fb_tests;
           "top_victim_back_to_back", "top_tag_lost_follow":
         race_test(name);
       "top_perf_spec_replay", "top_perf_spec_replay_small": run_perf(name);
+      "top_offline_reject_tag_lost", "top_offline_reject_tag_lost_small", "top_offline_tag_lost_in_flight",
+          "top_offline_tag_lost_in_flight_small":
+        run_lost(name);
       "top_way_drain_load": begin
         fb_tests_drain drain = new(env);
         drain.way_drain_load();
@@ -102,6 +106,11 @@ class fb_tests;
   task automatic run_perf(string name);
     fb_tests_perf perf = new(env);
     perf.run_perf(name);
+  endtask
+
+  task automatic run_lost(string name);
+    fb_tests_lost lost = new(env);
+    lost.run_lost(name);
   endtask
 
   task automatic run_move(string name);
