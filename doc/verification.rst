@@ -399,6 +399,33 @@ Configuration, errors and credits
        loss, one agent's operation sets STATUS.OFFLINE_TAG_LOST, logs a fatal
        OFFLINE_TAG_LOST event with the agent's id and raises the interrupt.
        Two agents in one operation give two events, the lower id logged.
+   * - top_offline_reject_tag_lost, top_offline_reject_tag_lost_small
+     - Agent 5 holds two dirty lines, and the tag of one is lost (two tag bits,
+       found by another agent's miss in its set). A commit that takes the
+       agent offline must be rejected with REJECTED and REJECT_TAG_LOST and no
+       REJECT_CAUSE bit, the COMMIT_REJECTED interrupt and no error event, and
+       ACT_AGENT_ONLINE0 keeps the agent. With a threshold of 0 as well, the
+       rejection must carry both REJECT_CAUSE[11] and REJECT_TAG_LOST. A
+       commit with every agent online is then accepted and clears REJECTED
+       and REJECT_TAG_LOST. The agent's next ReadShared is served, its other
+       dirty line is forwarded to a reader (SnpSharedFwd), and a read of the
+       lost line broadcasts and gets the agent's dirty data.
+   * - top_offline_tag_lost_in_flight, top_offline_tag_lost_in_flight_small
+     - Agent 6 holds three dirty lines, two of them in set 2045, which the
+       sweep of pipe 1 reaches late in its walk. Right after the offline
+       commit both tags there are lost, and another agent's miss in the set
+       finds the errors while the operation is still busy and the agent still
+       holds both lines. The operation must complete with DONE and
+       OFFLINE_TAG_LOST, a fatal OFFLINE_TAG_LOST event with the agent's id
+       and no further event, and the ERROR interrupt. The sweep must have
+       taken the third line, and the agent keeps the two lost ones. Its
+       ReadShared is then refused (ERR_REQ_OFFLINE), another agent's read of
+       one lost line must broadcast to it and get its dirty data, and its
+       EvictDirty of the other is accepted and written, which a later read
+       shows. A commit that brings it online is accepted with the set still
+       tag-lost, and its next ReadShared is served. On the RTL before this
+       rule, both tests failed (the commit was accepted, and the broadcast
+       missed the offline agent, so the reader got stale data).
    * - top_ecc_correctable
      - Single-bit errors in tag and body bits, ERR_LOCATION, ECC_CORRECTED and
        PERF15 counts, and no interrupt. With one error in every way of a set,
