@@ -395,27 +395,33 @@ Configuration, errors and credits
        must be in no way, the drain must finish and the memory image must be
        correct. Large build only.
    * - top_offline_tag_lost
-     - An offline operation before any tag loss reports nothing. After a tag
-       loss, one agent's operation sets STATUS.OFFLINE_TAG_LOST, logs a fatal
-       OFFLINE_TAG_LOST event with the agent's id and raises the interrupt.
-       Two agents in one operation give two events, the lower id logged.
+     - An offline operation before any tag loss reports nothing. A tag lost
+       while the offline operation of two agents runs sets
+       STATUS.OFFLINE_TAG_LOST, gives two fatal OFFLINE_TAG_LOST events (the
+       lower id logged, the other in the overflow count) and raises the
+       interrupt. After the loss an online commit is accepted, and an offline
+       commit is rejected with STATUS.REJECT_TAG_LOST and changes nothing. The
+       test does not check that the agents of the operation stay snoopable.
    * - top_offline_reject_tag_lost, top_offline_reject_tag_lost_small
-     - Agent 5 holds two dirty lines, and the tag of one is lost (two tag bits,
-       found by another agent's miss in its set). A commit that takes the
-       agent offline must be rejected with REJECTED and REJECT_TAG_LOST and no
-       REJECT_CAUSE bit, the COMMIT_REJECTED interrupt and no error event, and
-       ACT_AGENT_ONLINE0 keeps the agent. With a threshold of 0 as well, the
-       rejection must carry both REJECT_CAUSE[11] and REJECT_TAG_LOST. A
-       commit with every agent online is then accepted and clears REJECTED
-       and REJECT_TAG_LOST. The agent's next ReadShared is served, its other
-       dirty line is forwarded to a reader (SnpSharedFwd), and a read of the
-       lost line broadcasts and gets the agent's dirty data.
+     - The rejection of top_offline_tag_lost, with the lost line held dirty by
+       the agent itself. Agent 5 holds two dirty lines, and the tag of one is
+       lost (two tag bits, found by another agent's miss in its set). Its
+       offline commit must be rejected with REJECTED and REJECT_TAG_LOST and
+       no REJECT_CAUSE bit, the COMMIT_REJECTED interrupt and no error event,
+       and ACT_AGENT_ONLINE0 keeps the agent. With a threshold of 0 as well,
+       the rejection must carry both REJECT_CAUSE[11] and REJECT_TAG_LOST.
+       After an accepted commit with every agent online, the agent's next
+       ReadShared is served, its other dirty line is forwarded to a reader
+       (SnpSharedFwd), and a read of the lost line broadcasts and gets the
+       agent's dirty data.
    * - top_offline_tag_lost_in_flight, top_offline_tag_lost_in_flight_small
-     - Agent 6 holds three dirty lines, two of them in set 2045, which the
-       sweep of pipe 1 reaches late in its walk. Right after the offline
-       commit both tags there are lost, and another agent's miss in the set
-       finds the errors while the operation is still busy and the agent still
-       holds both lines. The operation must complete with DONE and
+     - What an agent sees after an offline operation that met a tag loss,
+       which top_offline_tag_lost does not check. Agent 6 holds three dirty
+       lines, two of them in set 2045, which the sweep of pipe 1 reaches late
+       in its walk. Right after the offline commit both tags there are lost,
+       and another agent's miss in the set finds the errors while the
+       operation is still busy and the agent still holds both lines. The
+       operation must complete with DONE and
        OFFLINE_TAG_LOST, a fatal OFFLINE_TAG_LOST event with the agent's id
        and no further event, and the ERROR interrupt. The sweep must have
        taken the third line, and the agent keeps the two lost ones. Its
