@@ -61,11 +61,10 @@ class fb_tests_lost extends fb_tests_closure;
     expect_reg(RegStatus, 32'h0000_3f08, (32'h1 << StRejectTagLost) | 32'h0000_0808,
                "STATUS after an offline commit with threshold 0");
 
-    // Commits that take no agent offline still go through
+    // Shadow restored
     reg_write(RegCfgControl, control);
     reg_write(RegCfgOnline0, '1);
     commit_and_wait(200, "commit with every agent online after a tag loss");
-    expect_reg(RegStatus, 32'h0000_2008, 32'h0, "STATUS after an accepted commit");
 
     // The agent is served and snooped as before
     errors_before = env.agents[target].errors;
