@@ -1,6 +1,4 @@
 class fb_tests_lost extends fb_tests_closure;
-  localparam int unsigned StRejectTagLost = 13;
-
   function new(fb_env env);
     super.new(env);
   endfunction
