@@ -274,6 +274,39 @@ Migratory sharing
      - Messages on read-mostly lines and a spinning lock, same step list with
        the detector off and on.
 
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+Each phase starts once the slice is quiet, clears every counter and ends with a
+read of the counters once the slice is quiet again. The memory latency is 200
+cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_perf_spec_replay, top_perf_spec_replay_small
+     - Eight ReadShared misses sent one at a time with speculation on, so the
+       read register is free at each admission, must give PERF6 8, PERF7 0 and
+       eight AR handshakes. Four ReadShared and four ReadUnique of lines that
+       other agents hold in M are forwarded by the owners (SnpSharedFwd and
+       SnpUniqueFwd), and must give PERF6 8 and PERF7 8, because the data is
+       found on chip while each memory read is still pending. The AR handshakes
+       of these reads are printed but not checked, because the notes leave the
+       order of the AR and the cancel free. With speculation off, every way of
+       one set is held by a ReadUnique whose owner answers late (600 cycles for
+       the first way, 2,500 for the others), and a ReadShared miss in that set
+       must still be waiting when the first owner answers. It must replay once,
+       because the tracker reissues it only when its cause clears, and then
+       take the freed way as its victim (PERF13 1, PERF6 0, PERF7 0, PERF10 1,
+       one SnpCleanInvalid and one AR). Four misses after speculation is turned
+       on again must give PERF6 4. PERF13 must read 0 in every other phase,
+       PERF5 must equal the forwarding snoops and PERF8 the AR handshakes that
+       the testbench counts. Every count is read before the test fails, and
+       the test fails (known issues).
+
 Configuration, errors and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -369,6 +402,36 @@ Configuration, errors and credits
        interrupt. After the loss an online commit is accepted, and an offline
        commit is rejected with STATUS.REJECT_TAG_LOST and changes nothing. The
        test does not check that the agents of the operation stay snoopable.
+   * - top_offline_reject_tag_lost, top_offline_reject_tag_lost_small
+     - The rejection of top_offline_tag_lost, with the lost line held dirty by
+       the agent itself. Agent 5 holds two dirty lines, and the tag of one is
+       lost (two tag bits, found by another agent's miss in its set). Its
+       offline commit must be rejected with REJECTED and REJECT_TAG_LOST and
+       no REJECT_CAUSE bit, the COMMIT_REJECTED interrupt and no error event,
+       and ACT_AGENT_ONLINE0 keeps the agent. With a threshold of 0 as well,
+       the rejection must carry both REJECT_CAUSE[11] and REJECT_TAG_LOST.
+       After an accepted commit with every agent online, the agent's next
+       ReadShared is served, its other dirty line is forwarded to a reader
+       (SnpSharedFwd), and a read of the lost line broadcasts and gets the
+       agent's dirty data.
+   * - top_offline_tag_lost_in_flight, top_offline_tag_lost_in_flight_small
+     - What an agent sees after an offline operation that met a tag loss,
+       which top_offline_tag_lost does not check. Agent 6 holds three dirty
+       lines, two of them in set 2045, which the sweep of pipe 1 reaches late
+       in its walk. Right after the offline commit both tags there are lost,
+       and another agent's miss in the set finds the errors while the
+       operation is still busy and the agent still holds both lines. The
+       operation must complete with DONE and
+       OFFLINE_TAG_LOST, a fatal OFFLINE_TAG_LOST event with the agent's id
+       and no further event, and the ERROR interrupt. The sweep must have
+       taken the third line, and the agent keeps the two lost ones. Its
+       ReadShared is then refused (ERR_REQ_OFFLINE), another agent's read of
+       one lost line must broadcast to it and get its dirty data, and its
+       EvictDirty of the other is accepted and written, which a later read
+       shows. A commit that brings it online is accepted with the set still
+       tag-lost, and its next ReadShared is served. On the RTL before this
+       rule, both tests failed (the commit was accepted, and the broadcast
+       missed the offline agent, so the reader got stale data).
    * - top_ecc_correctable
      - Single-bit errors in tag and body bits, ERR_LOCATION, ECC_CORRECTED and
        PERF15 counts, and no interrupt. With one error in every way of a set,

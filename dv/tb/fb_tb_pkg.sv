@@ -183,5 +183,7 @@ package fb_tb_pkg;
   `include "fb_tests_race.svh"
   `include "fb_tests_drain.svh"
   `include "fb_tests_move.svh"
+  `include "fb_tests_perf.svh"
+  `include "fb_tests_lost.svh"
 
 endpackage
