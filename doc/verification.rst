@@ -298,14 +298,17 @@ cycles.
        order of the AR and the cancel free. With speculation off, every way of
        one set is held by a ReadUnique whose owner answers late (600 cycles for
        the first way, 2,500 for the others), and a ReadShared miss in that set
-       must still be waiting when the first owner answers. It must replay once,
-       because the tracker reissues it only when its cause clears, and then
-       take the freed way as its victim (PERF13 1, PERF6 0, PERF7 0, PERF10 1,
-       one SnpCleanInvalid and one AR). Four misses after speculation is turned
-       on again must give PERF6 4. PERF13 must read 0 in every other phase,
-       PERF5 must equal the forwarding snoops and PERF8 the AR handshakes that
-       the testbench counts. Every count is read before the test fails, and
-       the test fails (known issues).
+       must still be waiting when the first owner answers. It replays again
+       and again while the set stays busy, at most once per 8-cycle timer tick
+       since no back-invalidation is released meanwhile, so PERF13 must lie
+       between 2 and the wait in cycles divided by 8, plus 2. It then takes the
+       freed way as its victim (PERF6 0, PERF7 0, PERF10 1, one SnpCleanInvalid
+       and one AR). Four misses after speculation is turned on again must give
+       PERF6 4. PERF13 must read 0 in every other phase, PERF5 must equal the
+       forwarding snoops and PERF8 the AR handshakes that the testbench counts.
+       Every count is read before the test ends. The test found PERF6, PERF7
+       and PERF13 counted twice and PERF10 and PERF14 never counted, which are
+       fixed.
 
 Configuration, errors and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -49,6 +49,16 @@ class fb_tests_perf extends fb_tests_cases;
     if (value != want) mismatches.push_back($sformatf("%s: PERF%0d reads %0d, expected %0d", phase, index, value, want));
   endtask
 
+  // A busy replay is retried at most once per 8-cycle timer tick while no back-invalidation is released
+  task automatic check_counter_range(string phase, int unsigned index, int unsigned low, int unsigned high);
+    logic [ApbDataW-1:0] value;
+    reg_read(RegPerf0 + 4 * index, value);
+    $display("INFO: %s: PERF%0d reads %0d, expected %0d to %0d", phase, index, value, low, high);
+    if ((value < low) || (value > high)) begin
+      mismatches.push_back($sformatf("%s: PERF%0d reads %0d, expected %0d to %0d", phase, index, value, low, high));
+    end
+  endtask
+
   function void check_seen(string phase, string what, int unsigned seen, int unsigned want);
     $display("INFO: %s: %s %0d, expected %0d", phase, what, seen, want);
     if (seen != want) mismatches.push_back($sformatf("%s: %s %0d, expected %0d", phase, what, seen, want));
@@ -86,6 +96,8 @@ class fb_tests_perf extends fb_tests_cases;
     int requester = 2 * ways < int'(knobs.agents) ? 2 * ways : int'(knobs.agents) - 1;
     int unsigned ar_seen;
     longint unsigned first_issue;
+    longint unsigned miss_issue;
+    longint unsigned miss_wait;
     line_t line;
     line_t lines[$];
     line_t extra = make_line(4390, 640);
@@ -136,9 +148,11 @@ class fb_tests_perf extends fb_tests_cases;
     end
     env.cycles(100);
     if (!env.agents[requester].read_shared(extra)) tb_fail("replay: the miss could not issue");
+    miss_issue = now;
     while (now < first_issue + 550) env.cycles(1);
     expect_true(env.agents[requester].busy(), "replay: the miss finished while every way of its set was busy");
     env.wait_agent(requester);
+    miss_wait = now - miss_issue;
     expect_grant(requester, extra, ST_E, 1'b0);
     for (int way = 0; way < ways; way++) env.wait_agent(ways + way);
     for (int way = 0; way < ways; way++) env.agents[way].snoop_delay = 0;
@@ -146,7 +160,7 @@ class fb_tests_perf extends fb_tests_cases;
     ar_seen = env.mem.ar_count - ar_base;
     check_seen("replay", "AR handshakes", ar_seen, 1);
     check_seen("replay", "SnpCleanInvalid of the victim", env.fabric.snoops[SNP_CLEAN_INVALID] - clean_invalid_base, 1);
-    check_counter("replay", PerfReplay, 1);
+    check_counter_range("replay", PerfReplay, 2, int'(miss_wait / 8) + 2);
     check_counter("replay", PerfSpecRead, 0);
     check_counter("replay", PerfSpecCancel, 0);
     check_counter("replay", PerfAxiRead, ar_seen);

@@ -140,19 +140,6 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   Such an agent must keep answering snoops and cannot be detached in that time.
   top_offline_tag_lost_in_flight shows a tag-lost broadcast reaching such an agent
   after the completion, and its EvictDirty being written.
-- PERF6 (SPEC_READ), PERF7 (SPEC_CANCEL) and PERF13 (REPLAY) do not count their
-  events once each, because two units report each of them. The tracker and the
-  memory interface both report speculative reads and cancels, and the tracker and
-  the SF pipe both report replays. PERF6 therefore reads twice the number of
-  speculative reads, PERF7 the cancels that the tracker sends plus those that found
-  the read still pending, and PERF13 the replays plus the cycles with a replay result. This was
-  found by reading the RTL. top_perf_spec_replay checks the three counters at the top level
-  and fails. PERF6 and PERF7 read twice the expected counts, and PERF13 reads 64 for one
-  lookup that waits about 250 cycles on a set whose ways are all busy, about one count every
-  4 cycles of the wait, where the architecture notes have the tracker reissue a replay
-  only once its cause clears.
-- PERF10 (BACKINV) reads 0 after a victim back-invalidation in top_perf_spec_replay, and
-  read 0 after two offline back-invalidations in a run by hand.
 - The overflow count of ERR_STATUS does not count every event of the REQ ingress and
   the tracker, because neither unit passes a count of further events. A second REQ
   credit overrun that arrives while the first waits behind a refused request replaces
