@@ -427,14 +427,19 @@ finds it in its new way. An older operation that allocates the free way in the
 cycles before takes it out of the free ways through the same exclusion, and a
 younger one sees the target as allocated by an older operation.
 
-A busy way is left pending, even when it is invalid, its tracker entry
-is flagged, and the line's next chained request is held until the sweep
-operation for the set has passed P4. Every sweep operation on the set renews the
+A busy way with sweep work is left pending, its tracker entry is flagged, and
+the line's next chained request is held until the sweep operation for the set
+has passed P4. For the offline sweep a busy way has work even when it is
+invalid. For a drain only a valid busy way has work. A draining way that is
+busy but invalid is done at once, because no first or completion pass writes a
+valid entry into a way that its transaction left invalid (a completion pass
+changes only an entry in SD or UX), so nothing can come back into the way. Every sweep operation on the set renews the
 flag, so it drops once the sweep no longer finds the way busy with work, and
 every flag and hold drops when the sweep ends. A sweep that has left the set or
 ended therefore holds no request. An invalid way can be busy because a
 CleanInvalid, WriteUnique, atomic or eviction writes its entry I at the first
-pass while its snoops may still be on their way.
+pass while its snoops may still be on their way, and the offline sweep must not
+pass such a way while one of those snoops may still reach the agent.
 
 For the offline sweep, ``pipe_op_t.sweep_done_ways`` holds the ways already
 handled in the set. Each way is handled once, busy ways stay pending, and the
