@@ -400,8 +400,9 @@ revisits the set as before. The visit reports the set complete when no draining
 entry is left after its own writes, so a set whose last entry moves needs no
 further visit.
 
-The draining way is held to the same rule as the free way. It stays pending, and
-its tracker entry is flagged, while it is in the busy mask or an older operation
+The draining way is held to the same rule as the free way. While it holds a
+valid entry, it stays pending, and its tracker entry is flagged, while it is in
+the busy mask or an older operation
 on the set one to four cycles ahead hits, allocates or victimizes it. A
 transaction that has just hit the entry therefore finds it where its completion
 pass writes it. The move's two writes take precedence over a corrected-error
