@@ -25,7 +25,7 @@ module fb_sf_arb
   output pipe_op_t op_o,
   output logic admit_o,  // the admitted request won
   output logic [BanksPerPipe-1:0] read_banks_o,  // bank read by op_o, one-hot
-  output logic [BankRowW-1:0] read_row_o
+  output logic [BanksPerPipe-1:0][BankRowW-1:0] read_rows_o  // row for each bank that reads
 );
 
   localparam int unsigned ShareCountW = 4;
@@ -183,10 +183,34 @@ module fb_sf_arb
 
   always_comb begin
     read_banks_o = '0;
-    read_row_o   = '0;
     for (int unsigned source = 0; source < NumSources; source++) begin
       read_banks_o |= read_grant[source] ? cand_banks[source] : '0;
-      read_row_o   |= read_grant[source] ? cand_fields[source].row : '0;
+    end
+  end
+
+  // ROW OF EACH BANK
+  // A bank takes the row of its own highest candidate, without the bank conflict and the
+  // grants of other banks, which only decide whether the bank reads at all. Where the bank
+  // reads, the winner is that candidate: the issue port goes ahead of the sweep when both
+  // aim at the bank and the sweep has no turn, and the admitted request only when nothing
+  // else aims at it.
+  logic [NumSources-1:0][BanksPerPipe-1:0] aims;
+
+  always_comb begin
+    for (int unsigned source = 0; source < NumSources; source++) begin
+      aims[source] = cand_present[source] ? cand_banks[source] : '0;
+    end
+    for (int unsigned bank = 0; bank < BanksPerPipe; bank++) begin
+      if (aims[SourceHi][bank]) begin
+        read_rows_o[bank] = cand_fields[SourceHi].row;
+      end else if (aims[SourceSweep][bank] &&
+                   (sweep_turn || !(aims[SourceLo][bank] || aims[SourceAdmit][bank]))) begin
+        read_rows_o[bank] = cand_fields[SourceSweep].row;
+      end else if (aims[SourceLo][bank]) begin
+        read_rows_o[bank] = cand_fields[SourceLo].row;
+      end else begin
+        read_rows_o[bank] = cand_fields[SourceAdmit].row;
+      end
     end
   end
 
@@ -209,7 +233,7 @@ module fb_sf_arb
   // the pin registers get the set of the op that goes to PA
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    valid_o |-> $onehot(read_banks_o) && read_banks_o[issue_fields.bank] &&
-                   (read_row_o == issue_fields.row));
+                   (read_rows_o[issue_fields.bank] == issue_fields.row));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !valid_o |-> (read_banks_o == '0));
 

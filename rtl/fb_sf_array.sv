@@ -8,7 +8,7 @@ module fb_sf_array
 
   // P0 read, into the pin registers
   input logic [BanksPerPipe-1:0] read_banks_i,  // one-hot, or none
-  input logic [BankRowW-1:0] read_row_i,
+  input logic [BanksPerPipe-1:0][BankRowW-1:0] read_rows_i,  // row of each bank, used where read
   input way_mask_t read_ways_i,
 
   // P2 decoded set
@@ -181,7 +181,7 @@ module fb_sf_array
 
     // Address, the read row last because it arrives last
     always_comb begin
-      row = read_row_i;
+      row = read_rows_i[bank];
       if (!init_done_q) begin
         row = init_row_q;
       end else if (bank_write[bank]) begin

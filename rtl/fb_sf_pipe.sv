@@ -95,7 +95,7 @@ module fb_sf_pipe
   pipe_op_t p0_op;
   set_t p0_set;
   logic [BanksPerPipe-1:0] p0_read_banks;
-  logic [BankRowW-1:0] p0_read_row;
+  logic [BanksPerPipe-1:0][BankRowW-1:0] p0_read_rows;
 
   // PA
   logic pa_valid_q;
@@ -248,7 +248,7 @@ module fb_sf_pipe
     .op_o         (p0_op),
     .admit_o      (p0_admit),
     .read_banks_o (p0_read_banks),
-    .read_row_o   (p0_read_row)
+    .read_rows_o  (p0_read_rows)
   );
 
   assign p0_set = line_set(p0_op.req.line);
@@ -272,7 +272,7 @@ module fb_sf_pipe
     .rst_ni         (rst_ni),
     .open_o         (init_done),
     .read_banks_i   (p0_read_banks),
-    .read_row_i     (p0_read_row),
+    .read_rows_i    (p0_read_rows),
     .read_ways_i    (way_live_i),
     .live_i         (p2_live),
     .entries_o      (p2_entries),
