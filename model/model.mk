@@ -14,9 +14,8 @@ model:
 	@status=0; \
 	for name in $(MODELS); do \
 	  log=$(MODEL_DIR)/$$name.log; \
-	  flags=""; \
-	  if [ $$name = fb_protocol ]; then flags="--deadlock-detection stuck"; fi; \
-	  if [ $$name = fb_sf_pipe ]; then flags="--threads $(JOBS)"; fi; \
+	  flags="--threads $(JOBS)"; \
+	  if [ $$name = fb_protocol ]; then flags="$$flags --deadlock-detection stuck"; fi; \
 	  if ! rumur $$flags --output $(MODEL_DIR)/$$name.c model/$$name.m > $$log 2>&1; then \
 	    echo "model: $$name: rumur failed"; cat $$log; status=1; continue; \
 	  fi; \
