@@ -2,6 +2,7 @@ const
   NumWays: 2;
   DrainWay: 1;                  -- left out of allocation by the way disable, still live
   LastSet: 1;
+  MaxActive: 2;                 -- open transactions, more do not fit in the time limit
 
 type
   LineId: enum {LINE_A, LINE_B, LINE_D, LINE_C};  -- A, B and D share set 0, C is set 1 of the same bank
@@ -29,6 +30,7 @@ type
     set: SetId;
     line: LineId;               -- lookup and completion pass
     way: Way;                   -- completion pass: way of the first pass
+    admit_clear: boolean;       -- PA: verdict on an admitted lookup, set for every other source
   end;
 
   Stage: record
@@ -54,12 +56,14 @@ type
 var
   sram: array [SetId] of SetView;
   reference: array [SetId] of SetView;
+  pa: Stage;
   p1: Stage;
   p2: Stage;
   p3: Stage;
   p4: Stage;
   p5: Stage;
   p6: Stage;
+  p7: Stage;
   txn: array [LineId] of Txn;
   lines: array [LineId] of LineCopy;
   drain: DrainState;
@@ -195,21 +199,61 @@ end;
 
 -- P3 ENTRY BYPASS
 
-function Youngest(me: Op; p4result: Stage): SetView;
+-- stage whose view the op in P2 takes, 0 for its own read
+function Source(me: Op; p4op: Op): 0..7;
 begin
-  if SameSet(p4result.op, me) then
-    return p4result.view;
+  if SameSet(p4op, me) then
+    return 4;
   elsif SameSet(p5.op, me) then
-    return p5.view;
+    return 5;
   elsif SameSet(p6.op, me) then
+    return 6;
+  elsif SameSet(p7.op, me) then
+    return 7;
+  endif;
+  return 0;
+end;
+
+function Youngest(me: Op; p4result: Stage): SetView;
+var source: 0..7;
+begin
+  source := Source(me, p4result.op);
+  if source = 4 then
+    return p4result.view;
+  elsif source = 5 then
+    return p5.view;
+  elsif source = 6 then
     return p6.view;
+  elsif source = 7 then
+    return p7.view;
   endif;
   return p2.view;
 end;
 
-function P5Writes(): boolean;
+-- P5 loads the pin registers that P0 would load for its read
+function P5Loads(): boolean;
 begin
   return p5.op.valid & !p5.replay;
+end;
+
+-- PIPE REGISTERS
+
+procedure KeepForBypass(var s: Stage);
+begin
+  undefine s.op.kind;
+  undefine s.op.line;
+  undefine s.op.way;
+  undefine s.op.admit_clear;
+  undefine s.hit_valid;
+  undefine s.hit_way;
+  undefine s.blocked;
+end;
+
+procedure KeepHistory(var s: Stage);
+begin
+  KeepForBypass(s);
+  undefine s.replay;
+  undefine s.touched;
 end;
 
 -- SEQUENTIAL ORDER
@@ -260,13 +304,15 @@ end;
 
 -- ONE CYCLE
 
-procedure Cycle(issue: boolean; kind: OpKind; line: LineId; sweep: SetId);
+procedure Cycle(issue: boolean; kind: OpKind; line: LineId; sweep: SetId; admit_clear: boolean);
 var p4result: Stage;
     next3: Stage;
     next4: Stage;
     next1: Stage;
+    nexta: Stage;
     set: SetId;
     l: LineId;
+    source: 0..7;
 begin
   -- P4 decision, checked against the sequential reference
   if p4.op.valid then
@@ -276,6 +322,7 @@ begin
 
     if p4.op.kind = OP_LOOKUP then
       l := p4.op.line;
+      assert txn[l].state = TX_LOOKUP "first pass of a line whose transaction is not waiting for it";
       for w: Way do
         if reference[set].ways[w].valid & reference[set].ways[w].line = l then
           assert p4.hit_valid & p4.hit_way = w & !p4result.replay "lookup misses a line that its set holds";
@@ -320,7 +367,7 @@ begin
     endif;
   endif;
 
-  -- P2 busy query and P3 entry bypass
+  -- P2 busy answer and P3 entry bypass
   ClearStage(next3);
   if p2.op.valid then
     next3.op := p2.op;
@@ -362,30 +409,38 @@ begin
     endif;
   endif;
 
-  -- P0 read, never in a cycle in which P5 writes the bank
+  -- PA macro read, and the drop of an admitted lookup that is not clear
   ClearStage(next1);
-  if issue then
-    assert !P5Writes() "read issued to the bank P5 writes";
-    next1.op.valid := true;
-    next1.op.kind := kind;
-    if kind = OP_SWEEP then
-      next1.op.set := sweep;
-    else
-      next1.op.line := line;
-      next1.op.set := SetOf(line);
-    endif;
-    if kind = OP_COMPLETE then
-      next1.op.way := txn[line].way;
-      txn[line].state := TX_COMPLETE;
-    elsif kind = OP_LOOKUP then
-      txn[line].state := TX_LOOKUP;
-    endif;
-    next1.view := sram[next1.op.set];
+  if pa.op.valid & pa.op.admit_clear then
+    next1.op := pa.op;
+    undefine next1.op.admit_clear;
+    next1.view := sram[pa.op.set];
   endif;
 
-  -- P5 write
-  if P5Writes() then
-    sram[p5.op.set] := p5.view;
+  -- P0 choice, never a read in a cycle in which P5 loads the bank
+  ClearStage(nexta);
+  if issue then
+    assert !P5Loads() "read chosen at P0 for the bank that P5 loads";
+    nexta.op.valid := true;
+    nexta.op.kind := kind;
+    nexta.op.admit_clear := admit_clear;
+    if kind = OP_SWEEP then
+      nexta.op.set := sweep;
+    else
+      nexta.op.line := line;
+      nexta.op.set := SetOf(line);
+    endif;
+    if kind = OP_COMPLETE then
+      nexta.op.way := txn[line].way;
+      txn[line].state := TX_COMPLETE;
+    elsif kind = OP_LOOKUP & admit_clear then
+      txn[line].state := TX_LOOKUP;
+    endif;
+  endif;
+
+  -- P6 write
+  if p6.op.valid & !p6.replay then
+    sram[p6.op.set] := p6.view;
   endif;
 
   -- the busy query above was taken before this update, so a first pass shows from the next cycle
@@ -430,12 +485,35 @@ begin
   endif;
 
   -- advance
+  p7 := p6;
+  if p7.op.valid then
+    KeepHistory(p7);
+  endif;
   p6 := p5;
   p5 := p4result;
+  if p5.op.valid then
+    KeepForBypass(p5);
+  endif;
   p4 := next4;
   p3 := next3;
   p2 := p1;
   p1 := next1;
+  pa := nexta;
+
+  -- idle fields that no later cycle reads
+  source := Source(p2.op, p4.op);
+  if p7.op.valid & source != 7 then
+    ClearStage(p7);
+  endif;
+  if p2.op.valid & source != 0 then
+    undefine p2.view;
+  endif;
+  if p6.op.valid & !SameSet(p6.op, p2.op) then
+    undefine p6.touched;
+  endif;
+  if p5.op.valid & !SameSet(p5.op, p2.op) & !SameSet(p5.op, p1.op) then
+    undefine p5.touched;
+  endif;
 end;
 
 function Holds(s: Stage; l: LineId): boolean;
@@ -446,9 +524,22 @@ begin
   return false;
 end;
 
+function ActiveCount(): 0..4;
+var count: 0..4;
+begin
+  count := 0;
+  for l: LineId do
+    if txn[l].state != TX_IDLE then
+      count := count + 1;
+    endif;
+  endfor;
+  return count;
+end;
+
+-- an admitted lookup that is not clear belongs to no transaction of the model
 function LineInPipe(l: LineId): boolean;
 begin
-  return Holds(p1, l) | Holds(p2, l) | Holds(p3, l) | Holds(p4, l);
+  return (Holds(pa, l) & pa.op.admit_clear) | Holds(p1, l) | Holds(p2, l) | Holds(p3, l) | Holds(p4, l);
 end;
 
 -- Runs from the empty start never drain. Nothing in this model writes an entry I, so the drain run starts
@@ -487,12 +578,14 @@ ruleset filled: boolean do
       undefine sweep_busy;
     endif;
     reference := sram;
+    ClearStage(pa);
     ClearStage(p1);
     ClearStage(p2);
     ClearStage(p3);
     ClearStage(p4);
     ClearStage(p5);
     ClearStage(p6);
+    ClearStage(p7);
   end;
 end;
 
@@ -500,24 +593,37 @@ rule "cycle without issue"
   true
 ==>
 begin
-  Cycle(false, OP_LOOKUP, LINE_A, 0);
+  Cycle(false, OP_LOOKUP, LINE_A, 0, true);
 end;
 
 ruleset l: LineId do
 
   -- B stays idle in the drain run, to keep the run inside the time limit
   rule "issue lookup"
-    txn[l].state = TX_IDLE & !P5Writes() & !(drain != DRAIN_OFF & l = LINE_B)
+    txn[l].state = TX_IDLE & ActiveCount() < MaxActive & !P5Loads() & !(drain != DRAIN_OFF & l = LINE_B)
   ==>
   begin
-    Cycle(true, OP_LOOKUP, l, 0);
+    Cycle(true, OP_LOOKUP, l, 0, true);
   end;
 
   rule "issue completion pass"
-    txn[l].state = TX_HELD & !LineInPipe(l) & !P5Writes()
+    txn[l].state = TX_HELD & !LineInPipe(l) & !P5Loads()
   ==>
   begin
-    Cycle(true, OP_COMPLETE, l, 0);
+    Cycle(true, OP_COMPLETE, l, 0, true);
+  end;
+
+  -- The admitted request takes P0 only when nothing else is chosen. Its verdict stands for the
+  -- tracker's compare of the admission cycle: a line with an active entry is never clear, and any
+  -- other line may match a back-invalidation or a P5 victim, which this model leaves out.
+  ruleset admit_clear: boolean do
+    rule "admitted lookup"
+      (!admit_clear | txn[l].state = TX_IDLE & ActiveCount() < MaxActive) & !P5Loads()
+      & !(drain != DRAIN_OFF & l = LINE_B)
+    ==>
+    begin
+      Cycle(true, OP_LOOKUP, l, 0, admit_clear);
+    end;
   end;
 
   -- a transaction ends between two cycles
@@ -535,10 +641,10 @@ end;
 
 -- any free slot, which covers every sweep share
 rule "issue sweep operation"
-  drain = DRAIN_SWEEP & !sweep_busy & !P5Writes()
+  drain = DRAIN_SWEEP & !sweep_busy & !P5Loads()
 ==>
 begin
-  Cycle(true, OP_SWEEP, LINE_A, sweep_set);
+  Cycle(true, OP_SWEEP, LINE_A, sweep_set, true);
 end;
 
 -- PROPERTIES
@@ -580,7 +686,8 @@ invariant "drained way holds no entry"
     -> forall s: SetId do !reference[s].ways[DrainWay].valid endforall;
 
 invariant "memory catches up when the pipe drains"
-  (!p1.op.valid & !p2.op.valid & !p3.op.valid & !p4.op.valid & !p5.op.valid) -> sram = reference;
+  (!pa.op.valid & !p1.op.valid & !p2.op.valid & !p3.op.valid & !p4.op.valid & !p5.op.valid & !p6.op.valid)
+    -> sram = reference;
 
 liveness "the drain completes"
   drain != DRAIN_SWEEP;
