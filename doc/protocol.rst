@@ -1036,8 +1036,8 @@ Model checking
 
 Two Murphi models are checked with rumur by ``make model``, which fails on any
 error and on a run past 300 s. The times are wall-clock figures of one run of
-``make model JOBS=4`` on commit 2325ac8, on a shared 8-core machine with a load
-average near 19 from layout runs.
+``make model JOBS=3`` on commit e78c55e, on a shared 8-core machine where other
+jobs raised the one-minute load average from 3 to 50 during the run.
 
 .. list-table::
    :header-rows: 1
@@ -1052,14 +1052,14 @@ average near 19 from layout runs.
      - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
        offline commit or a retry counting as one
      - 299,565
-     - 44 s
+     - 15 s
      - no error
    * - fb_sf_pipe.m
-     - P0 to P6, 2 ways, 3 lines in one set and 1 in another set of the same
-       bank, and a drain run that empties way 1 of both sets with 2 lines in
-       the first set
-     - 3,501,885
-     - 66 s
+     - P0, PA and P1 to P7, 2 ways, 3 lines in one set and 1 in another set of
+       the same bank, at most 2 transactions open, and a drain run that empties
+       way 1 of both sets with 2 lines in the first set
+     - 1,083,017
+     - 146 s
      - no error
 
 Message model
@@ -1127,46 +1127,75 @@ the loaded machine.
 Pipe model
 ~~~~~~~~~~
 
-The model (``model/fb_sf_pipe.m``) runs one bank of one pipe cycle by cycle.
-Lookups hit (and change the entry and the PLRU bit) or allocate with victim
-selection, completion passes change the entry of a held way, transactions end
-at any time between cycles, and a lookup replays as the architecture says. The
-stall and bypasses are exactly those of the architecture notes. As in the RTL,
-the victim exclusion is built at P3 from the busy mask and from the ways that
-older operations on the set touch (two to four cycles ahead, as seen at P2, and
-one ahead through its P4 result), and P4 picks from it.
+The model (``model/fb_sf_pipe.m``) runs one bank of one pipe cycle by cycle,
+through P0, PA and P1 to P7. A read chosen at P0 is sampled from the SRAM at the
+end of PA, and a result loaded at P5 is written at the end of P6. Lookups hit
+(and change the entry and the PLRU bit) or allocate with victim selection,
+completion passes change the entry of a held way, transactions end at any time
+between cycles, and a lookup replays as the architecture says. The stall and
+bypasses are exactly those of the architecture notes:
 
-Sweep operations are the third kind. One is in the pipe at a time, and it may
-enter in any cycle in which nothing else is issued, which covers every sweep
-share. They drain way 1, which is left out of allocation from the start of the
-run but still hits. At P4 a sweep operation moves a valid entry of way 1 into
-way 0 when way 0 is free, or else takes the line out of the SF as a victim
-does. Both writes go through P5 and the bypasses like any other result. Way 1
-is pending while it is in the busy mask or an older operation on the set one to
-four cycles ahead hits, allocates or victimizes it, and way 0 is free only under
-the same exclusion. The sweep walks both sets and revisits a set until a visit
-leaves no valid entry in way 1, and the drain is then complete.
+* P0 chooses nothing in a cycle in which P5 loads the bank.
+* The P3-entry bypass, taken while the operation is in P2, takes the set from
+  the youngest older operation on it in P4 (its result), P5, P6 or P7, which
+  are the operations two to five cycles ahead. The P4-entry bypass takes the
+  result of the operation one cycle ahead.
+* The victim exclusion is built at P3 from the busy mask, from the ways that
+  the operations two to four cycles ahead touch (seen at P2), and from the ways
+  that the operation one cycle ahead touches (through its P4 result). P4 picks
+  from it. The busy mask shows a first pass from the cycle after its P4, so it
+  covers the operations three and more cycles ahead.
+
+Sweep operations are the third kind of operation. One is in the pipe at a time,
+and it may enter in any cycle in which nothing else is issued, which covers
+every sweep share. They drain way 1, which is left out of allocation from the
+start of the run but still hits. At P4 a sweep operation moves a valid entry of
+way 1 into way 0 when way 0 is free, or else takes the line out of the SF as a
+victim does. Both writes go through P5 to P7 and the bypasses like any other
+result. Way 1 is pending while it is in the busy mask or an older operation on
+the set one to four cycles ahead hits, allocates or victimizes it, and way 0 is
+free only under the same exclusion. The sweep walks both sets and revisits a set
+until a visit leaves no valid entry in way 1, and the drain is then complete.
+
+The request being admitted is a source of its own. Its lookup can take P0 in any
+cycle in which nothing else is chosen, and the model picks the tracker's verdict
+freely. A line that already has an open transaction is never clear, and any
+other line can be clear or not, which stands for a match with a
+back-invalidation entry or a P5 victim that the model does not keep. A lookup
+that is not clear is dropped in PA and leaves no trace. One that is clear goes
+on exactly as a lookup from the issue port.
 
 Nothing in the model writes an entry I, so a move needs a start of its own.
-Runs from the empty start never drain, and they reach the same 2,942,297 states
-as the model before sweeps. The drain run starts with D in way 1 of set 0, C in
-way 1 of set 1, way 0 of both sets invalid and the way disable committed, and
-line B stays idle in it. It adds 559,588 states.
+Runs from the empty start never drain. The drain run starts with D in way 1 of
+set 0, C in way 1 of set 1, way 0 of both sets invalid and the way disable
+committed, and line B stays idle in it. In copies with one start each (run
+outside ``make model`` and not kept), the empty start reached 603,317 states
+and the drain run 479,700.
 
 * At P4 every operation's view of its set, ways and PLRU bit, must equal a
   sequential reference of all older operations in issue order.
+* At P4 every lookup must belong to the open transaction of its line, which
+  waits for its first pass. An admitted lookup that went on although it was
+  not clear fails here.
 * No line is in two ways, a held way keeps its line, no victim, move or drain
-  takes a way that a transaction holds, no read is issued to the bank that P5
-  writes, and the SRAM equals the reference whenever the pipe drains.
+  takes a way that a transaction holds, P0 chooses no read while P5 loads the
+  bank, and the SRAM equals the reference whenever no operation is between P0
+  and P6.
 * The value of each line is also followed in operation order apart from the
   ways, and every entry must hold the value of its line. A move must therefore
   carry the value, and a line leaves the SF only as a victim or by a drain.
 * A lookup whose line is in its set must hit the way that holds it, which
-  covers a lookup one to four cycles behind a move. A completion pass must
+  covers a lookup one to five cycles behind a move. A completion pass must
   find its line in the way that its transaction holds.
 * No lookup allocates way 1 in the drain run, and no entry of way 1 is valid
   once the drain is complete. From every state of the drain run the drain can
   still complete (a rumur liveness property).
+
+The model undefines every register field that no later cycle reads. These are
+the fields that a stage's own work no longer needs, the P7 history when the
+operation entering P2 will not take it, the read data of an operation entering
+P2 that takes its set from a bypass, and the touched ways of P5 and P6 when no
+operation on the set is in P1 or P2 to exclude them.
 
 The hit vector is formed at P3 from the data the lookup entered with, so a
 lookup one cycle behind a move still names way 1 there. The model lets the
@@ -1176,44 +1205,125 @@ pipe that replayed such a lookup would be safe but would fail this check. The
 RTL was not read for this model, so the integration tests must show which of
 the two it does.
 
-The model leaves out ECC, initialization, the offline and initialization
-sweeps, the UX preference in victim selection, more than two ways, the
-tracker's victim compare, the back-invalidation request sent from P5 and its
-check against the free entries, the replay of a lookup whose line has a
-back-invalidation entry, and the exclusive monitors. Of the drain it leaves
-out the back-invalidation of a drained entry (the line simply leaves the SF at
-P4), the entries that are never moved (offline cover, uncorrectable tag or
-body), the flag of a pending way and the hold of the line's next request, the
-drain counters, more than one sweep operation in the pipe, and a commit of the
-way disable while operations are in flight, so a lookup that allocates way 1
-just before the commit is not covered. These are checked only by the unit and
-top-level tests.
+At most two transactions are open at once (``MaxActive``). We tried larger
+runs on copies of the model with three threads, outside ``make model``, and
+kept none of them:
+
+* With no limit, the empty start alone passed 7,660,000 states and was stopped
+  at 600 s. The drain run alone took 375 s for 1,692,196 states, most of it in
+  the liveness check.
+* With a limit of three, the empty start alone took 167 s for 3,972,197 states
+  at a load average near 10.
+* Counting only transactions with an operation ahead of P5, the empty start
+  passed 2,170,000 states in 165 s and was stopped.
+* With the limit of two and line B active in the drain run, that run passed
+  1,300,000 states in 81 s and was stopped.
+
+With the pipe that had no PA and P7, a run with the way disable committed at
+any point did not fit in the time limit, and it was not tried again.
+
+The limit leaves out every case with three transactions open. From the empty
+start a lookup therefore always finds a way that no other transaction holds or
+excludes, so the victim exclusion of lookups and the replay of a lookup with
+no candidate are reached only in the drain run, where way 1 is out of
+allocation. The exclusion copies below failed there.
+
+The model also leaves out ECC, initialization, the offline and initialization
+sweeps, the UX preference in victim selection, more than two ways and more than
+one bank. With one bank, every load at P5 holds P0, so the model never shows
+that a read of another bank goes ahead, and the write data registers that the
+banks share are not modelled. The pin registers themselves are not modelled
+either, only the end of PA as the read and the end of P6 as the write. It
+leaves out the tracker's victim compare, the back-invalidation request sent
+from P5 and its check against the free entries, the replay of a lookup whose
+line has a back-invalidation entry, and the exclusive monitors. Of the
+admission it leaves out the hazard compare itself, the tracker's free flag,
+``admit_taken_o`` and the return of a clear request that was not taken to the
+issue port, which the model covers only because any idle line may issue at
+any time. Of the drain it leaves out the back-invalidation of a drained entry
+(the line simply leaves the SF at P4), the entries that are never moved
+(offline cover, uncorrectable tag or body), the flag of a pending way and the
+hold of the line's next request, the drain counters, more than one sweep
+operation in the pipe, and a commit of the way disable while operations are in
+flight, so a lookup that allocates way 1 just before the commit is not covered.
+These are checked only by the unit and top-level tests.
 
 The free-way exclusion is not exercised. Way 0 is invalid only until its first
 allocation, and every way that an older operation touches is valid, so the
-bypassed view already shows it taken. A copy of the model without the
-exclusion passed. Because no lookup allocates way 1 in the drain run, the
+bypassed view already shows it taken. A copy of this model without the
+exclusion passed with the same 1,083,017 states. Because no lookup allocates way 1 in the drain run, the
 pending rule is exercised only for a way 1 that is busy or that an older
 operation hits.
 
-To confirm that the checks bite, we ran copies of an earlier version of the
-model (not kept) with the P6 history, the P5 and P6 victim exclusion, the P0
-stall or the P4-entry bypass removed, and copies of the model before sweeps
-with the P3 exclusion of the operation one cycle ahead, of those two to four
-ahead, or of the one two ahead left out. Each copy failed within a second. For
-the drain we ran copies of this version (not kept) with the pending rule on
-way 1 left out whole, with only its exclusion of the operation one cycle ahead
-left out, and with the move not carried into the hit vector. Each failed in
-under a second. A copy whose last set never reports complete failed the
-liveness property in 77 s.
+To confirm that the checks bite, we ran copies of this model (not kept) with
+one rule removed each, on three threads each. The table gives the check that
+failed first and the states reached. Every copy failed within 2 s apart from
+the liveness copy, which must explore the whole state space first and failed
+after 127 s.
 
-With the way disable committed at any point of a run, the pipe model had
-passed 2,370,000 states after 156 s with its queue still growing, and with
-line B active in the drain run 2,260,000 states after 181 s. Both were stopped
-there, on a machine loaded well past its 8 cores, and the drain run was cut to
-the form above. In an earlier run at a load average near 60 the pipe model took
-258 s, of which about 20 s went to the liveness property, against 66 s in the run
-of the table, so the margin to the 300 s limit depends mostly on the load.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Rule removed
+     - Failed check, and the case
+     - States
+   * - P7 in the P3-entry bypass
+     - view at P4, two lookups on set 0 five cycles apart
+     - 7,763
+   * - P6 in the P3-entry bypass
+     - view at P4, two lookups on set 0 four cycles apart
+     - 2,202
+   * - the stall
+     - the P0 assertion against the P5 load
+     - 466
+   * - the stall and that assertion
+     - view at P4, a completion pass six cycles behind its own lookup
+     - 14,973
+   * - the drop in PA (a lookup that is not clear goes on)
+     - first pass at P4 of a line with no transaction waiting, an admitted
+       lookup of C one cycle behind a lookup of B
+     - 6,434
+   * - the P4-entry bypass
+     - view at P4, two lookups on set 0 one cycle apart
+     - 2,705
+   * - the exclusion of the operation one cycle ahead
+     - a sweep moves way 1 while a transaction holds it
+     - 5,809
+   * - the exclusion of the operation two cycles ahead
+     - the same
+     - 8,672
+   * - the exclusion of the operations two to four cycles ahead
+     - the same
+     - 9,125
+   * - the exclusion of the operation one cycle ahead, for lookups only
+     - a lookup victimizes a held way (drain run)
+     - 43,419
+   * - the exclusion of the operation two cycles ahead, for lookups only
+     - the same
+     - 40,890
+   * - the pending rule on way 1
+     - a sweep moves way 1 while a transaction holds it
+     - 5,387
+   * - the pending rule's exclusion of the operation one cycle ahead
+     - the same
+     - 7,486
+   * - the move carried into the hit vector
+     - a lookup misses a line that its set holds
+     - 5,921
+   * - the report of the last set (the drain never completes)
+     - liveness
+     - 1,276,401
+   * - the P3-entry bypass taken in P2, read instead as a mux in the P3 cycle
+       over P4 to P7
+     - view at P4, two lookups on set 0 five cycles apart
+     - 2,181
+
+A copy without the exclusion of the operations three and four cycles ahead (P5
+and P6 seen at P2) passed with 1,055,399 states. In this model the busy mask
+already covers those operations when they belong to a transaction, and a way
+that a sweep operation touches is held by no transaction, so that part of the
+exclusion is never needed here.
 
 Findings
 ~~~~~~~~

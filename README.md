@@ -86,8 +86,8 @@ coverage results.
 | Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,672 cycles at 94.3% | `make test` (top_way_disable) |
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer | `make test` (top_mig_lock_handoff) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer | `make test` (top_mig_read_mostly) |
-| Protocol model, 3 agents, 2 lines, 1-way SF | no error | 299,565 states in 44 s, no error | `make model` |
-| SF pipe model, with a way drain by sweep | no error | 3,501,885 states in 66 s, no error | `make model` |
+| Protocol model, 3 agents, 2 lines, 1-way SF | no error | 299,565 states in 15 s, no error | `make model` |
+| SF pipe model, P0 to P7 with PA, at most 2 open transactions, with a way drain by sweep | no error | 1,083,017 states in 146 s, no error | `make model` |
 | Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +58 ps, Small +79 ps | `make synth` |
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +3 ps (`fb_tracker` Large, `fb_cfg` Small) to +261 ps (`fb_backinv` Large), no such path | `make synth-units` |
 | Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | Small: 9 of 9 units met every check. Large: 8 of 9 met; `fb_sf_pipe` missed setup at WC by 45.0 ps (best of two runs), with every other check met | `make pnr` |
