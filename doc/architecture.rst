@@ -278,7 +278,7 @@ anything older is in the SRAM. A line victimized by an operation five or more
 cycles ahead has its back-invalidation entry by the time the lookup reaches P2.
 The pipe model in the protocol notes checks this cycle by cycle. Reading the
 P3-entry bypass as a mux in the P3 cycle misses the operation five cycles ahead,
-which the model showed for the pipe without pin registers at four.
+which the model shows.
 
 The candidates are the live, allocatable ways that are neither busy nor
 excluded. Victim selection takes an invalid candidate first, else the PLRU
