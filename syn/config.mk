@@ -31,10 +31,13 @@ export PLACE_DENSITY     = 0.55
 export SLICE_BUILD      ?= large
 
 # SF PIPE
-# The macros fill most of the die, and at 45 percent the clock tree spanned about 470 um in 8 to
-# 16 levels. A fuller core shortens the tree. The settings hold for either count of macros.
+# The macros fill most of the die. A core at 65 percent instead of 45 left the clock tree as deep,
+# and with the registered macro pins it left hold repair no room for its buffers, which stopped
+# with hold failing by up to 191 ps. The pin registers take inputs at 55 percent of the period
+# into flops behind a clock tree of 300 to 430 ps, so every such path is padded for hold. The core
+# is set to 50 percent to give those buffers room. The setting holds for either count of macros.
 ifeq ($(DESIGN_NAME),fb_sf_pipe)
-export CORE_UTILIZATION  = 65
+export CORE_UTILIZATION  = 50
 endif
 
 # DATA BUFFER
