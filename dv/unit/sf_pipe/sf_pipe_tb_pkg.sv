@@ -261,6 +261,25 @@ package sf_pipe_tb_pkg;
     return outcome;
   endfunction
 
+  // A shared-type request snoops the owner, and the requester too when the entry covers it. The
+  // forward goes out only when the owner is the single target.
+  function automatic expect_t shared_snoop(expect_t outcome, entry_t entry, agent_t requester, snp_op_e opcode);
+    /* verilator no_inline_task */
+    outcome.snoop = 1'b1;
+    outcome.targets = agent_bit(entry.owner);
+    if (covered(entry, requester)) outcome.targets |= agent_bit(requester);
+    outcome.check_write_memory = 1'b0;
+    if (opcode == SNP_SHARED_FWD && outcome.targets == agent_bit(entry.owner)) begin
+      outcome.snoop_op = SNP_SHARED_FWD;
+      outcome.forward = 1'b1;
+      outcome.data_src = DATA_FORWARD;
+    end else begin
+      outcome.snoop_op = (opcode == SNP_SHARED_FWD) ? SNP_SHARED : opcode;
+      outcome.data_src = DATA_HOME_AFTER_SNOOP;
+    end
+    return outcome;
+  endfunction
+
   function automatic expect_t first_pass(entry_t entry, logic hit, req_info_t req, tag_t tag,
                                          fb_cfg_t cfg, logic armed = 1'b0);
     /* verilator no_inline_task */
@@ -282,6 +301,15 @@ package sf_pipe_tb_pkg;
           outcome.next = add_sharer(entry, requester);
           outcome.data_src = DATA_MEMORY;
           outcome.grant = ST_S;
+        end else if (entry.owner == requester) begin
+          outcome.change = 1'b1;
+          outcome.next = add_sharer(set_state(entry, DIR_SC), requester);
+          outcome.snoop = 1'b1;
+          outcome.snoop_op = SNP_SHARED;
+          outcome.targets = agent_bit(requester);
+          outcome.data_src = DATA_HOME_AFTER_SNOOP;
+          outcome.grant = ST_S;
+          outcome.check_write_memory = 1'b0;
         end else if (cfg.migratory_enable && entry.counter >= cfg.migratory_threshold) begin
           outcome.change = 1'b1;
           outcome.next = unique_entry(tag, requester, entry.counter);
@@ -302,14 +330,9 @@ package sf_pipe_tb_pkg;
         end else begin
           outcome.change = 1'b1;
           outcome.next = add_sharer(set_state(entry, DIR_SD), requester);
-          outcome.snoop = 1'b1;
-          outcome.snoop_op = SNP_SHARED_FWD;
-          outcome.targets = agent_bit(entry.owner);
-          outcome.forward = 1'b1;
-          outcome.data_src = DATA_FORWARD;
           outcome.grant = ST_S;
           outcome.comp_pass = 1'b1;
-          outcome.check_write_memory = 1'b0;
+          outcome = shared_snoop(outcome, entry, requester, SNP_SHARED_FWD);
         end
       end
 
@@ -372,13 +395,8 @@ package sf_pipe_tb_pkg;
           outcome.data_src = DATA_MEMORY;
         end else if (entry.owner != requester) begin
           outcome.next = add_sharer(set_state(entry, DIR_SD), requester);
-          outcome.snoop = 1'b1;
-          outcome.snoop_op = SNP_SHARED_FWD;
-          outcome.targets = agent_bit(entry.owner);
-          outcome.forward = 1'b1;
-          outcome.data_src = DATA_FORWARD;
           outcome.comp_pass = 1'b1;
-          outcome.check_write_memory = 1'b0;
+          outcome = shared_snoop(outcome, entry, requester, SNP_SHARED_FWD);
         end else begin
           outcome.next = add_sharer(set_state(entry, DIR_SC), requester);
           outcome.snoop = 1'b1;
@@ -395,11 +413,8 @@ package sf_pipe_tb_pkg;
           outcome.grant = ST_I;
         end
         if (hit && entry.state inside {DIR_SD, DIR_UX}) begin
-          outcome.snoop = 1'b1;
-          outcome.snoop_op = SNP_CLEAN_SHARED;
-          outcome.targets = agent_bit(entry.owner);
           outcome.comp_pass = 1'b1;
-          outcome.check_write_memory = 1'b0;
+          outcome = shared_snoop(outcome, entry, requester, SNP_CLEAN_SHARED);
           outcome.data_src = (req.opcode == REQ_READ_ONCE) ? DATA_HOME_AFTER_SNOOP : DATA_NONE;
         end else begin
           outcome.data_src = (req.opcode == REQ_READ_ONCE) ? DATA_MEMORY : DATA_NONE;
@@ -429,6 +444,28 @@ package sf_pipe_tb_pkg;
         outcome.check_write_memory = 1'b0;
       end
     endcase
+    return outcome;
+  endfunction
+
+  // A miss in a tag-lost set first broadcasts SnpCleanInvalid for its own line, the requester
+  // included, and is then served as a miss. Evictions do not broadcast, and an EvictDirty that
+  // misses there is taken with its data.
+  function automatic expect_t tag_lost_miss(expect_t outcome, req_info_t req);
+    /* verilator no_inline_task */
+    if (req.opcode == REQ_EVICT_CLEAN) return outcome;
+    if (req.opcode == REQ_EVICT_DIRTY) begin
+      outcome.rsp_op = RSP_COMP_DBID;
+      outcome.data_src = DATA_FROM_REQUESTER;
+      outcome.write_memory = 1'b1;
+      outcome.check_write_memory = 1'b1;
+      return outcome;
+    end
+    outcome.snoop = 1'b1;
+    outcome.snoop_op = SNP_CLEAN_INVALID;
+    outcome.targets = '1;
+    outcome.forward = 1'b0;
+    outcome.check_write_memory = 1'b0;
+    if (outcome.data_src inside {DATA_MEMORY, DATA_FORWARD}) outcome.data_src = DATA_HOME_AFTER_SNOOP;
     return outcome;
   endfunction
 

@@ -3,9 +3,22 @@ module tb_sf_pipe;
   import sf_pipe_tb_pkg::*;
 
   localparam int unsigned PipeIndex = 1;
-  localparam int unsigned Latency = 4;  // P0 issue to P4 result
-  localparam int unsigned BusyWindow = 6;  // cycles a released way may still look busy to the pipe
   localparam int unsigned MaxErrors = 20;
+
+  // Stage offsets from P0
+  localparam int StagePA = 1;
+  localparam int StageP1 = 2;
+  localparam int StageP2 = 3;
+  localparam int StageP3 = 4;
+  localparam int StageP4 = 5;
+  localparam int StageP5 = 6;
+  localparam int StageP6 = 7;
+  localparam int StageP7 = 8;
+
+  localparam int ExcludeDistance = 4;  // older ops on the set whose ways the victim masks leave out
+  localparam int MaxDistance = StageP5 + 1;  // one past the cycle in which a P5 write holds a read
+  localparam int HoldLimit = 20000;  // cycles from acceptance to P4, as for the progress of a transaction
+  localparam int Kept = 2000;  // cycles of history
 
   // CLOCK AND RESET
   logic clk_i = 1'b0;
@@ -28,7 +41,7 @@ module tb_sf_pipe;
   logic lo_valid_i = 1'b0;
   pipe_op_t lo_op_i = '0;
   logic lo_ready_o;
-  logic admit_valid_i = 1'b0;  // no admitted request in this bench
+  logic admit_valid_i = 1'b0;
   req_info_t admit_req_i = '0;
   logic admit_free_i = 1'b0;
   slot_t admit_slot_i = '0;
@@ -142,14 +155,37 @@ module tb_sf_pipe;
 
   // TRANSACTIONS
   typedef enum int {
+    TXN_ADMIT,  // at the head of the ingress, not yet admitted
+    TXN_ADMITTED,  // admitted clear, waiting for the pipe's taken flag
     TXN_WAIT,  // behind its line's chain or a back-invalidation
     TXN_QUEUED,  // in an issue queue
-    TXN_FLIGHT,  // in the pipe
+    TXN_FLIGHT,  // accepted by the pipe
     TXN_REPLAY,
     TXN_COMP_WAIT,
     TXN_HOLD,  // first pass done, way held until completion
     TXN_DONE
   } txn_phase_e;
+
+  typedef enum int {
+    PORT_HI,
+    PORT_SWEEP,
+    PORT_LO,
+    PORT_ADMIT
+  } port_e;
+
+  // What one pass showed at P4 and P5
+  typedef struct {
+    longint p0;
+    port_e port;
+    int unsigned stalls;  // cycles held because P5 loaded the bank
+    pipe_result_t result;
+    logic snoop_valid;
+    snoop_job_t snoop;
+    logic mon_valid;
+    mon_update_t mon;
+    logic bi_valid;
+    backinv_req_t bi;
+  } pass_note_t;
 
   class txn_c;
     int unsigned id;
@@ -161,16 +197,55 @@ module tb_sf_pipe;
     longint unsigned created;
     logic holds_way;
     way_t way;
-    logic victimized;  // an older op took its line as a victim while it was in the pipe
     logic armed;  // monitor state that its P4 decision must see
     snp_summary_t summary;
+    logic via_admit;
+    longint admitted_at = -1;
+    logic dropped = 1'b0;  // taken at admission and dropped in PA at least once
+    int hold_for = -1;  // cycles from the first pass to completion, random when negative
+    pass_note_t notes[$];
   endclass
 
-  class flight_c;
-    txn_c txn;
+  // One op through the pipe
+  class pass_c;
+    txn_c txn;  // none for a sweep op or a request of the other pipe
     pipe_kind_e kind;
-    longint unsigned accepted;
+    port_e port;
+    set_t set;
+    longint accepted;
+    longint p0 = -1;
+    logic dropped = 1'b0;
+    way_mask_t done_before;  // sweep op
+    int unsigned lookup_wins = 0;  // sweep op: lookups that went ahead while it waited
+    int unsigned stalls = 0;
+    longint mon_at = -1;  // P2 monitor query of a StoreExcl
   endclass
+
+  // Ways an op on a set hit, allocated or victimized at P4. A replayed op's ways may or may not be
+  // left out by the younger ops, so they are kept apart.
+  typedef struct {
+    set_t set;
+    longint p4;
+    way_mask_t ways;
+    logic certain;
+  } touch_t;
+
+  typedef struct {
+    line_t line;
+    longint p4;
+  } victim_note_t;
+
+  // The admitted source as the pipe saw it in one cycle
+  typedef struct {
+    logic valid;
+    logic free;
+    logic ours;
+    int unsigned bank;
+    line_t line;
+    logic open;
+    txn_c txn;
+    logic clear;
+  } offer_t;
 
   // TESTBENCH STATE
   string test_name;
@@ -184,22 +259,25 @@ module tb_sf_pipe;
   int unsigned issue_percent;
   int unsigned done_delay_max;
   logic all_requests = 1'b0;  // add the read-once, clean, write and exclusive requests
+  int unsigned admit_percent = 0;  // new requests that come through admission
+  int unsigned admit_free_percent = 100;
+  int unsigned foreign_percent = 0;  // idle admission cycles that offer a request of the other pipe
+  int unsigned chain_percent = 0;  // random requests allowed on a line that is already busy
 
   entry_t dir[SfSets][SfWays];
   way_mask_t held[SfSets];
-  longint unsigned released_at[SfSets][SfWays];
   way_mask_t busy_next[SfSets];
   logic busy_dirty[SfSets];
+  logic tag_lost[set_t];
 
   txn_c chains[line_t][$];
   txn_c active[$];
   txn_c hi_queue[$];
   txn_c lo_queue[$];
-  flight_c flight[$];
+  txn_c admit_queue[$];
   txn_c hi_shown;
   txn_c lo_shown;
-  txn_c hi_waiting[$];  // accepted, held in the arbiter until P0
-  txn_c lo_waiting[$];
+  txn_c admit_shown;
   logic slot_used[TrkEntries];
 
   int unsigned bi_used = 0;
@@ -212,6 +290,7 @@ module tb_sf_pipe;
   logic expect_bi = 1'b0;
   backinv_req_t expect_bi_req;
   agent_mask_t expect_bi_holders;
+  txn_c expect_bi_txn;
   int unsigned peer_bi_sent = 0;
   int unsigned peer_bi_percent = 0;  // how often the other pipe sends a request it may send
   logic peer_bi_legal = 1'b0;  // the other pipe saw a free entry and no request in the last cycle
@@ -219,9 +298,29 @@ module tb_sf_pipe;
   // Exclusive monitors, kept as fb_atomic keeps them from the pipe's updates
   logic monitor_valid[NumAgents];
   line_t monitor_line[NumAgents];
-  logic s_mon_query_valid;
-  agent_t s_mon_query_agent;
-  line_t s_mon_query_line;
+
+  // Ops in the pipe and the history that the P4 checks look back on
+  pass_c waiting[$];  // accepted on hi, sweep or lo, P0 not yet known
+  pass_c admitted_flight[$];  // taken at admission and clear, result pending
+  pass_c occupant[longint];  // op at P0, by cycle
+  int unsigned bank_loaded[longint];  // bank whose pin registers P5 loaded, by cycle
+  way_mask_t busy_hist[longint];
+  set_t query_hist[longint];
+  line_t bi_hist[longint][$];
+  offer_t offers[longint];
+  txn_c offered_txn[longint];
+  bit read_rows[longint][int unsigned];
+  bit write_rows[longint][int unsigned];
+  int unsigned write_ids[longint][$];
+  touch_t touches[$];
+  victim_note_t victim_notes[$];
+  longint open_period = -1;
+  longint finalized = -1;
+  logic next_clear = 1'b0;
+  int probe_bank[int unsigned];  // bank of each macro, learned from writes
+  longint sweep_p0_of[set_t];
+  longint first_sweep_p0_of[set_t];
+  way_mask_t first_sweep_done_of[set_t];
 
   // Error injection bookkeeping
   int unsigned probe_of[BanksPerPipe][SfWays];
@@ -229,6 +328,10 @@ module tb_sf_pipe;
   int unsigned ecc_expected[set_t][way_t];
   int unsigned ecc_seen[set_t][way_t];
   logic allow_ecc_reports = 1'b0;
+  int unsigned body_lost[set_t][way_t];  // uncorrectable body injected and not yet read
+  int unsigned tag_loss_pending[set_t];  // way of an uncorrectable tag not yet read
+  int unsigned tag_error_expected[set_t][way_t];
+  int unsigned tag_error_seen[set_t][way_t];
 
   // Coverage of the scenarios that the directed tests rely on
   int unsigned seen_victims = 0;
@@ -238,13 +341,18 @@ module tb_sf_pipe;
   int unsigned seen_mig_grant = 0;
   int unsigned seen_same_set[int unsigned];
   int unsigned seen_monitor_bypass = 0;  // answer changed by an update while the StoreExcl was at P3
+  int unsigned seen_stall_hold = 0;
+  int unsigned seen_admit_taken = 0;
+  int unsigned seen_admit_lost[port_e];
+  int unsigned seen_admit_stall = 0;
+  int unsigned seen_admit_unissued = 0;
+  int unsigned seen_admit_dropped = 0;
+  int unsigned seen_foreign = 0;
+  int unsigned seen_tag_lost_broadcast = 0;
 
   // Sampled at the clock edge, before the DUT updates
   logic s_hi_accept;
   logic s_lo_accept;
-  logic s_hi_issue;
-  logic s_sweep_issue;
-  logic s_lo_issue;
   logic s_result_valid;
   pipe_result_t s_result;
   logic s_snoop_valid;
@@ -266,6 +374,9 @@ module tb_sf_pipe;
   mon_update_t s_mon_update;
   logic s_peer_mon_valid;
   mon_update_t s_peer_mon;
+  logic s_mon_query_valid;
+  agent_t s_mon_query_agent;
+  line_t s_mon_query_line;
   err_event_t s_err;
   int unsigned s_ecc_corrected;
   logic s_sweep_outputs;
@@ -275,33 +386,31 @@ module tb_sf_pipe;
   logic s_sweep_result_complete;
   way_mask_t s_sweep_result_done;
   perf_vec_t s_perf;
-  way_mask_t s_move_to_p4;  // free way that the sweep op in P4 moves into
-  way_mask_t s_move_to_p5;
+  logic s_init_done;
+  set_t s_busy_query_set;
+  way_mask_t s_busy_ways;
+  logic s_admit_valid;
+  req_info_t s_admit_req;
+  logic s_admit_free;
+  slot_t s_admit_slot;
+  logic s_admit_taken;
 
   // Way initialization and way drain sweeps, played in place of the sweep engine
   set_t sweep_sets[$];
   way_mask_t sweep_sets_done[$];
-  set_t sweep_pending[$];
-  way_mask_t sweep_pending_done[$];
   way_mask_t sweep_init = '0;
   way_mask_t sweep_drain = '0;
-  longint unsigned sweep_entered_at = 0;  // last sweep op into P0
-  longint unsigned sweep_offered_at = 0;  // cycle before the watched move's set was offered
+  logic sweep_shown = 1'b0;
+  int unsigned sweeps_in_flight = 0;
 
   // Way drain bookkeeping
-  longint unsigned touched_at[SfSets][SfWays];  // last P4 of an op that wrote or hit the way
-  int unsigned body_lost[set_t][way_t];  // uncorrectable body injected and not yet read
   int unsigned seen_moves = 0;
   int unsigned seen_drain_bi = 0;
   int unsigned seen_body_drain = 0;
   int unsigned seen_move_distance[int unsigned];
   logic watch_valid = 1'b0;  // moved line whose lookup distance to the move is recorded
   line_t watch_line;
-  logic sweep_shown = 1'b0;
-  logic s_init_done;
-  set_t s_busy_query_set;
-  int unsigned stall_streak = 0;
-  set_t last_accept_set[$];
+  longint watch_p0 = -1;
 
   // HELPERS
   function automatic void fail(string message);
@@ -343,6 +452,19 @@ module tb_sf_pipe;
     return int'(set[SetW-1:BankW+1]);
   endfunction
 
+  function automatic int lowest(way_mask_t mask);
+    for (int way = 0; way < SfWays; way++) begin
+      if (mask[way]) return way;
+    end
+    return -1;
+  endfunction
+
+  function automatic way_mask_t way_bit(int way);
+    way_mask_t mask = '0;
+    mask[way] = 1'b1;
+    return mask;
+  endfunction
+
   function automatic int find_way(line_t line);
     set_t set = line_set(line);
     for (int way = 0; way < SfWays; way++) begin
@@ -354,6 +476,18 @@ module tb_sf_pipe;
   function automatic entry_t entry_of(line_t line);
     int way = find_way(line);
     return (way < 0) ? empty_entry() : dir[line_set(line)][way];
+  endfunction
+
+  function automatic way_mask_t valid_ways(set_t set);
+    way_mask_t mask = '0;
+    for (int way = 0; way < SfWays; way++) mask[way] = dir[set][way].valid;
+    return mask;
+  endfunction
+
+  function automatic way_mask_t unique_ways(set_t set);
+    way_mask_t mask = '0;
+    for (int way = 0; way < SfWays; way++) mask[way] = dir[set][way].valid && dir[set][way].state == DIR_UX;
+    return mask;
   endfunction
 
   function automatic logic line_busy(line_t line);
@@ -390,8 +524,16 @@ module tb_sf_pipe;
     return $sformatf("%h", mask);
   endfunction
 
+  function automatic string describe(pass_c pass);
+    if (pass == null) return "nothing";
+    if (pass.kind == PIPE_SWEEP) return $sformatf("sweep op on set %0h", pass.set);
+    if (pass.txn == null) return $sformatf("admitted request of the other pipe on set %0h", pass.set);
+    return $sformatf("slot %0d %s %s from %s on set %0h", pass.txn.slot, pass.kind.name(),
+                     pass.txn.req.opcode.name(), pass.port.name(), pass.set);
+  endfunction
+
   // TRACKER: NEW TRANSACTIONS
-  function automatic txn_c new_txn(req_op_e opcode, line_t line, agent_t agent);
+  function automatic txn_c new_txn(req_op_e opcode, line_t line, agent_t agent, logic via_admit = 1'b0);
     txn_c txn = new();
     int   slot = free_slot();
     if (slot < 0) begin
@@ -408,13 +550,14 @@ module tb_sf_pipe;
     txn.req.line = line;
     txn.req.qos = class_t'($urandom);
     txn.kind = PIPE_LOOKUP;
-    txn.phase = TXN_WAIT;
     txn.created = cycle;
     txn.due = cycle;
     txn.holds_way = 1'b0;
-    txn.victimized = 1'b0;
     txn.armed = 1'b0;
     txn.summary = '0;
+    txn.via_admit = via_admit || ($urandom_range(99) < admit_percent);
+    txn.phase = txn.via_admit ? TXN_ADMIT : TXN_WAIT;
+    if (txn.via_admit) admit_queue.push_back(txn);
     chains[line].push_back(txn);
     active.push_back(txn);
     return txn;
@@ -515,14 +658,9 @@ module tb_sf_pipe;
     set_t set = line_set(txn.req.line);
     if (!txn.holds_way) return;
     held[set][txn.way] = 1'b0;
-    released_at[set][txn.way] = cycle;
     busy_next[set][txn.way] = 1'b0;
     busy_dirty[set] = 1'b1;
     txn.holds_way = 1'b0;
-  endfunction
-
-  function automatic logic maybe_busy(set_t set, int way);
-    return held[set][way] || (released_at[set][way] != 0 && cycle - released_at[set][way] <= BusyWindow);
   endfunction
 
   // TRACKER: COMPLETION
@@ -545,27 +683,13 @@ module tb_sf_pipe;
     end
   endfunction
 
-  // A victim line goes to back-invalidation, and a later transaction on it waits
+  // A victim line goes to back-invalidation, and the tracker withdraws a lookup of it that the pipe
+  // has not yet taken
   function automatic void start_backinv(line_t line);
     if (bi_lines.exists(line)) fail($sformatf("line %h victimized twice", line));
     bi_lines[line] = 1;
     bi_release_line.push_back(line);
     bi_release_at.push_back(cycle + 8 + $urandom_range(60));
-    foreach (flight[index]) begin
-      if (flight[index].txn.req.line == line && flight[index].kind == PIPE_LOOKUP) begin
-        flight[index].txn.victimized = 1'b1;
-      end
-    end
-    foreach (hi_waiting[index]) begin
-      if (hi_waiting[index].req.line == line && hi_waiting[index].kind == PIPE_LOOKUP) begin
-        hi_waiting[index].victimized = 1'b1;
-      end
-    end
-    foreach (lo_waiting[index]) begin
-      if (lo_waiting[index].req.line == line && lo_waiting[index].kind == PIPE_LOOKUP) begin
-        lo_waiting[index].victimized = 1'b1;
-      end
-    end
     if (chains.exists(line)) begin
       txn_c head = chains[line][0];
       if (head.phase inside {TXN_HOLD, TXN_COMP_WAIT}) begin
@@ -591,36 +715,84 @@ module tb_sf_pipe;
     end
   endfunction
 
-  // A lookup that an older op did not victimize one to four cycles ahead replays only while its
-  // line has a back-invalidation entry at its P2. One held in the arbiter until the release, or
-  // issued in the cycle of the release or the one before, finds none there and goes on; the
-  // tracker takes such a result as stale.
-  function automatic void forget_victim(line_t line);
-    foreach (flight[index]) begin
-      if (flight[index].txn.req.line == line && flight[index].accepted + 1 >= cycle)
-        flight[index].txn.victimized = 1'b0;
+  // HISTORY
+  function automatic void note_touch(set_t set, longint p4, way_mask_t ways, logic certain);
+    touch_t touch;
+    if (ways == '0) return;
+    touch.set = set;
+    touch.p4 = p4;
+    touch.ways = ways;
+    touch.certain = certain;
+    touches.push_back(touch);
+  endfunction
+
+  // Ways that older ops on the set one to four cycles ahead hit, allocated or victimized
+  function automatic void exclusions(set_t set, longint p4, output way_mask_t strict, output way_mask_t maybe);
+    strict = '0;
+    maybe = '0;
+    foreach (touches[index]) begin
+      if (touches[index].set == set && touches[index].p4 < p4 && touches[index].p4 >= p4 - ExcludeDistance) begin
+        if (touches[index].certain) strict |= touches[index].ways;
+        else maybe |= touches[index].ways;
+      end
     end
-    foreach (hi_waiting[index]) begin
-      if (hi_waiting[index].req.line == line) hi_waiting[index].victimized = 1'b0;
+    maybe &= ~strict;
+  endfunction
+
+  function automatic logic victim_near(line_t line, longint p4);
+    foreach (victim_notes[index]) begin
+      if (victim_notes[index].line == line && victim_notes[index].p4 < p4 &&
+          victim_notes[index].p4 >= p4 - ExcludeDistance)
+        return 1'b1;
     end
-    foreach (lo_waiting[index]) begin
-      if (lo_waiting[index].req.line == line) lo_waiting[index].victimized = 1'b0;
+    return 1'b0;
+  endfunction
+
+  function automatic logic bi_listed(line_t line, longint period);
+    line_t lines[$];
+    if (!bi_hist.exists(period)) return 1'b0;
+    lines = bi_hist[period];
+    foreach (lines[index]) begin
+      if (lines[index] == line) return 1'b1;
     end
+    return 1'b0;
+  endfunction
+
+  function automatic way_mask_t busy_at(longint period);
+    return busy_hist.exists(period) ? busy_hist[period] : '0;
+  endfunction
+
+  // The first op on a set after an uncorrectable tag error finds it, invalidates the way and marks
+  // the set tag-lost
+  function automatic int take_tag_loss(set_t set);
+    int way;
+    if (!tag_loss_pending.exists(set)) return -1;
+    way = int'(tag_loss_pending[set]);
+    tag_loss_pending.delete(set);
+    dir[set][way] = empty_entry();
+    tag_lost[set] = 1'b1;
+    if (verbose) $display("%0d: set %0h way %0d tag lost", cycle, set, way);
+    return way;
   endfunction
 
   // CHECKS ON ONE RESULT
-  function automatic void check_victim_choice(txn_c txn, way_t way, logic valid_victim);
+  // A victim comes from the candidates: live, allocatable, not busy and not excluded. Invalid
+  // candidates go first, then UX ones. Ways that only a replayed op touched may count either way.
+  function automatic void check_victim_choice(txn_c txn, way_t way, way_mask_t fewest, way_mask_t most,
+                                              way_mask_t busy, way_mask_t strict);
     set_t set = line_set(txn.req.line);
-    logic any_invalid = 1'b0;
-    logic any_unique = 1'b0;
-    for (int candidate = 0; candidate < SfWays; candidate++) begin
-      if (way_alloc_i[candidate] && !maybe_busy(set, candidate)) begin
-        if (!dir[set][candidate].valid) any_invalid = 1'b1;
-        else if (dir[set][candidate].state == DIR_UX) any_unique = 1'b1;
-      end
+    way_mask_t valid = valid_ways(set);
+    if (!most[way]) begin
+      fail($sformatf(
+           "slot %0d in set %0h took way %0d, which is %s",
+           txn.slot,
+           set,
+           way,
+           !way_alloc_i[way] ? "not enabled" : busy[way] ? "in the busy mask" :
+               strict[way] ? "taken by an older op on the set one to four cycles ahead" : "not live"
+           ));
+      return;
     end
-    if (!way_alloc_i[way])
-      fail($sformatf("slot %0d allocated way %0d, which is not enabled", txn.slot, way));
     if (held[set][way]) begin
       fail($sformatf(
            "slot %0d in set %0h took way %0d that an older transaction holds",
@@ -629,38 +801,36 @@ module tb_sf_pipe;
            way
            ));
     end
-    if (valid_victim && any_invalid) begin
-      fail($sformatf("slot %0d victimized way %0d while an invalid way was free", txn.slot, way));
-    end
-    if (valid_victim && any_unique && dir[set][way].state != DIR_UX) begin
-      fail($sformatf("slot %0d victimized a shared way %0d while a UX way was free", txn.slot, way
-           ));
+    if (valid[way] && (fewest & ~valid) != '0) begin
+      fail($sformatf("slot %0d victimized way %0d while invalid way %0d was free", txn.slot, way,
+                     lowest(fewest & ~valid)));
+    end else if (valid[way] && dir[set][way].state != DIR_UX && (fewest & unique_ways(set)) != '0) begin
+      fail($sformatf("slot %0d victimized a shared way %0d while UX way %0d was free", txn.slot, way,
+                     lowest(fewest & unique_ways(set))));
     end
   endfunction
 
-  function automatic void check_replay(txn_c txn);
+  function automatic void check_replay(pass_c pass, logic victimized, logic allocate, way_mask_t fewest,
+                                       way_mask_t most);
+    txn_c txn = pass.txn;
     set_t set = line_set(txn.req.line);
-    logic any_free = 1'b0;
-    logic any_invalid = 1'b0;
-    for (int way = 0; way < SfWays; way++) begin
-      if (way_alloc_i[way] && !maybe_busy(set, way)) begin
-        any_free = 1'b1;
-        if (!dir[set][way].valid) any_invalid = 1'b1;
-      end
-    end
     if (s_snoop_valid || s_mon_update_valid) begin
       fail($sformatf("replayed slot %0d also sent a snoop or monitor update", txn.slot));
     end
-    if (txn.kind != PIPE_LOOKUP)
-      fail($sformatf("completion pass of slot %0d was replayed", txn.slot));
-    if (txn.victimized) return;
+    if (pass.kind != PIPE_LOOKUP) fail($sformatf("completion pass of slot %0d was replayed", txn.slot));
+    if (victimized) return;
+    if (s_result.wait_backinv && s_result.replay == REPLAY_NONE) begin
+      fail($sformatf("slot %0d wait_backinv without a victimized line", txn.slot));
+      return;
+    end
     case (s_result.replay)
       REPLAY_HIT_VICTIMIZED:
       fail($sformatf(
            "slot %0d replayed as victimized, but no older op took line %h", txn.slot, txn.req.line
            ));
       REPLAY_ALL_BUSY:
-      if (any_free) fail($sformatf("slot %0d replayed as all busy with a free way", txn.slot));
+      if (fewest != '0)
+        fail($sformatf("slot %0d replayed as all busy with free way %0d", txn.slot, lowest(fewest)));
       REPLAY_NO_BI: begin
         // The count is read at P3. Own requests leaving P5 in that cycle and this one, the
         // other pipe's in that cycle and, if the count before let it, one assumed in this one
@@ -668,139 +838,141 @@ module tb_sf_pipe;
         if (last_bi_free >= PipeIndex + 1 + (last_bi_valid ? 1 : 0) + (s_bi_valid ? 1 : 0) +
                             (last_peer_bi_valid ? 1 : 0) + (older_bi_free >= 2 - PipeIndex ? 1 : 0))
           fail($sformatf("slot %0d replayed for lack of a back-invalidation entry", txn.slot));
-        if (any_invalid)
+        if ((fewest & ~valid_ways(set)) != '0)
           fail($sformatf("slot %0d replayed for a victim while an invalid way was free", txn.slot));
       end
-      default: fail($sformatf("slot %0d wait_backinv without a victimized line", txn.slot));
+      default: ;
     endcase
-    // Only a lookup that allocates can wait for a way or a back-invalidation entry
-    if (!first_pass(empty_entry(), 1'b0, txn.req, line_tag(txn.req.line), cfg_i, txn.armed).allocate ||
-        find_way(txn.req.line) >= 0) begin
+    if (!allocate) begin
       fail($sformatf("slot %0d %s on line %h needs no way but was replayed (%s)", txn.slot,
                      txn.req.opcode.name(), txn.req.line, s_result.replay.name()));
     end
   endfunction
 
-  function automatic void check_fields(txn_c txn, expect_t outcome);
-    agent_mask_t requester = agent_bit(txn.req.src);
+  function automatic void check_fields(txn_c txn, pipe_kind_e kind, expect_t outcome);
     string who = $sformatf(
         "slot %0d %s from %0d line %h", txn.slot, txn.req.opcode.name(), txn.req.src, txn.req.line
     );
+    string key = $sformatf("%s %s%s", txn.req.opcode.name(), kind.name(),
+                           tag_lost.exists(line_set(txn.req.line)) ? " tag-lost" : "");
     if (s_result.snoop_sent != outcome.snoop)
-      fail_kind($sformatf("check 1 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                "%s: snoop_sent %0b", who, s_result.snoop_sent));
+      fail_kind({"check 1 ", key}, $sformatf("%s: snoop_sent %0b", who, s_result.snoop_sent));
     if (s_snoop_valid != outcome.snoop) begin
-      fail_kind($sformatf("check 2 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                "%s: snoop job %0b, expected %0b", who, s_snoop_valid, outcome.snoop));
+      fail_kind({"check 2 ", key}, $sformatf("%s: snoop job %0b, expected %0b", who, s_snoop_valid,
+                                            outcome.snoop));
     end else if (outcome.snoop) begin
       agent_mask_t seen = job_targets(s_snoop);
       agent_mask_t wanted = outcome.targets;
       if (s_snoop.opcode != outcome.snoop_op) begin
-        fail_kind($sformatf("check 3 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                  "%s: snoop %s, expected %s", who, s_snoop.opcode.name(), outcome.snoop_op.name()
-                  ));
+        fail_kind({"check 3 ", key}, $sformatf("%s: snoop %s, expected %s", who, s_snoop.opcode.name(),
+                                              outcome.snoop_op.name()));
       end
       if (seen != wanted) begin
-        fail_kind($sformatf("check 4 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                  "%s: snoop targets %s, expected %s", who, mask_text(seen), mask_text(wanted)));
+        fail_kind({"check 4 ", key}, $sformatf("%s: snoop targets %s, expected %s", who, mask_text(seen),
+                                              mask_text(wanted)));
       end
       if (s_snoop.slot != txn.slot || s_snoop.line != txn.req.line)
-        fail_kind($sformatf("check 5 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                  "%s: snoop slot or line", who));
+        fail_kind({"check 5 ", key}, $sformatf("%s: snoop slot or line", who));
       if (outcome.forward && (s_snoop.fwd_agent != txn.req.src || s_snoop.fwd_txn_id != txn.req.txn_id)) begin
-        fail_kind($sformatf("check 6 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                  "%s: forward to %0d txn %0d", who, s_snoop.fwd_agent, s_snoop.fwd_txn_id));
+        fail_kind({"check 6 ", key}, $sformatf("%s: forward to %0d txn %0d", who, s_snoop.fwd_agent,
+                                              s_snoop.fwd_txn_id));
       end
       if (outcome.forward) seen_forward++;
+      if (outcome.snoop_op == SNP_CLEAN_INVALID && tag_lost.exists(line_set(txn.req.line)))
+        seen_tag_lost_broadcast++;
     end
-    if (txn.kind == PIPE_LOOKUP && outcome.check_data && s_result.data_src != outcome.data_src) begin
-      fail_kind(
-          $sformatf("check 7 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-          "%s: data from %s, expected %s", who, s_result.data_src.name(), outcome.data_src.name()));
+    if (kind == PIPE_LOOKUP && outcome.check_data && s_result.data_src != outcome.data_src) begin
+      fail_kind({"check 7 ", key}, $sformatf("%s: data from %s, expected %s", who, s_result.data_src.name(),
+                                            outcome.data_src.name()));
     end
     if (outcome.check_rsp && s_result.rsp_op != outcome.rsp_op) begin
-      fail_kind($sformatf("check 8 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                "%s: response %s, expected %s", who, s_result.rsp_op.name(), outcome.rsp_op.name()
-                ));
+      fail_kind({"check 8 ", key}, $sformatf("%s: response %s, expected %s", who, s_result.rsp_op.name(),
+                                            outcome.rsp_op.name()));
     end
     if (outcome.check_grant && s_result.grant != outcome.grant) begin
-      fail_kind($sformatf("check 9 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                "%s: grant %s, expected %s", who, s_result.grant.name(), outcome.grant.name()));
+      fail_kind({"check 9 ", key}, $sformatf("%s: grant %s, expected %s", who, s_result.grant.name(),
+                                            outcome.grant.name()));
     end
     if (outcome.check_comp_ack && s_result.need_comp_ack != outcome.comp_ack) begin
-      fail_kind($sformatf("check 10 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                "%s: need_comp_ack %0b", who, s_result.need_comp_ack));
+      fail_kind({"check 10 ", key}, $sformatf("%s: need_comp_ack %0b", who, s_result.need_comp_ack));
     end
-    if (txn.kind == PIPE_LOOKUP && s_result.need_comp_pass != outcome.comp_pass) begin
-      fail_kind($sformatf("check 11 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                "%s: need_comp_pass %0b", who, s_result.need_comp_pass));
+    if (kind == PIPE_LOOKUP && s_result.need_comp_pass != outcome.comp_pass) begin
+      fail_kind({"check 11 ", key}, $sformatf("%s: need_comp_pass %0b", who, s_result.need_comp_pass));
     end
     if (outcome.check_write_memory && s_result.write_memory != outcome.write_memory) begin
-      fail_kind($sformatf("check 12 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                "%s: write_memory %0b", who, s_result.write_memory));
+      fail_kind({"check 12 ", key}, $sformatf("%s: write_memory %0b", who, s_result.write_memory));
     end
-    if (txn.kind == PIPE_LOOKUP && outcome.data_src inside {DATA_MEMORY, DATA_FORWARD} &&
+    if (kind == PIPE_LOOKUP && outcome.data_src inside {DATA_MEMORY, DATA_FORWARD} &&
         s_result.cancel_spec != outcome.forward) begin
       fail_kind("cancel_spec", $sformatf("%s: cancel_spec %0b", who, s_result.cancel_spec));
     end
-    if (txn.kind == PIPE_LOOKUP && s_result.snoop_requester != (outcome.snoop && outcome.targets[txn.req.src])) begin
+    if (kind == PIPE_LOOKUP && s_result.snoop_requester != (outcome.snoop && outcome.targets[txn.req.src])) begin
       fail_kind("snoop_requester", $sformatf("%s: snoop_requester %0b", who, s_result.snoop_requester));
     end
-    if (s_result.tag_lost_set) fail_kind("tag_lost", $sformatf("%s: tag-lost set reported", who));
-    if (s_result.rsp_err)
-      fail_kind($sformatf("check 14 %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                "%s: error response", who));
+    if (s_result.tag_lost_set && !tag_lost.exists(line_set(txn.req.line)))
+      fail_kind("tag_lost", $sformatf("%s: tag-lost set reported", who));
+    if (s_result.rsp_err) fail_kind({"check 14 ", key}, $sformatf("%s: error response", who));
     if (outcome.mon_kind != MON_NONE) begin
       if (!s_mon_update_valid || s_mon_update.kind != outcome.mon_kind || s_mon_update.line != txn.req.line
           || s_mon_update.agent != txn.req.src) begin
-        fail_kind($sformatf("monitor %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                  "%s: no %s for the requester on the line", who, outcome.mon_kind.name()));
+        fail_kind({"monitor ", key}, $sformatf("%s: no %s for the requester on the line", who,
+                                              outcome.mon_kind.name()));
       end
     end else if (s_mon_update_valid) begin
-      fail_kind($sformatf("monitor none %s %s", txn.req.opcode.name(), txn.kind.name()), $sformatf(
-                "%s: monitor update %s not expected", who, s_mon_update.kind.name()));
+      fail_kind({"monitor none ", key}, $sformatf("%s: monitor update %s not expected", who,
+                                                 s_mon_update.kind.name()));
     end
   endfunction
 
-  function automatic void check_result(flight_c item);
-    txn_c txn = item.txn;
+  // Each op's view at P4 is the directory after every older op, in order
+  function automatic void check_result(pass_c pass);
+    txn_c txn = pass.txn;
     line_t line = txn.req.line;
     set_t set = line_set(line);
+    longint p4 = pass.p0 + StageP4;
+    int lost_way = take_tag_loss(set);
     int way = find_way(line);
     logic hit = (way >= 0);
+    logic replayed = (s_result.replay != REPLAY_NONE) || s_result.wait_backinv;
+    logic victimized = (pass.kind == PIPE_LOOKUP) &&
+        (victim_near(line, p4) || bi_listed(line, pass.p0 + StageP2));
+    way_mask_t busy = busy_at(pass.p0 + StageP2);
+    way_mask_t strict;
+    way_mask_t maybe;
+    way_mask_t most;
+    way_mask_t fewest;
     expect_t outcome;
+    pass_note_t note;
+
+    note.p0 = pass.p0;
+    note.port = pass.port;
+    note.stalls = pass.stalls;
+    note.result = s_result;
+    note.snoop_valid = s_snoop_valid;
+    note.snoop = s_snoop;
+    note.mon_valid = s_mon_update_valid;
+    note.mon = s_mon_update;
+    note.bi_valid = 1'b0;
+    note.bi = '0;
+    txn.notes.push_back(note);
 
     if (verbose) begin
-      $display("%0d: result slot %0d hit %0b way %0d prior %s replay %s data %s snoop %0b bi %0b",
-               cycle, s_result.slot, s_result.hit, s_result.way, s_result.prior_state.name(),
-               s_result.replay.name(), s_result.data_src.name(), s_snoop_valid, s_bi_valid);
+      $display("%0d: P4 of %s (P0 %0d): hit %0b way %0d prior %s replay %s data %s snoop %0b", cycle,
+               describe(pass), pass.p0, s_result.hit, s_result.way, s_result.prior_state.name(),
+               s_result.replay.name(), s_result.data_src.name(), s_snoop_valid);
     end
-    if (s_result.slot != txn.slot || s_result.kind != item.kind) begin
-      fail($sformatf(
-           "result slot %0d kind %s, expected slot %0d kind %s",
-           s_result.slot,
-           s_result.kind.name(),
-           txn.slot,
-           item.kind.name()
-           ));
-      return;
-    end
-    if (cycle != item.accepted + Latency) begin
-      fail($sformatf("slot %0d result %0d cycles after issue", txn.slot, cycle - item.accepted));
-    end
+    if (pass.kind == PIPE_LOOKUP && txn.req.opcode == REQ_STORE_EXCL && pass.mon_at != pass.p0 + StageP2)
+      fail($sformatf("slot %0d StoreExcl did not query its monitor at P2", txn.slot));
 
-    if (s_result.replay != REPLAY_NONE || s_result.wait_backinv) begin
-      seen_replays[s_result.replay]++;
-      check_replay(txn);
-      txn.phase = TXN_REPLAY;
-      txn.victimized = 1'b0;
-      txn.due = cycle + 2 + $urandom_range(12);
-      return;
-    end
-    if (txn.victimized)
-      fail($sformatf("slot %0d went on although an older op victimized line %h", txn.slot, line));
+    exclusions(set, p4, strict, maybe);
+    if (lost_way >= 0) maybe[lost_way] = !strict[lost_way];
+    most = way_live_i & way_alloc_i & ~busy & ~strict;
+    // The way invalidated for its lost tag is neither hit, allocated nor victimized, but the
+    // younger ops may leave it out as if it were
+    if (lost_way >= 0) note_touch(set, p4, way_bit(lost_way), 1'b0);
+    fewest = most & ~maybe;
 
-    if (item.kind == PIPE_COMPLETE) begin
+    if (pass.kind == PIPE_COMPLETE) begin
       if (!hit || way != txn.way) begin
         fail($sformatf("completion pass of slot %0d lost its entry", txn.slot));
         return;
@@ -809,7 +981,19 @@ module tb_sf_pipe;
     end else begin
       outcome =
           first_pass(hit ? dir[set][way] : empty_entry(), hit, txn.req, line_tag(line), cfg_i, txn.armed);
+      if (!hit && tag_lost.exists(set)) outcome = tag_lost_miss(outcome, txn.req);
     end
+
+    if (replayed) begin
+      seen_replays[s_result.replay]++;
+      check_replay(pass, victimized, outcome.allocate && !hit, fewest, most);
+      note_touch(set, p4, (s_result.hit ? way_bit(s_result.way) : '0) | (hit ? way_bit(way) : '0), 1'b0);
+      txn.phase = TXN_REPLAY;
+      txn.due = cycle + 2 + $urandom_range(12);
+      return;
+    end
+    if (victimized)
+      fail($sformatf("slot %0d went on although an older op victimized line %h", txn.slot, line));
 
     // An allocating miss may report hit with prior state I, because the way field is then valid
     if (s_result.hit != hit && !(outcome.allocate && s_result.prior_state == DIR_I)) begin
@@ -834,37 +1018,40 @@ module tb_sf_pipe;
            dir[set][way].state.name()
            ));
     end
-    check_fields(txn, outcome);
+    check_fields(txn, pass.kind, outcome);
 
     // Allocation and victim
     if (outcome.allocate) begin
       way_t   chosen = s_result.way;
       entry_t victim = dir[set][chosen];
       logic   valid_victim = victim.valid && way_live_i[chosen];
-      check_victim_choice(txn, chosen, valid_victim);
+      check_victim_choice(txn, chosen, fewest, most, busy, strict);
       if (valid_victim) begin
         line_t victim_line = make_line(victim.tag, set);
+        victim_note_t victim_note;
         seen_victims++;
         expect_bi = 1'b1;
+        expect_bi_txn = txn;
         expect_bi_req = '0;
         expect_bi_req.line = victim_line;
         expect_bi_req.reason = BI_VICTIM;
         expect_bi_req.state = victim.state;
         expect_bi_req.owner = victim.owner;
         expect_bi_holders = holders(victim);
+        victim_note.line = victim_line;
+        victim_note.p4 = p4;
+        victim_notes.push_back(victim_note);
       end
       dir[set][chosen] = outcome.next;
-      touched_at[set][chosen] = cycle;
+      note_touch(set, p4, way_bit(chosen), 1'b1);
       hold_way(txn, chosen);
-    end else begin
-      if (hit) begin
-        touched_at[set][way] = cycle;
-        if (outcome.change) dir[set][way] = outcome.next;
-        if (item.kind == PIPE_LOOKUP) hold_way(txn, way_t'(way));
-      end
+    end else if (hit) begin
+      note_touch(set, p4, way_bit(way), 1'b1);
+      if (outcome.change) dir[set][way] = outcome.next;
+      if (pass.kind == PIPE_LOOKUP) hold_way(txn, way_t'(way));
     end
     if (outcome.next.coarse && outcome.change) seen_coarse++;
-    if (outcome.next.mig_grant && outcome.change && item.kind == PIPE_LOOKUP) seen_mig_grant++;
+    if (outcome.next.mig_grant && outcome.change && pass.kind == PIPE_LOOKUP) seen_mig_grant++;
 
     // Next step of the transaction
     if (outcome.comp_pass) begin
@@ -873,7 +1060,7 @@ module tb_sf_pipe;
       txn.summary = random_summary(txn.req.opcode, dir[set][txn.way]);
     end else begin
       txn.phase = TXN_HOLD;
-      txn.due   = cycle + 1 + $urandom_range(done_delay_max);
+      txn.due   = cycle + 1 + ((txn.hold_for >= 0) ? txn.hold_for : $urandom_range(done_delay_max));
     end
   endfunction
 
@@ -916,14 +1103,12 @@ module tb_sf_pipe;
     return summary;
   endfunction
 
-  // PER-CYCLE WORK
+  // SAMPLING
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
+    if (init_done_o === 1'b1 && open_period < 0) open_period = longint'(cycle);
     s_hi_accept = hi_valid_i && hi_ready_o;
     s_lo_accept = lo_valid_i && lo_ready_o;
-    s_hi_issue = u_dut.u_arb.grant[0];
-    s_sweep_issue = u_dut.u_arb.grant[1];
-    s_lo_issue = u_dut.u_arb.grant[2];
     s_result_valid = result_valid_o;
     s_result = result_o;
     s_snoop_valid = snoop_job_valid_o;
@@ -952,11 +1137,18 @@ module tb_sf_pipe;
     s_sweep_result_complete = sweep_result_complete_o;
     s_sweep_result_done = sweep_result_done_ways_o;
     s_perf = perf_o;
-    s_move_to_p5 = s_move_to_p4;
-    s_move_to_p4 = u_dut.sweep_op ? u_dut.sweep_move_to : '0;
     s_init_done = init_done_o;
     s_busy_query_set = busy_query_set_o;
+    s_busy_ways = busy_ways_i;
+    s_admit_valid = admit_valid_i;
+    s_admit_req = admit_req_i;
+    s_admit_free = admit_free_i;
+    s_admit_slot = admit_slot_i;
+    s_admit_taken = admit_taken_o;
   end
+
+  // Macro accesses are noted with the cycle at whose end the macro samples them
+  always @(negedge clk_i) sf_probe_pkg::cycle = cycle;
 
   // One copy of the cycle work, so that the sequences below only wait for it
   event stepped;
@@ -973,8 +1165,11 @@ module tb_sf_pipe;
     @(stepped);
   endtask
 
+  // PER-CYCLE WORK
+  // The samples describe the cycle before this one, called period here. Inputs set at the end
+  // apply to this cycle.
   function automatic void cycle_work();
-    sf_probe_pkg::cycle = cycle;
+    longint period = longint'(cycle) - 1;
 
     // Busy mask as the tracker registered it
     foreach (busy_dirty[set]) begin
@@ -984,67 +1179,38 @@ module tb_sf_pipe;
       end
     end
 
-    if (!s_init_done && (s_hi_accept || s_lo_accept))
+    busy_hist[period] = s_busy_ways;
+    query_hist[period] = s_busy_query_set;
+    if (!s_init_done && (s_hi_accept || s_lo_accept || s_sweep_accept))
       fail("op accepted before initialization finished");
     if (s_sweep_outputs && sweep_drain == '0)
       fail("busy way flagged by the initialization of a way that is not live");
-    sweep_step();
 
-    // Accept, then issue at P0 from the arbiter's hold register or straight from the port
-    if ((hi_valid_i || lo_valid_i || hi_waiting.size() != 0 || lo_waiting.size() != 0) &&
-        !s_hi_issue && !s_lo_issue && s_init_done) stall_streak++;
-    else stall_streak = 0;
-    if (s_hi_accept) begin
-      accept(hi_shown, hi_queue);
-      hi_waiting.push_back(hi_shown);
-      hi_shown = null;
-    end
-    if (s_lo_accept) begin
-      accept(lo_shown, lo_queue);
-      lo_waiting.push_back(lo_shown);
-      lo_shown = null;
-    end
-    if (s_hi_issue) begin
-      if (hi_waiting.size() == 0) fail("high-priority op issued that was not accepted");
-      else issue(hi_waiting.pop_front());
-    end
-    if (s_lo_issue) begin
-      if (lo_waiting.size() == 0) fail("lookup issued that was not accepted");
-      else issue(lo_waiting.pop_front());
-    end
-    if (hi_waiting.size() > 1 || lo_waiting.size() > 1) fail("more than one op held per port");
-    if (stall_streak > 6) fail($sformatf("pipe issued nothing for %0d cycles", stall_streak));
-
-    // The busy mask is asked for the set of the op in P1
-    foreach (flight[index]) begin
-      if (flight[index].accepted + 1 == cycle && s_busy_query_set != line_set(flight[index].txn.req.line)) begin
-        fail_kind("busy query", $sformatf("busy mask asked for set %0h while slot %0d in P1 has set %0h",
-                                          s_busy_query_set, flight[index].txn.slot,
-                                          line_set(flight[index].txn.req.line)));
-      end
-    end
-
-    // P5 back-invalidation, then the P4 outputs
+    take_accepts(period);
+    admission_step(period);
+    sweep_step(period);
     check_backinv();
+
+    // P4 outputs
     if (s_result_valid) begin
-      if (flight.size() == 0) fail("result without an op in the pipe");
-      else begin
-        flight_c item = flight.pop_front();
-        check_result(item);
-      end
-    end else if (flight.size() != 0 && cycle > flight[0].accepted + Latency) begin
-      fail($sformatf("no result for slot %0d", flight[0].txn.slot));
-      void'(flight.pop_front());
+      pass_c pass = match_result(period);
+      if (pass != null) check_result(pass);
     end else if (s_snoop_valid || s_mon_update_valid) begin
       fail("snoop job or monitor update without a result");
     end
     check_errors();
-    monitor_step();
+    monitor_step(period);
+    note_accesses(period);
+    while (finalized < period - StageP5 - 1) begin
+      finalized++;
+      if (open_period >= 0 && finalized >= open_period) finalize(finalized);
+    end
+    watchdog(period);
+    forget(period - Kept);
 
     // Back-invalidation entries free after their own delay
     for (int index = bi_release_at.size() - 1; index >= 0; index--) begin
       if (bi_release_at[index] <= cycle) begin
-        forget_victim(bi_release_line[index]);
         bi_lines.delete(bi_release_line[index]);
         bi_release_line.delete(index);
         bi_release_at.delete(index);
@@ -1060,11 +1226,71 @@ module tb_sf_pipe;
     drive();
   endfunction
 
-  function automatic void accept(txn_c txn, ref txn_c queue[$]);
-    if (txn == null) begin
-      fail("accepted an op that was not shown");
-      return;
+  function automatic void forget(longint period);
+    if (occupant.exists(period)) occupant.delete(period);
+    if (bank_loaded.exists(period)) bank_loaded.delete(period);
+    if (busy_hist.exists(period)) busy_hist.delete(period);
+    if (query_hist.exists(period)) query_hist.delete(period);
+    if (bi_hist.exists(period)) bi_hist.delete(period);
+    if (offers.exists(period)) offers.delete(period);
+    if (offered_txn.exists(period)) offered_txn.delete(period);
+    if (read_rows.exists(period)) read_rows.delete(period);
+    if (write_rows.exists(period)) write_rows.delete(period);
+    if (write_ids.exists(period)) write_ids.delete(period);
+    while (touches.size() != 0 && touches[0].p4 < period) void'(touches.pop_front());
+    while (victim_notes.size() != 0 && victim_notes[0].p4 < period) void'(victim_notes.pop_front());
+  endfunction
+
+  function automatic void watchdog(longint period);
+    foreach (waiting[index]) begin
+      if (period - waiting[index].accepted > HoldLimit) begin
+        fail($sformatf("%s accepted in cycle %0d reached no P4 in %0d cycles", describe(waiting[index]),
+                       waiting[index].accepted, HoldLimit));
+        waiting.delete(index);
+        break;
+      end
     end
+    foreach (admitted_flight[index]) begin
+      if (period - admitted_flight[index].p0 > StageP4) begin
+        fail($sformatf("%s taken at admission in cycle %0d gave no result at P4", describe(admitted_flight[index]),
+                       admitted_flight[index].p0));
+        admitted_flight.delete(index);
+        break;
+      end
+    end
+  endfunction
+
+  // ISSUE PORTS
+  function automatic pass_c new_pass(txn_c txn, port_e port, longint accepted);
+    pass_c pass = new();
+    pass.txn = txn;
+    pass.kind = txn.kind;
+    pass.port = port;
+    pass.set = line_set(txn.req.line);
+    pass.accepted = accepted;
+    return pass;
+  endfunction
+
+  function automatic void take_accepts(longint period);
+    if (s_hi_accept) begin
+      if (hi_shown == null) fail("accepted an op that was not shown");
+      else begin
+        dequeue(hi_shown, hi_queue);
+        waiting.push_back(new_pass(hi_shown, PORT_HI, period));
+        hi_shown = null;
+      end
+    end
+    if (s_lo_accept) begin
+      if (lo_shown == null) fail("accepted an op that was not shown");
+      else begin
+        dequeue(lo_shown, lo_queue);
+        waiting.push_back(new_pass(lo_shown, PORT_LO, period));
+        lo_shown = null;
+      end
+    end
+  endfunction
+
+  function automatic void dequeue(txn_c txn, ref txn_c queue[$]);
     foreach (queue[index]) begin
       if (queue[index] == txn) begin
         queue.delete(index);
@@ -1074,30 +1300,241 @@ module tb_sf_pipe;
     txn.phase = TXN_FLIGHT;
   endfunction
 
-  function automatic void issue(txn_c txn);
-    flight_c item = new();
-    if (txn == null) return;
-    item.txn = txn;
-    item.kind = txn.kind;
-    item.accepted = cycle;
-    if (verbose) begin
-      $display("%0d: issue slot %0d %s %s from %0d line %h", cycle, txn.slot, txn.kind.name(),
-               txn.req.opcode.name(), txn.req.src, txn.req.line);
+  // P0 is known only once the op shows up at P4, or from the taken flag for an admitted lookup
+  function automatic void set_occupant(longint p0, pass_c pass);
+    pass.p0 = p0;
+    if (occupant.exists(p0)) begin
+      fail($sformatf("%s and %s both at P0 in cycle %0d", describe(occupant[p0]), describe(pass), p0));
+      return;
     end
-    flight.push_back(item);
-    // A lookup that goes ahead of the move gives no distance
-    if (watch_valid && txn.req.line == watch_line) begin
-      if (sweep_entered_at > sweep_offered_at && cycle > sweep_entered_at)
-        seen_move_distance[cycle - sweep_entered_at]++;
-      watch_valid = 1'b0;
+    if (p0 <= finalized) fail($sformatf("%s found at P0 in cycle %0d after that cycle was checked", describe(pass), p0));
+    occupant[p0] = pass;
+    if (pass.dropped) return;
+    for (int distance = 1; distance <= StageP7 - 1; distance++) begin
+      if (occupant.exists(p0 - distance) && !occupant[p0 - distance].dropped &&
+          occupant[p0 - distance].set == pass.set)
+        seen_same_set[distance]++;
     end
-    foreach (last_accept_set[distance]) begin
-      if (last_accept_set[distance] == line_set(txn.req.line)) seen_same_set[distance+1]++;
-    end
-    last_accept_set.push_front(line_set(txn.req.line));
-    if (last_accept_set.size() > 4) void'(last_accept_set.pop_back());
   endfunction
 
+  // Each cycle an accepted op waits must have a cause: P5 loads its bank, or an op of a source
+  // that goes ahead of it took P0. The sweep goes ahead of lookups within its share only.
+  function automatic void check_held(pass_c pass);
+    for (longint period = pass.accepted; period < pass.p0; period++) begin
+      pass_c winner = occupant.exists(period) ? occupant[period] : null;
+      logic ahead = 1'b0;
+      if (bank_loaded.exists(period) && bank_loaded[period] == bank_of(pass.set)) begin
+        pass.stalls++;
+        seen_stall_hold++;
+        continue;
+      end
+      if (winner != null) begin
+        case (pass.port)
+          PORT_LO: ahead = winner.port inside {PORT_HI, PORT_SWEEP};
+          PORT_SWEEP: begin
+            ahead = 1'b1;
+            if (winner.port inside {PORT_LO, PORT_ADMIT}) pass.lookup_wins++;
+          end
+          default: ahead = 1'b0;
+        endcase
+      end
+      if (!ahead) begin
+        fail($sformatf("%s waited in cycle %0d, when P0 took %s and P5 loaded %s", describe(pass), period,
+                       describe(winner), bank_loaded.exists(period) ?
+                       $sformatf("bank %0d", bank_loaded[period]) : "no bank"));
+      end
+    end
+    if (pass.port == PORT_SWEEP && cfg_i.sweep_share != 0 && pass.lookup_wins > cfg_i.sweep_share) begin
+      fail($sformatf("%s let %0d lookups go ahead, more than its share of one in %0d", describe(pass),
+                     pass.lookup_wins, cfg_i.sweep_share));
+    end
+  endfunction
+
+  function automatic pass_c match_result(longint period);
+    longint p0 = period - StageP4;
+    pass_c found = null;
+    foreach (admitted_flight[index]) begin
+      if (admitted_flight[index].txn.slot == s_result.slot && admitted_flight[index].kind == s_result.kind) begin
+        found = admitted_flight[index];
+        admitted_flight.delete(index);
+        break;
+      end
+    end
+    if (found != null) begin
+      if (found.p0 != p0) begin
+        fail($sformatf("%s taken at admission in cycle %0d reached P4 in cycle %0d", describe(found),
+                       found.p0, period));
+      end
+      check_busy_query(found);
+      return found;
+    end
+    foreach (waiting[index]) begin
+      if (waiting[index].port == PORT_SWEEP || waiting[index].txn.slot != s_result.slot ||
+          waiting[index].kind != s_result.kind)
+        continue;
+      found = waiting[index];
+      waiting.delete(index);
+      break;
+    end
+    if (found == null) begin
+      fail($sformatf("result for slot %0d kind %s with no such op accepted", s_result.slot, s_result.kind.name()));
+      return null;
+    end
+    foreach (waiting[index]) begin
+      if (waiting[index].port == found.port && waiting[index].accepted < found.accepted)
+        fail($sformatf("%s reached P4 ahead of %s, accepted before it on the same port", describe(found),
+                       describe(waiting[index])));
+    end
+    if (found.accepted > p0) begin
+      fail($sformatf("%s reached P4 %0d cycles after it was accepted", describe(found), period - found.accepted));
+      found.accepted = p0;
+    end
+    set_occupant(p0, found);
+    check_held(found);
+    check_busy_query(found);
+    return found;
+  endfunction
+
+  function automatic void check_busy_query(pass_c pass);
+    longint period = pass.p0 + StageP1;
+    if (query_hist.exists(period) && query_hist[period] != pass.set) begin
+      fail_kind("busy query", $sformatf("busy mask asked for set %0h while %s was in P1", query_hist[period],
+                                        describe(pass)));
+    end
+  endfunction
+
+  // ADMITTED SOURCE
+  // The tracker admits the request in the cycle of the offer when it has a free entry, tells the
+  // pipe in the next cycle whether it matched nothing, and gives a clear request that the pipe did
+  // not take to its issue port from the cycle after.
+  function automatic void admission_step(longint period);
+    offer_t offer;
+    txn_c txn = offered_txn.exists(period) ? offered_txn[period] : null;
+    offer.valid = s_admit_valid;
+    offer.free = s_admit_free;
+    offer.ours = line_pipe(s_admit_req.line) == PipeIndex[0];
+    offer.bank = bank_of(line_set(s_admit_req.line));
+    offer.line = s_admit_req.line;
+    offer.open = s_init_done;
+    offer.txn = null;
+    offer.clear = 1'b0;
+    next_clear = 1'b0;
+    if (s_admit_valid && s_admit_free && txn != null) begin
+      line_t line = txn.req.line;
+      dequeue(txn, admit_queue);
+      if (admit_shown == txn) admit_shown = null;
+      if (s_admit_req != txn.req || s_admit_slot != txn.slot) fail("admitted request differs from the one offered");
+      offer.txn = txn;
+      offer.clear = chains[line][0] == txn && !bi_lines.exists(line);
+      txn.admitted_at = period;
+      txn.phase = offer.clear ? TXN_ADMITTED : TXN_WAIT;
+      next_clear = offer.clear;
+    end
+    offers[period] = offer;
+
+    if (offers.exists(period - 1)) begin
+      offer_t previous = offers[period - 1];
+      if (s_admit_taken) begin
+        pass_c pass = new();
+        if (!(previous.valid && previous.free)) begin
+          fail($sformatf("admit_taken_o in cycle %0d without an admitted request in the cycle before", period));
+          return;
+        end
+        pass.txn = previous.txn;
+        pass.kind = PIPE_LOOKUP;
+        pass.port = PORT_ADMIT;
+        pass.set = line_set(previous.line);
+        pass.accepted = period - 1;
+        pass.dropped = (previous.txn == null) || !previous.clear;
+        set_occupant(period - 1, pass);
+        if (previous.txn == null) return;
+        if (pass.dropped) begin
+          previous.txn.dropped = 1'b1;
+          seen_admit_dropped++;
+        end else begin
+          admitted_flight.push_back(pass);
+          previous.txn.phase = TXN_FLIGHT;
+          seen_admit_taken++;
+        end
+      end else if (previous.txn != null && previous.clear) begin
+        seen_admit_unissued++;
+        if (bi_lines.exists(previous.txn.req.line)) begin
+          previous.txn.phase = TXN_WAIT;
+        end else begin
+          previous.txn.phase = TXN_QUEUED;
+          lo_queue.push_back(previous.txn);
+        end
+      end
+    end
+  endfunction
+
+  // MACRO ACCESSES
+  // The op in P6 is the only writer, and it writes the row of its own set
+  function automatic void note_accesses(longint period);
+    while (sf_probe_pkg::accesses.size() != 0 && longint'(sf_probe_pkg::accesses[0].cycle) <= period) begin
+      sf_probe_pkg::access_note_t note = sf_probe_pkg::accesses.pop_front();
+      longint when = longint'(note.cycle);
+      if (open_period < 0 || when < open_period) continue;
+      if (note.write) begin
+        write_rows[when][note.row] = 1'b1;
+        write_ids[when].push_back(note.id);
+      end else begin
+        read_rows[when][note.row] = 1'b1;
+      end
+    end
+    if (write_rows.exists(period)) begin
+      pass_c writer = occupant.exists(period - StageP6) ? occupant[period - StageP6] : null;
+      if (writer == null || writer.dropped) begin
+        fail($sformatf("SF macros written at the end of cycle %0d with %s in P6", period, describe(writer)));
+      end else if (write_rows[period].num() != 1 || !write_rows[period].exists(row_of(writer.set))) begin
+        fail($sformatf("%s in P6 wrote %0d rows, not only row %0d", describe(writer), write_rows[period].num(),
+                       row_of(writer.set)));
+      end else begin
+        int unsigned ids[$] = write_ids[period];
+        bank_loaded[period - 1] = bank_of(writer.set);
+        foreach (ids[index]) probe_bank[ids[index]] = bank_of(writer.set);
+      end
+    end
+  endfunction
+
+  // Everything about the P0 of one cycle is known six cycles later
+  function automatic void finalize(longint period);
+    pass_c here = occupant.exists(period) ? occupant[period] : null;
+    offer_t offer;
+    logic candidate;
+    if (here != null) begin
+      if (!read_rows.exists(period + StagePA) || !read_rows[period + StagePA].exists(row_of(here.set)) ||
+          read_rows[period + StagePA].num() != 1) begin
+        fail($sformatf("%s at P0 in cycle %0d: the macros did not read row %0d alone in the next cycle",
+                       describe(here), period, row_of(here.set)));
+      end
+      if (bank_loaded.exists(period) && bank_loaded[period] == bank_of(here.set))
+        fail($sformatf("%s chose a read at P0 in cycle %0d of bank %0d, which P5 loaded", describe(here),
+                       period, bank_of(here.set)));
+    end else if (read_rows.exists(period + StagePA)) begin
+      fail($sformatf("SF macros read at the end of cycle %0d with no op in PA", period + StagePA));
+    end
+
+    if (!offers.exists(period)) return;
+    offer = offers[period];
+    if (!(offer.valid && offer.free)) begin
+      if (here != null && here.port == PORT_ADMIT) fail($sformatf("admitted lookup taken in cycle %0d without an admission", period));
+      return;
+    end
+    if (!offer.ours) seen_foreign++;
+    candidate = offer.ours && offer.open && !(bank_loaded.exists(period) && bank_loaded[period] == offer.bank);
+    if (offer.ours && offer.open && !candidate) seen_admit_stall++;
+    if (here != null && here.port == PORT_ADMIT && !candidate) begin
+      fail($sformatf("admitted lookup on set %0h taken in cycle %0d, where it was no candidate (%s)",
+                     line_set(offer.line), period, !offer.ours ? "other pipe" : !offer.open ? "pipe not open" :
+                     "its bank loaded by P5"));
+    end
+    if (candidate && here == null)
+      fail($sformatf("admitted lookup on set %0h not taken in cycle %0d with P0 free", line_set(offer.line), period));
+    if (candidate && here != null && here.port != PORT_ADMIT) seen_admit_lost[here.port]++;
+  endfunction
+
+  // BACK-INVALIDATION
   // The P4 victim leaves P5 as the request, the victim query and the registered victim line
   // together. Pipe 0, the other one, takes the first free entry when both send in one cycle.
   function automatic void check_backinv();
@@ -1118,6 +1555,10 @@ module tb_sf_pipe;
           expect_bi_holders) begin
         fail($sformatf("victim holders %s, expected %s", mask_text(decode_sharers(s_bi.sharers)),
                        mask_text(expect_bi_holders)));
+      end
+      if (expect_bi_txn != null && expect_bi_txn.notes.size() != 0) begin
+        expect_bi_txn.notes[$].bi_valid = 1'b1;
+        expect_bi_txn.notes[$].bi = s_bi;
       end
     end
     if (s_victim_valid != s_bi_valid || (s_bi_valid && s_victim_line != s_bi.line))
@@ -1144,6 +1585,7 @@ module tb_sf_pipe;
     peer_bi_legal = free_before >= 1 + needed && last_bi_free >= 2 + last_bi_sent + needed;
     last_bi_sent = needed;
     expect_bi = 1'b0;
+    expect_bi_txn = null;
   endfunction
 
   function automatic void check_errors();
@@ -1155,6 +1597,23 @@ module tb_sf_pipe;
         body_lost[s_err.set].exists(s_err.way)) begin
       body_lost[s_err.set].delete(s_err.way);
       if (body_lost[s_err.set].size() == 0) body_lost.delete(s_err.set);
+      return;
+    end
+    if (s_err.code == ERR_ECC_TAG_UNCORR) begin
+      if (tag_error_seen.exists(s_err.set) && tag_error_seen[s_err.set].exists(s_err.way)) begin
+        fail($sformatf("uncorrectable tag of set %0h way %0d reported again, so a later op still read it",
+                       s_err.set, s_err.way));
+      end else if (!tag_error_expected.exists(s_err.set) || !tag_error_expected[s_err.set].exists(s_err.way)) begin
+        fail($sformatf("uncorrectable tag reported at set %0h way %0d where none was injected", s_err.set,
+                       s_err.way));
+      end else begin
+        if (!s_err.fatal || !s_err.irq)
+          fail($sformatf("uncorrectable tag of set %0h reported with fatal %0b irq %0b", s_err.set,
+                         s_err.fatal, s_err.irq));
+        tag_error_expected[s_err.set].delete(s_err.way);
+        if (tag_error_expected[s_err.set].size() == 0) tag_error_expected.delete(s_err.set);
+        tag_error_seen[s_err.set][s_err.way] = 1;
+      end
       return;
     end
     if (!allow_ecc_reports || s_err.code != ERR_ECC_CORRECTED || s_err.fatal) begin
@@ -1238,25 +1697,53 @@ module tb_sf_pipe;
     end
   endfunction
 
-  // One set at a time goes through the sweep port; a set that is not complete is sent again
-  function automatic void sweep_step();
+  // SWEEP
+  // One set at a time goes through the sweep port, and a set that is not complete is sent again.
+  // The result leaves P5.
+  function automatic void sweep_step(longint period);
     if (s_sweep_accept) begin
-      sweep_pending.push_back(sweep_sets.pop_front());
-      sweep_pending_done.push_back(sweep_sets_done.pop_front());
+      pass_c pass = new();
+      pass.txn = null;
+      pass.kind = PIPE_SWEEP;
+      pass.port = PORT_SWEEP;
+      pass.set = sweep_sets.pop_front();
+      pass.done_before = sweep_sets_done.pop_front();
+      pass.accepted = period;
+      waiting.push_back(pass);
+      sweeps_in_flight++;
       sweep_shown = 1'b0;
     end
-    if (s_sweep_issue) sweep_entered_at = cycle;
     if (!s_sweep_result_valid && (s_perf[PERF_DRAIN_MOVED] || s_perf[PERF_DRAIN_BACKINV]))
       fail("drain event without a sweep result");
     if (s_sweep_result_valid) begin
-      if (sweep_pending.size() == 0 || sweep_pending[0] != s_sweep_result_set) begin
+      pass_c pass = null;
+      foreach (waiting[index]) begin
+        if (waiting[index].port == PORT_SWEEP) begin
+          pass = waiting[index];
+          waiting.delete(index);
+          break;
+        end
+      end
+      if (pass == null || pass.set != s_sweep_result_set) begin
         fail($sformatf("sweep result for set %0h not expected", s_sweep_result_set));
       end else begin
-        set_t set = sweep_pending.pop_front();
-        way_mask_t done_before = sweep_pending_done.pop_front();
-        drain_result(set, done_before);
+        longint p0 = period - StageP5;
+        sweeps_in_flight--;
+        if (pass.accepted > p0) begin
+          fail($sformatf("%s reached P5 %0d cycles after it was accepted", describe(pass), period - pass.accepted));
+          pass.accepted = p0;
+        end
+        set_occupant(p0, pass);
+        check_held(pass);
+        check_busy_query(pass);
+        sweep_p0_of[pass.set] = p0;
+        if (!first_sweep_p0_of.exists(pass.set)) begin
+          first_sweep_p0_of[pass.set] = p0;
+          first_sweep_done_of[pass.set] = s_sweep_result_done;
+        end
+        drain_result(pass);
         if (!s_sweep_result_complete) begin
-          sweep_sets.push_back(set);
+          sweep_sets.push_back(pass.set);
           sweep_sets_done.push_back(s_sweep_result_done);
         end
       end
@@ -1273,21 +1760,32 @@ module tb_sf_pipe;
     end
   endfunction
 
-  // A free way may be passed over only while the tracker may still hold it or an op close ahead
-  // touched it
-  function automatic logic way_free(set_t set, int way);
-    return way_alloc_i[way] && !sweep_drain[way] && !dir[set][way].valid && !maybe_busy(set, way) &&
-        !(touched_at[set][way] != 0 && cycle - touched_at[set][way] <= 6);
-  endfunction
-
-  // The sweep result leaves P5 with the back-invalidation and the registered counters of the same
-  // op, and ahead of the P4 result of the op behind it
-  function automatic void drain_result(set_t set, way_mask_t done_before);
+  // The draining way and the free way are held to the rule of the victim candidates. The entry
+  // moves into the lowest free way, and with no free way it is back-invalidated.
+  function automatic void drain_result(pass_c pass);
+    set_t set = pass.set;
+    longint p4 = pass.p0 + StageP4;
+    way_mask_t done_before = pass.done_before;
     way_mask_t newly = s_sweep_result_done & ~done_before & sweep_drain;
+    way_mask_t busy = busy_at(pass.p0 + StageP2);
+    way_mask_t strict;
+    way_mask_t maybe;
+    way_mask_t free_most;
+    way_mask_t free_fewest;
+    int lost_way = take_tag_loss(set);
     int source = -1;
     logic moved = s_perf[PERF_DRAIN_MOVED];
     logic drained = s_perf[PERF_DRAIN_BACKINV];
-    if (done_before & ~s_sweep_result_done & ~s_move_to_p5)
+
+    exclusions(set, p4, strict, maybe);
+    free_most = way_live_i & way_alloc_i & ~sweep_drain & ~valid_ways(set) & ~busy & ~strict;
+    if (lost_way >= 0) free_most[lost_way] = 1'b0;
+    free_fewest = free_most & ~maybe;
+
+    if (newly & (busy | strict))
+      fail_kind("draining way passed", $sformatf("set %0h: sweep op from P0 in cycle %0d passed draining ways %h, busy %h, taken by an older op %h",
+                     set, pass.p0, newly & (busy | strict), busy, strict));
+    if (done_before & ~s_sweep_result_done & ~free_most)
       fail($sformatf("set %0h lost done ways", set));
     for (int way = 0; way < SfWays; way++) begin
       if (newly[way] && dir[set][way].valid) begin
@@ -1301,55 +1799,46 @@ module tb_sf_pipe;
                      drained, source));
       return;
     end
-    if (s_move_to_p5 != '0 && !moved) fail("move target without a move");
     if (moved) begin
-      int target = -1;
-      for (int way = 0; way < SfWays; way++) begin
-        if (s_move_to_p5[way]) target = way;
-      end
-      if (!$onehot(s_move_to_p5)) begin
-        fail($sformatf("move target mask %h", s_move_to_p5));
+      int target = lowest(free_most);
+      if (target < 0) begin
+        fail($sformatf("set %0h moved way %0d with no free way", set, source));
         return;
-      end
-      if (!way_alloc_i[target] || sweep_drain[target] || dir[set][target].valid || held[set][target])
-        fail($sformatf("set %0h moved way %0d into way %0d, which is not free", set, source, target));
-      for (int way = 0; way < target; way++) begin
-        if (way_free(set, way))
-          fail($sformatf("set %0h moved into way %0d past free way %0d", set, target, way));
       end
       if (body_lost.exists(set) && body_lost[set].exists(way_t'(source)))
         fail($sformatf("set %0h way %0d moved with an uncorrectable body", set, source));
       if (verbose) $display("%0d: set %0h way %0d moved to way %0d", cycle, set, source, target);
       dir[set][target] = dir[set][source];
       dir[set][source] = empty_entry();
-      touched_at[set][target] = cycle - 1;
-      touched_at[set][source] = cycle - 1;
+      note_touch(set, p4, way_bit(target), 1'b1);
+      if (watch_valid && make_line(dir[set][target].tag, set) == watch_line) watch_p0 = pass.p0;
       seen_moves++;
     end
     if (drained) begin
       entry_t entry = dir[set][source];
       logic lost = body_lost.exists(set) && body_lost[set].exists(way_t'(source));
-      if (!lost) begin
-        for (int way = 0; way < SfWays; way++) begin
-          if (way_free(set, way))
-            fail($sformatf("set %0h way %0d back-invalidated with way %0d free", set, source, way));
-        end
-      end
+      victim_note_t victim_note;
+      if (!lost && free_fewest != '0)
+        fail($sformatf("set %0h way %0d back-invalidated with way %0d free", set, source, lowest(free_fewest)));
       if (expect_bi) fail("two back-invalidations expected from one P5");
       expect_bi = 1'b1;
+      expect_bi_txn = null;
       expect_bi_req = '0;
       expect_bi_req.line = make_line(entry.tag, set);
       expect_bi_req.reason = BI_DRAIN;
       expect_bi_req.state = lost ? DIR_SA : entry.state;
       expect_bi_req.owner = entry.owner;
       expect_bi_holders = lost ? '0 : holders(entry);
+      victim_note.line = expect_bi_req.line;
+      victim_note.p4 = p4;
+      victim_notes.push_back(victim_note);
       dir[set][source] = empty_entry();
-      touched_at[set][source] = cycle - 1;
       seen_drain_bi++;
       if (lost) seen_body_drain++;
     end
   endfunction
 
+  // MONITORS
   // Updates at P4 take effect for the next answer, the other pipe's first because it is pipe 0.
   // A query at P2 is answered in the next cycle, and the answer used at P4 also covers the
   // updates made while the op was at P3.
@@ -1371,21 +1860,39 @@ module tb_sf_pipe;
     end
   endfunction
 
-  function automatic void monitor_step();
+  function automatic void monitor_step(longint period);
+    pass_c asking = null;
     if (s_peer_mon_valid) monitor_update(s_peer_mon);
     if (s_mon_update_valid) monitor_update(s_mon_update);
-    foreach (flight[index]) begin
-      txn_c txn = flight[index].txn;
-      if (flight[index].kind != PIPE_LOOKUP || txn.req.opcode != REQ_STORE_EXCL) continue;
-      if (flight[index].accepted + 2 == cycle) begin
-        if (!s_mon_query_valid || s_mon_query_agent != txn.req.src || s_mon_query_line != txn.req.line) begin
-          fail($sformatf("slot %0d StoreExcl did not query its monitor at P2", txn.slot));
-        end
-        txn.armed = monitor_armed(txn.req.src, txn.req.line);
+    foreach (waiting[index]) begin
+      pass_c pass = waiting[index];
+      if (pass.port == PORT_SWEEP || pass.kind != PIPE_LOOKUP || pass.txn.req.opcode != REQ_STORE_EXCL) continue;
+      if (pass.mon_at == period - 1) begin
+        if (pass.txn.armed != monitor_armed(pass.txn.req.src, pass.txn.req.line)) seen_monitor_bypass++;
+        pass.txn.armed = monitor_armed(pass.txn.req.src, pass.txn.req.line);
       end
-      if (flight[index].accepted + 3 == cycle) begin
-        if (txn.armed != monitor_armed(txn.req.src, txn.req.line)) seen_monitor_bypass++;
-        txn.armed = monitor_armed(txn.req.src, txn.req.line);
+      if (s_mon_query_valid && pass.mon_at < 0 && pass.txn.req.src == s_mon_query_agent &&
+          pass.txn.req.line == s_mon_query_line)
+        asking = pass;
+    end
+    foreach (admitted_flight[index]) begin
+      pass_c pass = admitted_flight[index];
+      if (pass.txn.req.opcode != REQ_STORE_EXCL) continue;
+      if (pass.mon_at == period - 1) begin
+        if (pass.txn.armed != monitor_armed(pass.txn.req.src, pass.txn.req.line)) seen_monitor_bypass++;
+        pass.txn.armed = monitor_armed(pass.txn.req.src, pass.txn.req.line);
+      end
+      if (s_mon_query_valid && pass.mon_at < 0 && pass.txn.req.src == s_mon_query_agent &&
+          pass.txn.req.line == s_mon_query_line)
+        asking = pass;
+    end
+    if (s_mon_query_valid) begin
+      if (asking == null) begin
+        fail($sformatf("monitor query for agent %0d line %h with no such StoreExcl in the pipe",
+                       s_mon_query_agent, s_mon_query_line));
+      end else begin
+        asking.mon_at = period;
+        asking.txn.armed = monitor_armed(asking.txn.req.src, asking.txn.req.line);
       end
     end
   endfunction
@@ -1396,12 +1903,9 @@ module tb_sf_pipe;
     set_t set = set_t'($urandom_range(SfSets - 1));
     agent_t agent = random_agent();
     logic aimed = 1'b0;
-    foreach (flight[index]) begin
-      if (flight[index].accepted + 2 == cycle && flight[index].kind == PIPE_LOOKUP &&
-          flight[index].txn.req.opcode == REQ_STORE_EXCL && $urandom_range(99) < 40) begin
-        agent = flight[index].txn.req.src;
-        aimed = 1'b1;
-      end
+    if (s_mon_query_valid && $urandom_range(99) < 40) begin
+      agent = s_mon_query_agent;
+      aimed = 1'b1;
     end
     peer_mon_update_valid_i = all_requests && (aimed || $urandom_range(99) < 3);
     peer_mon_update_i = '0;
@@ -1417,14 +1921,41 @@ module tb_sf_pipe;
     return monitor_valid[agent] && monitor_line[agent] == line;
   endfunction
 
-  // An op stays on its port until taken
+  // INPUTS
+  // An op stays on its port until taken. The ingress offers its head until the tracker admits it,
+  // and offers now and then a request of the other pipe when it has none of ours.
   function automatic void drive();
+    longint period = longint'(cycle);
     if (hi_shown == null && hi_queue.size() != 0) hi_shown = hi_queue[0];
     if (lo_shown == null && lo_queue.size() != 0) lo_shown = lo_queue[0];
     hi_valid_i = (hi_shown != null);
     hi_op_i = hi_valid_i ? op_of(hi_shown) : '0;
     lo_valid_i = (lo_shown != null);
     lo_op_i = lo_valid_i ? op_of(lo_shown) : '0;
+
+    if (admit_shown == null && admit_queue.size() != 0) admit_shown = admit_queue[0];
+    admit_free_i = $urandom_range(99) < admit_free_percent;
+    admit_clear_i = next_clear;
+    if (admit_shown != null) begin
+      admit_valid_i = 1'b1;
+      admit_req_i = admit_shown.req;
+      admit_slot_i = admit_shown.slot;
+      offered_txn[period] = admit_shown;
+    end else if (foreign_percent != 0 && $urandom_range(99) < foreign_percent) begin
+      set_t set = set_t'($urandom_range(SfSets - 1));
+      set[0] = ~PipeIndex[0];
+      admit_valid_i = 1'b1;
+      admit_req_i = '0;
+      admit_req_i.opcode = REQ_READ_SHARED;
+      admit_req_i.src = random_agent();
+      admit_req_i.line = make_line(tag_t'($urandom), set);
+      admit_slot_i = slot_t'($urandom_range(TrkEntries - 1));
+    end else begin
+      admit_valid_i = 1'b0;
+      admit_req_i = '0;
+      admit_slot_i = '0;
+    end
+
     bi_free_count_i = (BiW + 1)'(BiEntries - bi_used);
     if (bi_squeeze && bi_free_count_i > 1) bi_free_count_i = (BiW + 1)'($urandom_range(1));
     peer_bi_valid_i = peer_bi_legal && ($urandom_range(99) < peer_bi_percent);
@@ -1432,6 +1963,7 @@ module tb_sf_pipe;
     foreach (bi_release_line[index]) begin
       bi_line_valid_i[index] = 1'b1;
       bi_line_i[index] = bi_release_line[index];
+      bi_hist[period].push_back(bi_release_line[index]);
     end
     mon_armed_i = s_mon_query_valid ? monitor_armed(s_mon_query_agent, s_mon_query_line) : 1'($urandom);
     drive_peer_monitor();
@@ -1446,11 +1978,11 @@ module tb_sf_pipe;
   task automatic drain();
     int unsigned saved = peer_bi_percent;
     peer_bi_percent = 0;
-    while (active.size() != 0 || bi_used != 0) begin
+    while (active.size() != 0 || bi_used != 0 || waiting.size() != 0 || sweep_sets.size() != 0) begin
       step();
       if (cycle > max_cycles) break;
     end
-    if (cycle <= max_cycles) run_cycles(BusyWindow + 2);
+    if (cycle <= max_cycles) run_cycles(StageP7 + 2);
     peer_bi_percent = saved;
   endtask
 
@@ -1488,7 +2020,7 @@ module tb_sf_pipe;
       if (active.size() < max_active && $urandom_range(99) < issue_percent) begin
         set_t  set = sets[$urandom_range(sets.size()-1)];
         line_t line = test_line($urandom_range(lines_per_set - 1), set);
-        if (!line_busy(line) && free_slot() >= 0) begin
+        if ((!line_busy(line) || $urandom_range(99) < chain_percent) && free_slot() >= 0) begin
           void'(random_request(line));
           issued++;
         end
@@ -1535,8 +2067,10 @@ module tb_sf_pipe;
         if (!ways[way]) continue;
         way_alloc_i = '0;
         way_alloc_i[way] = 1'b1;
+        run_cycles(StageP7);
         sf_probe_pkg::writes.delete();
         serial(REQ_READ_SHARED, line, agent_t'(1));
+        run_cycles(StageP7);
         foreach (sf_probe_pkg::writes[index]) begin
           if (sf_probe_pkg::writes[index].row == row_of(set))
             written.push_back(sf_probe_pkg::writes[index].id);
@@ -1566,6 +2100,42 @@ module tb_sf_pipe;
     value[$urandom_range(DirTagCodeW+DirBodyCodeW-1)] = 1'b1;
     sf_probe_pkg::access (sf_probe_pkg::PROBE_FLIP, probe_of[bank][way], row_of(set), value);
     ecc_expected[set][way] = 1;
+  endtask
+
+  // Two flipped bits in the tag codeword of a way, which the next op on the set finds uncorrectable
+  task automatic inject_tag_loss(set_t set, way_t way);
+    logic [127:0] value = '0;
+    int unsigned first = $urandom_range(DirTagCodeW - 2);
+    int unsigned bank = bank_of(set);
+    if (!probe_known[bank][way]) begin
+      fail($sformatf("no macro known for bank %0d way %0d", bank, way));
+      return;
+    end
+    value[first] = 1'b1;
+    value[first+1+$urandom_range(DirTagCodeW-2-first)] = 1'b1;
+    sf_probe_pkg::access (sf_probe_pkg::PROBE_FLIP, probe_of[bank][way], row_of(set), value);
+    tag_loss_pending[set] = way;
+    tag_error_expected[set][way] = 1;
+  endtask
+
+  // Row of every way and of the PLRU macro of a set, through the probes
+  task automatic snapshot(set_t set, output logic [127:0] rows[$]);
+    int unsigned bank = bank_of(set);
+    rows.delete();
+    for (int way = 0; way < SfWays; way++) begin
+      logic [127:0] value = '0;
+      if (probe_known[bank][way])
+        sf_probe_pkg::access (sf_probe_pkg::PROBE_READ, probe_of[bank][way], row_of(set), value);
+      rows.push_back(value);
+    end
+    foreach (probe_bank[id]) begin
+      if (id >= sf_probe_pkg::PlruIdBase && probe_bank[id] == bank) begin
+        logic [127:0] value = '0;
+        sf_probe_pkg::access (sf_probe_pkg::PROBE_READ, id, row_of(set), value);
+        rows.push_back(value);
+      end
+    end
+    if (rows.size() != SfWays + 1) fail($sformatf("no PLRU macro known for bank %0d", bank));
   endtask
 
   // TESTS
@@ -1643,7 +2213,7 @@ module tb_sf_pipe;
       younger = new_txn(REQ_READ_SHARED, test_line(200 + round, set), agent_t'(4));
       drain();
     end
-    if (seen_same_set.size() == 0) fail("no back-to-back same-set issue was seen");
+    if (!seen_same_set.exists(1)) fail("no back-to-back same-set issue was seen");
 
     // One invalid way and two misses one or two cycles apart: the younger must not take the way
     // that the older one allocates
@@ -1710,7 +2280,6 @@ module tb_sf_pipe;
       bi_release_at.push_back(cycle + 40);
       txn = new_txn(REQ_READ_SHARED, line, agent_t'(6));
       txn.phase = TXN_QUEUED;
-      txn.victimized = 1'b1;
       lo_queue.push_back(txn);
       drain();
     end
@@ -1794,7 +2363,7 @@ module tb_sf_pipe;
         sweep_sets_done.push_back('0);
       end
     end
-    while ((sweep_sets.size() != 0 || sweep_pending.size() != 0) && cycle <= max_cycles) begin
+    while (!sweep_idle() && cycle <= max_cycles) begin
       random_traffic(sets, SfWays, 20);
     end
     drain();
@@ -1863,7 +2432,7 @@ module tb_sf_pipe;
   endtask
 
   function automatic logic sweep_idle();
-    return sweep_sets.size() == 0 && sweep_pending.size() == 0;
+    return sweep_sets.size() == 0 && sweeps_in_flight == 0;
   endfunction
 
   // Two flipped bits in the body codeword of a way, which the next read finds uncorrectable
@@ -1934,19 +2503,15 @@ module tb_sf_pipe;
       one.delete();
       one.push_back(set);
       run_cycles(3);
-      sweep_offered_at = cycle;
       sweep_sets_wait(one);
 
-      // A lookup offered with the sweep op loses P0 to it and follows one cycle behind. One made
-      // after the sweep op's issue reaches P0 two cycles later at the earliest.
-      if (gap != 0 || kind != 0) begin
-        while (sweep_entered_at <= sweep_offered_at && cycle <= max_cycles) step();
-        if (gap > 1) run_cycles(gap - 1);
-      end
+      // The lookup is offered gap cycles after the sweep op, or with it
+      run_cycles(gap);
       if (kind == 0) begin
         int agent = agent_not_covered(entry_of(moved_line));
         watch_valid = 1'b1;
         watch_line = moved_line;
+        watch_p0 = -1;
         txn = new_txn(REQ_READ_SHARED, moved_line,
                       (agent < 0) ? agent_t'(9) : agent_t'(agent));
         txn.due = cycle;
@@ -1956,6 +2521,8 @@ module tb_sf_pipe;
       end
       while (!sweep_idle() && cycle <= max_cycles) step();
       drain();
+      if (kind == 0 && txn.notes.size() != 0 && watch_p0 >= 0 && txn.notes[0].p0 > watch_p0)
+        seen_move_distance[txn.notes[0].p0 - watch_p0]++;
       watch_valid = 1'b0;
       if (dir[set][drained].valid) fail($sformatf("set %0h way %0d not drained", set, drained));
       way_alloc_i = '1;
@@ -2003,6 +2570,659 @@ module tb_sf_pipe;
     end
   endtask
 
+  // SAME-SET DISTANCES
+  // Set contents for the distance tests: every way SC with agent 1 as its only sharer, then a
+  // few ways changed on purpose
+  task automatic fill_shared(set_t set);
+    for (int index = 0; index < SfWays; index++) serial(REQ_READ_EXCL, test_line(index, set), agent_t'(1));
+  endtask
+
+  task automatic make_unique(set_t set, int unsigned index, agent_t agent);
+    serial(REQ_READ_UNIQUE, test_line(index, set), agent);
+  endtask
+
+  task automatic make_invalid(set_t set, int unsigned index);
+    serial(REQ_EVICT_CLEAN, test_line(index, set), agent_t'(1));
+  endtask
+
+  int unsigned seen_distance[int unsigned];
+
+  // The younger op reaches P0 as many cycles behind as it was offered, one more when it was
+  // offered in the cycle in which the older op's P5 loaded its bank
+  function automatic void check_distance(string what, longint older_p0, txn_c younger, int unsigned distance);
+    longint want = distance;
+    longint seen;
+    if (younger.notes.size() == 0) begin
+      fail($sformatf("%s at distance %0d: the younger op gave no result", what, distance));
+      return;
+    end
+    seen = younger.notes[0].p0 - older_p0;
+    if (distance == StageP5 && bank_loaded.exists(older_p0 + StageP5) &&
+        bank_loaded[older_p0 + StageP5] == bank_of(line_set(younger.req.line)))
+      want = distance + 1;
+    if (seen != want) begin
+      fail($sformatf("%s: younger op offered %0d cycles behind reached P0 %0d cycles behind, expected %0d",
+                     what, distance, seen, want));
+    end else begin
+      seen_distance[int'(seen)]++;
+    end
+    if (younger.notes[0].stalls != want - distance)
+      fail($sformatf("%s at distance %0d: younger op held %0d cycles for a bank write", what, distance,
+                     younger.notes[0].stalls));
+  endfunction
+
+  function automatic int first_way(txn_c txn);
+    if (txn.notes.size() == 0) return -1;
+    return int'(txn.notes[0].result.way);
+  endfunction
+
+  function automatic void expect_way(string what, txn_c younger, int way, logic same);
+    if (younger.notes.size() == 0 || younger.notes[0].result.replay != REPLAY_NONE) begin
+      fail($sformatf("%s: the younger miss did not allocate on its first pass", what));
+    end else if ((first_way(younger) == way) != same) begin
+      fail($sformatf("%s: the younger miss took way %0d, %s way %0d", what, first_way(younger),
+                     same ? "expected" : "which should be left out, not", way));
+    end
+  endfunction
+
+  // A miss behind a miss that allocates. Variant 0: the older victimizes the only UX way and
+  // completes at once, 1: the same but holds its way, 2: the older takes the only invalid way,
+  // 3: the younger is a lookup of the older one's victim line.
+  task automatic distance_victim(set_t set, int unsigned distance, int unsigned variant);
+    string what = $sformatf("victim variant %0d distance %0d", variant, distance);
+    txn_c older;
+    txn_c younger;
+    int way;
+    fill_shared(set);
+    if (variant == 2) make_invalid(set, 5);
+    else make_unique(set, 5, agent_t'(2));
+    drain();
+    done_delay_max = (variant == 1) ? 120 : 0;
+    older = new_txn(REQ_READ_SHARED, test_line(100, set), agent_t'(3));
+    run_cycles(distance);
+    if (variant == 3) younger = new_txn(REQ_READ_SHARED, test_line(5, set), agent_t'(9));
+    else younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
+    drain();
+    done_delay_max = 40;
+    if (older.notes.size() == 0) return;
+    check_distance(what, older.notes[0].p0, younger, distance);
+    way = first_way(older);
+    if (variant == 3) begin
+      if (younger.notes.size() == 0 || younger.notes[0].result.replay == REPLAY_NONE)
+        fail($sformatf("%s: the lookup of the victim line was not replayed", what));
+    end else begin
+      expect_way(what, younger, way, variant != 1 && younger.notes[0].p0 - older.notes[0].p0 > ExcludeDistance);
+    end
+  endtask
+
+  // A miss behind a hit that changes the entry. Variant 0: an Upgrade turns the way UX, 1: an
+  // EvictClean leaves it invalid, 2: the Upgrade holds its way.
+  task automatic distance_hit(set_t set, int unsigned distance, int unsigned variant);
+    string what = $sformatf("hit variant %0d distance %0d", variant, distance);
+    txn_c older;
+    txn_c younger;
+    int way;
+    fill_shared(set);
+    drain();
+    way = find_way(test_line(5, set));
+    done_delay_max = (variant == 2) ? 120 : 0;
+    older = new_txn((variant == 1) ? REQ_EVICT_CLEAN : REQ_UPGRADE, test_line(5, set), agent_t'(1));
+    run_cycles(distance);
+    younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
+    drain();
+    done_delay_max = 40;
+    if (older.notes.size() == 0) return;
+    check_distance(what, older.notes[0].p0, younger, distance);
+    expect_way(what, younger, way, variant != 2 && younger.notes[0].p0 - older.notes[0].p0 > ExcludeDistance);
+  endtask
+
+  // A miss behind a completion pass. A ReadOnce hits a UX entry, and its completion pass finds the
+  // owner gone (variant 0, the entry goes I) or kept S (variant 1, SC while another way is UX).
+  task automatic distance_complete(set_t set, int unsigned distance, int unsigned variant);
+    string what = $sformatf("completion variant %0d distance %0d", variant, distance);
+    txn_c reader;
+    txn_c younger;
+    int way;
+    int other = -1;
+    fill_shared(set);
+    make_unique(set, 5, agent_t'(5));
+    if (variant == 1) make_unique(set, 6, agent_t'(6));
+    drain();
+    way = find_way(test_line(5, set));
+    if (variant == 1) other = find_way(test_line(6, set));
+    reader = new_txn(REQ_READ_ONCE, test_line(5, set), agent_t'(7));
+    wait_phase(reader, TXN_COMP_WAIT);
+    if (reader.phase != TXN_COMP_WAIT) begin
+      fail($sformatf("%s: the ReadOnce asked for no completion pass", what));
+      drain();
+      return;
+    end
+    reader.due = cycle + 100000;
+    reader.summary = '0;
+    reader.summary.count = 1;
+    reader.summary.owner_kept = (variant == 0) ? ST_I : ST_S;
+    run_cycles(StageP7 + 4);
+    done_delay_max = 0;
+    reader.due = cycle;
+    run_cycles(distance);
+    younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
+    drain();
+    done_delay_max = 40;
+    if (reader.notes.size() < 2) begin
+      fail($sformatf("%s: no completion pass result", what));
+      return;
+    end
+    check_distance(what, reader.notes[1].p0, younger, distance);
+    if (variant == 0) expect_way(what, younger, way, younger.notes[0].p0 - reader.notes[1].p0 > ExcludeDistance);
+    else expect_way(what, younger, other, 1'b1);
+  endtask
+
+  // A lookup behind a sweep op that moves a UX entry out of a draining way into the only free way.
+  // Variant 0: the lookup is for the moved line, 1: a miss on another line.
+  task automatic distance_move(set_t set, int unsigned distance, int unsigned variant);
+    string what = $sformatf("move variant %0d distance %0d", variant, distance);
+    txn_c younger;
+    set_t one[$];
+    int source;
+    int target;
+    fill_shared(set);
+    make_unique(set, 5, agent_t'(5));
+    make_invalid(set, 6);
+    drain();
+    source = find_way(test_line(5, set));
+    target = lowest(~valid_ways(set));
+    way_alloc_i[source] = 1'b0;
+    sweep_drain = way_bit(source);
+    run_cycles(3);
+    one.push_back(set);
+    sweep_sets_wait(one);
+    run_cycles(distance);
+    if (variant == 0) younger = new_txn(REQ_READ_SHARED, test_line(5, set), agent_t'(6));
+    else younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
+    while (!sweep_idle() && cycle <= max_cycles) step();
+    drain();
+    way_alloc_i = '1;
+    sweep_drain = '0;
+    if (!sweep_p0_of.exists(set)) begin
+      fail($sformatf("%s: no sweep result", what));
+      return;
+    end
+    check_distance(what, sweep_p0_of[set], younger, distance);
+    if (variant == 0) begin
+      if (younger.notes.size() == 0 || !younger.notes[0].result.hit || first_way(younger) != target)
+        fail($sformatf("%s: the lookup of the moved line did not hit way %0d", what, target));
+    end else begin
+      expect_way(what, younger, target, younger.notes[0].p0 - sweep_p0_of[set] > ExcludeDistance);
+    end
+  endtask
+
+  // A miss that writes its bank at P5, and a miss on the same row (variant 0), another row of the
+  // same bank (1) or the same row of another bank (2). Only a read in the cycle of the P5 write of
+  // its own bank waits, one cycle.
+  task automatic distance_bank(set_t set, int unsigned distance, int unsigned variant);
+    string what = $sformatf("bank variant %0d distance %0d", variant, distance);
+    set_t other = (variant == 0) ? set :
+        (variant == 1) ? make_set((row_of(set) + 1) % SetsPerBank, bank_of(set)) :
+        make_set(row_of(set), (bank_of(set) + 1) % BanksPerPipe);
+    txn_c older;
+    txn_c younger;
+    fill_shared(set);
+    make_unique(set, 5, agent_t'(2));
+    drain();
+    done_delay_max = 0;
+    older = new_txn(REQ_READ_SHARED, test_line(100, set), agent_t'(3));
+    run_cycles(distance);
+    younger = new_txn(REQ_READ_SHARED, test_line(101, other), agent_t'(4));
+    drain();
+    done_delay_max = 40;
+    if (older.notes.size() == 0) return;
+    check_distance(what, older.notes[0].p0, younger, distance);
+    if (variant == 0)
+      expect_way(what, younger, first_way(older), younger.notes[0].p0 - older.notes[0].p0 > ExcludeDistance);
+  endtask
+
+  // A sweep op that drains a way behind a lookup that hits the draining entry: a ReadShared that
+  // forwards and keeps it valid (variant 0), the owner's EvictDirty that leaves it invalid (1), a
+  // ReadUnique that makes another agent the owner (2), and the EvictDirty again with its
+  // transaction holding the way for long (3). The way stays pending while the lookup is one to
+  // four cycles ahead or its way is busy.
+  task automatic distance_sweep(set_t set, int unsigned distance, int unsigned variant);
+    string what = $sformatf("sweep variant %0d distance %0d", variant, distance);
+    txn_c older;
+    set_t one[$];
+    int source;
+    longint seen;
+    longint want = distance;
+    fill_shared(set);
+    make_unique(set, 5, agent_t'(5));
+    make_invalid(set, 6);
+    drain();
+    source = find_way(test_line(5, set));
+    way_alloc_i[source] = 1'b0;
+    sweep_drain = way_bit(source);
+    run_cycles(3);
+    done_delay_max = 0;
+    case (variant)
+      0: older = new_txn(REQ_READ_SHARED, test_line(5, set), agent_t'(6));
+      1, 3: older = new_txn(REQ_EVICT_DIRTY, test_line(5, set), agent_t'(5));
+      default: older = new_txn(REQ_READ_UNIQUE, test_line(5, set), agent_t'(7));
+    endcase
+    if (variant == 3) older.hold_for = 100;
+    run_cycles(distance);
+    one.push_back(set);
+    sweep_sets_wait(one);
+    while (!sweep_idle() && cycle <= max_cycles) step();
+    drain();
+    done_delay_max = 40;
+    way_alloc_i = '1;
+    sweep_drain = '0;
+    if (older.notes.size() == 0 || !first_sweep_p0_of.exists(set)) begin
+      fail($sformatf("%s: no result", what));
+      return;
+    end
+    seen = first_sweep_p0_of[set] - older.notes[0].p0;
+    if (distance == StageP5 && bank_loaded.exists(older.notes[0].p0 + StageP5) &&
+        bank_loaded[older.notes[0].p0 + StageP5] == bank_of(set))
+      want = distance + 1;
+    if (seen != want) begin
+      fail($sformatf("%s: sweep op offered %0d cycles behind reached P0 %0d cycles behind, expected %0d", what,
+                     distance, seen, want));
+    end else begin
+      seen_distance[int'(seen)]++;
+    end
+    if ((seen <= ExcludeDistance || variant == 3) && first_sweep_done_of[set][source])
+      fail($sformatf("%s: the first visit passed draining way %0d, which the lookup %0d cycles ahead hit%s", what,
+                     source, seen, (variant == 3) ? " and still holds" : ""));
+  endtask
+
+  task automatic test_distance(string scenario);
+    int unsigned variants = (scenario == "victim") ? 4 : (scenario == "hit") ? 3 :
+        (scenario == "bank") ? 3 : (scenario == "sweep") ? 4 : 2;
+    int unsigned round = 0;
+    for (int unsigned distance = 1; distance <= MaxDistance; distance++) begin
+      for (int unsigned variant = 0; variant < variants; variant++) begin
+        set_t set = make_set(2 * round + 1, round % BanksPerPipe);
+        // The tracker withdraws a lookup of a victim line from its issue port once the victim has
+        // left P5, so the lookup is never offered that late
+        if (scenario == "victim" && variant == 3 && distance == MaxDistance) continue;
+        case (scenario)
+          "victim": distance_victim(set, distance, variant);
+          "hit": distance_hit(set, distance, variant);
+          "complete": distance_complete(set, distance, variant);
+          "move": distance_move(set, distance, variant);
+          "sweep": distance_sweep(set, distance, variant);
+          default: distance_bank(set, distance, variant);
+        endcase
+        round++;
+      end
+    end
+    foreach (seen_distance[distance])
+      $display("younger ops %0d cycles behind the older one: %0d", distance, seen_distance[distance]);
+    for (int distance = 1; distance <= MaxDistance; distance++) begin
+      if (distance != StageP5 && !seen_distance.exists(distance))
+        fail($sformatf("no younger op reached P0 %0d cycles behind the older one", distance));
+    end
+    if (seen_stall_hold == 0) fail("no op waited for a P5 write of its bank");
+  endtask
+
+  // TAG-LOST SETS
+  // An op marks the set tag-lost, and an op on the set follows 1 to 7 cycles behind. Marking op 0
+  // hits a shared entry, 1 is a ReadOnce miss. Follower 0 is a ReadShared of the lost line, 1 the
+  // owner's EvictDirty of it, 2 a ReadOnce miss, 3 a ReadShared miss in a set whose only invalid
+  // way is the one invalidated for its tag. Two later misses must still find the mark.
+  task automatic test_tag_lost_distance();
+    int unsigned round = 0;
+    map_macros('1);
+    for (int unsigned distance = 1; distance <= MaxDistance; distance++) begin
+      for (int unsigned marker = 0; marker < 2; marker++) begin
+        for (int unsigned follower = 0; follower < 4; follower++) begin
+          set_t set = make_set(2 * round + 1, round % BanksPerPipe);
+          string what = $sformatf("tag-lost marker %0d follower %0d distance %0d", marker, follower, distance);
+          txn_c older;
+          txn_c younger;
+          txn_c later;
+          int lost_way;
+          fill_shared(set);
+          make_unique(set, 5, agent_t'(5));
+          if (follower != 3) make_invalid(set, 6);
+          drain();
+          lost_way = find_way(test_line(5, set));
+          inject_tag_loss(set, way_t'(lost_way));
+          if (marker == 0) older = new_txn(REQ_READ_SHARED, test_line(3, set), agent_t'(2));
+          else older = new_txn(REQ_READ_ONCE, test_line(200, set), agent_t'(7));
+          run_cycles(distance);
+          case (follower)
+            0: younger = new_txn(REQ_READ_SHARED, test_line(5, set), agent_t'(6));
+            1: younger = new_txn(REQ_EVICT_DIRTY, test_line(5, set), agent_t'(5));
+            2: younger = new_txn(REQ_READ_ONCE, test_line(201, set), agent_t'(8));
+            default: younger = new_txn(REQ_READ_SHARED, test_line(204, set), agent_t'(9));
+          endcase
+          drain();
+          if (older.notes.size() == 0) continue;
+          check_distance(what, older.notes[0].p0, younger, distance);
+          if (younger.notes.size() != 0) begin
+            pass_note_t note = younger.notes[0];
+            if (follower == 3 && younger.notes[0].p0 - older.notes[0].p0 > ExcludeDistance &&
+                first_way(younger) != lost_way)
+              fail($sformatf("%s: the miss took way %0d, not way %0d invalidated for its tag", what,
+                             first_way(younger), lost_way));
+            if (follower == 1 && note.result.rsp_op != RSP_COMP_DBID)
+              fail($sformatf("%s: the EvictDirty that missed was answered %s", what, note.result.rsp_op.name()));
+            if (follower != 1 && !(note.snoop_valid && note.snoop.broadcast && note.snoop.opcode == SNP_CLEAN_INVALID))
+              fail($sformatf("%s: the follower's miss did not broadcast", what));
+          end
+
+          // The mark is in the row for ops that read it from the macro
+          later = new_txn(REQ_READ_SHARED, test_line(202, set), agent_t'(4));
+          wait_phase(later, TXN_DONE);
+          later = new_txn(REQ_READ_ONCE, test_line(203, set), agent_t'(3));
+          wait_phase(later, TXN_DONE);
+          drain();
+          if (later.notes.size() == 0 || !(later.notes[0].snoop_valid && later.notes[0].snoop.broadcast))
+            fail($sformatf("%s: a later miss in the set did not broadcast, so the mark was lost", what));
+          if (tag_error_expected.exists(set)) fail($sformatf("%s: the uncorrectable tag was not reported", what));
+          round++;
+        end
+      end
+    end
+    foreach (seen_distance[distance])
+      $display("followers %0d cycles behind the marking op: %0d", distance, seen_distance[distance]);
+    $display("%0d broadcasts for misses in tag-lost sets", seen_tag_lost_broadcast);
+  endtask
+
+  // ADMITTED REQUESTS
+  task automatic admit_wait(txn_c txn);
+    wait_phase(txn, TXN_DONE);
+  endtask
+
+  // Taken in its admission cycle when the pipe has nothing else
+  task automatic admit_idle();
+    for (int round = 0; round < 16; round++) begin
+      set_t set = make_set(2 + round, round % BanksPerPipe);
+      txn_c txn;
+      if (round % 2 == 1) serial(REQ_READ_SHARED, test_line(0, set), agent_t'(1));
+      drain();
+      txn = new_txn((round % 4 < 2) ? REQ_READ_SHARED : REQ_READ_UNIQUE, test_line(0, set), agent_t'(2), 1'b1);
+      admit_wait(txn);
+      drain();
+      if (txn.notes.size() == 0 || txn.notes[0].port != PORT_ADMIT || txn.notes[0].p0 != txn.admitted_at)
+        fail($sformatf("round %0d: an admitted lookup with the pipe idle was not taken in its admission cycle", round));
+    end
+  endtask
+
+  // Offered in the same cycle as a lookup on the issue port, a completion pass, or a sweep op. A
+  // clear request that was not taken issues from the issue port later.
+  task automatic admit_against_sources();
+    way_mask_t saved_alloc = way_alloc_i;
+    for (int round = 0; round < 18; round++) begin
+      set_t set = make_set(20 + round, round % BanksPerPipe);
+      set_t other = make_set(20 + round, (round + 1) % BanksPerPipe);
+      int unsigned source = round % 3;
+      txn_c rival = null;
+      txn_c txn;
+      set_t one[$];
+      if (source == 1) begin
+        serial(REQ_READ_SHARED, test_line(1, other), agent_t'(1));
+        rival = new_txn(REQ_READ_SHARED, test_line(1, other), agent_t'(2));
+        wait_phase(rival, TXN_COMP_WAIT);
+        rival.due = cycle + 100000;
+        drain_pipe();
+      end
+      drain_pipe();
+      case (source)
+        0: rival = new_txn(REQ_READ_SHARED, test_line(1, other), agent_t'(3));
+        1: rival.due = cycle;
+        default: begin
+          way_alloc_i[SfWays-1] = 1'b0;
+          sweep_drain = way_bit(SfWays - 1);
+          one.push_back(other);
+          sweep_sets_wait(one);
+        end
+      endcase
+      txn = new_txn(REQ_READ_SHARED, test_line(0, set), agent_t'(4), 1'b1);
+      admit_wait(txn);
+      while (!sweep_idle() && cycle <= max_cycles) step();
+      drain();
+      way_alloc_i = saved_alloc;
+      sweep_drain = '0;
+      if (txn.notes.size() == 0) fail($sformatf("round %0d: admitted request never looked up", round));
+    end
+    if (!seen_admit_lost.exists(PORT_LO)) fail("no admitted lookup lost P0 to the issue port");
+    if (!seen_admit_lost.exists(PORT_HI)) fail("no admitted lookup lost P0 to a completion pass");
+    if (!seen_admit_lost.exists(PORT_SWEEP)) fail("no admitted lookup lost P0 to a sweep op");
+    if (seen_admit_unissued == 0) fail("no clear admitted request went back to the issue port");
+  endtask
+
+  // Waits for the pipe to empty while transactions still hold their ways
+  task automatic drain_pipe();
+    while ((waiting.size() != 0 || admitted_flight.size() != 0 || hi_queue.size() != 0 || lo_queue.size() != 0 ||
+            hi_shown != null || lo_shown != null) && cycle <= max_cycles)
+      step();
+    run_cycles(StageP7 + 2);
+  endtask
+
+  // Offered in the cycle in which P5 loads its bank, the admitted lookup is no candidate; on another
+  // bank it is taken
+  task automatic admit_bank_stall();
+    for (int round = 0; round < 8; round++) begin
+      set_t set = make_set(40 + round, round % BanksPerPipe);
+      set_t same_bank = make_set(41 + round, round % BanksPerPipe);
+      set_t other_bank = make_set(40 + round, (round + 2) % BanksPerPipe);
+      set_t target = (round % 2 == 0) ? same_bank : other_bank;
+      txn_c older;
+      txn_c txn;
+      drain();
+      older = new_txn(REQ_READ_SHARED, test_line(0, set), agent_t'(1));
+      run_cycles(StageP5);
+      txn = new_txn(REQ_READ_SHARED, test_line(0, target), agent_t'(2), 1'b1);
+      admit_wait(txn);
+      drain();
+      if (older.notes.size() == 0 || txn.notes.size() == 0) continue;
+      if (txn.admitted_at != older.notes[0].p0 + StageP5) begin
+        fail($sformatf("round %0d: admission in cycle %0d, not in the older op's P5 cycle %0d", round,
+                       txn.admitted_at, older.notes[0].p0 + StageP5));
+      end else if ((round % 2 == 0) == (txn.notes[0].port == PORT_ADMIT)) begin
+        fail($sformatf("round %0d: admitted lookup on %s bank %s in the cycle of the P5 write", round,
+                       (round % 2 == 0) ? "the written" : "another", (round % 2 == 0) ? "was taken" : "was not taken"));
+      end
+    end
+    if (seen_admit_stall == 0) fail("no admitted lookup met a P5 write of its bank");
+  endtask
+
+  // Requests of the other pipe are never taken, and nothing is taken while the tracker is full
+  task automatic admit_other_pipe();
+    txn_c txn;
+    drain();
+    foreign_percent = 100;
+    run_cycles(40);
+    foreign_percent = 0;
+    admit_free_percent = 0;
+    txn = new_txn(REQ_READ_SHARED, test_line(0, make_set(60, 1)), agent_t'(3), 1'b1);
+    run_cycles(20);
+    if (txn.admitted_at >= 0 || txn.notes.size() != 0) fail("request admitted while the tracker showed no free entry");
+    admit_free_percent = 100;
+    admit_wait(txn);
+    drain();
+    if (seen_foreign == 0) fail("no request of the other pipe was offered");
+  endtask
+
+  // A request that matched a chain or a back-invalidation is taken while the pipe is idle and
+  // dropped in PA: no result, write, snoop or PLRU change. A miss one to five cycles behind it
+  // finds the way the dropped lookup would have taken still free.
+  task automatic admit_not_clear();
+    for (int round = 0; round < 12; round++) begin
+      set_t set = make_set(70 + round, round % BanksPerPipe);
+      line_t line = test_line(50, set);
+      int unsigned gap = 1 + round % 5;
+      logic [127:0] rows_before[$];
+      logic [127:0] rows_after[$];
+      txn_c older = null;
+      txn_c txn;
+      txn_c follower = null;
+      int free_way;
+      fill_shared(set);
+      make_invalid(set, 3);
+      drain();
+      free_way = lowest(~valid_ways(set));
+      if (round % 2 == 0) begin
+        older = new_txn(REQ_READ_ONCE, line, agent_t'(2));
+        wait_phase(older, TXN_HOLD);
+        older.due = cycle + 200;
+      end else begin
+        bi_used++;
+        bi_lines[line] = 1;
+        bi_release_line.push_back(line);
+        bi_release_at.push_back(cycle + 200);
+      end
+      drain_pipe();
+      snapshot(set, rows_before);
+      txn = new_txn(REQ_READ_SHARED, line, agent_t'(4), 1'b1);
+      if (round >= 4) begin
+        run_cycles(gap);
+        follower = new_txn(REQ_READ_SHARED, test_line(60, set), agent_t'(5));
+      end else begin
+        run_cycles(StageP7 + 4);
+        snapshot(set, rows_after);
+        foreach (rows_before[index]) begin
+          if (rows_after[index] !== rows_before[index]) fail($sformatf("round %0d: the dropped lookup changed macro %0d of set %0h",
+                                                           round, index, set));
+        end
+      end
+      drain();
+      if (!txn.dropped) fail($sformatf("round %0d: the request that was not clear was not taken and dropped", round));
+      if (txn.notes.size() == 0 || txn.notes[0].p0 <= txn.admitted_at)
+        fail($sformatf("round %0d: the request that was not clear looked up in its admission cycle", round));
+      if (follower != null) expect_way($sformatf("dropped lookup gap %0d", gap), follower, free_way, 1'b1);
+    end
+    if (seen_admit_dropped == 0) fail("no admitted lookup was dropped in PA");
+  endtask
+
+  // The same lookup on two sets with the same history, once from the issue port and once as an
+  // admitted request, must give the same result, snoop, monitor update and victim
+  task automatic admit_twins();
+    for (int round = 0; round < 12; round++) begin
+      set_t sets[2];
+      txn_c txns[2];
+      int unsigned kind = round % 6;
+      sets[0] = make_set(100 + round, round % BanksPerPipe);
+      sets[1] = make_set(120 + round, round % BanksPerPipe);
+      foreach (sets[index]) begin
+        fill_shared(sets[index]);
+        serial(REQ_READ_SHARED, test_line(20, sets[index]), agent_t'(6));
+        make_unique(sets[index], 2, agent_t'(5));
+        if (kind == 5) make_invalid(sets[index], 4);
+        drain();
+      end
+      foreach (sets[index]) begin
+        case (kind)
+          0: txns[index] = new_txn(REQ_READ_SHARED, test_line(30, sets[index]), agent_t'(3), index == 1);
+          1: txns[index] = new_txn(REQ_READ_SHARED, test_line(2, sets[index]), agent_t'(3), index == 1);
+          2: txns[index] = new_txn(REQ_READ_UNIQUE, test_line(0, sets[index]), agent_t'(3), index == 1);
+          3: txns[index] = new_txn(REQ_EVICT_DIRTY, test_line(2, sets[index]), agent_t'(5), index == 1);
+          4: txns[index] = new_txn(REQ_UPGRADE, test_line(1, sets[index]), agent_t'(1), index == 1);
+          default: txns[index] = new_txn(REQ_READ_UNIQUE, test_line(31, sets[index]), agent_t'(3), index == 1);
+        endcase
+        txns[index].req.txn_id = txn_t'(round);
+        txns[index].req.qos = class_t'(round);
+        txns[index].summary = '0;
+        admit_wait(txns[index]);
+        drain();
+      end
+      compare_twins(round, txns[0], txns[1]);
+    end
+  endtask
+
+  function automatic void compare_twins(int round, txn_c lookup, txn_c admitted);
+    pass_note_t first;
+    pass_note_t second;
+    pipe_result_t left;
+    pipe_result_t right;
+    snoop_job_t left_snoop;
+    snoop_job_t right_snoop;
+    if (lookup.notes.size() == 0 || admitted.notes.size() == 0) begin
+      fail($sformatf("twin round %0d: a lookup gave no result", round));
+      return;
+    end
+    first = lookup.notes[0];
+    second = admitted.notes[0];
+    if (second.port != PORT_ADMIT) fail($sformatf("twin round %0d: the admitted twin was not taken at admission", round));
+    left = first.result;
+    right = second.result;
+    left.slot = '0;
+    right.slot = '0;
+    left_snoop = first.snoop;
+    right_snoop = second.snoop;
+    left_snoop.slot = '0;
+    right_snoop.slot = '0;
+    left_snoop.line = '0;
+    right_snoop.line = '0;
+    if (left != right) fail($sformatf("twin round %0d: result %h from the issue port, %h as admitted", round, left, right));
+    if (first.snoop_valid != second.snoop_valid || (first.snoop_valid && left_snoop != right_snoop))
+      fail($sformatf("twin round %0d: snoop jobs differ", round));
+    if (first.mon_valid != second.mon_valid || (first.mon_valid && first.mon.kind != second.mon.kind))
+      fail($sformatf("twin round %0d: monitor updates differ", round));
+    if (first.bi_valid != second.bi_valid ||
+        (first.bi_valid && line_tag(first.bi.line) != line_tag(second.bi.line)))
+      fail($sformatf("twin round %0d: victims differ", round));
+  endfunction
+
+  // Random traffic through admission, with chained requests, a tracker that is full now and then
+  // and requests of the other pipe
+  task automatic admit_random();
+    set_t sets[$];
+    sets.push_back(make_set(150, 0));
+    sets.push_back(make_set(150, 1));
+    sets.push_back(make_set(151, 3));
+    admit_percent = 70;
+    admit_free_percent = 85;
+    foreign_percent = 10;
+    chain_percent = 15;
+    all_requests = 1'b1;
+    max_active = TrkEntries / 2;
+    random_traffic(sets, SfWays + 4, 3000);
+    drain();
+
+    // Drains under the same traffic, so that all four sources compete for P0
+    for (int pass = 0; pass < 4; pass++) begin
+      int unsigned drained = (pass * 5 + 2) % SfWays;
+      way_alloc_i[drained] = 1'b0;
+      run_cycles(3);
+      sweep_drain = way_bit(drained);
+      sweep_sets_wait(sets);
+      while (!sweep_idle() && cycle <= max_cycles) random_traffic(sets, SfWays + 4, 4);
+      drain();
+      foreach (sets[index]) begin
+        if (dir[sets[index]][drained].valid)
+          fail($sformatf("set %0h way %0d not drained", sets[index], drained));
+      end
+      way_alloc_i = '1;
+      sweep_drain = '0;
+      random_traffic(sets, SfWays + 4, 300);
+      drain();
+    end
+    audit();
+    admit_percent = 0;
+    admit_free_percent = 100;
+    foreign_percent = 0;
+    chain_percent = 0;
+    all_requests = 1'b0;
+  endtask
+
+  task automatic test_admit();
+    map_macros('1);
+    admit_idle();
+    admit_against_sources();
+    admit_bank_stall();
+    admit_other_pipe();
+    admit_not_clear();
+    admit_twins();
+    admit_random();
+    $display("admitted lookups: %0d taken, %0d dropped in PA, %0d back to the issue port, %0d in a P5 write cycle",
+             seen_admit_taken, seen_admit_dropped, seen_admit_unissued, seen_admit_stall);
+    foreach (seen_admit_lost[port]) $display("admitted lookups behind %s: %0d", port.name(), seen_admit_lost[port]);
+    if (seen_admit_taken == 0) fail("no admitted lookup was taken");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf_pipe_basic";
@@ -2032,11 +3252,7 @@ module tb_sf_pipe;
       busy_next[set] = '0;
       busy_dirty[set] = 1'b0;
       held[set] = '0;
-      for (int way = 0; way < SfWays; way++) begin
-        dir[set][way] = empty_entry();
-        released_at[set][way] = 0;
-        touched_at[set][way] = 0;
-      end
+      for (int way = 0; way < SfWays; way++) dir[set][way] = empty_entry();
     end
     foreach (slot_used[slot]) slot_used[slot] = 1'b0;
     foreach (monitor_valid[agent]) begin
@@ -2045,20 +3261,28 @@ module tb_sf_pipe;
     end
     foreach (probe_known[bank, way]) probe_known[bank][way] = 1'b0;
 
-    // Reset, then initialization with a lookup waiting at the port
+    // Reset, then initialization with a lookup and an admitted request waiting
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
     lo_valid_i = 1'b1;
+    admit_valid_i = 1'b1;
+    admit_free_i = 1'b1;
+    admit_req_i = '0;
+    admit_req_i.line = make_line('0, make_set(0, 0));
     while (!init_done_o) begin
       @(negedge clk_i);
       if (lo_ready_o && !init_done_o) fail("lookup port ready during initialization");
+      if (admit_taken_o) fail("admitted lookup taken during initialization");
       if (cycle > 2000) begin
         $display("TEST FAILED: %s: initialization never finished", report_name);
         $fatal(1, "watchdog");
       end
     end
     lo_valid_i = 1'b0;
+    admit_valid_i = 1'b0;
+    admit_free_i = 1'b0;
     $display("initialization done after %0d cycles", cycle);
+    finalized = longint'(cycle) - 1;
     running = 1'b1;
 
     case (test_name)
@@ -2070,15 +3294,25 @@ module tb_sf_pipe;
       "sf_pipe_requests": test_requests();
       "sf_pipe_bi_full": test_bi_full();
       "sf_pipe_drain": test_drain();
+      "sf_pipe_distance_victim": test_distance("victim");
+      "sf_pipe_distance_hit": test_distance("hit");
+      "sf_pipe_distance_complete": test_distance("complete");
+      "sf_pipe_distance_move": test_distance("move");
+      "sf_pipe_distance_bank": test_distance("bank");
+      "sf_pipe_distance_sweep": test_distance("sweep");
+      "sf_pipe_tag_lost_distance": test_tag_lost_distance();
+      "sf_pipe_admit": test_admit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
     if (cycle > max_cycles) fail($sformatf("cycle watchdog at %0d cycles", max_cycles));
     if (active.size() != 0) fail($sformatf("%0d transactions left at the end", active.size()));
+    if (tag_error_expected.size() != 0) fail("an injected tag error was never reported");
     $display(
         "%0d transactions, %0d victims, %0d forwards, replays: all busy %0d, no entry %0d, victimized %0d",
         txn_count, seen_victims, seen_forward, count_of(REPLAY_ALL_BUSY), count_of(REPLAY_NO_BI),
         count_of(REPLAY_HIT_VICTIMIZED));
+    $display("%0d cycles in which an op waited for a P5 write of its bank", seen_stall_hold);
     foreach (repeats[kind]) begin
       if (repeats[kind] > 1) $display("%s: %0d times in all", kind, repeats[kind]);
     end
