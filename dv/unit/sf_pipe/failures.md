@@ -1,0 +1,27 @@
+# SF pipe bench failures
+
+Each case was seen in the simulator against the RTL at commit 33faf3b, with the bench of this directory. Expected
+behaviour is taken from the architecture notes ("SF pipe" and "Back-invalidation and sweeps"). Cycle numbers count
+testbench cycles from time zero.
+
+- SP1. A drain sweep passes a draining way that an older op on the set left invalid.
+  - Test and seed: `sf_pipe_distance_sweep` seed 26 (Large) and `sf_pipe_distance_sweep_small` seed 27, variants 1
+    and 3. Also seen once in random traffic, `sf_pipe_admit` with `+define+FB_BUILD_SMALL` and seed 53 (set 0x4b3,
+    cycle 30016, an admitted EvictClean two cycles ahead of the sweep op). The seeds of the test lines of
+    `sf_pipe_admit` do not reach it.
+  - Stimulus: a full set (Large set 0x1b at distance 1) with line L in way 5, UX for agent 5, and one free way. Way 5
+    is disabled for allocation and draining. Agent 5's EvictDirty of L is offered on the issue port, and the sweep op
+    of the set 1 to 7 cycles after it. The EvictDirty hits way 5 and writes it I. In variant 3 its transaction holds
+    way 5 for 100 cycles after the first pass, so the way is in the busy mask at the sweep op's P2.
+  - Expected: the draining way stays pending, and its tracker entry is flagged, while it is in the busy mask or an
+    older op on the set one to four cycles ahead hits it, and a busy way is left pending even when it is invalid.
+    The first visit must not report way 5 done when the EvictDirty is one to four cycles ahead, nor at any distance
+    in variant 3.
+  - Seen: the first visit reports way 5 done and the set complete at every distance from 1 to 4 in variant 1 (at
+    distance 4 the busy mask of the sweep op's P2 was 0x0020), and at every distance in variant 3. Where the entry
+    stays valid (a ReadShared that forwards, a ReadUnique from another agent) the way stays pending as required.
+  - Impact: way 5 holds no entry after the EvictDirty, so the drain itself loses nothing in these runs. The
+    verification notes ("Drain and sweep-hold subset") speak of "drain work on a busy valid way", which matches the
+    RTL rather than the architecture notes, so either the RTL or the architecture notes must change. The same rule guards the
+    agent offline sweep against a way that a CleanInvalid has just written I while its snoop is still out. This
+    bench runs no offline sweep, so the offline case was not tried.
