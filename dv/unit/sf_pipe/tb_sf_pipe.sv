@@ -204,6 +204,26 @@ module tb_sf_pipe;
     logic dropped = 1'b0;  // taken at admission and dropped in PA at least once
     int hold_for = -1;  // cycles from the first pass to completion, random when negative
     pass_note_t notes[$];
+
+    function new(int unsigned id, slot_t slot, req_op_e opcode, line_t line, agent_t agent,
+                 longint unsigned now, logic via_admit);
+      this.id = id;
+      this.slot = slot;
+      req = '0;
+      req.opcode = opcode;
+      req.src = agent;
+      req.txn_id = txn_t'($urandom);
+      req.line = line;
+      req.qos = class_t'($urandom);
+      kind = PIPE_LOOKUP;
+      created = now;
+      due = now;
+      holds_way = 1'b0;
+      armed = 1'b0;
+      summary = '0;
+      this.via_admit = via_admit;
+      phase = via_admit ? TXN_ADMIT : TXN_WAIT;
+    endfunction
   endclass
 
   // One op through the pipe
@@ -534,29 +554,15 @@ module tb_sf_pipe;
 
   // TRACKER: NEW TRANSACTIONS
   function automatic txn_c new_txn(req_op_e opcode, line_t line, agent_t agent, logic via_admit = 1'b0);
-    txn_c txn = new();
+    txn_c txn;
     int   slot = free_slot();
     if (slot < 0) begin
       fail("testbench ran out of tracker slots");
       return null;
     end
     slot_used[slot] = 1'b1;
-    txn.id = txn_count++;
-    txn.slot = slot_t'(slot);
-    txn.req = '0;
-    txn.req.opcode = opcode;
-    txn.req.src = agent;
-    txn.req.txn_id = txn_t'($urandom);
-    txn.req.line = line;
-    txn.req.qos = class_t'($urandom);
-    txn.kind = PIPE_LOOKUP;
-    txn.created = cycle;
-    txn.due = cycle;
-    txn.holds_way = 1'b0;
-    txn.armed = 1'b0;
-    txn.summary = '0;
-    txn.via_admit = via_admit || ($urandom_range(99) < admit_percent);
-    txn.phase = txn.via_admit ? TXN_ADMIT : TXN_WAIT;
+    txn = new(txn_count++, slot_t'(slot), opcode, line, agent, cycle,
+              via_admit || ($urandom_range(99) < admit_percent));
     if (txn.via_admit) admit_queue.push_back(txn);
     chains[line].push_back(txn);
     active.push_back(txn);
@@ -1170,6 +1176,8 @@ module tb_sf_pipe;
   // apply to this cycle.
   function automatic void cycle_work();
     longint period = longint'(cycle) - 1;
+
+    traffic_step();
 
     // Busy mask as the tracker registered it
     foreach (busy_dirty[set]) begin
@@ -2014,22 +2022,33 @@ module tb_sf_pipe;
     return make_line(tag_t'(32'h100 + index), set);
   endfunction
 
+  // Random requests are made at the start of the cycle work, so that the request generator has
+  // one call site. Each call site of a routine is a copy in the Verilator build.
+  set_t traffic_sets[$];
+  int unsigned traffic_lines;
+  int unsigned traffic_left = 0;
+
   task automatic random_traffic(set_t sets[$], int unsigned lines_per_set, int unsigned ops);
-    int unsigned issued = 0;
-    while (issued < ops && cycle <= max_cycles) begin
-      if (active.size() < max_active && $urandom_range(99) < issue_percent) begin
-        set_t  set = sets[$urandom_range(sets.size()-1)];
-        line_t line = test_line($urandom_range(lines_per_set - 1), set);
-        if ((!line_busy(line) || $urandom_range(99) < chain_percent) && free_slot() >= 0) begin
-          void'(random_request(line));
-          issued++;
-        end
-      end
-      if (test_name != "sf_pipe_dead_way" && $urandom_range(999) < 5) bi_squeeze = !bi_squeeze;
-      step();
-    end
+    traffic_sets = sets;
+    traffic_lines = lines_per_set;
+    traffic_left = ops;
+    while (traffic_left != 0 && cycle <= max_cycles) step();
+    traffic_left = 0;
     bi_squeeze = 1'b0;
   endtask
+
+  function automatic void traffic_step();
+    if (traffic_left == 0) return;
+    if (active.size() < max_active && $urandom_range(99) < issue_percent) begin
+      set_t  set = traffic_sets[$urandom_range(traffic_sets.size()-1)];
+      line_t line = test_line($urandom_range(traffic_lines - 1), set);
+      if ((!line_busy(line) || $urandom_range(99) < chain_percent) && free_slot() >= 0) begin
+        void'(random_request(line));
+        traffic_left--;
+      end
+    end
+    if (test_name != "sf_pipe_dead_way" && $urandom_range(999) < 5) bi_squeeze = !bi_squeeze;
+  endfunction
 
   // Every valid entry is read once more by a ReadUnique, whose snoop names its holders
   task automatic audit();
@@ -2572,17 +2591,17 @@ module tb_sf_pipe;
 
   // SAME-SET DISTANCES
   // Set contents for the distance tests: every way SC with agent 1 as its only sharer, then a
-  // few ways changed on purpose
-  task automatic fill_shared(set_t set);
+  // line made UX, a second one made UX and a line evicted, where asked for
+  task automatic prepare_set(set_t set, int unique_index, agent_t unique_agent, int second_index,
+                             int invalid_index);
     for (int index = 0; index < SfWays; index++) serial(REQ_READ_EXCL, test_line(index, set), agent_t'(1));
-  endtask
-
-  task automatic make_unique(set_t set, int unsigned index, agent_t agent);
-    serial(REQ_READ_UNIQUE, test_line(index, set), agent);
-  endtask
-
-  task automatic make_invalid(set_t set, int unsigned index);
-    serial(REQ_EVICT_CLEAN, test_line(index, set), agent_t'(1));
+    for (int step_index = 0; step_index < 3; step_index++) begin
+      int index = (step_index == 0) ? unique_index : (step_index == 1) ? second_index : invalid_index;
+      if (index < 0) continue;
+      serial((step_index == 2) ? REQ_EVICT_CLEAN : REQ_READ_UNIQUE, test_line(index, set),
+             (step_index == 0) ? unique_agent : (step_index == 1) ? agent_t'(6) : agent_t'(1));
+    end
+    drain();
   endtask
 
   int unsigned seen_distance[int unsigned];
@@ -2625,75 +2644,63 @@ module tb_sf_pipe;
     end
   endfunction
 
+  // What one distance round leaves for test_distance to check
+  typedef enum int {
+    WAY_NONE,
+    WAY_FAR,  // the younger miss takes the way when it is more than four cycles behind, else not
+    WAY_NEVER,
+    WAY_ALWAYS
+  } way_rule_e;
+
+  longint round_older_p0;
+  txn_c round_younger;
+  int round_way;
+  way_rule_e round_rule;
+
   // A miss behind a miss that allocates. Variant 0: the older victimizes the only UX way and
   // completes at once, 1: the same but holds its way, 2: the older takes the only invalid way,
   // 3: the younger is a lookup of the older one's victim line.
   task automatic distance_victim(set_t set, int unsigned distance, int unsigned variant);
-    string what = $sformatf("victim variant %0d distance %0d", variant, distance);
     txn_c older;
-    txn_c younger;
-    int way;
-    fill_shared(set);
-    if (variant == 2) make_invalid(set, 5);
-    else make_unique(set, 5, agent_t'(2));
-    drain();
     done_delay_max = (variant == 1) ? 120 : 0;
     older = new_txn(REQ_READ_SHARED, test_line(100, set), agent_t'(3));
     run_cycles(distance);
-    if (variant == 3) younger = new_txn(REQ_READ_SHARED, test_line(5, set), agent_t'(9));
-    else younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
+    if (variant == 3) round_younger = new_txn(REQ_READ_SHARED, test_line(5, set), agent_t'(9));
+    else round_younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
     drain();
-    done_delay_max = 40;
     if (older.notes.size() == 0) return;
-    check_distance(what, older.notes[0].p0, younger, distance);
-    way = first_way(older);
-    if (variant == 3) begin
-      if (younger.notes.size() == 0 || younger.notes[0].result.replay == REPLAY_NONE)
-        fail($sformatf("%s: the lookup of the victim line was not replayed", what));
-    end else begin
-      expect_way(what, younger, way, variant != 1 && younger.notes[0].p0 - older.notes[0].p0 > ExcludeDistance);
-    end
+    round_older_p0 = older.notes[0].p0;
+    round_way = first_way(older);
+    round_rule = (variant == 3) ? WAY_NONE : (variant == 1) ? WAY_NEVER : WAY_FAR;
+    if (variant == 3 && (round_younger.notes.size() == 0 || round_younger.notes[0].result.replay == REPLAY_NONE))
+      fail($sformatf("victim distance %0d: the lookup of the victim line was not replayed", distance));
   endtask
 
   // A miss behind a hit that changes the entry. Variant 0: an Upgrade turns the way UX, 1: an
   // EvictClean leaves it invalid, 2: the Upgrade holds its way.
   task automatic distance_hit(set_t set, int unsigned distance, int unsigned variant);
-    string what = $sformatf("hit variant %0d distance %0d", variant, distance);
     txn_c older;
-    txn_c younger;
-    int way;
-    fill_shared(set);
-    drain();
-    way = find_way(test_line(5, set));
+    round_way = find_way(test_line(5, set));
     done_delay_max = (variant == 2) ? 120 : 0;
     older = new_txn((variant == 1) ? REQ_EVICT_CLEAN : REQ_UPGRADE, test_line(5, set), agent_t'(1));
     run_cycles(distance);
-    younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
+    round_younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
     drain();
-    done_delay_max = 40;
     if (older.notes.size() == 0) return;
-    check_distance(what, older.notes[0].p0, younger, distance);
-    expect_way(what, younger, way, variant != 2 && younger.notes[0].p0 - older.notes[0].p0 > ExcludeDistance);
+    round_older_p0 = older.notes[0].p0;
+    round_rule = (variant == 2) ? WAY_NEVER : WAY_FAR;
   endtask
 
   // A miss behind a completion pass. A ReadOnce hits a UX entry, and its completion pass finds the
   // owner gone (variant 0, the entry goes I) or kept S (variant 1, SC while another way is UX).
   task automatic distance_complete(set_t set, int unsigned distance, int unsigned variant);
-    string what = $sformatf("completion variant %0d distance %0d", variant, distance);
     txn_c reader;
-    txn_c younger;
-    int way;
-    int other = -1;
-    fill_shared(set);
-    make_unique(set, 5, agent_t'(5));
-    if (variant == 1) make_unique(set, 6, agent_t'(6));
-    drain();
-    way = find_way(test_line(5, set));
-    if (variant == 1) other = find_way(test_line(6, set));
+    int way = find_way(test_line(5, set));
+    int other = find_way(test_line(6, set));
     reader = new_txn(REQ_READ_ONCE, test_line(5, set), agent_t'(7));
     wait_phase(reader, TXN_COMP_WAIT);
     if (reader.phase != TXN_COMP_WAIT) begin
-      fail($sformatf("%s: the ReadOnce asked for no completion pass", what));
+      fail($sformatf("completion distance %0d: the ReadOnce asked for no completion pass", distance));
       drain();
       return;
     end
@@ -2705,80 +2712,63 @@ module tb_sf_pipe;
     done_delay_max = 0;
     reader.due = cycle;
     run_cycles(distance);
-    younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
+    round_younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
     drain();
-    done_delay_max = 40;
     if (reader.notes.size() < 2) begin
-      fail($sformatf("%s: no completion pass result", what));
+      fail($sformatf("completion distance %0d: no completion pass result", distance));
       return;
     end
-    check_distance(what, reader.notes[1].p0, younger, distance);
-    if (variant == 0) expect_way(what, younger, way, younger.notes[0].p0 - reader.notes[1].p0 > ExcludeDistance);
-    else expect_way(what, younger, other, 1'b1);
+    round_older_p0 = reader.notes[1].p0;
+    round_way = (variant == 0) ? way : other;
+    round_rule = (variant == 0) ? WAY_FAR : WAY_ALWAYS;
   endtask
 
   // A lookup behind a sweep op that moves a UX entry out of a draining way into the only free way.
   // Variant 0: the lookup is for the moved line, 1: a miss on another line.
   task automatic distance_move(set_t set, int unsigned distance, int unsigned variant);
-    string what = $sformatf("move variant %0d distance %0d", variant, distance);
-    txn_c younger;
     set_t one[$];
-    int source;
-    int target;
-    fill_shared(set);
-    make_unique(set, 5, agent_t'(5));
-    make_invalid(set, 6);
-    drain();
-    source = find_way(test_line(5, set));
-    target = lowest(~valid_ways(set));
+    int source = find_way(test_line(5, set));
+    int target = lowest(~valid_ways(set));
     way_alloc_i[source] = 1'b0;
     sweep_drain = way_bit(source);
     run_cycles(3);
     one.push_back(set);
     sweep_sets_wait(one);
     run_cycles(distance);
-    if (variant == 0) younger = new_txn(REQ_READ_SHARED, test_line(5, set), agent_t'(6));
-    else younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
+    if (variant == 0) round_younger = new_txn(REQ_READ_SHARED, test_line(5, set), agent_t'(6));
+    else round_younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
     while (!sweep_idle() && cycle <= max_cycles) step();
     drain();
-    way_alloc_i = '1;
-    sweep_drain = '0;
     if (!sweep_p0_of.exists(set)) begin
-      fail($sformatf("%s: no sweep result", what));
+      fail($sformatf("move distance %0d: no sweep result", distance));
+      round_younger = null;
       return;
     end
-    check_distance(what, sweep_p0_of[set], younger, distance);
-    if (variant == 0) begin
-      if (younger.notes.size() == 0 || !younger.notes[0].result.hit || first_way(younger) != target)
-        fail($sformatf("%s: the lookup of the moved line did not hit way %0d", what, target));
-    end else begin
-      expect_way(what, younger, target, younger.notes[0].p0 - sweep_p0_of[set] > ExcludeDistance);
-    end
+    round_older_p0 = sweep_p0_of[set];
+    round_way = target;
+    round_rule = (variant == 0) ? WAY_NONE : WAY_FAR;
+    if (variant == 0 && (round_younger.notes.size() == 0 || !round_younger.notes[0].result.hit ||
+                         first_way(round_younger) != target))
+      fail($sformatf("move distance %0d: the lookup of the moved line did not hit way %0d", distance, target));
   endtask
 
   // A miss that writes its bank at P5, and a miss on the same row (variant 0), another row of the
   // same bank (1) or the same row of another bank (2). Only a read in the cycle of the P5 write of
   // its own bank waits, one cycle.
   task automatic distance_bank(set_t set, int unsigned distance, int unsigned variant);
-    string what = $sformatf("bank variant %0d distance %0d", variant, distance);
     set_t other = (variant == 0) ? set :
         (variant == 1) ? make_set((row_of(set) + 1) % SetsPerBank, bank_of(set)) :
         make_set(row_of(set), (bank_of(set) + 1) % BanksPerPipe);
     txn_c older;
-    txn_c younger;
-    fill_shared(set);
-    make_unique(set, 5, agent_t'(2));
-    drain();
     done_delay_max = 0;
     older = new_txn(REQ_READ_SHARED, test_line(100, set), agent_t'(3));
     run_cycles(distance);
-    younger = new_txn(REQ_READ_SHARED, test_line(101, other), agent_t'(4));
+    round_younger = new_txn(REQ_READ_SHARED, test_line(101, other), agent_t'(4));
     drain();
-    done_delay_max = 40;
     if (older.notes.size() == 0) return;
-    check_distance(what, older.notes[0].p0, younger, distance);
-    if (variant == 0)
-      expect_way(what, younger, first_way(older), younger.notes[0].p0 - older.notes[0].p0 > ExcludeDistance);
+    round_older_p0 = older.notes[0].p0;
+    round_way = first_way(older);
+    round_rule = (variant == 0) ? WAY_FAR : WAY_NONE;
   endtask
 
   // A sweep op that drains a way behind a lookup that hits the draining entry: a ReadShared that
@@ -2790,14 +2780,9 @@ module tb_sf_pipe;
     string what = $sformatf("sweep variant %0d distance %0d", variant, distance);
     txn_c older;
     set_t one[$];
-    int source;
+    int source = find_way(test_line(5, set));
     longint seen;
     longint want = distance;
-    fill_shared(set);
-    make_unique(set, 5, agent_t'(5));
-    make_invalid(set, 6);
-    drain();
-    source = find_way(test_line(5, set));
     way_alloc_i[source] = 1'b0;
     sweep_drain = way_bit(source);
     run_cycles(3);
@@ -2813,9 +2798,6 @@ module tb_sf_pipe;
     sweep_sets_wait(one);
     while (!sweep_idle() && cycle <= max_cycles) step();
     drain();
-    done_delay_max = 40;
-    way_alloc_i = '1;
-    sweep_drain = '0;
     if (older.notes.size() == 0 || !first_sweep_p0_of.exists(set)) begin
       fail($sformatf("%s: no result", what));
       return;
@@ -2842,9 +2824,29 @@ module tb_sf_pipe;
     for (int unsigned distance = 1; distance <= MaxDistance; distance++) begin
       for (int unsigned variant = 0; variant < variants; variant++) begin
         set_t set = make_set(2 * round + 1, round % BanksPerPipe);
+        string what = $sformatf("%s variant %0d distance %0d", scenario, variant, distance);
+        int unique_index = 5;
+        agent_t unique_agent = agent_t'(5);
+        int second_index = -1;
+        int invalid_index = -1;
         // The tracker withdraws a lookup of a victim line from its issue port once the victim has
         // left P5, so the lookup is never offered that late
         if (scenario == "victim" && variant == 3 && distance == MaxDistance) continue;
+        case (scenario)
+          "victim", "bank": begin
+            unique_agent = agent_t'(2);
+            if (variant == 2 && scenario == "victim") begin
+              unique_index = -1;
+              invalid_index = 5;
+            end
+          end
+          "hit": unique_index = -1;
+          "complete": if (variant == 1) second_index = 6;
+          default: invalid_index = 6;
+        endcase
+        prepare_set(set, unique_index, unique_agent, second_index, invalid_index);
+        round_younger = null;
+        round_rule = WAY_NONE;
         case (scenario)
           "victim": distance_victim(set, distance, variant);
           "hit": distance_hit(set, distance, variant);
@@ -2853,6 +2855,15 @@ module tb_sf_pipe;
           "sweep": distance_sweep(set, distance, variant);
           default: distance_bank(set, distance, variant);
         endcase
+        done_delay_max = 40;
+        way_alloc_i = '1;
+        sweep_drain = '0;
+        if (round_younger != null) begin
+          check_distance(what, round_older_p0, round_younger, distance);
+          if (round_rule != WAY_NONE && round_younger.notes.size() != 0)
+            expect_way(what, round_younger, round_way, round_rule == WAY_ALWAYS ||
+                       (round_rule == WAY_FAR && round_younger.notes[0].p0 - round_older_p0 > ExcludeDistance));
+        end
         round++;
       end
     end
@@ -2882,10 +2893,7 @@ module tb_sf_pipe;
           txn_c younger;
           txn_c later;
           int lost_way;
-          fill_shared(set);
-          make_unique(set, 5, agent_t'(5));
-          if (follower != 3) make_invalid(set, 6);
-          drain();
+          prepare_set(set, 5, agent_t'(5), -1, (follower != 3) ? 6 : -1);
           lost_way = find_way(test_line(5, set));
           inject_tag_loss(set, way_t'(lost_way));
           if (marker == 0) older = new_txn(REQ_READ_SHARED, test_line(3, set), agent_t'(2));
@@ -3060,9 +3068,7 @@ module tb_sf_pipe;
       txn_c txn;
       txn_c follower = null;
       int free_way;
-      fill_shared(set);
-      make_invalid(set, 3);
-      drain();
+      prepare_set(set, -1, agent_t'(0), -1, 3);
       free_way = lowest(~valid_ways(set));
       if (round % 2 == 0) begin
         older = new_txn(REQ_READ_ONCE, line, agent_t'(2));
@@ -3107,11 +3113,9 @@ module tb_sf_pipe;
       sets[0] = make_set(100 + round, round % BanksPerPipe);
       sets[1] = make_set(120 + round, round % BanksPerPipe);
       foreach (sets[index]) begin
-        fill_shared(sets[index]);
+        prepare_set(sets[index], -1, agent_t'(0), -1, -1);
         serial(REQ_READ_SHARED, test_line(20, sets[index]), agent_t'(6));
-        make_unique(sets[index], 2, agent_t'(5));
-        if (kind == 5) make_invalid(sets[index], 4);
-        drain();
+        prepare_unique_twins(sets[index], kind == 5);
       end
       foreach (sets[index]) begin
         case (kind)
@@ -3130,6 +3134,12 @@ module tb_sf_pipe;
       end
       compare_twins(round, txns[0], txns[1]);
     end
+  endtask
+
+  task automatic prepare_unique_twins(set_t set, logic evict);
+    serial(REQ_READ_UNIQUE, test_line(2, set), agent_t'(5));
+    if (evict) serial(REQ_EVICT_CLEAN, test_line(4, set), agent_t'(1));
+    drain();
   endtask
 
   function automatic void compare_twins(int round, txn_c lookup, txn_c admitted);
