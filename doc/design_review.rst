@@ -31,6 +31,9 @@ on commit 2325ac8, and the synthesis and layout runs that the timing notes list.
 Their tests were written for these cases and are described here as the
 verification notes describe them. Their code was not read again for this table.
 
+The SF pipe bench tests that DR-5 and MV-8 name for the pipe with the PA stage
+take their results from ``make test`` on commit 41d0c12.
+
 The covering tests are named as ``make test`` names them, and ``make model``
 stands for the two protocol models. We read the code of every test named here
 and list it only where it drives the failing case or checks the fix directly.
@@ -117,7 +120,10 @@ whole suite, and only its cover counts are used here.
        operation on the same set, one to four cycles ahead, hits, allocates or
        victimizes.
      - sf_pipe_set_conflict, sf_pipe_random (same-set issue at distances 1 to
-       4), top_case_pipe_bypass_distance4, top_rs_random_victims, make model
+       4), sf_pipe_distance_victim, sf_pipe_distance_hit,
+       sf_pipe_distance_complete (a miss one to seven cycles behind, both
+       builds), top_case_pipe_bypass_distance4, top_rs_random_victims, make
+       model
      - all passed
    * - DR-6
      - A request is admitted in the cycle in which P4 picks its line as a
@@ -476,10 +482,10 @@ whole suite, and only its cover counts are used here.
      - inclusion loss
      - None needed in the RTL. The bypass carries the whole row, mark included,
        and the architecture notes now say so.
-     - no directed test. The tag-lost tests (top_ecc_uncorrectable,
-       top_evict_tag_lost_late) do not place an operation one to four cycles
-       behind the marking one.
-     - not covered
+     - sf_pipe_tag_lost_distance, sf_pipe_tag_lost_distance_small (an
+       operation on the set one to seven cycles behind the marking one, of four
+       kinds, then two misses that must still broadcast)
+     - both passed
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
 

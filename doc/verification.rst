@@ -102,14 +102,17 @@ Unit testbenches
      - What the bench does
    * - ``sf_pipe``
      - sf_pipe_basic, sf_pipe_set_conflict, sf_pipe_random, sf_pipe_dead_way,
-       sf_pipe_ecc, sf_pipe_requests, sf_pipe_bi_full, and the Small build
-       runs sf_pipe_basic_small and sf_pipe_random_small
-     - Drives both lookup ports and plays the tracker, back-invalidation, the
-       other pipe and the sweep engine around one pipe (as pipe 1). A directory
-       model checks each result (hit way, prior state, victim class, replay
-       cause, snoop targets, error events) and the P5 back-invalidation request
-       against the free entries, and an audit reads every entry back at the
-       end.
+       sf_pipe_ecc, sf_pipe_requests, sf_pipe_bi_full, sf_pipe_drain, the
+       distance tests, sf_pipe_tag_lost_distance and sf_pipe_admit. The Small
+       build runs sf_pipe_basic_small, sf_pipe_random_small,
+       sf_pipe_drain_small and a ``_small`` line of each distance, tag-lost and
+       admission test.
+     - Drives the three issue ports and the admitted source, and plays the
+       ingress, the tracker, back-invalidation, the other pipe and the sweep
+       engine around one pipe (as pipe 1). A directory model checks each result
+       (hit way, prior state, victim class, replay cause, snoop targets, error
+       events) and the P5 back-invalidation request against the free entries,
+       and an audit reads every entry back at the end. Described below.
    * - ``tracker``
      - tracker_basic, tracker_chain, tracker_same_cycle_victim,
        tracker_completion, tracker_rsp_merge, tracker_random_11 to 13
@@ -144,6 +147,90 @@ Unit testbenches
      - atomic_alu
      - Every operation, size and aligned offset on corner values, and 20,000
        random cases.
+
+SF pipe bench
+~~~~~~~~~~~~~
+
+The bench does not look inside the pipe. It learns the P0 cycle of every op
+from its result, which leaves P4 five cycles after P0 (a sweep result leaves
+P5), and of an admitted lookup from ``admit_taken_o``. Probes bound to the way
+and PLRU macro models note every read and write. From these it checks every
+cycle that:
+
+* the macros read the row of the op at P0 at the end of the next cycle (PA),
+  and only the op in P6 writes them, on its own row,
+* each cycle an accepted op waits has a cause, either an op of a source ahead
+  of it at P0 or a P5 write of its bank, and a sweep op lets no more lookups
+  ahead than its share,
+* an admitted lookup is taken exactly when it is a candidate and no other
+  source took P0, and one taken while not clear leaves no result, write,
+  snoop or monitor update.
+
+The directory model applies the ops at P4 in their order, so each op is
+checked against the directory left by every older op. A victim must come from
+the candidates left by the busy mask of its P2 and by the ways that older ops
+on the set one to four cycles ahead hit, allocated or victimized, invalid ones
+first and then UX ones. A lookup must replay when its line was victimized one
+to four cycles ahead or is under back-invalidation at P2, or when it needs a
+way and no candidate is left, and for no other cause but a full
+back-invalidation table. A sweep op moves an entry into the lowest free way
+under the same rule, and leaves a draining way pending while it is busy or an
+older op one to four cycles ahead touched it.
+
+The directed tests below offer a younger op 1 to 7 cycles after an older op on
+the same set and check the cycle in which it reached P0. An op offered six
+cycles behind on the bank of the older op meets its P5 write and must reach P0
+exactly one cycle later. Each round also checks the outcome it was built for,
+such as which way the younger miss took or a hit in the way an entry moved to.
+Every test has a ``_small`` line for the Small build. sf_pipe_distance_sweep
+fails in both builds and stands in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - sf_pipe_distance_victim
+     - A ReadShared miss behind a miss that victimizes the only UX way of a full
+       set and completes at once, the same with the older transaction holding
+       its way, a miss that takes the only invalid way, and a lookup of the
+       older miss's victim line, which must replay.
+   * - sf_pipe_distance_hit
+     - A ReadShared miss behind an Upgrade that turns an SC way UX, an
+       EvictClean that leaves it invalid, and an Upgrade that holds its way.
+   * - sf_pipe_distance_complete
+     - A ReadShared miss behind the completion pass of a ReadOnce that leaves a
+       UX entry I, or SC while another way is UX.
+   * - sf_pipe_distance_move
+     - A lookup of the moved line, and a miss, behind a sweep op that moves a UX
+       entry out of a draining way into the only free way.
+   * - sf_pipe_distance_bank
+     - A miss on the same row, on another row of the same bank and on the same
+       row of another bank, behind a miss that writes its bank. Only the first
+       two wait, and only when offered six cycles behind.
+   * - sf_pipe_distance_sweep
+     - A drain sweep op behind a lookup that hits the draining entry: a
+       ReadShared that forwards, the owner's EvictDirty (completing at once, or
+       holding the way), and a ReadUnique of another agent.
+   * - sf_pipe_tag_lost_distance
+     - An op on the set behind the one that finds an uncorrectable tag (a hit,
+       or a ReadOnce miss): a ReadShared of the lost line and a ReadOnce miss
+       broadcast SnpCleanInvalid, the owner's EvictDirty of the lost line is
+       taken with its data, and a miss whose only invalid way is the one
+       invalidated for its tag takes it from five cycles behind on. Two later
+       misses must still broadcast, and the tag error is logged once, fatal.
+   * - sf_pipe_admit
+     - Admitted lookups taken in their admission cycle, offered together with an
+       issue port lookup, a completion pass or a sweep op, in the cycle of a P5
+       write of their bank or of another bank, for the other pipe and with no
+       free tracker entry. Requests that matched a chain or a
+       back-invalidation are dropped in PA with the set's macro rows unchanged,
+       and a miss one to five cycles behind takes the way the dropped lookup
+       would have taken. The same lookup from the issue port and as an
+       admitted request on two sets with the same history give the same
+       result, snoop, monitor update and victim. Random traffic ends the test,
+       first alone and then with way drains.
 
 Tests by feature
 ----------------
@@ -1141,6 +1228,13 @@ happen, and these counts are not in the coverage data:
 * sf_pipe_bi_full needs a replay for a full back-invalidation table and a
   replay of a lookup whose line has a back-invalidation entry.
 * sf_pipe_ecc needs a corrected error report for every injected flip.
+* sf_pipe_drain needs a move, a fallback to back-invalidation, a lost body and
+  lookups of a moved line one to four cycles behind the move.
+* The distance tests need a younger op at every P0 distance from 1 to 7 but 6,
+  and an op that waited for a P5 write of its bank.
+* sf_pipe_admit needs admitted lookups taken, dropped in PA, sent back to the
+  issue port, met by a P5 write of their bank and behind each of the three
+  issue sources, and a request of the other pipe.
 
 The top-level tests keep their own checks of the same kind (top_evict_crossing,
 top_mig_grant, top_victim, top_retry_grant and top_way_enable). The tracker
@@ -1195,9 +1289,8 @@ Not covered yet
 ---------------
 
 * No test sends snoop data after both flits of its line are in.
-* The SF pipe bench raises no uncorrectable error, SA entry or tag-lost set,
-  sends no atomic and runs no way drain or offline sweep. These are reached
-  only at the top level.
+* The SF pipe bench runs no agent offline sweep, and no lookup in it finds an
+  uncorrectable body or an SA entry. These are reached only at the top level.
 * The SF pipe bench checks the victim class but not the pseudo-LRU order.
 * Each test line runs one fixed seed, and no target repeats the tests over
   new seeds.
