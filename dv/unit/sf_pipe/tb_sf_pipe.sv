@@ -1112,7 +1112,7 @@ module tb_sf_pipe;
   // SAMPLING
   always @(posedge clk_i) begin
     cycle <= cycle + 1;
-    if (init_done_o === 1'b1 && open_period < 0) open_period = longint'(cycle);
+    if (rst_ni && init_done_o === 1'b1 && open_period < 0) open_period = longint'(cycle);
     s_hi_accept = hi_valid_i && hi_ready_o;
     s_lo_accept = lo_valid_i && lo_ready_o;
     s_result_valid = result_valid_o;
