@@ -39,9 +39,9 @@ one unit and ``make synth-units`` all nine, into ``build/synth/unit/<build>/<uni
 from an input to an output without a register (listed in its summary and in ``through.txt``), or,
 for ``fb_cfg``, if a configuration output does not leave a register. The macro simulation models in
 ``rtl/macros/`` are never read. The macro Liberty files give times in ns and the standard cells in
-ps. The standard cells are read first, so ps is the unit. In the run of
-``make synth-unit UNIT=fb_sf_pipe`` listed under Results, the required time at a macro chip enable is
-2492 ps, which leaves room for the 0.050 ns setup of the macro model read as 50 ps.
+ps. The standard cells are read first, so ps is the unit. Every pin of an SF macro is driven from a
+register with only buffers on the way, so the macro setup of 0.050 ns, read as 50 ps, meets a whole
+cycle less the register's own delay.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -180,12 +180,12 @@ the same RTL.
 Results
 -------
 
-Every unit run below was made by ``make -j3 synth-units SYNTH_THREADS=2`` and
-``make -j3 synth-units SYNTH_BUILD=small SYNTH_THREADS=2`` on commit ``2325ac8``, whose RTL the
-later commits change only in assertions. Every run met the clock and had no path from an input to
-an output, and the configuration outputs of ``fb_cfg`` left registers in both builds. Each figure
-comes from one run. The depth counts the cells on a path after the launching register or input
-buffer. Area includes the macros. Registers are flip-flops, without the macros.
+Every unit run below was made by ``make synth-units SYNTH_THREADS=1 -j2`` and
+``make synth-units SYNTH_BUILD=small SYNTH_THREADS=1 -j2`` on the release commit ``273da06``.
+Every run met the clock and had no path from an input to an output, and the registered outputs of
+``fb_cfg`` and ``fb_req_ingress`` left registers in both builds. Each figure comes from one run. The
+depth counts the cells on a path after the launching register or input buffer. Area includes the
+macros. Registers are flip-flops, without the macros.
 
 Large build:
 
@@ -201,19 +201,19 @@ Large build:
      - Slack (ps)
      - Worst path (depth)
    * - ``fb_sf_pipe``
-     - 56,816
-     - 8,102
+     - 62,933
+     - 11,237
      - 68
-     - 97,056
-     - 43
-     - ``p4_entries_q`` to ``sweep_flag_valid_o`` (13)
+     - 98,206
+     - 48
+     - ``p4_valid_q`` to ``sweep_passed_valid_o`` (4)
    * - ``fb_tracker``
-     - 147,462
-     - 16,773
+     - 147,303
+     - 16,772
      - 0
-     - 20,399
-     - 3
-     - ``victim_query_line_i`` to ``wants_q`` of an entry (21)
+     - 20,377
+     - 32
+     - ``g_issue[1].u_lo_port.winner_q`` to ``pipe_lo_valid_o`` (9)
    * - ``fb_snoop``
      - 81,366
      - 16,151
@@ -236,12 +236,12 @@ Large build:
      - 62
      - ``clear_slot_i`` to ``be_mask_q`` (10)
    * - ``fb_req_ingress``
-     - 34,712
+     - 35,004
      - 6,004
      - 0
-     - 5,293
-     - 17
-     - ``head_q`` to ``admit_valid_o`` (14)
+     - 5,315
+     - 4
+     - ``head_q`` to ``admit_req_o`` (1)
    * - ``fb_backinv``
      - 9,285
      - 2,206
@@ -250,11 +250,11 @@ Large build:
      - 261
      - ``stage_q`` to ``line_valid_o`` (4)
    * - ``fb_cfg``
-     - 6,999
-     - 1,445
+     - 7,071
+     - 1,446
      - 0
-     - 1,097
-     - 42
+     - 1,101
+     - 1
      - ``paddr_i`` to ``perf_count_q`` (29)
    * - ``fb_atomic``
      - 32,522
@@ -278,19 +278,19 @@ Small build:
      - Slack (ps)
      - Worst path (depth)
    * - ``fb_sf_pipe``
-     - 21,731
-     - 3,692
+     - 24,996
+     - 5,088
      - 36
-     - 48,372
-     - 7
-     - ``p4_entries_q`` to ``p4_hit_q`` (33)
-   * - ``fb_tracker``
-     - 68,168
-     - 8,167
+     - 48,935
      - 0
-     - 9,541
-     - 7
-     - ``victim_query_line_i`` to ``wants_q`` of an entry (20)
+     - ``p4_hit_q`` to ``result_o`` (14)
+   * - ``fb_tracker``
+     - 68,342
+     - 8,166
+     - 0
+     - 9,543
+     - 27
+     - ``victim_query_line_i`` to ``g_entry[41].u_entry.wants_q`` (21)
    * - ``fb_snoop``
      - 35,418
      - 7,701
@@ -313,12 +313,12 @@ Small build:
      - 28
      - ``clear_valid_i`` to ``arrived_q`` (13)
    * - ``fb_req_ingress``
-     - 11,971
+     - 11,863
      - 2,177
      - 0
-     - 1,725
-     - 20
-     - ``head_q`` to ``admit_valid_o`` (14)
+     - 1,724
+     - 32
+     - ``head_q`` to ``admit_valid_o`` (15)
    * - ``fb_backinv``
      - 7,618
      - 1,743
@@ -327,12 +327,12 @@ Small build:
      - 157
      - ``stage_q`` to ``idle_o`` (5)
    * - ``fb_cfg``
-     - 5,275
-     - 1,014
+     - 5,233
+     - 1,015
      - 0
-     - 811
-     - 3
-     - ``ecc_corrected_i`` to ``perf_count_q`` (22)
+     - 814
+     - 7
+     - ``paddr_i`` to ``perf_count_q`` (30)
    * - ``fb_atomic``
      - 15,478
      - 2,972
@@ -341,9 +341,8 @@ Small build:
      - 5
      - ``mon_update_i`` to ``mon_armed_o`` (18)
 
-The whole slice was run by ``make synth`` and ``make synth SYNTH_BUILD=small`` on commit
-``9fc9b9e``, whose RTL differs from the unit runs only in the set of a REQ credit overrun in the
-error log.
+The whole slice was run by ``make synth SYNTH_THREADS=2`` and ``make synth SYNTH_BUILD=small
+SYNTH_THREADS=2`` on the same commit.
 
 .. list-table::
    :header-rows: 1
@@ -358,21 +357,21 @@ error log.
      - Netlist slack (ps)
      - Worst path (depth)
    * - Large
-     - 531,771
-     - 85,993
+     - 562,802
+     - 93,753
      - 140
-     - 259,414
-     - 58
-     - -393
-     - ``u_mem_if.u_wtable.queue_read_ptr_q`` to ``u_mem_if.u_wtable.park_released_q`` (57)
+     - 264,280
+     - 109
+     - -271
+     - ``g_pipe[1].u_sf_pipe.p4_entries_q`` to ``g_pipe[1].u_sf_pipe.p4_hit_q`` (34)
    * - Small
-     - 277,743
-     - 48,754
+     - 292,576
+     - 52,120
      - 76
-     - 136,257
-     - 79
-     - -257
-     - ``u_atomic.alu_op_q`` to ``u_atomic.result_flit_q`` (72)
+     - 138,532
+     - 69
+     - -286
+     - ``u_mem_if.u_wtable.park_older_q`` to ``u_mem_if.u_wtable.park_released_q`` (59)
 
 Failing paths
 -------------
@@ -389,18 +388,19 @@ registered in the RTL:
   ``admit_valid_o`` leave registers. The tracker applies its own free count. Responses, events and
   the configuration copies go through registers.
 - ``fb_sf_pipe`` has a hold register per source in front of P0, so every ready comes from a
-  register. The back-invalidation free count and the peer's request are registered at P3, and the
-  migratory settings are registered into P4. The sweep results leave from P5.
+  register, and it reports the lookup of an admitted request as taken from a register. The
+  back-invalidation free count and the peer's request are registered at P3, and the migratory
+  settings are registered into P4. The sweep results leave from P5.
 - ``fb_mem_if`` and ``fb_databuf`` take their write, W and atomic ports through queues or buffers
   whose ready comes from registers. ``fb_backinv`` keeps its free count in a register.
 
 The paths with the least margin are these. They are where a change will show first.
 
-- ``fb_tracker`` meets by 3 ps (Large) and 7 ps (Small) on the victim compare from
-  ``victim_query_line_i`` into the request registers of the entries.
-- ``fb_cfg`` meets by 3 ps in the Small build on the ECC corrected count into the performance
-  counters, and ``fb_atomic`` by 5 ps on the monitor update from the pipes.
-- ``fb_sf_pipe`` meets by 7 ps in the Small build inside P4, from the entries to the hit register.
+- ``fb_sf_pipe`` meets by 0 ps in the Small build, from the P4 hit register to ``result_o``.
+- ``fb_cfg`` meets by 1 ps (Large) and 7 ps (Small) from ``paddr_i`` into the performance
+  counters, and ``fb_req_ingress`` by 4 ps in the Large build on the head register to
+  ``admit_req_o``, a path of one cell.
+- ``fb_atomic`` meets by 5 ps in the Small build on the monitor update from the pipes.
 
 Layout
 ------
@@ -425,7 +425,7 @@ build is passed on to ``syn/config.mk`` as ``SLICE_BUILD``.
    * - Clock
      - ``clk_i``, 2600 ps, 50 ps uncertainty for setup and hold
    * - Floorplan
-     - 45 % core utilization (65 % for ``fb_sf_pipe``), placement density 0.55, 2 um halo around
+     - 45 % core utilization (50 % for ``fb_sf_pipe``), placement density 0.55, 2 um halo around
        each macro (5 um for ``fb_databuf``)
    * - Clock tree
      - skew limited to 75 ps for ``fb_sf_pipe``, the router's default elsewhere
@@ -473,6 +473,25 @@ settings now apply to this unit:
   of the router's own). Clock tree synthesis alone on the placed trial unit then gave 63 ps of skew
   in 7 to 10 levels, with a latency of 366 to 429 ps.
 
+Until the release the P0 logic of the pipe drove the address, chip enable, write enable and write
+data of every macro of a bank in the cycle of the choice, and the Large build missed setup at WC by
+45.0 ps at a macro address pin, on that path. Every macro pin is now driven from a register (see
+the architecture notes, SF pipe). Those paths are gone from the misses: the pin registers meet the
+macros with more than 2 ns to spare. The cost came elsewhere. The pin registers, the hold
+registers of the sources and the PA op register take unit inputs (budgeted at 55 percent of the
+period, at least 20 ps) into flops whose clocks arrive 300 to 430 ps after the edge at the port,
+so every such input path must be padded by about 400 ps for hold, and the padding lands partly on
+logic that the late setup paths share. In the runs below the failing setup paths of the Small
+build run from ``lo_op_i`` and ``admit_req_i`` into the chip enable and address registers and the
+PA op register, with 600 to 1,000 ps of hold buffers on them. In the Large build the misses are
+the P4 results to the tracker and the snoop job (``result_o``, ``snoop_job_o``), launched 430 ps
+after the edge against an output budget counted from the ideal edge, and the P3-entry bypass from
+P4 into ``p3_entries_q``.
+
+The core of ``fb_sf_pipe`` is set to 50 percent instead of 65. At 65 percent the second run left
+hold repair no room near the pin registers, and hold failed by up to 191.3 ps in the Small build.
+At 50 percent hold met in both builds, while setup at WC missed by more than at 65 percent.
+
 Under the earlier budgets ``fb_databuf`` also missed after two attempts. The first run missed setup at WC by 10.8 ps at a
 macro address pin, with 225 ps of skew between the registers and the macros. The setup margin was
 then raised to 30 ps. The second run met timing at both corners but was left with two router DRC
@@ -484,17 +503,20 @@ the macro pins with room for the end-of-line spacing. Both settings apply to ``f
 Results of layout
 ~~~~~~~~~~~~~~~~~
 
-Every unit of both builds was laid out under the current budgets by ``make pnr-unit UNIT=<unit>
-PNR_CORES=3`` (or 2, with ``SYNTH_BUILD=small`` for the Small build), up to four units at a time on
-8 cores that other jobs shared, and a single ``make pnr`` over all units was not run end to end.
-The runs were made from commits ``bbe5a4f`` to ``ff4c9d9``. In that range the synthesized RTL changed
-only in ``fb_req_ingress`` (the set of a credit overrun in the error log), and the constraints only
-in the border of the admitted request between ``fb_req_ingress`` and ``fb_tracker``.
-``fb_req_ingress`` in both builds and ``fb_tracker`` in the Large build were laid out after both
-changes. ``fb_tracker`` in the Small build was laid out before the border change, with 55 percent
-on ``admit_req_i`` instead of the final 30 percent, which is the stricter figure, and was not run
-again. The later commits change only assertions, tests and documents. The table gives one line per
-unit as ``make pnr`` prints it, and for ``fb_sf_pipe`` in the Large build the better of its two runs.
+Every unit of both builds was laid out by ``make pnr-unit UNIT=<unit> PNR_CORES=<n>`` (2 to 4 cores,
+with ``SYNTH_BUILD=small`` for the Small build), up to four units at a time on 8 cores that other
+jobs shared. A single ``make pnr`` over all units was not run end to end. The release commit is
+``273da06``, and the runs were made as follows, each from a commit whose files of that unit (its
+RTL, the modules it instantiates, ``fb_pkg``), ``syn/unit.sdc``, the unit's settings in
+``syn/config.mk`` and ``tools/`` equal those of the release commit, which ``git diff`` shows:
+
+- ``fb_sf_pipe`` in both builds from ``273da06`` itself.
+- ``fb_tracker`` and ``fb_cfg`` in the Large build from ``9e0ecaa``, in the Small build from
+  ``9b5b91a``.
+- The other six units in both builds from ``81f2c97``, the commit before the release changes, whose
+  RTL of these units the release does not change.
+
+The table gives one line per unit as ``make pnr`` prints it.
 
 .. list-table::
    :header-rows: 1
@@ -539,19 +561,19 @@ unit as ``make pnr`` prints it, and for ``fb_sf_pipe`` in the Large build the be
      - met
    * - ``fb_cfg``
      - Large
-     - 6,999
-     - 4,127
-     - 12,792
-     - 1,571
+     - 7,071
+     - 3,642
+     - 12,553
+     - 1,546
      - 0
-     - +73.0
-     - +289.0
-     - +93.8
-     - +18.2
-     - +1186.9
-     - +1563.9
-     - +145.3
-     - +42.4
+     - +59.3
+     - +290.5
+     - +94.0
+     - +17.3
+     - +1264.0
+     - +1606.7
+     - +148.1
+     - +45.1
      - 0
      - 0
      - equal
@@ -653,38 +675,38 @@ unit as ``make pnr`` prints it, and for ``fb_sf_pipe`` in the Large build the be
      - met
    * - ``fb_sf_pipe``
      - Large
-     - 56,816
-     - 39,215
-     - 110,273
-     - 103,362
+     - 62,933
+     - 72,283
+     - 150,787
+     - 107,534
      - 68
-     - -45.0
-     - +505.6
-     - +93.5
-     - +29.0
-     - +726.5
-     - +1334.7
-     - +342.2
-     - +128.5
+     - -136.2
+     - +439.8
+     - +75.2
+     - +6.3
+     - +797.0
+     - +1384.8
+     - +471.2
+     - +181.6
      - 0
      - 0
      - equal
      - missed
    * - ``fb_tracker``
      - Large
-     - 147,627
-     - 57,173
-     - 235,810
-     - 27,502
+     - 147,303
+     - 50,887
+     - 232,629
+     - 27,558
      - 0
-     - +55.0
-     - +587.1
-     - +92.6
-     - +17.7
-     - +426.0
-     - +1189.9
-     - +268.3
-     - +92.6
+     - +10.1
+     - +527.7
+     - +85.1
+     - +16.3
+     - +395.1
+     - +1157.2
+     - +265.0
+     - +97.3
      - 0
      - 0
      - equal
@@ -710,19 +732,19 @@ unit as ``make pnr`` prints it, and for ``fb_sf_pipe`` in the Large build the be
      - met
    * - ``fb_cfg``
      - Small
-     - 5,275
-     - 2,482
-     - 9,057
-     - 1,110
+     - 5,233
+     - 2,455
+     - 8,929
+     - 1,107
      - 0
-     - +68.3
-     - +312.6
-     - +94.8
-     - +18.7
-     - +1426.1
-     - +1679.8
-     - +129.5
-     - +38.2
+     - +86.3
+     - +314.3
+     - +95.1
+     - +18.9
+     - +1466.7
+     - +1703.4
+     - +131.1
+     - +36.0
      - 0
      - 0
      - equal
@@ -824,57 +846,157 @@ unit as ``make pnr`` prints it, and for ``fb_sf_pipe`` in the Large build the be
      - met
    * - ``fb_sf_pipe``
      - Small
-     - 21,731
-     - 19,978
-     - 48,682
-     - 51,591
+     - 24,996
+     - 32,238
+     - 64,720
+     - 53,183
      - 36
-     - +80.3
-     - +597.0
-     - +105.5
-     - +30.2
-     - +289.4
-     - +1151.9
-     - +360.5
-     - +146.3
+     - -97.2
+     - +559.3
+     - +102.8
+     - +24.9
+     - +963.0
+     - +1454.0
+     - +360.2
+     - +143.1
      - 0
      - 0
      - equal
-     - met
+     - missed
    * - ``fb_tracker``
      - Small
-     - 68,168
-     - 24,001
-     - 105,296
-     - 12,602
+     - 68,342
+     - 20,095
+     - 101,863
+     - 12,233
      - 0
-     - +61.3
-     - +605.0
-     - +95.7
-     - +19.2
-     - +423.9
-     - +1214.5
-     - +239.2
-     - +87.8
+     - +76.9
+     - +610.0
+     - +95.0
+     - +19.8
+     - +684.5
+     - +1327.2
+     - +200.8
+     - +68.9
      - 0
      - 0
      - equal
      - met
 
-In the Large build eight of nine units met every check and ``fb_sf_pipe`` missed after two attempts.
-Its first run missed setup at WC by 45.0 ps at the address pin of a way macro
-(``u_array.g_bank[3].g_way[11]``), with hold, recovery and removal met at both corners. The second
-run repaired setup to 100 ps instead of 30 ps and missed by 408.1 ps at the chip enable of another
-way macro, so the setting was taken back. Both misses are on the P0 paths that drive the address and
-chip enable of every way of a bank from the arbitration of that cycle, into macros whose clock pins
-sit early on the tree. ``fb_tracker`` missed setup at WC by 71.4 ps on its first run, from
-``admit_req_i`` into an entry, and met on its second after the admitted request got its registered
-border (see Port budgets). In the Small build every unit met every check on its first run.
+In both builds eight of nine units meet every check, and ``fb_sf_pipe`` misses setup at WC, by
+136.2 ps in the Large build (at ``snoop_job_o``) and by 97.2 ps in the Small build (at a chip enable
+register of bank 0). Every other check of the unit, hold included, is met in both builds.
 
-Earlier runs of the SF pipe and the data buffer under the earlier budgets and settings are in the
-history of this file. The skew limit and the 45 ps hold margin of ``fb_sf_pipe`` took its hold at
-BC from -4.3 ps to +29.0 ps, and the M4 setting and the 5 um halo of ``fb_databuf`` took its router
-DRC violations from 2 to 0.
+``fb_sf_pipe`` was laid out three times after its macro pins were registered. The first run
+(``9b5b91a``) was the registered pins alone, the second (``9e0ecaa``) gave each bank's address
+register the row of its own candidate, without the bank conflict and the other banks' grants, and
+the third is the release run above with the core at 50 percent. The first two ran at 65 percent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Synthesis cells
+     - Hold buffers
+     - Routed cells
+     - Area (um²)
+     - Macros
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC
+     - Recovery BC
+     - Removal WC
+     - Removal BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Verdict
+   * - ``fb_sf_pipe``
+     - Large
+     - 63,129
+     - 56,327
+     - 137,492
+     - 106,676
+     - 68
+     - -115.5
+     - +454.3
+     - +67.1
+     - +3.4
+     - +847.2
+     - +1411.6
+     - +398.9
+     - +149.1
+     - 0
+     - 0
+     - equal
+     - missed
+   * - ``fb_sf_pipe``
+     - Small
+     - 25,149
+     - 24,256
+     - 57,900
+     - 52,657
+     - 36
+     - -17.5
+     - +595.2
+     - +76.8
+     - +19.5
+     - +743.4
+     - +1354.3
+     - +407.9
+     - +164.5
+     - 0
+     - 0
+     - equal
+     - missed
+   * - ``fb_sf_pipe``
+     - Large
+     - 62,933
+     - 26,913
+     - 111,968
+     - 104,355
+     - 68
+     - -181.0
+     - +451.2
+     - -19.4
+     - -43.3
+     - +325.1
+     - +1149.9
+     - +180.8
+     - +44.0
+     - 0
+     - 0
+     - equal
+     - missed
+   * - ``fb_sf_pipe``
+     - Small
+     - 24,996
+     - 9,059
+     - 41,535
+     - 51,300
+     - 36
+     - +58.3
+     - +588.1
+     - -191.3
+     - -137.8
+     - +475.6
+     - +1222.9
+     - +240.1
+     - +80.0
+     - 0
+     - 0
+     - equal
+     - missed
+
+The first two lines are the first run, the next two the second. The best setup at WC is the first
+run's, 115.5 ps short in the Large build at ``snoop_job_valid_o`` and 17.5 ps short in the Small
+build at an address register, each with every other check met. The second run met setup in the
+Small build by 58.3 ps but left hold 191.3 ps short, because hold repair found no room for its
+buffers. Before the pin registers, the same unit met every check in the Small build and missed
+setup at WC by 45.0 ps in the Large build.
 
 Equivalence
 ~~~~~~~~~~~
@@ -900,9 +1022,9 @@ cycle after reset is released, and a single X fails the test:
 
 The target is ``make gate-test``, which ``make pnr`` also runs. ``GATE_TEST=<test>`` picks another test
 of ``dv/tests/top_tests.txt``, and ``SYNTH_BUILD=small`` takes the Small netlist, which needs a test of
-that build. On the netlists of ``make synth`` on commit ``9fc9b9e``, ``top_rs_basic`` passed on the
-Large netlist (879 cycles) and ``top_latency_small`` on the Small netlist (881 cycles), and every
-listed output was known in every cycle after reset in both.
+that build. On the netlists of ``make synth`` on the release commit ``273da06``, ``top_rs_basic``
+passed on the Large netlist (886 cycles) and ``top_latency_small`` on the Small netlist (884
+cycles), and every listed output was known in each of the 876 and 874 cycles after reset.
 
 Not checked in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -920,14 +1042,20 @@ Not checked in layout
 Open issues
 -----------
 
-- ``fb_sf_pipe`` misses layout in the Large build by 45.0 ps of setup at WC, on the P0 path into the
-  address pins of its way macros (see Results of layout). The Small build meets.
-- The netlist slack of the whole slice, timed with ideal clocks and no repair, is -393 ps in the
-  Large build, inside the write table of ``fb_mem_if`` (``park_valid_q`` to ``park_released_q``), and
-  -257 ps in the Small build, inside the atomic ALU of ``fb_atomic``. Both paths lie inside one unit,
-  and the layout of that unit met them after repair. The paths between units are timed in layout only
-  against the budgets of their two sides, and the wires between the units only against the
-  10 percent margin.
+- ``fb_sf_pipe`` misses setup at WC in layout in both builds, after three runs with registered macro
+  pins (see Results of layout). The best figures are 115.5 ps short in the Large build, on the P4
+  outputs, and 17.5 ps short in the Small build, on the path from the issue ports and the admitted
+  request into the macro pin registers. The input paths lose most of their time to hold padding,
+  because the pin registers take unit inputs straight into late-clocked flops. The next step is in
+  the RTL: choose P0 from registers only, with every source captured first, and take the admitted
+  request into the pipe from the REQ port in the cycle it arrives, so that the 8-cycle latency
+  holds. The P4 outputs of the Large build need a shorter decision path or an earlier clock.
+- The netlist slack of the whole slice, timed with ideal clocks and no repair, is -271 ps in the
+  Large build, inside ``fb_req_ingress`` (``overflow_q`` to ``granted_q``), and -286 ps in the Small
+  build, from ``paddr_i`` at the slice port to ``irq_o`` of ``fb_cfg``. The synthesis estimate meets
+  by 109 ps and 69 ps, and the unit layouts of both units met these paths after repair. The paths
+  between units are timed in layout only against the budgets of their two sides, and the wires
+  between the units only against the 10 percent margin.
 
 Not run
 -------
