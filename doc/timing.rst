@@ -452,8 +452,8 @@ misses one of them, or if a report or one of its lines is missing.
 Hold needs many buffers in every unit. An input arrives 20 ps after the clock edge at the port,
 while the clock tree delays each register clock by about 75 ps at BC in a small unit, and the 50 ps
 uncertainty applies to hold as well. Every input path and most short register paths are therefore
-padded. In the runs of Results of layout the hold buffers were 21 to 46 percent of the routed
-cells of a unit, the most in ``fb_databuf`` of the Small build. The flow's own hold repair stops at 20 percent added buffers, so ``syn/hold.tcl`` repairs
+padded. In the runs of Results of layout the hold buffers were 21 to 50 percent of the routed
+cells of a unit, the most in ``fb_sf_pipe`` and in ``fb_databuf`` of the Small build. The flow's own hold repair stops at 20 percent added buffers, so ``syn/hold.tcl`` repairs
 hold once more after the clock tree without that limit. The reset takes hold buffers too since it
 is timed for removal, because it also arrives 20 ps after the edge at the port.
 
