@@ -181,16 +181,17 @@ first and then UX ones. A lookup must replay when its line was victimized one
 to four cycles ahead or is under back-invalidation at P2, or when it needs a
 way and no candidate is left, and for no other cause but a full
 back-invalidation table. A sweep op moves an entry into the lowest free way
-under the same rule, and leaves a draining way pending while it is busy or an
-older op one to four cycles ahead touched it.
+under the same rule. A draining way that holds a valid entry must stay pending,
+and be flagged in the sweep op's P4 cycle, while it is busy or an older op one
+to four cycles ahead touched it. An invalid draining way must be reported done
+at once, busy or not, and the set complete once no draining entry is left.
 
 The directed tests below offer a younger op 1 to 7 cycles after an older op on
 the same set and check the cycle in which it reached P0. An op offered six
 cycles behind on the bank of the older op meets its P5 write and must reach P0
 exactly one cycle later. Each round also checks the outcome it was built for,
 such as which way the younger miss took or a hit in the way an entry moved to.
-Every test has a ``_small`` line for the Small build. sf_pipe_distance_sweep
-fails in both builds and stands in the known issues.
+Every test has a ``_small`` line for the Small build.
 
 .. list-table::
    :header-rows: 1
@@ -219,7 +220,11 @@ fails in both builds and stands in the known issues.
    * - sf_pipe_distance_sweep
      - A drain sweep op behind a lookup that hits the draining entry: a
        ReadShared that forwards, the owner's EvictDirty (completing at once, or
-       holding the way), and a ReadUnique of another agent.
+       holding the way for 100 cycles), and a ReadUnique of another agent
+       (completing at once, or holding the way). The first visit must keep a
+       valid way pending and flagged when the lookup is one to four cycles
+       ahead or the way is busy, pass it otherwise, and report the way left
+       invalid by the EvictDirty done at every distance.
    * - sf_pipe_tag_lost_distance
      - An op on the set behind the one that finds an uncorrectable tag (a hit,
        or a ReadOnce miss): a ReadShared of the lost line and a ReadOnce miss

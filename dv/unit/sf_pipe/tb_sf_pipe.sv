@@ -267,6 +267,14 @@ module tb_sf_pipe;
     logic clear;
   } offer_t;
 
+  // Flags and the passed set of a sweep op, as the tracker sees them in one cycle
+  typedef struct {
+    logic flag;
+    way_mask_t ways;
+    logic passed;
+    set_t set;
+  } sweep_flag_t;
+
   // TESTBENCH STATE
   string test_name;
   string report_name;  // name in the pass line, for a test run in another build
@@ -341,6 +349,9 @@ module tb_sf_pipe;
   longint sweep_p0_of[set_t];
   longint first_sweep_p0_of[set_t];
   way_mask_t first_sweep_done_of[set_t];
+  way_mask_t first_sweep_busy_of[set_t];
+  way_mask_t first_sweep_flags_of[set_t];
+  int unsigned seen_flag_offset[int];  // cycle of the passed report, P5 0 or P4 -1
 
   // Error injection bookkeeping
   int unsigned probe_of[BanksPerPipe][SfWays];
@@ -400,6 +411,8 @@ module tb_sf_pipe;
   err_event_t s_err;
   int unsigned s_ecc_corrected;
   logic s_sweep_outputs;
+  sweep_flag_t s_sweep_flag;
+  sweep_flag_t last_sweep_flag;  // the sample of the cycle before
   logic s_sweep_accept;
   logic s_sweep_result_valid;
   set_t s_sweep_result_set;
@@ -1137,6 +1150,10 @@ module tb_sf_pipe;
     s_err = err_o;
     s_ecc_corrected = ecc_corrected_o;
     s_sweep_outputs = sweep_flag_valid_o;
+    s_sweep_flag.flag = sweep_flag_valid_o;
+    s_sweep_flag.ways = sweep_flag_ways_o;
+    s_sweep_flag.passed = sweep_passed_valid_o;
+    s_sweep_flag.set = sweep_passed_set_o;
     s_sweep_accept = sweep_valid_i && sweep_ready_o;
     s_sweep_result_valid = sweep_result_valid_o;
     s_sweep_result_set = sweep_result_set_o;
@@ -1197,6 +1214,7 @@ module tb_sf_pipe;
     take_accepts(period);
     admission_step(period);
     sweep_step(period);
+    last_sweep_flag = s_sweep_flag;
     check_backinv();
 
     // P4 outputs
@@ -1748,6 +1766,7 @@ module tb_sf_pipe;
         if (!first_sweep_p0_of.exists(pass.set)) begin
           first_sweep_p0_of[pass.set] = p0;
           first_sweep_done_of[pass.set] = s_sweep_result_done;
+          first_sweep_busy_of[pass.set] = busy_at(p0 + StageP2);
         end
         drain_result(pass);
         if (!s_sweep_result_complete) begin
@@ -1769,7 +1788,8 @@ module tb_sf_pipe;
   endfunction
 
   // The draining way and the free way are held to the rule of the victim candidates. The entry
-  // moves into the lowest free way, and with no free way it is back-invalidated.
+  // moves into the lowest free way, and with no free way it is back-invalidated. Only a valid
+  // draining way has work, so an invalid one is done at once, even while it is busy.
   function automatic void drain_result(pass_c pass);
     set_t set = pass.set;
     longint p4 = pass.p0 + StageP4;
@@ -1784,15 +1804,44 @@ module tb_sf_pipe;
     int source = -1;
     logic moved = s_perf[PERF_DRAIN_MOVED];
     logic drained = s_perf[PERF_DRAIN_BACKINV];
+    way_mask_t entries;
+    way_mask_t held_back;
+    way_mask_t idle;
+    way_mask_t flagged = '0;
+    sweep_flag_t report;
+    int report_offset;
 
     exclusions(set, p4, strict, maybe);
     free_most = way_live_i & way_alloc_i & ~sweep_drain & ~valid_ways(set) & ~busy & ~strict;
     if (lost_way >= 0) free_most[lost_way] = 1'b0;
     free_fewest = free_most & ~maybe;
 
-    if (newly & (busy | strict))
-      fail_kind("draining way passed", $sformatf("set %0h: sweep op from P0 in cycle %0d passed draining ways %h, busy %h, taken by an older op %h",
-                     set, pass.p0, newly & (busy | strict), busy, strict));
+    // Pending and done draining ways
+    entries = sweep_drain & way_live_i & valid_ways(set);
+    held_back = entries & (busy | strict);
+    idle = sweep_drain & way_live_i & ~valid_ways(set);
+    if (newly & held_back)
+      fail_kind("draining way passed", $sformatf("set %0h: sweep op from P0 in cycle %0d passed valid draining ways %h, busy %h, taken by an older op %h",
+                     set, pass.p0, newly & held_back, busy, strict));
+    if (idle & ~s_sweep_result_done)
+      fail_kind("invalid draining way pending", $sformatf("set %0h: sweep op from P0 in cycle %0d left invalid draining ways %h pending, busy %h, taken by an older op %h",
+                     set, pass.p0, idle & ~s_sweep_result_done, busy, strict));
+
+    // Flags go with the passed report of the set, in the P4 or the P5 cycle
+    report_offset = (s_sweep_flag.passed && s_sweep_flag.set == set) ? 0 :
+        (last_sweep_flag.passed && last_sweep_flag.set == set) ? -1 : 1;
+    if (report_offset > 0) begin
+      fail_kind("sweep passed", $sformatf("set %0h: sweep op from P0 in cycle %0d reported no passed set at P4 or P5",
+                set, pass.p0));
+    end else begin
+      report = (report_offset == 0) ? s_sweep_flag : last_sweep_flag;
+      seen_flag_offset[report_offset]++;
+      flagged = report.flag ? report.ways : '0;
+      if ((flagged & ~(entries & maybe)) != held_back)
+        fail_kind("sweep flag", $sformatf("set %0h: sweep op from P0 in cycle %0d flagged ways %h, expected %h (valid draining %h, busy %h, taken by an older op %h)",
+                  set, pass.p0, flagged, held_back, entries, busy, strict));
+    end
+    if (!first_sweep_flags_of.exists(set)) first_sweep_flags_of[set] = flagged;
     if (done_before & ~s_sweep_result_done & ~free_most)
       fail($sformatf("set %0h lost done ways", set));
     for (int way = 0; way < SfWays; way++) begin
@@ -1844,6 +1893,11 @@ module tb_sf_pipe;
       seen_drain_bi++;
       if (lost) seen_body_drain++;
     end
+
+    // Complete once no draining entry is left after the visit's own writes
+    if (sweep_init == '0 && s_sweep_result_complete != ((sweep_drain & way_live_i & valid_ways(set)) == '0))
+      fail_kind("sweep complete", $sformatf("set %0h: sweep op from P0 in cycle %0d reported complete %0b with draining entries %h",
+                set, pass.p0, s_sweep_result_complete, sweep_drain & way_live_i & valid_ways(set)));
   endfunction
 
   // MONITORS
@@ -2771,11 +2825,14 @@ module tb_sf_pipe;
     round_rule = (variant == 0) ? WAY_FAR : WAY_NONE;
   endtask
 
+  int unsigned seen_sweep_rule[logic [1:0]];  // first visits by valid and pending
+
   // A sweep op that drains a way behind a lookup that hits the draining entry: a ReadShared that
   // forwards and keeps it valid (variant 0), the owner's EvictDirty that leaves it invalid (1), a
-  // ReadUnique that makes another agent the owner (2), and the EvictDirty again with its
-  // transaction holding the way for long (3). The way stays pending while the lookup is one to
-  // four cycles ahead or its way is busy.
+  // ReadUnique that makes another agent the owner (2), the EvictDirty again with its transaction
+  // holding the way for long (3), and the ReadUnique holding it for long (4). A valid way stays
+  // pending and flagged while the lookup is one to four cycles ahead or the way is busy. An
+  // invalid way is done at once, busy or not.
   task automatic distance_sweep(set_t set, int unsigned distance, int unsigned variant);
     string what = $sformatf("sweep variant %0d distance %0d", variant, distance);
     txn_c older;
@@ -2783,6 +2840,9 @@ module tb_sf_pipe;
     int source = find_way(test_line(5, set));
     longint seen;
     longint want = distance;
+    logic valid_after = !(variant inside {1, 3});
+    logic busy;
+    logic pending;
     way_alloc_i[source] = 1'b0;
     sweep_drain = way_bit(source);
     run_cycles(3);
@@ -2792,7 +2852,7 @@ module tb_sf_pipe;
       1, 3: older = new_txn(REQ_EVICT_DIRTY, test_line(5, set), agent_t'(5));
       default: older = new_txn(REQ_READ_UNIQUE, test_line(5, set), agent_t'(7));
     endcase
-    if (variant == 3) older.hold_for = 100;
+    if (variant >= 3) older.hold_for = 100;
     run_cycles(distance);
     one.push_back(set);
     sweep_sets_wait(one);
@@ -2812,14 +2872,28 @@ module tb_sf_pipe;
     end else begin
       seen_distance[int'(seen)]++;
     end
-    if ((seen <= ExcludeDistance || variant == 3) && first_sweep_done_of[set][source])
-      fail($sformatf("%s: the first visit passed draining way %0d, which the lookup %0d cycles ahead hit%s", what,
-                     source, seen, (variant == 3) ? " and still holds" : ""));
+
+    // First visit against the rule for the way's state after the lookup
+    busy = first_sweep_busy_of[set][source];
+    if (variant >= 3 && seen > ExcludeDistance && !busy)
+      fail($sformatf("%s: draining way %0d was not busy at the first visit", what, source));
+    pending = valid_after && (seen <= ExcludeDistance || busy);
+    if (first_sweep_done_of[set][source] == pending) begin
+      fail($sformatf("%s: the first visit %s draining way %0d, which is %s, %s and hit %0d cycles ahead", what,
+                     pending ? "passed" : "left pending", source, valid_after ? "valid" : "invalid",
+                     busy ? "busy" : "not busy", seen));
+    end
+    if (first_sweep_flags_of[set][source] != pending)
+      fail($sformatf("%s: the first visit flagged draining way %0d %0b, expected %0b", what, source,
+                     first_sweep_flags_of[set][source], pending));
+    if (valid_after && find_way(test_line(5, set)) == source)
+      fail($sformatf("%s: the drain left line %h in way %0d", what, test_line(5, set), source));
+    seen_sweep_rule[{valid_after, pending}]++;
   endtask
 
   task automatic test_distance(string scenario);
     int unsigned variants = (scenario == "victim") ? 4 : (scenario == "hit") ? 3 :
-        (scenario == "bank") ? 3 : (scenario == "sweep") ? 4 : 2;
+        (scenario == "bank") ? 3 : (scenario == "sweep") ? 5 : 2;
     int unsigned round = 0;
     for (int unsigned distance = 1; distance <= MaxDistance; distance++) begin
       for (int unsigned variant = 0; variant < variants; variant++) begin
@@ -2869,6 +2943,13 @@ module tb_sf_pipe;
     end
     foreach (seen_distance[distance])
       $display("younger ops %0d cycles behind the older one: %0d", distance, seen_distance[distance]);
+    if (scenario == "sweep") begin
+      $display("first visits: valid pending %0d, valid done %0d, invalid done %0d", count_rule(2'b11),
+               count_rule(2'b10), count_rule(2'b00));
+      foreach (seen_flag_offset[offset]) $display("passed reports at P%0d: %0d", 5 + offset, seen_flag_offset[offset]);
+      if (count_rule(2'b11) == 0 || count_rule(2'b10) == 0 || count_rule(2'b00) == 0)
+        fail("a first-visit outcome of the drain rule was never reached");
+    end
     for (int distance = 1; distance <= MaxDistance; distance++) begin
       if (distance != StageP5 && !seen_distance.exists(distance))
         fail($sformatf("no younger op reached P0 %0d cycles behind the older one", distance));
@@ -3330,6 +3411,10 @@ module tb_sf_pipe;
     else $display("TEST FAILED: %s: %0d errors", report_name, errors);
     $finish;
   end
+
+  function automatic int unsigned count_rule(logic [1:0] rule);
+    return seen_sweep_rule.exists(rule) ? seen_sweep_rule[rule] : 0;
+  endfunction
 
   function automatic int unsigned count_of(replay_e kind);
     return seen_replays.exists(kind) ? seen_replays[kind] : 0;

@@ -4,7 +4,8 @@ Each case was seen in the simulator against the RTL at commit 33faf3b, with the 
 behaviour is taken from the architecture notes ("SF pipe" and "Back-invalidation and sweeps"). Cycle numbers count
 testbench cycles from time zero.
 
-- SP1. A drain sweep passes a draining way that an older op on the set left invalid.
+- SP1. A drain sweep passes a draining way that an older op on the set left invalid. Resolved by a change of the
+  architecture notes, with no change to the RTL.
   - Test and seed: `sf_pipe_distance_sweep` seed 26 (Large) and `sf_pipe_distance_sweep_small` seed 27, variants 1
     and 3. Also seen once in random traffic, `sf_pipe_admit` with `+define+FB_BUILD_SMALL` and seed 53 (set 0x4b3,
     cycle 30016, an admitted EvictClean two cycles ahead of the sweep op). The seeds of the test lines of
@@ -25,3 +26,16 @@ testbench cycles from time zero.
     RTL rather than the architecture notes, so either the RTL or the architecture notes must change. The same rule guards the
     agent offline sweep against a way that a CleanInvalid has just written I while its snoop is still out. This
     bench runs no offline sweep, so the offline case was not tried.
+  - Resolution: the architecture notes ("Back-invalidation and sweeps") now give a drain work only on a valid busy
+    way. A draining way that is busy but invalid is done at once, because no first or completion pass writes a
+    valid entry into a way that its transaction left invalid, so nothing can come back into it. The pending rule
+    (busy mask, or an older op one to four cycles ahead that hits, allocates or victimizes the way) applies while
+    the way holds a valid entry. For the offline sweep a busy way still has work when it is invalid. What was seen
+    above is therefore the required behaviour. The bench now checks every drain visit against this rule, the
+    flags and the complete report included, and sf_pipe_distance_sweep has a fifth variant, a ReadUnique that
+    keeps the entry valid and holds the way for 100 cycles. Both lines pass at seeds 26 and 27 (18 first visits
+    of a valid way kept pending, 3 valid ways passed when neither near nor busy, 14 invalid ways done at once in
+    each build). `sf_pipe_admit` with `+define+FB_BUILD_SMALL` and seed 53 passes, but a copy of the bench that
+    prints every drain visit to an invalid draining way that is busy or touched shows that seed 53 no longer
+    reaches one with the present bench. Seed 57 reaches one (set 0x4bf, cycle 29802, touched by an older op) and
+    passes. The offline case is still not run by this bench.
