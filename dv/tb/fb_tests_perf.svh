@@ -5,6 +5,7 @@ class fb_tests_perf extends fb_tests_cases;
   localparam int unsigned PerfAxiRead = 8;
   localparam int unsigned PerfBackinv = 10;
   localparam int unsigned PerfReplay = 13;
+  localparam int unsigned PerfAtomic = 14;
   localparam int unsigned PerfCounters = 18;
 
   localparam logic [ApbDataW-1:0] ControlSpecOn = 32'h0000_0321;
@@ -91,6 +92,7 @@ class fb_tests_perf extends fb_tests_cases;
   // SPECULATIVE READS, CANCELS AND REPLAYS
   task automatic perf_spec_replay();
     int forwards = 4;
+    int atomics = 6;
     int owner_base = 8;
     int ways = int'(SfWays);
     int requester = 2 * ways < int'(knobs.agents) ? 2 * ways : int'(knobs.agents) - 1;
@@ -169,6 +171,17 @@ class fb_tests_perf extends fb_tests_cases;
     // Speculation on again
     set_speculation(1'b1);
     single_misses("speculation on again", 0, 4, 4010, 660);
+
+    // Far atomics one at a time, on lines that no agent holds and on lines that another agent holds
+    for (int idx = 1; idx < atomics; idx += 2) request(8 + idx, REQ_READ_SHARED, make_line(4400 + idx, 680 + idx));
+    begin_phase();
+    for (int idx = 0; idx < atomics; idx++)
+      do_atomic(idx, make_line(4400 + idx, 680 + idx), ATOMIC_ADD, 1'b1, 8 * (idx % 4), 64'(idx + 1));
+    env.wait_quiet(50);
+    ar_seen = env.mem.ar_count - ar_base;
+    check_counter("atomics", PerfAtomic, atomics);
+    check_counter("atomics", PerfAxiRead, ar_seen);
+    check_counter("atomics", PerfReplay, 0);
 
     env.flush_and_check();
     if (mismatches.size() != 0) tb_fail($sformatf("%0d counts wrong, first: %s", mismatches.size(), mismatches[0]));
