@@ -103,10 +103,11 @@ Unit testbenches
    * - ``sf_pipe``
      - sf_pipe_basic, sf_pipe_set_conflict, sf_pipe_random, sf_pipe_dead_way,
        sf_pipe_ecc, sf_pipe_requests, sf_pipe_bi_full, sf_pipe_drain, the
-       distance tests, sf_pipe_tag_lost_distance and sf_pipe_admit. The Small
-       build runs sf_pipe_basic_small, sf_pipe_random_small,
-       sf_pipe_drain_small and a ``_small`` line of each distance, tag-lost and
-       admission test.
+       distance tests, sf_pipe_tag_lost_distance, sf_pipe_admit,
+       sf_pipe_pin_share and sf_pipe_bypass_flags. The Small build runs
+       sf_pipe_basic_small, sf_pipe_random_small, sf_pipe_drain_small and a
+       ``_small`` line of each distance, tag-lost, admission, pin sharing and
+       bypass flag test.
      - Drives the three issue ports and the admitted source, and plays the
        ingress, the tracker, back-invalidation, the other pipe and the sweep
        engine around one pipe (as pipe 1). A directory model checks each result
@@ -243,6 +244,25 @@ Every test has a ``_small`` line for the Small build.
        admitted request on two sets with the same history give the same
        result, snoop, monitor update and victim. Random traffic ends the test,
        first alone and then with way drains.
+   * - sf_pipe_pin_share
+     - Two sets of one row, S2 in bank 2 and S1 in bank 1, with ways 4 to 7
+       valid and different. A miss in S2 that can only take way 5 and finds a
+       flipped bit in ways 4 and 6 writes three ways of the group. 1 to 6
+       cycles later an Upgrade writes way 7 of S1, or in the second variant an
+       EvictClean that misses writes back a flipped bit in way 6 of S1. The
+       macro rows of both sets are then read through the probes, and only the
+       changed entries may differ from before, corrected ways included. An
+       audit reads every entry at the end.
+   * - sf_pipe_bypass_flags
+     - O, a ReadOnce miss, finds an uncorrectable tag (variant 0) or a flipped
+       bit (variant 1) in way w of a full set. M misses one cycle behind with
+       only w allocatable, and must take it on its first pass. Y, a ReadOnce
+       miss 3 to 5 cycles behind O, reads the bad row before O writes it. Y must
+       not write w, the error must give exactly one event (and one corrected
+       way and one PERF15 event for the flip), and a forwarded read of M's line
+       must later hit w and find it there at its completion pass. Variant 0
+       fails in both builds and stands in the known issues, because M replays
+       as all busy instead of taking w.
 
 Tests by feature
 ----------------
@@ -396,8 +416,10 @@ cycles.
        between 2 and the wait in cycles divided by 8, plus 2. It then takes the
        freed way as its victim (PERF6 0, PERF7 0, PERF10 1, one SnpCleanInvalid
        and one AR). Four misses after speculation is turned on again must give
-       PERF6 4. PERF13 must read 0 in every other phase, PERF5 must equal the
-       forwarding snoops and PERF8 the AR handshakes that the testbench counts.
+       PERF6 4. Six far atomics sent one at a time, three of them on lines that
+       another agent holds, must then give PERF14 6. PERF13 must read 0 in
+       every other phase, PERF5 must equal the forwarding snoops and PERF8 the
+       AR handshakes that the testbench counts.
        Every count is read before the test ends. The test found PERF6, PERF7
        and PERF13 counted twice and PERF10 and PERF14 never counted, which are
        fixed.

@@ -363,6 +363,9 @@ module tb_sf_pipe;
   int unsigned tag_loss_pending[set_t];  // way of an uncorrectable tag not yet read
   int unsigned tag_error_expected[set_t][way_t];
   int unsigned tag_error_seen[set_t][way_t];
+  int unsigned error_events = 0;  // totals since reset
+  int unsigned corrected_ways = 0;
+  int unsigned corrected_perf = 0;
 
   // Coverage of the scenarios that the directed tests rely on
   int unsigned seen_victims = 0;
@@ -1224,6 +1227,9 @@ module tb_sf_pipe;
     end else if (s_snoop_valid || s_mon_update_valid) begin
       fail("snoop job or monitor update without a result");
     end
+    if (s_err.valid) error_events++;
+    corrected_ways += s_ecc_corrected;
+    if (s_perf[PERF_ECC_CORRECTED]) corrected_perf++;
     check_errors();
     monitor_step(period);
     note_accesses(period);
@@ -3019,6 +3025,165 @@ module tb_sf_pipe;
     $display("%0d broadcasts for misses in tag-lost sets", seen_tag_lost_broadcast);
   endtask
 
+  // PIN REGISTER SHARING
+  localparam int GroupFirst = 4;  // ways 4 to 7 share their address and write enable registers
+
+  // Every way SC for agent 1, then three ways of the group UX, each for its own agent
+  task automatic prepare_group(set_t set);
+    for (int index = 0; index < SfWays; index++) serial(REQ_READ_EXCL, test_line(index, set), agent_t'(1));
+    for (int way = GroupFirst; way < GroupFirst + 3; way++) serial(REQ_READ_UNIQUE, test_line(way, set), agent_t'(way - 2));
+    drain();
+    for (int way = GroupFirst; way < GroupFirst + 4; way++) begin
+      if (find_way(test_line(way, set)) != way) fail($sformatf("set %0h: line %0d is not in way %0d", set, way, way));
+    end
+  endtask
+
+  function automatic void compare_rows(string what, set_t set, logic [127:0] earlier[$], logic [127:0] later[$],
+                                       way_mask_t changed);
+    for (int way = 0; way < SfWays; way++) begin
+      if ((earlier[way] != later[way]) != changed[way]) begin
+        fail($sformatf("%s: set %0h way %0d %s", what, set, way,
+                       changed[way] ? "kept its row, but its entry was written" : "changed, but no op on the set changed it"));
+      end
+    end
+  endfunction
+
+  // A P5 write of ways 4 to 6 of S2 (bank 2), a miss that can only take way 5 and finds one flip in
+  // way 4 and one in way 6, followed 1 to 6 cycles later by a write of one way of S1 (bank 1): an
+  // Upgrade of the SC entry in way 7 (variant 0), or the write-back of a flip in way 6 by an
+  // EvictClean that misses (1)
+  task automatic test_pin_share();
+    int unsigned round = 0;
+    map_macros('1);
+    allow_ecc_reports = 1'b1;
+    for (int unsigned variant = 0; variant < 2; variant++) begin
+      for (int unsigned distance = 1; distance <= StageP5; distance++) begin
+        set_t first_set = make_set(10 + round, 2);
+        set_t second_set = make_set(10 + round, 1);
+        string what = $sformatf("pin share variant %0d distance %0d", variant, distance);
+        logic [127:0] first_before[$];
+        logic [127:0] second_before[$];
+        logic [127:0] first_after[$];
+        logic [127:0] second_after[$];
+        txn_c first;
+        txn_c second;
+        prepare_group(first_set);
+        prepare_group(second_set);
+        snapshot(first_set, first_before);
+        snapshot(second_set, second_before);
+
+        inject_flip(first_set, way_t'(GroupFirst));
+        inject_flip(first_set, way_t'(GroupFirst + 2));
+        if (variant == 1) inject_flip(second_set, way_t'(GroupFirst + 2));
+        way_alloc_i = way_bit(GroupFirst + 1);
+        first = new_txn(REQ_READ_SHARED, test_line(100, first_set), agent_t'(3));
+        run_cycles(distance);
+        if (variant == 0) second = new_txn(REQ_UPGRADE, test_line(GroupFirst + 3, second_set), agent_t'(1));
+        else second = new_txn(REQ_EVICT_CLEAN, test_line(300, second_set), agent_t'(1));
+        drain();
+        way_alloc_i = '1;
+
+        if (first.notes.size() == 0 || first.notes[0].result.replay != REPLAY_NONE || first_way(first) != GroupFirst + 1) begin
+          fail($sformatf("%s: the miss in set %0h did not take way %0d on its first pass", what, first_set, GroupFirst + 1));
+        end else begin
+          check_distance(what, first.notes[0].p0, second, distance);
+        end
+        foreach (ecc_expected[set, way]) begin
+          if (!ecc_seen.exists(set) || !ecc_seen[set].exists(way))
+            fail($sformatf("%s: no corrected error reported for set %0h way %0d", what, set, way));
+        end
+        ecc_expected.delete();
+        ecc_seen.delete();
+
+        // Corrected ways are written back as they were, so only the changed entries differ
+        snapshot(first_set, first_after);
+        snapshot(second_set, second_after);
+        compare_rows(what, first_set, first_before, first_after, way_bit(GroupFirst + 1));
+        compare_rows(what, second_set, second_before, second_after, (variant == 0) ? way_bit(GroupFirst + 3) : '0);
+        round++;
+      end
+    end
+    audit();
+  endtask
+
+  // ERROR FLAGS UNDER THE BYPASS
+  // O, a ReadOnce miss, finds an error in way w of set S. M, one cycle behind, misses and can only
+  // take w. Y, a ReadOnce miss three to five cycles behind O, reads S before O's write reaches the
+  // macro, so its own read still holds the bad codeword. Variant 0 has an uncorrectable tag in w,
+  // variant 1 one flipped bit.
+  task automatic test_bypass_flags();
+    int unsigned round = 0;
+    map_macros('1);
+    allow_ecc_reports = 1'b1;
+    for (int unsigned variant = 0; variant < 2; variant++) begin
+      for (int unsigned gap = 3; gap <= 5; gap++) begin
+        set_t set = make_set(30 + 2 * round, round % BanksPerPipe);
+        string what = $sformatf("bypass flags variant %0d gap %0d", variant, gap);
+        int way;
+        int unsigned bank = bank_of(set);
+        int unsigned events_before;
+        int unsigned ways_before;
+        int unsigned perf_before;
+        txn_c older;
+        txn_c miss;
+        txn_c younger;
+        prepare_set(set, 5, agent_t'(5), -1, -1);
+        way = find_way(test_line(2, set));
+        if (variant == 0) inject_tag_loss(set, way_t'(way));
+        else inject_flip(set, way_t'(way));
+        events_before = error_events;
+        ways_before = corrected_ways;
+        perf_before = corrected_perf;
+
+        way_alloc_i = way_bit(way);
+        older = new_txn(REQ_READ_ONCE, test_line(200, set), agent_t'(7));
+        run_cycles(1);
+        miss = new_txn(REQ_READ_SHARED, test_line(201, set), agent_t'(8));
+        run_cycles(gap - 1);
+        younger = new_txn(REQ_READ_ONCE, test_line(202, set), agent_t'(9));
+        drain();
+        way_alloc_i = '1;
+
+        if (older.notes.size() == 0) begin
+          fail($sformatf("%s: no result for O", what));
+          continue;
+        end
+        check_distance({what, " M"}, older.notes[0].p0, miss, 1);
+        check_distance({what, " Y"}, older.notes[0].p0, younger, gap);
+        if (miss.notes.size() == 0 || miss.notes[0].result.replay != REPLAY_NONE || first_way(miss) != way)
+          fail($sformatf("%s: M did not take way %0d on its first pass", what, way));
+        if (younger.notes.size() != 0) begin
+          longint written = younger.notes[0].p0 + StageP6;
+          if (write_ids.exists(written)) begin
+            foreach (write_ids[written][index]) begin
+              if (write_ids[written][index] == probe_of[bank][way])
+                fail($sformatf("%s: Y wrote way %0d, which it does not change", what, way));
+            end
+          end
+        end
+
+        // One report and one count for the error, from O
+        if (error_events - events_before != 1)
+          fail($sformatf("%s: %0d error events, expected 1", what, error_events - events_before));
+        if (variant == 1 && (corrected_ways - ways_before != 1 || corrected_perf - perf_before != 1)) begin
+          fail($sformatf("%s: %0d corrected ways in %0d PERF15 events, expected 1 in 1", what,
+                         corrected_ways - ways_before, corrected_perf - perf_before));
+        end
+        if (variant == 1 && !(ecc_seen.exists(set) && ecc_seen[set].exists(way)))
+          fail($sformatf("%s: the corrected error was not reported", what));
+        ecc_expected.delete();
+        ecc_seen.delete();
+
+        // M's line is still in w, and its completion pass finds it there
+        forwarded_read(test_line(201, set), agent_t'(10), 0);
+        drain();
+        if (find_way(test_line(201, set)) != way) fail($sformatf("%s: M's line left way %0d", what, way));
+        round++;
+      end
+    end
+    audit();
+  endtask
+
   // ADMITTED REQUESTS
   task automatic admit_wait(txn_c txn);
     wait_phase(txn, TXN_DONE);
@@ -3393,6 +3558,8 @@ module tb_sf_pipe;
       "sf_pipe_distance_sweep": test_distance("sweep");
       "sf_pipe_tag_lost_distance": test_tag_lost_distance();
       "sf_pipe_admit": test_admit();
+      "sf_pipe_pin_share": test_pin_share();
+      "sf_pipe_bypass_flags": test_bypass_flags();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -39,3 +39,23 @@ testbench cycles from time zero.
     prints every drain visit to an invalid draining way that is busy or touched shows that seed 53 no longer
     reaches one with the present bench. Seed 57 reaches one (set 0x4bf, cycle 29802, touched by an older op) and
     passes. The offline case is still not run by this bench.
+
+- SP2. A miss one cycle behind the op that finds an uncorrectable tag does not take the way invalidated for it.
+  - Test and seed: `sf_pipe_bypass_flags` seed 30 (Large) and `sf_pipe_bypass_flags_small` seed 31, variant 0 at
+    gaps 3, 4 and 5. Seen against the RTL of commit 024076f.
+  - Stimulus: a full set (Large set 0xf1) with every way SC for agent 1 and way 5 UX, two flipped bits in the tag
+    codeword of way 2, and only way 2 enabled for allocation. O, a ReadOnce miss, is offered at P0 5254, M, a
+    ReadShared miss, one cycle later, and Y, a ReadOnce miss, 3 to 5 cycles after O.
+  - Expected: O invalidates way 2, marks the set tag-lost and logs ECC_TAG_UNCORR once. Way 2 is then an invalid
+    candidate for M, because the architecture notes ("SF pipe") leave out only busy ways and ways that an older op
+    hits, allocates or victimizes, so M takes way 2 on its first pass. Y gets way 2 holding M's line from the
+    bypass, drops the flags of its own read and leaves way 2 alone.
+  - Seen: M replays with REPLAY_ALL_BUSY at P0 5255 and takes way 2 on its reissue at P0 5268, 14 cycles behind O,
+    so Y never takes M's line from the bypass over the bad row. The rest holds: one error event, Y writes no way 2
+    macro, and a forwarded ReadShared of M's line later hits way 2 and its completion pass finds it there. The
+    correctable variant passes at every gap.
+  - Impact: with other ways allocatable, a miss one to four cycles behind the marking op would victimize a valid
+    entry while an invalid way is free. The verification notes already say that such a miss takes the lost way
+    only from five cycles behind on, so either the architecture notes must add the lost way to the exclusions or
+    the RTL must make it a candidate. Until then the uncorrectable half of this test cannot reach the bypass it
+    was written for.
