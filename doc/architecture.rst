@@ -237,9 +237,14 @@ Stalls and bypasses are exactly these.
   flags of the operation's own read in the same way.
 * The victim candidate masks are built at P3 and registered into P4. They leave
   out every way in the busy mask and every way that an older operation on the
-  same set hits, allocates or victimizes: the operation one cycle ahead through
-  its P4 result (as in the P4-entry bypass), and the operations two to four
-  cycles ahead through the P3-entry bypass. The busy mask is asked for at P1
+  same set hits or changes: the operation one cycle ahead through its P4 result
+  (as in the P4-entry bypass), and the operations two to four cycles ahead
+  through the P3-entry bypass. A way is changed when the operation allocates,
+  victimizes, moves or invalidates it, writes a new entry into it, or acts on an
+  uncorrectable error in it (a way invalidated for a lost tag, an entry turned
+  SA). The write-back of a corrected error does not count. A way invalidated for
+  a lost tag is therefore not allocated by a lookup one to four cycles behind,
+  which replays instead when no other way is free. The busy mask is asked for at P1
   and answered at P2. It shows every tracker entry whose first pass ended at
   least one cycle before the answer, so it covers the operations three and
   more cycles ahead.
