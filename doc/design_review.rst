@@ -34,6 +34,16 @@ verification notes describe them. Their code was not read again for this table.
 The SF pipe bench tests that DR-5 and MV-8 name for the pipe with the PA stage
 take their results from ``make test`` on commit 41d0c12.
 
+A fifth review took the SF pipe whose macro pins are driven from registers, with
+the PA stage, the write at P6, the P7 history and the lookup chosen in its
+admission cycle, from the requirements, the architecture notes and the
+interface between the units alone, before the RTL was written. It reported four
+cases, PR-1 to PR-4. Two more rows come from the same change: SP-1, found by the
+SF pipe bench, and OT-1, a fault of the offline operation found by reading the
+notes while the release was prepared. Their results come from the release run
+of ``make test`` (through ``bash .ci/run``) and ``make model`` on the release
+sources.
+
 The covering tests are named as ``make test`` names them, and ``make model``
 stands for the two protocol models. We read the code of every test named here
 and list it only where it drives the failing case or checks the fix directly.
@@ -491,6 +501,80 @@ whole suite, and only its cover counts are used here.
      - all passed. A probe on the pipe result port in the top-level run, before
        the pin registers, showed the follower 1, 2, 3, 4 and 6 cycles behind
        the marking operation.
+   * - PR-1
+     - The notes kept the chip enable and write enable per group of four ways.
+       Bank 2 loads the shared write data registers of ways 4 to 7 with set S2,
+       two cycles later bank 1 changes only way 4 of set S1, and all four macros
+       of the group write S1 with the S2 entries in ways 5 to 7.
+     - data corruption (inclusion loss)
+     - The chip enable is kept per way, so a write touches only the ways it
+       changes. Only the address and the write enable are shared per group.
+     - sf_pipe_pin_share, sf_pipe_pin_share_small (a write of several ways of
+       one set, then a write of one way of the same group in another bank, and
+       a corrected-error write-back of one way, then every other way of the
+       group read back)
+     - RESULT_PR1
+   * - PR-2
+     - With five older operations now reaching a set through the bypasses, an
+       operation whose set came from an older one still acted on the error flags
+       of its own read. O finds a double-bit tag error in way w, M one cycle
+       behind allocates w, and Y three cycles behind O reads the old row and
+       would invalidate w under M's transaction and log the error again.
+     - inclusion loss
+     - When the set comes from an older operation, at either bypass, the error
+       flags of the operation's own read are dropped, because the older
+       operation read the same or newer rows and has already acted on them.
+     - sf_pipe_bypass_flags, sf_pipe_bypass_flags_small (O, M and Y as in the
+       case, with an uncorrectable and with a correctable error)
+     - RESULT_PR2
+   * - PR-3
+     - The pipe model still had P0 to P6, with no PA stage, no P7 history and
+       no admitted lookup, while the notes said that it checked the pipe.
+     - missed check
+     - The model has the PA stage, the write at P6, the P7 history and the
+       admitted lookup dropped in PA. It keeps at most two transactions open,
+       and the protocol notes say what that leaves out.
+     - make model
+     - RESULT_PR3
+   * - PR-4
+     - The notes had an admitted lookup at a bank stall held one cycle, the
+       decode of the REQ flit in cycle 1, and an initialization of 256 cycles,
+       none of which holds with the pin registers.
+     - notes inconsistent
+     - An admitted lookup at a bank stall goes to the issue port and loses two
+       cycles, the head register is decoded as it is loaded in cycle 0, and the
+       pipes open one cycle after the last initialization write.
+     - top_latency, top_latency_small (8 cycles to the first SNP), top_stream
+     - RESULT_PR4
+   * - SP-1
+     - The notes had a draining way stay pending while busy even when invalid.
+       The pipe reports a draining way done once its entry is invalid, even
+       while a transaction holds it or an older operation just hit it.
+     - notes inconsistent
+     - None in the RTL. No first or completion pass writes a valid entry into a
+       way that its transaction left invalid, so an invalid draining way has no
+       work. The notes now say that a drain waits only on a valid busy way, and
+       that the offline sweep waits on a busy way even when it is invalid.
+     - sf_pipe_distance_sweep, sf_pipe_distance_sweep_small (a drain visit 1 to
+       7 cycles behind a lookup that hits the draining entry, with the entry
+       left valid and left invalid, and with its way held busy)
+     - RESULT_SP1
+   * - OT-1
+     - After a double-bit tag error, an agent taken offline was no longer
+       snooped and its evictions were refused. A dirty line that it still held
+       in the tag-lost set could then never reach memory, and another agent's
+       read of that line got stale memory data.
+     - data loss
+     - While a set is tag-lost, a commit that takes an agent offline is
+       rejected (STATUS REJECT_TAG_LOST). An offline operation that meets a tag
+       loss completes with OFFLINE_TAG_LOST, and its agents stay snooped with
+       their evictions accepted until they come online again or reset.
+     - top_offline_reject_tag_lost, top_offline_tag_lost_in_flight and their
+       Small lines (the agent holds a dirty line of the lost set, which another
+       agent's read must collect, and an EvictDirty must be written),
+       top_offline_tag_lost
+     - RESULT_OT1
+
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
 

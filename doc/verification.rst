@@ -256,13 +256,13 @@ Every test has a ``_small`` line for the Small build.
    * - sf_pipe_bypass_flags
      - O, a ReadOnce miss, finds an uncorrectable tag (variant 0) or a flipped
        bit (variant 1) in way w of a full set. M misses one cycle behind with
-       only w allocatable, and must take it on its first pass. Y, a ReadOnce
-       miss 3 to 5 cycles behind O, reads the bad row before O writes it. Y must
-       not write w, the error must give exactly one event (and one corrected
-       way and one PERF15 event for the flip), and a forwarded read of M's line
-       must later hit w and find it there at its completion pass. Variant 0
-       fails in both builds and stands in the known issues, because M replays
-       as all busy instead of taking w.
+       only w allocatable. For the flip M must take w on its first pass. For
+       the lost tag O changes w, so M must replay as all busy and take w later.
+       Y, a ReadOnce miss 3 to 5 cycles behind O, reads the bad row before O
+       writes it. Y must not write w, the error must give exactly one event
+       (and one corrected way and one PERF15 event for the flip), and a
+       forwarded read of M's line must later hit w and find it there at its
+       completion pass.
 
 Tests by feature
 ----------------

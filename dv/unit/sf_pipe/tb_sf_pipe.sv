@@ -3150,8 +3150,15 @@ module tb_sf_pipe;
         end
         check_distance({what, " M"}, older.notes[0].p0, miss, 1);
         check_distance({what, " Y"}, older.notes[0].p0, younger, gap);
-        if (miss.notes.size() == 0 || miss.notes[0].result.replay != REPLAY_NONE || first_way(miss) != way)
+        // A way that O invalidates for its lost tag is changed by O, so M one cycle behind may not
+        // allocate it and replays. A corrected write-back changes nothing, and M takes the way at once.
+        if (variant == 0) begin
+          if (miss.notes.size() == 0 || miss.notes[0].result.replay != REPLAY_ALL_BUSY)
+            fail($sformatf("%s: M did not replay on way %0d, which O changed", what, way));
+        end else if (miss.notes.size() == 0 || miss.notes[0].result.replay != REPLAY_NONE ||
+                     first_way(miss) != way) begin
           fail($sformatf("%s: M did not take way %0d on its first pass", what, way));
+        end
         if (younger.notes.size() != 0) begin
           longint written = younger.notes[0].p0 + StageP6;
           if (write_ids.exists(written)) begin

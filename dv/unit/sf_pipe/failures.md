@@ -40,7 +40,9 @@ testbench cycles from time zero.
     reaches one with the present bench. Seed 57 reaches one (set 0x4bf, cycle 29802, touched by an older op) and
     passes. The offline case is still not run by this bench.
 
-- SP2. A miss one cycle behind the op that finds an uncorrectable tag does not take the way invalidated for it.
+- SP2 (resolved in the notes). A miss one cycle behind the op that finds an uncorrectable tag does not take the way invalidated for it.
+  - Resolution: the architecture notes now leave out of the victim candidates every way that an older op on the set
+    changes, a way invalidated for a lost tag included, which is what the pipe does. The test expects the replay.
   - Test and seed: `sf_pipe_bypass_flags` seed 30 (Large) and `sf_pipe_bypass_flags_small` seed 31, variant 0 at
     gaps 3, 4 and 5. Seen against the RTL of commit 024076f.
   - Stimulus: a full set (Large set 0xf1) with every way SC for agent 1 and way 5 UX, two flipped bits in the tag
