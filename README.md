@@ -27,9 +27,10 @@ private caches of its agents, and is the only AXI4 master to memory for those li
 - MOESI agent protocol on credit-flow-controlled REQ, SNP, RSP and DAT channels,
   with 256-bit data flits, direct cache-to-cache transfer, retry with credit grants
   and per-class tracker reservations.
-- Two snoop-filter pipes (even and odd sets), each P0 to P5 with SECDED on every
-  entry, pseudo-LRU victims that prefer unique lines, back-invalidation of victims
-  and a read-modify-write bypass between back-to-back operations on one set.
+- Two snoop-filter pipes (even and odd sets), each P0 to P7 with every SRAM pin driven
+  from a register, SECDED on every entry, pseudo-LRU victims that prefer unique lines,
+  back-invalidation of victims and a read-modify-write bypass between operations on
+  one set. A new request's lookup is chosen in its admission cycle.
 - Speculative memory reads issued in the cycle after admission and cancelled when
   the data is found on chip, and a 128-entry write table that orders reads behind writes.
 - Far atomics, exclusive monitors and a migratory-sharing detector.
@@ -40,6 +41,17 @@ private caches of its agents, and is the only AXI4 master to memory for those li
 The agent protocol, the ports, the microarchitecture, the test plan and the review
 table are in `doc/` (`doc/index.rst` lists them). The tools, their versions and the
 commands that call them are described in `tools/README.rst`.
+
+## Release 1.0
+
+This is release 1.0 of the slice, in the Large and Small builds described under
+Features. Both builds hold every unit, request type and reconfiguration of the
+requirements, and no known data loss, corruption or hang is open. Its sources are
+those of the commit that carries this section, and every figure under Measured
+results was taken from them, with the runs that the timing and verification notes
+name. The release misses one target: the SF pipe unit does not close setup at the
+slow corner in layout in either build, and the Known issues below say by how much
+and why. Every other check of the sign-off list passes.
 
 ## Build and test
 
@@ -100,18 +112,23 @@ coverage results.
 Failing tests, surviving mutant rows and coverage shortfalls are listed one a line,
 with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
 
-- In layout (`make pnr`), `fb_sf_pipe` misses in the Large build after two attempts.
-  Its better run misses setup at WC by 45.0 ps at the address pin of a way macro, on
-  the P0 path that drives the address and chip enable of every way of a bank from the
-  arbitration of that cycle. The second run, with setup repaired to 100 ps instead of
-  30 ps, missed by 408.1 ps at a chip enable. Every other unit of both builds meets
-  every check (`doc/timing.rst`, Results of layout).
+- In layout (`make pnr`), `fb_sf_pipe` misses setup at WC in both builds, after three
+  runs with its macro pins driven from registers. The release run misses by 136.2 ps
+  (Large, at the P4 snoop job output) and 97.2 ps (Small, at a macro chip enable
+  register), with hold, recovery, removal, routing, DRC and equivalence met. The best
+  runs missed by 115.5 ps (Large) and 17.5 ps (Small). The paths from the unit inputs
+  into the pin registers lose most of their time to hold padding, and in the Large
+  build the P4 outputs leave late behind a deep clock tree. Every other unit of both
+  builds meets every check (`doc/timing.rst`, Results of layout and Open issues).
 - Layout is done unit by unit, so the wires between units are timed only against the
   10 percent margin that the unit budgets leave on every border. The whole-slice
-  synthesis netlist, timed with ideal clocks and no repair, is 393 ps short (Large)
-  inside the write table of `fb_mem_if` and 257 ps short (Small) inside the atomic ALU,
-  while the synthesis estimate meets by 58 ps and 79 ps (`doc/timing.rst`, Open
-  issues). Both paths lie inside one unit, and the unit layouts time them after repair.
+  synthesis netlist, timed with ideal clocks and no repair, is 271 ps short (Large)
+  inside `fb_req_ingress` and 286 ps short (Small) from the APB address to `irq_o`,
+  while the synthesis estimate meets by 109 ps and 69 ps (`doc/timing.rst`, Open
+  issues). The unit layouts time these paths after repair.
+- A lookup that finds every candidate way busy replays on a timer or a
+  back-invalidation release for as long as its set stays busy, so it takes pipe slots
+  and PERF13 counts each replay (architecture notes, SF pipe).
 - Two cover points of the sweep hold (`cover_sweep_hold_end` and
   `cover_sweep_flag_end`, a hold or a flag still standing when the sweep ends) are
   reached only by the tracker unit bench. The slice cannot make them, because the

@@ -40,7 +40,7 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M34 | rtl/fb_cfg.sv | 568 | `err_count    = err_count + PerfSumW'(err_i[s].valid);` | `err_count    = type(err_count)'(0);` | cfg | top_axi_errors,top_credit_overrun,top_agent_offline,top_err_log_agents |  | killed by top_axi_errors |
 | M35 | rtl/fb_mem_wtable.sv | 234 | `if (valid_q[i] && entry_line[i] == cand.line) begin` | `if (valid_q[i] && entry_line[i] != cand.line) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
 | M36 | rtl/fb_mem_wtable.sv | 295 | `if (park_store) begin` | `if (!(park_store)) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_cancel_beat |
-| M38 | rtl/fb_mem_wdata.sv | 35 | `localparam int unsigned WriteJobDepth = 4;` | `localparam int unsigned WriteJobDepth = 5;` | mem_if | mem_if_aw_ahead,mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | known issue |
+| M38 | rtl/fb_mem_wdata.sv | 35 | `localparam int unsigned WriteJobDepth = 4;` | `localparam int unsigned WriteJobDepth = 5;` | mem_if | mem_if_aw_ahead,mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_aw_ahead |
 | M39 | rtl/fb_mem_if.sv | 598 | `err_d.line  = b_line;` | `err_d.line  = type(err_d.line)'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_random |
 | M40 | rtl/fb_mem_wtable.sv | 296 | `park_valid_q[park_free]    <= 1'b1;` | `park_valid_q[park_free]    <= type(park_valid_q[park_free])'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
 | M41 | rtl/fb_databuf.sv | 784 | `if (clear_valid_i[port]) begin` | `if (!(clear_valid_i[port])) begin` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
@@ -51,4 +51,4 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M46 | rtl/fb_databuf.sv | 765 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random,top_write_ptl_one_flit |  | killed by top_write_ptl_one_flit |
 | M47 | rtl/fb_req_ingress.sv | 577 | `overrun_event.line = paddr_line(req_flit_i.addr);` | `overrun_event.line = type(overrun_event.line)'(0);` | req_ingress | top_rs_random,top_credit_overrun,top_err_log_overrun_line |  | killed by top_err_log_overrun_line |
 | M48 | rtl/fb_mem_wtable.sv | 385 | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line == read_line_i) queued_hit = 1'b1;` | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line != read_line_i) queued_hit = 1'b1;` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
-| M49 | rtl/fb_sf_decide.sv | 467 | `if (home_write) begin` | `if (!(home_write)) begin` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | not run |
+| M49 | rtl/fb_sf_decide.sv | 467 | `if (home_write) begin` | `if (!(home_write)) begin` | sf_pipe | top_write_unique,top_atomic,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_write_unique |
