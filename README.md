@@ -46,10 +46,12 @@ commands that call them are described in `tools/README.rst`.
 
 This is release 1.0 of the slice, in the Large and Small builds described under
 Features. Both builds hold every unit, request type and reconfiguration of the
-requirements, and no known data loss, corruption or hang is open. Its sources are
-those of the commit that carries this section, and every figure under Measured
-results was taken from them, with the runs that the timing and verification notes
-name. The release misses one target: the SF pipe unit does not close setup at the
+requirements, and no known data loss, corruption or hang is open. Every figure
+under Measured results was taken on the release sources. The layout of the six
+units that the release does not change was run from an earlier commit whose files
+of those units are the same, and the timing notes name each commit. The units were
+laid out one by one with `make pnr-unit`, and one `make pnr` over all units was not
+run. The release misses one target: the SF pipe unit does not close setup at the
 slow corner in layout in either build, and the Known issues below say by how much
 and why. Every other check of the sign-off list passes.
 
@@ -83,29 +85,32 @@ without failing its target.
 
 ## Measured results
 
-Figures from the simulator runs of `make test` (seed 1, Large build) on the released
-sources, and from `make model`, `make synth`, `make synth-units`, `make pnr`,
-`make gate-test`, `make coverage` and `make mutants`. `doc/timing.rst` gives the
-synthesis and layout figures of every unit, and `doc/verification.rst` the test and
-coverage results.
+Figures from the release sources: `make test` in the simulator (seed 1, Large build
+unless named) and `make coverage` as `bash .ci/run` ran them on a clean clone, and
+`make mutants`, `make model`, `make synth`, `make synth-units`, `make pnr-unit` for
+every unit and `make gate-test`. `doc/timing.rst` gives the synthesis and layout
+figures of every unit and the commits they were run from, and `doc/verification.rst`
+the test and coverage results.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR (both builds) | `make test` (top_latency, top_latency_small) |
-| Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.494 | `make test` (top_stream) |
-| Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,279 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,404 cycles at 78.0% | `make test` (top_way_drain_load) |
-| The same with the other 15 ways at the occupancy of full private caches (51.7% of the SF, 512 full sets) | within 6,000 cycles at 70% of undisturbed throughput | 3,956 cycles at 80.2%, 764 entries moved and 516 back-invalidated | `make test` (top_way_drain_full) |
-| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,672 cycles at 94.3% | `make test` (top_way_disable) |
-| Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer | `make test` (top_mig_lock_handoff) |
+| Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.490 | `make test` (top_stream) |
+| Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,279 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,456 cycles at 80.1% | `make test` (top_way_drain_load) |
+| The same with the other 15 ways at the occupancy of full private caches (512 full sets) | within 6,000 cycles at 70% of undisturbed throughput | 3,808 cycles at 76.5%, 764 entries moved and 516 back-invalidated | `make test` (top_way_drain_full) |
+| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,860 cycles at 102.2% | `make test` (top_way_disable) |
+| Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer (both builds) | `make test` (top_mig_lock_handoff, top_mig_lock_handoff_small) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer | `make test` (top_mig_read_mostly) |
-| Protocol model, 3 agents, 2 lines, 1-way SF | no error | 299,565 states in 15 s, no error | `make model` |
-| SF pipe model, P0 to P7 with PA, at most 2 open transactions, with a way drain by sweep | no error | 1,083,017 states in 146 s, no error | `make model` |
-| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +58 ps, Small +79 ps | `make synth` |
-| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +3 ps (`fb_tracker` Large, `fb_cfg` Small) to +261 ps (`fb_backinv` Large), no such path | `make synth-units` |
-| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | Small: 9 of 9 units met every check. Large: 8 of 9 met; `fb_sf_pipe` missed setup at WC by 45.0 ps (best of two runs), with every other check met | `make pnr` |
-| Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist (531,771 cells) and top_latency_small on the Small netlist (277,743 cells), every listed control output known in every cycle after reset | `make gate-test` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.7% lines, 97.7% branches, 55 of 55 cover points | `make coverage` |
-| Mutants | every row killed, at most two waived | 42 rows: 39 killed, 2 waived as equivalent (M24, M30), M38 survives as a known issue | `make mutants` |
+| Tests | every test passes | 165 passed, 0 failed, none listed as known | `make test` |
+| Protocol model, 3 agents, 2 lines, 1-way SF | no error | 299,565 states in 13 s, no error | `make model` |
+| SF pipe model, P0 to P7 with PA, at most 2 open transactions, with a way drain by sweep | no error | 1,083,017 states in 47 s, no error | `make model` |
+| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +109 ps, Small +69 ps | `make synth` |
+| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from 0 ps (`fb_sf_pipe` Small) to +261 ps (`fb_backinv` Large), no such path | `make synth-units` |
+| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 8 of 9 units met every check in each build. `fb_sf_pipe` missed setup at WC by 136.2 ps (Large) and 97.2 ps (Small) in the release run, and by 115.5 ps and 17.5 ps at best, with every other check met | `make pnr-unit` |
+| Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist (562,802 cells) and top_latency_small on the Small netlist (292,576 cells), every listed control output known in every cycle after reset | `make gate-test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.8% lines, 97.7% branches, 55 of 55 cover points, 165 tests merged | `make coverage` |
+| Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
+| Mutants | every row killed, at most two waived | 42 rows: 40 killed, 2 waived as equivalent (M24, M30) | `make mutants` |
 
 ## Known issues
 
