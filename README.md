@@ -47,9 +47,9 @@ commands that call them are described in `tools/README.rst`.
 This is release 1.0 of the slice, in the Large and Small builds described under
 Features. Both builds hold every unit, request type and reconfiguration of the
 requirements, and no known data loss, corruption or hang is open. Every figure
-under Measured results was taken on the release sources. The layout of the six
-units that the release does not change was run from an earlier commit whose files
-of those units are the same, and the timing notes name each commit. The units were
+under Measured results was taken on the release sources. The layout of every unit
+but the SF pipe was run from an earlier commit whose files of that unit are the
+same, and the timing notes name each commit. The units were
 laid out one by one with `make pnr-unit`, and one `make pnr` over all units was not
 run. The release misses one target: the SF pipe unit does not close setup at the
 slow corner in layout in either build, and the Known issues below say by how much
