@@ -44,6 +44,10 @@ notes while the release was prepared. Their results come from the release run
 of ``make test`` (through ``bash .ci/run``) and ``make model`` on the release
 sources.
 
+In the release run of ``make test``, which ``bash .ci/run`` made on a clean
+clone of commit ``a9ff6d6`` (the release RTL), all 165 tests passed, every test
+that this table names among them, top_way_drain_load included.
+
 The covering tests are named as ``make test`` names them, and ``make model``
 stands for the two protocol models. We read the code of every test named here
 and list it only where it drives the failing case or checks the fix directly.
@@ -513,7 +517,7 @@ whole suite, and only its cover counts are used here.
        one set, then a write of one way of the same group in another bank, and
        a corrected-error write-back of one way, then every other way of the
        group read back)
-     - RESULT_PR1
+     - both passed
    * - PR-2
      - With five older operations now reaching a set through the bypasses, an
        operation whose set came from an older one still acted on the error flags
@@ -526,7 +530,7 @@ whole suite, and only its cover counts are used here.
        operation read the same or newer rows and has already acted on them.
      - sf_pipe_bypass_flags, sf_pipe_bypass_flags_small (O, M and Y as in the
        case, with an uncorrectable and with a correctable error)
-     - RESULT_PR2
+     - both passed
    * - PR-3
      - The pipe model still had P0 to P6, with no PA stage, no P7 history and
        no admitted lookup, while the notes said that it checked the pipe.
@@ -535,7 +539,7 @@ whole suite, and only its cover counts are used here.
        admitted lookup dropped in PA. It keeps at most two transactions open,
        and the protocol notes say what that leaves out.
      - make model
-     - RESULT_PR3
+     - passed on the release commit, 1,083,017 states, no error
    * - PR-4
      - The notes had an admitted lookup at a bank stall held one cycle, the
        decode of the REQ flit in cycle 1, and an initialization of 256 cycles,
@@ -545,7 +549,7 @@ whole suite, and only its cover counts are used here.
        cycles, the head register is decoded as it is loaded in cycle 0, and the
        pipes open one cycle after the last initialization write.
      - top_latency, top_latency_small (8 cycles to the first SNP), top_stream
-     - RESULT_PR4
+     - all passed, 8 cycles to the first SNP in both builds and 0.490 lines per cycle
    * - SP-1
      - The notes had a draining way stay pending while busy even when invalid.
        The pipe reports a draining way done once its entry is invalid, even
@@ -558,7 +562,7 @@ whole suite, and only its cover counts are used here.
      - sf_pipe_distance_sweep, sf_pipe_distance_sweep_small (a drain visit 1 to
        7 cycles behind a lookup that hits the draining entry, with the entry
        left valid and left invalid, and with its way held busy)
-     - RESULT_SP1
+     - both passed
    * - OT-1
      - After a double-bit tag error, an agent taken offline was no longer
        snooped and its evictions were refused. A dirty line that it still held
@@ -573,7 +577,7 @@ whole suite, and only its cover counts are used here.
        Small lines (the agent holds a dirty line of the lost set, which another
        agent's read must collect, and an EvictDirty must be written),
        top_offline_tag_lost
-     - RESULT_OT1
+     - all passed. Both new tests failed on the RTL before the fix.
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.

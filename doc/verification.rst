@@ -697,9 +697,9 @@ Target tests
 ------------
 
 Each target test prints its figure as a ``FIGURE`` line and fails when the
-figure misses the target. The figures below are from one run of the
-``make test`` tests with its runner and simulator commands, on a work tree
-whose RTL was still being edited, so they describe only that run and seed.
+figure misses the target. The figures below are from the run of ``make test``
+that ``bash .ci/run`` made on a clean clone of the release sources (commit
+``a9ff6d6``, whose RTL is that of the release), in which all 165 tests passed.
 
 .. list-table::
    :header-rows: 1
@@ -714,22 +714,22 @@ whose RTL was still being edited, so they describe only that run and seed.
        ``latency_snp_cycles``), from the REQ flit to AR valid for a miss and
        to the SNP flit for a forwarded read, 100-cycle memory
      - at most 8 cycles
-     - 8 (AR 3, SNP 8)
+     - 8 (AR 4, SNP 8)
    * - top_stream
      - ``stream_lines_per_cycle`` over 6,000 cycles, 64 agents, 120-cycle memory
      - at least 0.45
-     - 0.494
+     - 0.490
    * - top_way_disable
      - ``way_disable_cycles`` and ``way_disable_throughput_pct``, 200-cycle
        memory
      - within 6,000 cycles at 70% or more of the undisturbed rate
-     - 1,740 cycles, 95.8%
+     - 1,860 cycles, 102.2%
    * - top_way_drain_load
      - ``way_drain_cycles`` (commit to STATUS done) and
        ``way_drain_throughput_pct``, with the way holding entries in
        ``way_drain_sets`` sets, saturating load, 80 to 200-cycle memory
      - within 6,000 cycles at 70% or more of the undisturbed rate
-     - 2,560 cycles, 84.6%, 1,280 sets
+     - 2,456 cycles, 80.1%, 1,279 sets
    * - top_way_drain_full
      - ``way_drain_full_cycles`` and ``way_drain_full_throughput_pct``, with
        the SF half full, ``way_drain_full_entries`` entries in the way, and
@@ -737,8 +737,7 @@ whose RTL was still being edited, so they describe only that run and seed.
        PERF17), saturating load, 80 to 200-cycle memory
      - within 6,000 cycles at 70% or more of the undisturbed rate, PERF16 and
        PERF17 as the occupancy decides
-     - 3,756 cycles, 76.1%, 1,280 entries, 764 moved, 516 back-invalidated
-       (fails, 508 expected)
+     - 3,808 cycles, 76.5%, 1,280 entries, 764 moved, 516 back-invalidated
    * - top_mig_lock_handoff
      - ``mig_handoff_cut_pct``, 8 agents, 64 handoffs
      - at least 30% fewer messages per handoff
@@ -974,14 +973,14 @@ valid entries of way 9 by class. It then checks:
      - 0.435
      - 0.351
 
-The drain meets both targets at seed 1 (3,756 cycles, 76.1%). PERF16 reads
-764, as expected, but PERF17 reads 516 against 508. The eight entries with a
-body error are counted as drain back-invalidations, where the architecture
-notes count them as SA broadcasts only, so the test fails and is listed in the
-known issues. The 512 back-invalidations of full sets bring RSP in near one
-flit per cycle again, as before the move.
+The table above is from an earlier run at seed 1, before the pin registers. In
+the release run the drain meets both targets at seed 1 (3,808 cycles, 76.5%),
+and PERF16 reads 764 and PERF17 516, as the test expects, PERF17 counting the
+entries with a body error as drain back-invalidations (review row MV-6). The
+512 back-invalidations of full sets bring RSP in near one flit per cycle again,
+as before the move.
 
-We ran seeds 2 to 4 by hand in the same way.
+We ran seeds 2 to 4 by hand in the same way, before the pin registers.
 
 .. list-table::
    :header-rows: 1
@@ -1013,10 +1012,9 @@ We ran seeds 2 to 4 by hand in the same way.
      - 765
      - 515
 
-The drain meets both targets on every seed. On seed 4 one entry with a body
-error, in a set with free ways, was moved like a clean entry instead of being
-broadcast, so its holder kept the line. The check on lines with a body error
-catches this, and the case is in the known issues with the count.
+The drain met both targets on every seed in that run. A later run by hand on
+seeds 2 to 4, still before the pin registers, passed with 764 entries moved
+and 516 back-invalidated on each seed, and moved no entry with a body error.
 
 Cover points
 ------------
@@ -1107,8 +1105,8 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 The figures below come from ``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit
-``f286a86``, with an empty ``HOME`` and ``CI=true``. It merged the data of all 132 tests, every one
-of which passed in Verilator.
+``a9ff6d6``, whose RTL is that of the release, with an empty ``HOME`` and ``CI=true``. It merged the
+data of all 165 tests, every one of which passed in Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -1117,9 +1115,9 @@ of which passed in Verilator.
    * - ``make coverage``
      - Result
    * - RTL lines
-     - 1,643 of 1,664 (98.7%)
+     - 1,695 of 1,716 (98.8%)
    * - RTL branches
-     - 1,138 of 1,165 (97.7%)
+     - 1,150 of 1,177 (97.7%)
    * - Cover points
      - 55 of 55 hit
 
@@ -1134,45 +1132,45 @@ of which passed in Verilator.
    * - axi_write_error
      - 9
    * - broadcast_invalidation
-     - 104
+     - 158
    * - credit_granted
-     - 3,302
+     - 3,296
    * - migratory_grant
      - 174
    * - migratory_grant_races_writeback
      - 8
    * - multicast_over_four
-     - 1,217
+     - 1,221
    * - offline_monitor_armed
      - 2
    * - request_refused
-     - 13
+     - 15
    * - request_retried
-     - 3,302
+     - 3,296
    * - reset_in_traffic
      - 12
    * - shared_forward
-     - 20,652
+     - 20,890
    * - snoop_crosses_clean_eviction
-     - 1,089
+     - 1,049
    * - snoop_crosses_dirty_eviction
-     - 1,003
+     - 1,010
    * - store_excl_failed
-     - 464
+     - 522
    * - uncorrectable_busy_entry
      - 11
    * - unique_forward
-     - 8,683
+     - 8,810
    * - upgrade_served_with_data
-     - 437
+     - 426
    * - victim_backinv
-     - 13,446
+     - 13,354
    * - victim_under_transaction
-     - 11,798
+     - 11,441
    * - way_drain_broadcast
      - 17
    * - way_drain_dirty_data
-     - 238
+     - 242
    * - way_drain_upgrade_line
      - 14
    * - way_drained
@@ -1194,10 +1192,10 @@ reported the same way. An unnamed one is printed as its file and line.
      - Hits
    * - ``fb_backinv.sv``
      - c_table_full
-     - 10,211
+     - 10,188
    * - ``fb_bi_sweep.sv``
      - c_busy_way
-     - 9,524
+     - 8,853
    * - ``fb_req_ingress.sv``
      - c_grant_going_offline
      - 2
@@ -1208,19 +1206,19 @@ reported the same way. An unnamed one is printed as its file and line.
      - c_grant_without_entry
      - 2
    * - ``fb_sf_pipe.sv``
-     - unnamed, line 922
-     - 63,292
+     - unnamed, line 1007
+     - 60,205
    * - ``fb_sf_pipe.sv``
-     - unnamed, line 924
-     - 2,574
+     - unnamed, line 1009
+     - 2,643
    * - ``fb_sf_pipe.sv``
-     - unnamed, line 926
-     - 658
+     - unnamed, line 1011
+     - 661
    * - ``fb_sf_pipe.sv``
-     - unnamed, line 928
-     - 19,889
+     - unnamed, line 1013
+     - 17,140
    * - ``fb_sf_pipe.sv``
-     - unnamed, line 931
+     - unnamed, line 1016
      - 11
    * - ``fb_tracker.sv``
      - cover_sweep_flag_end
@@ -1233,16 +1231,16 @@ reported the same way. An unnamed one is printed as its file and line.
      - 2
    * - ``fb_tracker.sv``
      - cover_sweep_hold_pass
-     - 65
+     - 55
    * - ``fb_tracker.sv``
      - cover_sweep_hold_set
-     - 67
+     - 58
    * - ``fb_tracker.sv``
      - cover_victim_hit
-     - 10,601
+     - 10,132
    * - ``fb_tracker.sv``
      - cover_victim_withdraw
-     - 998
+     - 1,296
 
 cover_sweep_hold_end and cover_sweep_flag_end come from the tracker unit bench
 alone, and cover_sweep_flag_left from it and from top_sweep_flag_drop. The
