@@ -161,7 +161,7 @@ tells the pipe from a register whether the request matched nothing
 took the lookup (``admit_taken_o``). A lookup that was taken but is not clear is
 dropped in PA, before anything acts on it, and its read is wasted. A clear
 request that was not taken goes back to the tracker's issue port and competes
-from the cycle after. The tracker no longer loads a new request straight into
+from the cycle after. The tracker does not load a new request straight into
 its issue register.
 
 Every pin of every SF macro (address, chip enable, write enable, write data, for
