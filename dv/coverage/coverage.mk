@@ -7,12 +7,17 @@ COVERAGE_BUILD = $(subst --assert,--assert --coverage-line --coverage-user,$(VER
 COVERAGE_RUN = $(VERILATOR_RUN) \
   +verilator+coverage+file+{dir}/cov_$$(printf %s {plusargs} | md5sum | cut -c1-12).dat
 COVERAGE_MIN ?= 90
+# Every bench builds at once, each compiler with JOBS threads, so on a loaded machine of 8 cores the
+# top-level bench took more than the runner's default 600 s to build. A bench that still does not
+# build in time fails its tests, as before.
+COVERAGE_BUILD_TIMEOUT ?= 1800
 
 coverage:
 	@mkdir -p $(COVERAGE_OUT)
 	@rm -f $(COVERAGE_OUT)/bench/*/cov_*.dat $(COVERAGE_OUT)/merged.dat $(COVERAGE_OUT)/results.json
 	@status=0; \
 	$(RUN_TESTS) --out $(COVERAGE_OUT) --json $(COVERAGE_OUT)/results.json \
+	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) \
 	  --build '$(COVERAGE_BUILD)' --run '$(COVERAGE_RUN)' $(VERILATOR_INITIAL) || status=1; \
 	$(RUN_TESTS) --out $(COVERAGE_OUT) --run true --list $(VERILATOR_INITIAL) > $(COVERAGE_OUT)/tests.txt || status=1; \
 	python3 scripts/coverage.py --out $(COVERAGE_OUT) --results $(COVERAGE_OUT)/results.json \
