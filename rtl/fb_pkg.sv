@@ -159,8 +159,15 @@ package fb_pkg;
     REQ_CLEAN_INVALID   = 4'd9,
     REQ_READ_EXCL       = 4'd10,
     REQ_STORE_EXCL      = 4'd11,
-    REQ_ATOMIC          = 4'd12
+    REQ_ATOMIC          = 4'd12,
+    REQ_STASH_ONCE_SHARED = 4'd13,
+    REQ_STASH_ONCE_UNIQUE = 4'd14
   } req_op_e;
+
+  // A stash target field is wide enough for the Large build in both builds, so that the Small
+  // build can see a target outside its agents
+  localparam int unsigned StashTgtW = 6;
+  typedef logic [StashTgtW-1:0] stash_tgt_t;
 
   typedef enum logic [2:0] {
     ATOMIC_ADD  = 3'd0,
@@ -181,17 +188,21 @@ package fb_pkg;
     logic allow_retry;  // clear on a resend that uses a granted credit
     atomic_op_e atomic_op;
     logic atomic_dword;  // 64-bit operand when set, 32-bit otherwise
+    logic stash;  // write stash, or set on a StashOnce
+    stash_tgt_t stash_tgt;  // agent that the line is offered to
   } fb_req_flit_t;
 
   // SNOOP CHANNEL
-  typedef enum logic [2:0] {
-    SNP_SHARED         = 3'd0,  // keep a shared copy, dirty data to the home
-    SNP_UNIQUE         = 3'd1,  // invalidate, dirty data to the home
-    SNP_CLEAN_INVALID  = 3'd2,  // invalidate, dirty data to the home, back-invalidation
-    SNP_SHARED_FWD     = 3'd3,  // forward a shared copy to the requester
-    SNP_UNIQUE_FWD     = 3'd4,  // forward the line unique to the requester, keep nothing
-    SNP_UNIQUE_FWD_CLEAN = 3'd5,  // forward clean unique, dirty data to the home (migratory)
-    SNP_CLEAN_SHARED   = 3'd6   // keep the line, dirty data to the home
+  typedef enum logic [3:0] {
+    SNP_SHARED         = 4'd0,  // keep a shared copy, dirty data to the home
+    SNP_UNIQUE         = 4'd1,  // invalidate, dirty data to the home
+    SNP_CLEAN_INVALID  = 4'd2,  // invalidate, dirty data to the home, back-invalidation
+    SNP_SHARED_FWD     = 4'd3,  // forward a shared copy to the requester
+    SNP_UNIQUE_FWD     = 4'd4,  // forward the line unique to the requester, keep nothing
+    SNP_UNIQUE_FWD_CLEAN = 4'd5,  // forward clean unique, dirty data to the home (migratory)
+    SNP_CLEAN_SHARED   = 4'd6,  // keep the line, dirty data to the home
+    SNP_STASH_SHARED   = 4'd7,  // stash offer, line granted S or E on accept
+    SNP_STASH_UNIQUE   = 4'd8   // stash offer, line granted E or M on accept
   } snp_op_e;
 
   typedef struct packed {
@@ -212,7 +223,9 @@ package fb_pkg;
     RSP_EXCL_FAIL     = 4'd4,  // home: StoreExcl failed, nothing changed
     RSP_SNP_RESP      = 4'd8,  // agent: snoop answered, no data
     RSP_SNP_RESP_FWDED = 4'd9,  // agent: snoop answered, data forwarded to requester
-    RSP_COMP_ACK      = 4'd10  // agent: requester received its grant
+    RSP_COMP_ACK      = 4'd10,  // agent: requester or stash target received its grant
+    RSP_STASH_ACCEPT  = 4'd11,  // agent: stash offer taken, send the line
+    RSP_STASH_DECLINE = 4'd12   // agent: stash offer refused
   } rsp_op_e;
 
   typedef struct packed {
@@ -260,6 +273,7 @@ package fb_pkg;
     logic [NumClasses-1:0][TrkCountW-1:0] class_reserve;
     logic [3:0] sweep_share;  // one sweep slot in every N cycles while lookups wait
     logic speculation_enable;
+    agent_mask_t stash_enable;  // agents that may be offered a stash
   } fb_cfg_t;
 
   // Reset values of the configuration
@@ -273,6 +287,7 @@ package fb_pkg;
     cfg.class_reserve = '0;
     cfg.sweep_share = 4'd3;
     cfg.speculation_enable = 1'b1;
+    cfg.stash_enable = '1;
     return cfg;
   endfunction
 
@@ -315,7 +330,7 @@ package fb_pkg;
   localparam int unsigned NumErrSources = 7;  // ingress, tracker, snoop, pipe 0, pipe 1, mem_if, databuf
 
   // PERFORMANCE EVENTS
-  localparam int unsigned NumPerfEvents = 18;
+  localparam int unsigned NumPerfEvents = 22;
   typedef enum int unsigned {
     PERF_REQ_ACCEPTED   = 0,
     PERF_RETRY          = 1,
@@ -334,7 +349,11 @@ package fb_pkg;
     PERF_ATOMIC         = 14,
     PERF_ECC_CORRECTED  = 15,
     PERF_DRAIN_MOVED    = 16,
-    PERF_DRAIN_BACKINV  = 17
+    PERF_DRAIN_BACKINV  = 17,
+    PERF_STASH_OFFER    = 18,
+    PERF_STASH_ACCEPT   = 19,
+    PERF_STASH_DECLINE  = 20,
+    PERF_STASH_DROP     = 21
   } perf_event_e;
   typedef logic [NumPerfEvents-1:0] perf_vec_t;
 
@@ -352,6 +371,8 @@ package fb_pkg;
     class_t qos;
     atomic_op_e atomic_op;
     logic atomic_dword;
+    logic stash;  // write stash or StashOnce
+    agent_t stash_tgt;  // checked against the build's agents at ingress
   } req_info_t;
 
   // Pipe operation kinds
