@@ -391,6 +391,8 @@ package fb_pkg;
     logic forwarded;  // the owner forwarded the line to the requester
     line_state_e owner_kept;  // state the owner or target kept
     logic [AgentW:0] count;  // responses received
+    logic stash_answered;  // the stash target accepted or declined, or its offer was not sent
+    logic stash_accept;  // the stash target accepted
   } snp_summary_t;
 
   // Operation into a pipe, from the tracker (lookup, completion) or the sweep engine
@@ -440,6 +442,10 @@ package fb_pkg;
     logic rsp_err;
     logic wait_backinv;  // victim compare hit: wait for back-invalidation and look up again
     logic tag_lost_set;
+    logic stash_offer;  // the stash offer goes to fb_snoop with this pass
+    logic stash_after_snoops;  // the offer follows from a completion pass once the snoops are in
+    logic stash_drop;  // stash dropped at this pass, the base request goes on alone
+    line_state_e stash_grant;  // state the stash target gets if it accepts
   } pipe_result_t;
 
   // Snoop job for fb_snoop, one per slot at a time
