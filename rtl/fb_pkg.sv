@@ -373,6 +373,7 @@ package fb_pkg;
     logic atomic_dword;
     logic stash;  // write stash or StashOnce
     agent_t stash_tgt;  // checked against the build's agents at ingress
+    logic stash_enabled;  // the target's stash enable bit at admission
   } req_info_t;
 
   // Pipe operation kinds
