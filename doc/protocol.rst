@@ -150,9 +150,22 @@ Requests
      - no
      - RSP_COMP_DBID, two DAT_ATOMIC_DATA flits from the agent, then two
        DAT_ATOMIC_RESULT flits
+   * - StashOnceShared (REQ_STASH_ONCE_SHARED)
+     - any
+     - no
+     - RSP_COMP
+   * - StashOnceUnique (REQ_STASH_ONCE_UNIQUE)
+     - any
+     - no
+     - RSP_COMP
 
 Every request can also be answered with RSP_RETRY_ACK (not admitted, see
 Retry) or with RSP_COMP and err set (refused, nothing changed).
+
+A WriteUniqueFull or WriteUniquePtl with ``stash`` set is a write stash. It and
+the two StashOnce requests name a stash target in ``stash_tgt``, and the home
+offers the line to that agent (see Cache stashing). The requester of a write
+stash sees exactly the answers of the plain write.
 
 Snoops
 ~~~~~~
@@ -180,6 +193,15 @@ Snoops
    * - SNP_UNIQUE_FWD_CLEAN
      - Migratory grant. Forward the line to the requester as E, keep nothing,
        send dirty data to the home.
+   * - SNP_STASH_SHARED
+     - Stash offer of a StashOnceShared. The line is granted S, or E, on an
+       accept.
+   * - SNP_STASH_UNIQUE
+     - Stash offer of a StashOnceUnique (granted E) or a write stash (granted
+       M).
+
+A stash offer is answered only with RSP_STASH_ACCEPT or RSP_STASH_DECLINE,
+never with a snoop response or data.
 
 Responses and data
 ~~~~~~~~~~~~~~~~~~
@@ -216,9 +238,17 @@ Responses and data
        state kept, ``fwd_state`` the state passed.
    * - RSP_COMP_ACK
      - agent to home
-     - The requester has its grant. ``slot`` is the home slot of the grant.
+     - The requester or the stash target has its grant. ``slot`` is the home
+       slot of the grant.
+   * - RSP_STASH_ACCEPT
+     - agent to home
+     - Stash offer taken. ``slot`` is the offer's slot, ``txn_id`` the id under
+       which the target takes the grant.
+   * - RSP_STASH_DECLINE
+     - agent to home
+     - Stash offer refused. ``slot`` is the offer's slot.
    * - DAT_COMP_DATA
-     - home or owner to requester
+     - home or owner to requester, home to stash target
      - Grant with data, two flits. ``state`` is the granted state.
    * - DAT_WRITE_DATA, DAT_EVICT_DATA, DAT_ATOMIC_DATA
      - agent to home
@@ -257,14 +287,32 @@ them.
   data and takes the granted state.
 * The requester answers every grant of ReadShared, ReadUnique, Upgrade, ReadExcl
   and a successful StoreExcl with RSP_COMP_ACK carrying the grant's ``slot``, and
-  only after it has taken the data or state. No CompAck follows an error, a
-  retry, RSP_EXCL_FAIL or any other request.
+  only after it has taken the data or state. A stash target answers its stash
+  grant in the same way. No CompAck follows an error, a retry, RSP_EXCL_FAIL or
+  any other request, write stashes and StashOnce requests included.
 * After RSP_COMP_DBID the agent sends both data flits to ``slot``, flit 0 first.
 * An agent resends a request refused with RSP_RETRY_ACK only after a credit
   grant of its class, with ``allow_retry`` clear, and at most one resend per
   grant.
 * Each StoreExcl is preceded by a ReadExcl to the same line. A ReadExcl arms the
   monitor, and a StoreExcl without one fails or succeeds as the monitor stands.
+
+A stash target follows these rules as well.
+
+* An agent answers every stash offer with exactly one RSP_STASH_ACCEPT or
+  RSP_STASH_DECLINE carrying the offer's ``slot``, without waiting for any of
+  its own requests.
+* It must decline when it holds the line in any state, holds it in its EB in
+  any EB state (EB_I included), or has a request outstanding for it, in flight
+  to the home or waiting there. Otherwise it may accept or decline as it
+  chooses.
+* An accept carries a ``txn_id`` that differs from every other transaction the
+  agent has outstanding. From the accept on, the agent treats the line as
+  outstanding under that id, as if it had sent a request from I. It sends no
+  request for the line until the grant has arrived.
+* The grant is DAT_COMP_DATA with that ``txn_id`` and the offer's ``slot``. The
+  agent takes the data and the granted state (S, E or M) and answers
+  RSP_COMP_ACK with the same ``slot`` and ``txn_id``.
 
 Agent transitions
 -----------------
@@ -301,6 +349,18 @@ Requests and grants
      - Send EvictDirty, line to the EB, state I. RSP_COMP frees the EB.
        RSP_COMP_DBID makes the agent send the EB data (byte enables set for
        EB_M and EB_O, clear for EB_I) and free the EB.
+   * - Stash request
+     - any (write stash from I)
+     - Send WriteUniqueFull or WriteUniquePtl with ``stash`` set, or
+       StashOnceShared or StashOnceUnique. The write stash goes on as the plain
+       write. A StashOnce ends with RSP_COMP and changes nothing at the
+       requester, apart from the snoops it may receive.
+   * - Stash offer accepted
+     - I, no EB, no request for the line
+     - Send RSP_STASH_ACCEPT. DAT_COMP_DATA gives S, E or M. Send CompAck.
+   * - Stash offer declined
+     - any
+     - Send RSP_STASH_DECLINE. Nothing changes.
    * - Error response
      - any
      - Nothing changes. The request is over.
@@ -359,8 +419,15 @@ answered to the home with RSP_SNP_RESP_FWDED.
      - I, forward E
      - I, forward E
      - resp I
+   * - SNP_STASH_SHARED, SNP_STASH_UNIQUE
+     - decline
+     - decline
+     - decline
+     - decline
+     - accept or decline (decline with a request outstanding)
 
-An agent in I never forwards. The home then supplies the data itself.
+An agent in I never forwards. The home then supplies the data itself. A stash
+offer changes no state at the agent until its grant arrives.
 
 Snoops on an eviction buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -387,9 +454,13 @@ Every snoop answered from an EB leaves the EB in EB_I and reports kept state I.
      - forward E, data (I, fwd_state E)
      - forward E, fwded (I, E)
      - resp I
+   * - SNP_STASH_SHARED, SNP_STASH_UNIQUE
+     - decline
+     - decline
+     - decline
 
 The forwarded copy from an EB is always clean, because the dirty data goes to
-the home in the same answer.
+the home in the same answer. A stash offer leaves the EB as it is.
 
 Home rules
 ----------
@@ -403,20 +474,24 @@ waits in that line's chain. A request whose line is under back-invalidation
 waits until that back-invalidation has written its data and freed. A
 transaction completes when every snoop response is in, all data is delivered,
 the CompAck has arrived where one is due, every memory read it issued has
-returned and both W beats of every memory write it made are accepted. Only then
-does the next request of the chain look up the SF.
+returned and both W beats of every memory write it made are accepted. A stash
+also waits for the target's answer to its offer, and after an accept for the
+target's CompAck. Only then does the next request of the chain look up the SF.
 
 Snoop targets
 ~~~~~~~~~~~~~
 
-* Shared-type requests (ReadShared, ReadExcl, ReadOnce, CleanShared) snoop only
-  the owner of an SD or UX entry. Sharers are clean and keep their copies.
+* Shared-type requests (ReadShared, ReadExcl, ReadOnce, CleanShared,
+  StashOnceShared) snoop only the owner of an SD or UX entry. Sharers are clean
+  and keep their copies.
 * Unique-type requests (ReadUnique, Upgrade served as a ReadUnique, StoreExcl,
-  WriteUniqueFull, WriteUniquePtl, CleanInvalid, Atomic) snoop every holder.
+  WriteUniqueFull, WriteUniquePtl, CleanInvalid, Atomic, StashOnceUnique)
+  snoop every holder. A write stash snoops like the plain write.
 * The requester is a holder like any other. It is left out of the targets only
   for an Upgrade (or StoreExcl) served as an Upgrade. In every other case an
   entry that names or covers the requester gets it snooped, so dirty data the
-  requester holds reaches the home before the request is served.
+  requester holds reaches the home before the request is served. The same holds
+  for a stash target that the entry covers.
 * A forwarding snoop is sent only when its target is the owner, the owner is
   not the requester, and the owner is the only target. Otherwise the job uses
   the non-forwarding opcode (SNP_SHARED for SNP_SHARED_FWD, SNP_UNIQUE for
@@ -435,10 +510,13 @@ Data and grants
   returned data and the memory data otherwise. Snoop data replaces memory data
   in the slot, whichever arrives first.
 * A grant with data from the home is never M, because the home has written any
-  dirty data to memory. Only an owner forwarding on SNP_UNIQUE_FWD passes M.
-* The home sends a unique grant (ReadUnique, Upgrade, StoreExcl) only after
-  every snoop response of the transaction is in. A forwarded unique grant comes
-  from the only other holder, which gives up the line as it forwards.
+  dirty data to memory. Only an owner forwarding on SNP_UNIQUE_FWD passes M,
+  and the home grants M only to the target of an accepted write stash, whose
+  line has not been written to memory.
+* The home sends a unique grant (ReadUnique, Upgrade, StoreExcl, a stash
+  grant of E or M) only after every snoop response of the transaction is in. A
+  forwarded unique grant comes from the only other holder, which gives up the
+  line as it forwards.
 * If a forwarding snoop comes back without a forward (the owner answered I),
   the home supplies the data itself, with the state the forward would have
   given (S for SNP_SHARED_FWD, E for the unique forwards).
@@ -672,11 +750,115 @@ until their snoop responses are in.
 WriteUniqueFull, WriteUniquePtl and Atomic clear every other monitor on the
 line. CleanInvalid changes no monitor.
 
+Write stashes and StashOnce
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+T is the stash target. The tables give the first pass of a stash that the first
+pass does not drop (Stash drops, under Cache stashing). A dropped stash is
+served as its base request instead: a write stash as the plain write, and a
+StashOnce with RSP_COMP and nothing else. "Offer" says where the stash offer
+leaves. At the first pass it leaves together with the pass's other actions. At
+the offer pass it leaves from the completion pass that the tracker makes once
+every snoop response of the first pass is in (see Completion pass). A hit
+includes an entry in coarse mode and an entry that covers R or T.
+
+Write stash (WriteUniqueFull or WriteUniquePtl with ``stash`` set), offer
+SNP_STASH_UNIQUE, grant M:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 30 30
+
+   * - Entry
+     - Snoop
+     - Offer
+     - Entry after the first pass
+   * - miss
+     - none
+     - WriteUniqueFull: first pass. WriteUniquePtl: offer pass, once the old
+       line is in the slot.
+     - allocated, UX, owner T
+   * - SC, SD or UX
+     - SNP_UNIQUE to every holder
+     - offer pass (WriteUniquePtl: once the old line is in the slot as well)
+     - UX, owner T
+
+The writer gets RSP_COMP_DBID as for the plain write (at the first pass on a
+miss, after every snoop response on a hit), except that a WriteUniquePtl stash
+sends it only once every snoop response is in and the old line is in the slot
+(snoop data, else memory), as an atomic does. The line sent to T is the write
+data merged over the slot, so T gets the whole new line.
+
+StashOnceUnique, offer SNP_STASH_UNIQUE, grant E:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 14 20 20
+
+   * - Entry
+     - Snoop
+     - Offer
+     - Data to T
+     - Entry after the first pass
+   * - miss
+     - none
+     - first pass
+     - memory
+     - allocated, UX, owner T
+   * - SC, SD or UX, T not named
+     - SNP_UNIQUE to every holder
+     - offer pass
+     - snoop data, else memory
+     - UX, owner T
+
+StashOnceShared, offer SNP_STASH_SHARED:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 12 18 10 22
+
+   * - Entry
+     - Snoop
+     - Offer
+     - Data to T
+     - Grant
+     - Entry after the first pass
+   * - miss
+     - none
+     - first pass
+     - memory
+     - E
+     - allocated, UX, owner T
+   * - SC, T not named
+     - none
+     - first pass
+     - memory
+     - S
+     - unchanged
+   * - SD or UX, T not named
+     - SNP_SHARED to O
+     - offer pass
+     - snoop data, else memory
+     - S
+     - SC, sharers + O (O may be R)
+
+An entry that names T precisely drops a StashOnce. T covered only by a coarse
+group bit is not named, so T is offered the line and, where the entry makes it
+a holder to snoop, is snooped first like any other holder. A StashOnceShared
+that grants E is recorded and treated exactly as a ReadShared miss. A
+StashOnceShared on a hit adds T to the entry only after T accepts, so a decline
+changes nothing and no coarse group bit or overflow is ever taken back.
+
+A StashOnce requester gets RSP_COMP (``state`` I, ``err`` clear) at the first
+pass, dropped or not, before any snoop response or answer of T, and sends no
+CompAck.
+
 Completion pass
 ~~~~~~~~~~~~~~~
 
 The tracker sends a transaction through its pipe a second time, after its snoop
-summary is complete, in these cases only.
+summary is complete, in these cases only. A stash makes the passes of the
+second table below instead.
 
 .. list-table::
    :header-rows: 1
@@ -716,6 +898,49 @@ summary is complete, in these cases only.
 The owner was dirty when it sent data to the home, forwarded M, or kept O.
 fb_snoop reports this in ``snp_summary_t.dirty``.
 
+A stash makes up to two completion passes of its own, the offer pass and the
+answer pass. The offer pass follows once every snoop response of the first
+pass is in, and for a WriteUniquePtl stash once the old line is also in the
+slot (or its memory read has returned with an error). It is made by every
+stash whose offer does not leave at the first pass. The answer pass follows
+T's answer where the table asks for it. A stash is never a case of the rows
+above, because its snoops never forward and never count a migratory grantee
+clean.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 44
+
+   * - Pass
+     - Found or answered
+     - Entry update and action
+   * - Offer pass
+     - entry SA
+     - Stash dropped, no offer. Entry left SA.
+   * -
+     - set tag-lost, or a WriteUniquePtl stash whose old line came from
+       memory with a read error (no snoop data)
+     - Stash dropped, no offer. Entry updated as for a decline.
+   * -
+     - any other case
+     - Offer sent. Entry unchanged.
+   * - Answer pass, after a decline, when the first pass wrote UX with owner
+       T (write stash, StashOnceUnique, StashOnceShared on a miss)
+     - UX, owner T
+     - Written I.
+   * -
+     - anything else (SA, or the way lost to a tag error)
+     - Unchanged.
+   * - Answer pass, after an accept of a StashOnceShared on a hit
+     - SC
+     - T added to the sharers.
+   * -
+     - anything else
+     - Unchanged.
+
+An accept of a stash whose first pass wrote UX with owner T, and a decline of a
+StashOnceShared on a hit, make no answer pass.
+
 SA entries
 ~~~~~~~~~~
 
@@ -743,10 +968,13 @@ An uncorrectable tag error loses the line address. The way is invalidated, the
 set is marked tag-lost until reset, and agents may still hold lines of that set
 that no entry covers.
 
-* Every request that misses in a tag-lost set, apart from EvictClean and
-  EvictDirty, first broadcasts SNP_CLEAN_INVALID for its own line (the requester
-  included). Dirty data is written to memory. The request is then served as a
-  miss, with the snoop data, else memory, as its data.
+* Every request that misses in a tag-lost set, apart from EvictClean,
+  EvictDirty, StashOnceShared and StashOnceUnique, first broadcasts
+  SNP_CLEAN_INVALID for its own line (the requester included). Dirty data is
+  written to memory. The request is then served as a miss, with the snoop
+  data, else memory, as its data. A stash in a tag-lost set is dropped, so a
+  StashOnce there ends with RSP_COMP alone and a write stash is served as the
+  plain write, broadcast included.
 * An EvictDirty that misses in a tag-lost set gets RSP_COMP_DBID, and its data
   is written with its byte enables as strobes. If a broadcast had already
   reached the agent's EB, the byte enables are clear and nothing is written.
@@ -784,8 +1012,9 @@ detached before it is brought online again or the slice is reset.
 Victims and back-invalidation
 -----------------------------
 
-ReadShared, ReadExcl, ReadUnique and an Upgrade or StoreExcl served as a
-ReadUnique allocate an entry on a miss. If the set has no free live way, a
+ReadShared, ReadExcl, ReadUnique, an Upgrade or StoreExcl served as a
+ReadUnique, and a stash that its first pass does not drop allocate an entry on
+a miss. If the set has no free live way, a
 victim is chosen (see the architecture notes) and its entry moves to a
 back-invalidation entry. The back-invalidation sends SNP_CLEAN_INVALID to every
 holder of the victim (a broadcast for SA), writes any dirty data to memory and
@@ -868,20 +1097,32 @@ snoop arrives. These crossings are legal, with these outcomes.
    * - Any snoop meets a pending request sent from I
      - The agent answers RSP_SNP_RESP with I. This happens when a coarse group
        bit or a broadcast covers the agent.
-   * - Any snoop meets a pending CleanShared, CleanInvalid, ReadExcl, StoreExcl
-       or Atomic sent from a cached state
+   * - Any snoop meets a pending CleanShared, CleanInvalid, ReadExcl, StoreExcl,
+       Atomic, StashOnceShared or StashOnceUnique sent from a cached state
      - The agent answers from its current state. The request is then served
-       against the entry as it stands.
+       against the entry as it stands. A StashOnce that snoops its own
+       requester may deliver the snoop and the RSP_COMP in either order.
    * - A snoop of a later transaction overtakes the RSP_COMP of a CleanShared,
-       EvictClean or EvictDirty on the way to the agent
+       EvictClean, EvictDirty, StashOnceShared or StashOnceUnique on the way to
+       the agent
      - The agent answers from its current state or EB. The late RSP_COMP
        changes nothing else.
+   * - A stash offer meets the target's pending EvictClean or EvictDirty of the
+       line (the line is in the EB)
+     - The target declines and the EB stays as it is. The eviction is served
+       after the stash against the entry as it then stands.
+   * - A stash offer meets the target's own pending request for the line
+     - The target declines. Its request waits in the line's chain and is served
+       after the stash.
 
-No other crossing can occur. A grant that needs CompAck keeps the line's chain
-closed until the CompAck arrives, so no snoop of a later transaction can reach
-the requester before its grant. After RSP_COMP_DBID no snoop for the line is in
-flight, because every earlier transaction has collected its responses and no
-later one has started.
+No other crossing can occur. A grant that needs CompAck, a stash grant
+included, keeps the line's chain closed until the CompAck arrives, so no snoop
+of a later transaction can reach the requester or the stash target before its
+grant. After RSP_COMP_DBID no snoop for the line to the writer is in flight,
+because every earlier transaction has collected its responses, no later one has
+started, and the only snoop that a write stash can still send is its offer,
+which goes to T and never to the writer. An accepted stash meets no snoop of
+the line at T before its grant, for the same reason.
 
 Unexpected messages
 -------------------
@@ -896,11 +1137,16 @@ ERR_UNEXPECTED_MSG. Nothing else changes.
    * - Message
      - Dropped when
    * - RSP_SNP_RESP, RSP_SNP_RESP_FWDED
-     - the slot has no snoop response outstanding
+     - the slot has no snoop response outstanding (an outstanding stash offer
+       does not count)
    * - DAT_SNP_RESP_DATA
-     - the slot has no snoop response outstanding, or the flit index repeats
+     - the slot has no snoop response outstanding (an outstanding stash offer
+       does not count), or the flit index repeats
+   * - RSP_STASH_ACCEPT, RSP_STASH_DECLINE
+     - the slot has no stash offer outstanding
    * - RSP_COMP_ACK
-     - the slot is not waiting for a CompAck
+     - the slot is not waiting for a CompAck. A stash slot waits for one from
+       the accept until the CompAck arrives.
    * - DAT_EVICT_DATA, DAT_WRITE_DATA, DAT_ATOMIC_DATA
      - the slot has not sent RSP_COMP_DBID for a request of that type, or both
        flits are already in
@@ -909,8 +1155,9 @@ ERR_UNEXPECTED_MSG. Nothing else changes.
        the slice
      - always
 
-The home does not check which agent answered a snoop or whether its kept state
-fits the snoop table. A flit that arrives without a credit is dropped and logged
+The home does not check which agent answered a snoop or a stash offer, or
+whether a kept state fits the snoop table. It ignores ``state`` and
+``fwd_state`` on a stash answer. A flit that arrives without a credit is dropped and logged
 as ERR_CREDIT_OVERRUN instead. Agents treat an unexpected message as a fatal
 error.
 
@@ -918,8 +1165,9 @@ Migratory detection
 -------------------
 
 Each entry has a 2-bit counter, a dirty-read flag and a migratory-grant flag
-(``mig_t``). They are zero when the entry is allocated and are kept as long as
-the entry is valid.
+(``mig_t``). They are zero when the entry is allocated, by a stash as well, and
+are kept as long as the entry is valid. What a stash does to them is given
+under Cache stashing.
 
 * A ReadShared answered by an owner that kept O (it was dirty) sets the
   dirty-read flag in the completion pass.
@@ -948,6 +1196,7 @@ The home keeps one monitor per agent, a line address and a valid bit.
   a successful StoreExcl, a migratory grant) and every write of the line at the
   home (WriteUniqueFull, WriteUniquePtl, every Atomic) clears the monitors of
   all other agents on that line.
+* Stashes change monitors at their first pass as given under Cache stashing.
 * Taking an agent offline clears its monitor.
 
 Monitors are checked and updated at P4, so the order between a StoreExcl and a
@@ -980,6 +1229,184 @@ size. A misaligned atomic is malformed and gets RSP_COMP with err set.
 A memory read error on the old line sets ``err`` on the result. The operation is
 still performed.
 
+Cache stashing
+--------------
+
+A stash asks the home to place a line in the cache of another agent, the stash
+target T, so that T's first access to it hits. The usual case is an I/O agent
+that writes a packet with a write stash naming the core that will read it. A
+stash is a hint. T may decline it and the home may drop it, and in both cases
+the request completes as its base request would, with the same line value.
+
+Requests
+~~~~~~~~
+
+A write stash is a WriteUniqueFull or WriteUniquePtl with ``stash`` set. A
+StashOnceShared or StashOnceUnique always has ``stash`` set and asks the home
+to give T the line as it stands, shared or unique. ``stash_tgt`` names T. The
+REQ ingress records, at admission, T's bit of the stash enable mask in the
+active configuration, and the stash keeps that bit whatever later commits do.
+
+A stash is one transaction. It holds its line's chain from admission until T
+has declined, or has accepted and sent its CompAck, so every later request to
+the line waits behind it, T's own included.
+
+Offer and answer
+~~~~~~~~~~~~~~~~
+
+The home makes at most one offer per stash. The offer is one SNP flit to T
+(``tgt`` T, the stash's ``slot`` and ``line``, ``fwd_agent`` and
+``fwd_txn_id`` zero) and leaves only after every other snoop response of the
+transaction is in. T therefore never has a snoop of the stash and its offer
+outstanding at once, and when T takes the line no other agent holds a copy that
+the grant does not allow. On a miss, or on a hit with nobody to snoop, the
+offer leaves at the first pass, except for a WriteUniquePtl stash, and
+otherwise at the offer pass (Home transitions).
+
+T answers with RSP_STASH_ACCEPT or RSP_STASH_DECLINE by the agent rules. If
+``fb_snoop`` finds T no longer snoopable when the offer is due, it sends
+nothing and the slot takes a decline at once, which is handled and counted like
+a decline from T. We know of no sequence at the ports that reaches this,
+because the first pass checks T and the offline sweep waits for the stash's
+way, and the rule stands so that no offer ever waits for an answer that cannot
+come.
+
+Data and grant
+~~~~~~~~~~~~~~
+
+After an accept the home sends T both flits of DAT_COMP_DATA from the slot,
+with ``tgt`` T, the ``txn_id`` of the accept, the stash's ``slot``, the
+granted state and every byte enable set, once the line in the slot is
+complete. For a write stash that is when both DAT_WRITE_DATA flits have been
+merged in, for a StashOnce when the snoop data or the memory data is in. T
+answers with RSP_COMP_ACK.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Stash
+     - Grant
+     - Memory
+   * - Write stash, accepted
+     - M
+     - The written line is not written to memory. T holds the only and newest
+       copy.
+   * - Write stash, declined or dropped
+     - none
+     - Written exactly as the plain write would write it (below for
+       WriteUniquePtl).
+   * - StashOnceUnique
+     - E
+     - No write of its own.
+   * - StashOnceShared on a miss
+     - E
+     - No write of its own.
+   * - StashOnceShared on a hit
+     - S
+     - No write of its own.
+
+Dirty snoop data is written to memory as for any snoop, also when the line then
+goes to T.
+
+A WriteUniquePtl stash gathers the old line into the slot before the write data
+(snoop data, else memory), so that T can get a whole line. When it is declined,
+or dropped at the offer pass for a reason other than a read error, the merged
+line is written with every strobe set, which leaves the same memory image as
+the plain partial write. When the old line came from memory with a read error
+and no snoop data replaced it, the stash is dropped at the offer pass, and the
+write data goes to memory with its byte enables as strobes, as a plain partial
+write with no dirty copy on chip does.
+
+A memory read error on the line of a StashOnce sets ``err`` on T's
+DAT_COMP_DATA, and the state changes as without the error.
+
+A StashOnce and a WriteUniquePtl stash read memory speculatively at admission
+under the same conditions as a read. A stash that its first pass does not drop,
+whose line can come from memory and that has no speculative read issues its
+read at the first pass. A WriteUniqueFull stash reads nothing. A stash dropped
+at its first pass issues no read, and its speculative read is cancelled or its
+data dropped on return.
+
+Stash drops
+~~~~~~~~~~~
+
+A dropped stash sends no offer and PERF21 counts it. At the first pass, the
+stash is dropped when any of these holds:
+
+* T is the requester (``stash_tgt`` equals ``src``),
+* T is not online in the active configuration (offline, being taken offline,
+  or kept snoopable after a tag loss),
+* T's stash enable bit was clear at admission,
+* the set is tag-lost, by an older mark or by an uncorrectable tag error in
+  the pass's own read,
+* the request is a StashOnce and the entry names T precisely.
+
+The base request then goes on alone. A write stash is served exactly as the
+plain write, monitors included. A StashOnce gets RSP_COMP and nothing else: no
+snoop, no entry write, no monitor change and no memory read.
+
+A lookup that hits an SA entry is handled as any lookup is (a broadcast
+back-invalidation, then a new lookup), so a stash decides its first pass on the
+miss that follows. An entry that becomes SA later, while the stash holds its
+way, drops the stash at the offer pass.
+
+At the offer pass the stash is dropped when the entry is SA, when the set is
+tag-lost, or when a WriteUniquePtl stash has its old line from memory with a
+read error. The entry is then updated as the Completion pass table says, and
+the base request completes with what its first pass decided: the writer of a
+write stash gets its RSP_COMP_DBID and the line goes to memory, and a StashOnce
+has already had its RSP_COMP.
+
+Monitors and migratory fields
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Monitors change only at the first pass, whatever T answers later.
+
+* A write stash that its first pass does not drop clears every monitor on the
+  line, the writer's and T's included, because T may take the new line while
+  its monitor is armed on the old one.
+* A StashOnceUnique, and a StashOnceShared on a miss, that the first pass does
+  not drop clear every monitor on the line except T's.
+* A StashOnceShared on a hit and a dropped StashOnce change no monitor. A
+  write stash dropped at its first pass changes monitors as the plain write.
+
+For the migratory detector a stash is neither a dirty read nor an upgrade, and
+its snoops never count a migratory grantee clean.
+
+* An entry allocated by a stash starts with every migratory field zero.
+* A first pass that writes UX with owner T over a hit keeps the counter and
+  clears the dirty-read flag and ``mig_grant``.
+* A StashOnceShared on a hit keeps all three fields, also where it turns SD or
+  UX into SC.
+
+Errors and reconfiguration during a stash
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Uncorrectable body error on the stash's entry while the stash holds the way.
+  The SA rule for a busy way applies. An offer pass that finds SA drops the
+  stash. An offer already sent goes on: an accept still gets its grant (M for a
+  write stash, whose memory write is still skipped) and the answer pass leaves
+  the entry SA. The broadcast that follows the stash's completion collects T's
+  copy, M data included, and writes it to memory.
+* Uncorrectable tag error on the stash's way. The way is invalidated and the
+  set marked tag-lost. An offer pass that follows drops the stash. An offer
+  already sent goes on, and the answer pass finds nothing to change. A line
+  that T then holds is covered by the tag-lost rules like any line of a lost
+  entry.
+* T taken offline. A stash whose first pass comes after the commit that takes T
+  offline is dropped. One whose first pass came before holds its way, so the
+  offline sweep leaves the way pending until the stash completes. T is still
+  snoopable until its offline operation completes, answers the offer, and may
+  accept. The sweep then removes T's copy.
+* Stash enable change. A stash keeps the bit of its admission (see
+  Reconfiguration seen by agents).
+* Requester taken offline. A stash admitted before the commit completes
+  normally, like any admitted request.
+* Reset. A reset loses every stash in flight. T, like every agent, must be
+  reset with the slice, so an accepted stash whose grant never came is never
+  left waiting.
+
 Retry and errors
 ----------------
 
@@ -1009,9 +1436,23 @@ Retry and errors
 * A request from an agent that is offline gets RSP_COMP with err set and is
   logged (ERR_REQ_OFFLINE). While the agent's offline operation runs, its
   EvictClean and EvictDirty are still accepted and served normally.
-* A malformed request (opcode or atomic operation out of range, misaligned
-  atomic, unexpected ``allow_retry`` clear) gets RSP_COMP with err set and is
-  logged (ERR_REQ_MALFORMED).
+* A malformed request gets RSP_COMP with err set and is logged
+  (ERR_REQ_MALFORMED). A request is malformed when
+
+  - its opcode is out of range (15) or its atomic operation is out of range,
+  - it is a misaligned atomic,
+  - it has an unexpected ``allow_retry`` clear,
+  - it has ``stash`` set and is not a WriteUniqueFull, WriteUniquePtl,
+    StashOnceShared or StashOnceUnique,
+  - it is a StashOnceShared or StashOnceUnique with ``stash`` clear,
+  - or it has ``stash`` set and a ``stash_tgt`` at or above the build's number
+    of agents (64, Small 16).
+
+  Nothing else in the stash fields is malformed. ``stash_tgt`` is ignored when
+  ``stash`` is clear, and a target that is the requester, offline or not
+  enabled for stashing drops the stash (Stash drops). A stash request that is
+  malformed by its stash fields is refused as malformed also when its agent is
+  offline, as a request with an opcode out of range is.
 * A memory read error sets ``err`` on the DAT_COMP_DATA or DAT_ATOMIC_RESULT of
   that transaction. The state change happens as without the error.
 
@@ -1057,6 +1498,16 @@ Reconfiguration seen by agents
   back-invalidated) of any one line are free.
 * Way enable, migratory mode and threshold, class reservations. Nothing is
   seen at the agent ports apart from timing and retry behaviour.
+* Stash enable. A stash admitted from the second cycle after the commit on
+  uses the new bit of its target, and one admitted earlier keeps the old bit.
+  At the ports, a stash whose REQ flit is taken after the commit cycle uses the
+  new bit, and one taken in the commit cycle or before uses whichever bit its
+  admission saw, so a test must leave the outcome free for it.
+* Stash target taken offline. From the commit on, a stash to the agent whose
+  first pass has not yet happened is dropped (Errors and reconfiguration
+  during a stash). The offline operation does not wait for stashes to the
+  agent as transactions of the agent, but its sweep waits for the way that
+  such a stash holds.
 
 Model checking
 --------------
@@ -1136,7 +1587,7 @@ per run and brought online again when none of its requests is outstanding.
   online again, so every request is also answered.
 
 The model leaves out ReadOnce, WriteUnique, CleanShared, ReadExcl,
-StoreExcl, atomics, migratory detection, coarse sharer groups, SA entries,
+StoreExcl, atomics, cache stashing, migratory detection, coarse sharer groups, SA entries,
 tag-lost sets, way drain and enable sweeps, QoS classes, tracker capacity, the
 reclaim of grants, link credits and every error other than offline refusal.
 Their rows were worked through by reading only. The cuts also leave out every
