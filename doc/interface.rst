@@ -32,7 +32,7 @@ Ports
      - Asynchronous active-low reset.
    * - ``req_valid_i``, ``req_flit_i``
      - in
-     - 1, 73 (71)
+     - 1, 80 (78)
      - REQ channel from the fabric.
    * - ``req_credit_o``
      - out
@@ -40,7 +40,7 @@ Ports
      - REQ credit return, one credit per cycle asserted.
    * - ``snp_valid_o``, ``snp_flit_o``
      - out
-     - 1, 72 (68)
+     - 1, 73 (69)
      - SNP channel to the fabric.
    * - ``snp_credit_i``
      - in
@@ -120,7 +120,8 @@ way invalid and clears the replacement state, all banks in parallel, in 256
 cycles and one more for the last write to reach the SRAMs. During initialization no agent channel accepts a flit, because no input
 credit has been returned yet. The configuration after reset is the default of
 ``fb_cfg_t`` (every way enabled, every agent online, migratory mode off with
-threshold 2, no class reservations, sweep share 3, speculation on).
+threshold 2, no class reservations, sweep share 3, speculation on, every agent
+enabled as a stash target).
 
 From the first cycle after reset:
 
@@ -172,66 +173,94 @@ holds, and each cycle with the credit bit asserted returns one credit.
 Flit fields
 ~~~~~~~~~~~
 
-Fields are listed from the most significant end of each packed struct.
+Fields are listed from the most significant end of each packed struct. The
+REQ and SNP tables give the bit positions in the flit.
 
 .. list-table:: REQ flit (``fb_req_flit_t``)
    :header-rows: 1
-   :widths: 20 16 64
+   :widths: 16 10 16 58
 
    * - Field
      - Width
+     - Bits
      - Content
    * - ``opcode``
      - 4
-     - ``req_op_e``, values 0 to 12. Others are malformed.
+     - [79:76] ([77:74])
+     - ``req_op_e``, values 0 to 14. 15 is malformed.
    * - ``src``
      - 6 (4)
+     - [75:70] ([73:70])
      - Requesting agent.
    * - ``txn_id``
      - 8
+     - [69:62]
      - Agent's transaction id, returned in every answer.
    * - ``addr``
      - 48
+     - [61:14]
      - Physical byte address. Bits [47:6] are the line. Bits [5:0] are used
        only by Atomic.
    * - ``qos``
      - 2
+     - [13:12]
      - QoS class, used for admission and retry.
    * - ``allow_retry``
      - 1
+     - [11]
      - Set on a first send, clear on a resend after RSP_CREDIT_GRANT.
    * - ``atomic_op``
      - 3
+     - [10:8]
      - ``atomic_op_e`` for Atomic, values 0 to 6. Zero otherwise.
    * - ``atomic_dword``
      - 1
+     - [7]
      - Atomic operand size, set for 64 bits. Zero otherwise.
+   * - ``stash``
+     - 1
+     - [6]
+     - Set on a write stash (WriteUniqueFull, WriteUniquePtl) and on every
+       StashOnceShared and StashOnceUnique. Clear otherwise.
+   * - ``stash_tgt``
+     - 6
+     - [5:0]
+     - Stash target, below 64 (16) when ``stash`` is set. Ignored when
+       ``stash`` is clear. Six bits in both builds.
 
 .. list-table:: SNP flit (``fb_snp_flit_t``)
    :header-rows: 1
-   :widths: 20 16 64
+   :widths: 16 10 16 58
 
    * - Field
      - Width
+     - Bits
      - Content
    * - ``opcode``
-     - 3
-     - ``snp_op_e``.
+     - 4
+     - [72:69] ([68:65])
+     - ``snp_op_e``, values 0 to 8.
    * - ``tgt``
      - 6 (4)
-     - Snooped agent.
+     - [68:63] ([64:61])
+     - Snooped agent, or the stash target of an offer.
    * - ``slot``
      - 7
+     - [62:56] ([60:54])
      - Home slot to answer to, a tracker slot (below 96 (48)) or a
-       back-invalidation slot (96 (48) and up).
+       back-invalidation slot (96 (48) and up). An offer always names a
+       tracker slot.
    * - ``line``
      - 42
+     - [55:14] ([53:12])
      - Line address.
    * - ``fwd_agent``
      - 6 (4)
+     - [13:8] ([11:8])
      - Forwarding snoops only: the requester. Zero otherwise.
    * - ``fwd_txn_id``
      - 8
+     - [7:0]
      - Forwarding snoops only: the requester's ``txn_id``. Zero otherwise.
 
 .. list-table:: RSP flit (``fb_rsp_flit_t``), both directions
@@ -253,14 +282,17 @@ Fields are listed from the most significant end of each packed struct.
    * - ``txn_id``
      - 8
      - RSP out: the request's ``txn_id``. RSP_COMP_ACK: the request's
-       ``txn_id``. Ignored on snoop responses.
+       ``txn_id``, or for a stash grant the id of the accept.
+       RSP_STASH_ACCEPT: the id under which the target takes the grant.
+       Ignored on snoop responses and on RSP_STASH_DECLINE.
    * - ``slot``
      - 7
      - RSP out: the home slot (for CompAck) or the data buffer id
-       (RSP_COMP_DBID). RSP in: the snoop's or the grant's slot.
+       (RSP_COMP_DBID). RSP in: the snoop's, the offer's or the grant's slot.
    * - ``state``
      - 3
-     - Granted state, or the state kept after a snoop (``line_state_e``).
+     - Granted state, or the state kept after a snoop (``line_state_e``). I on
+       the RSP_COMP of a StashOnce. Ignored on a stash answer.
    * - ``fwd_state``
      - 3
      - RSP_SNP_RESP_FWDED: the state passed to the requester. Else I.
@@ -290,8 +322,8 @@ Fields are listed from the most significant end of each packed struct.
      - Receiving agent on DAT out and on forwards. Ignored on DAT in.
    * - ``txn_id``
      - 8
-     - DAT out: the request's ``txn_id``. Forward: ``fwd_txn_id``. Ignored on
-       DAT in.
+     - DAT out: the request's ``txn_id``, or for a stash grant the ``txn_id``
+       of the target's accept. Forward: ``fwd_txn_id``. Ignored on DAT in.
    * - ``slot``
      - 7
      - DAT out and forwards: the home slot for the CompAck. DAT in: the data
@@ -302,7 +334,8 @@ Fields are listed from the most significant end of each packed struct.
        first.
    * - ``state``
      - 3
-     - DAT_COMP_DATA: granted state. DAT_SNP_RESP_DATA: state kept. Else I.
+     - DAT_COMP_DATA: granted state (M only for a write stash). DAT_SNP_RESP_DATA:
+       state kept. Else I.
    * - ``fwd_state``
      - 3
      - DAT_SNP_RESP_DATA: state forwarded, or I. Else I.
@@ -316,6 +349,35 @@ Fields are listed from the most significant end of each packed struct.
    * - ``data``
      - 256
      - Data, byte 0 of the flit in bits [7:0].
+
+The opcodes added for cache stashing take these values. Every other opcode
+keeps its value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 14 52
+
+   * - Opcode
+     - Value
+     - Channel
+   * - REQ_STASH_ONCE_SHARED
+     - 13
+     - REQ
+   * - REQ_STASH_ONCE_UNIQUE
+     - 14
+     - REQ
+   * - SNP_STASH_SHARED
+     - 7
+     - SNP
+   * - SNP_STASH_UNIQUE
+     - 8
+     - SNP
+   * - RSP_STASH_ACCEPT
+     - 11
+     - RSP in
+   * - RSP_STASH_DECLINE
+     - 12
+     - RSP in
 
 Messages at the ports
 ~~~~~~~~~~~~~~~~~~~~~
@@ -334,7 +396,8 @@ Messages at the ports
      - SNP out
      - ``opcode``, ``tgt``, ``slot``, ``line``, and ``fwd_agent`` with
        ``fwd_txn_id`` for SNP_SHARED_FWD, SNP_UNIQUE_FWD and
-       SNP_UNIQUE_FWD_CLEAN
+       SNP_UNIQUE_FWD_CLEAN. A stash offer (SNP_STASH_SHARED,
+       SNP_STASH_UNIQUE) uses ``opcode``, ``tgt``, ``slot`` and ``line``.
    * - RSP_COMP
      - RSP out
      - ``tgt``, ``txn_id``, ``slot``, ``state`` (Upgrade, StoreExcl), ``err``
@@ -359,6 +422,12 @@ Messages at the ports
    * - RSP_COMP_ACK
      - RSP in
      - ``src``, ``txn_id``, ``slot`` of the grant
+   * - RSP_STASH_ACCEPT
+     - RSP in
+     - ``src``, ``txn_id`` for the grant, ``slot`` of the offer
+   * - RSP_STASH_DECLINE
+     - RSP in
+     - ``src``, ``slot`` of the offer
    * - DAT_COMP_DATA
      - DAT out
      - ``tgt``, ``txn_id``, ``slot``, ``flit_idx``, ``state``, ``err``,
@@ -375,7 +444,8 @@ Messages at the ports
      - ``src``, ``slot`` of the snoop, ``flit_idx``, ``state``,
        ``fwd_state``, ``be``, ``data``
 
-A forwarded DAT_COMP_DATA travels from the owner to the requester through the
+A stash grant is a DAT_COMP_DATA on DAT out with ``tgt`` the stash target. A
+forwarded DAT_COMP_DATA travels from the owner to the requester through the
 fabric and never appears at a slice port. Fields that a message does not use
 are zero when the slice sends them and are ignored when it receives them.
 
@@ -612,6 +682,10 @@ Configuration
   reclaimed.
 * Requests never fail or are retried because of a way commit. They only see
   the capacity change.
+* A stash enable change applies to stashes admitted from the second cycle
+  after the commit on. A stash whose REQ flit is taken after the commit cycle
+  uses the new bit, and for one taken in the commit cycle or before, the old or
+  the new bit may apply.
 * An agent offline operation that completes while any set has been marked
   tag-lost since reset is reported as not shown empty (STATUS.OFFLINE_TAG_LOST,
   a fatal OFFLINE_TAG_LOST error event with the agent's id, and the ERROR
@@ -621,6 +695,86 @@ Configuration
   reset. Its other requests get RSP_COMP with err set. Its retried requests
   still get RSP_CREDIT_GRANT with an entry reserved, and its grants are not
   reclaimed.
+
+Cache stashing
+~~~~~~~~~~~~~~
+
+A stash is one transaction on its line, from admission until T has declined or
+has sent its CompAck after the grant. The outcomes below follow from that and
+from the protocol notes (Cache stashing, Crossings).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - A stash meets
+     - Outcome
+   * - A later request to the line, from any agent, T and the stash's own
+       requester included
+     - Waits in the line's chain and is served after the stash completes,
+       against the entry the stash left (UX with owner T after an accepted
+       write stash, StashOnceUnique or StashOnceShared miss, I after a decline
+       of one of those, T added after an accepted StashOnceShared on a hit, and
+       the entry as it was otherwise).
+   * - An earlier request to the line, T's included
+     - Served first. The stash then decides on the entry that request left. A
+       StashOnce that then finds T named precisely is dropped, and a write
+       stash snoops T and offers it the line again.
+   * - T's own request for the line, sent before the offer arrives and not yet
+       served
+     - T declines. Its request waits behind the stash.
+   * - T's EvictClean or EvictDirty of the line, pending when a snoop of the
+       stash or the offer arrives
+     - T answers the snoop from its EB and declines the offer. The eviction is
+       then served after the stash and finds no entry naming T as owner, so it
+       gets RSP_COMP without data (in a tag-lost set possibly RSP_COMP_DBID,
+       answered with clear byte enables).
+   * - Another holder's eviction of the line, pending when the stash's snoop
+       arrives
+     - As any crossing of a snoop and an eviction. The eviction is served after
+       the stash.
+   * - Snoops of the line
+     - While the stash is open the only snoops of its line are its own: the
+       snoops of the first pass, then the offer. T has at most one of them
+       outstanding at a time. No back-invalidation of the line starts.
+   * - A back-invalidation of the line in flight at admission, or a victim
+       choice of the line before the stash's first pass
+     - The stash waits for the back-invalidation and then misses.
+   * - A victim choice in the stash's set after its first pass
+     - The stash's way is busy and is never chosen. Other ways may be.
+   * - A way drain or an offline sweep that reaches the stash's way
+     - The way stays pending until the stash completes, and the line's next
+       request waits for the sweep operation of the set. A way that a declined
+       stash has written I counts as drained at once.
+   * - A commit that takes T offline
+     - A stash whose first pass comes after the commit is dropped. One whose
+       first pass came before goes on, T answers its offer, and T's offline
+       sweep removes T's copy after the stash completes. Which of the two
+       happens to a stash whose first pass is near the commit is free.
+   * - A commit that takes the requester offline
+     - The stash completes normally, like any admitted request.
+   * - An offer that ``fb_snoop`` finds for a target that is no longer
+       snoopable
+     - Not sent. The slot takes a decline at once.
+   * - An uncorrectable body error on the stash's entry
+     - The SA rules for a busy way apply. An offer not yet sent is dropped,
+       one already sent goes on, and the broadcast after the stash's
+       completion collects T's copy, M data included.
+   * - An uncorrectable tag error on the stash's way
+     - An offer not yet sent is dropped, one already sent goes on, and the
+       tag-lost rules cover T's copy.
+   * - Reset
+     - Every stash in flight is lost, with the rest of the slice state.
+
+Orders that are free within one stash:
+
+* The RSP_COMP of a StashOnce, or the RSP_COMP_DBID of a write stash, and the
+  offer, when both leave at the first pass.
+* The writer's DAT_WRITE_DATA flits and T's answer. T's DAT_COMP_DATA follows
+  both the accept and the last piece of the line, which for a write stash is
+  the second write data flit.
+* A memory read of the stash and its offer or T's answer.
+* T's DAT_COMP_DATA and every message to the requester.
 
 Errors in one cycle
 ~~~~~~~~~~~~~~~~~~~
@@ -649,8 +803,8 @@ are given below.
        completion, as one UNEXPECTED_MSG event (with the agent's id for a
        CompAck). Further ones in the same cycle are not counted.
    * - fb_snoop
-     - RSP flit without a credit, then an unexpected RSP flit, then unexpected
-       snoop data.
+     - RSP flit without a credit, then an unexpected RSP flit (a stash answer
+       included), then unexpected snoop data.
    * - fb_mem_if
      - BRESP error, then RRESP error.
    * - fb_sf_pipe

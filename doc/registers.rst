@@ -28,8 +28,8 @@ Access types:
    * - 0x000
      - ID
      - RO
-     - 0x46420001
-     - Block id 0x4642 in [31:16], register map version 1 in [15:0].
+     - 0x46420002
+     - Block id 0x4642 in [31:16], register map version 2 in [15:0].
    * - 0x004
      - BUILD
      - RO
@@ -60,6 +60,16 @@ Access types:
      - RW
      - 0
      - Shadow tracker reservations of the four QoS classes, see below.
+   * - 0x024
+     - CFG_STASH_ENABLE0
+     - RW
+     - all agents
+     - Shadow stash enable bits of agents 0 to 31 (Small [15:0] only).
+   * - 0x028
+     - CFG_STASH_ENABLE1
+     - RW
+     - all agents
+     - Shadow stash enable bits of agents 32 to 63 (Small reads 0).
    * - 0x030
      - COMMIT
      - WO
@@ -110,6 +120,16 @@ Access types:
      - RO
      - 0
      - Bit 0 is set once SF initialization after reset is done.
+   * - 0x060
+     - ACT_STASH_ENABLE0
+     - RO
+     - all agents
+     - Active stash enable bits of agents 0 to 31.
+   * - 0x064
+     - ACT_STASH_ENABLE1
+     - RO
+     - all agents
+     - Active stash enable bits of agents 32 to 63.
    * - 0x080
      - ERR_STATUS
      - W1C
@@ -147,8 +167,8 @@ Access types:
      - RW
      - 0
      - Enables of the IRQ_STATUS bits, same layout.
-   * - 0x100 to 0x144
-     - PERF0 to PERF17
+   * - 0x100 to 0x154
+     - PERF0 to PERF21
      - WC
      - 0
      - Performance counters, see below.
@@ -191,6 +211,15 @@ Configuration fields
    * - CFG_RESERVE
      - [6:0], [14:8], [22:16], [30:24]
      - Tracker entries reserved for QoS classes 0, 1, 2 and 3.
+   * - CFG_STASH_ENABLE0, CFG_STASH_ENABLE1
+     - one bit per agent
+     - Agent n may be offered a stash while bit n is set (reset 1). A clear bit
+       makes every stash to the agent admitted under it a drop.
+
+In the Small build the agent masks have 16 bits. Bits [31:16] of
+CFG_AGENT_ONLINE0, CFG_STASH_ENABLE0 and their active copies read 0 and ignore
+writes, and CFG_AGENT_ONLINE1, CFG_STASH_ENABLE1 and their active copies read 0
+and ignore writes without an error.
 
 Commit
 ~~~~~~
@@ -215,8 +244,11 @@ taken offline only after a reset.
 
 An accepted commit copies the whole shadow configuration into the active copy,
 which the units see from the next cycle. The migratory fields, the reservations,
-the speculation enable and the sweep share take effect at once. Each way and
-agent change then proceeds as follows.
+the speculation enable, the sweep share and the stash enables take effect at
+once. A stash enable bit acts when a stash is admitted, from the second cycle
+after the commit on, and a stash already admitted keeps the bit it saw. The
+stash enables are never a reason to reject a commit, and a bit may be set for
+an agent that is offline. Each way and agent change then proceeds as follows.
 
 .. list-table::
    :header-rows: 1
@@ -487,3 +519,27 @@ same cycle starts the new count).
      - DRAIN_BACKINV
      - Entries of a draining way back-invalidated with reason BI_DRAIN (no free
        way in the set, an SA entry, or an uncorrectable body in the same read).
+   * - 18
+     - STASH_OFFER
+     - Stash offers made, counted at the pass that sends the offer to the snoop
+       unit, once per stash. An offer that the snoop unit answers itself as a
+       decline is counted here too.
+   * - 19
+     - STASH_ACCEPT
+     - RSP_STASH_ACCEPT flits taken for an outstanding offer.
+   * - 20
+     - STASH_DECLINE
+     - RSP_STASH_DECLINE flits taken for an outstanding offer, and offers that
+       the snoop unit answers itself as a decline.
+   * - 21
+     - STASH_DROP
+     - Stashes dropped, at the first pass that is not replayed or at the offer
+       pass, once per stash.
+
+A stash answer that no offer expects is dropped as unexpected and counted
+nowhere. A stash request that is refused or retried is not a stash and is
+counted neither as an offer nor as a drop. Once every stash has completed,
+PERF18 equals PERF19 plus PERF20, and PERF18 plus PERF21 equals the number of
+write stashes and StashOnce requests admitted. SNP flits of an offer count in
+PERF4 like any SNP flit, and an offer that the snoop unit answers itself sends
+no flit.

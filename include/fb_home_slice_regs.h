@@ -9,6 +9,8 @@
 #define FB_REG_CFG_AGENT_ONLINE1  0x018u
 #define FB_REG_CFG_CONTROL        0x01Cu
 #define FB_REG_CFG_RESERVE        0x020u
+#define FB_REG_CFG_STASH_ENABLE0  0x024u
+#define FB_REG_CFG_STASH_ENABLE1  0x028u
 #define FB_REG_COMMIT             0x030u
 #define FB_REG_STATUS             0x034u
 #define FB_REG_ACT_WAY_ENABLE     0x040u
@@ -19,6 +21,8 @@
 #define FB_REG_WAY_STATE          0x054u
 #define FB_REG_WAY_DRAINED        0x058u
 #define FB_REG_INIT               0x05Cu
+#define FB_REG_ACT_STASH_ENABLE0  0x060u
+#define FB_REG_ACT_STASH_ENABLE1  0x064u
 #define FB_REG_ERR_STATUS         0x080u
 #define FB_REG_ERR_LINE0          0x084u
 #define FB_REG_ERR_LINE1          0x088u
@@ -28,7 +32,7 @@
 #define FB_REG_IRQ_ENABLE         0x0A4u
 #define FB_REG_PERF(n)            (0x100u + 4u * (unsigned)(n))
 
-#define FB_ID_VALUE               0x46420001u
+#define FB_ID_VALUE               0x46420002u
 
 /* BUILD */
 #define FB_BUILD_AGENTS_SHIFT     0u
@@ -154,6 +158,10 @@
 #define FB_PERF_ECC_CORRECTED     15u
 #define FB_PERF_DRAIN_MOVED       16u
 #define FB_PERF_DRAIN_BACKINV     17u
-#define FB_PERF_COUNT             18u
+#define FB_PERF_STASH_OFFER       18u
+#define FB_PERF_STASH_ACCEPT      19u
+#define FB_PERF_STASH_DECLINE     20u
+#define FB_PERF_STASH_DROP        21u
+#define FB_PERF_COUNT             22u
 
 #endif
