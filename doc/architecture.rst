@@ -439,7 +439,8 @@ has passed P4. For the offline sweep a busy way has work even when it is
 invalid. For a drain only a valid busy way has work. A draining way that is
 busy but invalid is done at once, because no first or completion pass writes a
 valid entry into a way that its transaction left invalid (a completion pass
-changes only an entry in SD or UX), so nothing can come back into the way. Every sweep operation on the set renews the
+changes only an entry in SD or UX, or the SC entry to which an accepted
+stash adds its target), so nothing can come back into the way. Every sweep operation on the set renews the
 flag, so it drops once the sweep no longer finds the way busy with work, and
 every flag and hold drops when the sweep ends. A sweep that has left the set or
 ended therefore holds no request. An invalid way can be busy because a
@@ -483,6 +484,10 @@ Reconfiguration points:
        agent leaves ``agent_snoopable_o`` and ``agent_evict_ok_o``.
    * - Agent online
      - admission from the second cycle after the commit, included in snoops
+     - at once
+   * - Stash enable
+     - admission from the second cycle after the commit, the bit recorded in
+       the admitted request
      - at once
 
 A commit while another is in flight, or of an invalid configuration, is
@@ -587,6 +592,104 @@ snoop response is in, and for an atomic only after the old line is in the slot,
 so incoming bytes always land on top of the data they replace. A WriteUniquePtl
 with no dirty copy on chip is written to memory with its byte strobes, without a
 merge.
+
+Cache stashing
+--------------
+
+A stash places a line in the cache of a target agent T that did not ask for it.
+A write stash (WriteUniqueFull or WriteUniquePtl with ``stash`` set) offers the
+written line, and StashOnceShared and StashOnceUnique offer the line as it
+stands. The home offers the line to T with SNP_STASH_SHARED or
+SNP_STASH_UNIQUE, T accepts or declines on RSP in, and after an accept the home
+sends T the line from the slot and waits for T's CompAck. The request itself
+completes as its base request would, so a decline or a drop changes no line
+value. The protocol notes give every row, and this section says which unit does
+what.
+
+The offer is sent only once every other snoop of the transaction is answered,
+so T never has two snoops of one transaction outstanding and holds nothing
+that conflicts with its grant. A stash that leaves T as the only holder writes
+UX with owner T at its first pass, and a decline takes the entry back to I in
+an answer pass. A StashOnceShared on a hit adds T only in the answer pass of an
+accept, because taking T out of a coarse entry after a decline would uncover
+the other agents of its group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Stash work
+   * - fb_req_ingress
+     - Decodes the stash fields and refuses the malformed cases (``stash`` on
+       another opcode, a StashOnce without ``stash``, a target at or above
+       ``NumAgents``). Records T's bit of its own copy of the stash enable mask
+       in ``req_info_t.stash_enabled`` at admission.
+   * - fb_tracker
+     - Queues the speculative read of a StashOnce or a WriteUniquePtl stash.
+       Sends the StashOnce's RSP_COMP at the first pass and holds the writer's
+       RSP_COMP_DBID of a WriteUniquePtl stash until the old line is in the
+       slot. Runs the offer phase: issues the offer pass when
+       ``stash_after_snoops`` was set and the summary (and the old line) is in,
+       keeps T's ``txn_id`` from the accept, sends T's DAT_COMP_DATA through
+       ``dat_send_t`` once the line is complete, issues the answer pass and
+       takes T's CompAck. The transaction completes only after T's answer and,
+       after an accept, T's CompAck.
+   * - fb_sf_pipe
+     - Holds the first-pass rows of the three stash requests, the drop checks
+       (``stash_drop``), the offer (``stash_offer`` with ``stash_grant``) or
+       its deferral (``stash_after_snoops``), allocation by a stash on a miss
+       with the victim and replay rules of a read miss, the offer pass (SA,
+       tag-lost and read error drops) and the answer pass (I after a decline of
+       a UX entry for T, T added to SC after an accept).
+   * - fb_snoop
+     - Takes the offer as a one-target job with a stash opcode, expects exactly
+       one RSP_STASH_ACCEPT or RSP_STASH_DECLINE for it, and reports
+       ``snp_summary_t.stash_answered`` and ``stash_accept``. An offer to a
+       target that is no longer snoopable is not sent and is reported as
+       answered and not accepted. Other answers to an offer, and stash answers
+       to a slot with no offer, are unexpected.
+   * - fb_databuf, fb_mem_if
+     - Send T's grant from the slot on DAT out. Skip the memory write of an
+       accepted write stash and write a declined one as the plain write (a
+       merged WriteUniquePtl line with every strobe set). Dirty snoop data is
+       written as for any snoop.
+   * - fb_atomic
+     - Clears every monitor on the line for a write stash, and every monitor
+       but T's for a StashOnceUnique or a StashOnceShared miss, at the first
+       pass.
+   * - fb_cfg
+     - Shadow and active stash enable mask (CFG_STASH_ENABLE0/1,
+       ACT_STASH_ENABLE0/1), committed with the rest of the configuration, and
+       PERF18 to PERF21.
+
+Between the units the records carry the stash as follows. ``req_info_t`` holds
+``stash``, ``stash_tgt`` and ``stash_enabled``. ``pipe_result_t`` holds
+``stash_offer``, ``stash_after_snoops``, ``stash_drop`` and ``stash_grant``.
+``snp_summary_t`` holds ``stash_answered`` and ``stash_accept``.
+
+The drop checks at the first pass use the active configuration at P4 for T's
+online bit and the recorded ``stash_enabled`` bit. A first pass after the
+commit that takes T offline therefore drops the stash, and one before it holds
+its way busy, so the offline sweep leaves the way pending as for any
+transaction and T stays snoopable until the stash completes. The internal
+decline of ``fb_snoop`` covers a target that becomes unsnoopable anyway. We know
+of no port sequence that reaches it, so only a unit test can show it.
+
+An uncorrectable body error during a stash follows the busy-SA rule. The
+transaction keeps what its first pass decided, an offer pass that finds SA
+drops the stash, and the broadcast after completion collects T's copy,
+including the M line of an accepted write stash whose memory write was skipped.
+
+Cost. An offer costs one SNP flit and one RSP in answer. An accepted stash holds
+its tracker entry and slot for two more fabric round trips than its base
+request (offer to accept, and grant to CompAck), and a StashOnce that misses
+also waits for its memory read before the grant can go. A WriteUniquePtl stash
+with no dirty copy on chip waits for the memory read before its
+RSP_COMP_DBID. The class reservations of an I/O agent that stashes must allow
+for this longer hold. The RSP_COMP_DBID of every other write stash and the
+RSP_COMP of a StashOnce are not delayed by the offer. No stash traffic has been
+measured yet against the targets of the Budgets section.
 
 Errors
 ------

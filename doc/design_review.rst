@@ -69,6 +69,12 @@ tests of that row named in the pattern. That target reported a failure, as it
 must for three tests against the line, branch and cover point figures of the
 whole suite, and only its cover counts are used here.
 
+A sixth review took the cache stashing plan, with the requirements and the
+protocol notes, before any stashing RTL was written. It reported five cases,
+ST-1 to ST-5, and their fixes are part of the architecture, protocol and
+interface notes. The tests named in their rows do not exist yet, so none of
+them has run, and the message model does not yet cover stashing.
+
 .. list-table::
    :header-rows: 1
    :widths: 5 24 10 22 23 16
@@ -578,6 +584,68 @@ whole suite, and only its cover counts are used here.
        agent's read must collect, and an EvictDirty must be written),
        top_offline_tag_lost
      - all passed. Both new tests failed on the RTL before the fix.
+   * - ST-1
+     - X misses, a StashOnceShared names agent A, the entry becomes SC {A} and A
+       gets E. A writes silently, so B's ReadShared is served stale data from
+       memory without a snoop, or A's EvictDirty is completed without its
+       data. Another agent's armed monitor also survives A's write.
+     - data loss, broken exclusive pair
+     - A StashOnceShared that grants E is recorded and treated exactly as a
+       ReadShared miss: UX with owner T, every other monitor on the line
+       cleared.
+     - top_stash_once_shared_miss (A accepts E and writes, then B's
+       ReadShared and A's EvictDirty, with B's monitor armed before the stash),
+       make model once the message model has stashes
+     - not yet written
+   * - ST-2
+     - A write stash to A waits in its chain, A is committed offline and its
+       sweep passes the set while no way is busy, then the first pass
+       allocates UX for A, A accepts M and the offline operation completes
+       with A holding the only copy. If ``fb_snoop`` instead filters the offer,
+       no answer comes and the line hangs.
+     - data loss or hang
+     - T is checked at the first pass, and a first pass after the commit that
+       takes T offline drops the stash. An offer that ``fb_snoop`` does not
+       send is answered inside the slice as a decline.
+     - top_stash_target_offline (the stash held in the chain behind a
+       ReadUnique whose CompAck is delayed while A is committed offline, and a
+       second round with the commit after the first pass), make model once the
+       message model has stashes
+     - not yet written
+   * - ST-3
+     - A WriteUniquePtl stash misses, its data merges into the slot, and the
+       later memory read writes whole flits over it. A then gets M of the old
+       line and the memory write is skipped.
+     - data corruption
+     - A WriteUniquePtl stash sends RSP_COMP_DBID and its offer only once the
+       old line is in the slot. A read error on the old line drops the stash,
+       and the write goes to memory with its byte enables as strobes.
+     - top_stash_ptl_slow_read (200-cycle memory, the target accepts and must
+       get the merged line), top_stash_ptl_read_error (RRESP error on the old
+       line, memory image and PERF21)
+     - not yet written
+   * - ST-4
+     - In the Large build an SC entry in coarse mode covers agents 8 to 11,
+       agent 8 holds S, and a StashOnceShared names agent 8, which declines.
+       Taking 8 out clears the group bit and uncovers agents 9 to 11, whose
+       copies go stale after a later write.
+     - data corruption (inclusion loss)
+     - A StashOnceShared on an entry with other holders adds T only in the
+       answer pass after an accept, and the tracker entry names T meanwhile,
+       so a decline changes nothing.
+     - top_stash_coarse_decline (Large build, a later WriteUniqueFull must
+       snoop agents 9 to 11)
+     - not yet written
+   * - ST-5
+     - The plan counted one more snoop round trip for an accepted stash, while
+       an accept needs two fabric round trips and a StashOnce miss also a
+       memory read.
+     - class reservations of I/O agents sized too small
+     - The cost is given as two round trips plus the read (architecture notes,
+       Cache stashing).
+     - top_stash_stream (a stream of write stashes and StashOnce misses from
+       one agent, tracker occupancy measured)
+     - not yet written
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
