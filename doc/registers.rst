@@ -533,8 +533,9 @@ same cycle starts the new count).
        the snoop unit answers itself as a decline.
    * - 21
      - STASH_DROP
-     - Stashes dropped, at the first pass that is not replayed or at the offer
-       pass, once per stash.
+     - Stashes dropped, once per stash, at the pass that drops it: the first
+       pass that is neither replayed nor sent to look up again, or the offer
+       pass.
 
 A stash answer that no offer expects is dropped as unexpected and counted
 nowhere. A stash request that is refused or retried is not a stash and is
