@@ -157,8 +157,7 @@ module fb_req_ingress
   // Fields that depend on the flit alone are decoded into the head register
   typedef struct packed {
     req_info_t info;
-    logic opcode_bad;
-    logic atomic_bad;
+    logic fields_bad;  // opcode, atomic or stash fields out of range
     logic source_bad;
     logic is_evict;
     logic resend;
@@ -166,8 +165,13 @@ module fb_req_ingress
 
   function automatic head_t decode(req_flit_t flit);
     head_t result;
+    logic opcode_bad;
+    logic atomic_bad;
     logic atomic_misaligned;
     logic atomic_cas_misaligned;
+    logic stash_bad;
+    logic stash_once;
+    logic stash_write;
     result = '0;
     result.info.opcode = flit.opcode;
     result.info.src = flit.src;
@@ -177,13 +181,24 @@ module fb_req_ingress
     result.info.qos = flit.qos;
     result.info.atomic_op = flit.atomic_op;
     result.info.atomic_dword = flit.atomic_dword;
-    result.opcode_bad = (flit.opcode > REQ_ATOMIC);
+    opcode_bad = (flit.opcode > REQ_STASH_ONCE_UNIQUE);
     // Misaligned operands, and a compare-swap pair not aligned to twice its size, are malformed
     atomic_misaligned = flit.atomic_dword ? (flit.addr[2:0] != '0) : (flit.addr[1:0] != '0);
     atomic_cas_misaligned = (flit.atomic_op == ATOMIC_CAS)
         && (flit.atomic_dword ? flit.addr[3] : flit.addr[2]);
-    result.atomic_bad = (flit.opcode == REQ_ATOMIC)
+    atomic_bad = (flit.opcode == REQ_ATOMIC)
         && ((flit.atomic_op > ATOMIC_UMAX) || atomic_misaligned || atomic_cas_misaligned);
+
+    // Stash fields
+    // The target and its enable bit are zero on a request without a stash, so a later unit never
+    // acts on a target the requester did not name.
+    stash_once = (flit.opcode == REQ_STASH_ONCE_SHARED) || (flit.opcode == REQ_STASH_ONCE_UNIQUE);
+    stash_write = (flit.opcode == REQ_WRITE_UNIQUE_FULL) || (flit.opcode == REQ_WRITE_UNIQUE_PTL);
+    stash_bad = (flit.stash && !(stash_once || stash_write)) || (stash_once && !flit.stash) ||
+        (flit.stash && (32'(flit.stash_tgt) >= NumAgents));
+    result.info.stash = flit.stash;
+    result.info.stash_tgt = flit.stash ? agent_t'(flit.stash_tgt) : '0;
+    result.fields_bad = opcode_bad || atomic_bad || stash_bad;
     result.source_bad = (32'(flit.src) >= NumAgents);
     result.is_evict = (flit.opcode == REQ_EVICT_CLEAN) || (flit.opcode == REQ_EVICT_DIRTY);
     result.resend = !flit.allow_retry;
@@ -191,7 +206,10 @@ module fb_req_ingress
   endfunction
 
   head_t head_q;
+  head_t head_decoded;
   req_info_t head;
+
+  assign head_decoded = decode(head_next);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,7 +221,7 @@ module fb_req_ingress
 
   always_ff @(posedge clk_i) begin
     if (head_load) begin
-      head_q <= decode(head_next);
+      head_q <= head_decoded;
     end
   end
 
@@ -228,9 +246,38 @@ module fb_req_ingress
   assign resend_granted = (granted_q[head.qos][head.src] != '0);
   // A resend of an offline agent is refused as offline, also when its grant reserved no entry or was
   // reclaimed
-  assign malformed = head_q.opcode_bad || head_q.atomic_bad || source_bad ||
+  assign malformed = head_q.fields_bad || source_bad ||
       (resend && !resend_granted && !offline);
   assign head_error = malformed || offline;
+
+  // Admitted request
+  // admit_req_o leaves a copy of the head that nothing else reads, so that no buffer tree of the
+  // head bits that admission decodes (class, source) comes in front of the port. The copy has a
+  // reset and head_q has none, so synthesis keeps the two apart.
+  // The stash target's enable bit is taken every cycle for the request at the head in the next
+  // cycle, from the active mask of this cycle. A stash thus sees the mask one cycle behind fb_cfg,
+  // like the online bits, and carries the bit of the cycle in which it is admitted.
+  req_info_t admit_req_q;
+  req_info_t admit_req_next;
+  logic stash_enabled_load;  // request loaded into the head
+  logic stash_enabled_hold;  // request kept at the head
+
+  assign stash_enabled_load = head_decoded.info.stash &&
+      cfg_i.stash_enable[head_decoded.info.stash_tgt];
+  assign stash_enabled_hold = head.stash && cfg_i.stash_enable[head.stash_tgt];
+
+  always_comb begin
+    admit_req_next = head_load ? head_decoded.info : admit_req_q;
+    admit_req_next.stash_enabled = head_load ? stash_enabled_load : stash_enabled_hold;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_req_q <= '0;
+    end else begin
+      admit_req_q <= admit_req_next;
+    end
+  end
 
   // ==========================================================================
   // CLASS OCCUPANCY
@@ -435,7 +482,7 @@ module fb_req_ingress
   assign grant_entry = grant_fire && !retired[grant_agent];
 
   assign admit_valid_o = admit_offer;
-  assign admit_req_o = head;
+  assign admit_req_o = admit_req_q;
 
   // Responses
   // A response leaves from a register, which the tracker empties when it takes the flit
@@ -684,5 +731,37 @@ module fb_req_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_valid_i |-> used_q[release_class_i] != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({req_valid_i, rsp_ready_i}));
+
+  // Admitted request and stash fields
+  req_info_t head_view;  // the head as the tracker sees it
+  agent_mask_t stash_mask_past;  // active mask of the cycle before
+
+  always_comb begin
+    head_view = head;
+    head_view.stash_enabled = admit_req_q.stash_enabled;
+  end
+
+  always_ff @(posedge clk_i) begin
+    stash_mask_past <= cfg_i.stash_enable;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_q |-> admit_req_o == head_view);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_load && head_next.stash && (32'(head_next.stash_tgt) >= NumAgents) |=>
+      head_valid_q && !admit_offer);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_offer && head.stash |->
+      head.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
+                          REQ_STASH_ONCE_UNIQUE});
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_offer && (head.opcode inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE}) |->
+      head.stash);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_offer && !head.stash |-> (admit_req_o.stash_tgt == '0) && !admit_req_o.stash_enabled);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_offer && head.stash |-> admit_req_o.stash_enabled == stash_mask_past[head.stash_tgt]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit_offer |->
+      !$isunknown({admit_req_o.stash, admit_req_o.stash_tgt, admit_req_o.stash_enabled}));
 
 endmodule
