@@ -54,6 +54,8 @@ module fb_cfg
   localparam reg_addr_t RegCfgAgentOnline1 = 12'h018;
   localparam reg_addr_t RegCfgControl = 12'h01C;
   localparam reg_addr_t RegCfgReserve = 12'h020;
+  localparam reg_addr_t RegCfgStashEnable0 = 12'h024;
+  localparam reg_addr_t RegCfgStashEnable1 = 12'h028;
   localparam reg_addr_t RegCommit = 12'h030;
   localparam reg_addr_t RegStatus = 12'h034;
   localparam reg_addr_t RegActWayEnable = 12'h040;
@@ -64,6 +66,8 @@ module fb_cfg
   localparam reg_addr_t RegWayState = 12'h054;
   localparam reg_addr_t RegWayDrained = 12'h058;
   localparam reg_addr_t RegInit = 12'h05C;
+  localparam reg_addr_t RegActStashEnable0 = 12'h060;
+  localparam reg_addr_t RegActStashEnable1 = 12'h064;
   localparam reg_addr_t RegErrStatus = 12'h080;
   localparam reg_addr_t RegErrLine0 = 12'h084;
   localparam reg_addr_t RegErrLine1 = 12'h088;
@@ -74,7 +78,7 @@ module fb_cfg
   localparam reg_addr_t RegPerfBase = 12'h100;
 
   localparam logic [15:0] BlockId = 16'h4642;
-  localparam logic [15:0] BlockVersion = 16'h0001;
+  localparam logic [15:0] BlockVersion = 16'h0002;
   localparam int unsigned OverflowW = 16;
   localparam int unsigned IrqW = 3;
   localparam int unsigned IrqError = 0;
@@ -176,6 +180,8 @@ module fb_cfg
   logic busy;
   logic [63:0] shadow_online;  // agent masks widened to two registers
   logic [63:0] active_online;
+  logic [63:0] shadow_stash;
+  logic [63:0] active_stash;
 
   word_t shadow_control;
   word_t active_control;
@@ -184,6 +190,8 @@ module fb_cfg
 
   assign shadow_online  = 64'(shadow_q.agent_online);
   assign active_online  = 64'(active_q.agent_online);
+  assign shadow_stash   = 64'(shadow_q.stash_enable);
+  assign active_stash   = 64'(active_q.stash_enable);
   assign shadow_control = control_word(shadow_q.speculation_enable, shadow_q.migratory_enable,
                                        shadow_q.migratory_threshold, shadow_q.sweep_share);
   assign active_control = control_word(active_q.speculation_enable, active_q.migratory_enable,
@@ -215,6 +223,8 @@ module fb_cfg
       RegCfgAgentOnline1: read_data = shadow_online[63:32];
       RegCfgControl: read_data = shadow_control;
       RegCfgReserve: read_data = shadow_reserve;
+      RegCfgStashEnable0: read_data = shadow_stash[31:0];
+      RegCfgStashEnable1: read_data = shadow_stash[63:32];
       RegCommit: read_data = '0;
       RegStatus: begin
         read_data[0]    = !busy;
@@ -263,6 +273,14 @@ module fb_cfg
         read_data[0] = init_done_i;
         read_only    = 1'b1;
       end
+      RegActStashEnable0: begin
+        read_data = active_stash[31:0];
+        read_only = 1'b1;
+      end
+      RegActStashEnable1: begin
+        read_data = active_stash[63:32];
+        read_only = 1'b1;
+      end
       RegErrStatus: begin
         read_data[0]     = err_valid_q;
         read_data[1]     = err_log_q.fatal;
@@ -290,7 +308,7 @@ module fb_cfg
         mapped = 1'b0;
         if (paddr_i >= RegPerfBase && paddr_i < RegPerfBase + reg_addr_t'(4 * NumPerfEvents) &&
             paddr_i[1:0] == 2'b00) begin
-          // 18 counters do not fill the index, so the select is a mux over the counters alone
+          // 22 counters do not fill the index, so the select is a mux over the counters alone
           mapped = 1'b1;
           for (int e = 0; e < NumPerfEvents; e++) begin
             if (paddr_i[2+:PerfIndexW] == PerfIndexW'(e)) begin
@@ -338,12 +356,16 @@ module fb_cfg
   word_t shadow_online1_word;
   word_t shadow_control_word;
   word_t shadow_reserve_word;
+  word_t shadow_stash0_word;
+  word_t shadow_stash1_word;
 
   assign shadow_way_word     = apply_strobe(ApbDataW'(shadow_q.way_enable), pwdata_i, pstrb_i);
   assign shadow_online0_word = apply_strobe(shadow_online[31:0], pwdata_i, pstrb_i);
   assign shadow_online1_word = apply_strobe(shadow_online[63:32], pwdata_i, pstrb_i);
   assign shadow_control_word = apply_strobe(shadow_control, pwdata_i, pstrb_i);
   assign shadow_reserve_word = apply_strobe(shadow_reserve, pwdata_i, pstrb_i);
+  assign shadow_stash0_word  = apply_strobe(shadow_stash[31:0], pwdata_i, pstrb_i);
+  assign shadow_stash1_word  = apply_strobe(shadow_stash[63:32], pwdata_i, pstrb_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -368,6 +390,12 @@ module fb_cfg
         for (int c = 0; c < NumClasses; c++) begin
           shadow_q.class_reserve[c] <= shadow_reserve_word[c*8+:TrkCountW];
         end
+      end
+      if (write_to(reg_write, paddr_i, RegCfgStashEnable0)) begin
+        shadow_q.stash_enable <= agent_mask_t'({shadow_stash[63:32], shadow_stash0_word});
+      end
+      if (write_to(reg_write, paddr_i, RegCfgStashEnable1)) begin
+        shadow_q.stash_enable <= agent_mask_t'({shadow_stash1_word, shadow_stash[31:0]});
       end
     end
   end
@@ -741,5 +769,22 @@ module fb_cfg
                    (offline_settle_q != '0) |-> (launch_offline == '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.way_enable != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.migratory_threshold != 2'd0);
+
+  // Stash enable mask and counters
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_accept |=> cfg_o.stash_enable == $past(shadow_q.stash_enable));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_accept |=> $stable(cfg_o.stash_enable));
+
+  for (genvar e = PERF_STASH_OFFER; e <= PERF_STASH_DROP; e++) begin : g_stash_counter_check
+    logic [NumErrSources-1:0] sources;  // units reporting the event
+
+    for (genvar s = 0; s < NumErrSources; s++) begin : g_source
+      assign sources[s] = perf_i[s][e];
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !write_to(reg_write, paddr_i, RegPerfBase + reg_addr_t'(4 * e)) |=>
+                     perf_count_q[e] == $past(perf_count_q[e] + ApbDataW'($countones(sources))));
+  end
 
 endmodule
