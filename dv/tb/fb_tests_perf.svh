@@ -6,7 +6,7 @@ class fb_tests_perf extends fb_tests_cases;
   localparam int unsigned PerfBackinv = 10;
   localparam int unsigned PerfReplay = 13;
   localparam int unsigned PerfAtomic = 14;
-  localparam int unsigned PerfCounters = 18;
+  localparam int unsigned PerfCounters = 22;
 
   localparam logic [ApbDataW-1:0] ControlSpecOn = 32'h0000_0321;
   localparam logic [ApbDataW-1:0] ControlSpecOff = 32'h0000_0320;
