@@ -22,7 +22,9 @@ enum {
   REQ_CLEAN_INVALID = 9,
   REQ_READ_EXCL = 10,
   REQ_STORE_EXCL = 11,
-  REQ_ATOMIC = 12
+  REQ_ATOMIC = 12,
+  REQ_STASH_ONCE_SHARED = 13,
+  REQ_STASH_ONCE_UNIQUE = 14
 };
 
 enum {
@@ -40,7 +42,9 @@ enum {
   SNP_SHARED_FWD = 3,
   SNP_UNIQUE_FWD = 4,
   SNP_UNIQUE_FWD_CLEAN = 5,
-  SNP_CLEAN_SHARED = 6
+  SNP_CLEAN_SHARED = 6,
+  SNP_STASH_SHARED = 7,
+  SNP_STASH_UNIQUE = 8
 };
 
 /* Eviction buffer states */
@@ -55,6 +59,8 @@ enum { ATOMIC_ADD = 0, ATOMIC_SWAP = 1, ATOMIC_CAS = 2, ATOMIC_SMIN = 3, ATOMIC_
 #define NUM_CLASSES 4
 #define LINE_WORDS 16
 #define HASH_BITS 16
+#define MAX_STASHES 4096
+#define OP_STASH_GRANT 100 /* a target's accepted stash, outstanding under the accept's txn_id */
 
 typedef struct line_rec {
   long long line;
@@ -62,6 +68,11 @@ typedef struct line_rec {
   uint32_t mem[LINE_WORDS];
   uint8_t state[MAX_AGENTS];
   uint8_t evb[MAX_AGENTS];
+  /* An accepted write stash leaves memory alone until its target gives the line back */
+  int skip_armed;
+  int skip_agent;
+  uint32_t skip_old[LINE_WORDS];
+  uint32_t skip_new[LINE_WORDS];
   struct line_rec *next;
   struct line_rec *all_next;
 } line_rec_t;
@@ -85,7 +96,35 @@ typedef struct {
   uint64_t old_value;
   int snooped;                   /* ReadOnce: an owner answered SNP_CLEAN_SHARED */
   uint32_t at_snoop[LINE_WORDS]; /* ReadOnce: line value at that answer */
+  long long seq;                 /* order of admission at the REQ port */
+  int stash_idx;                 /* stash record of a write stash or StashOnce, or -1 */
 } txn_rec_t;
+
+/* STASHES */
+enum { STASH_FREE = 0, STASH_OPEN, STASH_OFFERED, STASH_ACCEPTED, STASH_DECLINED, STASH_GRANTED, STASH_DROPPED };
+
+enum { DROP_NONE = 0, DROP_REQUESTER, DROP_OFFLINE, DROP_DISABLED };
+
+static const char *drop_name[] = {"none", "target is the requester", "target offline", "target's stash enable clear"};
+
+typedef struct {
+  int phase;
+  long long seq;
+  int requester;
+  int txn;
+  int op;
+  long long line;
+  int tgt;
+  int must_drop; /* a drop the model can tell from the request alone */
+  int retried;
+  int base_done; /* StashOnce RSP_COMP, or the write data sent */
+  int wrote;
+  uint32_t old_value[LINE_WORDS];
+  uint32_t new_value[LINE_WORDS];
+} stash_rec_t;
+
+static stash_rec_t stashes[MAX_STASHES];
+static int stash_offers, stash_accepts, stash_declines, stash_drops, stash_grants;
 
 static line_rec_t *table[1 << HASH_BITS];
 static line_rec_t *all_lines;
@@ -97,6 +136,10 @@ static int retired[MAX_AGENTS];
 static int monitor_valid[MAX_AGENTS];
 static long long monitor_line[MAX_AGENTS];
 static int num_agents = MAX_AGENTS;
+static int build_agents = MAX_AGENTS;
+static long long req_seq;
+static int monitor_unsure[MAX_AGENTS]; /* StoreExcl outcome left open after a declined unique offer */
+static unsigned long long stash_enable = ~0ULL;
 static int verbose_level;
 static int error_count;
 static char first_error[512] = "";
@@ -158,9 +201,17 @@ static line_rec_t *find_line(long long line) {
 static int agent_ok(int agent) { return agent >= 0 && agent < num_agents; }
 
 /* SETUP */
-void fbm_init(int agents, int verbose) {
+static void stash_clear(void) {
+  memset(stashes, 0, sizeof(stashes));
+  stash_offers = stash_accepts = stash_declines = stash_drops = stash_grants = 0;
+  stash_enable = ~0ULL;
+  memset(monitor_unsure, 0, sizeof(monitor_unsure));
+}
+
+void fbm_init(int agents, int agents_in_build, int verbose) {
   int agent;
   num_agents = agents > MAX_AGENTS ? MAX_AGENTS : agents;
+  build_agents = agents_in_build > MAX_AGENTS ? MAX_AGENTS : agents_in_build;
   verbose_level = verbose;
   memset(txns, 0, sizeof(txns));
   memset(credit_wait, 0, sizeof(credit_wait));
@@ -168,21 +219,28 @@ void fbm_init(int agents, int verbose) {
   for (agent = 0; agent < MAX_AGENTS; agent++) online[agent] = 1;
   memset(retired, 0, sizeof(retired));
   memset(monitor_valid, 0, sizeof(monitor_valid));
+  stash_clear();
 }
 
-/* Agents are reset with the slice, so dirty data they held is gone and memory is the truth again. */
+/* Agents are reset with the slice, so dirty data they held is gone and memory is the truth again. The stash
+   enable mask and the counters return to their reset values with the slice. */
 void fbm_reset(void) {
   line_rec_t *rec;
   for (rec = all_lines; rec; rec = rec->all_next) {
     memset(rec->state, 0, sizeof(rec->state));
     memset(rec->evb, 0, sizeof(rec->evb));
     memcpy(rec->cur, rec->mem, sizeof(rec->cur));
+    rec->skip_armed = 0;
   }
   memset(txns, 0, sizeof(txns));
   memset(credit_wait, 0, sizeof(credit_wait));
   memset(grants_open, 0, sizeof(grants_open));
   memset(monitor_valid, 0, sizeof(monitor_valid));
+  stash_clear();
 }
+
+/* Active stash enable mask, as the last accepted commit left it */
+void fbm_set_stash_enable(long long mask) { stash_enable = (unsigned long long)mask; }
 
 /* Taking an agent offline clears its monitor */
 void fbm_set_online(int agent, int value) {
@@ -203,7 +261,18 @@ static int monitor_armed(int agent, long long line) { return monitor_valid[agent
 static void monitor_clear_others(int agent, long long line) {
   int other;
   for (other = 0; other < MAX_AGENTS; other++) {
-    if (other != agent && monitor_valid[other] && monitor_line[other] == line) monitor_valid[other] = 0;
+    if (other != agent && monitor_valid[other] && monitor_line[other] == line) {
+      monitor_valid[other] = 0;
+      monitor_unsure[other] = 0;
+    }
+  }
+}
+
+/* The other monitors on the line may or may not have been cleared, so the next StoreExcl of each decides */
+static void monitor_unsure_others(int agent, long long line) {
+  int other;
+  for (other = 0; other < MAX_AGENTS; other++) {
+    if (other != agent && monitor_valid[other] && monitor_line[other] == line) monitor_unsure[other] = 1;
   }
 }
 
@@ -214,9 +283,34 @@ void fbm_mem_read(long long line, int beat, svBitVecVal *data) {
   for (word = 0; word < 8; word++) data[word] = rec->mem[beat * 8 + word];
 }
 
+static uint32_t byte_of(const uint32_t *words, int byte) { return (words[byte / 4] >> ((byte % 4) * 8)) & 0xffu; }
+
+/* A memory write that carries the new bytes of an accepted write stash, before its target gave the line back,
+   is the write that the accept must skip. Bytes that the stash left as they were tell nothing, and snoop data
+   written for the same transaction holds the old bytes. */
+static void skip_check(line_rec_t *rec, int beat, const svBitVecVal *data, unsigned int strb) {
+  int byte, changed = 0, matched = 0;
+  if (!rec->skip_armed) return;
+  for (byte = 0; byte < 32; byte++) {
+    int at = beat * 32 + byte;
+    if (!((strb >> byte) & 1u)) continue;
+    if (byte_of(rec->skip_old, at) == byte_of(rec->skip_new, at)) continue;
+    changed++;
+    if (byte_of((const uint32_t *)data, byte) == byte_of(rec->skip_new, at)) matched++;
+  }
+  if (changed != 0 && matched == changed) {
+    model_error("line 0x%llx written to memory with the data of a write stash that agent %d accepted", rec->line,
+                rec->skip_agent);
+    rec->skip_armed = 0;
+  }
+}
+
+static void skip_arm(line_rec_t *rec, const stash_rec_t *stash);
+
 void fbm_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb) {
   line_rec_t *rec = find_line(line);
   int byte;
+  skip_check(rec, beat, data, strb);
   for (byte = 0; byte < 32; byte++) {
     if ((strb >> byte) & 1u) {
       int word = beat * 8 + byte / 4;
@@ -275,12 +369,96 @@ static int atomic_misaligned(int op, int dword, int offset) {
   return offset % align != 0;
 }
 
+static int refusal_due(txn_rec_t *rec);
+
+/* STASH RECORDS */
+static int is_stash_once(int op) { return op == REQ_STASH_ONCE_SHARED || op == REQ_STASH_ONCE_UNIQUE; }
+
+static int is_write_unique(int op) { return op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL; }
+
+static int is_stash_request(int op, int stash) { return is_stash_once(op) || (is_write_unique(op) && stash); }
+
+/* The stash flag belongs to the write opcodes and the StashOnce opcodes, and a StashOnce always carries it */
+static int stash_fields_malformed(int op, int stash, int tgt) {
+  if (is_stash_once(op) && !stash) return 1;
+  if (stash && !is_stash_once(op) && !is_write_unique(op)) return 1;
+  return is_stash_request(op, stash) && tgt >= build_agents;
+}
+
+static int stash_must_drop(int requester, int tgt) {
+  if (tgt == requester) return DROP_REQUESTER;
+  if (tgt >= MAX_AGENTS || !online[tgt]) return DROP_OFFLINE;
+  if (!((stash_enable >> tgt) & 1ULL)) return DROP_DISABLED;
+  return DROP_NONE;
+}
+
+static int stash_finished(const stash_rec_t *rec) {
+  return rec->phase == STASH_DECLINED || rec->phase == STASH_GRANTED || rec->phase == STASH_DROPPED;
+}
+
+/* A finished record is kept until its requester's part is over too, because the write data may still come */
+static void stash_release(int idx) {
+  if (stash_finished(&stashes[idx]) && stashes[idx].base_done) stashes[idx].phase = STASH_FREE;
+}
+
+static int stash_alloc(void) {
+  int idx;
+  for (idx = 0; idx < MAX_STASHES; idx++) {
+    if (stashes[idx].phase == STASH_FREE) return idx;
+  }
+  return -1;
+}
+
+static void stash_drop(int idx) {
+  stash_rec_t *rec = &stashes[idx];
+  rec->phase = STASH_DROPPED;
+  stash_drops++;
+
+  /* A StashOnceUnique dropped at the offer pass had cleared the monitors at its first pass, one dropped at the
+     first pass had not */
+  if (rec->op == REQ_STASH_ONCE_UNIQUE && rec->must_drop == DROP_NONE) monitor_unsure_others(rec->tgt, rec->line);
+  if (verbose_level > 1) {
+    printf("MODEL: stash of agent %d txn %d line 0x%llx to agent %d dropped\n", rec->requester, rec->txn, rec->line,
+           rec->tgt);
+  }
+  stash_release(idx);
+}
+
+/* Requests to a line are served in admission order, and a stash holds the line until its target has answered and
+   taken its data. Once a later request on the line is served, every older stash there is over. */
+static int stash_finish_older(long long line, long long seq, const char *what) {
+  int idx;
+  for (idx = 0; idx < MAX_STASHES; idx++) {
+    stash_rec_t *rec = &stashes[idx];
+    if (rec->phase == STASH_FREE || rec->retried || rec->line != line || rec->seq >= seq) continue;
+    if (rec->phase == STASH_OPEN) {
+      stash_drop(idx);
+    } else if (rec->phase == STASH_OFFERED || rec->phase == STASH_ACCEPTED) {
+      return model_error("%s on line 0x%llx while the stash of agent %d to agent %d was still %s", what, line,
+                         rec->requester, rec->tgt, rec->phase == STASH_OFFERED ? "unanswered" : "waiting for its data");
+    }
+  }
+  return 0;
+}
+
+static int stash_accepted_by(int agent, long long line) {
+  int idx;
+  for (idx = 0; idx < MAX_STASHES; idx++) {
+    if (stashes[idx].phase == STASH_ACCEPTED && stashes[idx].tgt == agent && stashes[idx].line == line) return 1;
+  }
+  return 0;
+}
+
 int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry, int atomic_op, int atomic_dword,
-                 int offset) {
+            int offset, int stash, int stash_tgt) {
   txn_rec_t *rec;
   int other;
   if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN) return model_error("request from bad agent %d txn %d", agent, txn);
   rec = &txns[agent][txn];
+  if (stash_accepted_by(agent, line)) {
+    return model_error("agent %d sends op %d to line 0x%llx while it waits for the data of a stash it accepted", agent, op,
+                       line);
+  }
 
   /* Resend of a retried request */
   if (rec->valid && rec->retried) {
@@ -296,6 +474,14 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
     rec->offline = !online[agent];
     rec->retired = retired[agent];
     rec->snooped = 0;
+    rec->seq = ++req_seq;
+    if (rec->stash_idx >= 0) {
+      stash_rec_t *entry = &stashes[rec->stash_idx];
+      if (entry->tgt != stash_tgt) return model_error("agent %d txn %d resent with another stash target", agent, txn);
+      entry->retried = 0;
+      entry->seq = rec->seq;
+      entry->must_drop = stash_must_drop(agent, stash_tgt);
+    }
     return 0;
   }
   if (rec->valid) return model_error("agent %d reuses txn %d while it is outstanding", agent, txn);
@@ -316,8 +502,29 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
   rec->atomic_op = atomic_op;
   rec->atomic_dword = atomic_dword;
   rec->offset = offset;
-  rec->malformed = op > REQ_ATOMIC || (op == REQ_ATOMIC && atomic_misaligned(atomic_op, atomic_dword, offset));
-  if (verbose_level > 1) printf("MODEL: agent %d txn %d op %d line 0x%llx\n", agent, txn, op, line);
+  rec->seq = ++req_seq;
+  rec->stash_idx = -1;
+  rec->malformed = op > REQ_STASH_ONCE_UNIQUE || (op == REQ_ATOMIC && atomic_misaligned(atomic_op, atomic_dword, offset)) ||
+                   stash_fields_malformed(op, stash, stash_tgt);
+  if (is_stash_request(op, stash) && !rec->malformed && !refusal_due(rec)) {
+    int idx = stash_alloc();
+    stash_rec_t *entry;
+    if (idx < 0) return model_error("more than %d stashes outstanding", MAX_STASHES);
+    entry = &stashes[idx];
+    memset(entry, 0, sizeof(*entry));
+    entry->phase = STASH_OPEN;
+    entry->seq = rec->seq;
+    entry->requester = agent;
+    entry->txn = txn;
+    entry->op = op;
+    entry->line = line;
+    entry->tgt = stash_tgt;
+    entry->must_drop = stash_must_drop(agent, stash_tgt);
+    rec->stash_idx = idx;
+  }
+  if (verbose_level > 1) {
+    printf("MODEL: agent %d txn %d op %d line 0x%llx stash %d to %d\n", agent, txn, op, line, stash, stash_tgt);
+  }
   return 0;
 }
 
@@ -406,6 +613,8 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
         }
         line->evb[agent] = EVB_NONE;
       }
+      /* A refused request was never admitted, so its stash is neither offered nor dropped */
+      if (rec->stash_idx >= 0) stashes[rec->stash_idx].phase = STASH_FREE;
       txn_close(agent, txn);
       return 0;
     }
@@ -415,15 +624,26 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
     return model_error("agent %d txn %d op %d line 0x%llx was served (opcode %d) but must be refused (%s)", agent, txn,
                        rec->op, rec->line, opcode, rec->malformed ? "malformed" : "agent offline");
   }
+  if (opcode != RSP_RETRY_ACK && stash_finish_older(rec->line, rec->seq, "a later request was answered")) return 1;
 
   switch (opcode) {
     case RSP_RETRY_ACK:
       if (!rec->allow_retry) return model_error("RetryAck to agent %d txn %d sent with allow_retry clear", agent, txn);
       rec->retried = 1;
       credit_wait[agent][rec->qos]++;
+      if (rec->stash_idx >= 0) stashes[rec->stash_idx].retried = 1;
       return 0;
 
     case RSP_COMP:
+      if (is_stash_once(rec->op)) {
+        if (state != ST_I) return model_error("StashOnce of agent %d txn %d answered with state %s", agent, txn, state_name[state & 7]);
+        if (rec->stash_idx >= 0) {
+          stashes[rec->stash_idx].base_done = 1;
+          stash_release(rec->stash_idx);
+        }
+        txn_close(agent, txn);
+        return 0;
+      }
       if (rec->op == REQ_EVICT_CLEAN) {
         line->evb[agent] = EVB_NONE;
         txn_close(agent, txn);
@@ -442,6 +662,7 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
         if (rec->op == REQ_STORE_EXCL && !monitor_armed(agent, rec->line)) {
           return model_error("StoreExcl of agent %d line 0x%llx succeeded, but its monitor was cleared", agent, rec->line);
         }
+        if (rec->op == REQ_STORE_EXCL) monitor_unsure[agent] = 0;
         if (upgrade_done(agent, rec, line, state)) return 1;
         rec->granted = 1;
         txn_close(agent, txn);
@@ -477,6 +698,9 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
       if (is_write(rec->op)) {
         if (nobody_holds(line, "CompDBID of a write", agent)) return 1;
         monitor_clear_others(agent, rec->line);
+        if (rec->stash_idx >= 0 && stashes[rec->stash_idx].must_drop == DROP_NONE && monitor_armed(agent, rec->line)) {
+          monitor_unsure[agent] = 1;
+        }
         rec->dbid = 1;
         return 0;
       }
@@ -484,8 +708,12 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
 
     case RSP_EXCL_FAIL:
       if (rec->op != REQ_STORE_EXCL) return model_error("ExclFail to agent %d txn %d op %d", agent, txn, rec->op);
-      if (monitor_armed(agent, rec->line)) {
+      if (monitor_armed(agent, rec->line) && !monitor_unsure[agent]) {
         return model_error("StoreExcl of agent %d line 0x%llx failed, but its monitor is armed on the line", agent, rec->line);
+      }
+      if (monitor_unsure[agent]) {
+        monitor_valid[agent] = 0;
+        monitor_unsure[agent] = 0;
       }
       txn_close(agent, txn);
       return 0;
@@ -520,6 +748,7 @@ int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, i
                        rec->malformed ? "malformed" : "agent offline");
   }
   line = find_line(rec->line);
+  if (stash_finish_older(rec->line, rec->seq, "a later request got its data")) return 1;
 
   switch (rec->op) {
     case REQ_READ_SHARED: ok_state = state == ST_S || state == ST_E; break;
@@ -537,6 +766,7 @@ int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, i
   if (rec->op == REQ_STORE_EXCL && !monitor_armed(agent, rec->line)) {
     return model_error("StoreExcl of agent %d line 0x%llx succeeded with data, but its monitor was cleared", agent, rec->line);
   }
+  if (rec->op == REQ_STORE_EXCL) monitor_unsure[agent] = 0;
   if (state == ST_M && !forwarded) {
     return model_error("agent %d op %d line 0x%llx granted M with data from the home", agent, rec->op, rec->line);
   }
@@ -566,6 +796,7 @@ int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, i
   if (rec->op == REQ_READ_EXCL) {
     monitor_valid[agent] = 1;
     monitor_line[agent] = rec->line;
+    monitor_unsure[agent] = 0;
   }
   rec->granted = 1;
   txn_close(agent, txn);
@@ -610,6 +841,7 @@ int fbm_write_data(int agent, int txn, const svBitVecVal *data, const svBitVecVa
     return model_error("write data from agent %d txn %d op %d without a CompDBID", agent, txn, rec->op);
   }
   line = find_line(rec->line);
+  if (rec->stash_idx >= 0) memcpy(stashes[rec->stash_idx].old_value, line->cur, sizeof(line->cur));
   for (byte = 0; byte < 64; byte++) {
     if ((be[byte / 32] >> (byte % 32)) & 1u) {
       line_put(line->cur, byte, 1, (data[byte / 4] >> ((byte % 4) * 8)) & 0xffu);
@@ -618,6 +850,14 @@ int fbm_write_data(int agent, int txn, const svBitVecVal *data, const svBitVecVa
     }
   }
   read_once_note(line, 0);
+  if (rec->stash_idx >= 0) {
+    stash_rec_t *entry = &stashes[rec->stash_idx];
+    memcpy(entry->new_value, line->cur, sizeof(line->cur));
+    entry->wrote = 1;
+    entry->base_done = 1;
+    if (entry->phase == STASH_ACCEPTED || entry->phase == STASH_GRANTED) skip_arm(line, entry);
+    stash_release(rec->stash_idx);
+  }
   txn_close(agent, txn);
   return 0;
 }
@@ -693,11 +933,180 @@ int fbm_atomic_result(int agent, int txn, const svBitVecVal *data, const svBitVe
   return 0;
 }
 
+/* STASH OFFERS, ANSWERS AND DATA */
+static void skip_arm(line_rec_t *rec, const stash_rec_t *stash) {
+  if (!is_write_unique(stash->op) || !stash->wrote) return;
+  if (memcmp(stash->old_value, stash->new_value, sizeof(stash->old_value)) == 0) return;
+  rec->skip_armed = 1;
+  rec->skip_agent = stash->tgt;
+  memcpy(rec->skip_old, stash->old_value, sizeof(rec->skip_old));
+  memcpy(rec->skip_new, stash->new_value, sizeof(rec->skip_new));
+}
+
+static int holders_other_than(line_rec_t *line, int agent) {
+  int other, count = 0;
+  for (other = 0; other < num_agents; other++) count += other != agent && line->state[other] != ST_I;
+  return count;
+}
+
+/* The oldest open stash on the line that names the agent and fits the snoop */
+static int stash_offer(int agent, int opcode, long long line_addr) {
+  int idx, found = -1;
+  int unique = opcode == SNP_STASH_UNIQUE;
+  stash_rec_t *rec;
+  line_rec_t *line = find_line(line_addr);
+  for (idx = 0; idx < MAX_STASHES; idx++) {
+    stash_rec_t *entry = &stashes[idx];
+    if (entry->phase != STASH_OPEN || entry->retried || entry->line != line_addr || entry->tgt != agent) continue;
+    if ((entry->op == REQ_STASH_ONCE_SHARED) == unique) continue;
+    if (found < 0 || entry->seq < stashes[found].seq) found = idx;
+  }
+  if (found < 0) {
+    return model_error("stash offer (snoop opcode %d) to agent %d line 0x%llx matches no open stash that names it", opcode,
+                       agent, line_addr);
+  }
+  rec = &stashes[found];
+  if (rec->must_drop == DROP_OFFLINE && online[agent]) rec->must_drop = DROP_NONE;
+  if (rec->must_drop) {
+    return model_error("stash of agent %d (op %d) line 0x%llx was offered to agent %d, but it must be dropped (%s)",
+                       rec->requester, rec->op, line_addr, agent, drop_name[rec->must_drop]);
+  }
+  if (stash_finish_older(line_addr, rec->seq, "a stash offer was sent")) return 1;
+  rec->phase = STASH_OFFERED;
+  stash_offers++;
+
+  /* An offer shows that the first pass kept the stash, and monitors change only there. A StashOnceShared clears
+     them only on a miss, which the model cannot tell from an SC hit whose sharers are all evicting. */
+  if (is_write_unique(rec->op)) monitor_clear_others(-1, line_addr);
+  else if (unique) monitor_clear_others(agent, line_addr);
+  else if (holders_other_than(line, agent) == 0) monitor_unsure_others(agent, line_addr);
+  if (verbose_level > 1) {
+    printf("MODEL: stash of agent %d txn %d line 0x%llx offered to agent %d\n", rec->requester, rec->txn, line_addr, agent);
+  }
+  return 0;
+}
+
+/* A target must decline a line that it holds, has in its eviction buffer, or has a request outstanding for. An
+   accept names the txn_id under which the target then waits for its grant. */
+int fbm_stash_answer(int agent, long long line_addr, int accept, int txn) {
+  int idx, found = -1, other, outstanding = 0;
+  line_rec_t *line;
+  stash_rec_t *rec;
+  txn_rec_t *grant;
+  if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN) return model_error("stash answer from bad agent %d txn %d", agent, txn);
+  for (idx = 0; idx < MAX_STASHES; idx++) {
+    if (stashes[idx].phase == STASH_OFFERED && stashes[idx].tgt == agent && stashes[idx].line == line_addr) found = idx;
+  }
+  if (found < 0) return model_error("agent %d answers a stash offer for line 0x%llx that was never made", agent, line_addr);
+  rec = &stashes[found];
+  line = find_line(line_addr);
+  for (other = 0; other < NUM_TXN; other++) outstanding |= txns[agent][other].valid && txns[agent][other].line == line_addr;
+  if (accept && (line->state[agent] != ST_I || line->evb[agent] != EVB_NONE || outstanding)) {
+    return model_error("agent %d accepts a stash of line 0x%llx while it holds %s, eviction buffer %d, request %s", agent,
+                       line_addr, state_name[line->state[agent]], line->evb[agent], outstanding ? "outstanding" : "none");
+  }
+  if (!accept) {
+    rec->phase = STASH_DECLINED;
+    stash_declines++;
+    stash_release(found);
+    return 0;
+  }
+  grant = &txns[agent][txn];
+  if (grant->valid) return model_error("agent %d accepts a stash under txn %d, which is outstanding", agent, txn);
+  memset(grant, 0, sizeof(*grant));
+  grant->valid = 1;
+  grant->op = OP_STASH_GRANT;
+  grant->line = line_addr;
+  grant->seq = rec->seq;
+  grant->stash_idx = found;
+  rec->phase = STASH_ACCEPTED;
+  stash_accepts++;
+  if (rec->wrote) skip_arm(line, rec);
+  return 0;
+}
+
+/* DAT_COMP_DATA to the target of an accepted stash */
+int fbm_stash_grant(int agent, int txn, int state, const svBitVecVal *data, int err) {
+  int found, other, ok_state;
+  long long line_addr;
+  line_rec_t *line;
+  stash_rec_t *rec;
+  if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN) return model_error("stash data to bad agent %d txn %d", agent, txn);
+  if (!txns[agent][txn].valid || txns[agent][txn].op != OP_STASH_GRANT) {
+    return model_error("stash data to agent %d txn %d, which accepted no stash", agent, txn);
+  }
+  found = txns[agent][txn].stash_idx;
+  line_addr = txns[agent][txn].line;
+  if (stashes[found].phase != STASH_ACCEPTED) {
+    return model_error("stash data to agent %d line 0x%llx without an accepted offer", agent, line_addr);
+  }
+  txn_close(agent, txn);
+  rec = &stashes[found];
+  line = find_line(line_addr);
+  switch (rec->op) {
+    case REQ_STASH_ONCE_SHARED: ok_state = state == ST_S || state == ST_E; break;
+    case REQ_STASH_ONCE_UNIQUE: ok_state = state == ST_E; break;
+    default: ok_state = state == ST_M; break;
+  }
+  if (!ok_state) {
+    return model_error("stash (op %d) of agent %d line 0x%llx granted %s to agent %d", rec->op, rec->requester, line_addr,
+                       state_name[state & 7], agent);
+  }
+  if (is_write_unique(rec->op) && !rec->wrote) {
+    return model_error("write stash of line 0x%llx granted to agent %d before the writer sent its data", line_addr, agent);
+  }
+  if (err) {
+    if (verbose_level) printf("MODEL: agent %d line 0x%llx got stash data with error status\n", agent, line_addr);
+  } else if (!data_equal(line->cur, data)) {
+    int word = first_diff(line->cur, data);
+    return model_error("stash (op %d) to agent %d line 0x%llx carried stale data: word %d is 0x%08x, current value 0x%08x",
+                       rec->op, agent, line_addr, word, (unsigned)data[word], line->cur[word]);
+  }
+  for (other = 0; other < num_agents; other++) {
+    if (other == agent) continue;
+    if (state != ST_S && line->state[other] != ST_I) {
+      return model_error("stash to agent %d line 0x%llx granted %s while agent %d holds %s", agent, line_addr,
+                         state_name[state], other, state_name[line->state[other]]);
+    }
+    if (state == ST_S && (line->state[other] == ST_E || line->state[other] == ST_M)) {
+      return model_error("stash to agent %d line 0x%llx granted S while agent %d holds %s", agent, line_addr, other,
+                         state_name[line->state[other]]);
+    }
+  }
+  line->state[agent] = (uint8_t)state;
+  if (state != ST_S) monitor_clear_others(agent, line_addr);
+  rec->phase = STASH_GRANTED;
+  stash_grants++;
+  stash_release(found);
+  return check_swmr(line, "a stash grant");
+}
+
+/* Once the slice is quiet, a stash that was never offered was dropped */
+int fbm_stash_settle(void) {
+  int idx, count = 0;
+  for (idx = 0; idx < MAX_STASHES; idx++) {
+    if (stashes[idx].phase == STASH_OPEN && !stashes[idx].retried && stashes[idx].base_done) {
+      stash_drop(idx);
+      count++;
+    }
+  }
+  return count;
+}
+
+void fbm_stash_counts(int *offers, int *accepts, int *declines, int *drops, int *grants) {
+  *offers = stash_offers;
+  *accepts = stash_accepts;
+  *declines = stash_declines;
+  *drops = stash_drops;
+  *grants = stash_grants;
+}
+
 int fbm_snoop(int agent, int opcode, long long line_addr, int fwd_agent, int fwd_txn) {
   txn_rec_t *rec;
   int fwd = opcode == SNP_SHARED_FWD || opcode == SNP_UNIQUE_FWD || opcode == SNP_UNIQUE_FWD_CLEAN;
   if (!agent_ok(agent)) return model_error("snoop to bad agent %d", agent);
-  if (opcode > SNP_CLEAN_SHARED) return model_error("snoop with bad opcode %d to agent %d", opcode, agent);
+  if (opcode > SNP_STASH_UNIQUE) return model_error("snoop with bad opcode %d to agent %d", opcode, agent);
+  if (opcode == SNP_STASH_SHARED || opcode == SNP_STASH_UNIQUE) return stash_offer(agent, opcode, line_addr);
   if (opcode == SNP_CLEAN_SHARED) read_once_note(find_line(line_addr), 1);
   if (!fwd) return 0;
   if (!agent_ok(fwd_agent) || fwd_txn < 0 || fwd_txn >= NUM_TXN) {
@@ -718,13 +1127,14 @@ int fbm_snoop(int agent, int opcode, long long line_addr, int fwd_agent, int fwd
   if (opcode == SNP_UNIQUE_FWD_CLEAN && rec->op != REQ_READ_SHARED) {
     return model_error("SnpUniqueFwdClean for agent %d txn %d op %d", fwd_agent, fwd_txn, rec->op);
   }
-  return 0;
+  return stash_finish_older(line_addr, rec->seq, "a forwarding snoop was sent");
 }
 
 int fbm_data_out(int agent, long long line_addr, int kind, const svBitVecVal *data, int be_all) {
   line_rec_t *line;
   if (!agent_ok(agent)) return model_error("data from bad agent %d", agent);
   line = find_line(line_addr);
+  line->skip_armed = 0;
   if (kind == DATA_EVICT) {
     if (be_all && line->evb[agent] != EVB_DIRTY) {
       return model_error("agent %d sends eviction data for line 0x%llx with byte enables set after a snoop took it", agent, line_addr);
@@ -811,7 +1221,7 @@ int fbm_holders(long long line_addr) {
 /* RESULTS */
 int fbm_final(void) {
   line_rec_t *rec;
-  int bad = 0, lines = 0, agent, word;
+  int bad = 0, lines = 0, agent, word, idx;
   for (rec = all_lines; rec; rec = rec->all_next) {
     lines++;
     for (agent = 0; agent < num_agents; agent++) {
@@ -830,7 +1240,19 @@ int fbm_final(void) {
       }
     }
   }
+  fbm_stash_settle();
+  for (idx = 0; idx < MAX_STASHES; idx++) {
+    if (stashes[idx].phase == STASH_OFFERED || stashes[idx].phase == STASH_ACCEPTED) {
+      bad++;
+      model_error("final: stash of agent %d line 0x%llx to agent %d still %s", stashes[idx].requester, stashes[idx].line,
+                  stashes[idx].tgt, stashes[idx].phase == STASH_OFFERED ? "unanswered" : "waiting for its data");
+    }
+  }
   printf("MODEL: final image of %d lines checked, %d mismatches\n", lines, bad);
+  if (stash_offers + stash_drops != 0) {
+    printf("MODEL: stashes offered %d, accepted %d, declined %d, granted %d, dropped %d\n", stash_offers, stash_accepts,
+           stash_declines, stash_grants, stash_drops);
+  }
   return bad;
 }
 

@@ -8,10 +8,11 @@ extern "C" {
 #endif
 
 /* SETUP */
-void fbm_init(int agents, int verbose);
+void fbm_init(int agents, int agents_in_build, int verbose);
 void fbm_reset(void);
 void fbm_set_online(int agent, int online);
 void fbm_offline_done(int agent);
+void fbm_set_stash_enable(long long mask);
 
 /* MEMORY IMAGE */
 void fbm_mem_read(long long line, int beat, svBitVecVal *data);
@@ -19,7 +20,7 @@ void fbm_mem_write(long long line, int beat, const svBitVecVal *data, unsigned i
 
 /* PORT EVENTS */
 int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry, int atomic_op, int atomic_dword,
-            int offset);
+            int offset, int stash, int stash_tgt);
 int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos);
 int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, int forwarded);
 int fbm_snoop(int agent, int opcode, long long line, int fwd_agent, int fwd_txn);
@@ -27,6 +28,12 @@ int fbm_data_out(int agent, long long line, int kind, const svBitVecVal *data, i
 int fbm_write_data(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be);
 int fbm_atomic_data(int agent, int txn, long long operand, long long swap);
 int fbm_atomic_result(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be, int err);
+
+/* STASHES */
+int fbm_stash_answer(int agent, long long line, int accept, int txn);
+int fbm_stash_grant(int agent, int txn, int state, const svBitVecVal *data, int err);
+int fbm_stash_settle(void);
+void fbm_stash_counts(int *offers, int *accepts, int *declines, int *drops, int *grants);
 
 /* AGENT EVENTS */
 int fbm_state(int agent, long long line, int state);

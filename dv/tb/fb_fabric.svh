@@ -219,7 +219,7 @@ class fb_fabric;
       vif.req_flit = req;
       model_check(fbm_req(int'(req.src), int'(req.opcode), longint'(paddr_line(req.addr)), int'(req.txn_id),
                           int'(req.qos), int'(req.allow_retry), int'(req.atomic_op), int'(req.atomic_dword),
-                          int'(req.addr[LineOffW-1:0])));
+                          int'(req.addr[LineOffW-1:0]), int'(req.stash), int'(req.stash_tgt)));
       req_sent++;
       last_req_cycle = now;
       if (knobs.verbose != 0) $display("%0d REQ %s src %0d txn %0d line 0x%0h qos %0d retry %0d", now, req.opcode.name(),

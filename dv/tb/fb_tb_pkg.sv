@@ -2,15 +2,17 @@ package fb_tb_pkg;
   import fb_pkg::*;
 
   // REFERENCE MODEL
-  import "DPI-C" function void fbm_init(input int agents, input int verbose);
+  import "DPI-C" function void fbm_init(input int agents, input int agents_in_build, input int verbose);
   import "DPI-C" function void fbm_reset();
   import "DPI-C" function void fbm_set_online(input int agent, input int online);
   import "DPI-C" function void fbm_offline_done(input int agent);
+  import "DPI-C" function void fbm_set_stash_enable(input longint mask);
   import "DPI-C" function void fbm_mem_read(input longint line, input int beat, output bit [DataW-1:0] data);
   import "DPI-C" function void fbm_mem_write(input longint line, input int beat, input bit [DataW-1:0] data,
                                              input int unsigned strb);
   import "DPI-C" function int fbm_req(input int agent, input int op, input longint line, input int txn, input int qos,
-                                      input int allow_retry, input int atomic_op, input int atomic_dword, input int offset);
+                                      input int allow_retry, input int atomic_op, input int atomic_dword, input int offset,
+                                      input int stash, input int stash_tgt);
   import "DPI-C" function int fbm_write_data(input int agent, input int txn, input bit [2*DataW-1:0] data,
                                              input bit [2*BeW-1:0] be);
   import "DPI-C" function int fbm_atomic_data(input int agent, input int txn, input longint operand, input longint swap);
@@ -27,6 +29,12 @@ package fb_tb_pkg;
   import "DPI-C" function int fbm_state(input int agent, input longint line, input int state);
   import "DPI-C" function int fbm_store(input int agent, input longint line, input int word, input longint value);
   import "DPI-C" function int fbm_evict(input int agent, input longint line, input int dirty);
+  import "DPI-C" function int fbm_stash_answer(input int agent, input longint line, input int accept, input int txn);
+  import "DPI-C" function int fbm_stash_grant(input int agent, input int txn, input int state,
+                                              input bit [2*DataW-1:0] data, input int err);
+  import "DPI-C" function int fbm_stash_settle();
+  import "DPI-C" function void fbm_stash_counts(output int offers, output int accepts, output int declines,
+                                                output int drops, output int grants);
   import "DPI-C" function int fbm_holders(input longint line);
   import "DPI-C" function int fbm_final();
   import "DPI-C" function int fbm_errors();

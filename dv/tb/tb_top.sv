@@ -134,7 +134,7 @@ module tb_top;
     knobs.read_plusargs();
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_rs_basic";
     fb_rand::seed(knobs.seed);
-    fbm_init(int'(knobs.agents), int'(knobs.verbose));
+    fbm_init(int'(knobs.agents), int'(NumAgents), int'(knobs.verbose));
     $display("INFO: test %s seed %0d, %s build, %0d agents", test_name, knobs.seed, IsLarge ? "Large" : "Small",
              knobs.agents);
 
