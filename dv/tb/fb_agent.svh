@@ -25,6 +25,9 @@ class fb_agent;
     line_data_t wdata;  // write or operand data
     line_be_t wbe;
     line_be_t rbe;  // byte enables of an atomic result
+    bit stash;  // write stash or StashOnce
+    int unsigned stash_tgt;
+    bit stash_grant;  // an accepted stash offer waiting for its data under this txn_id
   } pending_t;
 
   typedef struct {
@@ -86,6 +89,25 @@ class fb_agent;
   line_t excl_line;  // line of the last ReadExcl
   bit excl_tried = 1'b0;
 
+  // STASHING
+  int unsigned stash_accept_pct;  // offers accepted when no rule forces a decline
+  bit stash_always_accept = 1'b0;
+  bit stash_always_decline = 1'b0;
+  int unsigned stash_answer_delay = 0;  // cycles before an accept or decline leaves
+  int unsigned comp_ack_delay = 0;  // cycles before a CompAck leaves
+  int unsigned stash_sent = 0;
+  int unsigned stash_offers = 0;
+  int unsigned stash_accepts = 0;
+  int unsigned stash_declines = 0;
+  int unsigned stash_forced_declines = 0;  // declines the agent rules demanded
+  int unsigned stash_grants = 0;
+  int unsigned offers_of[line_t];
+  snp_op_e last_offer_op[line_t];
+  line_state_e last_stash_state[line_t];
+  bit last_stash_err[line_t];
+  longint unsigned last_offer_cycle = 0;
+  longint unsigned last_stash_grant_cycle = 0;
+
   // ONE EXTRA DAT FLIT
   // The next message of extra_op carries one more flit with inverted data and every byte enable set,
   // either a repeat of flit 0 between flits 0 and 1, or a copy of flit extra_idx after both flits.
@@ -99,6 +121,7 @@ class fb_agent;
     this.id = id;
     this.fabric = fabric;
     this.knobs = knobs;
+    stash_accept_pct = knobs.stash_accept_pct;
   endfunction
 
   function void clear();
@@ -125,19 +148,51 @@ class fb_agent;
   endfunction
 
   // ISSUE
-  function bit issue(req_op_e op, line_t line, int offset = 0, atomic_op_e atomic_op = ATOMIC_ADD, bit dword = 1'b0);
-    fb_req_flit_t flit;
-    pending_t entry;
-    txn_t txn;
+  function bit free_txn(output txn_t txn);
     int tries = 0;
-
-    if (line_txn.exists(line)) return 1'b0;
     do begin
       txn = txn_t'(next_txn);
       next_txn = (next_txn + 1) % (1 << TxnW);
       tries++;
     end while (pending.exists(txn) && tries < (1 << TxnW));
-    if (pending.exists(txn)) return 1'b0;
+    return !pending.exists(txn);
+  endfunction
+
+  function pending_t new_entry(req_op_e op, line_t line, txn_t txn);
+    pending_t entry;
+    entry.op = op;
+    entry.line = line;
+    entry.txn = txn;
+    entry.qos = '0;
+    entry.retried = 1'b0;
+    entry.flits = '0;
+    entry.data = '0;
+    entry.state = ST_I;
+    entry.slot = '0;
+    entry.forwarded = 1'b0;
+    entry.err = 1'b0;
+    entry.sent = now;
+    entry.atomic_op = ATOMIC_ADD;
+    entry.atomic_dword = 1'b0;
+    entry.offset = 0;
+    entry.wdata = '0;
+    entry.wbe = '0;
+    entry.rbe = '0;
+    entry.stash = 1'b0;
+    entry.stash_tgt = 0;
+    entry.stash_grant = 1'b0;
+    return entry;
+  endfunction
+
+  // The stash fields are sent as given, so that a test can also send a target that the build does not have
+  function bit issue(req_op_e op, line_t line, int offset = 0, atomic_op_e atomic_op = ATOMIC_ADD, bit dword = 1'b0,
+                     bit stash = 1'b0, int unsigned stash_tgt = 0);
+    fb_req_flit_t flit;
+    pending_t entry;
+    txn_t txn;
+
+    if (line_txn.exists(line)) return 1'b0;
+    if (!free_txn(txn)) return 1'b0;
 
     flit = '0;
     flit.opcode = op;
@@ -150,26 +205,18 @@ class fb_agent;
       flit.atomic_op = atomic_op;
       flit.atomic_dword = dword;
     end
+    flit.stash = stash;
+    flit.stash_tgt = stash_tgt_t'(stash_tgt);
 
-    entry.op = op;
-    entry.line = line;
-    entry.txn = txn;
+    entry = new_entry(op, line, txn);
     entry.qos = flit.qos;
-    entry.retried = 1'b0;
-    entry.flits = '0;
-    entry.data = '0;
-    entry.state = ST_I;
-    entry.slot = '0;
-    entry.forwarded = 1'b0;
-    entry.err = 1'b0;
-    entry.sent = now;
     entry.atomic_op = atomic_op;
     entry.atomic_dword = dword;
     entry.offset = offset;
-    entry.wdata = '0;
-    entry.wbe = '0;
-    entry.rbe = '0;
+    entry.stash = stash;
+    entry.stash_tgt = stash_tgt;
     pending[txn] = entry;
+    if (stash) stash_sent++;
     messages++;
     line_txn[line] = txn;
     fabric.send_req(flit);
@@ -229,6 +276,21 @@ class fb_agent;
     pending[txn].wdata = value;
     pending[txn].wbe = full ? '1 : be;
     return 1'b1;
+  endfunction
+
+  // Write stash, a WriteUnique that offers the new line to the target
+  function bit write_stash(line_t line, bit full, line_data_t value, line_be_t be, int unsigned target);
+    txn_t txn;
+    if (state.exists(line)) return 1'b0;
+    if (!issue(full ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL, line, 0, ATOMIC_ADD, 1'b0, 1'b1, target)) return 1'b0;
+    txn = line_txn[line];
+    pending[txn].wdata = value;
+    pending[txn].wbe = full ? '1 : be;
+    return 1'b1;
+  endfunction
+
+  function bit stash_once(line_t line, bit want_unique, int unsigned target);
+    return issue(want_unique ? REQ_STASH_ONCE_UNIQUE : REQ_STASH_ONCE_SHARED, line, 0, ATOMIC_ADD, 1'b0, 1'b1, target);
   endfunction
 
   // The operand sits at the address, and a compare-swap puts its swap value in the lanes above it
@@ -296,6 +358,9 @@ class fb_agent;
     flit.fwd_state = passed;
     messages++;
     if (op inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED} && snoop_delay != 0) fabric.send_rsp_late(flit, now + snoop_delay);
+    else if (op inside {RSP_STASH_ACCEPT, RSP_STASH_DECLINE} && stash_answer_delay != 0) begin
+      fabric.send_rsp_late(flit, now + stash_answer_delay);
+    end else if (op == RSP_COMP_ACK && comp_ack_delay != 0) fabric.send_rsp_late(flit, now + comp_ack_delay);
     else fabric.send_rsp(flit);
   endfunction
 
@@ -355,6 +420,10 @@ class fb_agent;
     model_check(fbm_snoop(id, int'(snp.opcode), longint'(line), int'(snp.fwd_agent), int'(snp.fwd_txn_id)));
     fabric.env_snoop_seen(snp);
     snoops_seen++;
+    if (snp.opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE}) begin
+      recv_stash_offer(snp);
+      return;
+    end
 
     // Eviction buffer answers while the eviction is pending
     if (!state.exists(line) && evict_buf.exists(line) && !evict_buf[line].snooped) begin
@@ -445,6 +514,45 @@ class fb_agent;
     end
   endfunction
 
+  // STASH OFFERS
+  // A line held in any state, in the eviction buffer or with a request outstanding must be declined. After an
+  // accept the line is outstanding under a txn_id of its own until the grant arrives.
+  function void recv_stash_offer(fb_snp_flit_t snp);
+    line_t line = snp.line;
+    bit forced;
+    bit accept;
+    txn_t txn = '0;
+
+    if (snp.fwd_agent != '0 || snp.fwd_txn_id != '0 || slot_is_backinv(snp.slot)) begin
+      tb_fail($sformatf("agent %0d stash offer line 0x%0h with slot %0d and forward fields %0d/%0d", id, line, snp.slot,
+                        snp.fwd_agent, snp.fwd_txn_id));
+    end
+    stash_offers++;
+    offers_of[line] = offers_of.exists(line) ? offers_of[line] + 1 : 1;
+    last_offer_op[line] = snp.opcode;
+    last_offer_cycle = now;
+    forced = state.exists(line) || evict_buf.exists(line) || line_txn.exists(line);
+    if (forced) accept = 1'b0;
+    else if (stash_always_decline) accept = 1'b0;
+    else if (stash_always_accept) accept = 1'b1;
+    else accept = fb_rand::percent(stash_accept_pct);
+    if (accept && !free_txn(txn)) accept = 1'b0;
+
+    model_check(fbm_stash_answer(id, longint'(line), int'(accept), int'(txn)));
+    if (accept) begin
+      pending[txn] = new_entry(snp.opcode == SNP_STASH_UNIQUE ? REQ_STASH_ONCE_UNIQUE : REQ_STASH_ONCE_SHARED, line, txn);
+      pending[txn].stash_grant = 1'b1;
+      pending[txn].slot = snp.slot;
+      line_txn[line] = txn;
+      stash_accepts++;
+      send_rsp(RSP_STASH_ACCEPT, snp.slot, txn, ST_I, ST_I);
+    end else begin
+      stash_declines++;
+      if (forced) stash_forced_declines++;
+      send_rsp(RSP_STASH_DECLINE, snp.slot, '0, ST_I, ST_I);
+    end
+  endfunction
+
   // RESPONSES
   function void recv_rsp(fb_rsp_flit_t rsp);
     txn_t txn = rsp.txn_id;
@@ -497,7 +605,10 @@ class fb_agent;
             last_grant_cycle = now;
             close(txn);
           end
-          REQ_CLEAN_SHARED, REQ_CLEAN_INVALID: close(txn);
+          REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE: begin
+            if (pending[txn].stash_grant) tb_fail($sformatf("agent %0d Comp for the txn of an accepted stash", id));
+            close(txn);
+          end
           default: tb_fail($sformatf("agent %0d Comp for op %0d", id, pending[txn].op));
         endcase
       end
@@ -557,6 +668,8 @@ class fb_agent;
           flit.atomic_op = pending[txn].atomic_op;
           flit.atomic_dword = pending[txn].atomic_dword;
         end
+        flit.stash = pending[txn].stash;
+        flit.stash_tgt = stash_tgt_t'(pending[txn].stash_tgt);
         if (retry_since.exists(txn)) begin
           if (now - retry_since[txn] > retry_wait_max) retry_wait_max = now - retry_since[txn];
           retry_since.delete(txn);
@@ -595,6 +708,11 @@ class fb_agent;
       tb_fail($sformatf("agent %0d txn %0d got flit %0d twice", id, txn, dat.flit_idx));
       return;
     end
+    if (pending[txn].stash_grant && (forwarded || dat.slot != pending[txn].slot || dat.be != '1)) begin
+      tb_fail($sformatf("agent %0d txn %0d: stash data came %s with slot %0d (offer slot %0d) and byte enables %0h", id,
+                        txn, forwarded ? "forwarded" : "from the home", dat.slot, pending[txn].slot, dat.be));
+      return;
+    end
     if (pending[txn].flits != 0 && (pending[txn].state != dat.state || pending[txn].slot != dat.slot ||
                                      pending[txn].forwarded != forwarded)) begin
       tb_fail($sformatf("agent %0d txn %0d flits disagree on state, slot or source", id, txn));
@@ -609,6 +727,10 @@ class fb_agent;
     if (pending[txn].flits != 2'b11) return;
 
     line = pending[txn].line;
+    if (pending[txn].stash_grant) begin
+      recv_stash_grant(txn, dat);
+      return;
+    end
     model_check(fbm_grant(id, int'(txn), int'(dat.state), pending[txn].data, int'(pending[txn].err), int'(forwarded)));
     if (dat.state == ST_I) begin
       state.delete(line);
@@ -626,6 +748,23 @@ class fb_agent;
     if (pending[txn].op == REQ_STORE_EXCL) excl_ok++;
     if (pending[txn].op inside {REQ_READ_UNIQUE, REQ_UPGRADE, REQ_STORE_EXCL}) void'(store(line));
     if (pending[txn].op != REQ_READ_ONCE) send_rsp(RSP_COMP_ACK, dat.slot, txn, ST_I, ST_I);
+    close(txn);
+  endfunction
+
+  function void recv_stash_grant(txn_t txn, fb_dat_flit_t dat);
+    line_t line = pending[txn].line;
+    model_check(fbm_stash_grant(id, int'(txn), int'(dat.state), pending[txn].data, int'(pending[txn].err)));
+    if (dat.state == ST_I) begin
+      tb_fail($sformatf("agent %0d line 0x%0h: stash granted state I", id, line));
+      return;
+    end
+    state[line] = dat.state;
+    data[line] = pending[txn].data;
+    last_stash_state[line] = dat.state;
+    last_stash_err[line] = pending[txn].err;
+    last_stash_grant_cycle = now;
+    stash_grants++;
+    send_rsp(RSP_COMP_ACK, dat.slot, txn, ST_I, ST_I);
     close(txn);
   endfunction
 
@@ -667,6 +806,10 @@ class fb_agent;
     line = lines[fb_rand::below(lines.size())];
     if (line_txn.exists(line)) return;
     ops_left--;
+    if (knobs.stash_pct != 0 && fb_rand::percent(knobs.stash_pct)) begin
+      step_stash(line);
+      return;
+    end
 
     if (!state.exists(line)) begin
       if (state.num() >= capacity) begin
@@ -690,6 +833,20 @@ class fb_agent;
         else void'(evict(line));
       end
     endcase
+  endfunction
+
+  // A stash of the line to any agent of the test, itself included
+  function void step_stash(line_t line);
+    int unsigned target = fb_rand::below(knobs.agents);
+    int unsigned pick = fb_rand::below(100);
+    line_data_t value;
+    line_be_t be;
+    for (int idx = 0; idx < 8; idx++) value[idx*64+:64] = {16'(id), 16'h57a5, 32'(fb_rand::next())};
+    be = {fb_rand::next(), fb_rand::next()};
+    if (pick < 40) void'(write_stash(line, 1'b1, value, '1, target));
+    else if (pick < 60) void'(write_stash(line, 1'b0, value, be, target));
+    else if (pick < 80) void'(stash_once(line, 1'b0, target));
+    else void'(stash_once(line, 1'b1, target));
   endfunction
 
   // Streaming reads of fresh lines, making room with clean evictions

@@ -47,7 +47,7 @@ class fb_fabric;
   bit overrun_together = 1'b0;  // the heads of the three overrun queues go out in one cycle
 
   // STATISTICS
-  int unsigned snoops[8];
+  int unsigned snoops[16];
   int unsigned req_sent = 0;
   int unsigned flits_out = 0;
   int unsigned rsp_out_count = 0;
@@ -58,6 +58,10 @@ class fb_fabric;
   longint unsigned first_credit_cycle = 0;
   longint unsigned first_snp_cycle = 0;
   bit watch_snp = 1'b0;
+
+  // Snoops of each slot not yet answered on RSP in or DAT in. A stash offer must find none of its slot open.
+  int unsigned snoops_unanswered[NumSlots];
+  int unsigned stash_offers_out = 0;
 
   function new(virtual fb_tb_if vif, fb_knobs knobs);
     this.vif = vif;
@@ -81,6 +85,11 @@ class fb_fabric;
       out_held[ch] = 0;
       out_due[ch].delete();
     end
+    foreach (snoops_unanswered[slot]) snoops_unanswered[slot] = 0;
+  endfunction
+
+  function void snoop_answered(slot_t slot);
+    if (int'(slot) < int'(NumSlots) && snoops_unanswered[slot] != 0) snoops_unanswered[slot]--;
   endfunction
 
   // Credits are handed to the slice one per cycle after reset
@@ -222,14 +231,16 @@ class fb_fabric;
                           int'(req.addr[LineOffW-1:0]), int'(req.stash), int'(req.stash_tgt)));
       req_sent++;
       last_req_cycle = now;
-      if (knobs.verbose != 0) $display("%0d REQ %s src %0d txn %0d line 0x%0h qos %0d retry %0d", now, req.opcode.name(),
-                                     req.src, req.txn_id, paddr_line(req.addr), req.qos, req.allow_retry);
+      if (knobs.verbose != 0) $display("%0d REQ %s src %0d txn %0d line 0x%0h qos %0d retry %0d stash %0d/%0d", now,
+                                     req.opcode.name(), req.src, req.txn_id, paddr_line(req.addr), req.qos,
+                                     req.allow_retry, req.stash, req.stash_tgt);
       last_activity = now;
     end
     if (rsp_queue.size() != 0 && rsp_credits > 0 && !held_back()) begin
       rsp_credits--;
       vif.rsp_in_valid = 1'b1;
       vif.rsp_in_flit = rsp_queue.pop_front();
+      if (vif.rsp_in_flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) snoop_answered(vif.rsp_in_flit.slot);
       if (knobs.verbose != 0) $display("%0d RSPIN %s src %0d slot %0d state %s fwd %s", now, vif.rsp_in_flit.opcode.name(),
                                      vif.rsp_in_flit.src, vif.rsp_in_flit.slot, vif.rsp_in_flit.state.name(),
                                      vif.rsp_in_flit.fwd_state.name());
@@ -239,6 +250,7 @@ class fb_fabric;
       dat_credits--;
       vif.dat_in_valid = 1'b1;
       vif.dat_in_flit = dat_queue.pop_front();
+      if (vif.dat_in_flit.opcode == DAT_SNP_RESP_DATA && vif.dat_in_flit.flit_idx) snoop_answered(vif.dat_in_flit.slot);
       if (knobs.verbose != 0) $display("%0d DATIN %s src %0d slot %0d idx %0d state %s fwd %s be %0h", now,
                                      vif.dat_in_flit.opcode.name(), vif.dat_in_flit.src, vif.dat_in_flit.slot,
                                      vif.dat_in_flit.flit_idx, vif.dat_in_flit.state.name(),
@@ -295,6 +307,15 @@ class fb_fabric;
                                      snp.slot, snp.line, snp.fwd_agent, snp.fwd_txn_id);
       check_agent(snp.tgt, "snoop");
       snp_to[snp.tgt]++;
+      if (snp.opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE}) begin
+        stash_offers_out++;
+        if (int'(snp.slot) < int'(NumSlots) && snoops_unanswered[snp.slot] != 0) begin
+          tb_fail($sformatf("stash offer of slot %0d to agent %0d line 0x%0h left with %0d snoop answers of the slot still out",
+                            snp.slot, snp.tgt, snp.line, snoops_unanswered[snp.slot]));
+        end
+      end else if (int'(snp.slot) < int'(NumSlots)) begin
+        snoops_unanswered[snp.slot]++;
+      end
       agents[snp.tgt].recv_snp(snp);
     end
     if (vif.rsp_out_valid) begin

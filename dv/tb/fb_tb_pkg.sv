@@ -147,6 +147,8 @@ package fb_tb_pkg;
     int unsigned lines = 24;
     int unsigned verbose = 0;
     bit mixed_atomics = 1'b1;  // mixed traffic includes far atomics
+    int unsigned stash_pct = 0;  // share of random requests that are write stashes or StashOnce
+    int unsigned stash_accept_pct = 50;  // offers an agent accepts when no rule makes it decline
 
     function void read_plusargs();
       void'($value$plusargs("seed=%d", seed));
@@ -168,9 +170,13 @@ package fb_tb_pkg;
       void'($value$plusargs("lines=%d", lines));
       void'($value$plusargs("verbose=%d", verbose));
       void'($value$plusargs("mixed_atomics=%d", mixed_atomics));
+      void'($value$plusargs("stash_pct=%d", stash_pct));
+      void'($value$plusargs("stash_accept_pct=%d", stash_accept_pct));
       if (agents > NumAgents || agents == 0) agents = NumAgents;
       if (mem_lat_max < mem_lat_min) mem_lat_max = mem_lat_min;
       if (out_credits > OutCreditMax) out_credits = OutCreditMax;
+      if (stash_pct > 100) stash_pct = 100;
+      if (stash_accept_pct > 100) stash_accept_pct = 100;
     endfunction
   endclass
 

@@ -1,5 +1,5 @@
 class fb_tests_race extends fb_tests_cases;
-  int unsigned opcode_mark[8];
+  int unsigned opcode_mark[16];
   int unsigned target_mark[NumAgents];
   longint unsigned req_cycle[line_t];  // last REQ flit of the line at the port
   longint unsigned first_snoop[line_t];  // first SNP flit of the line at the port
