@@ -199,5 +199,6 @@ package fb_tb_pkg;
   `include "fb_tests_move.svh"
   `include "fb_tests_perf.svh"
   `include "fb_tests_lost.svh"
+  `include "fb_tests_stash.svh"
 
 endpackage

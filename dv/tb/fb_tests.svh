@@ -2,6 +2,7 @@ typedef class fb_tests_drain;
 typedef class fb_tests_move;
 typedef class fb_tests_perf;
 typedef class fb_tests_lost;
+typedef class fb_tests_stash;
 
 class fb_tests;
   fb_env env;
@@ -92,6 +93,7 @@ class fb_tests;
       end
       default: begin
         if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
+        else if (name.len() > 10 && name.substr(0, 9) == "top_stash_") run_stash(name);
         else if (name.substr(0, 12) == "top_rs_random") random_traffic();
         else tb_fail($sformatf("no test named %s", name));
       end
@@ -116,6 +118,11 @@ class fb_tests;
   task automatic run_move(string name);
     fb_tests_move move = new(env);
     move.run_move(name);
+  endtask
+
+  task automatic run_stash(string name);
+    fb_tests_stash stash = new(env);
+    stash.run_stash(name);
   endtask
 
   virtual task automatic race_test(string name);
