@@ -55,6 +55,17 @@ module fb_cover
   `FB_COVER(axi_read_error, CovAxiReadError)
   `FB_COVER(axi_write_error, CovAxiWriteError)
 
+  // STASHING
+  `FB_COVER(stash_accepted, CovStashAccept)
+  `FB_COVER(stash_declined, CovStashDecline)
+  `FB_COVER(stash_drop_requester, CovStashDropRequester)
+  `FB_COVER(stash_drop_target_offline, CovStashDropTargetOffline)
+  `FB_COVER(stash_drop_target_going_offline, CovStashDropTargetGoingOffline)
+  `FB_COVER(stash_drop_disabled, CovStashDropDisabled)
+  `FB_COVER(stash_drop_entry_sa, CovStashDropSa)
+  `FB_COVER(stash_drop_tag_lost, CovStashDropTagLost)
+  `FB_COVER(stash_drop_target_named, CovStashDropNamed)
+
 `undef FB_COVER
 
   // REQUEST TYPES
@@ -73,6 +84,8 @@ module fb_cover
       bins read_excl = {REQ_READ_EXCL};
       bins store_excl = {REQ_STORE_EXCL};
       bins atomic = {REQ_ATOMIC};
+      bins stash_once_shared = {REQ_STASH_ONCE_SHARED};
+      bins stash_once_unique = {REQ_STASH_ONCE_UNIQUE};
     }
   endgroup
 

@@ -25,6 +25,15 @@ typedef enum int {
   CovWayDrained,
   CovEnableWaitsPower,
   CovResetInTraffic,
+  CovStashAccept,
+  CovStashDecline,
+  CovStashDropRequester,
+  CovStashDropTargetOffline,
+  CovStashDropTargetGoingOffline,
+  CovStashDropDisabled,
+  CovStashDropSa,
+  CovStashDropTagLost,
+  CovStashDropNamed,
   CovCount
 } cover_point_e;
 
@@ -35,6 +44,8 @@ class fb_cover_watch;
   localparam logic [ApbAddrW-1:0] AddrWayEnable = 12'h010;
   localparam logic [ApbAddrW-1:0] AddrOnline0 = 12'h014;
   localparam logic [ApbAddrW-1:0] AddrOnline1 = 12'h018;
+  localparam logic [ApbAddrW-1:0] AddrStash0 = 12'h024;
+  localparam logic [ApbAddrW-1:0] AddrStash1 = 12'h028;
   localparam logic [ApbAddrW-1:0] AddrCommit = 12'h030;
   localparam logic [ApbAddrW-1:0] AddrStatus = 12'h034;
   localparam longint unsigned RoundGap = 500;  // cycles after which a slot's snoops start a new round
@@ -65,6 +76,37 @@ class fb_cover_watch;
   bit round_in_drain[NumSlots];
   bit round_after_error[NumSlots];
 
+  // STASHES SEEN ON REQ, NOT YET OFFERED
+  // A stash that is never offered is a drop. Its reason is taken from what the watcher saw: the target and the
+  // configuration at the REQ flit, a broadcast of its line from a back-invalidation slot (SA), and a broadcast from
+  // a tracker slot or a backdoor write in its set (tag-lost).
+  typedef enum int {
+    ReasonNone,
+    ReasonRequester,
+    ReasonOffline,
+    ReasonGoingOffline,
+    ReasonDisabled,
+    ReasonTagLost,
+    ReasonNamed
+  } drop_reason_e;
+
+  typedef struct {
+    agent_t src;
+    txn_t txn;
+    line_t line;
+    int tgt;
+    drop_reason_e reason;
+    longint unsigned admitted;
+  } stash_seen_t;
+
+  stash_seen_t stashes_open[$];
+  logic [63:0] shadow_stash = '1;
+  logic [63:0] active_stash = '1;
+  bit going_offline[NumAgents];
+  bit tag_lost_sets[set_t];
+  bit poked_sets[set_t];
+  longint unsigned line_broadcast[line_t];  // last broadcast of the line from a back-invalidation slot
+
   longint unsigned error_lines[line_t];  // lines in flight when their set was written by the backdoor
   line_t snoop_line[int];  // snoops not yet answered, by slot and agent
   int unsigned snoops_open[line_t];
@@ -93,6 +135,13 @@ class fb_cover_watch;
     foreach (monitor_armed[idx]) monitor_armed[idx] = 1'b0;
     foreach (round_open[idx]) round_open[idx] = 1'b0;
     foreach (buffer_snoops[idx]) buffer_snoops[idx] = 0;
+    foreach (going_offline[idx]) going_offline[idx] = 1'b0;
+    stashes_open.delete();
+    tag_lost_sets.delete();
+    poked_sets.delete();
+    line_broadcast.delete();
+    shadow_stash = '1;
+    active_stash = '1;
     shadow_online = '1;
     active_online = '1;
     shadow_ways = '1;
@@ -132,6 +181,7 @@ class fb_cover_watch;
 
   // BACKDOOR WRITES
   function void backdoor_write(set_t set);
+    poked_sets[set] = 1'b1;
     for (int agent = 0; agent < int'(env.knobs.agents); agent++) begin
       foreach (env.agents[agent].line_txn[line]) begin
         if (line_set(line) == set && line_under_transaction(line)) error_lines[line] = now;
@@ -161,6 +211,9 @@ class fb_cover_watch;
     for (int slot = 0; slot < int'(NumSlots); slot++) begin
       if (round_open[slot] && now - round_last[slot] > RoundGap) close_round(slot);
     end
+    if (stashes_open.size() != 0 && env.quiet()) begin
+      while (stashes_open.size() != 0) stash_dropped(stashes_open.pop_front());
+    end
   endfunction
 
   // CONFIGURATION
@@ -171,6 +224,7 @@ class fb_cover_watch;
         sweep_busy = 1'b0;
         drain_busy = 1'b0;
         upgrade_lines.delete();
+        foreach (going_offline[idx]) going_offline[idx] = 1'b0;
       end
       return;
     end
@@ -178,6 +232,8 @@ class fb_cover_watch;
       AddrWayEnable: shadow_ways = way_mask_t'(vif.pwdata);
       AddrOnline0: shadow_online[31:0] = vif.pwdata;
       AddrOnline1: shadow_online[63:32] = vif.pwdata;
+      AddrStash0: shadow_stash[31:0] = vif.pwdata;
+      AddrStash1: shadow_stash[63:32] = vif.pwdata;
       AddrCommit: if (vif.pwdata[0] && !sweep_busy && shadow_ways != '0) commit();
       default: ;
     endcase
@@ -198,10 +254,12 @@ class fb_cover_watch;
     if ((enabled & ~vif.way_power_good) != '0) hit(CovEnableWaitsPower);
     for (int agent = 0; agent < int'(env.knobs.agents); agent++) begin
       if (leaving[agent] && monitor_armed[agent]) hit(CovOfflineMonitorArmed);
+      if (leaving[agent]) going_offline[agent] = 1'b1;
     end
     sweep_busy = 1'b1;
     active_ways = shadow_ways;
     active_online = shadow_online;
+    active_stash = shadow_stash;
   endfunction
 
   // REQUESTS
@@ -210,6 +268,84 @@ class fb_cover_watch;
     if (!vif.req_valid) return;
     op_of[key(req.src, req.txn_id)] = req.opcode;
     if (req.opcode == REQ_STORE_EXCL) monitor_armed[req.src] = 1'b0;
+    if (req.stash && req.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
+                                        REQ_STASH_ONCE_UNIQUE} && int'(req.stash_tgt) < int'(NumAgents)) begin
+      stash_admitted(req);
+    end
+  endfunction
+
+  // STASHES
+  function void stash_admitted(fb_req_flit_t req);
+    stash_seen_t entry;
+    line_t line = paddr_line(req.addr);
+    int tgt = int'(req.stash_tgt);
+    for (int idx = 0; idx < stashes_open.size(); idx++) begin
+      if (stashes_open[idx].src == req.src && stashes_open[idx].txn == req.txn_id) begin
+        stashes_open.delete(idx);
+        idx--;
+      end
+    end
+    entry.src = req.src;
+    entry.txn = req.txn_id;
+    entry.line = line;
+    entry.tgt = tgt;
+    entry.admitted = now;
+    if (tgt == int'(req.src)) entry.reason = ReasonRequester;
+    else if (!active_online[tgt]) entry.reason = going_offline[tgt] ? ReasonGoingOffline : ReasonOffline;
+    else if (!active_stash[tgt]) entry.reason = ReasonDisabled;
+    else if (tag_lost_sets.exists(line_set(line))) entry.reason = ReasonTagLost;
+    else if (req.opcode inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE} && tgt < int'(env.knobs.agents) &&
+             env.agents[tgt].holds(line)) begin
+      entry.reason = ReasonNamed;
+    end else entry.reason = ReasonNone;
+    stashes_open.push_back(entry);
+  endfunction
+
+  function void stash_refused(agent_t src, txn_t txn);
+    for (int idx = 0; idx < stashes_open.size(); idx++) begin
+      if (stashes_open[idx].src == src && stashes_open[idx].txn == txn) begin
+        stashes_open.delete(idx);
+        return;
+      end
+    end
+  endfunction
+
+  // An offer ends the oldest open stash of its line and target, and every older stash of the line was dropped
+  function void stash_offered(fb_snp_flit_t snp);
+    int found = -1;
+    foreach (stashes_open[idx]) begin
+      if (found < 0 && stashes_open[idx].line == snp.line && stashes_open[idx].tgt == int'(snp.tgt)) found = idx;
+    end
+    if (found < 0) return;
+    for (int idx = 0; idx < found; idx++) begin
+      if (stashes_open[idx].line == snp.line) begin
+        stash_dropped(stashes_open[idx]);
+        stashes_open.delete(idx);
+        idx--;
+        found--;
+      end
+    end
+    stashes_open.delete(found);
+  endfunction
+
+  function void stash_dropped(stash_seen_t entry);
+    drop_reason_e reason = entry.reason;
+    if (reason == ReasonNone && line_broadcast.exists(entry.line) && line_broadcast[entry.line] >= entry.admitted) begin
+      hit(CovStashDropSa);
+      return;
+    end
+    if (reason == ReasonNone && (tag_lost_sets.exists(line_set(entry.line)) || poked_sets.exists(line_set(entry.line)))) begin
+      reason = ReasonTagLost;
+    end
+    case (reason)
+      ReasonRequester: hit(CovStashDropRequester);
+      ReasonOffline: hit(CovStashDropTargetOffline);
+      ReasonGoingOffline: hit(CovStashDropTargetGoingOffline);
+      ReasonDisabled: hit(CovStashDropDisabled);
+      ReasonTagLost: hit(CovStashDropTagLost);
+      ReasonNamed: hit(CovStashDropNamed);
+      default: ;
+    endcase
   endfunction
 
   // SNOOPS
@@ -232,6 +368,10 @@ class fb_cover_watch;
       SNP_SHARED_FWD: hit(CovSharedForward);
       SNP_UNIQUE_FWD: hit(CovUniqueForward);
       SNP_UNIQUE_FWD_CLEAN: hit(CovMigratoryGrant);
+      SNP_STASH_SHARED, SNP_STASH_UNIQUE: begin
+        stash_offered(snp);
+        return;
+      end
       default: ;
     endcase
     if (drain_busy && slot_is_backinv(snp.slot) && upgrade_lines.exists(snp.line)) begin
@@ -251,6 +391,10 @@ class fb_cover_watch;
     end
     round_targets[snp.slot][snp.tgt] = 1'b1;
     round_last[snp.slot] = now;
+    if ($countones(round_targets[snp.slot]) >= snoopable() && snoopable() > 4) begin
+      if (slot_is_backinv(snp.slot)) line_broadcast[snp.line] = now;
+      else tag_lost_sets[line_set(snp.line)] = 1'b1;
+    end
 
     if (!snoop_line.exists(key(snp.tgt, int'(snp.slot)))) begin
       snoop_line[key(snp.tgt, int'(snp.slot))] = snp.line;
@@ -284,6 +428,7 @@ class fb_cover_watch;
     fb_rsp_flit_t rsp = vif.rsp_out_flit;
     if (!vif.rsp_out_valid) return;
     if (rsp.err) hit(CovRequestRefused);
+    if (rsp.err) stash_refused(rsp.tgt, rsp.txn_id);
     case (rsp.opcode)
       RSP_RETRY_ACK: hit(CovRetry);
       RSP_CREDIT_GRANT: hit(CovCreditGrant);
@@ -304,6 +449,8 @@ class fb_cover_watch;
     if (vif.rsp_in_valid && vif.rsp_in_flit.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED}) begin
       snoop_answered(vif.rsp_in_flit.slot, vif.rsp_in_flit.src);
     end
+    if (vif.rsp_in_valid && vif.rsp_in_flit.opcode == RSP_STASH_ACCEPT) hit(CovStashAccept);
+    if (vif.rsp_in_valid && vif.rsp_in_flit.opcode == RSP_STASH_DECLINE) hit(CovStashDecline);
     if (vif.dat_in_valid) begin
       dat = vif.dat_in_flit;
       if (dat.opcode == DAT_SNP_RESP_DATA) snoop_answered(dat.slot, dat.src);
