@@ -424,16 +424,42 @@ static void stash_drop(int idx) {
   stash_release(idx);
 }
 
+/* An offer names no stash, so it is bound to the oldest open stash of its line that names its target. When a
+   younger stash of the same target and kind turns out to have started, the older one was dropped and the offer,
+   with the answer and the target's txn, was the younger one's. */
+static int stash_rebind(int older, int younger) {
+  stash_rec_t *from = &stashes[older];
+  stash_rec_t *to = &stashes[younger];
+  int txn;
+  if (younger < 0 || to->phase != STASH_OPEN || to->retried || to->tgt != from->tgt || to->line != from->line) return 0;
+  if ((to->op == REQ_STASH_ONCE_SHARED) != (from->op == REQ_STASH_ONCE_SHARED)) return 0;
+  to->phase = from->phase;
+  for (txn = 0; txn < NUM_TXN; txn++) {
+    if (txns[to->tgt][txn].valid && txns[to->tgt][txn].op == OP_STASH_GRANT && txns[to->tgt][txn].stash_idx == older) {
+      txns[to->tgt][txn].stash_idx = younger;
+    }
+  }
+  from->phase = STASH_OPEN;
+  stash_drop(older);
+  find_line(to->line)->skip_armed = 0;
+  if (to->phase == STASH_ACCEPTED && to->wrote) skip_arm(find_line(to->line), to);
+  if (verbose_level > 1) {
+    printf("MODEL: offer of line 0x%llx to agent %d moved to the stash of agent %d txn %d\n", to->line, to->tgt,
+           to->requester, to->txn);
+  }
+  return 1;
+}
+
 /* Requests to a line are served in admission order, and a stash holds the line until its target has answered and
    taken its data. Once a later request on the line is served, every older stash there is over. */
-static int stash_finish_older(long long line, long long seq, const char *what) {
+static int stash_finish_older(long long line, long long seq, int younger, const char *what) {
   int idx;
   for (idx = 0; idx < MAX_STASHES; idx++) {
     stash_rec_t *rec = &stashes[idx];
     if (rec->phase == STASH_FREE || rec->retried || rec->line != line || rec->seq >= seq) continue;
     if (rec->phase == STASH_OPEN) {
       stash_drop(idx);
-    } else if (rec->phase == STASH_OFFERED || rec->phase == STASH_ACCEPTED) {
+    } else if ((rec->phase == STASH_OFFERED || rec->phase == STASH_ACCEPTED) && !stash_rebind(idx, younger)) {
       return model_error("%s on line 0x%llx while the stash of agent %d to agent %d was still %s", what, line,
                          rec->requester, rec->tgt, rec->phase == STASH_OFFERED ? "unanswered" : "waiting for its data");
     }
@@ -624,7 +650,9 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
     return model_error("agent %d txn %d op %d line 0x%llx was served (opcode %d) but must be refused (%s)", agent, txn,
                        rec->op, rec->line, opcode, rec->malformed ? "malformed" : "agent offline");
   }
-  if (opcode != RSP_RETRY_ACK && stash_finish_older(rec->line, rec->seq, "a later request was answered")) return 1;
+  if (opcode != RSP_RETRY_ACK && stash_finish_older(rec->line, rec->seq, rec->stash_idx, "a later request was answered")) {
+    return 1;
+  }
 
   switch (opcode) {
     case RSP_RETRY_ACK:
@@ -748,7 +776,7 @@ int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, i
                        rec->malformed ? "malformed" : "agent offline");
   }
   line = find_line(rec->line);
-  if (stash_finish_older(rec->line, rec->seq, "a later request got its data")) return 1;
+  if (stash_finish_older(rec->line, rec->seq, -1, "a later request got its data")) return 1;
 
   switch (rec->op) {
     case REQ_READ_SHARED: ok_state = state == ST_S || state == ST_E; break;
@@ -971,7 +999,7 @@ static int stash_offer(int agent, int opcode, long long line_addr) {
     return model_error("stash of agent %d (op %d) line 0x%llx was offered to agent %d, but it must be dropped (%s)",
                        rec->requester, rec->op, line_addr, agent, drop_name[rec->must_drop]);
   }
-  if (stash_finish_older(line_addr, rec->seq, "a stash offer was sent")) return 1;
+  if (stash_finish_older(line_addr, rec->seq, -1, "a stash offer was sent")) return 1;
   rec->phase = STASH_OFFERED;
   stash_offers++;
 
@@ -1127,7 +1155,7 @@ int fbm_snoop(int agent, int opcode, long long line_addr, int fwd_agent, int fwd
   if (opcode == SNP_UNIQUE_FWD_CLEAN && rec->op != REQ_READ_SHARED) {
     return model_error("SnpUniqueFwdClean for agent %d txn %d op %d", fwd_agent, fwd_txn, rec->op);
   }
-  return stash_finish_older(line_addr, rec->seq, "a forwarding snoop was sent");
+  return stash_finish_older(line_addr, rec->seq, -1, "a forwarding snoop was sent");
 }
 
 int fbm_data_out(int agent, long long line_addr, int kind, const svBitVecVal *data, int be_all) {
