@@ -303,11 +303,13 @@ class fb_tests_stash extends fb_tests_race;
     expect_reg(RegActStash0, '1, 32'h5a5a_a5a5 & all0, "ACT_STASH_ENABLE0 after the commit");
     expect_reg(RegActStash1, '1, 32'h0f0f_f0f0 & all1, "ACT_STASH_ENABLE1 after the commit");
 
-    // Read-only copies
+    // Read-only copies. In the Small build the register notes let ACT_STASH_ENABLE1 ignore writes without an error,
+    // so only the Large build checks the error there.
     env.apb.write(RegActStash0, 32'h0, err);
     expect_true(err, "write to ACT_STASH_ENABLE0 did not answer PSLVERR");
     env.apb.write(RegActStash1, 32'h0, err);
-    expect_true(err, "write to ACT_STASH_ENABLE1 did not answer PSLVERR");
+    if (IsLarge) expect_true(err, "write to ACT_STASH_ENABLE1 did not answer PSLVERR");
+    expect_reg(RegActStash1, '1, 32'h0f0f_f0f0 & all1, "ACT_STASH_ENABLE1 after a write");
 
     // Every agent enabled again, also one that is offline
     reg_write(RegCfgStash0, '1);
@@ -1301,12 +1303,13 @@ class fb_tests_stash extends fb_tests_race;
     int unsigned hits = 0;
     int unsigned reads = 0;
     int unsigned depth = 16;
-    longint unsigned first_cycle = now;
-    longint unsigned last_cycle = now;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle = 0;
     line_t base = line_t'(64'h40_0000 + (write ? 0 : 64'h10_0000));
 
     foreach (slot_agent[slot]) slot_agent[slot] = -1;
     stash_mark();
+    first_cycle = now;
     while (done < count || consume.size() != 0) begin
       env.cycles(1);
       #2;
