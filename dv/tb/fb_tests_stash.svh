@@ -424,8 +424,10 @@ class fb_tests_stash extends fb_tests_race;
       expect_state(holders[idx], line, unique_grant(kind) ? ST_I : ST_S);
     end
 
-    // The accepted write is not written to memory, a declined one is written once
-    expect_writes(what, dirty_data + (is_write(kind) && !accept));
+    // Dirty snoop data is written for an accepted write stash, whose own line is not. A declined one is written as
+    // the plain write, one merged line over any snoop data.
+    if (is_write(kind) && !accept) expect_writes(what, 1);
+    else expect_writes(what, dirty_data);
     if (kind == KIND_WRITE_FULL) expect_true(env.mem.ar_count == reads_mark, {what, ": a WriteUniqueFull stash read memory"});
 
     // The entry left behind decides how the next reader is served
@@ -981,7 +983,7 @@ class fb_tests_stash extends fb_tests_race;
       end
       expect_stash_counts(what, 1, accept, !accept, 0);
       if (accept) expect_stash_grant(what, target, line, ST_M);
-      expect_writes(what, hit + !accept);
+      expect_writes(what, accept ? hit : 1);
       request(reader, REQ_READ_SHARED, line);
     end
     env.flush_and_check();
