@@ -337,6 +337,11 @@ class fb_cover_watch;
     if (reason == ReasonNone && (tag_lost_sets.exists(line_set(entry.line)) || poked_sets.exists(line_set(entry.line)))) begin
       reason = ReasonTagLost;
     end
+
+    // A target taken offline after the REQ flit and before the first pass
+    if (reason == ReasonNone && !active_online[entry.tgt]) begin
+      reason = going_offline[entry.tgt] ? ReasonGoingOffline : ReasonOffline;
+    end
     case (reason)
       ReasonRequester: hit(CovStashDropRequester);
       ReasonOffline: hit(CovStashDropTargetOffline);
