@@ -71,22 +71,11 @@ module fb_databuf
   output err_event_t err_o
 );
 
-  localparam int unsigned NumBanks = 4;
-  localparam int unsigned BankRows = 64;
-  localparam int unsigned RowW = 6;
   localparam int unsigned InCountW = $clog2(DatInCredits + 1);
   localparam int unsigned SendDepth = 2;
-  localparam int unsigned WriteDataDepth = 2;
   localparam int unsigned SlotIndexW = $clog2(NumSlots);
 
-  typedef logic [1:0] bank_t;
-  typedef logic [RowW-1:0] row_t;
   typedef logic [SlotIndexW-1:0] slot_index_t;
-
-  typedef struct packed {
-    slot_t slot;
-    logic  flit;
-  } bank_read_t;
 
   // Control fields of a DAT in flit, queued beside the flit
   typedef struct packed {
@@ -113,7 +102,6 @@ module fb_databuf
   slot_t r_slot_q;
   logic  r_beat_q;
   data_t r_data_q;
-  bank_t r_bank;
   logic  r_after_snoop;
   logic [NumSlots-1:0][FlitsPerLine-1:0] snoop_written_q;
   logic snoop_write;
@@ -125,8 +113,6 @@ module fb_databuf
       r_data_q <= mem_wr_data_i;
     end
   end
-
-  assign r_bank = {r_slot_q[0], r_beat_q};
 
   // ==========================================================================
   // DAT IN CREDITS AND SKID BUFFER
@@ -302,19 +288,15 @@ module fb_databuf
   logic in_merge_write;
   data_t merged_q;
   data_t head_byte_mask;
-  bank_t head_bank;
-  row_t head_row;
   logic head_full;
   logic head_empty;
   logic in_req;
   logic in_write;
   logic in_gnt;
   data_t in_wdata;
-  data_t [NumBanks-1:0] bank_rdata;
+  data_t in_rdata;
 
   assign snoop_write = head_pop && head_info.snoop && !head_empty;
-  assign head_bank  = {head_info.slot[0], head_info.flit};
-  assign head_row   = head_info.slot[SlotW-1:1];
   assign head_full  = head_info.full;
   assign head_empty = head_info.empty;
 
@@ -348,7 +330,6 @@ module fb_databuf
   assign in_req = head_valid && ((in_idle && !head_empty) || in_merge_write);
   assign in_write = head_full || in_merge_write;
   assign in_wdata = in_merge_write ? merged_q : head.data;
-  assign in_gnt = in_req && !(r_valid_q && (r_bank == head_bank));
   assign head_pop = head_valid
       && ((in_idle && (head_empty || (head_full && in_gnt))) || (in_merge_write && in_gnt));
 
@@ -379,7 +360,7 @@ module fb_databuf
 
   always_ff @(posedge clk_i) begin
     if (in_state_q == IN_MERGE_READ) begin
-      merged_q <= (bank_rdata[head_bank] & ~head_byte_mask) | (head.data & head_byte_mask);
+      merged_q <= (in_rdata & ~head_byte_mask) | (head.data & head_byte_mask);
     end
   end
 
@@ -392,8 +373,6 @@ module fb_databuf
   dat_send_t cmd;
   logic out_flit_q;  // next flit of the head command
   logic [CreditW-1:0] out_credits_q;
-  bank_t out_bank;
-  row_t out_row;
   logic out_req;
   logic out_gnt;
 
@@ -411,10 +390,8 @@ module fb_databuf
     .out_data_o (cmd)
   );
 
-  assign out_bank = {cmd.slot[0], out_flit_q};
-  assign out_row  = cmd.slot[SlotW-1:1];
-  assign out_req  = cmd_valid && (out_credits_q != '0);
-  assign cmd_pop  = out_gnt && out_flit_q;
+  assign out_req = cmd_valid && (out_credits_q != '0);
+  assign cmd_pop = out_gnt && out_flit_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -425,146 +402,6 @@ module fb_databuf
         out_flit_q <= !out_flit_q;
       end
       out_credits_q <= out_credits_q + CreditW'(dat_out_credit_i) - CreditW'(out_gnt);
-    end
-  end
-
-  // ==========================================================================
-  // REQUEST BUFFERS
-  // ==========================================================================
-
-  // The memory write data and atomic ports take their requests into buffers, so that their
-  // readies come from the buffer state alone and the bank arbitration starts from registers.
-  logic w_queue_valid;
-  logic w_queue_push;
-  logic w_queue_pop;
-  bank_read_t w_queue_in;
-  bank_read_t w_queue;
-  logic w_valid;
-  bank_read_t w_req;
-
-  // Two entries keep one write data flit a cycle
-  assign w_queue_in.slot = mem_rd_slot_i;
-  assign w_queue_in.flit = mem_rd_beat_i;
-
-  fb_fifo #(
-    .T    (bank_read_t),
-    .Depth(WriteDataDepth)
-  ) u_w_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .in_valid_i (w_queue_push),
-    .in_ready_o (mem_rd_ready_o),
-    .in_data_i  (w_queue_in),
-    .out_valid_o(w_queue_valid),
-    .out_ready_i(w_queue_pop),
-    .out_data_o (w_queue)
-  );
-
-  assign w_valid = w_queue_valid;
-  assign w_req   = w_queue;
-
-  // One entry each, because the atomic unit has one read and one write up at a time
-  logic atom_rd_held_q;
-  bank_read_t atom_rd_req;
-  logic atom_rd_valid;
-  logic atom_wr_held_q;
-  bank_read_t atom_wr_req;
-  data_t atom_wr_data;
-  logic atom_wr_valid;
-
-  assign atom_rd_ready_o = !atom_rd_held_q;
-  assign atom_rd_valid   = atom_rd_held_q;
-  assign atom_wr_ready_o = !atom_wr_held_q;
-  assign atom_wr_valid   = atom_wr_held_q;
-
-  // ==========================================================================
-  // BANK ARBITRATION
-  // ==========================================================================
-
-  // Order: AXI R, DAT in, atomic write, atomic read, then DAT out and AXI W, which take
-  // turns when they meet on one bank so that neither stream stalls for long.
-  bank_t atom_wr_bank;
-  bank_t atom_rd_bank;
-  bank_t w_bank;
-  logic [NumBanks-1:0] r_use;
-  logic [NumBanks-1:0] in_use;
-  logic [NumBanks-1:0] atom_wr_use;
-  logic [NumBanks-1:0] atom_rd_use;
-  logic [NumBanks-1:0] out_use;
-  logic [NumBanks-1:0] w_use;
-  logic [NumBanks-1:0] taken;
-  logic atom_wr_gnt;
-  logic atom_rd_gnt;
-  logic w_gnt;
-  logic out_free;
-  logic w_free;
-  logic stream_conflict;
-  logic prefer_w_q;
-
-  assign atom_wr_bank = {atom_wr_req.slot[0], atom_wr_req.flit};
-  assign atom_rd_bank = {atom_rd_req.slot[0], atom_rd_req.flit};
-  assign w_bank = {w_req.slot[0], w_req.flit};
-
-  always_comb begin
-    r_use = '0;
-    in_use = '0;
-    atom_wr_use = '0;
-    atom_rd_use = '0;
-    out_use = '0;
-    w_use = '0;
-
-    r_use[r_bank] = r_valid_q;
-    in_use[head_bank] = in_gnt;
-    taken = r_use | in_use;
-
-    atom_wr_gnt = atom_wr_valid && !taken[atom_wr_bank];
-    atom_wr_use[atom_wr_bank] = atom_wr_gnt;
-    taken |= atom_wr_use;
-
-    atom_rd_gnt = atom_rd_valid && !taken[atom_rd_bank];
-    atom_rd_use[atom_rd_bank] = atom_rd_gnt;
-    taken |= atom_rd_use;
-
-    out_free = out_req && !taken[out_bank];
-    w_free = w_valid && !taken[w_bank];
-    stream_conflict = out_free && w_free && (out_bank == w_bank);
-    out_gnt = out_free && !(stream_conflict && prefer_w_q);
-    w_gnt = w_free && !(stream_conflict && !prefer_w_q);
-    out_use[out_bank] = out_gnt;
-    w_use[w_bank] = w_gnt;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_w_q <= 1'b0;
-    end else if (stream_conflict) begin
-      prefer_w_q <= !prefer_w_q;
-    end
-  end
-
-  // Request buffer updates
-  assign w_queue_push = mem_rd_valid_i && mem_rd_ready_o;
-  assign w_queue_pop  = w_gnt;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      atom_rd_held_q <= 1'b0;
-      atom_wr_held_q <= 1'b0;
-    end else begin
-      atom_rd_held_q <= atom_rd_held_q ? !atom_rd_gnt : atom_rd_valid_i;
-      atom_wr_held_q <= atom_wr_held_q ? !atom_wr_gnt : atom_wr_valid_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (atom_rd_valid_i && atom_rd_ready_o) begin
-      atom_rd_req.slot <= atom_rd_slot_i;
-      atom_rd_req.flit <= atom_rd_flit_i;
-    end
-    if (atom_wr_valid_i && atom_wr_ready_o) begin
-      atom_wr_req.slot <= atom_wr_slot_i;
-      atom_wr_req.flit <= atom_wr_flit_i;
-      atom_wr_data     <= atom_wr_data_i;
     end
   end
 
@@ -579,50 +416,51 @@ module fb_databuf
   // BANKS
   // ==========================================================================
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank
-    logic  ce;
-    logic  we;
-    row_t  addr;
-    data_t wdata;
+  logic  w_gnt;
+  slot_t w_slot;  // head of the W queue
+  logic  w_flit;
+  data_t out_rdata;
 
-    always_comb begin
-      ce = r_use[bank] || in_use[bank] || atom_wr_use[bank] || atom_rd_use[bank] || out_use[bank]
-          || w_use[bank];
-      we = r_use[bank] || (in_use[bank] && in_write) || atom_wr_use[bank];
-      if (r_use[bank]) begin
-        addr  = r_slot_q[SlotW-1:1];
-        wdata = r_data_q;
-      end else if (in_use[bank]) begin
-        addr  = head_row;
-        wdata = in_wdata;
-      end else if (atom_wr_use[bank]) begin
-        addr  = atom_wr_req.slot[SlotW-1:1];
-        wdata = atom_wr_data;
-      end else begin
-        wdata = atom_wr_data;
-        if (atom_rd_use[bank]) begin
-          addr = atom_rd_req.slot[SlotW-1:1];
-        end else if (out_use[bank]) begin
-          addr = out_row;
-        end else begin
-          addr = w_req.slot[SlotW-1:1];
-        end
-      end
-    end
-
-    fb_ram_sp #(
-      .Depth     (BankRows),
-      .Width     (DataW),
-      .ForceMacro(1'b1)
-    ) u_ram (
-      .clk_i  (clk_i),
-      .ce_i   (ce),
-      .we_i   (we),
-      .addr_i (addr),
-      .wdata_i(wdata),
-      .rdata_o(bank_rdata[bank])
-    );
-  end
+  fb_databuf_banks u_banks (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .r_valid_i           (r_valid_q),
+    .r_slot_i            (r_slot_q),
+    .r_beat_i            (r_beat_q),
+    .r_data_i            (r_data_q),
+    .in_req_i            (in_req),
+    .in_write_i          (in_write),
+    .head_slot_i         (head_info.slot),
+    .head_flit_i         (head_info.flit),
+    .in_wdata_i          (in_wdata),
+    .in_gnt_o            (in_gnt),
+    .in_rdata_o          (in_rdata),
+    .out_req_i           (out_req),
+    .out_slot_i          (cmd.slot),
+    .out_flit_i          (out_flit_q),
+    .out_gnt_o           (out_gnt),
+    .out_rdata_o         (out_rdata),
+    .mem_rd_valid_i      (mem_rd_valid_i),
+    .mem_rd_slot_i       (mem_rd_slot_i),
+    .mem_rd_beat_i       (mem_rd_beat_i),
+    .mem_rd_ready_o      (mem_rd_ready_o),
+    .mem_rd_data_valid_o (mem_rd_data_valid_o),
+    .mem_rd_data_o       (mem_rd_data_o),
+    .w_gnt_o             (w_gnt),
+    .w_slot_o            (w_slot),
+    .w_flit_o            (w_flit),
+    .atom_rd_valid_i     (atom_rd_valid_i),
+    .atom_rd_slot_i      (atom_rd_slot_i),
+    .atom_rd_flit_i      (atom_rd_flit_i),
+    .atom_rd_ready_o     (atom_rd_ready_o),
+    .atom_rd_data_valid_o(atom_rd_data_valid_o),
+    .atom_rd_data_o      (atom_rd_data_o),
+    .atom_wr_valid_i     (atom_wr_valid_i),
+    .atom_wr_slot_i      (atom_wr_slot_i),
+    .atom_wr_flit_i      (atom_wr_flit_i),
+    .atom_wr_data_i      (atom_wr_data_i),
+    .atom_wr_ready_o     (atom_wr_ready_o)
+  );
 
   // ==========================================================================
   // READ RETURNS
@@ -633,12 +471,7 @@ module fb_databuf
   logic out_stage_valid_q;
   dat_send_t out_stage_cmd_q;
   logic out_stage_flit_q;
-  bank_t out_stage_bank_q;
-  logic w_stage_valid_q;
-  bank_t w_stage_bank_q;
   be_t w_stage_strb_q;
-  logic atom_stage_valid_q;
-  bank_t atom_stage_bank_q;
   logic dat_out_valid_q;
   dat_flit_t dat_out_flit_q;
   logic sent_valid_q;
@@ -647,23 +480,20 @@ module fb_databuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_stage_valid_q <= 1'b0;
-      w_stage_valid_q <= 1'b0;
-      atom_stage_valid_q <= 1'b0;
       dat_out_valid_q <= 1'b0;
       sent_valid_q <= 1'b0;
     end else begin
       out_stage_valid_q <= out_gnt;
-      w_stage_valid_q <= w_gnt;
-      atom_stage_valid_q <= atom_rd_gnt;
       dat_out_valid_q <= out_stage_valid_q;
       sent_valid_q <= out_stage_valid_q && out_stage_flit_q;
     end
   end
 
+  // W strobes, registered beside the W read in the banks
   always_comb begin
     w_strb = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
-      w_strb |= be_mask_q[slot][w_req.flit] & {BeW{32'(w_req.slot) == slot}};
+      w_strb |= be_mask_q[slot][w_flit] & {BeW{32'(w_slot) == slot}};
     end
   end
 
@@ -671,14 +501,9 @@ module fb_databuf
     if (out_gnt) begin
       out_stage_cmd_q  <= cmd;
       out_stage_flit_q <= out_flit_q;
-      out_stage_bank_q <= out_bank;
     end
     if (w_gnt) begin
-      w_stage_bank_q <= w_bank;
       w_stage_strb_q <= w_strb;
-    end
-    if (atom_rd_gnt) begin
-      atom_stage_bank_q <= atom_rd_bank;
     end
     if (out_stage_valid_q) begin
       dat_out_flit_q <= '0;
@@ -695,7 +520,7 @@ module fb_databuf
         dat_out_flit_q.data <= atom_result_data_i;
       end else begin
         dat_out_flit_q.be <= '1;
-        dat_out_flit_q.data <= bank_rdata[out_stage_bank_q];
+        dat_out_flit_q.data <= out_rdata;
       end
       sent_slot_q <= out_stage_cmd_q.slot;
     end
@@ -706,12 +531,7 @@ module fb_databuf
   assign sent_valid_o = sent_valid_q;
   assign sent_slot_o = sent_slot_q;
 
-  assign mem_rd_data_valid_o = w_stage_valid_q;
-  assign mem_rd_data_o = bank_rdata[w_stage_bank_q];
   assign mem_rd_strb_o = w_stage_strb_q;
-
-  assign atom_rd_data_valid_o = atom_stage_valid_q;
-  assign atom_rd_data_o = bank_rdata[atom_stage_bank_q];
 
   // ==========================================================================
   // SLOT STATE AND ARRIVALS
@@ -838,19 +658,6 @@ module fb_databuf
   // ASSERTIONS
   // ==========================================================================
 
-  for (genvar bank = 0; bank < NumBanks; bank++) begin : gen_bank_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-        {
-          r_use[bank],
-          in_use[bank],
-          atom_wr_use[bank],
-          atom_rd_use[bank],
-          out_use[bank],
-          w_use[bank]
-        }
-    ));
-  end
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(in_sender_credits_q) + 32'(in_held_q) + 32'(in_returns_q) == DatInCredits);
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_push |-> in_fifo_ready);
@@ -859,8 +666,6 @@ module fb_databuf
       dat_out_credit_i |-> (32'(out_credits_q) < OutCreditMax) || out_gnt);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_wr_valid_i |-> 32'(mem_wr_slot_i) < NumSlots);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      w_valid |-> 32'(w_req.slot) < NumSlots);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       send_valid_i |-> 32'(send_i.slot) < NumSlots);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -874,17 +679,5 @@ module fb_databuf
       head_valid |-> head_info.slot == head.slot && head_info.flit == head.flit_idx
                      && head_info.full == (&head.be) && head_info.empty == !(|head.be));
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_state_q != IN_IDLE |-> head_valid);
-
-  // Request buffers: a held request stays until its grant, and nothing ahead of it in the bank
-  // order writes its flit while it waits
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      atom_rd_held_q && !atom_rd_gnt |=> atom_rd_held_q && $stable(atom_rd_req));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      atom_wr_held_q && !atom_wr_gnt |=> atom_wr_held_q && $stable(atom_wr_req));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      atom_wr_held_q && r_valid_q |-> !(r_slot_q == atom_wr_req.slot && r_beat_q == atom_wr_req.flit));
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      atom_wr_held_q && in_gnt && in_write
-      |-> !(head_info.slot == atom_wr_req.slot && head_info.flit == atom_wr_req.flit));
 
 endmodule
