@@ -17,7 +17,8 @@ FORMAL_JOBS := \
 # Property wrappers in the simulator, with their concurrent assertions
 FORMAL_SIM_FILES = rtl/fb_pkg.sv rtl/fb_secded_pkg.sv rtl/fb_secded_enc.sv rtl/fb_secded_dec.sv \
   rtl/fb_sharer_enc.sv rtl/fb_migratory.sv rtl/fb_fifo.sv rtl/fb_rr_arb.sv rtl/fb_ram_sp.sv \
-  rtl/fb_trk_rsp.sv rtl/fb_snoop.sv rtl/fb_databuf.sv rtl/fb_mem_wtable.sv $(MACRO_FILES) \
+  rtl/fb_trk_rsp.sv rtl/fb_snoop.sv rtl/fb_databuf_banks.sv rtl/fb_databuf.sv \
+  rtl/fb_mem_wtable.sv $(MACRO_FILES) \
   $(filter-out formal/tb_formal_props.sv,$(wildcard formal/*.sv)) formal/tb_formal_props.sv
 FORMAL_SIM = $(subst {top},tb_formal_props,$(subst {seed},1,$(subst {plusargs},,$(SIM_RUN))))
 

@@ -33,6 +33,7 @@ rtl/fb_backinv.sv
 rtl/fb_mem_wtable.sv
 rtl/fb_mem_wdata.sv
 rtl/fb_mem_if.sv
+rtl/fb_databuf_banks.sv
 rtl/fb_databuf.sv
 rtl/fb_atomic_alu.sv
 rtl/fb_atomic.sv
