@@ -32,6 +32,7 @@ UNIT_PREFIXES = [
     ("fb_secded_", "secded"),
     ("fb_atomic_alu", "atomic_alu"),
     ("fb_mem_", "mem_if"),
+    ("fb_databuf", "databuf"),
 ]
 UNIT_TESTS = {
     "sf_pipe": "sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc",

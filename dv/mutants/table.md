@@ -43,12 +43,12 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M38 | rtl/fb_mem_wdata.sv | 35 | `localparam int unsigned WriteJobDepth = 4;` | `localparam int unsigned WriteJobDepth = 5;` | mem_if | mem_if_aw_ahead,mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_aw_ahead |
 | M39 | rtl/fb_mem_if.sv | 598 | `err_d.line  = b_line;` | `err_d.line  = type(err_d.line)'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_random |
 | M40 | rtl/fb_mem_wtable.sv | 296 | `park_valid_q[park_free]    <= 1'b1;` | `park_valid_q[park_free]    <= type(park_valid_q[park_free])'(0);` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
-| M41 | rtl/fb_databuf.sv | 784 | `if (clear_valid_i[port]) begin` | `if (!(clear_valid_i[port])) begin` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
-| M42 | rtl/fb_databuf.sv | 827 | `err_q.valid <= 1'b1;` | `err_q.valid <= type(err_q.valid)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
-| M43 | rtl/fb_databuf.sv | 690 | `dat_out_flit_q.state <= out_stage_cmd_q.state;` | `dat_out_flit_q.state <= type(dat_out_flit_q.state)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
-| M44 | rtl/fb_databuf.sv | 596 | `addr  = head_row;` | `addr  = type(addr)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_rs_random |
-| M45 | rtl/fb_databuf.sv | 672 | `out_stage_cmd_q  <= cmd;` | `out_stage_cmd_q  <= type(out_stage_cmd_q)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
-| M46 | rtl/fb_databuf.sv | 765 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random,top_write_ptl_one_flit |  | killed by top_write_ptl_one_flit |
+| M41 | rtl/fb_databuf.sv | 604 | `if (clear_valid_i[port]) begin` | `if (!(clear_valid_i[port])) begin` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
+| M42 | rtl/fb_databuf.sv | 647 | `err_q.valid <= 1'b1;` | `err_q.valid <= type(err_q.valid)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
+| M43 | rtl/fb_databuf.sv | 515 | `dat_out_flit_q.state <= out_stage_cmd_q.state;` | `dat_out_flit_q.state <= type(dat_out_flit_q.state)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
+| M44 | rtl/fb_databuf_banks.sv | 255 | `addr  = head_row;` | `addr  = type(addr)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_rs_random |
+| M45 | rtl/fb_databuf.sv | 502 | `out_stage_cmd_q  <= cmd;` | `out_stage_cmd_q  <= type(out_stage_cmd_q)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
+| M46 | rtl/fb_databuf.sv | 585 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random,top_write_ptl_one_flit |  | killed by top_write_ptl_one_flit |
 | M47 | rtl/fb_req_ingress.sv | 577 | `overrun_event.line = paddr_line(req_flit_i.addr);` | `overrun_event.line = type(overrun_event.line)'(0);` | req_ingress | top_rs_random,top_credit_overrun,top_err_log_overrun_line |  | killed by top_err_log_overrun_line |
 | M48 | rtl/fb_mem_wtable.sv | 385 | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line == read_line_i) queued_hit = 1'b1;` | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line != read_line_i) queued_hit = 1'b1;` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
 | M49 | rtl/fb_sf_decide.sv | 467 | `if (home_write) begin` | `if (!(home_write)) begin` | sf_pipe | top_write_unique,top_atomic,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_write_unique |
