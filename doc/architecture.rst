@@ -582,6 +582,11 @@ write lands one cycle later than a direct grant would give. A buffered request
 keeps its place in the bank order, so no later access from a port of lower
 priority can pass it.
 
+The macros, the bank arbitration and the request buffers form
+``fb_databuf_banks``. Every access reaches it as a slot and a flit index, and
+read data comes back the cycle after the grant, so the rest of ``fb_databuf``
+(credits, the merge, DAT out, slot state and arrivals) does not see the banks.
+
 The data buffer id for a WriteUnique or an atomic is sent only after every
 snoop response is in, and for an atomic only after the old line is in the slot,
 so incoming bytes always land on top of the data they replace. A WriteUniquePtl

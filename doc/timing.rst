@@ -373,6 +373,31 @@ SYNTH_THREADS=2`` on the same commit.
      - -286
      - ``u_mem_if.u_wtable.park_older_q`` to ``u_mem_if.u_wtable.park_released_q`` (59)
 
+After the release, the macros, the bank arbitration and the request buffers of ``fb_databuf``
+moved into ``fb_databuf_banks``. ``make synth-unit UNIT=fb_databuf SYNTH_THREADS=2`` (with
+``SYNTH_BUILD=small`` for the Small build) gives the same figures as the release run, and no path
+from an input to an output in either build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 14 20 20
+
+   * - Build
+     - Cells
+     - Slack (ps)
+     - Cells at release
+     - Slack at release (ps)
+   * - Large
+     - 55,249
+     - 62
+     - 55,249
+     - 62
+   * - Small
+     - 38,411
+     - 28
+     - 38,411
+     - 28
+
 Failing paths
 -------------
 
