@@ -14,21 +14,26 @@ type
   AgentState: enum {AS_I, AS_S, AS_E, AS_M, AS_O};
   EbState: enum {EB_NONE, EB_M, EB_O, EB_E, EB_S, EB_I};
   ReqOp: enum {RQ_NONE, RQ_READ_SHARED, RQ_READ_UNIQUE, RQ_UPGRADE, RQ_EVICT_CLEAN, RQ_EVICT_DIRTY,
-              RQ_CLEAN_INVALID};
+              RQ_CLEAN_INVALID, RQ_WRITE_STASH, RQ_STASH_SHARED, RQ_STASH_UNIQUE,
+              RQ_STASH_ACCEPTED};  -- the last one marks an accepted offer at the target
   DirState: enum {DIR_SC, DIR_SD, DIR_UX};
-  SnpOp: enum {SNP_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_SHARED_FWD, SNP_UNIQUE_FWD};
+  SnpOp: enum {SNP_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_SHARED_FWD, SNP_UNIQUE_FWD,
+               SNP_STASH_SHARED, SNP_STASH_UNIQUE};
   SnpSource: enum {FROM_TRACKER, FROM_VICTIM, FROM_OFFLINE};
   AnsOp: enum {ANS_NONE, ANS_COMP, ANS_COMP_DBID, ANS_COMP_ERR, ANS_COMP_DATA, ANS_RETRY_ACK,
                ANS_CREDIT_GRANT};
-  UpOp: enum {UP_NONE, UP_SNP_RESP, UP_SNP_RESP_FWDED, UP_SNP_RESP_DATA, UP_COMP_ACK, UP_EVICT_DATA};
+  UpOp: enum {UP_NONE, UP_SNP_RESP, UP_SNP_RESP_FWDED, UP_SNP_RESP_DATA, UP_COMP_ACK, UP_EVICT_DATA,
+              UP_WRITE_DATA, UP_STASH_ACCEPT, UP_STASH_DECLINE};
   Mode: enum {MODE_ONLINE, MODE_DRAINING, MODE_SWEEP, MODE_OFFLINE};
   Phase: enum {PH_IDLE, PH_LOOKUP, PH_WAIT};
-  Finish: enum {FIN_NONE, FIN_DATA_S, FIN_DATA_E, FIN_COMP_UPGRADE, FIN_COMP};
+  Finish: enum {FIN_NONE, FIN_DATA_S, FIN_DATA_E, FIN_COMP_UPGRADE, FIN_COMP, FIN_DBID};
+  StashPhase: enum {STASH_NONE, STASH_WAIT, STASH_OFFERED, STASH_ACCEPTED};
 
   AgentLine: record
     state: AgentState;
     fresh: boolean;             -- data equals the latest written value
     pending: ReqOp;
+    target: Agent;              -- stash target of the pending request
     retried: boolean;           -- waits for a credit grant
     eb: EbState;
     eb_fresh: boolean;
@@ -80,11 +85,19 @@ type
     grant: AgentState;
     need_ack: boolean;
     need_evict_data: boolean;
+    target: Agent;
+    stash: StashPhase;
+    stash_grant: AgentState;
+    stash_unique: boolean;      -- the entry names the target as UX owner
+    need_write_data: boolean;
+    write_held: boolean;        -- write data in the slot, waiting for the target's answer
+    write_fresh: boolean;
   end;
 
   ChainSlot: record
     requester: Agent;
     op: ReqOp;
+    target: Agent;
   end;
 
   BackInv: record
@@ -107,6 +120,7 @@ var
   offline_bi: array [Line] of BackInv;
 
   requests_left: 0..MaxRequests;
+  stash_used: boolean;
   offline_used: boolean;
   retry_used: boolean;
   home_retried: array [Agent] of array [Line] of boolean;  -- retried and not yet granted
@@ -234,7 +248,7 @@ begin
     up_net[a][l].kept := kept;
     up_net[a][l].forwarded := forwarded;
   endif;
-  if op = UP_SNP_RESP_DATA | op = UP_EVICT_DATA then
+  if op = UP_SNP_RESP_DATA | op = UP_EVICT_DATA | op = UP_WRITE_DATA then
     up_net[a][l].has_data := has_data;
     if has_data then
       up_net[a][l].fresh := fresh;
@@ -249,13 +263,40 @@ begin
   return op = RQ_READ_SHARED | op = RQ_READ_UNIQUE | op = RQ_UPGRADE;
 end;
 
+function StashOnce(op: ReqOp): boolean;
+begin
+  return op = RQ_STASH_SHARED | op = RQ_STASH_UNIQUE;
+end;
+
+function StashRequest(op: ReqOp): boolean;
+begin
+  return op = RQ_WRITE_STASH | StashOnce(op);
+end;
+
+-- Target check of the first pass. A kept stash allocates on a miss like a read.
+function StashKept(l: Line): boolean;
+var t: Agent;
+begin
+  if !StashRequest(txn[l].op) then
+    return false;
+  endif;
+  t := txn[l].target;
+  if t = txn[l].requester | mode[t] != MODE_ONLINE then
+    return false;
+  endif;
+  if StashOnce(txn[l].op) & Hit(l) & Named(t) then
+    return false;
+  endif;
+  return true;
+end;
+
 function CanLookup(l: Line): boolean;
 var v: Line;
 begin
   if txn[l].phase != PH_LOOKUP | victim_bi[l].active | offline_bi[l].active then
     return false;
   endif;
-  if Allocates(txn[l].op) & sf.valid & sf.line != l then
+  if (Allocates(txn[l].op) | StashKept(l)) & sf.valid & sf.line != l then
     v := sf.line;
     -- a busy way is never a victim, so the request replays
     if Busy(v) | victim_bi[v].active then
@@ -289,10 +330,42 @@ begin
   txn[l].waiting[a] := true;
 end;
 
+procedure StartStash(l: Line; grant: AgentState; unique: boolean);
+begin
+  txn[l].stash := STASH_WAIT;
+  txn[l].stash_grant := grant;
+  txn[l].stash_unique := unique;
+end;
+
+-- A StashOnceShared that grants E is recorded as a ReadShared miss would be
+procedure StashSharedUnique(l: Line);
+begin
+  SetUnique(txn[l].target);
+  txn[l].stash_grant := AS_E;
+  txn[l].stash_unique := true;
+end;
+
+procedure SnoopHolders(l: Line);
+begin
+  for a: Agent do
+    if Named(a) & Snoopable(a) then
+      SnoopTracker(a, l, SNP_UNIQUE, a);
+    endif;
+  endfor;
+end;
+
 procedure LookupDecide(l: Line; r: Agent; op: ReqOp);
 var o: Agent;
+    t: Agent;
+    hit: boolean;
+    keep: boolean;
 begin
-  txn[l].holds_way := Hit(l) | Allocates(op);
+  hit := Hit(l);
+  keep := StashKept(l);
+  if keep then
+    t := txn[l].target;
+  endif;
+  txn[l].holds_way := hit | Allocates(op) | keep;
 
   if op = RQ_EVICT_CLEAN then
     if Hit(l) & Named(r) then
@@ -343,6 +416,52 @@ begin
       txn[l].finish := FIN_DATA_S;
       sf.state := DIR_SD;
       sf.sharers[r] := true;
+    endif;
+
+  elsif op = RQ_WRITE_STASH then
+    -- served as WriteUniqueFull, with the target as UX owner while the stash is kept
+    txn[l].need_write_data := true;
+    txn[l].finish := FIN_DBID;
+    if hit then
+      SnoopHolders(l);
+    endif;
+    if keep then
+      if !hit then
+        Allocate(l);
+      endif;
+      SetUnique(t);
+      StartStash(l, AS_M, true);
+    elsif hit then
+      ClearEntry();
+    endif;
+
+  elsif op = RQ_STASH_UNIQUE then
+    SendAnswer(r, l, ANS_COMP, AS_I, false);
+    if keep then
+      if hit then
+        SnoopHolders(l);
+      else
+        Allocate(l);
+      endif;
+      SetUnique(t);
+      StartStash(l, AS_E, true);
+    endif;
+
+  elsif op = RQ_STASH_SHARED then
+    SendAnswer(r, l, ANS_COMP, AS_I, false);
+    if keep then
+      StartStash(l, AS_S, false);
+      if !hit then
+        Allocate(l);
+        StashSharedUnique(l);
+      elsif sf.state != DIR_SC then
+        -- the owner keeps at most S, so it is written as a sharer at once
+        o := sf.owner;
+        SnoopTracker(o, l, SNP_SHARED, o);
+        sf.state := DIR_SC;
+        undefine sf.owner;
+        sf.sharers[o] := true;
+      endif;
     endif;
 
   elsif op = RQ_UPGRADE & Hit(l) & Named(r) then
@@ -424,12 +543,74 @@ begin
   endswitch;
 end;
 
+-- STASH
+
+function StashData(l: Line): boolean;
+begin
+  if txn[l].snoop_data then
+    return txn[l].snoop_fresh;
+  endif;
+  return mem_fresh[l];
+end;
+
+procedure StashDeclined(l: Line);
+begin
+  if txn[l].stash_unique then
+    assert Hit(l) & sf.state = DIR_UX & sf.owner = txn[l].target "declined stash lost its entry";
+    ClearEntry();
+  endif;
+  if txn[l].write_held then
+    mem_fresh[l] := txn[l].write_fresh;
+    txn[l].write_held := false;
+    undefine txn[l].write_fresh;
+  endif;
+  txn[l].stash := STASH_NONE;
+end;
+
+procedure StashAccepted(l: Line);
+var t: Agent;
+begin
+  t := txn[l].target;
+  if !txn[l].stash_unique then
+    assert Hit(l) & sf.state = DIR_SC "accepted shared stash without an SC entry";
+    sf.sharers[t] := true;
+  endif;
+  txn[l].stash := STASH_ACCEPTED;
+  if txn[l].op != RQ_WRITE_STASH then
+    SendAnswer(t, l, ANS_COMP_DATA, txn[l].stash_grant, StashData(l));
+  elsif txn[l].write_held then
+    SendAnswer(t, l, ANS_COMP_DATA, AS_M, txn[l].write_fresh);
+    txn[l].write_held := false;
+    undefine txn[l].write_fresh;
+  endif;
+end;
+
+-- An offer to a target that is no longer snoopable is not sent, and the home answers it as a decline
+procedure SendOffer(l: Line);
+var t: Agent;
+begin
+  t := txn[l].target;
+  if Snoopable(t) then
+    if txn[l].op = RQ_STASH_SHARED then
+      SendSnoop(t, l, SNP_STASH_SHARED, FROM_TRACKER, t);
+    else
+      SendSnoop(t, l, SNP_STASH_UNIQUE, FROM_TRACKER, t);
+    endif;
+    txn[l].stash := STASH_OFFERED;
+  else
+    StashDeclined(l);
+  endif;
+end;
+
 procedure Finalize(l: Line);
 begin
   if txn[l].shared_fwd then
     assert Hit(l) & sf.state = DIR_SD "completion pass lost its entry";
     CompletionPass(l);
     txn[l].shared_fwd := false;
+  endif;
+  if txn[l].stash = STASH_WAIT then
+    SendOffer(l);
   endif;
   switch txn[l].finish
   case FIN_DATA_S:
@@ -444,6 +625,8 @@ begin
     SendAnswer(txn[l].requester, l, ANS_COMP, txn[l].grant, false);
   case FIN_COMP:
     SendAnswer(txn[l].requester, l, ANS_COMP, AS_I, false);
+  case FIN_DBID:
+    SendAnswer(txn[l].requester, l, ANS_COMP_DBID, AS_I, false);
   endswitch;
   txn[l].finish := FIN_NONE;
 end;
@@ -454,12 +637,18 @@ begin
   txn[l].phase := PH_IDLE;
 end;
 
-procedure StartTxn(l: Line; r: Agent; op: ReqOp);
+procedure StartTxn(l: Line; r: Agent; op: ReqOp; t: Agent);
 begin
   undefine txn[l];
   txn[l].phase := PH_LOOKUP;
   txn[l].op := op;
   txn[l].requester := r;
+  if StashRequest(op) then
+    txn[l].target := t;
+  endif;
+  txn[l].stash := STASH_NONE;
+  txn[l].need_write_data := false;
+  txn[l].write_held := false;
   txn[l].holds_way := false;
   for a: Agent do
     txn[l].waiting[a] := false;
@@ -477,7 +666,7 @@ procedure CompleteTxn(l: Line);
 begin
   ClearTxn(l);
   if chain_count[l] > 0 then
-    StartTxn(l, chain[l][0].requester, chain[l][0].op);
+    StartTxn(l, chain[l][0].requester, chain[l][0].op, chain[l][0].target);
     for i: ChainIndex do
       if i < chain_count[l] - 1 then
         chain[l][i] := chain[l][i + 1];
@@ -496,7 +685,7 @@ begin
   op := txn[l].op;
   txn[l].phase := PH_WAIT;
   LookupDecide(l, r, op);
-  if SnoopsDone(l) & (txn[l].finish != FIN_NONE | txn[l].shared_fwd) then
+  if SnoopsDone(l) & (txn[l].finish != FIN_NONE | txn[l].shared_fwd | txn[l].stash = STASH_WAIT) then
     Finalize(l);
   endif;
 end;
@@ -544,7 +733,10 @@ begin
     return;
   endif;
 
-  fresh := agent[a][l].fresh;
+  -- an agent in I has no data bit
+  if agent[a][l].state != AS_I then
+    fresh := agent[a][l].fresh;
+  endif;
   switch agent[a][l].state
   case AS_I:
     SendUp(a, l, UP_SNP_RESP, s.source, AS_I, false, false, false);
@@ -597,6 +789,9 @@ begin
   if txn[l].phase != PH_IDLE & txn[l].snoop_data then
     txn[l].snoop_fresh := false;
   endif;
+  if txn[l].phase != PH_IDLE & txn[l].write_held then
+    txn[l].write_fresh := false;
+  endif;
   for a: Agent do
     if a != w then
       if agent[a][l].state != AS_I then
@@ -609,7 +804,8 @@ begin
     if ans_net[a][l].op = ANS_COMP_DATA then
       ans_net[a][l].fresh := false;
     endif;
-    if (up_net[a][l].op = UP_SNP_RESP_DATA | up_net[a][l].op = UP_EVICT_DATA) & up_net[a][l].has_data then
+    if (up_net[a][l].op = UP_SNP_RESP_DATA | up_net[a][l].op = UP_EVICT_DATA | up_net[a][l].op = UP_WRITE_DATA)
+       & up_net[a][l].has_data then
       up_net[a][l].fresh := false;
     endif;
   endfor;
@@ -620,7 +816,7 @@ end;
 -- The REQ port order is the admission order, so a request is admitted as it is sent. A fresh
 -- request that is not refused may be retried instead, once per run, and the retry spends one more
 -- request of the run. Capacity is not modelled, so a grant may follow at any time.
-procedure Admit(a: Agent; l: Line; op: ReqOp; fresh: boolean; retry: boolean);
+procedure Admit(a: Agent; l: Line; op: ReqOp; t: Agent; fresh: boolean; retry: boolean);
 var evict: boolean;
 begin
   if fresh then
@@ -635,11 +831,14 @@ begin
     home_retried[a][l] := true;
     SendAnswer(a, l, ANS_RETRY_ACK, AS_I, false);
   elsif txn[l].phase = PH_IDLE then
-    StartTxn(l, a, op);
+    StartTxn(l, a, op, t);
   else
     assert chain_count[l] < ChainMax "line chain overflow";
     chain[l][chain_count[l]].requester := a;
     chain[l][chain_count[l]].op := op;
+    if StashRequest(op) then
+      chain[l][chain_count[l]].target := t;
+    endif;
     chain_count[l] := chain_count[l] + 1;
   endif;
 end;
@@ -683,6 +882,7 @@ startstate
   endfor;
   undefine sweep_handled;
   requests_left := MaxRequests;
+  stash_used := false;
   offline_used := false;
   retry_used := false;
 end;
@@ -695,7 +895,7 @@ begin
   n := 0;
   for a: Agent do
     for l: Line do
-      if agent[a][l].pending != RQ_NONE then
+      if agent[a][l].pending != RQ_NONE & agent[a][l].pending != RQ_STASH_ACCEPTED then
         n := n + 1;
       endif;
     endfor;
@@ -717,7 +917,7 @@ ruleset a: Agent; l: Line; retry: boolean do
   ==>
   begin
     agent[a][l].pending := RQ_READ_SHARED;
-    Admit(a, l, RQ_READ_SHARED, true, retry);
+    Admit(a, l, RQ_READ_SHARED, a, true, retry);
   end;
 
   rule "agent store miss"
@@ -726,7 +926,7 @@ ruleset a: Agent; l: Line; retry: boolean do
   ==>
   begin
     agent[a][l].pending := RQ_READ_UNIQUE;
-    Admit(a, l, RQ_READ_UNIQUE, true, retry);
+    Admit(a, l, RQ_READ_UNIQUE, a, true, retry);
   end;
 
   rule "agent upgrade"
@@ -735,7 +935,7 @@ ruleset a: Agent; l: Line; retry: boolean do
   ==>
   begin
     agent[a][l].pending := RQ_UPGRADE;
-    Admit(a, l, RQ_UPGRADE, true, retry);
+    Admit(a, l, RQ_UPGRADE, a, true, retry);
   end;
 
   rule "agent write"
@@ -770,7 +970,7 @@ ruleset a: Agent; l: Line; retry: boolean do
     agent[a][l].eb_fresh := agent[a][l].fresh;
     agent[a][l].state := AS_I;
     undefine agent[a][l].fresh;
-    Admit(a, l, agent[a][l].pending, true, retry);
+    Admit(a, l, agent[a][l].pending, a, true, retry);
   end;
 
   rule "agent clean invalid"
@@ -779,18 +979,89 @@ ruleset a: Agent; l: Line; retry: boolean do
   ==>
   begin
     agent[a][l].pending := RQ_CLEAN_INVALID;
-    Admit(a, l, RQ_CLEAN_INVALID, true, retry);
+    Admit(a, l, RQ_CLEAN_INVALID, a, true, retry);
   end;
 
+end;
+
+-- A write stash is sent from I, a StashOnce from any state. A run holds one stash, and the stash
+-- spends one more request of the run, so that runs with a stash keep within the time limit.
+ruleset a: Agent; l: Line; retry: boolean; t: Agent do
+
+  rule "agent write stash"
+    agent[a][l].state = AS_I & agent[a][l].pending = RQ_NONE & agent[a][l].eb = EB_NONE
+    & CanIssue() & !Quiet(a) & !stash_used & requests_left > 1
+    & (!retry | (!retry_used & requests_left > 2))
+  ==>
+  begin
+    stash_used := true;
+    requests_left := requests_left - 1;
+    agent[a][l].pending := RQ_WRITE_STASH;
+    agent[a][l].target := t;
+    Admit(a, l, RQ_WRITE_STASH, t, true, retry);
+  end;
+
+  rule "agent stash once shared"
+    agent[a][l].pending = RQ_NONE & agent[a][l].eb = EB_NONE
+    & CanIssue() & !Quiet(a) & !stash_used & requests_left > 1
+    & (!retry | (!retry_used & requests_left > 2))
+  ==>
+  begin
+    stash_used := true;
+    requests_left := requests_left - 1;
+    agent[a][l].pending := RQ_STASH_SHARED;
+    agent[a][l].target := t;
+    Admit(a, l, RQ_STASH_SHARED, t, true, retry);
+  end;
+
+  rule "agent stash once unique"
+    agent[a][l].pending = RQ_NONE & agent[a][l].eb = EB_NONE
+    & CanIssue() & !Quiet(a) & !stash_used & requests_left > 1
+    & (!retry | (!retry_used & requests_left > 2))
+  ==>
+  begin
+    stash_used := true;
+    requests_left := requests_left - 1;
+    agent[a][l].pending := RQ_STASH_UNIQUE;
+    agent[a][l].target := t;
+    Admit(a, l, RQ_STASH_UNIQUE, t, true, retry);
+  end;
+
+end;
+
+function StashOffer(s: SnpMsg): boolean;
+begin
+  return s.valid & (s.op = SNP_STASH_SHARED | s.op = SNP_STASH_UNIQUE);
 end;
 
 ruleset a: Agent; l: Line do
 
   rule "agent takes snoop"
-    snp_net[a][l].valid
+    snp_net[a][l].valid & !StashOffer(snp_net[a][l])
   ==>
   begin
     AgentSnoop(a, l);
+  end;
+
+  -- A target that holds the line, has it in its EB or has a request outstanding for it must decline
+  rule "agent accepts stash"
+    StashOffer(snp_net[a][l])
+    & agent[a][l].state = AS_I & agent[a][l].eb = EB_NONE & agent[a][l].pending = RQ_NONE
+  ==>
+  begin
+    undefine snp_net[a][l];
+    snp_net[a][l].valid := false;
+    agent[a][l].pending := RQ_STASH_ACCEPTED;
+    SendUp(a, l, UP_STASH_ACCEPT, FROM_TRACKER, AS_I, false, false, false);
+  end;
+
+  rule "agent declines stash"
+    StashOffer(snp_net[a][l])
+  ==>
+  begin
+    undefine snp_net[a][l];
+    snp_net[a][l].valid := false;
+    SendUp(a, l, UP_STASH_DECLINE, FROM_TRACKER, AS_I, false, false, false);
   end;
 
   rule "agent takes answer"
@@ -804,7 +1075,8 @@ ruleset a: Agent; l: Line do
     switch m.op
     case ANS_COMP_DATA:
       assert agent[a][l].pending = RQ_READ_SHARED | agent[a][l].pending = RQ_READ_UNIQUE
-             | agent[a][l].pending = RQ_UPGRADE "data without a read or upgrade";
+             | agent[a][l].pending = RQ_UPGRADE | agent[a][l].pending = RQ_STASH_ACCEPTED
+             "data without a read, upgrade or accepted stash";
       agent[a][l].state := m.state;
       agent[a][l].fresh := m.fresh;
       agent[a][l].pending := RQ_NONE;
@@ -815,8 +1087,9 @@ ruleset a: Agent; l: Line do
         agent[a][l].state := m.state;
         agent[a][l].pending := RQ_NONE;
         SendUp(a, l, UP_COMP_ACK, FROM_TRACKER, AS_I, false, false, false);
-      elsif agent[a][l].pending = RQ_CLEAN_INVALID then
+      elsif agent[a][l].pending = RQ_CLEAN_INVALID | StashOnce(agent[a][l].pending) then
         agent[a][l].pending := RQ_NONE;
+        undefine agent[a][l].target;
       else
         assert agent[a][l].pending = RQ_EVICT_CLEAN | agent[a][l].pending = RQ_EVICT_DIRTY
                "completion without a request";
@@ -825,8 +1098,14 @@ ruleset a: Agent; l: Line do
         agent[a][l].pending := RQ_NONE;
       endif;
     case ANS_COMP_DBID:
-      assert agent[a][l].pending = RQ_EVICT_DIRTY "data buffer id without EvictDirty";
-      if agent[a][l].eb = EB_M | agent[a][l].eb = EB_O then
+      assert agent[a][l].pending = RQ_EVICT_DIRTY | agent[a][l].pending = RQ_WRITE_STASH
+             "data buffer id without EvictDirty or a write";
+      if agent[a][l].pending = RQ_WRITE_STASH then
+        -- the write takes effect as its data leaves
+        MakeOthersStale(a, l);
+        SendUp(a, l, UP_WRITE_DATA, FROM_TRACKER, AS_I, false, true, true);
+        undefine agent[a][l].target;
+      elsif agent[a][l].eb = EB_M | agent[a][l].eb = EB_O then
         SendUp(a, l, UP_EVICT_DATA, FROM_TRACKER, AS_I, false, true, agent[a][l].eb_fresh);
       else
         assert agent[a][l].eb = EB_I "eviction data asked from a clean buffer";
@@ -841,12 +1120,13 @@ ruleset a: Agent; l: Line do
     case ANS_CREDIT_GRANT:
       assert agent[a][l].retried "credit grant without a retried request";
       agent[a][l].retried := false;
-      Admit(a, l, agent[a][l].pending, false, false);
+      Admit(a, l, agent[a][l].pending, agent[a][l].target, false, false);
     case ANS_COMP_ERR:
       assert agent[a][l].pending != RQ_NONE "error without a request";
       agent[a][l].eb := EB_NONE;
       undefine agent[a][l].eb_fresh;
       agent[a][l].pending := RQ_NONE;
+      undefine agent[a][l].target;
     endswitch;
   end;
 
@@ -875,8 +1155,33 @@ ruleset a: Agent; l: Line do
     up_net[a][l].op := UP_NONE;
     switch m.op
     case UP_COMP_ACK:
-      assert txn[l].phase = PH_WAIT & txn[l].requester = a & txn[l].need_ack "unexpected CompAck";
-      txn[l].need_ack := false;
+      if txn[l].phase = PH_WAIT & txn[l].stash = STASH_ACCEPTED & txn[l].target = a then
+        txn[l].stash := STASH_NONE;
+      else
+        assert txn[l].phase = PH_WAIT & txn[l].requester = a & txn[l].need_ack "unexpected CompAck";
+        txn[l].need_ack := false;
+      endif;
+    case UP_WRITE_DATA:
+      assert txn[l].phase = PH_WAIT & txn[l].requester = a & txn[l].need_write_data "unexpected write data";
+      txn[l].need_write_data := false;
+      switch txn[l].stash
+      case STASH_ACCEPTED:
+        -- the target holds the only copy, so memory is not written
+        SendAnswer(txn[l].target, l, ANS_COMP_DATA, AS_M, m.fresh);
+      case STASH_OFFERED:
+        txn[l].write_held := true;
+        txn[l].write_fresh := m.fresh;
+      case STASH_NONE:
+        mem_fresh[l] := m.fresh;
+      else
+        error "write data before the offer";
+      endswitch;
+    case UP_STASH_ACCEPT:
+      assert txn[l].phase = PH_WAIT & txn[l].stash = STASH_OFFERED & txn[l].target = a "unexpected accept";
+      StashAccepted(l);
+    case UP_STASH_DECLINE:
+      assert txn[l].phase = PH_WAIT & txn[l].stash = STASH_OFFERED & txn[l].target = a "unexpected decline";
+      StashDeclined(l);
     case UP_EVICT_DATA:
       assert txn[l].phase = PH_WAIT & txn[l].requester = a & txn[l].need_evict_data "unexpected eviction data";
       if m.has_data then
@@ -932,7 +1237,7 @@ ruleset l: Line do
 
   rule "home completes"
     txn[l].phase = PH_WAIT & SnoopsDone(l) & txn[l].finish = FIN_NONE & !txn[l].shared_fwd
-    & !txn[l].need_ack & !txn[l].need_evict_data
+    & !txn[l].need_ack & !txn[l].need_evict_data & txn[l].stash = STASH_NONE & !txn[l].need_write_data
   ==>
   begin
     CompleteTxn(l);
@@ -1103,18 +1408,24 @@ ruleset l: Line do
   invariant "data in flight is the latest"
     forall a: Agent do
       (ans_net[a][l].op = ANS_COMP_DATA -> ans_net[a][l].fresh)
-      & ((up_net[a][l].op = UP_EVICT_DATA & up_net[a][l].has_data) -> up_net[a][l].fresh)
+      & (((up_net[a][l].op = UP_EVICT_DATA | up_net[a][l].op = UP_WRITE_DATA) & up_net[a][l].has_data)
+         -> up_net[a][l].fresh)
       -- a requester that got E by a unique forward may write before the old dirty data reaches the home
       & ((up_net[a][l].op = UP_SNP_RESP_DATA & !up_net[a][l].forwarded) -> up_net[a][l].fresh)
     endforall;
+
+  invariant "write data held for a stash is the latest"
+    txn[l].phase = PH_WAIT & txn[l].write_held -> txn[l].write_fresh;
 
   invariant "memory is the latest when no dirty copy exists"
     (forall a: Agent do
        agent[a][l].state != AS_M & agent[a][l].state != AS_O
        & agent[a][l].eb != EB_M & agent[a][l].eb != EB_O
-       & !((up_net[a][l].op = UP_SNP_RESP_DATA | up_net[a][l].op = UP_EVICT_DATA) & up_net[a][l].has_data)
+       & !((up_net[a][l].op = UP_SNP_RESP_DATA | up_net[a][l].op = UP_EVICT_DATA | up_net[a][l].op = UP_WRITE_DATA)
+           & up_net[a][l].has_data)
        & !(ans_net[a][l].op = ANS_COMP_DATA & ans_net[a][l].state = AS_M)
-     endforall) -> mem_fresh[l];
+     endforall
+     & !(txn[l].phase = PH_WAIT & txn[l].write_held)) -> mem_fresh[l];
 
 end;
 
