@@ -40,3 +40,42 @@ model:
 	  fi; \
 	done; \
 	exit $$status
+
+# BITE CHECKS
+# Each script in model/bites takes one rule out of a copy of the message model. Every copy must fail,
+# so a script that changes nothing, a copy that passes and a copy that runs past the limit all fail
+# the target. One thread keeps the search breadth-first, so each copy reports its shortest trace.
+BITE_DIR := model/bites
+BITES := $(sort $(basename $(notdir $(wildcard $(BITE_DIR)/*.sed))))
+
+.PHONY: model-bites
+
+model-bites:
+	@mkdir -p $(MODEL_DIR)
+	@command -v rumur > /dev/null || { echo "model-bites: rumur is not installed (Debian package rumur)" >&2; exit 1; }
+	@test -n "$(BITES)" || { echo "model-bites: no script in $(BITE_DIR)" >&2; exit 1; }
+	@status=0; \
+	for name in $(BITES); do \
+	  copy=$(MODEL_DIR)/bite_$$name; \
+	  log=$$copy.log; \
+	  sed -f $(BITE_DIR)/$$name.sed model/fb_protocol.m > $$copy.m; \
+	  if cmp -s model/fb_protocol.m $$copy.m; then \
+	    echo "model-bites: $$name: FAILED, the script changed nothing"; status=1; continue; \
+	  fi; \
+	  if ! rumur --threads 1 --deadlock-detection stuck --output $$copy.c $$copy.m > $$log 2>&1 \
+	     || ! cc -O2 -mcx16 -o $$copy $$copy.c -lpthread >> $$log 2>&1; then \
+	    echo "model-bites: $$name: FAILED, the copy does not build"; cat $$log; status=1; continue; \
+	  fi; \
+	  rc=0; \
+	  timeout $(MODEL_TIME_LIMIT) stdbuf -oL $$copy > $$log 2>&1 || rc=$$?; \
+	  summary=$$(grep -E '^[[:space:]]*[0-9]+ states, [0-9]+ rules fired' $$log | sed 's/^[[:space:]]*//; s/\.$$//' || true); \
+	  failed=$$(awk '/error trace for the error/ {found = 1; next} found && NF {sub(/^[ \t]+/, ""); print; exit}' $$log); \
+	  if [ $$rc = 124 ]; then \
+	    echo "model-bites: $$name: FAILED, ran past $(MODEL_TIME_LIMIT) s"; status=1; \
+	  elif [ -n "$$failed" ] && [ -n "$$summary" ]; then \
+	    echo "model-bites: $$name: fails as it must, $$failed ($$summary, trace in $$log)"; \
+	  else \
+	    echo "model-bites: $$name: FAILED, the copy found no error (exit $$rc)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
