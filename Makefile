@@ -40,7 +40,7 @@ include formal/formal.mk
 .PHONY: help versions lint elab test test-verilator model coverage formal mutants synth pnr clean
 
 help:
-	@echo "targets: lint elab test test-verilator model mutants versions coverage formal synth synth-unit pnr pnr-unit gate-test"
+	@echo "targets: lint elab test test-verilator model model-bites mutants versions coverage formal synth synth-unit pnr pnr-unit gate-test"
 
 versions:
 	@$(TOOL_VERSIONS)
@@ -94,8 +94,8 @@ test-verilator:
 ifneq ($(wildcard model/model.mk),)
 include model/model.mk
 else
-model:
-	@echo "model: model/model.mk is missing, so the protocol models cannot run" >&2
+model model-bites:
+	@echo "$@: model/model.mk is missing, so the protocol models cannot run" >&2
 	@exit 1
 endif
 

@@ -70,6 +70,7 @@ Each target writes only under `build/`. The test command is `make test`.
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.md`, for the units in `dv/mutants/enabled.txt` (`MUTANTS_RECORD=1` writes each verdict into the table) |
 | `make synth`, `make synth-unit UNIT=name`, `make synth-units` | synthesis at the ASAP7 slow corner, 2.6 ns, with a timing summary, of the whole slice, one unit or all nine units (`SYNTH_BUILD=small` for the Small build); a unit run also fails on a path from an input to an output |
 | `make model` | the two Murphi models of the protocol and the SF pipe (outside CI) |
+| `make model-bites` | copies of the message model, each with one rule taken out by a script in `model/bites` (deliberate test bugs), every one of which must fail (outside CI) |
 | `make pnr`, `make pnr-unit UNIT=name` | layout of each unit at both ASAP7 corners, with setup, hold, recovery and removal, equivalence of each routed netlist to its RTL, and `make gate-test` (`SYNTH_BUILD=small` for the Small build, outside CI) |
 | `make gate-test` | `top_rs_basic` on the netlist of `make synth`, started from X, with every control output checked after reset (`SYNTH_BUILD=small GATE_TEST=top_latency_small` for the Small build) |
 
