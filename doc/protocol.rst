@@ -1063,8 +1063,8 @@ Model checking
 
 Two Murphi models are checked with rumur by ``make model``, which fails on any
 error and on a run past 300 s. The times are wall-clock figures of one run of
-``make model JOBS=3`` on commit e78c55e, on a shared 8-core machine where other
-jobs raised the one-minute load average from 3 to 50 during the run.
+``make model JOBS=2`` on commit e7feac0, on a shared 8-core machine where other
+jobs held the one-minute load average between 6 and 13 during the run.
 
 .. list-table::
    :header-rows: 1
@@ -1077,16 +1077,17 @@ jobs raised the one-minute load average from 3 to 50 during the run.
      - Result
    * - fb_protocol.m
      - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
-       offline commit or a retry counting as one
-     - 299,565
-     - 15 s
+       offline commit or a retry counting as one, at most one stash,
+       counting as two
+     - 523,431
+     - 63 s
      - no error
    * - fb_sf_pipe.m
      - P0, PA and P1 to P7, 2 ways, 3 lines in one set and 1 in another set of
        the same bank, at most 2 transactions open, and a drain run that empties
        way 1 of both sets with 2 lines in the first set
      - 1,083,017
-     - 146 s
+     - 55 s
      - no error
 
 Message model
@@ -1094,14 +1095,26 @@ Message model
 
 The model (``model/fb_protocol.m``) has three agents and two lines that share
 one SF way, so every allocation victimizes the other line. The sharers are a
-precise vector. Agents load, store, write silently in E, and evict at any time.
-One request per run may be retried, and one agent may be taken offline once
-per run and brought online again when none of its requests is outstanding.
+precise vector. Agents load, store, write silently in E, evict and stash at
+any time. One request per run may be retried, one may be a stash, and one
+agent may be taken offline once per run and brought online again when none of
+its requests is outstanding.
 
 * Requests covered: ReadShared, ReadUnique, Upgrade, EvictClean, EvictDirty
-  and CleanInvalid (sent from any state, so the requester may be snooped). The
-  home follows the tables above, with victim back-invalidation and the offline
-  sweep.
+  and CleanInvalid (sent from any state, so the requester may be snooped), the
+  write stash (WriteUniqueFull with ``stash`` set, sent from I), StashOnceShared
+  and StashOnceUnique (sent from any state). A stash may name any of the three
+  agents as T. The home follows the tables above, with victim
+  back-invalidation and the offline sweep.
+* Stashing. The first pass drops a stash whose target is the requester or not
+  online, and a StashOnce whose entry names T. A kept stash allocates on a miss
+  with the victim rules of a read, and the offer leaves at the first pass or at
+  the offer pass as Cache stashing says. T accepts or declines freely within
+  the agent rules, and the answer pass follows. An offer to a target that is no
+  longer snoopable is taken as a decline inside the home. The writer's data
+  reaches the home before or after T's answer, and the home holds it until the
+  answer. A write stash whose target is its own requester is served as the
+  plain WriteUniqueFull, so the model covers the plain write that way.
 * Channels. Each channel holds at most one message per agent and line, and the
   slots are delivered in any order. The model asserts that a slot is free
   whenever a message is sent, which also checks that the protocol never puts two
@@ -1115,7 +1128,13 @@ per run and brought online again when none of its requests is outstanding.
   offline by the same rules as a new request.
 * Bounds. At most 4 requests per run and 3 outstanding at once. The offline
   commit and the retry each spend one of the 4, so a run with both holds at
-  most 2 requests. Before these cuts the model had no retry, 1,771,198 states
+  most 2 requests. A run holds at most one stash, which spends two. A run with
+  a stash therefore holds at most two other requests, and one with an offline
+  commit or a retry. With both, the stash is the only request and the one
+  retried. With stashes and no limit on them, the model passed 8,400,000
+  states in 600 s with two threads and was stopped. With one stash per run
+  that spent one request, it passed 4,440,000 states in 600 s and was stopped.
+  Before these cuts the model had no retry, 1,771,198 states
   and took up to 289 s on a loaded machine, close to the limit. With a retry
   that spent no request it had 1,202,775 states and took 252 s with three
   threads. A run with 5 requests went past 300 s and was not completed.
@@ -1123,10 +1142,11 @@ per run and brought online again when none of its requests is outstanding.
   they hold the latest written value. A write clears the bit everywhere else.
 * Properties. Single writer or multiple readers, at most one O copy, inclusion
   (every valid copy or dirty EB is named by the entry, has a snoop on its way,
-  or is an EB whose eviction answer is on its way), every cached copy, dirty EB
-  and data message holds the latest value, memory holds it when no dirty copy
-  exists, an offline agent holds nothing, and a message that a state does not
-  expect fails an assertion at the agent or at the home.
+  or is an EB whose eviction answer is on its way), every cached copy, dirty EB,
+  data message and stash write data held at the home holds the latest value,
+  memory holds it when no dirty copy exists, an offline agent holds nothing,
+  and a message that a state does not expect fails an assertion at the agent or
+  at the home.
 * Progress. Every rule apart from the end-of-run rule consumes a message,
   advances a transaction or spends a request, so the state graph has no cycle.
   The model is run with stuck-state detection, and no state other than the quiet
@@ -1135,7 +1155,7 @@ per run and brought online again when none of its requests is outstanding.
   stuck state, because an agent with a request outstanding is not brought
   online again, so every request is also answered.
 
-The model leaves out ReadOnce, WriteUnique, CleanShared, ReadExcl,
+The model leaves out ReadOnce, WriteUniquePtl, CleanShared, ReadExcl,
 StoreExcl, atomics, migratory detection, coarse sharer groups, SA entries,
 tag-lost sets, way drain and enable sweeps, QoS classes, tracker capacity, the
 reclaim of grants, link credits and every error other than offline refusal.
@@ -1144,12 +1164,69 @@ run in which an offline operation or a retry meets a fourth request, for
 example an offline sweep that starts while three agents hold copies of a line
 and a fourth request is in flight. Runs with neither keep all 4 requests.
 
+Of stashing, the model also leaves out the stash enable mask, the drops of SA
+entries and tag-lost sets at either pass, monitors and migratory fields, and
+memory read errors. A partial write stash differs from a
+full one only in how the slot gathers the old line before the merge. The model
+has one data bit per copy and takes a memory read in no step, so a partial
+stash would behave exactly as a full one in it, and the order of the memory
+fill and the write data is left to the directed tests. A target whose enable
+bit is clear is dropped at the first pass just as a target that is the
+requester is. The cuts leave out every run with two stashes on one line or on
+two lines, and every run in which a stash meets three other requests.
+
+Two stash cases are never reached. No offer is due to a target that is no
+longer snoopable, because the first pass drops a stash to a target that is
+being taken offline and the offline sweep waits for the stash's way. No target
+holds the line when its offer arrives, because the entry names every holder
+precisely, a StashOnce is dropped when the entry names T, and a write stash
+snoops T before its offer. We checked this with a copy of the model with cover
+statements, run outside ``make model`` with two threads and not kept. It
+reached every other stash case: each drop, each grant, accepts and declines
+before and after the write data, an accept by a target committed offline after
+the first pass, and a StashOnceShared whose owner answered from its EB.
+
 To confirm that the cut model still finds the faults in the findings below, we
 ran copies of it (not kept) with one rule removed each: the wait for older
 back-invalidations, the busy-way hold of the sweep, the four rules that the
 findings name, grants to an agent after its offline commit, and the offline
 refusal of a resend. Each copy failed within 29 s, run with three threads on
 the loaded machine.
+
+Bite checks
+~~~~~~~~~~~
+
+``make model-bites`` builds copies of the message model, each with one rule
+taken out by a sed script in ``model/bites``. These scripts are deliberate test
+bugs. Every copy must fail, and the target fails when a script changes
+nothing, when a copy passes and when a copy runs past 300 s. Each copy runs
+with one thread, so that the search stays breadth-first and reports its
+shortest trace, which is kept in ``build/model/bite_<name>.log``. The figures
+below are from one run of ``make model-bites JOBS=2`` on commit e7feac0, in
+131 s of wall-clock time for all three, building included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 24 14
+
+   * - Script
+     - Rule taken out
+     - Failed check
+     - States
+   * - stash_offer_early
+     - The offer waits for every other snoop answer of the transaction. The
+       copy sends it at the first pass.
+     - assertion that one snoop per agent and line is in flight
+     - 63,064
+   * - stash_offline_target
+     - The first pass drops a stash whose target is not online.
+     - offline agent holds nothing
+     - 169,485
+   * - stash_shared_e_as_sharer
+     - A StashOnceShared that grants E writes UX with owner T. The copy writes
+       SC with T as a sharer.
+     - data in flight is the latest
+     - 214,213
 
 Pipe model
 ~~~~~~~~~~
@@ -1402,6 +1479,20 @@ Findings
        for Upgrade and for snooping the requester.
      - model_offline_install, model_offline_evict,
        model_upgrade_after_invalidation, model_clean_invalid_requester
+   * - Bite checks of stashing (``make model-bites``). With the offer sent at
+       the first pass, a write stash to the owner of a UX entry sends it
+       SNP_UNIQUE and the offer at once. Without the drop, a StashOnceShared
+       admitted before its target's offline commit and looked up after the
+       sweep passed the set grants the target E, and the offline operation
+       completes with the target holding the line. With an E grant recorded
+       as SC, the target writes silently and a later ReadShared gets old data
+       from memory.
+     - Confirms that the offer waits for every other answer, that a first
+       pass after the target's offline commit drops the stash, and that an E
+       grant of StashOnceShared is recorded as UX with owner T (Cache
+       stashing).
+     - model_stash_offer_early, model_stash_offline_target,
+       model_stash_shared_e_as_sharer
    * - A copy of the model that sends an agent no credit grant after its
        offline commit stops with a retried request of that agent never
        answered.

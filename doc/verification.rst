@@ -8,6 +8,13 @@ and the small combinational blocks on their own ports. Two protocol models,
 run by ``make model``, check the message protocol and the SF pipe ordering
 and are described in the protocol notes.
 
+``make model-bites`` checks that the message model bites. It runs copies of
+the model, each with one rule taken out by a sed script in ``model/bites``
+(deliberate test bugs, listed with their results under Model checking in the
+protocol notes), and fails unless every copy fails. A script that no longer
+matches the model fails the target too, so a change to the model that moves a
+rule must bring its script along.
+
 Every test runs in the simulator under ``make test`` and is built with
 Verilator under ``make test-verilator``. A test passes when the simulator
 exits 0 and the log holds ``TEST PASSED: <name>``. Tests that fail for a known
@@ -692,6 +699,10 @@ Each ``top_case_*`` test replays one counterexample of the protocol models
      - Two misses on one set 3 to 5 cycles apart never take the same way.
    * - top_case_upgrade_after_invalidation
      - An Upgrade whose copy a racing ReadUnique invalidated gets data.
+
+The three stash cases of the bite checks (``model_stash_offer_early``,
+``model_stash_offline_target`` and ``model_stash_shared_e_as_sharer`` in
+``dv/tests/cases``) have no top-level test yet.
 
 Target tests
 ------------
@@ -1413,6 +1424,10 @@ Not covered yet
   because each spends one of its four requests (protocol notes, Model
   checking). It has no tracker capacity, so the reclaim of credit grants is not
   model-checked.
+* The message model checks one stash per run, with at most two other
+  requests, and leaves out WriteUniquePtl, the stash enable mask, SA entries,
+  tag-lost sets, monitors and memory read errors (protocol notes, Model
+  checking).
 * Two cases of fb_mem_if are reached only in its unit bench. We counted them
   with a probe bound to ``fb_mem_if`` in the runs of the test lines. A cancel
   in the cycle in which a read beat of the same slot is taken occurred 6 times
