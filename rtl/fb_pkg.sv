@@ -405,6 +405,7 @@ package fb_pkg;
     snp_summary_t snp;  // completion pass: what the snoops found
     sweep_cmd_t sweep;  // sweep operation: work for this set
     way_mask_t sweep_done_ways;  // sweep operation: ways already handled in this set
+    logic stash_read_err;  // offer pass: a WriteUniquePtl stash got its old line from memory with an error
   } pipe_op_t;
 
   typedef enum logic [1:0] {
@@ -485,11 +486,12 @@ package fb_pkg;
   } backinv_req_t;
 
   // Exclusive monitor port of each pipe (query at P3, update at P4)
-  typedef enum logic [1:0] {
-    MON_NONE        = 2'd0,
-    MON_ARM         = 2'd1,  // arm the requester's monitor on the line
-    MON_CLEAR_LINE  = 2'd2,  // clear every monitor on the line except the requester's
-    MON_CLEAR_AGENT = 2'd3   // clear the requester's monitor
+  typedef enum logic [2:0] {
+    MON_NONE        = 3'd0,
+    MON_ARM         = 3'd1,  // arm the requester's monitor on the line
+    MON_CLEAR_LINE  = 3'd2,  // clear every monitor on the line except the named agent's
+    MON_CLEAR_AGENT = 3'd3,  // clear the requester's monitor
+    MON_CLEAR_ALL   = 3'd4   // clear every monitor on the line, the named agent's too
   } mon_update_e;
 
   typedef struct packed {
