@@ -95,6 +95,13 @@ module fb_atomic
             end
           end
           MON_CLEAR_AGENT: mon_valid_d[mon_update_i[p].agent] = 1'b0;
+          MON_CLEAR_ALL: begin
+            for (int a = 0; a < NumAgents; a++) begin
+              if (mon_line_d[a] == mon_update_i[p].line) begin
+                mon_valid_d[a] = 1'b0;
+              end
+            end
+          end
           default: ;
         endcase
       end
@@ -446,7 +453,8 @@ module fb_atomic
   assign unused_arrival = ^{dat_arrival_i.src, dat_arrival_i.flit_idx, dat_arrival_i.state,
                             dat_arrival_i.fwd_state, dat_arrival_i.be_any, dat_arrival_i.err,
                             cfg_i.way_enable, cfg_i.migratory_enable, cfg_i.migratory_threshold,
-                            cfg_i.class_reserve, cfg_i.sweep_share, cfg_i.speculation_enable};
+                            cfg_i.class_reserve, cfg_i.sweep_share, cfg_i.speculation_enable,
+                            cfg_i.stash_enable};
 
   // ==========================================================================
   // ASSERTIONS
@@ -506,5 +514,28 @@ module fb_atomic
   assign offline_armed = |(mon_valid_q & ~online);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) offline_armed |-> $changed(online));
+
+  // A clear of every monitor on a line leaves none armed there, apart from an arm by pipe 1 in
+  // the same cycle, which comes after it
+`ifndef SYNTHESIS
+  logic clear_all_left;
+
+  always_comb begin
+    clear_all_left = 1'b0;
+    for (int p = 0; p < NumPipes; p++) begin
+      if (mon_update_valid_i[p] && mon_update_i[p].kind == MON_CLEAR_ALL) begin
+        for (int a = 0; a < NumAgents; a++) begin
+          if (mon_valid_d[a] && mon_line_d[a] == mon_update_i[p].line &&
+              !(p == 0 && mon_update_valid_i[1] && mon_update_i[1].kind == MON_ARM &&
+                mon_update_i[1].agent == agent_t'(a))) begin
+            clear_all_left = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_all_left);
+`endif
 
 endmodule

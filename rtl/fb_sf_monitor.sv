@@ -32,6 +32,9 @@ module fb_sf_monitor
         MON_CLEAR_AGENT: begin
           if (update.agent == agent_i) result = 1'b0;
         end
+        MON_CLEAR_ALL: begin
+          if (update.line == line_i) result = 1'b0;
+        end
         default: begin
         end
       endcase
@@ -59,6 +62,23 @@ module fb_sf_monitor
   always_comb begin
     if (!$isunknown({armed_i, agent_i, online_i})) begin
       assert (armed_i || !armed_o || own_valid_i || peer_valid_i);
+    end
+  end
+
+  // A clear of every monitor on the line disarms the agent, unless an update of the cycle arms it
+  logic cleared_all;
+  logic rearmed;
+
+  assign cleared_all = (own_valid_i && (own_update_i.kind == MON_CLEAR_ALL) &&
+                        (own_update_i.line == line_i)) ||
+                       (peer_valid_i && (peer_update_i.kind == MON_CLEAR_ALL) &&
+                        (peer_update_i.line == line_i));
+  assign rearmed = (own_valid_i && (own_update_i.kind == MON_ARM) && (own_update_i.agent == agent_i)) ||
+                   (peer_valid_i && (peer_update_i.kind == MON_ARM) && (peer_update_i.agent == agent_i));
+
+  always_comb begin
+    if (!$isunknown({cleared_all, rearmed})) begin
+      assert (!cleared_all || rearmed || !armed_o);
     end
   end
 `endif
