@@ -18,6 +18,7 @@ rtl/fb_trk_rsp.sv
 rtl/fb_trk_out.sv
 rtl/fb_tracker.sv
 rtl/fb_sf_victim.sv
+rtl/fb_sf_stash.sv
 rtl/fb_sf_decide.sv
 rtl/fb_sf_sweep.sv
 rtl/fb_sf_array.sv
@@ -25,6 +26,7 @@ rtl/fb_sf_arb.sv
 rtl/fb_sf_report.sv
 rtl/fb_sf_bi_req.sv
 rtl/fb_sf_monitor.sv
+rtl/fb_sf_stash_view.sv
 rtl/fb_sf_pipe.sv
 rtl/fb_snoop.sv
 rtl/fb_bi_sweep.sv

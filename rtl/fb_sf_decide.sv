@@ -10,6 +10,12 @@ module fb_sf_decide
   input logic migratory_enable_i,
   input logic [1:0] migratory_threshold_i,
 
+  // Stash target at P3, registered
+  input logic stash_early_drop_i,
+  input logic stash_named_i,
+  input logic stash_covered_i,
+  input logic stash_owner_i,
+
   // Entry change
   output logic write_o,  // hit way, or the allocated way, takes entry_o
   output logic alloc_o,  // a way is needed for a new entry
@@ -33,7 +39,12 @@ module fb_sf_decide
   output logic mon_update_valid_o,
   output mon_update_t mon_update_o,
   output logic mig_grant_o,
-  output logic mig_decay_o
+  output logic mig_decay_o,
+
+  output logic stash_offer_o,
+  output logic stash_after_snoops_o,
+  output logic stash_drop_o,
+  output line_state_e stash_grant_o
 );
 
   typedef enum logic [4:0] {
@@ -56,7 +67,11 @@ module fb_sf_decide
     ROW_BACKINV_HIT,
     ROW_COMPLETE_SHARED,
     ROW_COMPLETE_CLEAN,
-    ROW_COMPLETE_GRANT
+    ROW_COMPLETE_GRANT,
+    ROW_STASH_OWN,
+    ROW_STASH_SHARE,
+    ROW_STASH_FREE,
+    ROW_STASH_ADD
   } row_e;
 
   row_e row;
@@ -165,6 +180,57 @@ module fb_sf_decide
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // STASH
+  logic stash;
+  logic stash_own;
+  logic stash_alloc;
+  logic stash_share;
+  logic stash_free;
+  logic stash_add;
+  logic stash_clear_all;
+  logic stash_clear_others;
+  logic share_sharers;
+  sharer_t share_targets;
+  sharer_t target_added;
+  logic stash_offer;
+  logic stash_after_snoops;
+  logic stash_drop;
+
+  fb_sf_stash u_stash (
+    .op_i              (op_i),
+    .hit_i             (hit_i),
+    .entry_i           (entry_i),
+    .tag_lost_i        (tag_lost_i),
+    .requester_alone_i (requester_alone),
+    .requester_sharer_i(covered),
+    .early_drop_i      (stash_early_drop_i),
+    .named_i           (stash_named_i),
+    .covered_i         (stash_covered_i),
+    .owner_i           (stash_owner_i),
+    .own_o             (stash_own),
+    .alloc_o           (stash_alloc),
+    .share_o           (stash_share),
+    .free_o            (stash_free),
+    .add_o             (stash_add),
+    .added_o           (target_added),
+    .share_sharers_o   (share_sharers),
+    .share_targets_o   (share_targets),
+    .stash_o           (stash),
+    .offer_o           (stash_offer),
+    .after_snoops_o    (stash_after_snoops),
+    .drop_o            (stash_drop),
+    .grant_o           (stash_grant_o),
+    .clear_all_o       (stash_clear_all),
+    .clear_others_o    (stash_clear_others)
+  );
+
+  snp_op_e offer_opcode;
+
+  assign offer_opcode = (opcode == REQ_STASH_ONCE_SHARED) ? SNP_STASH_SHARED : SNP_STASH_UNIQUE;
+  assign stash_offer_o = stash_offer;
+  assign stash_after_snoops_o = stash_after_snoops;
+  assign stash_drop_o = stash_drop;
+
   assign requester_named = owner_is_requester || (hit_i && named);
   assign requester_covered = owner_is_requester || (hit_i && covered);
   assign others_in_sharers = hit_i && !rest_empty;
@@ -241,8 +307,14 @@ module fb_sf_decide
             REQ_READ_ONCE, REQ_CLEAN_SHARED: begin
               row = has_owner ? ROW_CLEAN_SHARED : ROW_REPLY;
             end
-            REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_ATOMIC, REQ_CLEAN_INVALID: begin
+            REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
+              row = stash_own ? ROW_STASH_OWN : ROW_INVALIDATE;
+            end
+            REQ_ATOMIC, REQ_CLEAN_INVALID: begin
               row = ROW_INVALIDATE;
+            end
+            REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE: begin
+              row = stash_own ? ROW_STASH_OWN : stash_share ? ROW_STASH_SHARE : ROW_NOP;
             end
             default: row = ROW_REPLY;
           endcase
@@ -254,6 +326,8 @@ module fb_sf_decide
         else if ((read_shared || unique_op) && (state == DIR_UX) && owner_is_requester &&
                  entry_i.body.mig.mig_grant)
           row = ROW_COMPLETE_GRANT;
+        else if (stash_free) row = ROW_STASH_FREE;
+        else if (stash_add) row = ROW_STASH_ADD;
       end
       PIPE_BI_RETIRE: begin
         if (state == DIR_SA) row = ROW_BACKINV_HIT;
@@ -298,7 +372,7 @@ module fb_sf_decide
 
     mon_update_valid_o = 1'b0;
     mon_update_o.kind = MON_NONE;
-    mon_update_o.agent = requester;
+    mon_update_o.agent = (stash && !home_write) ? op_i.req.stash_tgt : requester;
     mon_update_o.line = op_i.req.line;
 
     unique case (row)
@@ -521,6 +595,49 @@ module fb_sf_decide
         entry_o.body.mig = mig_next;
         entry_o.body.mig.mig_grant = read_shared;
       end
+      ROW_STASH_OWN: begin
+        // Over a hit the counter stays, and the flags go as for any new owner
+        write_o = 1'b1;
+        entry_o.tag.state = DIR_UX;
+        entry_o.body.owner = op_i.req.stash_tgt;
+        entry_o.body.sharers = '0;
+        entry_o.body.mig.dirty_read = 1'b0;
+        entry_o.body.mig.mig_grant = 1'b0;
+        if (!hit_i) begin
+          entry_o.body.mig = '0;
+        end
+        snoop_valid_o = any_holder;
+        snoop_job_o.opcode = hit_i ? SNP_UNIQUE : SNP_SHARED;
+        snoop_job_o.include_owner = has_owner;
+        snoop_job_o.include_sharers = hit_i;
+        if (home_write) begin
+          rsp_op_o = RSP_COMP_DBID;
+          data_src_o = DATA_FROM_REQUESTER;
+          cancel_spec_o = (opcode == REQ_WRITE_UNIQUE_FULL);
+        end else begin
+          write_memory_o = any_holder;
+        end
+      end
+      ROW_STASH_SHARE: begin
+        write_o = 1'b1;
+        entry_o.tag.state = DIR_SC;
+        entry_o.body.owner = '0;
+        entry_o.body.sharers = add_owner;
+        snoop_valid_o = 1'b1;
+        snoop_job_o.opcode = SNP_SHARED;
+        snoop_job_o.include_owner = 1'b1;
+        snoop_job_o.include_sharers = share_sharers;
+        snoop_job_o.sharers = share_targets;
+        write_memory_o = 1'b1;
+      end
+      ROW_STASH_FREE: begin
+        write_o = 1'b1;
+        entry_o = '0;
+      end
+      ROW_STASH_ADD: begin
+        write_o = 1'b1;
+        entry_o.body.sharers = target_added;
+      end
       ROW_REPLY: begin
         rsp_err_o = lookup && (opcode > REQ_ATOMIC);
         if (lookup && (opcode == REQ_READ_ONCE)) begin
@@ -543,6 +660,38 @@ module fb_sf_decide
       end else if (opcode == REQ_READ_ONCE) begin
         data_src_o = DATA_HOME_AFTER_SNOOP;
       end
+    end
+
+    // A write stash goes to memory only when it is dropped at its offer pass, and then as the
+    // plain write would write it. The answer pass of a decline leaves the write to the tracker.
+    if (complete && stash) begin
+      write_memory_o  = home_write ? stash_drop : (op_i.snp.data_to_home && !op_i.snp.stash_answered);
+      strobed_write_o = home_write && stash_drop && op_i.stash_read_err;
+    end
+
+    // A dropped StashOnce reads nothing
+    if (lookup && stash && !home_write && stash_drop) begin
+      cancel_spec_o = 1'b1;
+    end
+
+    if (stash_after_snoops) begin
+      need_comp_pass_o = 1'b1;
+    end
+
+    // Kept out of the row, because the replay decision waits for it
+    if (stash_alloc) begin
+      alloc_o = 1'b1;
+    end
+
+    // Stash offer, one target. The rows leave the opcode zero and the job empty wherever an
+    // offer goes, so the offer is ORed in and adds no select to the late opcode.
+    if (stash_offer) begin
+      snoop_valid_o = 1'b1;
+      snoop_job_o.opcode = snp_op_e'(snoop_job_o.opcode | offer_opcode);
+      snoop_job_o.include_owner = 1'b1;
+      snoop_job_o.owner = op_i.req.stash_tgt;
+      snoop_job_o.fwd_agent = '0;
+      snoop_job_o.fwd_txn_id = '0;
     end
 
     // Tag-lost overlay
@@ -569,6 +718,12 @@ module fb_sf_decide
                   ((row == ROW_INVALIDATE) && home_write))) begin
       mon_update_valid_o = 1'b1;
       mon_update_o.kind  = MON_CLEAR_LINE;
+    end else if (stash_clear_all) begin
+      mon_update_valid_o = 1'b1;
+      mon_update_o.kind  = MON_CLEAR_ALL;
+    end else if (stash_clear_others) begin
+      mon_update_valid_o = 1'b1;
+      mon_update_o.kind  = MON_CLEAR_LINE;
     end
   end
 
@@ -584,7 +739,8 @@ module fb_sf_decide
   logic unused_op;
 
   assign unused_op = ^{op_i.way, op_i.sweep, op_i.sweep_done_ways, op_i.req.offset, op_i.req.qos,
-                       op_i.req.atomic_op, op_i.req.atomic_dword, op_i.snp.count};
+                       op_i.req.atomic_op, op_i.req.atomic_dword, op_i.req.stash_enabled,
+                       op_i.snp.count};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -593,6 +749,22 @@ module fb_sf_decide
       assert (!(alloc_o && hit_i));
       assert (!(bi_hit_o && (write_o || snoop_valid_o)));
       assert (!(snoop_valid_o && snoop_job_o.exclude_valid && snoop_requester_o));
+
+      // Stash
+      assert ($onehot0({stash_offer_o, stash_after_snoops_o, stash_drop_o}));
+      assert (!stash_offer_o ||
+              (snoop_valid_o && snoop_job_o.include_owner && !snoop_job_o.include_sharers &&
+               !snoop_job_o.broadcast && !snoop_job_o.exclude_valid &&
+               (snoop_job_o.owner == op_i.req.stash_tgt) &&
+               (snoop_job_o.opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE})));
+      assert (!stash_after_snoops_o || need_comp_pass_o);
+      assert (!stash_offer_o || !snoop_requester_o);
+      assert (!(stash_drop_o && lookup && !home_write) ||
+              !(write_o || alloc_o || snoop_valid_o || mon_update_valid_o));
+      assert (!(stash_drop_o && lookup && home_write) ||
+              ((row == ROW_INVALIDATE) && !alloc_o && (!write_o || (entry_o.tag.state == DIR_I))));
+      assert (!(stash_drop_o && complete) ||
+              (!alloc_o && (!write_o || (entry_o.tag.state == DIR_I))));
     end
   end
 `endif

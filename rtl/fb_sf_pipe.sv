@@ -448,6 +448,25 @@ module fb_sf_pipe
     end
   end
 
+  logic p4_stash_drop_q;
+  logic p4_stash_named_q;
+  logic p4_stash_covered_q;
+  logic p4_stash_owner_q;
+
+  fb_sf_stash_view u_stash_view (
+    .clk_i       (clk_i),
+    .target_i    (p3_op_q.req.stash_tgt),
+    .requester_i (p3_op_q.req.src),
+    .enabled_i   (p3_op_q.req.stash_enabled),
+    .entries_i   (p3_entries_q),
+    .hit_i       (p3_hit),
+    .online_i    (cfg_i.agent_online),
+    .early_drop_o(p4_stash_drop_q),
+    .named_o     (p4_stash_named_q),
+    .covered_o   (p4_stash_covered_q),
+    .owner_o     (p4_stash_owner_q)
+  );
+
   // ==========================================================================
   // P3 MONITOR ANSWER
   // ==========================================================================
@@ -592,6 +611,10 @@ module fb_sf_pipe
   mon_update_t dec_mon_update;
   logic dec_mig_grant;
   logic dec_mig_decay;
+  logic dec_stash_offer;
+  logic dec_stash_after;
+  logic dec_stash_drop;
+  line_state_e dec_stash_grant;
 
   fb_sf_decide u_decide (
     .op_i                 (p4_op_q),
@@ -601,6 +624,10 @@ module fb_sf_pipe
     .mon_armed_i          (p4_armed_q),
     .migratory_enable_i   (p4_mig_enable_q),
     .migratory_threshold_i(p4_mig_threshold_q),
+    .stash_early_drop_i   (p4_stash_drop_q),
+    .stash_named_i        (p4_stash_named_q),
+    .stash_covered_i      (p4_stash_covered_q),
+    .stash_owner_i        (p4_stash_owner_q),
     .write_o              (dec_write),
     .alloc_o              (dec_alloc),
     .bi_hit_o             (dec_bi_hit),
@@ -620,7 +647,11 @@ module fb_sf_pipe
     .mon_update_valid_o   (dec_mon_valid),
     .mon_update_o         (dec_mon_update),
     .mig_grant_o          (dec_mig_grant),
-    .mig_decay_o          (dec_mig_decay)
+    .mig_decay_o          (dec_mig_decay),
+    .stash_offer_o        (dec_stash_offer),
+    .stash_after_snoops_o (dec_stash_after),
+    .stash_drop_o         (dec_stash_drop),
+    .stash_grant_o        (dec_stash_grant)
   );
 
   // Victim select
@@ -822,6 +853,10 @@ module fb_sf_pipe
       result_o.grant = dec_grant;
       result_o.rsp_err = dec_rsp_err;
       result_o.wait_backinv = dec_bi_hit && (p4_op_q.kind == PIPE_LOOKUP);
+      result_o.stash_offer = dec_stash_offer;
+      result_o.stash_after_snoops = dec_stash_after;
+      result_o.stash_drop = dec_stash_drop;
+      result_o.stash_grant = dec_stash_grant;
     end
   end
 
@@ -883,6 +918,8 @@ module fb_sf_pipe
     .drain_bi_i     (sweep_op && sweep_drain_bi),
     .backinv_i      (p4_bi_valid),
     .atomic_i       (act && (p4_op_q.kind == PIPE_LOOKUP) && (p4_op_q.req.opcode == REQ_ATOMIC)),
+    .stash_offer_i  (act && dec_stash_offer),
+    .stash_drop_i   (act && dec_stash_drop),
     .err_o          (err_o),
     .perf_o         (perf_o),
     .ecc_corrected_o(ecc_corrected_o)
@@ -943,7 +980,7 @@ module fb_sf_pipe
   logic unused_inputs;
 
   assign unused_inputs = ^{cfg_i.way_enable, cfg_i.class_reserve,
-                           cfg_i.speculation_enable,
+                           cfg_i.speculation_enable, cfg_i.stash_enable,
                            p4_op_q.way, p4_op_q.req.offset, p4_op_q.req.qos,
                            p4_op_q.req.atomic_op, p4_op_q.req.atomic_dword,
                            p4_op_q.snp.data_to_home, p4_op_q.snp.dirty,
@@ -1002,6 +1039,13 @@ module fb_sf_pipe
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (sweep_op && sweep_moved) |->
                    ($countones(sweep_change & ~p4_op_q.sweep.init_ways) == 2));
+
+  // At most one stash verdict per pass, and an offer is a snoop job
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   result_valid_o |->
+                   $onehot0({result_o.stash_offer, result_o.stash_after_snoops, result_o.stash_drop}));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) result_o.stash_offer |-> snoop_job_valid_o);
 
   // COVER POINTS
   cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_ALL_BUSY));

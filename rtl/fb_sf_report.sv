@@ -21,6 +21,8 @@ module fb_sf_report
   input logic drain_bi_i,
   input logic backinv_i,  // back-invalidation request chosen
   input logic atomic_i,  // first pass of a far atomic
+  input logic stash_offer_i,  // stash offer sent to fb_snoop
+  input logic stash_drop_i,  // stash dropped at this pass
 
   output err_event_t err_o,
   output perf_vec_t perf_o,
@@ -99,6 +101,8 @@ module fb_sf_report
     perf[PERF_DRAIN_BACKINV] = drain_bi_i;
     perf[PERF_BACKINV] = backinv_i;
     perf[PERF_ATOMIC] = atomic_i;
+    perf[PERF_STASH_OFFER] = stash_offer_i;
+    perf[PERF_STASH_DROP] = stash_drop_i;
   end
 
   // CORRECTED WAYS
@@ -136,5 +140,8 @@ module fb_sf_report
                    perf[PERF_ECC_CORRECTED] == (corrected_count != '0));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) err.valid == (valid_i && (|err_ways)));
+
+  // A pass offers a stash or drops it, never both
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(stash_offer_i && stash_drop_i));
 
 endmodule
