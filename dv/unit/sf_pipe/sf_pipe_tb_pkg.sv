@@ -181,6 +181,15 @@ package sf_pipe_tb_pkg;
     logic write_memory;
     logic check_write_memory;
     mon_update_e mon_kind;
+    logic mon_target;  // the monitor update names the stash target, not the requester
+    logic cancel;
+    logic check_cancel;
+    logic strobed;
+    logic check_strobed;
+    logic stash_offer;
+    logic stash_after;
+    logic stash_drop;
+    line_state_e stash_grant;
   } expect_t;
 
   function automatic expect_t no_action();
@@ -205,6 +214,15 @@ package sf_pipe_tb_pkg;
     outcome.write_memory = 1'b0;
     outcome.check_write_memory = 1'b1;
     outcome.mon_kind = MON_NONE;
+    outcome.mon_target = 1'b0;
+    outcome.cancel = 1'b0;
+    outcome.check_cancel = 1'b0;
+    outcome.strobed = 1'b0;
+    outcome.check_strobed = 1'b0;
+    outcome.stash_offer = 1'b0;
+    outcome.stash_after = 1'b0;
+    outcome.stash_drop = 1'b0;
+    outcome.stash_grant = ST_I;
     return outcome;
   endfunction
 
@@ -280,8 +298,8 @@ package sf_pipe_tb_pkg;
     return outcome;
   endfunction
 
-  function automatic expect_t first_pass(entry_t entry, logic hit, req_info_t req, tag_t tag,
-                                         fb_cfg_t cfg, logic armed = 1'b0);
+  function automatic expect_t base_first_pass(entry_t entry, logic hit, req_info_t req, tag_t tag,
+                                              fb_cfg_t cfg, logic armed);
     /* verilator no_inline_task */
     expect_t outcome = no_action();
     agent_t requester = req.src;
@@ -452,7 +470,7 @@ package sf_pipe_tb_pkg;
   // misses there is taken with its data.
   function automatic expect_t tag_lost_miss(expect_t outcome, req_info_t req);
     /* verilator no_inline_task */
-    if (req.opcode == REQ_EVICT_CLEAN) return outcome;
+    if (req.opcode inside {REQ_EVICT_CLEAN, REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE}) return outcome;
     if (req.opcode == REQ_EVICT_DIRTY) begin
       outcome.rsp_op = RSP_COMP_DBID;
       outcome.data_src = DATA_FROM_REQUESTER;
@@ -507,6 +525,197 @@ package sf_pipe_tb_pkg;
       if (!summary.dirty && outcome.next.counter != 0) outcome.next.counter--;
     end
     return outcome;
+  endfunction
+
+  // CACHE STASHING
+  // Rows of the protocol notes (Cache stashing, and the stash tables under Home transitions)
+  function automatic logic write_stash(req_info_t req);
+    /* verilator no_inline_task */
+    return req.stash && (req.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL});
+  endfunction
+
+  function automatic logic stash_once(req_info_t req);
+    /* verilator no_inline_task */
+    return req.opcode inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE};
+  endfunction
+
+  function automatic logic is_stash(req_info_t req);
+    /* verilator no_inline_task */
+    return write_stash(req) || stash_once(req);
+  endfunction
+
+  function automatic expect_t stash_offer(expect_t outcome, req_info_t req);
+    /* verilator no_inline_task */
+    outcome.stash_offer = 1'b1;
+    outcome.snoop = 1'b1;
+    outcome.snoop_op = (req.opcode == REQ_STASH_ONCE_SHARED) ? SNP_STASH_SHARED : SNP_STASH_UNIQUE;
+    outcome.targets = agent_bit(req.stash_tgt);
+    outcome.forward = 1'b0;
+    return outcome;
+  endfunction
+
+  // The first pass drops the stash for a target that is the requester, offline or not enabled,
+  // in a tag-lost set, and for a StashOnce whose entry names the target precisely
+  function automatic logic stash_dropped(entry_t entry, logic hit, req_info_t req, fb_cfg_t cfg,
+                                         logic set_lost);
+    /* verilator no_inline_task */
+    agent_t target = req.stash_tgt;
+    return (target == req.src) || !cfg.agent_online[target] || !req.stash_enabled || set_lost ||
+           (stash_once(req) && hit && named(entry, target));
+  endfunction
+
+  function automatic expect_t stash_first_pass(entry_t entry, logic hit, req_info_t req, tag_t tag,
+                                               fb_cfg_t cfg, logic set_lost);
+    /* verilator no_inline_task */
+    expect_t outcome;
+    agent_t target = req.stash_tgt;
+    if (stash_dropped(entry, hit, req, cfg, set_lost)) begin
+      if (write_stash(req)) begin
+        req_info_t plain = req;
+        plain.stash = 1'b0;
+        outcome = base_first_pass(entry, hit, plain, tag, cfg, 1'b0);
+      end else begin
+        // RSP_COMP and nothing else, the speculative read cancelled
+        outcome = no_action();
+        outcome.check_cancel = 1'b1;
+        outcome.cancel = 1'b1;
+      end
+      outcome.stash_drop = 1'b1;
+      return outcome;
+    end
+
+    outcome = no_action();
+    outcome.check_grant = 1'b1;
+    outcome.grant = ST_I;
+    outcome.check_cancel = 1'b1;
+    outcome.check_strobed = 1'b1;
+    if (write_stash(req)) begin
+      logic full = (req.opcode == REQ_WRITE_UNIQUE_FULL);
+      outcome.rsp_op = RSP_COMP_DBID;
+      outcome.data_src = DATA_FROM_REQUESTER;
+      outcome.cancel = full;
+      outcome.mon_kind = MON_CLEAR_ALL;
+      outcome.stash_grant = ST_M;
+      outcome.change = 1'b1;
+      if (!hit) begin
+        outcome.allocate = 1'b1;
+        outcome.next = unique_entry(tag, target, 2'd0);
+        if (full) begin
+          outcome = stash_offer(outcome, req);
+        end else begin
+          outcome.stash_after = 1'b1;
+          outcome.comp_pass = 1'b1;
+        end
+      end else begin
+        outcome.next = unique_entry(tag, target, entry.counter);
+        outcome.snoop = (holders(entry) != '0);
+        outcome.snoop_op = SNP_UNIQUE;
+        outcome.targets = holders(entry);
+        outcome.stash_after = 1'b1;
+        outcome.comp_pass = 1'b1;
+      end
+      return outcome;
+    end
+
+    outcome.data_src = DATA_NONE;
+    if (!hit) begin
+      outcome.allocate = 1'b1;
+      outcome.change = 1'b1;
+      outcome.next = unique_entry(tag, target, 2'd0);
+      outcome.stash_grant = ST_E;
+      outcome.mon_kind = MON_CLEAR_LINE;
+      outcome.mon_target = 1'b1;
+      return stash_offer(outcome, req);
+    end
+
+    if (req.opcode == REQ_STASH_ONCE_UNIQUE) begin
+      outcome.change = 1'b1;
+      outcome.next = unique_entry(tag, target, entry.counter);
+      outcome.snoop = (holders(entry) != '0);
+      outcome.snoop_op = SNP_UNIQUE;
+      outcome.targets = holders(entry);
+      outcome.check_write_memory = 1'b0;  // a snooped holder may send dirty data
+      outcome.stash_grant = ST_E;
+      outcome.stash_after = 1'b1;
+      outcome.comp_pass = 1'b1;
+      outcome.mon_kind = MON_CLEAR_LINE;
+      outcome.mon_target = 1'b1;
+      return outcome;
+    end
+
+    // StashOnceShared on a hit: grant S, no monitor change
+    outcome.stash_grant = ST_S;
+    if (entry.state == DIR_SC) return stash_offer(outcome, req);
+    outcome.change = 1'b1;
+    outcome.next = add_sharer(set_state(entry, DIR_SC), entry.owner);
+    outcome.snoop = 1'b1;
+    outcome.snoop_op = SNP_SHARED;
+    outcome.targets = agent_bit(entry.owner);
+    if (covered(entry, req.src)) outcome.targets |= agent_bit(req.src);
+    if (covered(entry, target)) outcome.targets |= agent_bit(target);
+    outcome.check_write_memory = 1'b0;
+    outcome.stash_after = 1'b1;
+    outcome.comp_pass = 1'b1;
+    return outcome;
+  endfunction
+
+  function automatic expect_t first_pass(entry_t entry, logic hit, req_info_t req, tag_t tag,
+                                         fb_cfg_t cfg, logic armed = 1'b0, logic set_lost = 1'b0);
+    /* verilator no_inline_task */
+    if (is_stash(req)) return stash_first_pass(entry, hit, req, tag, cfg, set_lost);
+    return base_first_pass(entry, hit, req, tag, cfg, armed);
+  endfunction
+
+  // Offer pass and answer pass of a stash. lost_body is an entry that this pass finds SA.
+  function automatic expect_t stash_completion(entry_t entry, logic hit, req_info_t req, snp_summary_t summary,
+                                               logic set_lost, logic lost_body, logic read_err);
+    /* verilator no_inline_task */
+    expect_t outcome = no_action();
+    agent_t target = req.stash_tgt;
+    logic target_unique = hit && entry.state == DIR_UX && entry.owner == target;
+    outcome.check_rsp = 1'b0;
+    outcome.check_strobed = 1'b1;
+    if (!summary.stash_answered) begin
+      logic partial = write_stash(req) && (req.opcode == REQ_WRITE_UNIQUE_PTL);
+      if (lost_body || set_lost || (partial && read_err)) begin
+        outcome.stash_drop = 1'b1;
+        if (!lost_body && target_unique) begin
+          outcome.change = 1'b1;
+          outcome.next = empty_entry();
+        end
+        // A dropped write stash goes to memory as the plain write
+        outcome.write_memory = write_stash(req) ? 1'b1 : summary.data_to_home;
+        outcome.strobed = write_stash(req) && partial && read_err;
+        return outcome;
+      end
+      outcome = stash_offer(outcome, req);
+      outcome.stash_grant = write_stash(req) ? ST_M : (req.opcode == REQ_STASH_ONCE_SHARED) ? ST_S : ST_E;
+      outcome.write_memory = write_stash(req) ? 1'b0 : summary.data_to_home;
+      return outcome;
+    end
+
+    // Answer pass
+    if (!summary.stash_accept && target_unique) begin
+      outcome.change = 1'b1;
+      outcome.next = empty_entry();
+    end else if (summary.stash_accept && req.opcode == REQ_STASH_ONCE_SHARED && hit && entry.state == DIR_SC) begin
+      outcome.change = 1'b1;
+      outcome.next = add_sharer(entry, target);
+    end
+    return outcome;
+  endfunction
+
+  // Snoop answers of a stash's first pass: its snoops never forward
+  function automatic snp_summary_t stash_summary(req_info_t req, entry_t entry);
+    /* verilator no_inline_task */
+    snp_summary_t summary = '0;
+    summary.count = 1;
+    if ($urandom_range(1)) begin
+      summary.data_to_home = 1'b1;
+      summary.dirty = 1'b1;
+    end
+    if (req.opcode == REQ_STASH_ONCE_SHARED) summary.owner_kept = $urandom_range(1) ? ST_S : ST_I;
+    return summary;
   endfunction
 
 endpackage

@@ -203,6 +203,8 @@ module tb_sf_pipe;
     longint admitted_at = -1;
     logic dropped = 1'b0;  // taken at admission and dropped in PA at least once
     int hold_for = -1;  // cycles from the first pass to completion, random when negative
+    int answer = -1;  // stash target's answer: 1 accept, 0 decline, random when negative
+    logic read_err = 1'b0;  // partial write stash: old line read from memory with an error
     pass_note_t notes[$];
 
     function new(int unsigned id, slot_t slot, req_op_e opcode, line_t line, agent_t agent,
@@ -383,6 +385,9 @@ module tb_sf_pipe;
   int unsigned seen_admit_dropped = 0;
   int unsigned seen_foreign = 0;
   int unsigned seen_tag_lost_broadcast = 0;
+  int unsigned seen_stash[string];  // stash outcomes by kind
+  logic stash_requests = 1'b0;  // random requests include write stashes and StashOnce
+  logic [1:0] stash_perf_next = '0;  // offer and drop counts due from the register in the next cycle
 
   // Sampled at the clock edge, before the DUT updates
   logic s_hi_accept;
@@ -592,6 +597,7 @@ module tb_sf_pipe;
     op.req  = txn.req;
     op.way  = txn.way;
     op.snp  = txn.summary;
+    op.stash_read_err = txn.read_err;
     return op;
   endfunction
 
@@ -649,7 +655,38 @@ module tb_sf_pipe;
         else opcode = REQ_ATOMIC;
       end
     end
+    if (stash_requests && $urandom_range(99) < 30) return random_stash(line);
     return new_txn(opcode, line, agent);
+  endfunction
+
+  // An agent that only a coarse group bit covers, or -1
+  function automatic int agent_covered_only(entry_t entry);
+    for (int agent = 0; agent < NumAgents; agent++) begin
+      if (covered(entry, agent_t'(agent)) && !named(entry, agent_t'(agent))) return agent;
+    end
+    return -1;
+  endfunction
+
+  // Stash targets: the requester, holders named or only covered, and agents the entry misses
+  function automatic txn_c random_stash(line_t line);
+    entry_t entry = entry_of(line);
+    int unsigned pick = $urandom_range(99);
+    req_op_e opcode = (pick < 20) ? REQ_WRITE_UNIQUE_FULL : (pick < 40) ? REQ_WRITE_UNIQUE_PTL :
+        (pick < 70) ? REQ_STASH_ONCE_SHARED : REQ_STASH_ONCE_UNIQUE;
+    agent_t agent = random_agent();
+    agent_t target = random_agent();
+    txn_c txn;
+    pick = $urandom_range(99);
+    if (pick < 8) target = agent;
+    else if (pick < 35 && entry.valid) target = pick_holder(entry, 100);
+    else if (pick < 50 && agent_covered_only(entry) >= 0) target = agent_t'(agent_covered_only(entry));
+    else if (target == agent) target = agent_t'(agent + 1);
+    txn = new_txn(opcode, line, agent);
+    if (txn == null) return null;
+    txn.req.stash = 1'b1;
+    txn.req.stash_tgt = target;
+    txn.req.stash_enabled = ($urandom_range(99) >= 8);
+    return txn;
   endfunction
 
   function automatic agent_t pick_holder(entry_t entry, int unsigned percent);
@@ -839,6 +876,8 @@ module tb_sf_pipe;
     if (s_snoop_valid || s_mon_update_valid) begin
       fail($sformatf("replayed slot %0d also sent a snoop or monitor update", txn.slot));
     end
+    if (s_result.stash_offer || s_result.stash_after_snoops || s_result.stash_drop)
+      fail($sformatf("replayed slot %0d gave a stash verdict", txn.slot));
     if (pass.kind != PIPE_LOOKUP) fail($sformatf("completion pass of slot %0d was replayed", txn.slot));
     if (victimized) return;
     if (s_result.wait_backinv && s_result.replay == REPLAY_NONE) begin
@@ -934,11 +973,28 @@ module tb_sf_pipe;
     if (s_result.tag_lost_set && !tag_lost.exists(line_set(txn.req.line)))
       fail_kind("tag_lost", $sformatf("%s: tag-lost set reported", who));
     if (s_result.rsp_err) fail_kind({"check 14 ", key}, $sformatf("%s: error response", who));
+    if (s_result.stash_offer != outcome.stash_offer || s_result.stash_after_snoops != outcome.stash_after ||
+        s_result.stash_drop != outcome.stash_drop) begin
+      fail_kind({"stash verdict ", key}, $sformatf("%s to %0d: offer %0b after snoops %0b drop %0b, expected %0b %0b %0b",
+                who, txn.req.stash_tgt, s_result.stash_offer, s_result.stash_after_snoops, s_result.stash_drop,
+                outcome.stash_offer, outcome.stash_after, outcome.stash_drop));
+    end
+    if ((outcome.stash_offer || outcome.stash_after) && s_result.stash_grant != outcome.stash_grant) begin
+      fail_kind({"stash grant ", key}, $sformatf("%s: stash grant %s, expected %s", who, s_result.stash_grant.name(),
+                                                outcome.stash_grant.name()));
+    end
+    if (outcome.stash_offer && s_snoop_valid && (s_snoop.fwd_agent != '0 || s_snoop.fwd_txn_id != '0))
+      fail_kind({"stash offer fields ", key}, $sformatf("%s: offer with forward fields set", who));
+    if (outcome.check_cancel && s_result.cancel_spec != outcome.cancel)
+      fail_kind({"cancel_spec ", key}, $sformatf("%s: cancel_spec %0b", who, s_result.cancel_spec));
+    if (outcome.check_strobed && s_result.strobed_write != outcome.strobed)
+      fail_kind({"strobed_write ", key}, $sformatf("%s: strobed_write %0b", who, s_result.strobed_write));
     if (outcome.mon_kind != MON_NONE) begin
+      agent_t named_agent = outcome.mon_target ? txn.req.stash_tgt : txn.req.src;
       if (!s_mon_update_valid || s_mon_update.kind != outcome.mon_kind || s_mon_update.line != txn.req.line
-          || s_mon_update.agent != txn.req.src) begin
-        fail_kind({"monitor ", key}, $sformatf("%s: no %s for the requester on the line", who,
-                                              outcome.mon_kind.name()));
+          || (outcome.mon_kind != MON_CLEAR_ALL && s_mon_update.agent != named_agent)) begin
+        fail_kind({"monitor ", key}, $sformatf("%s: no %s for agent %0d on the line", who,
+                                              outcome.mon_kind.name(), named_agent));
       end
     end else if (s_mon_update_valid) begin
       fail_kind({"monitor none ", key}, $sformatf("%s: monitor update %s not expected", who,
@@ -965,6 +1021,7 @@ module tb_sf_pipe;
     way_mask_t fewest;
     expect_t outcome;
     pass_note_t note;
+    logic lost_body = 1'b0;
 
     note.p0 = pass.p0;
     note.port = pass.port;
@@ -994,15 +1051,46 @@ module tb_sf_pipe;
     if (lost_way >= 0) note_touch(set, p4, way_bit(lost_way), 1'b0);
     fewest = most & ~maybe;
 
+    // A lookup that is the first to read an uncorrectable body in its hit way finds SA. It sends
+    // the entry to a broadcast back-invalidation and looks up again once that has freed.
+    if (pass.kind == PIPE_LOOKUP && hit && body_lost.exists(set) && body_lost[set].exists(way_t'(way))) begin
+      if (s_result.replay != REPLAY_NONE || !s_result.wait_backinv)
+        fail($sformatf("slot %0d hit an SA entry: replay %s wait_backinv %0b", txn.slot, s_result.replay.name(),
+                       s_result.wait_backinv));
+      if (s_snoop_valid || s_mon_update_valid || s_result.stash_offer || s_result.stash_after_snoops ||
+          s_result.stash_drop)
+        fail($sformatf("slot %0d hit an SA entry and acted on it", txn.slot));
+      if (expect_bi) fail("two back-invalidations expected from one P5");
+      expect_bi = 1'b1;
+      expect_bi_txn = txn;
+      expect_bi_req = '0;
+      expect_bi_req.line = line;
+      expect_bi_req.reason = BI_UNCORR;
+      expect_bi_req.state = DIR_SA;
+      expect_bi_holders = '0;
+      dir[set][way] = empty_entry();
+      note_touch(set, p4, way_bit(way), 1'b1);
+      if (is_stash(txn.req)) seen_stash["SA first pass"]++;
+      txn.phase = TXN_REPLAY;
+      txn.due = cycle + 2 + $urandom_range(12);
+      return;
+    end
+
     if (pass.kind == PIPE_COMPLETE) begin
+      lost_body = body_lost.exists(set) && body_lost[set].exists(way_t'(way));
       if (!hit || way != txn.way) begin
         fail($sformatf("completion pass of slot %0d lost its entry", txn.slot));
         return;
       end
-      outcome = completion_pass(dir[set][way], txn.req.opcode, txn.summary);
+      if (is_stash(txn.req)) begin
+        outcome = stash_completion(dir[set][way], hit, txn.req, txn.summary, tag_lost.exists(set), lost_body,
+                                   txn.read_err);
+      end else begin
+        outcome = completion_pass(dir[set][way], txn.req.opcode, txn.summary);
+      end
     end else begin
-      outcome =
-          first_pass(hit ? dir[set][way] : empty_entry(), hit, txn.req, line_tag(line), cfg_i, txn.armed);
+      outcome = first_pass(hit ? dir[set][way] : empty_entry(), hit, txn.req, line_tag(line), cfg_i, txn.armed,
+                           tag_lost.exists(set));
       if (!hit && tag_lost.exists(set)) outcome = tag_lost_miss(outcome, txn.req);
     end
 
@@ -1032,7 +1120,7 @@ module tb_sf_pipe;
       fail($sformatf("slot %0d hit way %0d, model way %0d", txn.slot, s_result.way, way));
     if (!hit && s_result.prior_state != DIR_I)
       fail($sformatf("slot %0d missed with prior state %s", txn.slot, s_result.prior_state.name()));
-    if (hit && s_result.prior_state != dir[set][way].state) begin
+    if (hit && s_result.prior_state != (lost_body ? DIR_SA : dir[set][way].state)) begin
       fail($sformatf(
            "slot %0d prior state %s, model %s",
            txn.slot,
@@ -1041,6 +1129,9 @@ module tb_sf_pipe;
            ));
     end
     check_fields(txn, pass.kind, outcome);
+    if (lost_body) dir[set][way] = empty_entry();  // SA from now on, and its set is not used again
+    stash_perf_next = {outcome.stash_drop, outcome.stash_offer};
+    if (is_stash(txn.req)) note_stash(txn, pass.kind, outcome, hit);
 
     // Allocation and victim
     if (outcome.allocate) begin
@@ -1075,8 +1166,28 @@ module tb_sf_pipe;
     if (outcome.next.coarse && outcome.change) seen_coarse++;
     if (outcome.next.mig_grant && outcome.change && pass.kind == PIPE_LOOKUP) seen_mig_grant++;
 
-    // Next step of the transaction
-    if (outcome.comp_pass) begin
+    // Next step of the transaction. A stash makes its offer pass once the snoops are in, and an
+    // answer pass where the protocol notes ask for one, and now and then where they do not.
+    if (is_stash(txn.req) && outcome.stash_after) begin
+      txn.phase = TXN_COMP_WAIT;
+      txn.due = cycle + 3 + $urandom_range(30);
+      txn.summary = stash_summary(txn.req, dir[set][txn.way]);
+    end else if (is_stash(txn.req) && outcome.stash_offer) begin
+      entry_t left = dir[set][txn.way];
+      logic accept = (txn.answer >= 0) ? txn.answer[0] : $urandom_range(1);
+      logic target_unique = left.valid && left.state == DIR_UX && left.owner == txn.req.stash_tgt;
+      logic shared_hit = txn.req.opcode == REQ_STASH_ONCE_SHARED && left.valid && left.state == DIR_SC;
+      txn.summary = '0;
+      txn.summary.stash_answered = 1'b1;
+      txn.summary.stash_accept = accept;
+      if ((!accept && target_unique) || (accept && shared_hit) || $urandom_range(99) < 25) begin
+        txn.phase = TXN_COMP_WAIT;
+        txn.due = cycle + 3 + $urandom_range(30);
+      end else begin
+        txn.phase = TXN_HOLD;
+        txn.due = cycle + 1 + $urandom_range(done_delay_max);
+      end
+    end else if (outcome.comp_pass) begin
       txn.phase = TXN_COMP_WAIT;
       txn.due = cycle + 3 + $urandom_range(30);
       txn.summary = random_summary(txn.req.opcode, dir[set][txn.way]);
@@ -1084,6 +1195,26 @@ module tb_sf_pipe;
       txn.phase = TXN_HOLD;
       txn.due   = cycle + 1 + ((txn.hold_for >= 0) ? txn.hold_for : $urandom_range(done_delay_max));
     end
+  endfunction
+
+  // Strings are set one branch at a time, because a conditional of string literals is padded to
+  // its widest arm in the Verilator build
+  function automatic void note_stash(txn_c txn, pipe_kind_e kind, expect_t outcome, logic hit);
+    string what;
+    string where;
+    string how;
+    if (kind == PIPE_LOOKUP) what = "first pass";
+    else if (txn.summary.stash_answered) what = "answer pass";
+    else what = "offer pass";
+    if (hit) where = "hit";
+    else where = "miss";
+    if (outcome.stash_drop) how = "drop";
+    else if (outcome.stash_offer) how = "offer";
+    else if (outcome.stash_after) how = "after snoops";
+    else if (outcome.change && outcome.next.valid) how = "entry changed";
+    else if (outcome.change) how = "entry freed";
+    else how = "nothing";
+    seen_stash[{txn.req.opcode.name(), " ", what, " ", where, " ", how}]++;
   endfunction
 
   function automatic snp_summary_t random_summary(req_op_e opcode, entry_t entry);
@@ -1219,6 +1350,12 @@ module tb_sf_pipe;
     sweep_step(period);
     last_sweep_flag = s_sweep_flag;
     check_backinv();
+
+    // Stash counters leave a register one cycle after P4
+    if (s_perf[PERF_STASH_OFFER] != stash_perf_next[0] || s_perf[PERF_STASH_DROP] != stash_perf_next[1])
+      fail($sformatf("stash counters offer %0b drop %0b, expected %0b %0b", s_perf[PERF_STASH_OFFER],
+                     s_perf[PERF_STASH_DROP], stash_perf_next[0], stash_perf_next[1]));
+    stash_perf_next = '0;
 
     // P4 outputs
     if (s_result_valid) begin
@@ -1923,6 +2060,7 @@ module tb_sf_pipe;
           monitor_valid[agent] = 1'b0;
         end
         MON_CLEAR_AGENT: if (agent == update.agent) monitor_valid[agent] = 1'b0;
+        MON_CLEAR_ALL: if (monitor_line[agent] == update.line) monitor_valid[agent] = 1'b0;
         default: ;
       endcase
     end
@@ -3486,6 +3624,290 @@ module tb_sf_pipe;
     if (seen_admit_taken == 0) fail("no admitted lookup was taken");
   endtask
 
+  // CACHE STASHING
+  function automatic txn_c new_stash(req_op_e opcode, line_t line, agent_t agent, agent_t target,
+                                     int answer = -1, logic enabled = 1'b1);
+    txn_c txn = new_txn(opcode, line, agent);
+    if (txn == null) return null;
+    txn.req.stash = 1'b1;
+    txn.req.stash_tgt = target;
+    txn.req.stash_enabled = enabled;
+    txn.answer = answer;
+    return txn;
+  endfunction
+
+  // Holds the offer pass back until the first pass has written its set, so that a fault put in
+  // now is read first by the offer pass
+  task automatic wait_offer_pass(txn_c txn);
+    wait_phase(txn, TXN_COMP_WAIT);
+    if (txn == null || txn.phase != TXN_COMP_WAIT) return;
+    txn.due = cycle + 2 * StageP7;
+    run_cycles(StageP7);
+  endtask
+
+  task automatic stash(req_op_e opcode, line_t line, agent_t agent, agent_t target, int answer = -1,
+                       logic enabled = 1'b1);
+    txn_c txn = new_stash(opcode, line, agent, target, answer, enabled);
+    wait_phase(txn, TXN_DONE);
+  endtask
+
+  // Entry states for a fresh line: 0 miss, 1 SC {A, B}, 2 SD owner A with B, 3 UX A, 4 SC with six
+  // sharers (coarse in the Large build), 5 SC {A} from a ReadExcl, 6 SD owner A with five sharers
+  // (coarse in the Large build)
+  localparam agent_t StashA = 1;
+  localparam agent_t StashB = 3;
+
+  task automatic stash_prepare(line_t line, int unsigned kind);
+    agent_t more[4] = '{agent_t'(5), agent_t'(6), agent_t'(13), agent_t'(14)};
+    case (kind)
+      1: begin
+        serial(REQ_READ_SHARED, line, StashA);
+        forwarded_read(line, StashB, 0);
+      end
+      2: begin
+        serial(REQ_READ_SHARED, line, StashA);
+        forwarded_read(line, StashB, 1);
+      end
+      3: serial(REQ_READ_SHARED, line, StashA);
+      4: begin
+        serial(REQ_READ_SHARED, line, StashA);
+        forwarded_read(line, StashB, 0);
+        foreach (more[index]) serial(REQ_READ_SHARED, line, more[index]);
+      end
+      5: serial(REQ_READ_EXCL, line, StashA);
+      6: begin
+        serial(REQ_READ_SHARED, line, StashA);
+        forwarded_read(line, StashB, 1);
+        foreach (more[index]) forwarded_read(line, more[index], 1);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Every stash type on every entry state, with targets outside the entry, only covered by a
+  // group bit, named, and equal to the requester, each answered both ways
+  task automatic stash_rows();
+    req_op_e types[4] = '{REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
+                          REQ_STASH_ONCE_UNIQUE};
+    int unsigned index = 0;
+    foreach (types[type_index]) begin
+      for (int unsigned kind = 0; kind < 7; kind++) begin
+        set_t set = make_set(80 + kind, type_index);
+        for (int unsigned target_kind = 0; target_kind < 4; target_kind++) begin
+          for (int unsigned requester_kind = 0; requester_kind < 2; requester_kind++) begin
+            line_t line = test_line(index++, set);
+            agent_t requester = requester_kind ? StashB : agent_t'(11);
+            agent_t target;
+            entry_t entry;
+            stash_prepare(line, kind);
+            drain();
+            entry = entry_of(line);
+            case (target_kind)
+              0: target = agent_t'(9);
+              1: target = (agent_covered_only(entry) >= 0) ? agent_t'(agent_covered_only(entry)) : agent_t'(8);
+              2: target = (kind == 0) ? agent_t'(12) : entry.state inside {DIR_SD, DIR_UX} ? entry.owner : StashA;
+              default: target = requester;
+            endcase
+            if (target == requester && target_kind != 3) target = agent_t'(10);
+            stash(types[type_index], line, requester, target, int'((index + target_kind) % 2));
+          end
+        end
+      end
+    end
+  endtask
+
+  // Drops by the target's enable bit and online state
+  task automatic stash_config_drops();
+    req_op_e types[4] = '{REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
+                          REQ_STASH_ONCE_UNIQUE};
+    set_t set = make_set(66, 1);
+    foreach (types[type_index]) begin
+      for (int unsigned kind = 0; kind < 4; kind += 3) begin
+        line_t line = test_line(100 + 4 * type_index + kind, set);
+        stash_prepare(line, kind);
+        drain();
+        stash(types[type_index], line, agent_t'(11), agent_t'(9), 1, 1'b0);
+        cfg_i.agent_online[9] = 1'b0;
+        stash(types[type_index], line, agent_t'(11), agent_t'(9), 1);
+        drain();
+        cfg_i.agent_online[9] = 1'b1;
+      end
+    end
+  endtask
+
+  // A tag-lost set drops every stash at its first pass, and at the offer pass of one whose first
+  // pass came before the tag loss
+  task automatic stash_tag_lost();
+    req_op_e types[4] = '{REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
+                          REQ_STASH_ONCE_UNIQUE};
+    foreach (types[type_index]) begin
+      set_t set = make_set(67, type_index);
+      line_t held = test_line(0, set);
+      line_t lost = test_line(1, set);
+      line_t line = test_line(2, set);
+      txn_c txn;
+      stash_prepare(held, 2);
+      serial(REQ_READ_SHARED, lost, StashA);
+      drain();
+      txn = new_stash(types[type_index], held, agent_t'(11), agent_t'(9), 1);
+      wait_offer_pass(txn);
+      inject_tag_loss(set, way_t'(find_way(lost)));
+      wait_phase(txn, TXN_DONE);
+      drain();
+      stash_prepare(line, 3);
+      drain();
+      stash(types[type_index], line, agent_t'(11), agent_t'(9), 1);
+      stash(types[type_index], test_line(3, set), agent_t'(11), agent_t'(9), 1);
+      drain();
+    end
+  endtask
+
+  // An SA hit sends the lookup to the back-invalidation and the stash decides on the miss that
+  // follows. An entry that turns SA before the offer pass drops the stash there.
+  task automatic stash_lost_body();
+    req_op_e types[4] = '{REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
+                          REQ_STASH_ONCE_UNIQUE};
+    foreach (types[type_index]) begin
+      set_t set = make_set(68, type_index);
+      line_t line = test_line(0, set);
+      txn_c txn;
+      stash_prepare(line, 3);
+      drain();
+      inject_body_loss(set, way_t'(find_way(line)));
+      stash(types[type_index], line, agent_t'(11), agent_t'(9), 0);
+      drain();
+
+      // Its own set, left alone afterwards because the SA way stays there
+      set = make_set(69 + type_index, type_index);
+      line = test_line(0, set);
+      stash_prepare(line, 2);
+      drain();
+      txn = new_stash(types[type_index], line, agent_t'(11), agent_t'(9), 1);
+      wait_offer_pass(txn);
+      inject_body_loss(set, way_t'(txn.way));
+      wait_phase(txn, TXN_DONE);
+      drain();
+    end
+  endtask
+
+  // A partial write stash whose old line came from memory with an error drops at the offer pass
+  task automatic stash_read_error();
+    set_t set = make_set(73, 2);
+    for (int unsigned kind = 0; kind < 4; kind += 3) begin
+      line_t line = test_line(kind, set);
+      txn_c txn;
+      stash_prepare(line, kind);
+      drain();
+      txn = new_stash(REQ_WRITE_UNIQUE_PTL, line, agent_t'(11), agent_t'(9), 1);
+      wait_phase(txn, TXN_COMP_WAIT);
+      txn.read_err = 1'b1;
+      wait_phase(txn, TXN_DONE);
+      drain();
+    end
+  endtask
+
+  // A write stash clears every monitor on the line, a StashOnceUnique every one but the target's
+  task automatic stash_monitors();
+    set_t set = make_set(74, 3);
+    line_t line = test_line(0, set);
+    agent_t requester = agent_t'(11);
+    agent_t target = agent_t'(9);
+    serial(REQ_READ_EXCL, line, requester);
+    serial(REQ_READ_EXCL, line, target);
+    serial(REQ_EVICT_CLEAN, line, target);
+    drain();
+    stash(REQ_WRITE_UNIQUE_FULL, line, requester, target, 0);
+    if (monitor_armed(requester, line) || monitor_armed(target, line))
+      fail("a write stash left a monitor armed on its line");
+    serial(REQ_STORE_EXCL, line, requester);
+
+    line = test_line(1, set);
+    serial(REQ_READ_EXCL, line, requester);
+    serial(REQ_READ_EXCL, line, target);
+    serial(REQ_EVICT_CLEAN, line, target);
+    drain();
+    stash(REQ_STASH_ONCE_UNIQUE, line, requester, target, 1);
+    if (monitor_armed(requester, line) || !monitor_armed(target, line))
+      fail("a StashOnceUnique did not keep the target's monitor alone armed");
+    serial(REQ_STORE_EXCL, line, target);
+    drain();
+  endtask
+
+  // A stash that writes UX for the target over a hit keeps the counter and clears mig_grant, so a
+  // later unique request needs no completion pass and a later read still gets the migratory grant
+  task automatic stash_migratory();
+    req_op_e types[2] = '{REQ_WRITE_UNIQUE_FULL, REQ_STASH_ONCE_UNIQUE};
+    int unsigned grants = seen_mig_grant;
+    cfg_i.migratory_enable = 1'b1;
+    cfg_i.migratory_threshold = 2'd1;
+    foreach (types[type_index]) begin
+      line_t line = test_line(0, make_set(75, type_index));
+      serial(REQ_READ_SHARED, line, StashA);
+      forwarded_read(line, StashB, 1);
+      serial(REQ_UPGRADE, line, StashB);
+      serial(REQ_READ_SHARED, line, agent_t'(5));
+      stash(types[type_index], line, agent_t'(11), agent_t'(9), 1);
+      serial(REQ_READ_UNIQUE, line, agent_t'(6));
+      serial(REQ_READ_SHARED, line, agent_t'(7));
+      // The bench models no completion pass of a grantee snooped for another agent
+      serial(REQ_EVICT_CLEAN, line, agent_t'(7));
+    end
+    drain();
+    cfg_i.migratory_enable = 1'b0;
+    if (seen_mig_grant < grants + 4) fail($sformatf("%0d migratory grants around stashes, expected 4",
+                                                    seen_mig_grant - grants));
+  endtask
+
+  task automatic report_stash();
+    foreach (seen_stash[kind]) $display("stash: %s: %0d", kind, seen_stash[kind]);
+  endtask
+
+  task automatic test_stash();
+    string needed[$];
+    map_macros('1);
+    allow_ecc_reports = 1'b0;
+    stash_rows();
+    stash_config_drops();
+    stash_tag_lost();
+    stash_lost_body();
+    stash_read_error();
+    stash_monitors();
+    stash_migratory();
+    drain();
+    report_stash();
+    needed = '{"REQ_WRITE_UNIQUE_FULL first pass miss offer", "REQ_WRITE_UNIQUE_PTL first pass miss after snoops",
+               "REQ_WRITE_UNIQUE_FULL first pass hit after snoops", "REQ_STASH_ONCE_SHARED first pass miss offer",
+               "REQ_STASH_ONCE_SHARED first pass hit offer", "REQ_STASH_ONCE_SHARED first pass hit after snoops",
+               "REQ_STASH_ONCE_UNIQUE first pass hit after snoops", "REQ_STASH_ONCE_UNIQUE first pass hit drop",
+               "REQ_WRITE_UNIQUE_FULL first pass hit drop", "REQ_STASH_ONCE_SHARED first pass miss drop",
+               "REQ_STASH_ONCE_UNIQUE offer pass hit offer", "REQ_WRITE_UNIQUE_PTL offer pass hit drop",
+               "REQ_STASH_ONCE_SHARED offer pass hit drop", "REQ_STASH_ONCE_UNIQUE answer pass hit entry freed",
+               "REQ_STASH_ONCE_SHARED answer pass hit entry changed", "REQ_WRITE_UNIQUE_FULL answer pass hit nothing",
+               "SA first pass"};
+    foreach (needed[index]) begin
+      if (!seen_stash.exists(needed[index])) fail($sformatf("stash case not reached: %s", needed[index]));
+    end
+    audit();
+  endtask
+
+  task automatic test_stash_random();
+    set_t sets[$];
+    sets.push_back(make_set(56, 0));
+    sets.push_back(make_set(56, 3));
+    sets.push_back(make_set(57, 1));
+    all_requests = 1'b1;
+    stash_requests = 1'b1;
+    chain_percent = 20;
+    // Migratory mode on, so that the migratory fields a stash leaves are used
+    cfg_i.migratory_enable = 1'b1;
+    cfg_i.migratory_threshold = 2'd1;
+    random_traffic(sets, SfWays + SfWays / 2, 4000);
+    drain();
+    audit();
+    report_stash();
+    if (seen_stash.num() < 20) fail($sformatf("only %0d stash outcomes reached", seen_stash.num()));
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf_pipe_basic";
@@ -3567,6 +3989,8 @@ module tb_sf_pipe;
       "sf_pipe_admit": test_admit();
       "sf_pipe_pin_share": test_pin_share();
       "sf_pipe_bypass_flags": test_bypass_flags();
+      "sf_pipe_stash": test_stash();
+      "sf_pipe_stash_random": test_stash_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
