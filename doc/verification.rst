@@ -104,10 +104,10 @@ Unit testbenches
      - sf_pipe_basic, sf_pipe_set_conflict, sf_pipe_random, sf_pipe_dead_way,
        sf_pipe_ecc, sf_pipe_requests, sf_pipe_bi_full, sf_pipe_drain, the
        distance tests, sf_pipe_tag_lost_distance, sf_pipe_admit,
-       sf_pipe_pin_share and sf_pipe_bypass_flags. The Small build runs
-       sf_pipe_basic_small, sf_pipe_random_small, sf_pipe_drain_small and a
-       ``_small`` line of each distance, tag-lost, admission, pin sharing and
-       bypass flag test.
+       sf_pipe_pin_share, sf_pipe_bypass_flags, sf_pipe_stash and
+       sf_pipe_stash_random. The Small build runs sf_pipe_basic_small,
+       sf_pipe_random_small, sf_pipe_drain_small and a ``_small`` line of each
+       distance, tag-lost, admission, pin sharing, bypass flag and stash test.
      - Drives the three issue ports and the admitted source, and plays the
        ingress, the tracker, back-invalidation, the other pipe and the sweep
        engine around one pipe (as pipe 1). A directory model checks each result
@@ -263,6 +263,26 @@ Every test has a ``_small`` line for the Small build.
        (and one corrected way and one PERF15 event for the flip), and a
        forwarded read of M's line must later hit w and find it there at its
        completion pass.
+   * - sf_pipe_stash
+     - Each write stash and StashOnce on a miss, SC, SD, UX, SC with six
+       sharers and SD with five (both coarse in the Large build) and SC from a
+       ReadExcl, with
+       the target outside the entry, covered only by a group bit, named, and
+       equal to the requester, answered by an accept or a decline. Then drops
+       by a clear enable bit, an offline target and a tag-lost set, a tag loss
+       and an uncorrectable body before the offer pass, an SA hit at the first
+       pass, a partial write stash whose old line had a read error, the
+       monitors that a write stash and a StashOnceUnique clear, and the
+       migratory fields that a stash over a migratory grantee keeps. The bench
+       plays the tracker's offer pass and answer pass, and sends an answer
+       pass now and then where the protocol notes ask for none. Each result is
+       checked against the stash rows of the protocol notes (verdict, grant,
+       offer job, entry, monitor update, response and memory fields), and the
+       offer and drop counters one cycle after P4.
+   * - sf_pipe_stash_random
+     - Random traffic of every request type with 30% stashes, random targets
+       and enable bits, chains and migratory mode on, checked as above, and an
+       audit at the end.
 
 Tests by feature
 ----------------
@@ -1347,6 +1367,9 @@ happen, and these counts are not in the coverage data:
 * sf_pipe_admit needs admitted lookups taken, dropped in PA, sent back to the
   issue port, met by a P5 write of their bank and behind each of the three
   issue sources, and a request of the other pipe.
+* sf_pipe_stash needs 17 listed stash outcomes (each pass kind with an offer,
+  a deferral, a drop or an entry change) and four migratory grants around
+  stashes, and sf_pipe_stash_random at least 20 distinct stash outcomes.
 
 The top-level tests keep their own checks of the same kind (top_evict_crossing,
 top_mig_grant, top_victim, top_retry_grant and top_way_enable). The tracker
