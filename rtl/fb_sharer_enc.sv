@@ -54,28 +54,27 @@ module fb_sharer_enc
     end
 
     // Add
-    always_comb begin
-      added = sharers;
-      if (sharers.coarse) begin
-        added.ptr_valid = '0;
-        added.payload = '0;
-        added.payload[CoarseGroups-1:0] = groups | agent_group_bit;
-      end else if (!(|match)) begin
-        if (|free) begin
-          added.ptr_valid = sharers.ptr_valid | first_free;
-          for (int unsigned index = 0; index < NumPointers; index++) begin
-            if (first_free[index]) begin
-              added.payload[index*AgentW+:AgentW] = agent_i;
-            end
-          end
-        end else begin
-          added.coarse = 1'b1;
-          added.ptr_valid = '0;
-          added.payload = '0;
-          added.payload[CoarseGroups-1:0] = pointer_groups | agent_group_bit;
-        end
-      end
+    // Continuous assignments, like the removal below: in fb_sf_stash one instance's add_o feeds
+    // another's sharers_i, and synthesis reports a block that writes added and reads it back
+    // through that wire as a read-before-write.
+    logic [NumPointers-1:0][AgentW-1:0] filled_pointers;
+    logic [NumPointers*6-1:0] coarse_payload;
+    logic [NumPointers*6-1:0] overflow_payload;
+
+    for (genvar index = 0; index < NumPointers; index++) begin : gen_fill
+      assign filled_pointers[index] = first_free[index] ? agent_i : pointers[index];
     end
+
+    assign coarse_payload   = (NumPointers * 6)'(groups | agent_group_bit);
+    assign overflow_payload = (NumPointers * 6)'(pointer_groups | agent_group_bit);
+
+    // Coarse stays coarse, a named agent changes nothing, a free pointer takes the agent, and
+    // a full pointer set overflows to the coarse vector
+    assign added.coarse    = sharers.coarse || (!(|match) && !(|free));
+    assign added.ptr_valid = sharers.coarse ? '0 : (|match) ? sharers.ptr_valid :
+                             (|free) ? (sharers.ptr_valid | first_free) : '0;
+    assign added.payload   = sharers.coarse ? coarse_payload : (|match) ? sharers.payload :
+                             (|free) ? filled_pointers : overflow_payload;
 
     // Remove
     // Continuous assignments, not a block: in fb_sf_decide and fb_sf_sweep one instance's remove_o
