@@ -65,6 +65,9 @@ ifeq ($(DESIGN_NAME),fb_sf_pipe)
 export HOLD_SLACK_MARGIN = 45
 endif
 export POST_CTS_TCL      = $(SYN_DIR)hold.tcl
+# The border ports take the register latencies in the hook after the tree is built, so the repair of
+# the clock tree step runs in that hook, behind the change, and not before it.
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # SIGNOFF FIGURES
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)signoff.tcl

@@ -1,3 +1,14 @@
+# UNIT-BORDER CLOCK
+# The tree is built, so from here on the border ports are timed against the clock latency of the
+# unit's own registers at each corner (tools/border_clock.tcl, named by the layout target). The
+# repair of the clock tree step is moved here, behind that change (SKIP_CTS_REPAIR_TIMING in
+# syn/config.mk), so that it never pads the inputs for a border clock without latency.
+source $::env(BORDER_CLOCK_TCL)
+align_border_clock cts
+repair_timing_helper
+detailed_placement
+check_placement -verbose
+
 # RESET TIMING
 # The reset tree is buffered and the clock tree is built by now, so the false path on rst_ni is
 # lifted here and recovery and removal are timed and repaired at every register from this step on.

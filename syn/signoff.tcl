@@ -4,6 +4,11 @@
 set ::sta_recovery_removal_checks_enabled 1
 unset_path_exceptions -from [get_ports rst_ni]
 
+# UNIT-BORDER CLOCK
+# The border ports are timed against the register latencies of the routed tree at each corner
+source $::env(BORDER_CLOCK_TCL)
+align_border_clock signoff
+
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set out [open $::env(REPORTS_DIR)/6_signoff.rpt w]

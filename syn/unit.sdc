@@ -5,6 +5,18 @@ set clk_port [get_ports clk_i]
 create_clock -name clk -period $clk_period $clk_port
 set_clock_uncertainty 50 [get_clocks clk]
 
+# UNIT-BORDER CLOCK
+# In the slice the register on the far side of a unit border hangs on the same balanced clock tree
+# as the unit's own registers, so a border is timed against a virtual clock of the same period and
+# not against the ideal edge of clk at the port. The virtual clock has no latency here, so that
+# synthesis sees it ideal. After clock tree synthesis, layout gives it at each corner the smallest
+# and the largest clock latency of the unit's registers as its early and late source latency
+# (tools/pnr.mk). It takes the uncertainty of clk, which then holds for the outputs it captures too.
+# The slice ports keep clk, because the fabric, not a unit, is on their far side.
+set border_clock clk_border
+create_clock -name $border_clock -period $clk_period
+set_clock_uncertainty 50 [get_clocks $border_clock]
+
 # The unit is the top of the run. current_design gives its name in layout, and an object that
 # get_name resolves in synthesis.
 set unit [current_design]
@@ -20,18 +32,9 @@ proc ports_of {patterns} {
   return $ports
 }
 
-# UNIT BORDERS
-# The driving unit's output delay and the receiving unit's input delay add up to the period and a
-# 10 percent wire margin, so each side of a border keeps 45 percent of the period. A path that
-# enters and leaves a unit without a register cannot meet this and must be registered.
-set io_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
-set_input_delay -max [expr {$clk_period * 0.55}] -clock clk $io_inputs
-set_input_delay -min 20 -clock clk $io_inputs
-set_output_delay -max [expr {$clk_period * 0.55}] -clock clk [all_outputs]
-set_output_delay -min -20 -clock clk [all_outputs]
-
 # SLICE PORTS
-# A unit port wired straight to a port of the slice takes the slice budgets of fb_home_slice.sdc.
+# A unit port wired straight to a port of the slice takes the slice budgets of fb_home_slice.sdc,
+# on clk.
 set slice_ports {
   fb_cfg {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i* prdata_o* pready_o
     pslverr_o irq_o way_drained_o* way_power_good_i*}
@@ -42,26 +45,51 @@ set slice_ports {
   fb_databuf {dat_in_valid_i dat_in_flit_i* dat_in_credit_o dat_out_valid_o dat_out_flit_o*
     dat_out_credit_i}
 }
+set inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+set slice_inputs {}
+set slice_outputs {}
 if {[dict exists $slice_ports $unit]} {
-  set ports [ports_of [dict get $slice_ports $unit]]
-  set inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
-  set slice_inputs {}
-  set slice_outputs {}
-  foreach port $ports {
+  foreach port [ports_of [dict get $slice_ports $unit]] {
     if {[lsearch -exact $inputs $port] >= 0} {
       lappend slice_inputs $port
     } else {
       lappend slice_outputs $port
     }
   }
-  if {[llength $slice_inputs]} {
-    set_input_delay -max [expr {$clk_period * 0.4}] -clock clk $slice_inputs
-    set_input_delay -min 20 -clock clk $slice_inputs
+}
+set border_inputs {}
+foreach port $inputs {
+  if {[lsearch -exact $slice_inputs $port] < 0} {
+    lappend border_inputs $port
   }
-  if {[llength $slice_outputs]} {
-    set_output_delay -max [expr {$clk_period * 0.4}] -clock clk $slice_outputs
-    set_output_delay -min -20 -clock clk $slice_outputs
+}
+set border_outputs {}
+foreach port [all_outputs] {
+  if {[lsearch -exact $slice_outputs $port] < 0} {
+    lappend border_outputs $port
   }
+}
+
+# UNIT BORDERS
+# The driving unit's output delay and the receiving unit's input delay add up to the period and a
+# 10 percent wire margin, so each side of a border keeps 45 percent of the period. A path that
+# enters and leaves a unit without a register cannot meet this and must be registered. Every port
+# but the slice ports, rst_ni included, is on the unit-border clock.
+if {[llength $border_inputs]} {
+  set_input_delay -max [expr {$clk_period * 0.55}] -clock $border_clock $border_inputs
+  set_input_delay -min 20 -clock $border_clock $border_inputs
+}
+if {[llength $border_outputs]} {
+  set_output_delay -max [expr {$clk_period * 0.55}] -clock $border_clock $border_outputs
+  set_output_delay -min -20 -clock $border_clock $border_outputs
+}
+if {[llength $slice_inputs]} {
+  set_input_delay -max [expr {$clk_period * 0.4}] -clock clk $slice_inputs
+  set_input_delay -min 20 -clock clk $slice_inputs
+}
+if {[llength $slice_outputs]} {
+  set_output_delay -max [expr {$clk_period * 0.4}] -clock clk $slice_outputs
+  set_output_delay -min -20 -clock clk $slice_outputs
 }
 
 # CONFIGURATION
@@ -70,11 +98,11 @@ if {[dict exists $slice_ports $unit]} {
 # the units that read them 30 percent.
 set config_outputs [ports_of {cfg_o* way_live_o* way_alloc_o* agent_snoopable_o* agent_evict_ok_o*}]
 if {[llength $config_outputs]} {
-  set_output_delay -max [expr {$clk_period * 0.8}] -clock clk $config_outputs
+  set_output_delay -max [expr {$clk_period * 0.8}] -clock $border_clock $config_outputs
 }
 set config_inputs [ports_of {cfg_i* way_live_i* way_alloc_i* agent_snoopable_i* agent_evict_ok_i*}]
 if {[llength $config_inputs]} {
-  set_input_delay -max [expr {$clk_period * 0.3}] -clock clk $config_inputs
+  set_input_delay -max [expr {$clk_period * 0.3}] -clock $border_clock $config_inputs
 }
 
 # ADMITTED REQUEST
@@ -82,17 +110,18 @@ if {[llength $config_inputs]} {
 # given 80 percent, and fb_tracker, which writes the request into its free entries, reads it at
 # 30 percent.
 if {$unit eq "fb_req_ingress"} {
-  set_output_delay -max [expr {$clk_period * 0.8}] -clock clk [ports_of {admit_req_o*}]
+  set_output_delay -max [expr {$clk_period * 0.8}] -clock $border_clock [ports_of {admit_req_o*}]
 }
 if {$unit eq "fb_tracker"} {
-  set_input_delay -max [expr {$clk_period * 0.3}] -clock clk [ports_of {admit_req_i*}]
+  set_input_delay -max [expr {$clk_period * 0.3}] -clock $border_clock [ports_of {admit_req_i*}]
 }
 
 # RESET
-# rst_ni stands for the output of the slice's reset synchronizer, a register of fb_home_slice, so
-# it arrives early, at a quarter of the period. The reset is unbuffered until
+# rst_ni stands for the output of the slice's reset synchronizer, a register of fb_home_slice on
+# the same tree, so it is on the unit-border clock and arrives early, at a quarter of the period.
+# The reset is unbuffered until
 # placement and is not timed before the clock tree. The layout hooks lift this false path after
 # clock tree synthesis, and recovery and removal are timed from then on.
-set_input_delay -max [expr {$clk_period * 0.25}] -clock clk [get_ports rst_ni]
-set_input_delay -min 20 -clock clk [get_ports rst_ni]
+set_input_delay -max [expr {$clk_period * 0.25}] -clock $border_clock [get_ports rst_ni]
+set_input_delay -min 20 -clock $border_clock [get_ports rst_ni]
 set_false_path -from [get_ports rst_ni]
