@@ -212,11 +212,14 @@ module fb_sf_pipe
   // P0 ARBITRATION
   // ==========================================================================
 
+  logic admit_ok;
   logic admit_candidate;
   pipe_op_t admit_op;
 
-  assign admit_candidate = admit_valid_i && admit_free_i &&
-                           (line_pipe(admit_req_i.line) == PipeIndex[0]);
+  // The request, the free flag and the slot leave registers of their units and come early. The
+  // valid comes late, and the choice takes it last.
+  assign admit_ok = admit_free_i && (line_pipe(admit_req_i.line) == PipeIndex[0]);
+  assign admit_candidate = admit_valid_i && admit_ok;
 
   // The lookup that the tracker would issue for the new entry
   always_comb begin
@@ -242,7 +245,8 @@ module fb_sf_pipe
     .lo_valid_i   (lo_valid_i),
     .lo_op_i      (lo_op_i),
     .lo_ready_o   (lo_ready_o),
-    .admit_valid_i(admit_candidate),
+    .admit_valid_i(admit_valid_i),
+    .admit_ok_i   (admit_ok),
     .admit_op_i   (admit_op),
     .valid_o      (p0_valid),
     .op_o         (p0_op),
