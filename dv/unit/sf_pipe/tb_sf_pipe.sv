@@ -376,6 +376,7 @@ module tb_sf_pipe;
   int unsigned seen_same_set[int unsigned];
   int unsigned seen_monitor_bypass = 0;  // answer changed by an update while the StoreExcl was at P3
   int unsigned seen_stall_hold = 0;
+  int unsigned seen_behind_port = 0;  // cycles an issue-port op waited behind the one before it
   int unsigned seen_admit_taken = 0;
   int unsigned seen_admit_lost[port_e];
   int unsigned seen_admit_stall = 0;
@@ -1350,11 +1351,21 @@ module tb_sf_pipe;
   endfunction
 
   // Each cycle an accepted op waits must have a cause: P5 loads its bank, or an op of a source
-  // that goes ahead of it took P0. The sweep goes ahead of lookups within its share only.
+  // that goes ahead of it took P0. The sweep goes ahead of lookups within its share only. An op of
+  // the issue ports is captured at the border in the cycle it is accepted and waits that cycle,
+  // and it waits behind the op accepted before it on its port until that one has taken P0.
+  longint port_last_p0[port_e];
+
   function automatic void check_held(pass_c pass);
+    logic captured = pass.port inside {PORT_HI, PORT_LO};
     for (longint period = pass.accepted; period < pass.p0; period++) begin
       pass_c winner = occupant.exists(period) ? occupant[period] : null;
       logic ahead = 1'b0;
+      if (captured && period == pass.accepted) continue;
+      if (captured && port_last_p0.exists(pass.port) && port_last_p0[pass.port] >= period) begin
+        seen_behind_port++;
+        continue;
+      end
       if (bank_loaded.exists(period) && bank_loaded[period] == bank_of(pass.set)) begin
         pass.stalls++;
         seen_stall_hold++;
@@ -1376,6 +1387,7 @@ module tb_sf_pipe;
                        $sformatf("bank %0d", bank_loaded[period]) : "no bank"));
       end
     end
+    if (captured) port_last_p0[pass.port] = pass.p0;
     if (pass.port == PORT_SWEEP && cfg_i.sweep_share != 0 && pass.lookup_wins > cfg_i.sweep_share) begin
       fail($sformatf("%s let %0d lookups go ahead, more than its share of one in %0d", describe(pass),
                      pass.lookup_wins, cfg_i.sweep_share));
@@ -1417,9 +1429,10 @@ module tb_sf_pipe;
         fail($sformatf("%s reached P4 ahead of %s, accepted before it on the same port", describe(found),
                        describe(waiting[index])));
     end
-    if (found.accepted > p0) begin
-      fail($sformatf("%s reached P4 %0d cycles after it was accepted", describe(found), period - found.accepted));
-      found.accepted = p0;
+    if (found.accepted >= p0) begin
+      fail($sformatf("%s reached P4 %0d cycles after it was accepted, with no cycle for its capture",
+                     describe(found), period - found.accepted));
+      found.accepted = p0 - 1;
     end
     set_occupant(p0, found);
     check_held(found);
@@ -2794,7 +2807,8 @@ module tb_sf_pipe;
     run_cycles(3);
     one.push_back(set);
     sweep_sets_wait(one);
-    run_cycles(distance);
+    // The lookup comes on the issue port, whose ops reach P0 a cycle after they are accepted
+    run_cycles(distance - 1);
     if (variant == 0) round_younger = new_txn(REQ_READ_SHARED, test_line(5, set), agent_t'(6));
     else round_younger = new_txn(REQ_READ_SHARED, test_line(101, set), agent_t'(4));
     while (!sweep_idle() && cycle <= max_cycles) step();
@@ -2859,7 +2873,8 @@ module tb_sf_pipe;
       default: older = new_txn(REQ_READ_UNIQUE, test_line(5, set), agent_t'(7));
     endcase
     if (variant >= 3) older.hold_for = 100;
-    run_cycles(distance);
+    // The lookup comes on the issue port and reaches P0 a cycle after it is accepted
+    run_cycles(distance + 1);
     one.push_back(set);
     sweep_sets_wait(one);
     while (!sweep_idle() && cycle <= max_cycles) step();
@@ -3211,8 +3226,9 @@ module tb_sf_pipe;
     end
   endtask
 
-  // Offered in the same cycle as a lookup on the issue port, a completion pass, or a sweep op. A
-  // clear request that was not taken issues from the issue port later.
+  // Offered when a lookup of the issue port or a completion pass is a candidate, one cycle after
+  // its port handed it over, or in the same cycle as a sweep op. A clear request that was not taken
+  // issues from the issue port later.
   task automatic admit_against_sources();
     way_mask_t saved_alloc = way_alloc_i;
     for (int round = 0; round < 18; round++) begin
@@ -3240,6 +3256,8 @@ module tb_sf_pipe;
           sweep_sets_wait(one);
         end
       endcase
+      // An issue-port op is a candidate from the cycle after it is accepted
+      if (source != 2) run_cycles(1);
       txn = new_txn(REQ_READ_SHARED, test_line(0, set), agent_t'(4), 1'b1);
       admit_wait(txn);
       while (!sweep_idle() && cycle <= max_cycles) step();
@@ -3274,7 +3292,8 @@ module tb_sf_pipe;
       txn_c txn;
       drain();
       older = new_txn(REQ_READ_SHARED, test_line(0, set), agent_t'(1));
-      run_cycles(StageP5);
+      // The older op reaches P0 a cycle after the issue port hands it over
+      run_cycles(StageP5 + 1);
       txn = new_txn(REQ_READ_SHARED, test_line(0, target), agent_t'(2), 1'b1);
       admit_wait(txn);
       drain();
@@ -3578,6 +3597,7 @@ module tb_sf_pipe;
         txn_count, seen_victims, seen_forward, count_of(REPLAY_ALL_BUSY), count_of(REPLAY_NO_BI),
         count_of(REPLAY_HIT_VICTIMIZED));
     $display("%0d cycles in which an op waited for a P5 write of its bank", seen_stall_hold);
+    $display("%0d cycles in which an issue-port op waited behind the one before it", seen_behind_port);
     foreach (repeats[kind]) begin
       if (repeats[kind] > 1) $display("%s: %0d times in all", kind, repeats[kind]);
     end
