@@ -4,11 +4,13 @@
 # buffer on the way. The ASAP7 registers with reset have only an inverted
 # output, so one inverter that restores the polarity is allowed as well. A bit with neither a
 # register nor an input behind it is tied to a constant, has no timed path and passes. Runs on the linked
-# netlist of fb_cfg or fb_req_ingress, writes one line per bit that breaks the rule or is constant, and
+# netlist of each unit named below, writes one line per bit that breaks the rule or is constant, and
 # returns the count of broken bits.
 set registered_outputs {
   fb_cfg {cfg_o* way_live_o* way_alloc_o* agent_snoopable_o* agent_evict_ok_o*}
   fb_req_ingress {admit_req_o*}
+  fb_tracker {free_o alloc_slot_o*}
+  fb_backinv {sweep_valid_o* sweep_op_o*}
 }
 
 proc check_netlist {file_name} {

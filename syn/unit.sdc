@@ -107,13 +107,38 @@ if {[llength $config_inputs]} {
 
 # ADMITTED REQUEST
 # fb_req_ingress drives admit_req_o straight from the register at the head of its queue, so it is
-# given 80 percent, and fb_tracker, which writes the request into its free entries, reads it at
-# 30 percent.
+# given 80 percent, and fb_tracker, which writes the request into its free entries, and fb_sf_pipe,
+# which chooses its lookup at P0 in the same cycle, read it at 30 percent.
 if {$unit eq "fb_req_ingress"} {
   set_output_delay -max [expr {$clk_period * 0.8}] -clock $border_clock [ports_of {admit_req_o*}]
 }
-if {$unit eq "fb_tracker"} {
+if {$unit in {fb_tracker fb_sf_pipe}} {
   set_input_delay -max [expr {$clk_period * 0.3}] -clock $border_clock [ports_of {admit_req_i*}]
+}
+
+# INPUTS OF THE P0 CHOICE
+# Every input of fb_sf_pipe that its P0 choice reads comes from a register of its driving unit
+# or is captured at the pipe's border first. fb_tracker drives its free flag and the slot of the
+# next admitted request (free_o, alloc_slot_o) straight from registers, and fb_backinv the sweep
+# operations (sweep_valid_o, sweep_op_o), so these outputs get 80 percent and their inputs 30
+# percent: admit_free_i, admit_slot_i, sweep_valid_i and sweep_op_i of fb_sf_pipe, and trk_free_i
+# of fb_req_ingress. The operations of the tracker's issue ports are captured at the pipe's
+# border. The admitted request's valid (admit_valid_i) keeps the default and is taken last.
+set registered_outputs {
+  fb_tracker {free_o alloc_slot_o*}
+  fb_backinv {sweep_valid_o* sweep_op_o*}
+}
+set registered_inputs {
+  fb_sf_pipe {admit_free_i admit_slot_i* sweep_valid_i* sweep_op_i*}
+  fb_req_ingress {trk_free_i}
+}
+if {[dict exists $registered_outputs $unit]} {
+  set_output_delay -max [expr {$clk_period * 0.8}] -clock $border_clock \
+    [ports_of [dict get $registered_outputs $unit]]
+}
+if {[dict exists $registered_inputs $unit]} {
+  set_input_delay -max [expr {$clk_period * 0.3}] -clock $border_clock \
+    [ports_of [dict get $registered_inputs $unit]]
 }
 
 # RESET
