@@ -28,9 +28,12 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_UNITS ?= fb_sf_pipe fb_tracker fb_snoop fb_mem_if fb_databuf fb_req_ingress fb_backinv \
   fb_cfg fb_atomic
 
-# The registered-output budgets of fb_cfg and fb_req_ingress hold only while those outputs leave registers
+# The registered-output budgets of fb_cfg, fb_req_ingress, fb_tracker and fb_backinv hold only while
+# those outputs leave registers
 SYNTH_CHECK_fb_cfg := syn/registered_outputs.tcl
 SYNTH_CHECK_fb_req_ingress := syn/registered_outputs.tcl
+SYNTH_CHECK_fb_tracker := syn/registered_outputs.tcl
+SYNTH_CHECK_fb_backinv := syn/registered_outputs.tcl
 
 # $(1) top, $(2) file list, $(3) constraints, $(4) output folder
 SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) \
