@@ -25,6 +25,8 @@ rtl/fb_sf_arb.sv
 rtl/fb_sf_report.sv
 rtl/fb_sf_bi_req.sv
 rtl/fb_sf_monitor.sv
+rtl/fb_sf_front.sv
+rtl/fb_sf_history.sv
 rtl/fb_sf_pipe.sv
 rtl/fb_snoop.sv
 rtl/fb_bi_sweep.sv

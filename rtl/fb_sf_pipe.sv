@@ -88,56 +88,16 @@ module fb_sf_pipe
   // STAGE SIGNALS
   // ==========================================================================
 
-  // P0
-  logic init_done;
-  logic p0_valid;
-  logic p0_admit;  // from the admitted request
-  pipe_op_t p0_op;
-  set_t p0_set;
-  logic [BanksPerPipe-1:0] p0_read_banks;
-  logic [BanksPerPipe-1:0][BankRowW-1:0] p0_read_rows;
-
-  // PA
-  logic pa_valid_q;
-  logic pa_admit_q;
-  pipe_op_t pa_op_q;
-  set_t pa_set_q;
-  way_mask_t pa_read_q;
-  logic pa_valid;  // after the admission verdict
-
-  // P1
-  logic p1_valid_q;
-  pipe_op_t p1_op_q;
-  set_t p1_set_q;
-  way_mask_t p1_read_q;
-
-  // P2
+  // P2 and P3
   logic p2_valid_q;
   pipe_op_t p2_op_q;
   set_t p2_set_q;
-  way_mask_t p2_read_q;
-
-  // P3
   logic p3_valid_q;
   pipe_op_t p3_op_q;
   set_t p3_set_q;
-  set_entries_t p3_entries_q;
-  plru_t p3_plru_q;
-  logic p3_tag_lost_q;
-  logic p3_plru_fix_q;
-  way_mask_t p3_fix_q;
-  way_mask_t p3_corrected_q;
-  way_mask_t p3_tag_err_q;
-  way_mask_t p3_body_err_q;
   way_mask_t p3_live_q;
   way_mask_t p3_alloc_q;
   way_mask_t p3_busy_q;
-  way_mask_t p3_held_q;  // touched by an older operation on the set
-  logic p3_lost_q;  // line back-invalidated by an older operation
-  way_mask_t p3_hit;
-  way_mask_t p3_invalid;
-  way_mask_t p3_unique;
-  way_mask_t p3_other;
 
   // P4
   logic p4_valid_q;
@@ -145,9 +105,6 @@ module fb_sf_pipe
   set_t p4_set_q;
   set_entries_t p4_entries_q;
   plru_t p4_plru_q;
-  logic p4_tag_lost_q;
-  logic p4_plru_fix_q;
-  way_mask_t p4_fix_q;
   way_mask_t p4_corrected_q;
   way_mask_t p4_tag_err_q;
   way_mask_t p4_body_err_q;
@@ -165,100 +122,29 @@ module fb_sf_pipe
   logic [BiW:0] bi_free_last_q;  // free count of the cycle before
   logic p4_mig_enable_q;
   logic [1:0] p4_mig_threshold_q;
-  set_entries_t p4_entries;  // end-of-cycle result
-  plru_t p4_plru;
+  plru_t p4_plru;  // end-of-cycle result
   logic p4_tag_lost;
-  way_mask_t p4_change;
   way_mask_t p4_write;
-  way_mask_t p4_touch;
-  logic p4_plru_write;
   logic p4_bi_valid;
   tag_t p4_bi_tag;
   logic p4_bi_ok;
   logic [BiW+1:0] bi_needed;
 
-  // P5
-  logic p5_valid_q;
+  // P5 write and P6
   set_t p5_set_q;
   set_entries_t p5_entries_q;
   plru_t p5_plru_q;
   logic p5_tag_lost_q;
   way_mask_t p5_write_q;
-  way_mask_t p5_touch_q;
   logic p5_plru_write_q;
   logic p5_bi_valid;
   line_t p5_bi_line;
   logic p5_write;
   bank_t p5_bank;
-
-  // P6 macro write
-  logic p6_valid_q;
-  set_t p6_set_q;
-  set_entries_t p6_entries_q;
-  plru_t p6_plru_q;
-  logic p6_tag_lost_q;
-  way_mask_t p6_touch_q;
   logic p6_bi_valid_q;
-  tag_t p6_bi_tag_q;
-
-  // P7 write history
-  logic p7_valid_q;
-  set_t p7_set_q;
-  set_entries_t p7_entries_q;
-  plru_t p7_plru_q;
-  logic p7_tag_lost_q;
 
   // ==========================================================================
-  // P0 ARBITRATION
-  // ==========================================================================
-
-  logic admit_ok;
-  logic admit_candidate;
-  pipe_op_t admit_op;
-
-  // The request, the free flag and the slot leave registers of their units and come early. The
-  // valid comes late, and the choice takes it last.
-  assign admit_ok = admit_free_i && (line_pipe(admit_req_i.line) == PipeIndex[0]);
-  assign admit_candidate = admit_valid_i && admit_ok;
-
-  // The lookup that the tracker would issue for the new entry
-  always_comb begin
-    admit_op      = '0;
-    admit_op.kind = PIPE_LOOKUP;
-    admit_op.slot = admit_slot_i;
-    admit_op.req  = admit_req_i;
-  end
-
-  fb_sf_arb u_arb (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .sweep_share_i(cfg_i.sweep_share),
-    .open_i       (init_done),
-    .bank_write_i (p5_write),
-    .bank_i       (p5_bank),
-    .hi_valid_i   (hi_valid_i),
-    .hi_op_i      (hi_op_i),
-    .hi_ready_o   (hi_ready_o),
-    .sweep_valid_i(sweep_valid_i),
-    .sweep_op_i   (sweep_op_i),
-    .sweep_ready_o(sweep_ready_o),
-    .lo_valid_i   (lo_valid_i),
-    .lo_op_i      (lo_op_i),
-    .lo_ready_o   (lo_ready_o),
-    .admit_valid_i(admit_valid_i),
-    .admit_ok_i   (admit_ok),
-    .admit_op_i   (admit_op),
-    .valid_o      (p0_valid),
-    .op_o         (p0_op),
-    .admit_o      (p0_admit),
-    .read_banks_o (p0_read_banks),
-    .read_rows_o  (p0_read_rows)
-  );
-
-  assign p0_set = line_set(p0_op.req.line);
-
-  // ==========================================================================
-  // SF ARRAY, PA, P1 AND P2
+  // P0 TO P2
   // ==========================================================================
 
   way_mask_t p2_live;
@@ -271,23 +157,44 @@ module fb_sf_pipe
   logic p2_tag_lost;
   logic p2_plru_fix;
 
-  fb_sf_array u_array (
+  fb_sf_front #(
+    .PipeIndex(PipeIndex)
+  ) u_front (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .open_o         (init_done),
-    .read_banks_i   (p0_read_banks),
-    .read_rows_i    (p0_read_rows),
-    .read_ways_i    (way_live_i),
-    .live_i         (p2_live),
-    .entries_o      (p2_entries),
-    .fix_o          (p2_fix),
-    .corrected_o    (p2_corrected),
-    .tag_err_o      (p2_tag_err),
-    .body_err_o     (p2_body_err),
-    .plru_o         (p2_plru),
-    .tag_lost_o     (p2_tag_lost),
-    .plru_fix_o     (p2_plru_fix),
+    .sweep_share_i  (cfg_i.sweep_share),
+    .way_live_i     (way_live_i),
+    .open_o         (init_done_o),
+    .hi_valid_i     (hi_valid_i),
+    .hi_op_i        (hi_op_i),
+    .hi_ready_o     (hi_ready_o),
+    .sweep_valid_i  (sweep_valid_i),
+    .sweep_op_i     (sweep_op_i),
+    .sweep_ready_o  (sweep_ready_o),
+    .lo_valid_i     (lo_valid_i),
+    .lo_op_i        (lo_op_i),
+    .lo_ready_o     (lo_ready_o),
+    .admit_valid_i  (admit_valid_i),
+    .admit_req_i    (admit_req_i),
+    .admit_free_i   (admit_free_i),
+    .admit_slot_i   (admit_slot_i),
+    .admit_taken_o  (admit_taken_o),
+    .admit_clear_i  (admit_clear_i),
+    .p1_set_o       (busy_query_set_o),
+    .p2_valid_o     (p2_valid_q),
+    .p2_op_o        (p2_op_q),
+    .p2_set_o       (p2_set_q),
+    .p2_live_o      (p2_live),
+    .p2_entries_o   (p2_entries),
+    .p2_fix_o       (p2_fix),
+    .p2_corrected_o (p2_corrected),
+    .p2_tag_err_o   (p2_tag_err),
+    .p2_body_err_o  (p2_body_err),
+    .p2_plru_o      (p2_plru),
+    .p2_tag_lost_o  (p2_tag_lost),
+    .p2_plru_fix_o  (p2_plru_fix),
     .write_valid_i  (p5_write),
+    .write_bank_i   (p5_bank),
     .write_set_i    (p5_set_q),
     .write_ways_i   (p5_write_q),
     .write_entries_i(p5_entries_q),
@@ -296,84 +203,14 @@ module fb_sf_pipe
     .tag_lost_i     (p5_tag_lost_q)
   );
 
-  assign init_done_o = init_done;
-
-  // An admitted lookup that the tracker does not call clear is dropped in PA, before
-  // anything acts on it. Its read is wasted.
-  assign pa_valid = pa_valid_q && (!pa_admit_q || admit_clear_i);
-  assign admit_taken_o = pa_admit_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pa_valid_q <= 1'b0;
-      pa_admit_q <= 1'b0;
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      pa_read_q  <= '0;
-      p1_read_q  <= '0;
-      p2_read_q  <= '0;
-    end else begin
-      pa_valid_q <= p0_valid;
-      pa_admit_q <= p0_admit;
-      p1_valid_q <= pa_valid;
-      p2_valid_q <= p1_valid_q;
-      pa_read_q  <= p0_valid ? way_live_i : '0;
-      p1_read_q  <= pa_valid ? pa_read_q : '0;
-      p2_read_q  <= p1_read_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    pa_op_q  <= p0_op;
-    pa_set_q <= p0_set;
-    p1_op_q  <= pa_op_q;
-    p1_set_q <= pa_set_q;
-    p2_op_q  <= p1_op_q;
-    p2_set_q <= p1_set_q;
-  end
-
-  // A way is checked only if it is live now and was read at P0.
-  assign p2_live = way_live_i & p2_read_q;
-
-  assign busy_query_set_o = p1_set_q;
-
   assign mon_query_valid_o = p2_valid_q && (p2_op_q.kind == PIPE_LOOKUP) &&
                              (p2_op_q.req.opcode == REQ_STORE_EXCL);
   assign mon_query_agent_o = p2_op_q.req.src;
   assign mon_query_line_o = p2_op_q.req.line;
 
   // ==========================================================================
-  // P3 ENTRY BYPASS
+  // P3
   // ==========================================================================
-
-  logic p2_same4;
-  logic p2_same5;
-  logic p2_same6;
-  logic p2_same7;
-  logic p2_lost4;
-  logic p2_lost5;
-  logic p2_lost6;
-  logic p2_under_bi;
-  tag_t p2_tag;
-
-  assign p2_tag   = line_tag(p2_op_q.req.line);
-  assign p2_same4 = p4_valid_q && (p4_set_q == p2_set_q);
-  assign p2_same5 = p5_valid_q && (p5_set_q == p2_set_q);
-  assign p2_same6 = p6_valid_q && (p6_set_q == p2_set_q);
-  assign p2_same7 = p7_valid_q && (p7_set_q == p2_set_q);
-  assign p2_lost4 = p2_same4 && p4_bi_valid && (p4_bi_tag == p2_tag);
-  assign p2_lost5 = p2_same5 && p5_bi_valid && (line_tag(p5_bi_line) == p2_tag);
-  assign p2_lost6 = p2_same6 && p6_bi_valid_q && (p6_bi_tag_q == p2_tag);
-
-  // A lookup that reaches the pipe after its line left for a back-invalidation replays, because
-  // a tracker entry admitted in the cycle of the victim choice may already have issued it.
-  always_comb begin
-    p2_under_bi = 1'b0;
-    for (int entry = 0; entry < BiEntries; entry++) begin
-      p2_under_bi |= bi_line_valid_i[entry] && (bi_line_i[entry] == p2_op_q.req.line);
-    end
-    p2_under_bi = p2_under_bi && (p2_op_q.kind == PIPE_LOOKUP);
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -389,67 +226,6 @@ module fb_sf_pipe
     p3_live_q <= p2_live;
     p3_alloc_q <= way_alloc_i & p2_live;
     p3_busy_q <= busy_ways_i;
-    p3_held_q <= (p2_same4 ? p4_touch : '0) | (p2_same5 ? p5_touch_q : '0) |
-                 (p2_same6 ? p6_touch_q : '0);
-    p3_lost_q <= p2_lost4 || p2_lost5 || p2_lost6 || p2_under_bi;
-
-    // The youngest older operation on the set supplies the whole set, and it has
-    // already corrected and reported what this read found.
-    if (p2_same4 || p2_same5 || p2_same6 || p2_same7) begin
-      p3_fix_q       <= '0;
-      p3_corrected_q <= '0;
-      p3_tag_err_q   <= '0;
-      p3_body_err_q  <= '0;
-      p3_plru_fix_q  <= 1'b0;
-    end else begin
-      p3_fix_q       <= p2_fix;
-      p3_corrected_q <= p2_corrected;
-      p3_tag_err_q   <= p2_tag_err;
-      p3_body_err_q  <= p2_body_err;
-      p3_plru_fix_q  <= p2_plru_fix;
-    end
-
-    if (p2_same4) begin
-      p3_entries_q  <= p4_entries;
-      p3_plru_q     <= p4_plru;
-      p3_tag_lost_q <= p4_tag_lost;
-    end else if (p2_same5) begin
-      p3_entries_q  <= p5_entries_q;
-      p3_plru_q     <= p5_plru_q;
-      p3_tag_lost_q <= p5_tag_lost_q;
-    end else if (p2_same6) begin
-      p3_entries_q  <= p6_entries_q;
-      p3_plru_q     <= p6_plru_q;
-      p3_tag_lost_q <= p6_tag_lost_q;
-    end else if (p2_same7) begin
-      p3_entries_q  <= p7_entries_q;
-      p3_plru_q     <= p7_plru_q;
-      p3_tag_lost_q <= p7_tag_lost_q;
-    end else begin
-      p3_entries_q  <= p2_entries;
-      p3_plru_q     <= p2_plru;
-      p3_tag_lost_q <= p2_tag_lost;
-    end
-  end
-
-  // ==========================================================================
-  // P3 TAG COMPARE
-  // ==========================================================================
-
-  tag_t p3_tag;
-
-  assign p3_tag = line_tag(p3_op_q.req.line);
-
-  always_comb begin
-    for (int unsigned way = 0; way < SfWays; way++) begin
-      dir_state_e state;
-      state = p3_entries_q[way].tag.state;
-      p3_hit[way] = p3_live_q[way] && (state != DIR_I) && (p3_entries_q[way].tag.tag == p3_tag);
-      p3_invalid[way] = p3_alloc_q[way] && (state == DIR_I);
-      p3_unique[way] = p3_alloc_q[way] && (state == DIR_UX);
-      p3_other[way] = p3_alloc_q[way] &&
-                      ((state == DIR_SC) || (state == DIR_SD) || (state == DIR_SA));
-    end
   end
 
   // ==========================================================================
@@ -476,31 +252,8 @@ module fb_sf_pipe
   );
 
   // ==========================================================================
-  // P4 ENTRY BYPASS
+  // P4
   // ==========================================================================
-
-  logic p3_same4;
-  way_mask_t p3_ahead_touch;
-  way_mask_t p3_ahead_change;
-  way_mask_t p3_blocked;
-  way_mask_t p3_rehit;
-
-  assign p3_same4 = p4_valid_q && (p4_set_q == p3_set_q);
-  assign p3_ahead_touch = p3_same4 ? p4_touch : '0;
-  assign p3_ahead_change = p3_same4 ? p4_change : '0;
-
-  // Victim candidates leave out busy ways and every way an older operation on the set touched
-  assign p3_blocked = p3_busy_q | p3_held_q | p3_ahead_touch;
-
-  // Ways that the operation one cycle ahead rewrites are compared again on its result.
-  always_comb begin
-    for (int unsigned way = 0; way < SfWays; way++) begin
-      p3_rehit[way] = p3_ahead_change[way] ?
-                      (p3_live_q[way] && (p4_entries[way].tag.state != DIR_I) &&
-                       (p4_entries[way].tag.tag == p3_tag)) :
-                      p3_hit[way];
-    end
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -516,37 +269,12 @@ module fb_sf_pipe
     p4_op_q      <= p3_op_q;
     p4_set_q     <= p3_set_q;
     p4_live_q    <= p3_live_q;
-    p4_hit_q     <= p3_rehit;
     p4_armed_q   <= p3_armed;
-    p4_invalid_q <= p3_invalid & ~p3_blocked;
-    p4_unique_q  <= p3_unique & ~p3_blocked;
-    p4_other_q   <= p3_other & ~p3_blocked;
-    p4_blocked_q <= p3_blocked;
-    p4_lost_q    <= p3_lost_q || (p3_same4 && p4_bi_valid && (p4_bi_tag == p3_tag));
     p4_bi_free_q <= bi_free_count_i;
     p4_peer_bi_q <= peer_bi_valid_i;
     p4_peer_may_q <= (bi_free_last_q >= (BiW + 1)'(PeerLeastFree));
     p4_mig_enable_q    <= cfg_i.migratory_enable;
     p4_mig_threshold_q <= cfg_i.migratory_threshold;
-    if (p3_same4) begin
-      p4_entries_q   <= p4_entries;
-      p4_plru_q      <= p4_plru;
-      p4_tag_lost_q  <= p4_tag_lost;
-      p4_fix_q       <= '0;
-      p4_corrected_q <= '0;
-      p4_tag_err_q   <= '0;
-      p4_body_err_q  <= '0;
-      p4_plru_fix_q  <= 1'b0;
-    end else begin
-      p4_entries_q   <= p3_entries_q;
-      p4_plru_q      <= p3_plru_q;
-      p4_tag_lost_q  <= p3_tag_lost_q;
-      p4_fix_q       <= p3_fix_q;
-      p4_corrected_q <= p3_corrected_q;
-      p4_tag_err_q   <= p3_tag_err_q;
-      p4_body_err_q  <= p3_body_err_q;
-      p4_plru_fix_q  <= p3_plru_fix_q;
-    end
   end
 
   // ==========================================================================
@@ -727,51 +455,78 @@ module fb_sf_pipe
                      !(act && (need_victim || dec_bi_hit)) && !(sweep_op && sweep_bi_valid);
 
   // ==========================================================================
-  // P4 SET UPDATE
+  // SET FROM P3 TO P7
   // ==========================================================================
 
-  always_comb begin
-    way_t write_way;
-    p4_entries = p4_entries_q;
-    p4_change  = p4_tag_err_q | p4_body_err_q;
-    write_way  = hit ? hit_way : victim_way;
-
-    if (act && dec_write && (hit || victim_found)) begin
-      p4_entries[write_way] = dec_entry;
-      p4_change[write_way]  = 1'b1;
-    end
-
-    if (act && dec_bi_hit) begin
-      p4_entries[hit_way] = '0;
-      p4_change[hit_way]  = 1'b1;
-    end
-
-    // A move writes its free way with the entry and the drained way I
-    if (sweep_op) begin
-      for (int unsigned way = 0; way < SfWays; way++) begin
-        if (sweep_move_to[way]) begin
-          p4_entries[way] = sweep_move_entry;
-        end else if (sweep_change[way]) begin
-          p4_entries[way] = (sweep_bi_valid && (sweep_bi_way == way_t'(way))) ? sweep_entry : '0;
-        end
-      end
-      p4_change = p4_change | sweep_change;
-    end
-
-    if (uncorr_bi) begin
-      for (int unsigned way = 0; way < SfWays; way++) begin
-        if (uncorr_pick[way]) begin
-          p4_entries[way] = '0;
-        end
-      end
-    end
-  end
-
-  assign p4_tag_lost = p4_tag_lost_q || (|p4_tag_err_q);
-  assign p4_write = p4_valid_q ? (p4_change | p4_fix_q) : '0;
-  assign p4_touch = p4_change | (tracker_op ? p4_hit_q : '0);
-  assign p4_plru_write = p4_valid_q && ((p4_plru != p4_plru_q) ||
-                                        (p4_tag_lost != p4_tag_lost_q) || p4_plru_fix_q);
+  fb_sf_history u_history (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .p2_set_i          (p2_set_q),
+    .p2_line_i         (p2_op_q.req.line),
+    .p2_lookup_i       (p2_op_q.kind == PIPE_LOOKUP),
+    .p2_entries_i      (p2_entries),
+    .p2_fix_i          (p2_fix),
+    .p2_corrected_i    (p2_corrected),
+    .p2_tag_err_i      (p2_tag_err),
+    .p2_body_err_i     (p2_body_err),
+    .p2_plru_i         (p2_plru),
+    .p2_tag_lost_i     (p2_tag_lost),
+    .p2_plru_fix_i     (p2_plru_fix),
+    .bi_line_valid_i   (bi_line_valid_i),
+    .bi_line_i         (bi_line_i),
+    .p3_set_i          (p3_set_q),
+    .p3_line_i         (p3_op_q.req.line),
+    .p3_live_i         (p3_live_q),
+    .p3_alloc_i        (p3_alloc_q),
+    .p3_busy_i         (p3_busy_q),
+    .p4_entries_o      (p4_entries_q),
+    .p4_plru_o         (p4_plru_q),
+    .p4_corrected_o    (p4_corrected_q),
+    .p4_tag_err_o      (p4_tag_err_q),
+    .p4_body_err_o     (p4_body_err_q),
+    .p4_hit_o          (p4_hit_q),
+    .p4_invalid_o      (p4_invalid_q),
+    .p4_unique_o       (p4_unique_q),
+    .p4_other_o        (p4_other_q),
+    .p4_blocked_o      (p4_blocked_q),
+    .p4_lost_o         (p4_lost_q),
+    .p4_valid_i        (p4_valid_q),
+    .p4_set_i          (p4_set_q),
+    .p4_plru_next_i    (p4_plru),
+    .tracker_op_i      (tracker_op),
+    .act_i             (act),
+    .hit_i             (hit),
+    .hit_way_i         (hit_way),
+    .dec_write_i       (dec_write),
+    .dec_bi_hit_i      (dec_bi_hit),
+    .dec_entry_i       (dec_entry),
+    .victim_found_i    (victim_found),
+    .victim_way_i      (victim_way),
+    .sweep_op_i        (sweep_op),
+    .sweep_change_i    (sweep_change),
+    .sweep_entry_i     (sweep_entry),
+    .sweep_move_to_i   (sweep_move_to),
+    .sweep_move_entry_i(sweep_move_entry),
+    .sweep_bi_valid_i  (sweep_bi_valid),
+    .sweep_bi_way_i    (sweep_bi_way),
+    .uncorr_bi_i       (uncorr_bi),
+    .uncorr_pick_i     (uncorr_pick),
+    .p4_bi_valid_i     (p4_bi_valid),
+    .p4_bi_tag_i       (p4_bi_tag),
+    .p5_bi_valid_i     (p5_bi_valid),
+    .p5_bi_line_i      (p5_bi_line),
+    .p4_write_o        (p4_write),
+    .p4_tag_lost_next_o(p4_tag_lost),
+    .p5_write_o        (p5_write),
+    .p5_bank_o         (p5_bank),
+    .p5_set_o          (p5_set_q),
+    .p5_ways_o         (p5_write_q),
+    .p5_entries_o      (p5_entries_q),
+    .p5_plru_write_o   (p5_plru_write_q),
+    .p5_plru_o         (p5_plru_q),
+    .p5_tag_lost_o     (p5_tag_lost_q),
+    .p6_bi_valid_o     (p6_bi_valid_q)
+  );
 
   // Back-invalidation, sent from P5
   fb_sf_bi_req u_bi_req (
@@ -893,49 +648,8 @@ module fb_sf_pipe
   );
 
   // ==========================================================================
-  // P5 WRITE, P6 AND P7 HISTORY
+  // P5 VICTIM
   // ==========================================================================
-
-  // P5 loads the pin registers and the macro writes at the end of P6. P6 and P7 hold the
-  // result for the P3-entry bypass until the read of a younger operation can see the write.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p5_valid_q      <= 1'b0;
-      p5_write_q      <= '0;
-      p5_plru_write_q <= 1'b0;
-      p6_valid_q      <= 1'b0;
-      p6_bi_valid_q   <= 1'b0;
-      p7_valid_q      <= 1'b0;
-    end else begin
-      p5_valid_q      <= p4_valid_q;
-      p5_write_q      <= p4_write;
-      p5_plru_write_q <= p4_plru_write;
-      p6_valid_q      <= p5_valid_q;
-      p6_bi_valid_q   <= p5_bi_valid;
-      p7_valid_q      <= p6_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    p5_set_q      <= p4_set_q;
-    p5_entries_q  <= p4_entries;
-    p5_plru_q     <= p4_plru;
-    p5_tag_lost_q <= p4_tag_lost;
-    p5_touch_q    <= p4_touch;
-    p6_set_q      <= p5_set_q;
-    p6_entries_q  <= p5_entries_q;
-    p6_plru_q     <= p5_plru_q;
-    p6_tag_lost_q <= p5_tag_lost_q;
-    p6_touch_q    <= p5_touch_q;
-    p6_bi_tag_q   <= line_tag(p5_bi_line);
-    p7_set_q      <= p6_set_q;
-    p7_entries_q  <= p6_entries_q;
-    p7_plru_q     <= p6_plru_q;
-    p7_tag_lost_q <= p6_tag_lost_q;
-  end
-
-  assign p5_write = p5_valid_q && ((|p5_write_q) || p5_plru_write_q);
-  assign p5_bank = p5_set_q[BankW:1];
 
   assign p5_victim_valid_o = p5_bi_valid;
   assign p5_victim_line_o = p5_bi_line;
@@ -956,21 +670,6 @@ module fb_sf_pipe
   // ==========================================================================
   // ASSERTIONS
   // ==========================================================================
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p0_valid |-> (line_pipe(
-      p0_op.req.line
-  ) == PipeIndex[0]));
-
-  // Admitted lookups
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p0_admit |-> p0_valid && admit_candidate);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) admit_taken_o |-> pa_valid_q);
-
-  // an admitted op dropped in PA never reaches P1
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pa_valid_q && pa_admit_q && !admit_clear_i |=> !p1_valid_q);
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni) p1_valid_q |-> $past(pa_valid_q));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) tracker_op |-> $onehot0(p4_hit_q));
 
