@@ -94,10 +94,10 @@ module tb_top;
         always @(fb_tb_pkg::sf_poke) begin
           if (sf_pipe_sel == pipe && sf_bank_sel == bank && sf_way_sel == way) begin
             if (sf_write) begin
-              dut.g_pipe[pipe].u_sf_pipe.u_array.g_bank[bank].g_way[way].u_way_ram.gen_macro.gen_256x128.u_macro.mem[
+              dut.g_pipe[pipe].u_sf_pipe.u_front.u_array.g_bank[bank].g_way[way].u_way_ram.gen_macro.gen_256x128.u_macro.mem[
                   sf_row_sel] = sf_wdata;
             end
-            sf_rdata = dut.g_pipe[pipe].u_sf_pipe.u_array.g_bank[bank].g_way[way].u_way_ram.gen_macro.gen_256x128.u_macro.mem[
+            sf_rdata = dut.g_pipe[pipe].u_sf_pipe.u_front.u_array.g_bank[bank].g_way[way].u_way_ram.gen_macro.gen_256x128.u_macro.mem[
                 sf_row_sel];
             sf_hits++;
           end
@@ -106,7 +106,7 @@ module tb_top;
         always @(fb_tb_pkg::sf_dump) begin
           for (int row = 0; row < SetsPerBank; row++) begin
             sf_image[pipe][bank][way][row] =
-                dut.g_pipe[pipe].u_sf_pipe.u_array.g_bank[bank].g_way[way].u_way_ram.gen_macro.gen_256x128.u_macro.mem[row];
+                dut.g_pipe[pipe].u_sf_pipe.u_front.u_array.g_bank[bank].g_way[way].u_way_ram.gen_macro.gen_256x128.u_macro.mem[row];
           end
           sf_copies++;
         end
