@@ -140,20 +140,28 @@ slot in every ``sweep_share`` cycles while lookups wait, every idle slot
 otherwise), lookups from the tracker's issue port, and the request that is being
 admitted in this cycle.
 
-Each tracker and sweep source has a hold register in front of P0. A source is
-ready whenever its hold register is empty, so the ready signals come from
-registers and never from the operations offered. An accepted operation that does
-not win P0 in its cycle (a higher source won, or its bank is written at P5)
-waits in the hold register, competes from there in the next cycle and goes ahead
-of the next operation of its source. An operation that wins at once reaches P0
-in the cycle it is accepted.
+Each tracker and sweep source has a hold register in front of P0, and the ready
+signals come from registers and never from the operations offered. The sweep
+operations leave registers of the sweep engine. The sweep source is ready
+whenever its hold register is empty, and an operation that wins at once reaches
+P0 in the cycle it is accepted. The two tracker sources leave the tracker's
+arbiters through logic, so their operations are captured at the pipe's border.
+An accepted operation goes into the hold register and competes from the next
+cycle, and a second register behind it takes one more operation while the first
+waits. These sources are ready while the second register is empty, so each still
+delivers one operation per cycle. An operation that does not win P0 (a higher
+source won, or its bank is written at P5) waits in the hold register and goes
+ahead of the next operation of its source.
 
 The admitted request has no hold register. The pipe reads it from the ingress
 (``admit_valid_o``, ``admit_req_o``) together with the tracker's free flag and
-the slot that the tracker gives to the next admitted request, all of them
-register outputs. It is a candidate when the ingress offers it, the tracker
-shows a free entry and its set belongs to the pipe. It competes as a lookup,
-below the issue port, and it is taken only when the issue port offers nothing.
+the slot that the tracker gives to the next admitted request. The request, the
+flag and the slot are register outputs. The valid comes from the ingress's
+admission logic late in the cycle, so the choice is made without it and the
+valid only selects at the end. The request is a candidate when the ingress
+offers it, the tracker shows a free entry and its set belongs to the pipe. It
+competes as a lookup, below the issue port, and it is taken only when no
+operation of the issue port waits in its hold register.
 The hazard compare of the admission cycle is not known to the pipe in that
 cycle, so the lookup is chosen on speculation. In the next cycle the tracker
 tells the pipe from a register whether the request matched nothing
@@ -219,8 +227,8 @@ Stalls and bypasses are exactly these.
 * P0 never chooses a read of the bank that P5 writes in the same cycle, because
   both would load the same pin registers. The operation waits in the hold
   register of its source. An admitted lookup of that bank is not a candidate,
-  so it goes to the issue port and reaches P0 two cycles after its admission at
-  the earliest. There is no other stall.
+  so it goes to the issue port and reaches P0 three cycles after its admission
+  at the earliest. There is no other stall.
 * The P3-entry bypass is a mux in front of the P3 register, so it acts in the
   cycle in which the operation is in P2. For each way, and for the PLRU row
   (the PLRU state with the tag-lost mark), it takes the value of the youngest
@@ -671,7 +679,7 @@ about 0.9 beats per cycle. About 70 of the 96 tracker entries are busy (about
 140 cycles per read and 10 per eviction). REQ in, AXI R and DAT out must run at
 full rate with no bubble per line. Each operation writes its bank from P5, so a
 P0 issue is held one cycle when it meets a P5 write to the same bank, and an
-admitted lookup that meets one goes to the issue port and loses two cycles. With four
+admitted lookup that meets one goes to the issue port and loses three cycles. With four
 banks per pipe and 0.45 operations per cycle this holds roughly one issue in
 nine for a cycle, which the pipe absorbs.
 

@@ -87,46 +87,79 @@ ports are named per unit in ``syn/unit.sdc``:
 
 ``fb_sf_pipe``, ``fb_backinv`` and ``fb_atomic`` have no slice port.
 
-Two borders have other figures, each named in ``syn/unit.sdc`` with its partner. ``fb_cfg`` drives
+Some borders have other figures, each named in ``syn/unit.sdc`` with its partner. ``fb_cfg`` drives
 the configuration and the way and agent masks from registers, so its outputs get 80 percent and the
 inputs that read them 30 percent, which again adds up to 110 percent. ``fb_req_ingress`` drives the
 admitted request (``admit_req_o``) straight from the register at the head of its queue, and
 ``fb_tracker`` writes it into every free entry, a fan-out of 96 in the Large build. The first
 layout of ``fb_tracker`` missed setup at WC by 71.4 ps from ``admit_req_i`` into an entry with the
 default 55 percent, so this border also takes 80 percent at the ingress and 30 percent at the
-tracker. Its valid (``admit_valid_o``) keeps the default.
+tracker. ``fb_sf_pipe`` reads the same request in the same cycle for its P0 choice and takes the
+30 percent too.
+
+Every other input of the P0 choice of ``fb_sf_pipe`` either leaves a register of its driving unit,
+and then forms a pair of the same kind, or is captured at the pipe's border. The tracker's free
+flag and the slot of the next admitted request (``free_o``, ``alloc_slot_o``) and the sweep
+operations of ``fb_backinv`` (``sweep_valid_o``, ``sweep_op_o``) leave registers. The operations
+of the tracker's two issue ports leave its arbiters through logic and are captured in the pipe's
+hold registers, one cycle ahead of their P0 (see the architecture notes, SF pipe). The admitted
+request's valid (``admit_valid_o``) comes from the admission logic of the ingress, not from a
+register, and capturing it would cost the cycle that the 8-cycle latency does not have. It keeps
+the default 55 percent, and the pipe makes its choice without it and lets the valid select only at
+the end, in front of the PA registers and the macro pin registers.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 15 45 15
 
-   * - Output of ``fb_cfg``
+   * - Output
      - Output delay
      - Inputs of the reading units
      - Input delay
-   * - ``cfg_o``
+   * - ``cfg_o`` (``fb_cfg``)
      - 80 %
      - ``cfg_i`` (``fb_req_ingress``, ``fb_tracker``, ``fb_sf_pipe``, ``fb_backinv``,
        ``fb_atomic``)
      - 30 %
-   * - ``way_live_o``, ``way_alloc_o``
+   * - ``way_live_o``, ``way_alloc_o`` (``fb_cfg``)
      - 80 %
      - ``way_live_i``, ``way_alloc_i`` (``fb_sf_pipe``)
      - 30 %
-   * - ``agent_snoopable_o``
+   * - ``agent_snoopable_o`` (``fb_cfg``)
      - 80 %
      - ``agent_snoopable_i`` (``fb_snoop``)
      - 30 %
-   * - ``agent_evict_ok_o``
+   * - ``agent_evict_ok_o`` (``fb_cfg``)
      - 80 %
      - ``agent_evict_ok_i`` (``fb_req_ingress``)
+     - 30 %
+   * - ``admit_req_o`` (``fb_req_ingress``)
+     - 80 %
+     - ``admit_req_i`` (``fb_tracker``, ``fb_sf_pipe``)
+     - 30 %
+   * - ``free_o`` (``fb_tracker``)
+     - 80 %
+     - ``admit_free_i`` (``fb_sf_pipe``), ``trk_free_i`` (``fb_req_ingress``)
+     - 30 %
+   * - ``alloc_slot_o`` (``fb_tracker``)
+     - 80 %
+     - ``admit_slot_i`` (``fb_sf_pipe``)
+     - 30 %
+   * - ``sweep_valid_o``, ``sweep_op_o`` (``fb_backinv``)
+     - 80 %
+     - ``sweep_valid_i``, ``sweep_op_i`` (``fb_sf_pipe``)
      - 30 %
 
 Such a pair holds only while every bit of the outputs leaves a register with at most one buffer on
 the way. The ASAP7 registers with reset have only an inverted output, so the inverter that restores
 the polarity is allowed too. ``syn/registered_outputs.tcl`` checks this on the netlist of every unit
-run of ``fb_cfg`` and ``fb_req_ingress``, and the run fails on a bit that breaks it. On the RTL of this change (``make
-synth-unit UNIT=fb_cfg`` in both builds) every bit passes. Each bit leaves its register through
+run of ``fb_cfg``, ``fb_req_ingress``, ``fb_tracker`` and ``fb_backinv``, and the run fails on a bit
+that breaks it. In ``make synth-units`` of both builds on ``f19e5b3`` every bit of the four units
+passes. The 8 bits of ``fb_tracker`` in the Large build (``free_o`` and the 7 bits of
+``alloc_slot_o``) and the 424 bits of ``fb_backinv`` (270 in the Small build) are checked, and 176
+bits of the sweep operations (166 in the Small build) are constants, the fields that a sweep
+operation does not use. In the Small build one bit of ``alloc_slot_o`` is a constant. On the RTL of
+the first pair (``make synth-unit UNIT=fb_cfg`` in both builds) every bit passes. Each bit leaves its register through
 one inverter. The bits of ``agent_evict_ok_o`` (64 in the Large build, 16 in the Small build) pass
 one buffer after it, because synthesis shares their registers with those of ``agent_snoopable_o``,
 which always hold the same value. In the Small build four bits of ``cfg_o`` (bits 11, 18, 25 and
@@ -138,13 +171,48 @@ the Large build spent about 184 ps on the clock tree, 126 ps on the register and
 inverter, so ``make synth-unit UNIT=fb_cfg`` missed by 5 ps on a path of one cell. The split is now
 80 and 30 percent, which still adds up to 110 percent and leaves the reading units 70 percent.
 
+Unit-border clock
+~~~~~~~~~~~~~~~~~
+
+In the slice the register on the far side of a unit border hangs on the same balanced clock tree as
+the unit's own registers. A border timed from the ideal clock edge at the port charges every output
+with the unit's insertion delay and pads every input for hold by as much. In ``fb_sf_pipe``, whose
+tree over 68 macros put its registers 300 to 600 ps behind the edge, that took more hold buffers
+than logic cells (72,283 against 62,933 in the Large release run) and cost setup on the input paths
+that the padding shared, and neither cost exists in the slice.
+
+Every unit-border port, which is every port of ``syn/unit.sdc`` but the slice ports and the clock,
+``rst_ni`` included, is therefore timed against the virtual clock ``clk_border``, with the same
+period and the same 50 ps uncertainty as ``clk``. Its uncertainty also holds for the outputs, which it
+captures. The budgets are unchanged. Synthesis sees the virtual clock without latency. After clock
+tree synthesis the layout times each border port as if the far register were clocked at the
+smallest and the largest clock latency of the unit's own registers at that corner: an input's latest
+arrival and an output's hold requirement from the largest, an input's earliest arrival and an
+output's setup requirement from the smallest. Every clock pin of a flip-flop or an SF macro counts.
+The slice ports keep the ideal edge of ``clk``.
+
+A virtual clock has one source latency in a timing mode, and both corners are timed in one mode in
+the layout flow. The router's own command for virtual clocks takes the earliest latency of BC and the
+latest of WC for both corners, and a latency set apart for early and late paths is read with a single
+early and late value as well (``tools/README.rst``). Either would take the BC latency from the
+setup of the outputs at WC and pad the outputs for hold at BC. The layout therefore moves each border
+delay from ``clk_border`` onto ``clk`` with a reference pin, once at the register clock pin of the
+smallest latency and once at that of the largest, for each corner. A delay with a reference pin
+counts from the arrival of the clock at that pin, at each corner and for early and late paths apart,
+and where two such delays of one kind meet on a port the worse holds. Each corner thus takes its own
+smallest and largest latency. ``syn/hold.tcl`` does this after the clock tree is built, before the
+repair of that step, which the flow's own clock tree step no longer runs, and ``syn/signoff.tcl``
+does it once more on the routed tree before the figures are taken. Both write the latencies and the
+pins to ``border_clock.rpt`` in the unit's reports folder. The figures of Results of layout come from
+the second of these.
+
 Reset
 ~~~~~
 
 ``rst_ni`` only feeds the reset synchronizer at the top, and is a false path in
 ``syn/fb_home_slice.sdc``. Inside a unit it stands for the output of that synchronizer, a register
 of ``fb_home_slice`` with only the wire behind it, so ``syn/unit.sdc`` gives it 25 percent at most
-and 20 ps at least.
+and 20 ps at least, on the unit-border clock like every other border port.
 
 The reset of a unit is not buffered until placement, so ``syn/unit.sdc`` keeps ``rst_ni`` a false
 path, and synthesis and the layout steps up to the clock tree do not time it. Each step of the
@@ -373,6 +441,108 @@ SYNTH_THREADS=2`` on the same commit.
      - -286
      - ``u_mem_if.u_wtable.park_older_q`` to ``u_mem_if.u_wtable.park_released_q`` (59)
 
+Under the unit-border clock
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the unit-border clock, the new register pairs and the capture of the issue ports in the SF
+pipe, every unit was run again by ``make synth-units SYNTH_THREADS=1 -j2`` in both builds on
+``f19e5b3``. Every run met the clock, had no path from an input to an output and passed the check of
+its registered outputs. Synthesis sees the virtual clock without latency, so the border budgets are
+the same as before for it. The SF pipe gained 332 registers in the Large build (11,569) and 190 in
+the Small build (5,278), the second registers of its two captured sources. Its worst paths are now
+the P4 results to ``result_o``, as before in the Small build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, Large
+     - Slack (ps), Large
+     - Cells, Small
+     - Slack (ps), Small
+   * - ``fb_sf_pipe``
+     - 63,341
+     - 47
+     - 25,829
+     - 43
+   * - ``fb_tracker``
+     - 147,701
+     - 34
+     - 69,365
+     - 3
+   * - ``fb_snoop``
+     - 81,840
+     - 105
+     - 35,227
+     - 3
+   * - ``fb_mem_if``
+     - 66,708
+     - 65
+     - 56,025
+     - 68
+   * - ``fb_databuf``
+     - 55,240
+     - 94
+     - 38,261
+     - 17
+   * - ``fb_req_ingress``
+     - 35,658
+     - 7
+     - 11,616
+     - 9
+   * - ``fb_backinv``
+     - 9,283
+     - 144
+     - 7,628
+     - 198
+   * - ``fb_cfg``
+     - 7,073
+     - 10
+     - 5,364
+     - 23
+   * - ``fb_atomic``
+     - 32,583
+     - 17
+     - 15,586
+     - 15
+
+The whole slice was run by ``make synth SYNTH_THREADS=2`` and ``make synth SYNTH_BUILD=small
+SYNTH_THREADS=3`` on the same commit. The slice constraints are unchanged, so these runs show the
+RTL changes of the SF pipe alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 10 7 11 9 10 33
+
+   * - Build
+     - Cells
+     - Registers
+     - Macros
+     - Area (um²)
+     - Slack (ps)
+     - Netlist slack (ps)
+     - Netlist worst path
+   * - Large
+     - 551,662
+     - 92,474
+     - 140
+     - 262,436
+     - 110
+     - -298
+     - ``u_snoop.slot_outstanding_q`` to ``u_snoop.u_done_arb.mask_q``
+   * - Small
+     - 287,127
+     - 51,763
+     - 76
+     - 137,763
+     - 97
+     - -269
+     - ``paddr_i`` to ``u_cfg.err_overflow_q``
+
+The split of ``fb_sf_pipe.sv`` into the pipe, ``fb_sf_front.sv`` and ``fb_sf_history.sv``
+(``26c5d0b``) left the synthesized unit as it was: ``make synth-unit UNIT=fb_sf_pipe`` gave the same
+cells, registers, area and slack before and after it in both builds.
+
 Failing paths
 -------------
 
@@ -384,11 +554,12 @@ registered in the RTL:
   so ``mem_rd_o`` leaves a register. The lookup whose line is in a P5 victim register is withdrawn
   one cycle later by the victim mark instead of in the same cycle, which the pipe allows because it
   cannot take that lookup while P5 writes the bank.
-- ``fb_req_ingress`` decodes the head of its port queue into a register, so ``admit_req_o`` and
-  ``admit_valid_o`` leave registers. The tracker applies its own free count. Responses, events and
+- ``fb_req_ingress`` decodes the head of its port queue into a register, so ``admit_req_o`` leaves
+  a register and ``admit_valid_o`` is decoded from registers of the ingress alone. The tracker applies its own free count. Responses, events and
   the configuration copies go through registers.
 - ``fb_sf_pipe`` has a hold register per source in front of P0, so every ready comes from a
-  register, and it reports the lookup of an admitted request as taken from a register. The
+  register, and the operations of the tracker's issue ports are captured there before the choice.
+  It reports the lookup of an admitted request as taken from a register. The
   back-invalidation free count and the peer's request are registered at P3, and the migratory
   settings are registered into P4. The sweep results leave from P5.
 - ``fb_mem_if`` and ``fb_databuf`` take their write, W and atomic ports through queues or buffers
@@ -424,6 +595,9 @@ build is passed on to ``syn/config.mk`` as ``SLICE_BUILD``.
      - WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V, 25 C), RVT cells, NLDM tables
    * - Clock
      - ``clk_i``, 2600 ps, 50 ps uncertainty for setup and hold
+   * - Border ports
+     - from the clock tree on, timed from the smallest and largest register clock latency of each
+       corner (see Unit-border clock), the slice ports from the ideal edge
    * - Floorplan
      - 45 % core utilization (50 % for ``fb_sf_pipe``), placement density 0.55, 2 um halo around
        each macro (5 um for ``fb_databuf``)
@@ -449,22 +623,25 @@ recovery and removal slack at WC and at BC are zero or more, and the routed netl
 to the RTL. ``make pnr`` prints one line per unit and build with these figures and fails if any unit
 misses one of them, or if a report or one of its lines is missing.
 
-Hold needs many buffers in every unit. An input arrives 20 ps after the clock edge at the port,
-while the clock tree delays each register clock by about 75 ps at BC in a small unit, and the 50 ps
-uncertainty applies to hold as well. Every input path and most short register paths are therefore
-padded. In the runs of Results of layout the hold buffers were 21 to 50 percent of the routed
-cells of a unit, the most in ``fb_sf_pipe`` and in ``fb_databuf`` of the Small build. The flow's own hold repair stops at 20 percent added buffers, so ``syn/hold.tcl`` repairs
-hold once more after the clock tree without that limit. The reset takes hold buffers too since it
-is timed for removal, because it also arrives 20 ps after the edge at the port.
+Hold needs many buffers in every unit. The 50 ps uncertainty applies to hold as well, and hold is
+repaired with a margin, so most short register paths are padded. A slice input arrives 20 ps after
+the ideal edge at the port while the tree delays each register clock by about 75 ps at BC in a small
+unit, so it is padded by about the insertion delay. A border input now arrives 20 ps after the
+earliest register clock of its corner and is padded only for the skew, the uncertainty and the
+margin. In the release runs, which timed every border from the ideal edge, the hold buffers were 21
+to 50 percent of the routed cells of a unit, the most in ``fb_sf_pipe`` and in ``fb_databuf`` of the
+Small build. The flow's own hold repair stops at 20 percent added buffers, so ``syn/hold.tcl``
+repairs hold once more after the clock tree without that limit. The reset takes hold buffers too,
+because it is timed for removal.
 
 The clock tree of ``fb_sf_pipe`` is the exception. With its 68 macros the tree was 15 or 16 levels
 deep, against 3 to 7 in the other units, with a latency of about 360 to 610 ps at WC. The core at
 65 % instead of 45 % shrank the die from 470 to 391 um square but left the tree as deep, so the
 depth does not come from the die size alone. The router's clock tree allows a skew of 10 percent of
 the period unless told otherwise, and on the placed unit it used 245 ps of it (latency 373 to
-618 ps). The launch latency is taken out of the output budget, which is timed from the ideal clock
-edge at the port, and every input, every short register path and now the reset need hold padding
-against the late registers. Under the earlier budgets both runs of the unit missed setup at WC, and
+618 ps). Until the unit-border clock the launch latency was taken out of the output budget, which was
+timed from the ideal clock edge at the port, and every input, every short register path and the
+reset needed hold padding against the late registers. Under the earlier budgets both runs of the unit missed setup at WC, and
 the last one missed hold at BC by 4.3 ps after routing, with hold repaired to a 20 ps margin. Two
 settings now apply to this unit:
 
@@ -486,7 +663,10 @@ build run from ``lo_op_i`` and ``admit_req_i`` into the chip enable and address 
 PA op register, with 600 to 1,000 ps of hold buffers on them. In the Large build the misses are
 the P4 results to the tracker and the snoop job (``result_o``, ``snoop_job_o``), launched 430 ps
 after the edge against an output budget counted from the ideal edge, and the P3-entry bypass from
-P4 into ``p3_entries_q``.
+P4 into ``p3_entries_q``. The unit-border clock removes both causes: the inputs are padded only for
+the skew, and the P4 outputs are due after the earliest register clock of the corner. The inputs of
+the P0 choice now come from registers at 30 percent or from the pipe's own hold registers (see Port
+budgets), and both builds meet every check (Results of layout).
 
 The core of ``fb_sf_pipe`` is set to 50 percent instead of 65. At 65 percent the second run left
 hold repair no room near the pin registers, and hold failed by up to 191.3 ps in the Small build.
@@ -502,6 +682,649 @@ the macro pins with room for the end-of-line spacing. Both settings apply to ``f
 
 Results of layout
 ~~~~~~~~~~~~~~~~~
+
+Every unit of both builds was laid out under the unit-border clock by ``make pnr-unit UNIT=<unit>
+PNR_CORES=2`` (with ``SYNTH_BUILD=small`` for the Small build), two units at a time, from commit
+``f19e5b3``, the SF pipe with its border captures and split into three files. ``make pnr-report``
+then printed the lines below for each build, and both ended with "9 of 9 units met every check".
+The gate-level test of ``make pnr`` was run on its own (see Gate-level test). A single ``make pnr``
+was not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Synthesis cells
+     - Hold buffers
+     - Routed cells
+     - Area (um²)
+     - Macros
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC
+     - Recovery BC
+     - Removal WC
+     - Removal BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Verdict
+   * - ``fb_backinv``
+     - Large
+     - 9,283
+     - 5,541
+     - 17,061
+     - 2,136
+     - 0
+     - +201.6
+     - +344.1
+     - +80.3
+     - +17.9
+     - +1320.2
+     - +1624.1
+     - +89.4
+     - +20.7
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_cfg``
+     - Large
+     - 7,073
+     - 2,968
+     - 11,806
+     - 1,491
+     - 0
+     - +68.0
+     - +337.4
+     - +77.3
+     - +15.8
+     - +1464.5
+     - +1681.0
+     - +89.6
+     - +23.2
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_req_ingress``
+     - Large
+     - 35,658
+     - 7,317
+     - 46,718
+     - 6,219
+     - 0
+     - +145.9
+     - +322.9
+     - +82.7
+     - +17.9
+     - +965.3
+     - +1438.0
+     - +99.8
+     - +28.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_atomic``
+     - Large
+     - 32,583
+     - 7,266
+     - 42,566
+     - 5,304
+     - 0
+     - +115.3
+     - +628.9
+     - +72.2
+     - +18.2
+     - +1447.2
+     - +1679.8
+     - +75.8
+     - +18.9
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_mem_if``
+     - Large
+     - 66,708
+     - 27,900
+     - 101,122
+     - 12,388
+     - 0
+     - +119.5
+     - +708.0
+     - +84.7
+     - +17.3
+     - +1289.4
+     - +1592.5
+     - +106.6
+     - +33.1
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_databuf``
+     - Large
+     - 55,240
+     - 35,555
+     - 96,571
+     - 17,478
+     - 4
+     - +80.8
+     - +625.1
+     - +92.7
+     - +12.9
+     - +1181.4
+     - +1554.0
+     - +101.2
+     - +22.2
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_snoop``
+     - Large
+     - 81,840
+     - 24,202
+     - 115,851
+     - 14,882
+     - 0
+     - +199.5
+     - +646.3
+     - +82.8
+     - +16.3
+     - +1241.5
+     - +1574.0
+     - +96.6
+     - +29.5
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_sf_pipe``
+     - Large
+     - 63,341
+     - 35,821
+     - 119,737
+     - 104,958
+     - 68
+     - +46.6
+     - +558.8
+     - +72.8
+     - +3.2
+     - +576.3
+     - +1231.1
+     - +195.6
+     - +66.3
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_tracker``
+     - Large
+     - 147,701
+     - 15,823
+     - 198,469
+     - 24,217
+     - 0
+     - +113.6
+     - +299.8
+     - +83.3
+     - +17.4
+     - +508.3
+     - +1198.7
+     - +174.4
+     - +61.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_backinv``
+     - Small
+     - 7,628
+     - 4,137
+     - 13,593
+     - 1,718
+     - 0
+     - +203.1
+     - +345.7
+     - +86.1
+     - +18.7
+     - +1356.5
+     - +1629.4
+     - +76.4
+     - +18.7
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_cfg``
+     - Small
+     - 5,364
+     - 2,035
+     - 8,623
+     - 1,075
+     - 0
+     - +73.4
+     - +337.3
+     - +80.9
+     - +15.8
+     - +1306.6
+     - +1603.8
+     - +80.4
+     - +26.1
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_req_ingress``
+     - Small
+     - 11,616
+     - 3,624
+     - 16,340
+     - 2,116
+     - 0
+     - +142.4
+     - +326.8
+     - +87.2
+     - +18.3
+     - +1289.3
+     - +1600.6
+     - +94.7
+     - +24.9
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_atomic``
+     - Small
+     - 15,586
+     - 6,092
+     - 23,604
+     - 2,855
+     - 0
+     - +195.0
+     - +677.1
+     - +77.3
+     - +16.2
+     - +1689.4
+     - +1796.6
+     - +80.7
+     - +20.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_mem_if``
+     - Small
+     - 56,025
+     - 22,018
+     - 83,478
+     - 10,257
+     - 0
+     - +276.4
+     - +761.2
+     - +84.7
+     - +18.3
+     - +1279.1
+     - +1594.7
+     - +89.7
+     - +27.0
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_databuf``
+     - Small
+     - 38,261
+     - 27,947
+     - 71,053
+     - 14,507
+     - 4
+     - +150.8
+     - +662.6
+     - +88.2
+     - +18.6
+     - +1266.1
+     - +1581.8
+     - +116.0
+     - +34.5
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_snoop``
+     - Small
+     - 35,227
+     - 16,941
+     - 56,242
+     - 7,299
+     - 0
+     - +247.0
+     - +690.3
+     - +83.6
+     - +17.1
+     - +1187.9
+     - +1545.3
+     - +87.7
+     - +25.3
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_sf_pipe``
+     - Small
+     - 25,829
+     - 19,312
+     - 53,610
+     - 52,377
+     - 36
+     - +43.3
+     - +615.6
+     - +78.2
+     - +21.0
+     - +986.4
+     - +1461.6
+     - +145.9
+     - +55.2
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_tracker``
+     - Small
+     - 69,365
+     - 6,333
+     - 88,263
+     - 11,085
+     - 0
+     - +98.4
+     - +319.8
+     - +83.6
+     - +18.3
+     - +618.7
+     - +1272.1
+     - +108.3
+     - +36.1
+     - 0
+     - 0
+     - equal
+     - met
+
+``fb_cfg`` was also laid out in the Small build from ``e324b51``, with the unit-border clock and its
+layout hooks alone, and gave the same line. ``fb_sf_pipe`` was laid out first from ``c9fa422``, with
+the captures of the SF pipe but before the split, and met every check in both builds too:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Synthesis cells
+     - Hold buffers
+     - Routed cells
+     - Area (um²)
+     - Macros
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC
+     - Recovery BC
+     - Removal WC
+     - Removal BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Verdict
+   * - ``fb_sf_pipe``
+     - Large
+     - 63,341
+     - 34,567
+     - 114,457
+     - 104,443
+     - 68
+     - +91.2
+     - +604.6
+     - +78.3
+     - +9.3
+     - +697.6
+     - +1303.0
+     - +253.9
+     - +103.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_sf_pipe``
+     - Small
+     - 25,829
+     - 19,022
+     - 53,155
+     - 52,345
+     - 36
+     - +61.2
+     - +624.4
+     - +78.2
+     - +22.1
+     - +1009.6
+     - +1431.0
+     - +148.1
+     - +49.6
+     - 0
+     - 0
+     - equal
+     - met
+
+The split changed the names of the unit's registers and so the placement. Setup at WC moved from
++91.2 to +46.6 ps in the Large build and from +61.2 to +43.3 ps in the Small build, on the P4
+results to ``result_o`` in the runs of ``f19e5b3``. Hold at BC of the Large build is met by 3.2 ps,
+inside the 45 ps margin of the repair, at a write data pin of an SF macro behind its pin register.
+
+The hold buffers came down in every unit, from 9 percent (``fb_backinv``, Small) to 69 percent
+(``fb_tracker``, Large). Over the nine units they fell from 281,549 to 162,393 in the Large build
+and from 163,131 to 108,439 in the Small build. The SF pipe's figures also include its RTL changes
+since the release, the captured sources among them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Hold buffers, release
+     - Hold buffers, unit-border clock
+     - Change
+   * - ``fb_backinv``
+     - Large
+     - 6,257
+     - 5,541
+     - -11 %
+   * - ``fb_cfg``
+     - Large
+     - 3,642
+     - 2,968
+     - -19 %
+   * - ``fb_req_ingress``
+     - Large
+     - 10,493
+     - 7,317
+     - -30 %
+   * - ``fb_atomic``
+     - Large
+     - 14,637
+     - 7,266
+     - -50 %
+   * - ``fb_mem_if``
+     - Large
+     - 35,957
+     - 27,900
+     - -22 %
+   * - ``fb_databuf``
+     - Large
+     - 45,719
+     - 35,555
+     - -22 %
+   * - ``fb_snoop``
+     - Large
+     - 41,674
+     - 24,202
+     - -42 %
+   * - ``fb_sf_pipe``
+     - Large
+     - 72,283
+     - 35,821
+     - -50 %
+   * - ``fb_tracker``
+     - Large
+     - 50,887
+     - 15,823
+     - -69 %
+   * - ``fb_backinv``
+     - Small
+     - 4,545
+     - 4,137
+     - -9 %
+   * - ``fb_cfg``
+     - Small
+     - 2,455
+     - 2,035
+     - -17 %
+   * - ``fb_req_ingress``
+     - Small
+     - 4,311
+     - 3,624
+     - -16 %
+   * - ``fb_atomic``
+     - Small
+     - 10,051
+     - 6,092
+     - -39 %
+   * - ``fb_mem_if``
+     - Small
+     - 26,915
+     - 22,018
+     - -18 %
+   * - ``fb_databuf``
+     - Small
+     - 37,082
+     - 27,947
+     - -25 %
+   * - ``fb_snoop``
+     - Small
+     - 25,439
+     - 16,941
+     - -33 %
+   * - ``fb_sf_pipe``
+     - Small
+     - 32,238
+     - 19,312
+     - -40 %
+   * - ``fb_tracker``
+     - Small
+     - 20,095
+     - 6,333
+     - -68 %
+
+The release figures are those of Release runs of layout below. The SF pipe of the Large build took
+35,821 hold buffers against 63,341 synthesis cells, where the release run took 72,283 against
+62,933.
+
+The smallest and largest register clock latency of each corner, as ``syn/signoff.tcl`` took them
+on the routed tree of each run of ``f19e5b3`` (``border_clock.rpt``), in ps. The border ports of each
+unit were timed from these at sign-off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - WC
+     - BC
+   * - ``fb_backinv``
+     - Large
+     - 97.5 to 120.0
+     - 60.0 to 76.9
+   * - ``fb_cfg``
+     - Large
+     - 89.2 to 109.1
+     - 55.7 to 70.6
+   * - ``fb_req_ingress``
+     - Large
+     - 143.8 to 173.7
+     - 86.3 to 105.5
+   * - ``fb_atomic``
+     - Large
+     - 134.3 to 161.3
+     - 81.8 to 100.8
+   * - ``fb_mem_if``
+     - Large
+     - 203.5 to 239.6
+     - 122.1 to 148.8
+   * - ``fb_databuf``
+     - Large
+     - 162.5 to 259.6
+     - 98.8 to 161.0
+   * - ``fb_snoop``
+     - Large
+     - 207.7 to 248.7
+     - 125.0 to 156.8
+   * - ``fb_sf_pipe``
+     - Large
+     - 427.1 to 527.4
+     - 253.4 to 326.6
+   * - ``fb_tracker``
+     - Large
+     - 273.9 to 315.1
+     - 159.4 to 192.9
+   * - ``fb_backinv``
+     - Small
+     - 89.6 to 111.0
+     - 55.5 to 72.5
+   * - ``fb_cfg``
+     - Small
+     - 77.3 to 95.7
+     - 47.0 to 59.9
+   * - ``fb_req_ingress``
+     - Small
+     - 100.5 to 122.6
+     - 62.8 to 78.7
+   * - ``fb_atomic``
+     - Small
+     - 131.2 to 148.7
+     - 74.2 to 86.5
+   * - ``fb_mem_if``
+     - Small
+     - 188.7 to 219.2
+     - 109.8 to 133.7
+   * - ``fb_databuf``
+     - Small
+     - 131.8 to 229.5
+     - 79.9 to 139.8
+   * - ``fb_snoop``
+     - Small
+     - 164.9 to 195.1
+     - 96.2 to 122.3
+   * - ``fb_sf_pipe``
+     - Small
+     - 289.1 to 411.3
+     - 179.3 to 234.8
+   * - ``fb_tracker``
+     - Small
+     - 200.9 to 235.4
+     - 118.8 to 142.8
+
+After the clock tree, with placement estimates for the wires, the SF pipe's latencies were 479.5 to
+562.5 ps at WC and 288.7 to 355.7 ps at BC in the Large build, and 354.0 to 423.1 ps and 208.4 to
+274.0 ps in the Small build. The repairs of global and detailed routing used the pins chosen then.
+In the runs of ``c9fa422`` the routed latencies were 361.0 to 458.7 ps (WC) and 216.7 to 287.8 ps
+(BC) in the Large build, and 315.6 to 438.9 ps and 202.8 to 273.2 ps in the Small build.
+
+Release runs of layout
+~~~~~~~~~~~~~~~~~~~~~~
 
 Every unit of both builds was laid out by ``make pnr-unit UNIT=<unit> PNR_CORES=<n>`` (2 to 4 cores,
 with ``SYNTH_BUILD=small`` for the Small build), up to four units at a time on 8 cores that other
@@ -883,7 +1706,7 @@ The table gives one line per unit as ``make pnr`` prints it.
      - equal
      - met
 
-In both builds eight of nine units meet every check, and ``fb_sf_pipe`` misses setup at WC, by
+In the release runs eight of nine units of each build met every check, and ``fb_sf_pipe`` missed setup at WC, by
 136.2 ps in the Large build (at ``snoop_job_o``) and by 97.2 ps in the Small build (at a chip enable
 register of bank 0). Every other check of the unit, hold included, is met in both builds.
 
@@ -1024,7 +1847,10 @@ The target is ``make gate-test``, which ``make pnr`` also runs. ``GATE_TEST=<tes
 of ``dv/tests/top_tests.txt``, and ``SYNTH_BUILD=small`` takes the Small netlist, which needs a test of
 that build. On the netlists of ``make synth`` on the release commit ``273da06``, ``top_rs_basic``
 passed on the Large netlist (886 cycles) and ``top_latency_small`` on the Small netlist (884
-cycles), and every listed output was known in each of the 876 and 874 cycles after reset.
+cycles), and every listed output was known in each of the 876 and 874 cycles after reset. On the
+netlists of ``f19e5b3``, ``top_rs_basic`` passed on the Large netlist (892 cycles) and
+``top_latency_small`` on the Small netlist (886 cycles), with every listed output known in each of
+the 882 and 876 cycles after reset.
 
 Not checked in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1042,18 +1868,26 @@ Not checked in layout
 Open issues
 -----------
 
-- ``fb_sf_pipe`` misses setup at WC in layout in both builds, after three runs with registered macro
-  pins (see Results of layout). The best figures are 115.5 ps short in the Large build, on the P4
-  outputs, and 17.5 ps short in the Small build, on the path from the issue ports and the admitted
-  request into the macro pin registers. The input paths lose most of their time to hold padding,
-  because the pin registers take unit inputs straight into late-clocked flops. The next step is in
-  the RTL: choose P0 from registers only, with every source captured first, and take the admitted
-  request into the pipe from the REQ port in the cycle it arrives, so that the 8-cycle latency
-  holds. The P4 outputs of the Large build need a shorter decision path or an earlier clock.
-- The netlist slack of the whole slice, timed with ideal clocks and no repair, is -271 ps in the
-  Large build, inside ``fb_req_ingress`` (``overflow_q`` to ``granted_q``), and -286 ps in the Small
-  build, from ``paddr_i`` at the slice port to ``irq_o`` of ``fb_cfg``. The synthesis estimate meets
-  by 109 ps and 69 ps, and the unit layouts of both units met these paths after repair. The paths
+- The admitted request's valid (``admit_valid_i`` of ``fb_sf_pipe``) is the one input of the P0
+  choice that neither leaves a register of its driving unit nor is captured at the pipe's border.
+  It keeps the default 55 percent and selects only at the end of the choice (see Port budgets).
+  Capturing it would lose the cycle that the 8-cycle latency does not have, and registering it in
+  ``fb_req_ingress`` needs its admission decision a cycle earlier.
+- The SF macros count as registers for the unit-border clock. In every run of ``fb_sf_pipe`` the
+  smallest latency at each corner was that of a macro clock pin, so the border is timed from it.
+  Against the flip-flops alone this is conservative for the hold of the inputs and the setup of the
+  outputs, by an amount that was not measured.
+- The reference pins of the border delays are chosen after the clock tree and again before
+  sign-off. The repairs of global routing and detailed routing use the pins of the first choice,
+  whose latencies can differ from the routed extremes by some tens of ps (see the latencies under
+  Results of layout), so a routed unit can read worse at sign-off than in its last repair.
+- The netlist slack of the whole slice, timed with ideal clocks and no repair, is -298 ps in the
+  Large build, inside ``fb_snoop`` (``slot_outstanding_q`` to ``u_done_arb.mask_q``), and -269 ps in
+  the Small build, from ``paddr_i`` at the slice port to an error overflow register of ``fb_cfg``
+  (``make synth`` on ``f19e5b3``). The synthesis estimate meets by 110 ps and 97 ps, and the unit
+  layouts of both units met these paths after repair. On the release commit the figures were -271 ps
+  inside ``fb_req_ingress`` and -286 ps from ``paddr_i`` to ``irq_o``, with estimates of 109 ps and
+  69 ps. The paths
   between units are timed in layout only against the budgets of their two sides, and the wires
   between the units only against the 10 percent margin.
 

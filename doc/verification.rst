@@ -168,8 +168,9 @@ cycle that:
 * the macros read the row of the op at P0 at the end of the next cycle (PA),
   and only the op in P6 writes them, on its own row,
 * each cycle an accepted op waits has a cause, either an op of a source ahead
-  of it at P0 or a P5 write of its bank, and a sweep op lets no more lookups
-  ahead than its share,
+  of it at P0, a P5 write of its bank or, for an op of the issue ports, its
+  capture cycle and the op accepted before it on its port, and a sweep op lets
+  no more lookups ahead than its share,
 * an admitted lookup is taken exactly when it is a candidate and no other
   source took P0, and one taken while not clear leaves no result, write,
   snoop or monitor update.
@@ -234,8 +235,9 @@ Every test has a ``_small`` line for the Small build.
        invalidated for its tag takes it from five cycles behind on. Two later
        misses must still broadcast, and the tag error is logged once, fatal.
    * - sf_pipe_admit
-     - Admitted lookups taken in their admission cycle, offered together with an
-       issue port lookup, a completion pass or a sweep op, in the cycle of a P5
+     - Admitted lookups taken in their admission cycle, offered while an issue
+       port lookup or a completion pass waits at P0, together with a sweep op,
+       in the cycle of a P5
        write of their bank or of another bank, for the other pipe and with no
        free tracker entry. Requests that matched a chain or a
        back-invalidation are dropped in PA with the set's macro rows unchanged,
