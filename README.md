@@ -117,14 +117,6 @@ the test and coverage results.
 Failing tests, surviving mutant rows and coverage shortfalls are listed one a line,
 with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
 
-- In layout (`make pnr`), `fb_sf_pipe` misses setup at WC in both builds, after three
-  runs with its macro pins driven from registers. The release run misses by 136.2 ps
-  (Large, at the P4 snoop job output) and 97.2 ps (Small, at a macro chip enable
-  register), with hold, recovery, removal, routing, DRC and equivalence met. The best
-  runs missed by 115.5 ps (Large) and 17.5 ps (Small). The paths from the unit inputs
-  into the pin registers lose most of their time to hold padding, and in the Large
-  build the P4 outputs leave late behind a deep clock tree. Every other unit of both
-  builds meets every check (`doc/timing.rst`, Results of layout and Open issues).
 - Layout is done unit by unit, so the wires between units are timed only against the
   10 percent margin that the unit budgets leave on every border. The whole-slice
   synthesis netlist, timed with ideal clocks and no repair, is 271 ps short (Large)
