@@ -27,6 +27,10 @@ module fb_sf_history
   input way_mask_t p3_alloc_i,
   input way_mask_t p3_busy_i,
 
+  // P3 set and hits, for the stash view
+  output dir_entry_t [SfWays-1:0] p3_entries_o,
+  output way_mask_t p3_hit_o,
+
   // P4 set and ways
   output dir_entry_t [SfWays-1:0] p4_entries_o,
   output plru_t p4_plru_o,
@@ -345,6 +349,9 @@ module fb_sf_history
 
   tag_t p3_tag;
   way_mask_t p3_hit;
+
+  assign p3_entries_o = p3_entries_q;
+  assign p3_hit_o = p3_hit;
   way_mask_t p3_invalid;
   way_mask_t p3_unique;
   way_mask_t p3_other;

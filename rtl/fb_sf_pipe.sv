@@ -228,6 +228,8 @@ module fb_sf_pipe
     p3_busy_q <= busy_ways_i;
   end
 
+  dir_entry_t [SfWays-1:0] p3_entries;
+  way_mask_t p3_hit;
   logic p4_stash_drop_q;
   logic p4_stash_named_q;
   logic p4_stash_covered_q;
@@ -238,7 +240,7 @@ module fb_sf_pipe
     .target_i    (p3_op_q.req.stash_tgt),
     .requester_i (p3_op_q.req.src),
     .enabled_i   (p3_op_q.req.stash_enabled),
-    .entries_i   (p3_entries_q),
+    .entries_i   (p3_entries),
     .hit_i       (p3_hit),
     .online_i    (cfg_i.agent_online),
     .early_drop_o(p4_stash_drop_q),
@@ -510,6 +512,8 @@ module fb_sf_pipe
     .p3_live_i         (p3_live_q),
     .p3_alloc_i        (p3_alloc_q),
     .p3_busy_i         (p3_busy_q),
+    .p3_entries_o      (p3_entries),
+    .p3_hit_o          (p3_hit),
     .p4_entries_o      (p4_entries_q),
     .p4_plru_o         (p4_plru_q),
     .p4_corrected_o    (p4_corrected_q),
