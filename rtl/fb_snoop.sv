@@ -31,6 +31,7 @@ module fb_snoop
   output logic done_valid_o,
   output slot_t done_slot_o,
   output snp_summary_t done_summary_o,
+  output txn_t done_stash_txn_o,  // with an accepted offer: the target's id for its grant
   output logic comp_ack_valid_o,
   output slot_t comp_ack_slot_o,
   output agent_t comp_ack_src_o,
@@ -55,6 +56,10 @@ module fb_snoop
 
   function automatic logic is_forwarding(snp_op_e opcode);
     return opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_UNIQUE_FWD_CLEAN};
+  endfunction
+
+  function automatic logic is_stash(snp_op_e opcode);
+    return opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE};
   endfunction
 
   // Opcode for a target of a forwarding job that is not its owner
@@ -200,9 +205,16 @@ module fb_snoop
       .expand_o (sharer_expand)
   );
 
+  // A stash offer goes to its target alone, named by the owner field
+  logic active_stash;
+
+  assign active_stash = is_stash(active_job_q.opcode);
+
   always_comb begin
     job_targets = '0;
-    if (active_job_q.broadcast) begin
+    if (active_stash) begin
+      job_targets[active_job_q.owner] = 1'b1;
+    end else if (active_job_q.broadcast) begin
       job_targets = '1;
     end else begin
       if (active_job_q.include_sharers) begin
@@ -213,7 +225,7 @@ module fb_snoop
       end
     end
     job_targets = job_targets & agent_snoopable_i;
-    if (active_job_q.exclude_valid) begin
+    if (active_job_q.exclude_valid && !active_stash) begin
       job_targets[active_job_q.exclude] = 1'b0;
     end
   end
@@ -289,13 +301,14 @@ module fb_snoop
     end else begin
       snp_credit_q <= snp_credit_q + CreditW'(snp_credit_i) - CreditW'(send);
       snp_valid_q  <= send;
+      // An offer names no requester
       if (send) begin
         snp_flit_q.opcode <= send_opcode;
         snp_flit_q.tgt <= first_agent;
         snp_flit_q.slot <= active_job_q.slot;
         snp_flit_q.line <= active_job_q.line;
-        snp_flit_q.fwd_agent <= active_job_q.fwd_agent;
-        snp_flit_q.fwd_txn_id <= active_job_q.fwd_txn_id;
+        snp_flit_q.fwd_agent <= active_stash ? '0 : active_job_q.fwd_agent;
+        snp_flit_q.fwd_txn_id <= active_stash ? '0 : active_job_q.fwd_txn_id;
       end
     end
   end
@@ -337,6 +350,7 @@ module fb_snoop
   logic rsp_in_valid_q;
   rsp_op_e rsp_in_opcode_q;
   agent_t rsp_in_src_q;
+  txn_t rsp_in_txn_q;
   slot_t rsp_in_slot_q;
   line_state_e rsp_in_state_q;
   logic dat_in_valid_q;
@@ -347,6 +361,7 @@ module fb_snoop
       rsp_in_valid_q <= 1'b0;
       rsp_in_opcode_q <= RSP_COMP;
       rsp_in_src_q <= '0;
+      rsp_in_txn_q <= '0;
       rsp_in_slot_q <= '0;
       rsp_in_state_q <= ST_I;
       dat_in_valid_q <= 1'b0;
@@ -356,6 +371,7 @@ module fb_snoop
       if (rsp_accept) begin
         rsp_in_opcode_q <= rsp_flit_i.opcode;
         rsp_in_src_q <= rsp_flit_i.src;
+        rsp_in_txn_q <= rsp_flit_i.txn_id;
         rsp_in_slot_q <= rsp_flit_i.slot;
         rsp_in_state_q <= rsp_flit_i.state;
       end
@@ -373,6 +389,8 @@ module fb_snoop
 
   logic [NumSlots-1:0] slot_busy_q;
   logic [NumSlots-1:0] slot_sending_q;
+  logic [NumSlots-1:0] slot_stash_q;  // the job is a stash offer
+  txn_t [TrkEntries-1:0] slot_stash_txn_q;
   outstanding_t [NumSlots-1:0] slot_outstanding_q;
   logic [NumSlots-1:0] slot_key_valid_q;  // owner_kept follows this agent
   agent_t [NumSlots-1:0] slot_key_q;
@@ -383,6 +401,8 @@ module fb_snoop
   slot_mask_t dat_select;
   logic rsp_busy;
   logic dat_busy;
+  logic rsp_stash;
+  logic dat_stash;
   outstanding_t rsp_outstanding;
   outstanding_t dat_outstanding;
   logic rsp_key_valid;
@@ -396,6 +416,8 @@ module fb_snoop
   always_comb begin
     rsp_busy = 1'b0;
     dat_busy = 1'b0;
+    rsp_stash = 1'b0;
+    dat_stash = 1'b0;
     rsp_outstanding = '0;
     dat_outstanding = '0;
     rsp_key_valid = 1'b0;
@@ -405,12 +427,14 @@ module fb_snoop
     for (int s = 0; s < NumSlots; s++) begin
       if (rsp_select[s]) begin
         rsp_busy = rsp_busy | slot_busy_q[s];
+        rsp_stash = rsp_stash | slot_stash_q[s];
         rsp_outstanding = rsp_outstanding | slot_outstanding_q[s];
         rsp_key_valid = rsp_key_valid | slot_key_valid_q[s];
         rsp_key = rsp_key | slot_key_q[s];
       end
       if (dat_select[s]) begin
         dat_busy = dat_busy | slot_busy_q[s];
+        dat_stash = dat_stash | slot_stash_q[s];
         dat_outstanding = dat_outstanding | slot_outstanding_q[s];
         dat_key_valid = dat_key_valid | slot_key_valid_q[s];
         dat_key = dat_key | slot_key_q[s];
@@ -419,6 +443,7 @@ module fb_snoop
   end
 
   logic rsp_is_snoop;
+  logic rsp_is_answer;
   logic rsp_is_ack;
   logic rsp_count;
   logic rsp_from_key;
@@ -430,14 +455,21 @@ module fb_snoop
 
   assign rsp_is_snoop = (rsp_in_opcode_q == RSP_SNP_RESP)
                         || (rsp_in_opcode_q == RSP_SNP_RESP_FWDED);
+  assign rsp_is_answer = (rsp_in_opcode_q == RSP_STASH_ACCEPT)
+                         || (rsp_in_opcode_q == RSP_STASH_DECLINE);
+
+  // CompAcks of requesters and stash targets alike go to the tracker by slot. An outstanding offer
+  // takes only a stash answer, and a stash slot takes no snoop response or data. As for snoops, the
+  // agent that answers is not checked.
   assign rsp_is_ack = (rsp_in_opcode_q == RSP_COMP_ACK) && (rsp_in_slot_q < slot_t'(TrkEntries));
-  assign rsp_count = rsp_in_valid_q && rsp_is_snoop && rsp_busy && (rsp_outstanding != '0);
   assign rsp_from_key = rsp_key_valid && (rsp_key == rsp_in_src_q);
+  assign rsp_count = rsp_in_valid_q && rsp_busy && (rsp_outstanding != '0) &&
+                     (rsp_stash ? rsp_is_answer : rsp_is_snoop);
   assign rsp_unexpected = rsp_in_valid_q && !rsp_count && !rsp_is_ack;
 
   // A data response and a plain response for one slot in the same cycle need two outstanding snoops
   assign dat_left = dat_outstanding - outstanding_t'(rsp_count && (rsp_in_slot_q == dat_in_q.slot));
-  assign dat_count = dat_in_valid_q && dat_busy && (dat_left != '0);
+  assign dat_count = dat_in_valid_q && dat_busy && !dat_stash && (dat_left != '0);
   assign dat_from_key = dat_key_valid && (dat_key == dat_in_q.src);
   assign dat_unexpected = dat_in_valid_q && !dat_count;
 
@@ -453,18 +485,22 @@ module fb_snoop
   slot_mask_t dat_mask;
   slot_mask_t done_ready;
   slot_mask_t done_grant;
+  slot_mask_t arrive_stash;
   logic [NumSlots-1:0] arrive_key_valid;
   agent_t [NumSlots-1:0] arrive_key;
 
   always_comb begin
     arrive_mask = '0;
+    arrive_stash = '0;
     arrive_key_valid = '0;
     arrive_key = '0;
     for (int k = 0; k < NumSources; k++) begin
       for (int s = 0; s < NumSlots; s++) begin
         if (job_valid_i[k] && (job_i[k].slot == slot_t'(s))) begin
           arrive_mask[s] = 1'b1;
-          arrive_key_valid[s] = job_i[k].include_owner && !job_i[k].broadcast;
+          arrive_stash[s] = is_stash(job_i[k].opcode);
+          arrive_key_valid[s] = job_i[k].include_owner && !job_i[k].broadcast ||
+                                is_stash(job_i[k].opcode);
           arrive_key[s] = job_i[k].owner;
         end
       end
@@ -477,7 +513,7 @@ module fb_snoop
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
-      dat_expect_o[s] = slot_busy_q[s] && (slot_outstanding_q[s] != '0);
+      dat_expect_o[s] = slot_busy_q[s] && !slot_stash_q[s] && (slot_outstanding_q[s] != '0);
     end
   end
   assign dat_mask = slot_decode(dat_count, dat_in_q.slot);
@@ -486,6 +522,7 @@ module fb_snoop
     if (!rst_ni) begin
       slot_busy_q <= '0;
       slot_sending_q <= '0;
+      slot_stash_q <= '0;
       slot_outstanding_q <= '0;
       slot_key_valid_q <= '0;
       slot_key_q <= '0;
@@ -495,6 +532,7 @@ module fb_snoop
         if (arrive_mask[s]) begin
           slot_busy_q[s] <= 1'b1;
           slot_sending_q[s] <= 1'b1;
+          slot_stash_q[s] <= arrive_stash[s];
           slot_outstanding_q[s] <= '0;
           slot_key_valid_q[s] <= arrive_key_valid[s];
           slot_key_q[s] <= arrive_key[s];
@@ -518,13 +556,22 @@ module fb_snoop
           // Summary
           slot_summary_q[s].count <= slot_summary_q[s].count + (AgentW + 1)'(rsp_mask[s])
                                      + (AgentW + 1)'(dat_mask[s]);
-          if (rsp_mask[s]) begin
+          if (rsp_mask[s] && slot_stash_q[s]) begin
+            slot_summary_q[s].stash_answered <= 1'b1;
+            slot_summary_q[s].stash_accept <= (rsp_in_opcode_q == RSP_STASH_ACCEPT);
+          end else if (rsp_mask[s]) begin
             if (rsp_in_opcode_q == RSP_SNP_RESP_FWDED) begin
               slot_summary_q[s].forwarded <= 1'b1;
             end
             if (rsp_from_key) begin
               slot_summary_q[s].owner_kept <= rsp_in_state_q;
             end
+          end
+
+          // An offer whose target cannot be snooped is declined here, without a flit
+          if (finish_mask[s] && !send_mask[s] && slot_stash_q[s]) begin
+            slot_summary_q[s].stash_answered <= 1'b1;
+            slot_summary_q[s].stash_accept <= 1'b0;
           end
           if (dat_mask[s]) begin
             slot_summary_q[s].data_to_home <= 1'b1;
@@ -543,15 +590,26 @@ module fb_snoop
     end
   end
 
+  // The id of an accept, kept until its job reports. Offers name tracker slots only.
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < TrkEntries; s++) begin
+      if (rsp_mask[s] && slot_stash_q[s]) begin
+        slot_stash_txn_q[s] <= rsp_in_txn_q;
+      end
+    end
+  end
+
   // ==========================================================================
   // COMPLETION
   // ==========================================================================
 
   slot_index_t done_index;
   snp_summary_t done_summary;
+  txn_t done_stash_txn;
   logic done_valid_q;
   slot_t done_slot_q;
   snp_summary_t done_summary_q;
+  txn_t done_stash_txn_q;
 
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
@@ -572,10 +630,16 @@ module fb_snoop
   always_comb begin
     done_index   = '0;
     done_summary = '0;
+    done_stash_txn = '0;
     for (int s = 0; s < NumSlots; s++) begin
       if (done_grant[s]) begin
         done_index   = done_index | slot_index_t'(s);
         done_summary = done_summary | slot_summary_q[s];
+      end
+    end
+    for (int s = 0; s < TrkEntries; s++) begin
+      if (done_grant[s] && slot_stash_q[s]) begin
+        done_stash_txn = done_stash_txn | slot_stash_txn_q[s];
       end
     end
   end
@@ -585,11 +649,13 @@ module fb_snoop
       done_valid_q <= 1'b0;
       done_slot_q <= '0;
       done_summary_q <= '0;
+      done_stash_txn_q <= '0;
     end else begin
       done_valid_q <= |done_grant;
       if (|done_grant) begin
         done_slot_q <= slot_t'(done_index);
         done_summary_q <= done_summary;
+        done_stash_txn_q <= done_stash_txn;
       end
     end
   end
@@ -597,6 +663,7 @@ module fb_snoop
   assign done_valid_o = done_valid_q;
   assign done_slot_o = done_slot_q;
   assign done_summary_o = done_summary_q;
+  assign done_stash_txn_o = done_stash_txn_q;
 
   // ==========================================================================
   // ERRORS AND EVENTS
@@ -636,9 +703,15 @@ module fb_snoop
         err_q.extra <= err_total - 1'b1;
       end
 
+      // Answers to offers are counted as their jobs report, one a cycle, so that an internal
+      // decline never meets an answer from RSP in
       perf_q <= '0;
       perf_q[PERF_SNP_SENT] <= send;
       perf_q[PERF_FWD_SNP] <= send && is_forwarding(send_opcode);
+      perf_q[PERF_STASH_ACCEPT] <= (|done_grant) && done_summary.stash_answered &&
+                                   done_summary.stash_accept;
+      perf_q[PERF_STASH_DECLINE] <= (|done_grant) && done_summary.stash_answered &&
+                                    !done_summary.stash_accept;
     end
   end
 
@@ -649,8 +722,7 @@ module fb_snoop
   logic unused_fields;
   assign unused_fields = ^{unused_add, unused_remove, unused_named, unused_covered, unused_empty,
                            dat_in_q.flit_idx, dat_in_q.last, dat_in_q.err, dat_in_q.opcode,
-                           rsp_flit_i.tgt, rsp_flit_i.txn_id, rsp_flit_i.fwd_state, rsp_flit_i.qos,
-                           rsp_flit_i.err};
+                           rsp_flit_i.tgt, rsp_flit_i.fwd_state, rsp_flit_i.qos, rsp_flit_i.err};
 
   // ==========================================================================
   // ASSERTIONS
@@ -715,5 +787,34 @@ module fb_snoop
   a_active_slot_sending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     active_valid_q |-> slot_sending_q[slot_index_t'(active_job_q.slot)]);
+
+  // Stash offers
+  for (genvar k = 0; k < NumSources; k++) begin : g_stash_job_assert
+    a_stash_job_form :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      job_valid_i[k] && is_stash(job_i[k].opcode) |->
+      job_i[k].include_owner && !job_i[k].broadcast && job_i[k].slot < slot_t'(TrkEntries));
+  end
+
+  a_stash_one_target :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_valid_q && active_stash |-> $onehot0(targets));
+
+  a_stash_answer_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rsp_count |-> rsp_stash == rsp_is_answer);
+
+  a_stash_no_data :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (dat_expect_o & slot_stash_q) == '0);
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_stash_slot_assert
+    a_stash_one_flit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      slot_busy_q[s] && slot_stash_q[s] |-> slot_outstanding_q[s] <= outstanding_t'(1));
+
+    a_stash_done_answered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      done_grant[s] && slot_stash_q[s] |-> slot_summary_q[s].stash_answered);
+  end
 
 endmodule
