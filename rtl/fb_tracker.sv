@@ -50,6 +50,7 @@ module fb_tracker
   input  logic snp_done_valid_i,
   input  slot_t snp_done_slot_i,
   input  snp_summary_t snp_done_summary_i,
+  input  txn_t snp_done_stash_txn_i,  // the target's id with an accepted offer
   input  logic comp_ack_valid_i,
   input  slot_t comp_ack_slot_i,
   input  agent_t comp_ack_src_i,
@@ -103,7 +104,8 @@ module fb_tracker
 
   output agent_mask_t agent_busy_o,  // agent has a transaction in flight
   output logic idle_o,
-  output err_event_t err_o
+  output err_event_t err_o,
+  output perf_vec_t perf_o
 );
 
   localparam int unsigned N = TrkEntries;
@@ -129,8 +131,11 @@ module fb_tracker
     return bit_value;
   endfunction
 
-  function automatic logic reads_data(req_op_e opcode);
-    return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_EXCL, REQ_ATOMIC};
+  // A StashOnce reads for its target, and a partial write stash for the old line under its bytes
+  function automatic logic reads_data(req_op_e opcode, logic stash);
+    return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_EXCL, REQ_ATOMIC,
+                          REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE} ||
+        stash && (opcode == REQ_WRITE_UNIQUE_PTL);
   endfunction
 
   function automatic logic slot_hit(logic valid, slot_t slot, slot_t index);
@@ -149,6 +154,7 @@ module fb_tracker
   entry_mask_t entry_wr_out;
   entry_mask_t entry_bi_wait;
   entry_mask_t entry_ack_wait;
+  entry_mask_t entry_stash_drop;
   line_t [N-1:0] entry_line;
   way_t [N-1:0] entry_way;
 
@@ -163,7 +169,8 @@ module fb_tracker
       entry_rd_out[i] = entry[i].rd_out;
       entry_wr_out[i] = entry[i].wr_out;
       entry_bi_wait[i] = entry[i].bi_wait;
-      entry_ack_wait[i] = entry[i].valid && entry[i].ack_need && !entry[i].ack_seen;
+      entry_ack_wait[i] = entry[i].valid && !entry[i].ack_seen && (entry[i].ack_need ||
+          entry[i].stash_phase == STASH_DATA || entry[i].stash_phase == STASH_ACK);
       entry_line[i] = entry[i].req.line;
       entry_way[i] = entry[i].way;
     end
@@ -328,7 +335,7 @@ module fb_tracker
   logic rd_port_ready;
   mem_read_t rd_port_data;
 
-  assign spec_claim = admit && cfg_i.speculation_enable && reads_data(admit_req_i.opcode);
+  assign spec_claim = admit && cfg_i.speculation_enable && reads_data(admit_req_i.opcode, admit_req_i.stash);
 
   // The entry learns of its read in the cycle after allocation, when the read is offered
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -642,6 +649,7 @@ module fb_tracker
       .result_i           (result),
       .snp_done_i         (slot_hit(snp_done_valid_i, snp_done_slot_i, slot_t'(i))),
       .snp_summary_i      (snp_done_summary_i),
+      .snp_stash_txn_i    (snp_done_stash_txn_i),
       .comp_ack_i         (slot_hit(comp_ack_valid_i, comp_ack_slot_i, slot_t'(i)) && entry_ack_wait[i]),
       .dat_arrival_i      (slot_hit(dat_arrival_valid_i, dat_arrival_i.slot, slot_t'(i))),
       .dat_arrival_info_i (dat_arrival_i),
@@ -659,7 +667,8 @@ module fb_tracker
       .atom_issue_i       (atom_take[i]),
       .atom_done_i        (slot_hit(atom_done_valid_i, atom_done_slot_i, slot_t'(i))),
       .entry_o            (entry[i]),
-      .want_o             (want[i])
+      .want_o             (want[i]),
+      .stash_drop_o       (entry_stash_drop[i])
     );
   end
 
@@ -667,15 +676,18 @@ module fb_tracker
   // STATUS, ERRORS AND EVENTS
   // ==========================================================================
 
+  // The target of a stash is not busy with it: the offline sweep waits for its way instead
   agent_mask_t agent_busy_q;
   logic buf_clear_valid_q;
   slot_t buf_clear_slot_q;
+  perf_vec_t perf_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agent_busy_q <= '0;
       buf_clear_valid_q <= 1'b0;
       buf_clear_slot_q <= '0;
+      perf_q <= '0;
     end else begin
       agent_busy_q <= '0;
       for (int i = 0; i < N; i++) begin
@@ -685,8 +697,12 @@ module fb_tracker
       end
       buf_clear_valid_q <= admit;
       buf_clear_slot_q <= alloc_slot_q;
+      perf_q <= '0;
+      perf_q[PERF_STASH_DROP] <= |entry_stash_drop;
     end
   end
+
+  assign perf_o = perf_q;
 
   assign agent_busy_o = agent_busy_q;
   assign buf_clear_valid_o = buf_clear_valid_q;
@@ -739,7 +755,8 @@ module fb_tracker
   logic unused_cfg;
 
   assign unused_cfg = ^{cfg_i.way_enable, cfg_i.agent_online, cfg_i.migratory_enable,
-                        cfg_i.migratory_threshold, cfg_i.class_reserve, cfg_i.sweep_share};
+                        cfg_i.migratory_threshold, cfg_i.class_reserve, cfg_i.sweep_share,
+                        cfg_i.stash_enable};
 
 
   // ==========================================================================
@@ -804,6 +821,16 @@ module fb_tracker
       sweep_busy_i && (entry_sweep_flag & sweep_passed_hit & ~sweep_flag_hit) != '0);
   cover_sweep_flag_end :
   cover property (@(posedge clk_i) disable iff (!rst_ni) !sweep_busy_i && entry_sweep_flag != '0);
+
+  // Stash: one late drop a cycle, because one memory read completes a cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(entry_stash_drop));
+
+  // Data of a stash transaction goes only to its target
+  for (genvar i = 0; i < N; i++) begin : g_stash_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dat_send_valid_o && dat_send_ready_i && dat_send_o.slot == slot_t'(i) && entry[i].req.stash
+        |-> dat_send_o.tgt == entry[i].req.stash_tgt && dat_send_o.opcode == DAT_COMP_DATA);
+  end
 
   // Chain integrity: a waiting entry sits right behind an older entry of its own line
   for (genvar i = 0; i < N; i++) begin : g_chain_check

@@ -39,6 +39,7 @@ module fb_trk_entry
   // Snoops, data and memory
   input  logic snp_done_i,
   input  snp_summary_t snp_summary_i,
+  input  txn_t snp_stash_txn_i,  // the target's id with an accept
   input  logic comp_ack_i,
   input  logic dat_arrival_i,
   input  dat_arrival_t dat_arrival_info_i,
@@ -57,7 +58,8 @@ module fb_trk_entry
   input  logic atom_done_i,
 
   output trk_entry_t entry_o,
-  output trk_want_t want_o
+  output trk_want_t want_o,
+  output logic stash_drop_o  // stash dropped after the first pass
 );
 
   trk_entry_t entry_q;
@@ -79,10 +81,13 @@ module fb_trk_entry
   /* verilator lint_off UNUSEDSIGNAL */
   typedef struct packed {
     logic atomic;
+    logic stash_once;
+    logic write_stash;
     logic old_line_needed;
     logic old_line_in;
     logic settled;
     logic memory_needed;
+    logic offer_hold;
     trk_want_t wants;
   } entry_view_t;
 
@@ -91,15 +96,45 @@ module fb_trk_entry
     logic lookup;
     logic data_ready;
     logic write_ready;
+    logic write_hold;
+    logic stash_reads;
+    logic stash_line_in;
+    logic stash_data;
     view = '0;
     view.atomic = (e.req.opcode == REQ_ATOMIC);
+    view.stash_once = (e.req.opcode == REQ_STASH_ONCE_SHARED) ||
+        (e.req.opcode == REQ_STASH_ONCE_UNIQUE);
+    view.write_stash = e.stash_taken &&
+        ((e.req.opcode == REQ_WRITE_UNIQUE_FULL) || (e.req.opcode == REQ_WRITE_UNIQUE_PTL));
     view.old_line_needed = (e.data_src == DATA_FROM_REQUESTER) &&
         (view.atomic || (e.req.opcode == REQ_WRITE_UNIQUE_PTL && !e.strobed));
     view.old_line_in = e.snoop_data || e.mem_data;
     view.settled = e.final_seen && !e.snp_wait;
-    view.memory_needed = view.settled && !e.snoop_data &&
+
+    // A StashOnce or a partial write stash reads its line from the first pass on, without waiting
+    // for the snoops or the offer. Snoop data still replaces it.
+    stash_reads = e.first_done && e.stash_taken &&
+        (view.stash_once || (e.req.opcode == REQ_WRITE_UNIQUE_PTL)) &&
+        ((e.stash_phase == STASH_HOLD) || (e.stash_phase == STASH_OFFER) ||
+         (e.stash_phase == STASH_DATA));
+    view.memory_needed = !e.snoop_data && (stash_reads || view.settled &&
         ((e.data_src == DATA_MEMORY) || (e.data_src == DATA_HOME_AFTER_SNOOP) ||
-         view.old_line_needed);
+         view.old_line_needed));
+
+    // A partial write stash is offered only once the old line is in the slot. An old line read
+    // with an error drops the stash instead, unless snoop data replaces it.
+    view.offer_hold = (e.stash_phase == STASH_HOLD) && view.old_line_needed &&
+        (!view.old_line_in || (e.rd_err && !e.snoop_data));
+
+    // Stash line to the target: the writer's data over any old line, else snoop or memory data.
+    // The accept of a void offer takes the slot as it is, because the target keeps nothing.
+    stash_line_in = view.write_stash ? e.req_data : view.old_line_in;
+    stash_data = (e.stash_phase == STASH_DATA) && !e.dat_busy && !e.cancel_pending &&
+        (e.stash_void || (view.settled && stash_line_in));
+
+    // A write stash writes memory only once declined
+    write_hold = view.write_stash && ((e.stash_phase == STASH_HOLD) ||
+        (e.stash_phase == STASH_OFFER) || e.stash_accept);
 
     // Snoop data overrides memory data, so a read that is still out is cancelled before the slot
     // is used.
@@ -108,7 +143,7 @@ module fb_trk_entry
 
     // Snoop data in the slot is written even when the requester's flits enable no byte
     write_ready = 1'b0;
-    if (e.wr_pending && view.settled && !e.cancel_pending) begin
+    if (e.wr_pending && view.settled && !e.cancel_pending && !write_hold) begin
       if (e.data_src == DATA_FROM_REQUESTER) begin
         write_ready = view.atomic ? e.atom_done : e.req_data && (e.req_be_any || e.snoop_data);
       end else begin
@@ -116,21 +151,29 @@ module fb_trk_entry
       end
     end
 
+    // A StashOnce answers its requester at the first pass, without waiting for the snoops
     lookup = e.valid && !e.first_done && !e.issued && !e.pred_wait && !e.bi_wait && !e.sweep_hold &&
-        !e.replay_wait;
+        !e.replay_wait && (e.stash_phase == STASH_NONE);
     view.wants.lookup_lo = lookup && !e.lookup_hi;
-    view.wants.pipe_hi = lookup && e.lookup_hi || e.valid && e.comp_pass && !e.snp_wait && !e.issued;
+    view.wants.pipe_hi = lookup && e.lookup_hi ||
+        e.valid && e.comp_pass && !e.snp_wait && !e.issued && !view.offer_hold;
     view.wants.read = view.memory_needed && !e.mem_data && !e.rd_out;
     view.wants.cancel = e.cancel_pending && e.rd_out;
     view.wants.write = write_ready && !e.wr_out;
-    view.wants.data = e.dat_pending && view.settled && !e.cancel_pending && data_ready;
-    view.wants.rsp = e.rsp_pending && view.settled &&
+    view.wants.data = e.dat_pending && view.settled && !e.cancel_pending && data_ready ||
+        stash_data;
+    view.wants.rsp = e.rsp_pending && (view.settled || view.stash_once && e.final_seen) &&
         (e.rsp_op != RSP_COMP_DBID || !view.old_line_needed ||
          (view.atomic ? e.atom_held : view.old_line_in));
     return view;
   endfunction
 
   logic is_atomic;
+  logic stash_once;
+  logic write_stash;
+  logic stash_first;  // first pass that kept the stash
+  logic stash_pass;  // offer pass or final pass
+  logic late_drop;
   logic old_line_needed;
   logic old_line_in;
   logic settled;
@@ -147,12 +190,45 @@ module fb_trk_entry
   assign view = view_of(entry_q);
   assign next_view = view_of(entry_next);
   assign is_atomic = view.atomic;
+  assign stash_once = view.stash_once;
+  assign write_stash = view.write_stash;
   assign old_line_needed = view.old_line_needed;
   assign old_line_in = view.old_line_in;
   assign settled = view.settled;
   assign slot_quiet = !entry_q.rd_out && !entry_q.cancel_pending;
   assign stale_pass = (result_i.kind == PIPE_LOOKUP) &&
       (entry_q.bi_wait || (victim_hit_i && !entry_q.first_done));
+  assign stash_first = (result_i.kind == PIPE_LOOKUP) && entry_q.req.stash && !result_i.stash_drop &&
+      (result_i.stash_offer || result_i.stash_after_snoops);
+  assign stash_pass = (result_i.kind == PIPE_COMPLETE) && (entry_q.stash_phase != STASH_NONE);
+
+  // A partial write stash whose old line came from memory with a read error is dropped in place of
+  // its offer pass. The tracker sends the answer pass of a decline instead, which takes the entry
+  // back to I, and counts the drop itself.
+  assign late_drop = entry_q.valid && (entry_q.stash_phase == STASH_HOLD) && entry_q.stash_taken &&
+      (entry_q.req.opcode == REQ_WRITE_UNIQUE_PTL) && settled && entry_q.mem_data &&
+      entry_q.rd_err && !entry_q.snoop_data && !entry_q.issued && !entry_q.cancel_pending;
+  assign stash_drop_o = late_drop;
+
+  // Decline, or a drop after the first pass. Only an entry that the first pass wrote UX for the
+  // target needs the answer pass, and a write stash then writes memory as the plain write does.
+  function automatic trk_entry_t stash_closed(trk_entry_t e, logic answer_pass, logic writes,
+                                              logic reads);
+    trk_entry_t next;
+    next = e;
+    next.stash_phase = answer_pass ? STASH_FINAL : STASH_NONE;
+    next.stash_accept = 1'b0;
+    next.comp_pass = answer_pass;
+    next.snp.stash_answered = 1'b1;
+    next.snp.stash_accept = 1'b0;
+    if (writes) begin
+      next.wr_pending = 1'b1;
+    end
+    if (reads && e.rd_out && !e.rd_cancelled) begin
+      next.cancel_pending = 1'b1;
+    end
+    return next;
+  endfunction
 
   assign write_skip = entry_q.wr_pending && settled && !entry_q.cancel_pending &&
       ((entry_q.data_src == DATA_FROM_REQUESTER) ?
@@ -171,7 +247,7 @@ module fb_trk_entry
         !view.wants.read &&
         !entry_q.cancel_pending && !entry_q.wr_pending && !entry_q.wr_out && !entry_q.atom_busy &&
         !(entry_q.dbid_sent && !entry_q.req_data) && !(is_atomic && entry_q.dbid_sent &&
-        !entry_q.atom_done);
+        !entry_q.atom_done) && (entry_q.stash_phase == STASH_NONE);
   end
 
   // ==========================================================================
@@ -267,15 +343,39 @@ module fb_trk_entry
         end else if (stale_pass) begin
           // A lookup that was already in the pipe when its line was victimized reads the set after
           // the victim left and comes back as a plain miss. It is dropped and looked up again after
-          // the release, and its snoops, if any, are still waited for.
+          // the release, and its snoops, if any, are still waited for. A stash offer it made is
+          // answered before the next lookup, and an accept then gets the line in state I.
           entry_next.lookup_hi = 1'b1;
-          entry_next.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
+          entry_next.snp_wait = entry_q.snp_wait || (result_i.snoop_sent && !result_i.stash_offer);
+          if (result_i.stash_offer) begin
+            entry_next.stash_phase = STASH_OFFER;
+            entry_next.stash_void = 1'b1;
+          end
+        end else if (stash_pass) begin
+          // Offer and answer passes change only the stash. An offer pass that drops the stash has
+          // already updated the entry as for a decline.
+          unique case (entry_q.stash_phase)
+            STASH_HOLD: begin
+              if (result_i.stash_offer) begin
+                entry_next.stash_phase = STASH_OFFER;
+                entry_next.stash_offered = 1'b1;
+              end else begin
+                entry_next = stash_closed(entry_next, 1'b0, write_stash, stash_once);
+              end
+            end
+            STASH_FINAL: begin
+              entry_next.stash_phase = STASH_NONE;
+            end
+            default: begin
+            end
+          endcase
         end else begin
-          entry_next.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
+          entry_next.snp_wait = entry_q.snp_wait || (result_i.snoop_sent && !result_i.stash_offer);
           entry_next.ack_need = entry_q.ack_need || result_i.need_comp_ack;
           entry_next.rsp_err = entry_q.rsp_err || result_i.rsp_err;
           entry_next.wr_pending = entry_q.wr_pending || result_i.write_memory;
-          if (result_i.cancel_spec && entry_q.rd_out && !entry_q.rd_cancelled) begin
+          if (result_i.cancel_spec && entry_q.rd_out && !entry_q.rd_cancelled &&
+              !(stash_first && (stash_once || entry_q.req.opcode == REQ_WRITE_UNIQUE_PTL))) begin
             entry_next.cancel_pending = 1'b1;
           end
 
@@ -288,12 +388,31 @@ module fb_trk_entry
             entry_next.data_src = result_i.data_src;
             entry_next.rsp_op = result_i.rsp_op;
             entry_next.grant = result_i.grant;
-            entry_next.strobed = result_i.strobed_write ||
+            // A partial write stash gathers the old line under the writer's bytes
+            entry_next.strobed = result_i.strobed_write &&
+                !(stash_first && entry_q.req.opcode == REQ_WRITE_UNIQUE_PTL) ||
                 (result_i.data_src != DATA_FROM_REQUESTER);
+            if (stash_first) begin
+              entry_next.stash_taken = 1'b1;
+              entry_next.stash_phase = result_i.stash_offer ? STASH_OFFER : STASH_HOLD;
+              entry_next.stash_grant = result_i.stash_grant;
+              entry_next.stash_offered = result_i.stash_offer;
+            end
+
+            // A dropped StashOnce needs no line
+            if (stash_once && !stash_first && entry_q.rd_out &&
+                !entry_q.rd_cancelled) begin
+              entry_next.cancel_pending = 1'b1;
+            end
           end
-          if (result_i.kind == PIPE_LOOKUP && result_i.need_comp_pass) begin
+
+          // The first pass of a stash fixes the answer to the requester even when the offer
+          // follows from a completion pass
+          if (stash_first ? result_i.stash_after_snoops :
+              (result_i.kind == PIPE_LOOKUP && result_i.need_comp_pass)) begin
             entry_next.comp_pass = 1'b1;
-          end else begin
+          end
+          if (stash_first || !(result_i.kind == PIPE_LOOKUP && result_i.need_comp_pass)) begin
             entry_next.final_seen = 1'b1;
             if (entry_next.data_src == DATA_FORWARD && result_i.kind == PIPE_COMPLETE &&
                 !entry_q.snp.forwarded) begin
@@ -310,17 +429,39 @@ module fb_trk_entry
       // Snoop summary and CompAck
       if (snp_done_i) begin
         entry_next.snp_wait = 1'b0;
-        entry_next.snp = snp_summary_i;
-        if (snp_summary_i.data_to_home) begin
-          entry_next.snoop_data = 1'b1;
-          entry_next.wr_pending = 1'b1;
-        end
-        // A forwarding snoop answered without a forward leaves the data to the home.
-        if (entry_next.final_seen && entry_next.data_src == DATA_FORWARD && !snp_summary_i.forwarded) begin
-          entry_next.data_src = DATA_HOME_AFTER_SNOOP;
-          entry_next.dat_pending = !is_atomic;
+        if (snp_summary_i.stash_answered && (entry_q.stash_phase == STASH_OFFER)) begin
+          // The answer to the offer. The summary of the snoops before it stays for the final pass.
+          entry_next.stash_txn = snp_stash_txn_i;
+          if (entry_q.stash_void) begin
+            entry_next.stash_phase = snp_summary_i.stash_accept ? STASH_DATA : STASH_NONE;
+            entry_next.stash_void = snp_summary_i.stash_accept;
+          end else if (snp_summary_i.stash_accept) begin
+            entry_next.stash_phase = STASH_DATA;
+            entry_next.stash_accept = 1'b1;
+            entry_next.snp.stash_answered = 1'b1;
+            entry_next.snp.stash_accept = 1'b1;
+            if (write_stash) begin
+              entry_next.wr_pending = 1'b0;
+            end
+          end else begin
+            entry_next = stash_closed(entry_next, entry_q.stash_grant != ST_S, write_stash,
+                                      stash_once);
+          end
+        end else begin
+          entry_next.snp = snp_summary_i;
+          if (snp_summary_i.data_to_home) begin
+            entry_next.snoop_data = 1'b1;
+            entry_next.wr_pending = 1'b1;
+          end
+          // A forwarding snoop answered without a forward leaves the data to the home.
+          if (entry_next.final_seen && entry_next.data_src == DATA_FORWARD && !snp_summary_i.forwarded) begin
+            entry_next.data_src = DATA_HOME_AFTER_SNOOP;
+            entry_next.dat_pending = !is_atomic;
+          end
         end
       end
+
+      // A stash target may send its CompAck from its accept on
       if (comp_ack_i) begin
         entry_next.ack_seen = 1'b1;
       end
@@ -364,6 +505,12 @@ module fb_trk_entry
         end
       end
 
+      // The partial write goes to memory with its byte strobes, as a plain one with no dirty copy
+      if (late_drop) begin
+        entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);
+        entry_next.strobed = 1'b1;
+      end
+
       // Memory writes
       if (write_skip) begin
         entry_next.wr_pending = 1'b0;
@@ -380,6 +527,18 @@ module fb_trk_entry
       if (dat_issue_i) begin
         entry_next.dat_pending = 1'b0;
         entry_next.dat_busy = 1'b1;
+        if (entry_q.stash_phase == STASH_DATA) begin
+          entry_next.stash_phase = STASH_ACK;
+        end
+      end
+
+      // The target has its line. Only a StashOnceShared on a hit adds it in an answer pass.
+      if (entry_next.stash_phase == STASH_ACK && entry_next.ack_seen) begin
+        entry_next.stash_phase = (entry_q.stash_void || entry_q.stash_grant != ST_S) ? STASH_NONE :
+            STASH_FINAL;
+        entry_next.comp_pass = !entry_q.stash_void && entry_q.stash_grant == ST_S;
+        entry_next.stash_void = 1'b0;
+        entry_next.ack_seen = 1'b0;
       end
       if (dat_sent_i) begin
         entry_next.dat_busy = 1'b0;
@@ -466,5 +625,60 @@ module fb_trk_entry
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_q.valid && entry_q.holds_way |-> entry_q.first_done);
+
+  // Stash
+`ifndef SYNTHESIS
+  logic declined_write;
+  logic nothing_to_write;
+  logic wrote_q;
+
+  assign declined_write = write_stash && !entry_q.stash_accept;
+  assign nothing_to_write = entry_q.req_data && !entry_q.req_be_any && !entry_q.snoop_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wrote_q <= 1'b0;
+    end else if (alloc_i || release_i) begin
+      wrote_q <= 1'b0;
+    end else if (wr_issue_i) begin
+      wrote_q <= 1'b1;
+    end
+  end
+
+  a_stash_one_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_i && result_i.stash_offer && !stale_pass |-> !entry_q.stash_offered);
+  a_stash_data_after_accept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dat_issue_i && entry_q.req.stash |->
+      entry_q.stash_phase == STASH_DATA && (entry_q.stash_accept || entry_q.stash_void));
+  a_stash_final_after_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_q.valid && entry_next.stash_phase == STASH_FINAL && entry_q.stash_phase != STASH_FINAL
+      |-> entry_next.snp.stash_answered &&
+      (!entry_next.stash_accept ||
+       (entry_q.stash_phase >= STASH_DATA && (entry_q.ack_seen || comp_ack_i))));
+  a_stash_answer_pass_rows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_q.valid && entry_next.stash_phase == STASH_FINAL && entry_q.stash_phase != STASH_FINAL
+      |-> entry_next.stash_accept == (entry_q.stash_grant == ST_S));
+  a_stash_final_pass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue_i && entry_q.stash_phase == STASH_FINAL |->
+      entry_q.snp.stash_answered && entry_q.snp.stash_accept == entry_q.stash_accept);
+  a_stash_accepted_no_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wr_issue_i |-> !(write_stash && entry_q.stash_accept));
+  a_stash_declined_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_i && declined_write |-> wrote_q || nothing_to_write);
+  a_stash_ptl_dbid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_issue_i && entry_q.stash_taken && entry_q.rsp_op == RSP_COMP_DBID &&
+      entry_q.req.opcode == REQ_WRITE_UNIQUE_PTL |-> old_line_in || entry_q.strobed);
+  a_stash_no_void_after_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_q.valid && entry_q.stash_void |-> !entry_q.first_done);
+`endif
 
 endmodule

@@ -104,6 +104,7 @@ module fb_trk_out
       entry_write[i].line = entry_i[i].req.line;
       entry_write[i].strobed = entry_i[i].strobed;
 
+      // The requester of a stash gets no data, so every line that a stash sends goes to its target
       entry_send[i] = '0;
       entry_send[i].slot = slot_t'(i);
       entry_send[i].opcode = (entry_i[i].req.opcode == REQ_ATOMIC) ? DAT_ATOMIC_RESULT : DAT_COMP_DATA;
@@ -111,6 +112,12 @@ module fb_trk_out
       entry_send[i].txn_id = entry_i[i].req.txn_id;
       entry_send[i].state = entry_i[i].grant;
       entry_send[i].err = entry_i[i].rsp_err || entry_i[i].rd_err;
+      if (entry_i[i].req.stash) begin
+        entry_send[i].tgt = entry_i[i].req.stash_tgt;
+        entry_send[i].txn_id = entry_i[i].stash_txn;
+        entry_send[i].state = entry_i[i].stash_void ? ST_I : entry_i[i].stash_grant;
+        entry_send[i].err = entry_i[i].rd_err && !entry_i[i].stash_void;
+      end
 
       entry_rsp[i] = '0;
       entry_rsp[i].opcode = entry_i[i].rsp_op;

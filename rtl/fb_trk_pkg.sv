@@ -8,6 +8,16 @@ package fb_trk_pkg;
 
   typedef logic [TrkEntries-1:0] trk_mask_t;
 
+  // Stash phases after the first pass. A dropped stash never leaves STASH_NONE.
+  typedef enum logic [2:0] {
+    STASH_NONE,
+    STASH_HOLD,  // offer owed from a completion pass
+    STASH_OFFER,  // offer out, answer awaited
+    STASH_DATA,  // accepted, line to the target once the slot holds it
+    STASH_ACK,  // line sent, the target's CompAck awaited
+    STASH_FINAL  // answer pass owed or in the pipe
+  } stash_phase_e;
+
   typedef struct packed {
     logic valid;
     req_info_t req;
@@ -52,6 +62,13 @@ package fb_trk_pkg;
     logic atom_busy;
     logic atom_held;  // old value saved, the DBID may go
     logic atom_done;
+    logic stash_taken;  // the first pass kept the stash
+    stash_phase_e stash_phase;
+    line_state_e stash_grant;
+    logic stash_offered;
+    logic stash_accept;
+    logic stash_void;  // offer of a discarded pass: an accept gets state I and no answer pass
+    txn_t stash_txn;  // the target's id from its accept
   } trk_entry_t;
 
   // Requests of one entry towards the shared ports
