@@ -189,6 +189,7 @@ module fb_home_slice
   logic snp_done_valid;
   slot_t snp_done_slot;
   snp_summary_t snp_done_summary;
+  txn_t snp_done_stash_txn;
   logic comp_ack_valid;
   slot_t comp_ack_slot;
   agent_t comp_ack_src;
@@ -365,6 +366,7 @@ module fb_home_slice
     .snp_done_valid_i     (snp_done_valid),
     .snp_done_slot_i      (snp_done_slot),
     .snp_done_summary_i   (snp_done_summary),
+    .snp_done_stash_txn_i (snp_done_stash_txn),
     .comp_ack_valid_i     (comp_ack_valid),
     .comp_ack_slot_i      (comp_ack_slot),
     .comp_ack_src_i       (comp_ack_src),
@@ -409,7 +411,8 @@ module fb_home_slice
     .rsp_credit_i         (rsp_out_credit_i),
     .agent_busy_o         (agent_busy),
     .idle_o               (trk_idle),
-    .err_o                (err[1])
+    .err_o                (err[1]),
+    .perf_o               (perf[1])
   );
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe
@@ -475,9 +478,8 @@ module fb_home_slice
     );
   end
 
-  // Speculative reads and replays are counted by the memory interface and the pipes, so the
-  // tracker adds no events.
-  assign perf[1] = '0;
+  // Speculative reads and replays are counted by the memory interface and the pipes. The tracker
+  // counts only the stashes that it drops after their first pass.
   assign perf[6] = '0;
   assign err[3] = pipe_err[0];
   assign err[4] = pipe_err[1];
@@ -542,6 +544,7 @@ module fb_home_slice
     .done_valid_o       (snp_done_valid),
     .done_slot_o        (snp_done_slot),
     .done_summary_o     (snp_done_summary),
+    .done_stash_txn_o   (snp_done_stash_txn),
     .comp_ack_valid_o   (comp_ack_valid),
     .comp_ack_slot_o    (comp_ack_slot),
     .comp_ack_src_o     (comp_ack_src),
