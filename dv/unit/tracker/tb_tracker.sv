@@ -49,6 +49,7 @@ module tb_tracker;
   logic snp_done_valid_i;
   slot_t snp_done_slot_i;
   snp_summary_t snp_done_summary_i;
+  txn_t snp_done_stash_txn_i;
   logic comp_ack_valid_i;
   slot_t comp_ack_slot_i;
   agent_t comp_ack_src_i;
@@ -91,6 +92,8 @@ module tb_tracker;
   agent_mask_t agent_busy_o;
   logic idle_o;
   err_event_t err_o;
+  perf_vec_t perf_o;
+  logic [TrkEntries-1:0] write_expect_o;
 
   // The pipe takes one op per cycle, a completion pass or replay ahead of a lookup
   logic [NumPipes-1:0] hi_allow;
@@ -141,6 +144,7 @@ module tb_tracker;
     .snp_done_valid_i(snp_done_valid_i),
     .snp_done_slot_i(snp_done_slot_i),
     .snp_done_summary_i(snp_done_summary_i),
+    .snp_done_stash_txn_i(snp_done_stash_txn_i),
     .comp_ack_valid_i(comp_ack_valid_i),
     .comp_ack_slot_i(comp_ack_slot_i),
     .comp_ack_src_i(comp_ack_src_i),
@@ -153,6 +157,7 @@ module tb_tracker;
     .dat_sent_slot_i(dat_sent_slot_i),
     .buf_clear_valid_o(buf_clear_valid_o),
     .buf_clear_slot_o(buf_clear_slot_o),
+    .write_expect_o(write_expect_o),
     .mem_rd_valid_o(mem_rd_valid_o),
     .mem_rd_o(mem_rd_o),
     .mem_rd_ready_i(mem_rd_ready_i),
@@ -182,7 +187,8 @@ module tb_tracker;
     .rsp_credit_i(rsp_credit_i),
     .agent_busy_o(agent_busy_o),
     .idle_o(idle_o),
-    .err_o(err_o)
+    .err_o(err_o),
+    .perf_o(perf_o)
   );
 
   // TEST CONTROL
@@ -2428,6 +2434,626 @@ module tb_tracker;
                      seen_taken, seen_dropped, seen_untaken, seen_noise));
   endtask
 
+  // STASH
+  // Directed cases of the stash phases, driven by hand with the model switched off. Each pipe result
+  // is the row that the protocol notes give for the case, and each expected output follows from it.
+  typedef struct {
+    int pipe;
+    logic hi;
+    pipe_op_t op;
+  } seen_op_t;
+
+  string stash_case = "";
+  logic stash_watch = 1'b0;
+  seen_op_t stash_ops[$];
+  fb_rsp_flit_t stash_rsps[$];
+  dat_send_t stash_sends[$];
+  mem_read_t stash_reads[$];
+  mem_write_t stash_writes[$];
+  slot_t stash_cancels[$];
+  err_event_t stash_errs[$];
+  int unsigned stash_releases = 0;
+  int unsigned stash_drops = 0;
+
+  always @(posedge clk_i) begin
+    if (stash_watch) begin
+      for (int p = 0; p < NumPipes; p++) begin
+        if (pipe_hi_valid_o[p] && pipe_hi_ready_i[p]) stash_ops.push_back('{p, 1'b1, pipe_hi_op_o[p]});
+        if (pipe_lo_valid_o[p] && pipe_lo_ready_i[p]) stash_ops.push_back('{p, 1'b0, pipe_lo_op_o[p]});
+      end
+      if (rsp_valid_o) stash_rsps.push_back(rsp_flit_o);
+      if (dat_send_valid_o && dat_send_ready_i) stash_sends.push_back(dat_send_o);
+      if (mem_rd_valid_o && mem_rd_ready_i) stash_reads.push_back(mem_rd_o);
+      if (mem_wr_valid_o && mem_wr_ready_i) stash_writes.push_back(mem_wr_o);
+      if (mem_cancel_valid_o) stash_cancels.push_back(mem_cancel_slot_o);
+      if (err_o.valid) stash_errs.push_back(err_o);
+      if (release_valid_o) stash_releases++;
+      if (perf_o[PERF_STASH_DROP]) stash_drops++;
+    end
+  end
+
+  // Inputs are set between two falling edges and cleared after the rising edge between them
+  task automatic stash_cycles(int unsigned count);
+    repeat (count) begin
+      @(negedge clk_i);
+      admit_valid_i = 1'b0;
+      pipe_result_valid_i = '0;
+      pipe_result_i = '0;
+      snp_done_valid_i = 1'b0;
+      snp_done_summary_i = '0;
+      snp_done_stash_txn_i = '0;
+      comp_ack_valid_i = 1'b0;
+      dat_arrival_valid_i = 1'b0;
+      dat_sent_valid_i = 1'b0;
+      mem_rd_done_valid_i = 1'b0;
+      mem_rd_done_err_i = 1'b0;
+      mem_rd_done_dropped_i = 1'b0;
+      mem_wr_done_valid_i = 1'b0;
+      rsp_credit_i = 1'b0;
+      victim_query_valid_i = '0;
+      bi_release_valid_i = 1'b0;
+    end
+  endtask
+
+  function automatic void stash_count(string what, int got, int want);
+    if (got != want) fail($sformatf("stash case %s: %0d %s, expected %0d", stash_case, got, what, want));
+  endfunction
+
+  function automatic void stash_check(logic ok, string what);
+    if (!ok) fail($sformatf("stash case %s: %s", stash_case, what));
+  endfunction
+
+  function automatic void stash_clear();
+    stash_ops = {};
+    stash_rsps = {};
+    stash_sends = {};
+    stash_reads = {};
+    stash_writes = {};
+    stash_cancels = {};
+    stash_errs = {};
+    stash_releases = 0;
+    stash_drops = 0;
+  endfunction
+
+  function automatic req_info_t stash_req(req_op_e opcode, line_t line, int src, int txn, int tgt);
+    req_info_t req = '0;
+    req.opcode = opcode;
+    req.src = agent_t'(src);
+    req.txn_id = txn_t'(txn);
+    req.line = line;
+    req.qos = class_t'(1);
+    req.stash = 1'b1;
+    req.stash_tgt = agent_t'(tgt);
+    req.stash_enabled = 1'b1;
+    return req;
+  endfunction
+
+  function automatic pipe_result_t stash_result(slot_t slot, pipe_kind_e kind);
+    pipe_result_t result = '0;
+    result.slot = slot;
+    result.kind = kind;
+    result.rsp_op = RSP_COMP;
+    result.grant = ST_I;
+    result.stash_grant = ST_I;
+    return result;
+  endfunction
+
+  task automatic stash_admit(req_info_t req, output slot_t slot);
+    while (!free_o) stash_cycles(1);
+    admit_valid_i = 1'b1;
+    admit_req_i = req;
+    slot = alloc_slot_o;
+    stash_cycles(1);
+  endtask
+
+  task automatic stash_pipe(line_t line, pipe_result_t result);
+    pipe_result_valid_i[line_pipe(line)] = 1'b1;
+    pipe_result_i[line_pipe(line)] = result;
+    stash_cycles(1);
+  endtask
+
+  task automatic stash_answer(slot_t slot, logic accept, int txn);
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = '0;
+    snp_done_summary_i.count = 1;
+    snp_done_summary_i.stash_answered = 1'b1;
+    snp_done_summary_i.stash_accept = accept;
+    snp_done_stash_txn_i = txn_t'(txn);
+    stash_cycles(1);
+  endtask
+
+  task automatic stash_flits(slot_t slot, dat_op_e opcode, int src);
+    for (int flit = 0; flit < 2; flit++) begin
+      dat_arrival_valid_i = 1'b1;
+      dat_arrival_i = '0;
+      dat_arrival_i.slot = slot;
+      dat_arrival_i.opcode = opcode;
+      dat_arrival_i.src = agent_t'(src);
+      dat_arrival_i.flit_idx = flit[0];
+      dat_arrival_i.last = (flit == 1);
+      dat_arrival_i.be_any = 1'b1;
+      stash_cycles(1);
+    end
+  endtask
+
+  task automatic stash_read_done(slot_t slot, logic err, logic dropped);
+    mem_rd_done_valid_i = 1'b1;
+    mem_rd_done_slot_i = slot;
+    mem_rd_done_err_i = err;
+    mem_rd_done_dropped_i = dropped;
+    stash_cycles(1);
+  endtask
+
+  task automatic stash_ack(slot_t slot, int src);
+    comp_ack_valid_i = 1'b1;
+    comp_ack_slot_i = slot;
+    comp_ack_src_i = agent_t'(src);
+    stash_cycles(1);
+  endtask
+
+  task automatic stash_sent(slot_t slot);
+    dat_sent_valid_i = 1'b1;
+    dat_sent_slot_i = slot;
+    stash_cycles(1);
+  endtask
+
+  task automatic stash_write_done(slot_t slot);
+    mem_wr_done_valid_i = 1'b1;
+    mem_wr_done_slot_i = slot;
+    stash_cycles(1);
+  endtask
+
+  // The one op taken since the last check, which must be of this kind for this slot
+  function automatic pipe_op_t stash_op(pipe_kind_e kind, slot_t slot, logic hi);
+    pipe_op_t op = '0;
+    stash_count("pipe ops", stash_ops.size(), 1);
+    if (stash_ops.size() == 0) return op;
+    op = stash_ops[0].op;
+    stash_check(op.kind == kind && op.slot == slot && stash_ops[0].hi == hi,
+                $sformatf("pipe op %s slot %0d on the %s port, expected %s slot %0d on the %s port",
+                          op.kind.name(), op.slot, stash_ops[0].hi ? "hi" : "lo", kind.name(), slot,
+                          hi ? "hi" : "lo"));
+    stash_ops = {};
+    return op;
+  endfunction
+
+  function automatic void stash_rsp(rsp_op_e opcode, req_info_t req, slot_t slot);
+    stash_count("RSP flits", stash_rsps.size(), 1);
+    if (stash_rsps.size() == 0) return;
+    stash_check(stash_rsps[0].opcode == opcode && stash_rsps[0].tgt == req.src &&
+                stash_rsps[0].txn_id == req.txn_id && stash_rsps[0].slot == slot &&
+                stash_rsps[0].state == ST_I && !stash_rsps[0].err,
+                $sformatf("RSP %s to %0d txn %0d slot %0d state %s err %0b, expected %s to %0d txn %0d slot %0d state I",
+                          stash_rsps[0].opcode.name(), stash_rsps[0].tgt, stash_rsps[0].txn_id,
+                          stash_rsps[0].slot, stash_rsps[0].state.name(), stash_rsps[0].err,
+                          opcode.name(), req.src, req.txn_id, slot));
+    stash_rsps = {};
+  endfunction
+
+  function automatic void stash_send(slot_t slot, int tgt, int txn, line_state_e state);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() == 0) return;
+    stash_check(stash_sends[0].slot == slot && stash_sends[0].opcode == DAT_COMP_DATA &&
+                stash_sends[0].tgt == agent_t'(tgt) && stash_sends[0].txn_id == txn_t'(txn) &&
+                stash_sends[0].state == state && !stash_sends[0].err,
+                $sformatf("data %s slot %0d to %0d txn %0d state %s err %0b, expected DAT_COMP_DATA slot %0d to %0d txn %0d state %s",
+                          stash_sends[0].opcode.name(), stash_sends[0].slot, stash_sends[0].tgt,
+                          stash_sends[0].txn_id, stash_sends[0].state.name(), stash_sends[0].err,
+                          slot, tgt, txn, state.name()));
+    stash_sends = {};
+  endfunction
+
+  function automatic void stash_quiet(string when);
+    stash_check(stash_ops.size() == 0 && stash_rsps.size() == 0 && stash_sends.size() == 0 &&
+                stash_writes.size() == 0 && stash_releases == 0,
+                $sformatf("%s: %0d pipe ops, %0d RSP flits, %0d data sends, %0d writes, %0d releases",
+                          when, stash_ops.size(), stash_rsps.size(), stash_sends.size(),
+                          stash_writes.size(), stash_releases));
+  endfunction
+
+  function automatic void stash_done(int unsigned writes);
+    stash_count("releases", stash_releases, 1);
+    stash_count("memory writes", stash_writes.size(), writes);
+    stash_count("error events", stash_errs.size(), 0);
+    stash_check(stash_ops.size() == 0 && stash_sends.size() == 0 && stash_rsps.size() == 0,
+                "outputs left over at the end of the case");
+    stash_clear();
+  endfunction
+
+  // StashOnceUnique on a miss: RSP_COMP at the first pass, the offer at the first pass, an accept
+  // before the memory data, E to the target once the data is in, no answer pass
+  task automatic stash_once_miss();
+    line_t line = make_line(70, 11'h0a1);
+    req_info_t req = stash_req(REQ_STASH_ONCE_UNIQUE, line, 3, 17, 9);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    stash_case = "StashOnceUnique miss, accepted";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("memory reads", stash_reads.size(), 1);
+    if (stash_reads.size() != 0)
+      stash_check(stash_reads[0].spec && stash_reads[0].slot == slot && stash_reads[0].line == line,
+                  "speculative read of the StashOnce");
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+    stash_check(op.req == req, "lookup carries another request");
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(2);
+    result.prior_state = DIR_I;
+    result.snoop_sent = 1'b1;
+    result.stash_offer = 1'b1;
+    result.stash_grant = ST_E;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP, req, slot);
+    stash_quiet("after the first pass");
+
+    // A CompAck before the accept is not expected
+    stash_ack(slot, 9);
+    stash_cycles(3);
+    stash_count("error events", stash_errs.size(), 1);
+    if (stash_errs.size() != 0)
+      stash_check(stash_errs[0].code == ERR_UNEXPECTED_MSG && stash_errs[0].agent == agent_t'(9),
+                  "early CompAck logged as another event");
+    stash_errs = {};
+
+    stash_answer(slot, 1'b1, 8'h5a);
+    stash_cycles(6);
+    stash_quiet("after the accept, before the memory data");
+    stash_read_done(slot, 1'b0, 1'b0);
+    stash_cycles(6);
+    stash_send(slot, 9, 8'h5a, ST_E);
+    stash_sent(slot);
+    stash_cycles(6);
+    stash_quiet("before the target's CompAck");
+    stash_ack(slot, 9);
+    stash_cycles(8);
+    stash_count("memory reads", stash_reads.size(), 0);
+    stash_done(0);
+  endtask
+
+  // WriteUniqueFull stash on a miss, declined: the writer's DBID at the first pass, the answer pass
+  // of the decline, and the write with strobes as the plain write makes
+  task automatic stash_write_decline();
+    line_t line = make_line(71, 11'h0a2);
+    req_info_t req = stash_req(REQ_WRITE_UNIQUE_FULL, line, 2, 40, 5);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    stash_case = "WriteUniqueFull stash miss, declined";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("memory reads", stash_reads.size(), 0);
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(1);
+    result.prior_state = DIR_I;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.strobed_write = 1'b1;
+    result.cancel_spec = 1'b1;
+    result.snoop_sent = 1'b1;
+    result.stash_offer = 1'b1;
+    result.stash_grant = ST_M;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_check(write_expect_o[slot], "write data not expected after RSP_COMP_DBID");
+    stash_flits(slot, DAT_WRITE_DATA, 2);
+    stash_cycles(6);
+    stash_quiet("with the write data in and no answer");
+
+    stash_answer(slot, 1'b0, 0);
+    stash_cycles(6);
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    stash_check(op.snp.stash_answered && !op.snp.stash_accept && op.way == way_t'(1),
+                "answer pass of the decline");
+    stash_count("memory writes", stash_writes.size(), 1);
+    if (stash_writes.size() != 0)
+      stash_check(stash_writes[0].slot == slot && stash_writes[0].line == line &&
+                  stash_writes[0].strobed, "write of the declined stash");
+    stash_pipe(line, stash_result(slot, PIPE_COMPLETE));
+    stash_write_done(slot);
+    stash_cycles(8);
+    stash_count("data sends", stash_sends.size(), 0);
+    stash_done(1);
+  endtask
+
+  // WriteUniquePtl stash on a miss: the DBID and the offer pass wait for the old line from memory.
+  // With a read error the stash drops in place of the offer pass, and the write goes out with its
+  // strobes. Otherwise the target accepts and gets M after the writer's data, and memory is not
+  // written.
+  task automatic stash_write_partial(logic read_error);
+    line_t line = make_line(read_error ? 73 : 72, 11'h0a3);
+    req_info_t req = stash_req(REQ_WRITE_UNIQUE_PTL, line, 4, 41, 7);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    stash_case = read_error ? "WriteUniquePtl stash miss, old line read error" :
+        "WriteUniquePtl stash miss, accepted";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("memory reads", stash_reads.size(), 1);
+    if (stash_reads.size() != 0) stash_check(stash_reads[0].spec, "speculative read of the old line");
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(0);
+    result.prior_state = DIR_I;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.strobed_write = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
+    result.stash_grant = ST_M;
+    stash_pipe(line, result);
+    stash_cycles(12);
+    stash_quiet("before the old line is in");
+    stash_count("memory reads", stash_reads.size(), 0);
+
+    stash_read_done(slot, read_error, 1'b0);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    if (read_error) begin
+      stash_check(op.snp.stash_answered && !op.snp.stash_accept,
+                  "answer pass of a decline in place of the offer pass");
+      stash_count("stash drops", stash_drops, 1);
+      stash_pipe(line, stash_result(slot, PIPE_COMPLETE));
+      stash_flits(slot, DAT_WRITE_DATA, 4);
+      stash_cycles(6);
+      stash_count("memory writes", stash_writes.size(), 1);
+      if (stash_writes.size() != 0) stash_check(stash_writes[0].strobed, "write without strobes");
+      stash_write_done(slot);
+      stash_cycles(8);
+      stash_count("data sends", stash_sends.size(), 0);
+      stash_done(1);
+      return;
+    end
+    stash_check(!op.snp.stash_answered, "offer pass carries an answer");
+    result = stash_result(slot, PIPE_COMPLETE);
+    result.hit = 1'b1;
+    result.stash_offer = 1'b1;
+    result.snoop_sent = 1'b1;
+    stash_pipe(line, result);
+    stash_answer(slot, 1'b1, 8'h21);
+    stash_cycles(6);
+    stash_quiet("after the accept, before the write data");
+    stash_flits(slot, DAT_WRITE_DATA, 4);
+    stash_cycles(6);
+    stash_send(slot, 7, 8'h21, ST_M);
+    stash_sent(slot);
+    stash_ack(slot, 7);
+    stash_cycles(8);
+    stash_count("stash drops", stash_drops, 0);
+    stash_done(0);
+  endtask
+
+  // WriteUniqueFull stash on a UX hit whose owner answers with dirty data: the DBID after the snoop,
+  // the offer pass, an accept, and M to the target with no memory write at all
+  task automatic stash_write_hit();
+    line_t line = make_line(76, 11'h0a6);
+    req_info_t req = stash_req(REQ_WRITE_UNIQUE_FULL, line, 8, 44, 12);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    snp_summary_t summary;
+    stash_case = "WriteUniqueFull stash UX hit with dirty data, accepted";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(6);
+    result.prior_state = DIR_UX;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.cancel_spec = 1'b1;
+    result.snoop_sent = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
+    result.stash_grant = ST_M;
+    stash_pipe(line, result);
+    stash_cycles(8);
+    stash_quiet("before the snoop response");
+
+    stash_flits(slot, DAT_SNP_RESP_DATA, 13);
+    summary = '0;
+    summary.data_to_home = 1'b1;
+    summary.dirty = 1'b1;
+    summary.owner_kept = ST_I;
+    summary.count = 1;
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = summary;
+    stash_cycles(1);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    stash_check(op.snp == summary, "offer pass without the snoop summary");
+    result = stash_result(slot, PIPE_COMPLETE);
+    result.hit = 1'b1;
+    result.stash_offer = 1'b1;
+    result.snoop_sent = 1'b1;
+    stash_pipe(line, result);
+    stash_flits(slot, DAT_WRITE_DATA, 8);
+    stash_cycles(6);
+    stash_quiet("with the line complete and no answer");
+    stash_answer(slot, 1'b1, 8'h66);
+    stash_cycles(6);
+    stash_send(slot, 12, 8'h66, ST_M);
+    stash_sent(slot);
+    stash_ack(slot, 12);
+    stash_cycles(8);
+    stash_done(0);
+  endtask
+
+  // StashOnceShared on an SD entry: RSP_COMP at once, the owner's dirty data written and the read
+  // cancelled, the offer pass after the snoop, S to the target and an answer pass that adds it
+  task automatic stash_shared_hit();
+    line_t line = make_line(74, 11'h0a4);
+    req_info_t req = stash_req(REQ_STASH_ONCE_SHARED, line, 1, 42, 6);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    snp_summary_t summary;
+    stash_case = "StashOnceShared SD hit, accepted";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("memory reads", stash_reads.size(), 1);
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(5);
+    result.prior_state = DIR_SD;
+    result.snoop_sent = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
+    result.stash_grant = ST_S;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP, req, slot);
+
+    stash_flits(slot, DAT_SNP_RESP_DATA, 8);
+    stash_cycles(4);
+    stash_count("read cancels", stash_cancels.size(), 1);
+    summary = '0;
+    summary.data_to_home = 1'b1;
+    summary.dirty = 1'b1;
+    summary.owner_kept = ST_S;
+    summary.count = 1;
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = summary;
+    stash_cycles(1);
+    stash_read_done(slot, 1'b0, 1'b1);
+    stash_cycles(6);
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    stash_check(op.snp == summary, "offer pass without the snoop summary");
+    stash_count("memory writes", stash_writes.size(), 1);
+    stash_writes = {};
+
+    result = stash_result(slot, PIPE_COMPLETE);
+    result.hit = 1'b1;
+    result.stash_offer = 1'b1;
+    result.snoop_sent = 1'b1;
+    stash_pipe(line, result);
+    stash_answer(slot, 1'b1, 8'h33);
+    stash_cycles(6);
+    stash_send(slot, 6, 8'h33, ST_S);
+    stash_sent(slot);
+    stash_ack(slot, 6);
+    stash_cycles(6);
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    stash_check(op.snp.stash_answered && op.snp.stash_accept && op.snp.data_to_home,
+                "answer pass of the accept");
+    stash_pipe(line, stash_result(slot, PIPE_COMPLETE));
+    stash_write_done(slot);
+    stash_cycles(8);
+    stash_done(0);
+  endtask
+
+  // A first pass that comes back stale after its line was victimized still made its offer. An
+  // accept gets state I, and the stash looks up again after the back-invalidation, is offered
+  // again, declined, and takes the entry back to I in an answer pass.
+  task automatic stash_stale_offer();
+    line_t line = make_line(75, 11'h0a5);
+    req_info_t req = stash_req(REQ_STASH_ONCE_UNIQUE, line, 5, 43, 11);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    stash_case = "StashOnceUnique with a stale offer";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.prior_state = DIR_I;
+    result.snoop_sent = 1'b1;
+    result.stash_offer = 1'b1;
+    result.stash_grant = ST_E;
+    victim_query_valid_i[line_pipe(line)] = 1'b1;
+    victim_query_line_i[line_pipe(line)] = line;
+    stash_pipe(line, result);
+    stash_cycles(4);
+    stash_count("read cancels", stash_cancels.size(), 1);
+    stash_read_done(slot, 1'b0, 1'b1);
+    stash_answer(slot, 1'b1, 8'h44);
+    stash_cycles(6);
+    stash_send(slot, 11, 8'h44, ST_I);
+    stash_check(stash_rsps.size() == 0 && stash_ops.size() == 0, "stale pass answered or looked up again");
+    stash_sent(slot);
+    stash_ack(slot, 11);
+    stash_cycles(6);
+    stash_quiet("before the back-invalidation frees");
+
+    bi_release_valid_i = 1'b1;
+    bi_release_line_i = line;
+    stash_cycles(1);
+    stash_cycles(12);
+    op = stash_op(PIPE_LOOKUP, slot, 1'b1);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(4);
+    result.prior_state = DIR_I;
+    result.snoop_sent = 1'b1;
+    result.stash_offer = 1'b1;
+    result.stash_grant = ST_E;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP, req, slot);
+    stash_count("memory reads", stash_reads.size(), 1);
+    if (stash_reads.size() != 0) stash_check(!stash_reads[0].spec, "demand read of the line");
+    stash_reads = {};
+    stash_answer(slot, 1'b0, 0);
+    stash_cycles(6);
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    stash_check(op.snp.stash_answered && !op.snp.stash_accept && op.way == way_t'(4),
+                "answer pass of the decline");
+    stash_pipe(line, stash_result(slot, PIPE_COMPLETE));
+    stash_cycles(4);
+    stash_count("read cancels", stash_cancels.size(), 2);
+    stash_read_done(slot, 1'b0, 1'b1);
+    stash_cycles(8);
+    stash_done(0);
+  endtask
+
+  task automatic test_stash();
+    running = 1'b0;
+    hi_allow = '1;
+    lo_allow = '1;
+    dat_send_ready_i = 1'b1;
+    mem_rd_ready_i = 1'b1;
+    mem_wr_ready_i = 1'b1;
+    admit_taken_i = '0;
+    stash_watch = 1'b1;
+    rsp_credit_i = 1'b1;
+    repeat (OutCreditMax - 1) @(negedge clk_i);
+    stash_cycles(2);
+    stash_clear();
+    if (only_case == "" || only_case == "once_miss") stash_once_miss();
+    if (only_case == "" || only_case == "write_decline") stash_write_decline();
+    if (only_case == "" || only_case == "write_partial") stash_write_partial(1'b0);
+    if (only_case == "" || only_case == "write_partial_error") stash_write_partial(1'b1);
+    if (only_case == "" || only_case == "write_hit") stash_write_hit();
+    if (only_case == "" || only_case == "shared_hit") stash_shared_hit();
+    if (only_case == "" || only_case == "stale_offer") stash_stale_offer();
+    stash_watch = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tracker_basic";
@@ -2465,6 +3091,7 @@ module tb_tracker;
     snp_done_valid_i = 1'b0;
     snp_done_slot_i = '0;
     snp_done_summary_i = '0;
+    snp_done_stash_txn_i = '0;
     comp_ack_valid_i = 1'b0;
     comp_ack_slot_i = '0;
     comp_ack_src_i = '0;
@@ -2510,6 +3137,7 @@ module tb_tracker;
       "tracker_admit_taken": test_admit_taken();
       "tracker_admit_dropped": test_admit_dropped();
       "tracker_admit_untaken": test_admit_untaken();
+      "tracker_stash": test_stash();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
