@@ -156,6 +156,7 @@ module fb_snoop
   // ==========================================================================
 
   snoop_job_t active_job_q;
+  logic active_stash_q;  // the active job is a stash offer, decoded as it is loaded
   logic active_fresh_q;
   agent_mask_t active_remaining_q;
   snoop_job_t next_job;
@@ -208,7 +209,7 @@ module fb_snoop
   // A stash offer goes to its target alone, named by the owner field
   logic active_stash;
 
-  assign active_stash = is_stash(active_job_q.opcode);
+  assign active_stash = active_stash_q;
 
   always_comb begin
     job_targets = '0;
@@ -253,12 +254,14 @@ module fb_snoop
     if (!rst_ni) begin
       active_valid_q <= 1'b0;
       active_job_q <= '0;
+      active_stash_q <= 1'b0;
       active_fresh_q <= 1'b0;
       active_remaining_q <= '0;
     end else begin
       if (queue_pop || (|job_bypass)) begin
         active_valid_q <= 1'b1;
         active_job_q   <= next_job;
+        active_stash_q <= is_stash(next_job.opcode);
         active_fresh_q <= 1'b1;
       end else begin
         if (active_finish) begin
@@ -703,15 +706,15 @@ module fb_snoop
         err_q.extra <= err_total - 1'b1;
       end
 
-      // Answers to offers are counted as their jobs report, one a cycle, so that an internal
+      // Answers to offers are counted from the done report, one a cycle, so that an internal
       // decline never meets an answer from RSP in
       perf_q <= '0;
       perf_q[PERF_SNP_SENT] <= send;
       perf_q[PERF_FWD_SNP] <= send && is_forwarding(send_opcode);
-      perf_q[PERF_STASH_ACCEPT] <= (|done_grant) && done_summary.stash_answered &&
-                                   done_summary.stash_accept;
-      perf_q[PERF_STASH_DECLINE] <= (|done_grant) && done_summary.stash_answered &&
-                                    !done_summary.stash_accept;
+      perf_q[PERF_STASH_ACCEPT] <= done_valid_q && done_summary_q.stash_answered &&
+                                   done_summary_q.stash_accept;
+      perf_q[PERF_STASH_DECLINE] <= done_valid_q && done_summary_q.stash_answered &&
+                                    !done_summary_q.stash_accept;
     end
   end
 
@@ -783,6 +786,10 @@ module fb_snoop
 
   a_done_granted_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (done_grant & ~done_ready) == '0);
+
+  a_active_stash_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    active_valid_q |-> active_stash_q == is_stash(active_job_q.opcode));
 
   a_active_slot_sending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
