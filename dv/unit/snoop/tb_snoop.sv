@@ -1,0 +1,364 @@
+module tb_snoop;
+  import fb_pkg::*;
+
+  localparam int unsigned MaxErrors = 40;
+
+  // CLOCK AND RESET
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  longint now = 0;
+
+  always #5 clk_i = ~clk_i;
+  always @(posedge clk_i) now <= now + 1;
+
+  // DUT PORTS
+  logic init_done_i;
+  agent_mask_t agent_snoopable_i;
+  logic [2:0] job_valid_i;
+  snoop_job_t [2:0] job_i;
+  logic snp_valid_o;
+  fb_snp_flit_t snp_flit_o;
+  logic snp_credit_i;
+  logic rsp_valid_i;
+  fb_rsp_flit_t rsp_flit_i;
+  logic rsp_credit_o;
+  logic dat_arrival_valid_i;
+  dat_arrival_t dat_arrival_i;
+  logic done_valid_o;
+  slot_t done_slot_o;
+  snp_summary_t done_summary_o;
+  txn_t done_stash_txn_o;
+  logic comp_ack_valid_o;
+  slot_t comp_ack_slot_o;
+  agent_t comp_ack_src_o;
+  logic [NumSlots-1:0] dat_expect_o;
+  err_event_t err_o;
+  perf_vec_t perf_o;
+
+  fb_snoop #(
+    .snp_flit_t(fb_snp_flit_t),
+    .rsp_flit_t(fb_rsp_flit_t)
+  ) u_dut (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .init_done_i        (init_done_i),
+    .agent_snoopable_i  (agent_snoopable_i),
+    .job_valid_i        (job_valid_i),
+    .job_i              (job_i),
+    .snp_valid_o        (snp_valid_o),
+    .snp_flit_o         (snp_flit_o),
+    .snp_credit_i       (snp_credit_i),
+    .rsp_valid_i        (rsp_valid_i),
+    .rsp_flit_i         (rsp_flit_i),
+    .rsp_credit_o       (rsp_credit_o),
+    .dat_arrival_valid_i(dat_arrival_valid_i),
+    .dat_arrival_i      (dat_arrival_i),
+    .done_valid_o       (done_valid_o),
+    .done_slot_o        (done_slot_o),
+    .done_summary_o     (done_summary_o),
+    .done_stash_txn_o   (done_stash_txn_o),
+    .comp_ack_valid_o   (comp_ack_valid_o),
+    .comp_ack_slot_o    (comp_ack_slot_o),
+    .comp_ack_src_o     (comp_ack_src_o),
+    .dat_expect_o       (dat_expect_o),
+    .err_o              (err_o),
+    .perf_o             (perf_o)
+  );
+
+  // TEST CONTROL
+  string test_name;
+  string label;
+  int unsigned seed;
+  int unsigned errors = 0;
+  string first_error = "";
+  string case_name = "";
+
+  function automatic void fail(string message);
+    errors++;
+    if (first_error == "") first_error = message;
+    $display("ERROR cycle %0d: %s: %s", now, case_name, message);
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED: %s: %0d errors, first: %s", label, errors, first_error);
+      $fatal(1, "stopping after %0d errors", errors);
+    end
+  endfunction
+
+  function automatic void check(logic ok, string what);
+    if (!ok) fail(what);
+  endfunction
+
+  // OUTPUTS SEEN
+  fb_snp_flit_t snoops[$];
+  slot_t done_slots[$];
+  snp_summary_t done_summaries[$];
+  txn_t done_txns[$];
+  slot_t ack_slots[$];
+  agent_t ack_srcs[$];
+  err_event_t errs[$];
+  int unsigned accepts = 0;
+  int unsigned declines = 0;
+  int unsigned rsp_credits = 0;  // RSP in credits held by the bench
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (snp_valid_o) snoops.push_back(snp_flit_o);
+      if (done_valid_o) begin
+        done_slots.push_back(done_slot_o);
+        done_summaries.push_back(done_summary_o);
+        done_txns.push_back(done_stash_txn_o);
+      end
+      if (comp_ack_valid_o) begin
+        ack_slots.push_back(comp_ack_slot_o);
+        ack_srcs.push_back(comp_ack_src_o);
+      end
+      if (err_o.valid) errs.push_back(err_o);
+      if (perf_o[PERF_STASH_ACCEPT]) accepts++;
+      if (perf_o[PERF_STASH_DECLINE]) declines++;
+      if (rsp_credit_o) rsp_credits++;
+    end
+  end
+
+  function automatic void clear_seen();
+    snoops = {};
+    done_slots = {};
+    done_summaries = {};
+    done_txns = {};
+    ack_slots = {};
+    ack_srcs = {};
+    errs = {};
+    accepts = 0;
+    declines = 0;
+  endfunction
+
+  // DRIVE
+  // Inputs are set between two falling edges and cleared after the rising edge between them
+  task automatic cycles(int unsigned count);
+    repeat (count) begin
+      @(negedge clk_i);
+      job_valid_i = '0;
+      job_i = '0;
+      rsp_valid_i = 1'b0;
+      rsp_flit_i = '0;
+      dat_arrival_valid_i = 1'b0;
+      dat_arrival_i = '0;
+      snp_credit_i = 1'b0;
+    end
+  endtask
+
+  function automatic snoop_job_t offer(snp_op_e opcode, slot_t slot, line_t line, agent_t target);
+    snoop_job_t job = '0;
+    job.slot = slot;
+    job.line = line;
+    job.opcode = opcode;
+    job.include_owner = 1'b1;
+    job.owner = target;
+    job.fwd_agent = agent_t'(3);
+    job.fwd_txn_id = txn_t'(17);
+    return job;
+  endfunction
+
+  task automatic send_job(int source, snoop_job_t job);
+    job_valid_i[source] = 1'b1;
+    job_i[source] = job;
+    cycles(1);
+  endtask
+
+  task automatic send_rsp(rsp_op_e opcode, agent_t src, slot_t slot, int txn);
+    while (rsp_credits == 0) cycles(1);
+    rsp_credits--;
+    rsp_valid_i = 1'b1;
+    rsp_flit_i = '0;
+    rsp_flit_i.opcode = opcode;
+    rsp_flit_i.src = src;
+    rsp_flit_i.slot = slot;
+    rsp_flit_i.txn_id = txn_t'(txn);
+    rsp_flit_i.state = ST_M;  // ignored on a stash answer
+    cycles(1);
+  endtask
+
+  function automatic void expect_snoop(snp_op_e opcode, agent_t target, slot_t slot, line_t line);
+    check(snoops.size() == 1, $sformatf("%0d SNP flits, expected one", snoops.size()));
+    if (snoops.size() == 0) return;
+    check(snoops[0].opcode == opcode && snoops[0].tgt == target && snoops[0].slot == slot &&
+          snoops[0].line == line && snoops[0].fwd_agent == '0 && snoops[0].fwd_txn_id == '0,
+          $sformatf("SNP %s to %0d slot %0d fwd %0d/%0d, expected %s to %0d slot %0d with zero fwd fields",
+                    snoops[0].opcode.name(), snoops[0].tgt, snoops[0].slot, snoops[0].fwd_agent,
+                    snoops[0].fwd_txn_id, opcode.name(), target, slot));
+    snoops = {};
+  endfunction
+
+  function automatic void expect_done(slot_t slot, logic answered, logic accept, int txn);
+    check(done_slots.size() == 1, $sformatf("%0d done reports, expected one", done_slots.size()));
+    if (done_slots.size() == 0) return;
+    check(done_slots[0] == slot && done_summaries[0].stash_answered == answered &&
+          done_summaries[0].stash_accept == accept && (!accept || done_txns[0] == txn_t'(txn)),
+          $sformatf("done slot %0d answered %0b accept %0b id %0d, expected slot %0d answered %0b accept %0b id %0d",
+                    done_slots[0], done_summaries[0].stash_answered, done_summaries[0].stash_accept,
+                    done_txns[0], slot, answered, accept, txn));
+    check(!done_summaries[0].data_to_home && !done_summaries[0].forwarded,
+          "stash answer reported as data or a forward");
+    done_slots = {};
+    done_summaries = {};
+    done_txns = {};
+  endfunction
+
+  function automatic void expect_unexpected(agent_t src);
+    check(errs.size() == 1, $sformatf("%0d error events, expected one", errs.size()));
+    if (errs.size() == 0) return;
+    check(errs[0].code == ERR_UNEXPECTED_MSG && errs[0].agent == src,
+          $sformatf("error %s agent %0d, expected ERR_UNEXPECTED_MSG from %0d", errs[0].code.name(),
+                    errs[0].agent, src));
+    errs = {};
+  endfunction
+
+  // CASES
+  // Offers go to their target alone, whatever else the job names, and carry no requester. The
+  // answer counts as the job's response and reports the id of the accept.
+  task automatic case_accept();
+    line_t line = line_t'(42'h123_4567);
+    snoop_job_t job = offer(SNP_STASH_UNIQUE, slot_t'(5), line, agent_t'(9));
+    case_name = "accept";
+    job.include_sharers = 1'b1;
+    job.sharers = '1;
+    send_job(0, job);
+    cycles(4);
+    expect_snoop(SNP_STASH_UNIQUE, agent_t'(9), slot_t'(5), line);
+    check(!dat_expect_o[5], "stash slot expects snoop data");
+
+    send_rsp(RSP_SNP_RESP, agent_t'(9), slot_t'(5), 0);
+    cycles(4);
+    expect_unexpected(agent_t'(9));
+    check(done_slots.size() == 0, "a snoop response completed the offer");
+
+    send_rsp(RSP_STASH_ACCEPT, agent_t'(9), slot_t'(5), 8'h5a);
+    cycles(6);
+    expect_done(slot_t'(5), 1'b1, 1'b1, 8'h5a);
+    check(accepts == 1 && declines == 0, $sformatf("%0d accepts and %0d declines counted", accepts,
+                                                   declines));
+    check(errs.size() == 0, "accept logged as an error");
+
+    send_rsp(RSP_STASH_ACCEPT, agent_t'(9), slot_t'(5), 8'h5b);
+    cycles(4);
+    expect_unexpected(agent_t'(9));
+
+    send_rsp(RSP_COMP_ACK, agent_t'(9), slot_t'(5), 8'h5a);
+    cycles(4);
+    check(ack_slots.size() == 1 && ack_slots[0] == slot_t'(5) && ack_srcs[0] == agent_t'(9),
+          "target's CompAck not passed on by slot");
+    check(errs.size() == 0, "CompAck logged as an error");
+    clear_seen();
+  endtask
+
+  task automatic case_decline();
+    line_t line = line_t'(42'h123_4568);
+    case_name = "decline";
+    send_job(1, offer(SNP_STASH_SHARED, slot_t'(6), line, agent_t'(4)));
+    cycles(4);
+    expect_snoop(SNP_STASH_SHARED, agent_t'(4), slot_t'(6), line);
+    send_rsp(RSP_STASH_DECLINE, agent_t'(4), slot_t'(6), 0);
+    cycles(6);
+    expect_done(slot_t'(6), 1'b1, 1'b0, 0);
+    check(accepts == 0 && declines == 1, $sformatf("%0d accepts and %0d declines counted", accepts,
+                                                   declines));
+    check(errs.size() == 0, "decline logged as an error");
+    clear_seen();
+  endtask
+
+  // An offer to an agent that cannot be snooped is declined inside, without a flit
+  task automatic case_internal_decline();
+    line_t line = line_t'(42'h123_4569);
+    case_name = "internal decline";
+    agent_snoopable_i[7] = 1'b0;
+    send_job(0, offer(SNP_STASH_UNIQUE, slot_t'(8), line, agent_t'(7)));
+    cycles(6);
+    check(snoops.size() == 0, "offer sent to an agent that cannot be snooped");
+    expect_done(slot_t'(8), 1'b1, 1'b0, 0);
+    check(declines == 1, $sformatf("%0d declines counted", declines));
+    check(errs.size() == 0, "internal decline logged as an error");
+    agent_snoopable_i[7] = 1'b1;
+    clear_seen();
+  endtask
+
+  // A stash answer to a slot with a plain snoop job, and one to an idle slot, are unexpected
+  task automatic case_stray_answer();
+    line_t line = line_t'(42'h123_456a);
+    snoop_job_t job = '0;
+    case_name = "stray answer";
+    job.slot = slot_t'(10);
+    job.line = line;
+    job.opcode = SNP_SHARED;
+    job.include_owner = 1'b1;
+    job.owner = agent_t'(2);
+    send_job(0, job);
+    cycles(4);
+    check(snoops.size() == 1 && snoops[0].opcode == SNP_SHARED, "plain snoop not sent");
+    snoops = {};
+    check(dat_expect_o[10], "plain snoop slot does not expect snoop data");
+    send_rsp(RSP_STASH_DECLINE, agent_t'(2), slot_t'(10), 0);
+    cycles(4);
+    expect_unexpected(agent_t'(2));
+    send_rsp(RSP_STASH_ACCEPT, agent_t'(2), slot_t'(11), 1);
+    cycles(4);
+    expect_unexpected(agent_t'(2));
+    send_rsp(RSP_SNP_RESP, agent_t'(2), slot_t'(10), 0);
+    cycles(6);
+    expect_done(slot_t'(10), 1'b0, 1'b0, 0);
+    check(accepts == 0 && declines == 0, "stray answers counted");
+    clear_seen();
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "snoop_stash";
+    if (!$value$plusargs("label=%s", label)) label = test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    init_done_i = 1'b0;
+    agent_snoopable_i = '1;
+    job_valid_i = '0;
+    job_i = '0;
+    snp_credit_i = 1'b0;
+    rsp_valid_i = 1'b0;
+    rsp_flit_i = '0;
+    dat_arrival_valid_i = 1'b0;
+    dat_arrival_i = '0;
+
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+    init_done_i = 1'b1;
+    snp_credit_i = 1'b1;
+    repeat (OutCreditMax - 1) @(negedge clk_i);
+    cycles(RspInCredits + 4);
+    clear_seen();
+
+    case (test_name)
+      "snoop_stash": begin
+        case_accept();
+        case_decline();
+        case_internal_decline();
+        case_stray_answer();
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", label);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s: %0d errors, first: %s", label, errors, first_error);
+      $fatal(1, "test failed");
+    end
+  end
+
+  // Cycle watchdog
+  always @(posedge clk_i) begin
+    if (now > 5000) begin
+      $display("TEST FAILED: %s: cycle watchdog at %0d cycles, first error: %s", label, now,
+               first_error);
+      $fatal(1, "cycle watchdog");
+    end
+  end
+
+endmodule
