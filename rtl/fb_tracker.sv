@@ -155,6 +155,8 @@ module fb_tracker
   entry_mask_t entry_bi_wait;
   entry_mask_t entry_ack_wait;
   entry_mask_t entry_stash_drop;
+  entry_mask_t entry_drop_ready;
+  entry_mask_t drop_grant_q;
   line_t [N-1:0] entry_line;
   way_t [N-1:0] entry_way;
 
@@ -666,10 +668,21 @@ module fb_tracker
       .rsp_issue_i        (rsp_take[i]),
       .atom_issue_i       (atom_take[i]),
       .atom_done_i        (slot_hit(atom_done_valid_i, atom_done_slot_i, slot_t'(i))),
+      .stash_drop_grant_i (drop_grant_q[i]),
       .entry_o            (entry[i]),
       .want_o             (want[i]),
+      .stash_drop_ready_o (entry_drop_ready[i]),
       .stash_drop_o       (entry_stash_drop[i])
     );
+  end
+
+  // One stash dropped after its first pass a cycle, granted from a register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_grant_q <= '0;
+    end else begin
+      drop_grant_q <= first_onehot(entry_drop_ready & ~drop_grant_q);
+    end
   end
 
   // ==========================================================================
@@ -822,7 +835,7 @@ module fb_tracker
   cover_sweep_flag_end :
   cover property (@(posedge clk_i) disable iff (!rst_ni) !sweep_busy_i && entry_sweep_flag != '0);
 
-  // Stash: one late drop a cycle, because one memory read completes a cycle
+  // Stash: one late drop a cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(entry_stash_drop));
 
   // Data of a stash transaction goes only to its target

@@ -56,10 +56,12 @@ module fb_trk_entry
   input  logic rsp_issue_i,
   input  logic atom_issue_i,
   input  logic atom_done_i,
+  input  logic stash_drop_grant_i,  // this entry may drop its stash now, from a register
 
   output trk_entry_t entry_o,
   output trk_want_t want_o,
-  output logic stash_drop_o  // stash dropped after the first pass
+  output logic stash_drop_ready_o,  // a stash to drop after its first pass
+  output logic stash_drop_o
 );
 
   trk_entry_t entry_q;
@@ -173,6 +175,7 @@ module fb_trk_entry
   logic write_stash;
   logic stash_first;  // first pass that kept the stash
   logic stash_pass;  // offer pass or final pass
+  logic late_ready;
   logic late_drop;
   logic old_line_needed;
   logic old_line_in;
@@ -204,10 +207,13 @@ module fb_trk_entry
 
   // A partial write stash whose old line came from memory with a read error is dropped in place of
   // its offer pass. The tracker sends the answer pass of a decline instead, which takes the entry
-  // back to I, and counts the drop itself.
-  assign late_drop = entry_q.valid && (entry_q.stash_phase == STASH_HOLD) && entry_q.stash_taken &&
+  // back to I, and counts the drop itself. The entries take turns, so that at most one drop is
+  // counted a cycle.
+  assign late_ready = entry_q.valid && (entry_q.stash_phase == STASH_HOLD) && entry_q.stash_taken &&
       (entry_q.req.opcode == REQ_WRITE_UNIQUE_PTL) && settled && entry_q.mem_data &&
       entry_q.rd_err && !entry_q.snoop_data && !entry_q.issued && !entry_q.cancel_pending;
+  assign late_drop = late_ready && stash_drop_grant_i;
+  assign stash_drop_ready_o = late_ready;
   assign stash_drop_o = late_drop;
 
   // Decline, or a drop after the first pass. Only an entry that the first pass wrote UX for the
