@@ -2897,6 +2897,89 @@ module tb_tracker;
     stash_done(0);
   endtask
 
+  // Two partial write stashes whose old lines both come back with read errors become ready to drop
+  // in one cycle, one when its snoop completes and one when its read returns. Both drop, one a
+  // cycle, and both drops are counted.
+  task automatic stash_two_drops();
+    line_t line_a = make_line(77, 11'h0a7);
+    line_t line_b = make_line(78, 11'h0a9);
+    req_info_t req_a = stash_req(REQ_WRITE_UNIQUE_PTL, line_a, 9, 45, 13);
+    req_info_t req_b = stash_req(REQ_WRITE_UNIQUE_PTL, line_b, 10, 46, 14);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot_a;
+    slot_t slot_b;
+    snp_summary_t summary;
+    stash_case = "two partial write stashes dropped for read errors";
+    stash_admit(req_a, slot_a);
+    stash_admit(req_b, slot_b);
+    stash_cycles(6);
+    stash_count("memory reads", stash_reads.size(), 2);
+    stash_count("pipe ops", stash_ops.size(), 2);
+    stash_reads = {};
+    stash_ops = {};
+
+    // A hits an entry with a holder to snoop, B misses
+    result = stash_result(slot_a, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(3);
+    result.prior_state = DIR_SC;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.snoop_sent = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
+    result.stash_grant = ST_M;
+    stash_pipe(line_a, result);
+    result = stash_result(slot_b, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(3);
+    result.prior_state = DIR_I;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
+    result.stash_grant = ST_M;
+    stash_pipe(line_b, result);
+    stash_read_done(slot_a, 1'b1, 1'b0);
+    stash_cycles(6);
+    stash_quiet("with the snoop of A outstanding");
+
+    summary = '0;
+    summary.count = 1;
+    summary.owner_kept = ST_I;
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot_a;
+    snp_done_summary_i = summary;
+    mem_rd_done_valid_i = 1'b1;
+    mem_rd_done_slot_i = slot_b;
+    mem_rd_done_err_i = 1'b1;
+    stash_cycles(1);
+    stash_cycles(8);
+    stash_count("stash drops", stash_drops, 2);
+    stash_count("RSP flits", stash_rsps.size(), 2);
+    stash_count("pipe ops", stash_ops.size(), 2);
+    foreach (stash_ops[index])
+      stash_check(stash_ops[index].hi && stash_ops[index].op.kind == PIPE_COMPLETE &&
+                  stash_ops[index].op.snp.stash_answered && !stash_ops[index].op.snp.stash_accept,
+                  "answer pass of a decline in place of the offer pass");
+    stash_ops = {};
+    stash_rsps = {};
+    stash_pipe(line_a, stash_result(slot_a, PIPE_COMPLETE));
+    stash_pipe(line_b, stash_result(slot_b, PIPE_COMPLETE));
+    stash_flits(slot_a, DAT_WRITE_DATA, 9);
+    stash_flits(slot_b, DAT_WRITE_DATA, 10);
+    stash_cycles(6);
+    stash_count("memory writes", stash_writes.size(), 2);
+    foreach (stash_writes[index]) stash_check(stash_writes[index].strobed, "write without strobes");
+    stash_write_done(slot_a);
+    stash_write_done(slot_b);
+    stash_cycles(8);
+    stash_count("releases", stash_releases, 2);
+    stash_releases = 1;
+    stash_done(2);
+  endtask
+
   // StashOnceShared on an SD entry: RSP_COMP at once, the owner's dirty data written and the read
   // cancelled, the offer pass after the snoop, S to the target and an answer pass that adds it
   task automatic stash_shared_hit();
@@ -3048,6 +3131,7 @@ module tb_tracker;
     if (only_case == "" || only_case == "write_decline") stash_write_decline();
     if (only_case == "" || only_case == "write_partial") stash_write_partial(1'b0);
     if (only_case == "" || only_case == "write_partial_error") stash_write_partial(1'b1);
+    if (only_case == "" || only_case == "two_drops") stash_two_drops();
     if (only_case == "" || only_case == "write_hit") stash_write_hit();
     if (only_case == "" || only_case == "shared_hit") stash_shared_hit();
     if (only_case == "" || only_case == "stale_offer") stash_stale_offer();
