@@ -99,6 +99,8 @@ module fb_trk_entry
     logic data_ready;
     logic write_ready;
     logic write_hold;
+    logic snoop_write;
+    logic dbid_hold;
     logic stash_reads;
     logic stash_line_in;
     logic stash_data;
@@ -134,9 +136,14 @@ module fb_trk_entry
     stash_data = (e.stash_phase == STASH_DATA) && !e.dat_busy && !e.cancel_pending &&
         (e.stash_void || (view.settled && stash_line_in));
 
-    // A write stash writes memory only once declined
+    // A write stash writes its line only once declined. Accepted, it writes the dirty snoop data
+    // alone, before the writer's bytes can merge over it, so its RSP_COMP_DBID waits for the answer
+    // and then for that write.
+    snoop_write = view.write_stash && e.stash_accept && e.snoop_data && !e.dbid_sent;
     write_hold = view.write_stash && ((e.stash_phase == STASH_HOLD) ||
-        (e.stash_phase == STASH_OFFER) || e.stash_accept);
+        (e.stash_phase == STASH_OFFER) || e.stash_accept && !snoop_write);
+    dbid_hold = view.write_stash && e.snoop_data && ((e.stash_phase == STASH_HOLD) ||
+        (e.stash_phase == STASH_OFFER) || e.stash_accept && (e.wr_pending || e.wr_out));
 
     // Snoop data overrides memory data, so a read that is still out is cancelled before the slot
     // is used.
@@ -146,7 +153,9 @@ module fb_trk_entry
     // Snoop data in the slot is written even when the requester's flits enable no byte
     write_ready = 1'b0;
     if (e.wr_pending && view.settled && !e.cancel_pending && !write_hold) begin
-      if (e.data_src == DATA_FROM_REQUESTER) begin
+      if (snoop_write) begin
+        write_ready = 1'b1;
+      end else if (e.data_src == DATA_FROM_REQUESTER) begin
         write_ready = view.atomic ? e.atom_done : e.req_data && (e.req_be_any || e.snoop_data);
       end else begin
         write_ready = e.snoop_data;
@@ -165,7 +174,7 @@ module fb_trk_entry
     view.wants.data = e.dat_pending && view.settled && !e.cancel_pending && data_ready ||
         stash_data;
     view.wants.rsp = e.rsp_pending && (view.settled || view.stash_once && e.final_seen) &&
-        (e.rsp_op != RSP_COMP_DBID || !view.old_line_needed ||
+        !dbid_hold && (e.rsp_op != RSP_COMP_DBID || !view.old_line_needed ||
          (view.atomic ? e.atom_held : view.old_line_in));
     return view;
   endfunction
@@ -447,7 +456,8 @@ module fb_trk_entry
             entry_next.snp.stash_answered = 1'b1;
             entry_next.snp.stash_accept = 1'b1;
             if (write_stash) begin
-              entry_next.wr_pending = 1'b0;
+              entry_next.wr_pending = entry_q.snoop_data;
+              entry_next.strobed = entry_next.strobed || entry_q.snoop_data;
             end
           end else begin
             entry_next = stash_closed(entry_next, entry_q.stash_grant != ST_S, write_stash,
@@ -674,7 +684,11 @@ module fb_trk_entry
       entry_q.snp.stash_answered && entry_q.snp.stash_accept == entry_q.stash_accept);
   a_stash_accepted_no_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      wr_issue_i |-> !(write_stash && entry_q.stash_accept));
+      wr_issue_i && write_stash && entry_q.stash_accept |-> entry_q.snoop_data && !entry_q.dbid_sent);
+  a_stash_dbid_after_snoop_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_issue_i && write_stash && entry_q.snoop_data |-> entry_q.snp.stash_answered &&
+      (!entry_q.stash_accept || !entry_q.wr_pending && !entry_q.wr_out));
   a_stash_declined_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_i && declined_write |-> wrote_q || nothing_to_write);
