@@ -2837,16 +2837,18 @@ module tb_tracker;
     stash_done(0);
   endtask
 
-  // WriteUniqueFull stash on a UX hit whose owner answers with dirty data: the DBID after the snoop,
-  // the offer pass, an accept, and M to the target with no memory write at all
-  task automatic stash_write_hit();
-    line_t line = make_line(76, 11'h0a6);
+  // WriteUniqueFull stash on a UX hit whose owner answers with dirty data. The DBID waits for the
+  // answer. Accepted, the dirty data alone is written, then the DBID goes and the target gets M.
+  // Declined, the DBID goes at once and the merged line is written once, as the plain write does.
+  task automatic stash_write_hit(logic accept);
+    line_t line = make_line(accept ? 76 : 79, 11'h0a6);
     req_info_t req = stash_req(REQ_WRITE_UNIQUE_FULL, line, 8, 44, 12);
     pipe_result_t result;
     pipe_op_t op;
     slot_t slot;
     snp_summary_t summary;
-    stash_case = "WriteUniqueFull stash UX hit with dirty data, accepted";
+    stash_case = accept ? "WriteUniqueFull stash UX hit with dirty data, accepted" :
+        "WriteUniqueFull stash UX hit with dirty data, declined";
     stash_admit(req, slot);
     stash_cycles(6);
     op = stash_op(PIPE_LOOKUP, slot, 1'b0);
@@ -2877,7 +2879,6 @@ module tb_tracker;
     snp_done_summary_i = summary;
     stash_cycles(1);
     stash_cycles(6);
-    stash_rsp(RSP_COMP_DBID, req, slot);
     op = stash_op(PIPE_COMPLETE, slot, 1'b1);
     stash_check(op.snp == summary, "offer pass without the snoop summary");
     result = stash_result(slot, PIPE_COMPLETE);
@@ -2885,16 +2886,41 @@ module tb_tracker;
     result.stash_offer = 1'b1;
     result.snoop_sent = 1'b1;
     stash_pipe(line, result);
-    stash_flits(slot, DAT_WRITE_DATA, 8);
     stash_cycles(6);
-    stash_quiet("with the line complete and no answer");
-    stash_answer(slot, 1'b1, 8'h66);
+    stash_quiet("before the answer");
+
+    stash_answer(slot, accept, 8'h66);
     stash_cycles(6);
-    stash_send(slot, 12, 8'h66, ST_M);
-    stash_sent(slot);
-    stash_ack(slot, 12);
-    stash_cycles(8);
-    stash_done(0);
+    if (accept) begin
+      stash_count("memory writes", stash_writes.size(), 1);
+      if (stash_writes.size() != 0)
+        stash_check(stash_writes[0].strobed, "dirty data written without its byte enables");
+      stash_count("RSP flits before the write completes", stash_rsps.size(), 0);
+      stash_writes = {};
+      stash_write_done(slot);
+      stash_cycles(6);
+      stash_rsp(RSP_COMP_DBID, req, slot);
+      stash_flits(slot, DAT_WRITE_DATA, 8);
+      stash_cycles(6);
+      stash_send(slot, 12, 8'h66, ST_M);
+      stash_sent(slot);
+      stash_ack(slot, 12);
+      stash_cycles(8);
+      stash_done(0);
+    end else begin
+      stash_rsp(RSP_COMP_DBID, req, slot);
+      op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+      stash_check(op.snp.stash_answered && !op.snp.stash_accept, "answer pass of the decline");
+      stash_pipe(line, stash_result(slot, PIPE_COMPLETE));
+      stash_count("memory writes before the write data", stash_writes.size(), 0);
+      stash_flits(slot, DAT_WRITE_DATA, 8);
+      stash_cycles(6);
+      stash_count("memory writes", stash_writes.size(), 1);
+      stash_write_done(slot);
+      stash_cycles(8);
+      stash_count("data sends", stash_sends.size(), 0);
+      stash_done(1);
+    end
   endtask
 
   // Two partial write stashes whose old lines both come back with read errors become ready to drop
@@ -3132,7 +3158,8 @@ module tb_tracker;
     if (only_case == "" || only_case == "write_partial") stash_write_partial(1'b0);
     if (only_case == "" || only_case == "write_partial_error") stash_write_partial(1'b1);
     if (only_case == "" || only_case == "two_drops") stash_two_drops();
-    if (only_case == "" || only_case == "write_hit") stash_write_hit();
+    if (only_case == "" || only_case == "write_hit") stash_write_hit(1'b1);
+    if (only_case == "" || only_case == "write_hit_decline") stash_write_hit(1'b0);
     if (only_case == "" || only_case == "shared_hit") stash_shared_hit();
     if (only_case == "" || only_case == "stale_offer") stash_stale_offer();
     stash_watch = 1'b0;
