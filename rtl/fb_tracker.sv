@@ -45,6 +45,7 @@ module fb_tracker
   input  logic [NumPipes-1:0] sweep_passed_valid_i,  // sweep operation for the set passed P4
   input  set_t [NumPipes-1:0] sweep_passed_set_i,
   input  logic sweep_busy_i,  // a sweep is running
+  input  err_event_t [NumPipes-1:0] sf_err_i,  // error events of the pipes, a cycle after P4
 
   // Snoop completion and CompAck
   input  logic snp_done_valid_i,
@@ -157,6 +158,7 @@ module fb_tracker
   entry_mask_t entry_stash_drop;
   entry_mask_t entry_drop_ready;
   entry_mask_t drop_grant_q;
+  entry_mask_t sa_hit;
   line_t [N-1:0] entry_line;
   way_t [N-1:0] entry_way;
 
@@ -373,7 +375,10 @@ module fb_tracker
   always_comb begin
     for (int i = 0; i < N; i++) begin
       entry_op[i] = '0;
-      entry_op[i].kind = entry[i].first_done ? PIPE_COMPLETE : PIPE_LOOKUP;
+      // The kind stays put while the op waits in an issue register, which selects it after the take
+      entry_op[i].kind = !entry[i].first_done ? PIPE_LOOKUP :
+          (entry[i].retiring || entry[i].retire_owed && !entry[i].comp_pass && !entry[i].issued) ?
+          PIPE_BI_RETIRE : PIPE_COMPLETE;
       entry_op[i].slot = slot_t'(i);
       entry_op[i].req = entry[i].req;
       entry_op[i].way = entry[i].way;
@@ -669,11 +674,25 @@ module fb_tracker
       .atom_issue_i       (atom_take[i]),
       .atom_done_i        (slot_hit(atom_done_valid_i, atom_done_slot_i, slot_t'(i))),
       .stash_drop_grant_i (drop_grant_q[i]),
+      .sa_flag_i          (sa_hit[i]),
       .entry_o            (entry[i]),
       .want_o             (want[i]),
       .stash_drop_ready_o (entry_drop_ready[i]),
       .stash_drop_o       (entry_stash_drop[i])
     );
+  end
+
+  // An uncorrectable body error in a way that an entry holds has made the way SA. The pipe reports
+  // the set and way a cycle after P4, and the entry sends its line to the broadcast when it is done.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      sa_hit[i] = 1'b0;
+      for (int p = 0; p < NumPipes; p++) begin
+        sa_hit[i] |= sf_err_i[p].valid && (sf_err_i[p].code == ERR_ECC_BODY_UNCORR) &&
+            entry_valid[i] && entry_holds[i] && (line_pipe(entry_line[i]) == 1'(p)) &&
+            (line_set(entry_line[i]) == sf_err_i[p].set) && (entry_way[i] == sf_err_i[p].way);
+      end
+    end
   end
 
   // One stash dropped after its first pass a cycle, granted from a register

@@ -57,6 +57,7 @@ module fb_trk_entry
   input  logic atom_issue_i,
   input  logic atom_done_i,
   input  logic stash_drop_grant_i,  // this entry may drop its stash now, from a register
+  input  logic sa_flag_i,  // an uncorrectable body error in the held way made it SA
 
   output trk_entry_t entry_o,
   output trk_want_t want_o,
@@ -90,6 +91,7 @@ module fb_trk_entry
     logic settled;
     logic memory_needed;
     logic offer_hold;
+    logic finished;  // done apart from a PIPE_BI_RETIRE
     trk_want_t wants;
   } entry_view_t;
 
@@ -166,9 +168,17 @@ module fb_trk_entry
     lookup = e.valid && !e.first_done && !e.issued && !e.pred_wait && !e.bi_wait && !e.sweep_hold &&
         !e.replay_wait && (e.stash_phase == STASH_NONE);
     view.wants.lookup_lo = lookup && !e.lookup_hi;
-    view.wants.pipe_hi = lookup && e.lookup_hi ||
-        e.valid && e.comp_pass && !e.snp_wait && !e.issued && !view.offer_hold;
     view.wants.read = view.memory_needed && !e.mem_data && !e.rd_out;
+    view.finished = e.valid && e.first_done && view.settled && !e.issued && !e.comp_pass &&
+        !(e.ack_need && !e.ack_seen) && !e.rsp_pending && !e.dat_pending && !e.dat_busy &&
+        !e.rd_out && !view.wants.read && !e.cancel_pending && !e.wr_pending && !e.wr_out &&
+        !e.atom_busy && !(e.dbid_sent && !e.req_data) && !(view.atomic && e.dbid_sent &&
+        !e.atom_done) && (e.stash_phase == STASH_NONE);
+
+    // A transaction whose way turned SA sends the line to its broadcast before it frees the chain
+    view.wants.pipe_hi = lookup && e.lookup_hi ||
+        e.valid && e.comp_pass && !e.snp_wait && !e.issued && !view.offer_hold ||
+        view.finished && e.retire_owed && !e.replay_wait;
     view.wants.cancel = e.cancel_pending && e.rd_out;
     view.wants.write = write_ready && !e.wr_out;
     view.wants.data = e.dat_pending && view.settled && !e.cancel_pending && data_ready ||
@@ -256,13 +266,7 @@ module fb_trk_entry
         !entry_q.atom_busy && !entry_q.atom_held;
     want_o.atom = atom_want_q;
     want_o.done = done_q;
-    done_now = entry_q.valid && entry_q.first_done && settled && !entry_q.issued &&
-        !entry_q.comp_pass && !(entry_q.ack_need && !entry_q.ack_seen) && !entry_q.rsp_pending &&
-        !entry_q.dat_pending && !entry_q.dat_busy && !entry_q.rd_out &&
-        !view.wants.read &&
-        !entry_q.cancel_pending && !entry_q.wr_pending && !entry_q.wr_out && !entry_q.atom_busy &&
-        !(entry_q.dbid_sent && !entry_q.req_data) && !(is_atomic && entry_q.dbid_sent &&
-        !entry_q.atom_done) && (entry_q.stash_phase == STASH_NONE);
+    done_now = view.finished && !entry_q.retire_owed;
   end
 
   // ==========================================================================
@@ -333,6 +337,7 @@ module fb_trk_entry
       if (issue_i) begin
         entry_next.issued = 1'b1;
         entry_next.comp_pass = 1'b0;
+        entry_next.retiring = view.finished && entry_q.retire_owed;
       end
       if (flush_i) begin
         entry_next.issued = 1'b0;
@@ -341,6 +346,7 @@ module fb_trk_entry
         entry_next.issued = 1'b0;
         if (result_i.replay != REPLAY_NONE) begin
           entry_next.replay_wait = (result_i.replay != REPLAY_HIT_VICTIMIZED);
+          entry_next.retiring = 1'b0;
           if (result_i.kind == PIPE_COMPLETE) begin
             entry_next.comp_pass = 1'b1;
           end else begin
@@ -366,6 +372,9 @@ module fb_trk_entry
             entry_next.stash_phase = STASH_OFFER;
             entry_next.stash_void = 1'b1;
           end
+        end else if (result_i.kind == PIPE_BI_RETIRE) begin
+          entry_next.retire_owed = 1'b0;
+          entry_next.retiring = 1'b0;
         end else if (stash_pass) begin
           // Offer and answer passes change only the stash. An offer pass that drops the stash has
           // already updated the entry as for a decline.
@@ -480,6 +489,11 @@ module fb_trk_entry
       // A stash target may send its CompAck from its accept on
       if (comp_ack_i) begin
         entry_next.ack_seen = 1'b1;
+      end
+
+      // An entry already chosen for release keeps its choice, and the SA entry waits for a lookup
+      if (sa_flag_i && entry_q.first_done && entry_q.holds_way && !done_q && !release_grant_i) begin
+        entry_next.retire_owed = 1'b1;
       end
 
       // Data in
