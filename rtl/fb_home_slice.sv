@@ -363,6 +363,7 @@ module fb_home_slice
     .sweep_passed_valid_i (sweep_passed_valid),
     .sweep_passed_set_i   (sweep_passed_set),
     .sweep_busy_i         (sweep_busy),
+    .sf_err_i             (pipe_err),
     .snp_done_valid_i     (snp_done_valid),
     .snp_done_slot_i      (snp_done_slot),
     .snp_done_summary_i   (snp_done_summary),
