@@ -46,6 +46,7 @@ module tb_tracker;
   logic [NumPipes-1:0] sweep_passed_valid_i;
   set_t [NumPipes-1:0] sweep_passed_set_i;
   logic sweep_busy_i;
+  err_event_t [NumPipes-1:0] sf_err_i;
   logic snp_done_valid_i;
   slot_t snp_done_slot_i;
   snp_summary_t snp_done_summary_i;
@@ -141,6 +142,7 @@ module tb_tracker;
     .sweep_passed_valid_i(sweep_passed_valid_i),
     .sweep_passed_set_i(sweep_passed_set_i),
     .sweep_busy_i(sweep_busy_i),
+    .sf_err_i(sf_err_i),
     .snp_done_valid_i(snp_done_valid_i),
     .snp_done_slot_i(snp_done_slot_i),
     .snp_done_summary_i(snp_done_summary_i),
@@ -2492,6 +2494,7 @@ module tb_tracker;
       rsp_credit_i = 1'b0;
       victim_query_valid_i = '0;
       bi_release_valid_i = 1'b0;
+      sf_err_i = '0;
     end
   endtask
 
@@ -3006,6 +3009,63 @@ module tb_tracker;
     stash_done(2);
   endtask
 
+  // The way of an accepted StashOnceUnique turns SA while the stash holds it. Once the stash is
+  // over, the entry sends a PIPE_BI_RETIRE, replayed once for want of a back-invalidation entry,
+  // and frees only after it.
+  task automatic stash_busy_sa();
+    line_t line = make_line(80, 11'h0b1);
+    req_info_t req = stash_req(REQ_STASH_ONCE_UNIQUE, line, 15, 47, 16);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    stash_case = "StashOnceUnique whose way turns SA";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(7);
+    result.prior_state = DIR_I;
+    result.snoop_sent = 1'b1;
+    result.stash_offer = 1'b1;
+    result.stash_grant = ST_E;
+    stash_pipe(line, result);
+    stash_cycles(4);
+    stash_rsp(RSP_COMP, req, slot);
+
+    // An error in another way of the set is not this entry's
+    sf_err_i[line_pipe(line)].valid = 1'b1;
+    sf_err_i[line_pipe(line)].code = ERR_ECC_BODY_UNCORR;
+    sf_err_i[line_pipe(line)].set = line_set(line);
+    sf_err_i[line_pipe(line)].way = way_t'(6);
+    stash_cycles(1);
+    sf_err_i[line_pipe(line)].valid = 1'b1;
+    sf_err_i[line_pipe(line)].code = ERR_ECC_BODY_UNCORR;
+    sf_err_i[line_pipe(line)].set = line_set(line);
+    sf_err_i[line_pipe(line)].way = way_t'(7);
+    stash_cycles(1);
+    stash_read_done(slot, 1'b0, 1'b0);
+    stash_answer(slot, 1'b1, 8'h77);
+    stash_cycles(6);
+    stash_send(slot, 16, 8'h77, ST_E);
+    stash_sent(slot);
+    stash_ack(slot, 16);
+    stash_cycles(6);
+    op = stash_op(PIPE_BI_RETIRE, slot, 1'b1);
+    stash_check(op.req == req, "retire carries another request");
+    stash_count("releases before the retire", stash_releases, 0);
+    result = stash_result(slot, PIPE_BI_RETIRE);
+    result.replay = REPLAY_NO_BI;
+    stash_pipe(line, result);
+    stash_cycles(12);
+    op = stash_op(PIPE_BI_RETIRE, slot, 1'b1);
+    stash_count("releases before the retire", stash_releases, 0);
+    stash_pipe(line, stash_result(slot, PIPE_BI_RETIRE));
+    stash_cycles(6);
+    stash_done(0);
+  endtask
+
   // StashOnceShared on an SD entry: RSP_COMP at once, the owner's dirty data written and the read
   // cancelled, the offer pass after the snoop, S to the target and an answer pass that adds it
   task automatic stash_shared_hit();
@@ -3162,6 +3222,7 @@ module tb_tracker;
     if (only_case == "" || only_case == "write_hit_decline") stash_write_hit(1'b0);
     if (only_case == "" || only_case == "shared_hit") stash_shared_hit();
     if (only_case == "" || only_case == "stale_offer") stash_stale_offer();
+    if (only_case == "" || only_case == "busy_sa") stash_busy_sa();
     stash_watch = 1'b0;
   endtask
 
@@ -3199,6 +3260,7 @@ module tb_tracker;
     sweep_passed_valid_i = '0;
     sweep_passed_set_i = '0;
     sweep_busy_i = 1'b0;
+    sf_err_i = '0;
     snp_done_valid_i = 1'b0;
     snp_done_slot_i = '0;
     snp_done_summary_i = '0;
