@@ -73,6 +73,7 @@ module fb_trk_entry
   logic done_q;  // registered, so the release arbiter starts from a flop
   logic atom_ready;
   logic atom_want_q;  // registered, so the atomic arbiter starts from a flop
+  logic retire_want_q;  // registered from the entry, to keep the done terms off the next state
 
   // ==========================================================================
   // REQUESTS
@@ -175,10 +176,8 @@ module fb_trk_entry
         !e.atom_busy && !(e.dbid_sent && !e.req_data) && !(view.atomic && e.dbid_sent &&
         !e.atom_done) && (e.stash_phase == STASH_NONE);
 
-    // A transaction whose way turned SA sends the line to its broadcast before it frees the chain
     view.wants.pipe_hi = lookup && e.lookup_hi ||
-        e.valid && e.comp_pass && !e.snp_wait && !e.issued && !view.offer_hold ||
-        view.finished && e.retire_owed && !e.replay_wait;
+        e.valid && e.comp_pass && !e.snp_wait && !e.issued && !view.offer_hold;
     view.wants.cancel = e.cancel_pending && e.rd_out;
     view.wants.write = write_ready && !e.wr_out;
     view.wants.data = e.dat_pending && view.settled && !e.cancel_pending && data_ready ||
@@ -261,7 +260,9 @@ module fb_trk_entry
        !entry_q.snoop_data);
 
   always_comb begin
+    // A transaction whose way turned SA sends the line to its broadcast before it frees the chain
     want_o = wants_q;
+    want_o.pipe_hi = wants_q.pipe_hi || retire_want_q;
     atom_ready = is_atomic && old_line_needed && settled && old_line_in && slot_quiet &&
         !entry_q.atom_busy && !entry_q.atom_held;
     want_o.atom = atom_want_q;
@@ -607,11 +608,14 @@ module fb_trk_entry
       wants_q <= '0;
       done_q <= 1'b0;
       atom_want_q <= 1'b0;
+      retire_want_q <= 1'b0;
     end else begin
       entry_q <= entry_d;
       wants_q <= alloc_i ? '0 : next_view.wants;
       done_q <= done_now && !release_i && !release_grant_i;
       atom_want_q <= atom_ready && !atom_issue_i && !alloc_i && !release_i;
+      retire_want_q <= view.finished && entry_q.retire_owed && !entry_q.replay_wait && !issue_i &&
+          !alloc_i && !release_i;
     end
   end
 
