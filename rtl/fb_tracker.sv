@@ -45,11 +45,13 @@ module fb_tracker
   input  logic [NumPipes-1:0] sweep_passed_valid_i,  // sweep operation for the set passed P4
   input  set_t [NumPipes-1:0] sweep_passed_set_i,
   input  logic sweep_busy_i,  // a sweep is running
+  input  err_event_t [NumPipes-1:0] sf_err_i,  // error events of the pipes, a cycle after P4
 
   // Snoop completion and CompAck
   input  logic snp_done_valid_i,
   input  slot_t snp_done_slot_i,
   input  snp_summary_t snp_done_summary_i,
+  input  txn_t snp_done_stash_txn_i,  // the target's id with an accepted offer
   input  logic comp_ack_valid_i,
   input  slot_t comp_ack_slot_i,
   input  agent_t comp_ack_src_i,
@@ -103,7 +105,8 @@ module fb_tracker
 
   output agent_mask_t agent_busy_o,  // agent has a transaction in flight
   output logic idle_o,
-  output err_event_t err_o
+  output err_event_t err_o,
+  output perf_vec_t perf_o
 );
 
   localparam int unsigned N = TrkEntries;
@@ -129,8 +132,11 @@ module fb_tracker
     return bit_value;
   endfunction
 
-  function automatic logic reads_data(req_op_e opcode);
-    return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_EXCL, REQ_ATOMIC};
+  // A StashOnce reads for its target, and a partial write stash for the old line under its bytes
+  function automatic logic reads_data(req_op_e opcode, logic stash);
+    return opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_READ_EXCL, REQ_ATOMIC,
+                          REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE} ||
+        stash && (opcode == REQ_WRITE_UNIQUE_PTL);
   endfunction
 
   function automatic logic slot_hit(logic valid, slot_t slot, slot_t index);
@@ -149,6 +155,10 @@ module fb_tracker
   entry_mask_t entry_wr_out;
   entry_mask_t entry_bi_wait;
   entry_mask_t entry_ack_wait;
+  entry_mask_t entry_stash_drop;
+  entry_mask_t entry_drop_ready;
+  entry_mask_t drop_grant_q;
+  entry_mask_t sa_hit;
   line_t [N-1:0] entry_line;
   way_t [N-1:0] entry_way;
 
@@ -163,7 +173,8 @@ module fb_tracker
       entry_rd_out[i] = entry[i].rd_out;
       entry_wr_out[i] = entry[i].wr_out;
       entry_bi_wait[i] = entry[i].bi_wait;
-      entry_ack_wait[i] = entry[i].valid && entry[i].ack_need && !entry[i].ack_seen;
+      entry_ack_wait[i] = entry[i].valid && !entry[i].ack_seen && (entry[i].ack_need ||
+          entry[i].stash_phase == STASH_DATA || entry[i].stash_phase == STASH_ACK);
       entry_line[i] = entry[i].req.line;
       entry_way[i] = entry[i].way;
     end
@@ -328,7 +339,7 @@ module fb_tracker
   logic rd_port_ready;
   mem_read_t rd_port_data;
 
-  assign spec_claim = admit && cfg_i.speculation_enable && reads_data(admit_req_i.opcode);
+  assign spec_claim = admit && cfg_i.speculation_enable && reads_data(admit_req_i.opcode, admit_req_i.stash);
 
   // The entry learns of its read in the cycle after allocation, when the read is offered
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -364,7 +375,10 @@ module fb_tracker
   always_comb begin
     for (int i = 0; i < N; i++) begin
       entry_op[i] = '0;
-      entry_op[i].kind = entry[i].first_done ? PIPE_COMPLETE : PIPE_LOOKUP;
+      // The kind stays put while the op waits in an issue register, which selects it after the take
+      entry_op[i].kind = !entry[i].first_done ? PIPE_LOOKUP :
+          (entry[i].retiring || entry[i].retire_owed && !entry[i].comp_pass && !entry[i].issued) ?
+          PIPE_BI_RETIRE : PIPE_COMPLETE;
       entry_op[i].slot = slot_t'(i);
       entry_op[i].req = entry[i].req;
       entry_op[i].way = entry[i].way;
@@ -642,6 +656,7 @@ module fb_tracker
       .result_i           (result),
       .snp_done_i         (slot_hit(snp_done_valid_i, snp_done_slot_i, slot_t'(i))),
       .snp_summary_i      (snp_done_summary_i),
+      .snp_stash_txn_i    (snp_done_stash_txn_i),
       .comp_ack_i         (slot_hit(comp_ack_valid_i, comp_ack_slot_i, slot_t'(i)) && entry_ack_wait[i]),
       .dat_arrival_i      (slot_hit(dat_arrival_valid_i, dat_arrival_i.slot, slot_t'(i))),
       .dat_arrival_info_i (dat_arrival_i),
@@ -658,24 +673,53 @@ module fb_tracker
       .rsp_issue_i        (rsp_take[i]),
       .atom_issue_i       (atom_take[i]),
       .atom_done_i        (slot_hit(atom_done_valid_i, atom_done_slot_i, slot_t'(i))),
+      .stash_drop_grant_i (drop_grant_q[i]),
+      .sa_flag_i          (sa_hit[i]),
       .entry_o            (entry[i]),
-      .want_o             (want[i])
+      .want_o             (want[i]),
+      .stash_drop_ready_o (entry_drop_ready[i]),
+      .stash_drop_o       (entry_stash_drop[i])
     );
+  end
+
+  // An uncorrectable body error in a way that an entry holds has made the way SA. The pipe reports
+  // the set and way a cycle after P4, and the entry sends its line to the broadcast when it is done.
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      sa_hit[i] = 1'b0;
+      for (int p = 0; p < NumPipes; p++) begin
+        sa_hit[i] |= sf_err_i[p].valid && (sf_err_i[p].code == ERR_ECC_BODY_UNCORR) &&
+            entry_valid[i] && entry_holds[i] && (line_pipe(entry_line[i]) == 1'(p)) &&
+            (line_set(entry_line[i]) == sf_err_i[p].set) && (entry_way[i] == sf_err_i[p].way);
+      end
+    end
+  end
+
+  // One stash dropped after its first pass a cycle, granted from a register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_grant_q <= '0;
+    end else begin
+      drop_grant_q <= first_onehot(entry_drop_ready & ~drop_grant_q);
+    end
   end
 
   // ==========================================================================
   // STATUS, ERRORS AND EVENTS
   // ==========================================================================
 
+  // The target of a stash is not busy with it: the offline sweep waits for its way instead
   agent_mask_t agent_busy_q;
   logic buf_clear_valid_q;
   slot_t buf_clear_slot_q;
+  perf_vec_t perf_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       agent_busy_q <= '0;
       buf_clear_valid_q <= 1'b0;
       buf_clear_slot_q <= '0;
+      perf_q <= '0;
     end else begin
       agent_busy_q <= '0;
       for (int i = 0; i < N; i++) begin
@@ -685,8 +729,12 @@ module fb_tracker
       end
       buf_clear_valid_q <= admit;
       buf_clear_slot_q <= alloc_slot_q;
+      perf_q <= '0;
+      perf_q[PERF_STASH_DROP] <= |entry_stash_drop;
     end
   end
+
+  assign perf_o = perf_q;
 
   assign agent_busy_o = agent_busy_q;
   assign buf_clear_valid_o = buf_clear_valid_q;
@@ -739,7 +787,8 @@ module fb_tracker
   logic unused_cfg;
 
   assign unused_cfg = ^{cfg_i.way_enable, cfg_i.agent_online, cfg_i.migratory_enable,
-                        cfg_i.migratory_threshold, cfg_i.class_reserve, cfg_i.sweep_share};
+                        cfg_i.migratory_threshold, cfg_i.class_reserve, cfg_i.sweep_share,
+                        cfg_i.stash_enable};
 
 
   // ==========================================================================
@@ -804,6 +853,16 @@ module fb_tracker
       sweep_busy_i && (entry_sweep_flag & sweep_passed_hit & ~sweep_flag_hit) != '0);
   cover_sweep_flag_end :
   cover property (@(posedge clk_i) disable iff (!rst_ni) !sweep_busy_i && entry_sweep_flag != '0);
+
+  // Stash: one late drop a cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(entry_stash_drop));
+
+  // Data of a stash transaction goes only to its target
+  for (genvar i = 0; i < N; i++) begin : g_stash_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        dat_send_valid_o && dat_send_ready_i && dat_send_o.slot == slot_t'(i) && entry[i].req.stash
+        |-> dat_send_o.tgt == entry[i].req.stash_tgt && dat_send_o.opcode == DAT_COMP_DATA);
+  end
 
   // Chain integrity: a waiting entry sits right behind an older entry of its own line
   for (genvar i = 0; i < N; i++) begin : g_chain_check
