@@ -409,7 +409,8 @@ module fb_backinv
   // The configuration reaches this unit through the sweep command
   logic unused_cfg;
   assign unused_cfg = ^{cfg_i, snp_done_summary_i.dirty, snp_done_summary_i.forwarded,
-                        snp_done_summary_i.owner_kept, snp_done_summary_i.count};
+                        snp_done_summary_i.owner_kept, snp_done_summary_i.count,
+                        snp_done_summary_i.stash_answered, snp_done_summary_i.stash_accept};
 
   // ==========================================================================
   // ASSERTIONS
