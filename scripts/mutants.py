@@ -164,6 +164,21 @@ def pick_operator(text, seed_text):
     return usable[index](text)
 
 
+def lines_added_since(revision, rtl_dir):
+    result = subprocess.run(["git", "diff", "--unified=0", "--no-color", revision, "--", rtl_dir],
+                            capture_output=True, text=True, check=True)
+    added = set()
+    path = None
+    for line in result.stdout.split("\n"):
+        if line.startswith("+++ "):
+            path = line[6:] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            match = re.match(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+            start, count = int(match.group(1)), int(match.group(2) or "1")
+            added.update((path, number) for number in range(start, start + count))
+    return added
+
+
 def shuf_pick(rows, count, source):
     if not rows or count <= 0:
         return []
@@ -224,6 +239,12 @@ def draw(args):
         control = [row for row in control if unit_of(row[0]) in args.unit]
         other = [row for row in other if unit_of(row[0]) in args.unit]
         counted = [row for row in rows if row["unit"] in args.unit]
+    # A draw over the lines added since a revision takes half of its own rows from control logic
+    if args.since:
+        added_lines = lines_added_since(args.since, args.rtl)
+        control = [row for row in control if (row[0], row[1]) in added_lines]
+        other = [row for row in other if (row[0], row[1]) in added_lines]
+        counted = []
     counted_used = {(row["file"], row["old"].strip()) for row in counted}
     in_control = len(counted_used & {(row[0], row[2].strip()) for row in control})
     control = [row for row in control if (row[0], row[2].strip()) not in used]
@@ -385,6 +406,7 @@ def main():
     draw_parser.add_argument("--out", default="build/mutants")
     draw_parser.add_argument("--dry-run", action="store_true", help="print the rows, write nothing")
     draw_parser.add_argument("--unit", action="append", default=[], help="draw from this unit's files only")
+    draw_parser.add_argument("--since", default="", help="draw from the lines added since this revision only")
 
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--out", default="build/mutants")
