@@ -248,8 +248,9 @@ REQ and SNP tables give the bit positions in the flit.
      - 7
      - [62:56] ([60:54])
      - Home slot to answer to, a tracker slot (below 96 (48)) or a
-       back-invalidation slot (96 (48) and up). An offer always names a
-       tracker slot.
+       back-invalidation slot (96 (48) and up). An offer carries the tracker
+       slot of its stash's transaction, which is also the ``slot`` of the
+       requester's RSP_COMP (StashOnce) or RSP_COMP_DBID (write stash).
    * - ``line``
      - 42
      - [55:14] ([53:12])
