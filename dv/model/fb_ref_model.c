@@ -71,6 +71,7 @@ typedef struct line_rec {
   /* An accepted write stash leaves memory alone until its target gives the line back */
   int skip_armed;
   int skip_agent;
+  int returns; /* snoop and eviction data sent to the home */
   uint32_t skip_old[LINE_WORDS];
   uint32_t skip_new[LINE_WORDS];
   struct line_rec *next;
@@ -118,12 +119,38 @@ typedef struct {
   int must_drop; /* a drop the model can tell from the request alone */
   int retried;
   int base_done; /* StashOnce RSP_COMP, or the write data sent */
+  int slot;      /* from the requester's RSP_COMP or RSP_COMP_DBID, or -1 before it */
+  int offer;     /* offer record while that offer is open, or -1 */
   int wrote;
+  long long wrote_at;
   uint32_t old_value[LINE_WORDS];
   uint32_t new_value[LINE_WORDS];
 } stash_rec_t;
 
+/* OFFERS */
+enum { OFFER_FREE = 0, OFFER_SENT, OFFER_ACCEPTED, OFFER_DECLINED, OFFER_GRANTED };
+
+#define MAX_OFFERS 256
+
+typedef struct {
+  int phase;
+  int slot;
+  int tgt;
+  long long line;
+  int unique;
+  long long seq_limit; /* only stashes admitted below this order can own the offer */
+  long long order;
+  int owner;           /* stash record, or -1 while more than one stash fits */
+  int tgt_online;
+  int grant_state;
+  long long granted_at;
+  int returns;         /* the line's returns to the home at the accept */
+} offer_rec_t;
+
 static stash_rec_t stashes[MAX_STASHES];
+static offer_rec_t offer_table[MAX_OFFERS];
+static long long offer_order;
+static long long event_clock; /* orders write data and stash grants */
 static int stash_offers, stash_accepts, stash_declines, stash_drops, stash_grants;
 
 static line_rec_t *table[1 << HASH_BITS];
@@ -203,6 +230,9 @@ static int agent_ok(int agent) { return agent >= 0 && agent < num_agents; }
 /* SETUP */
 static void stash_clear(void) {
   memset(stashes, 0, sizeof(stashes));
+  memset(offer_table, 0, sizeof(offer_table));
+  offer_order = 0;
+  event_clock = 0;
   stash_offers = stash_accepts = stash_declines = stash_drops = stash_grants = 0;
   stash_enable = ~0ULL;
   memset(monitor_unsure, 0, sizeof(monitor_unsure));
@@ -424,42 +454,196 @@ static void stash_drop(int idx) {
   stash_release(idx);
 }
 
-/* An offer names no stash, so it is bound to the oldest open stash of its line that names its target. When a
-   younger stash of the same target and kind turns out to have started, the older one was dropped and the offer,
-   with the answer and the target's txn, was the younger one's. */
-static int stash_rebind(int older, int younger) {
-  stash_rec_t *from = &stashes[older];
-  stash_rec_t *to = &stashes[younger];
-  int txn;
-  if (younger < 0 || to->phase != STASH_OPEN || to->retried || to->tgt != from->tgt || to->line != from->line) return 0;
-  if ((to->op == REQ_STASH_ONCE_SHARED) != (from->op == REQ_STASH_ONCE_SHARED)) return 0;
-  to->phase = from->phase;
-  for (txn = 0; txn < NUM_TXN; txn++) {
-    if (txns[to->tgt][txn].valid && txns[to->tgt][txn].op == OP_STASH_GRANT && txns[to->tgt][txn].stash_idx == older) {
-      txns[to->tgt][txn].stash_idx = younger;
+/* OFFER ATTRIBUTION
+   An offer carries the slot of its stash's transaction, which the requester's RSP_COMP (StashOnce) or
+   RSP_COMP_DBID (write stash) names as well. Either can come first, so an offer whose slot fits more than one
+   stash is held, with its answer and grant, until the responses leave exactly one. As for every request, the
+   model takes a stash's response to leave while the stash is served, so the first response that names the slot
+   of a held offer is its owner's. */
+static int offer_closed(const offer_rec_t *offer) {
+  return offer->phase == OFFER_DECLINED || offer->phase == OFFER_GRANTED;
+}
+
+static int grant_allowed(const stash_rec_t *rec, const offer_rec_t *offer) {
+  switch (rec->op) {
+    case REQ_STASH_ONCE_SHARED: return offer->grant_state == ST_S || offer->grant_state == ST_E;
+    case REQ_STASH_ONCE_UNIQUE: return offer->grant_state == ST_E;
+    default: return offer->grant_state == ST_M && rec->wrote && rec->wrote_at < offer->granted_at;
+  }
+}
+
+/* The stash can own the offer: admitted before it, not yet offered, and on its slot or on a slot still unknown */
+static int offer_fits(const offer_rec_t *offer, const stash_rec_t *rec) {
+  if (rec->phase != STASH_OPEN || rec->retried || rec->seq >= offer->seq_limit) return 0;
+  if (rec->line != offer->line || rec->tgt != offer->tgt || (rec->op == REQ_STASH_ONCE_SHARED) == offer->unique) return 0;
+  if (rec->slot >= 0 && rec->slot != offer->slot) return 0;
+  return offer->phase != OFFER_GRANTED || grant_allowed(rec, offer);
+}
+
+static int offer_held(const offer_rec_t *offer) { return offer->phase != OFFER_FREE && offer->owner < 0; }
+
+static int stash_held(int idx) {
+  int o;
+  for (o = 0; o < MAX_OFFERS; o++) {
+    if (offer_held(&offer_table[o]) && offer_fits(&offer_table[o], &stashes[idx])) return 1;
+  }
+  return 0;
+}
+
+/* A target that is online at the offer may have come back online before the stash's first pass */
+static int offer_must_drop(const offer_rec_t *offer, const stash_rec_t *rec) {
+  if (rec->must_drop == DROP_OFFLINE && offer->tgt_online) return DROP_NONE;
+  return rec->must_drop;
+}
+
+static int stash_phase_of(const offer_rec_t *offer) {
+  switch (offer->phase) {
+    case OFFER_ACCEPTED: return STASH_ACCEPTED;
+    case OFFER_DECLINED: return STASH_DECLINED;
+    case OFFER_GRANTED: return STASH_GRANTED;
+    default: return STASH_OFFERED;
+  }
+}
+
+/* An offer is kept until it is closed and its owner known */
+static void offer_settle(int o) {
+  offer_rec_t *offer = &offer_table[o];
+  int owner = offer->owner;
+  if (owner < 0 || !offer_closed(offer)) return;
+  stashes[owner].offer = -1;
+  offer->phase = OFFER_FREE;
+  stash_release(owner);
+}
+
+static int stash_finish_older(long long line, long long seq, long long before_order, const char *what);
+
+static int offer_take(int o, int idx) {
+  offer_rec_t *offer = &offer_table[o];
+  stash_rec_t *rec = &stashes[idx];
+  line_rec_t *line = find_line(offer->line);
+  int must = offer_must_drop(offer, rec);
+  offer->owner = idx;
+  rec->offer = o;
+  rec->slot = offer->slot;
+  rec->phase = stash_phase_of(offer);
+  if (verbose_level > 1) {
+    printf("MODEL: offer on slot %d to agent %d line 0x%llx is the stash of agent %d txn %d\n", offer->slot, offer->tgt,
+           offer->line, rec->requester, rec->txn);
+  }
+  if (must) {
+    return model_error("stash of agent %d (op %d) line 0x%llx was offered to agent %d on slot %d, but it must be dropped (%s)",
+                       rec->requester, rec->op, rec->line, rec->tgt, offer->slot, drop_name[must]);
+  }
+  if (stash_finish_older(rec->line, rec->seq, offer->order, "a stash offer was sent")) return 1;
+
+  /* An accept resolved after the target gave the line back has nothing left for the skip check */
+  if ((rec->phase == STASH_ACCEPTED || rec->phase == STASH_GRANTED) && rec->wrote && line->returns == offer->returns) {
+    skip_arm(line, rec);
+  }
+  offer_settle(o);
+  return 0;
+}
+
+/* Held offers with exactly one stash left are taken, oldest offer first, until nothing changes */
+static int offers_resolve(void) {
+  int changed = 1;
+  while (changed) {
+    int o, idx;
+    int pick = -1;
+    changed = 0;
+    for (o = 0; o < MAX_OFFERS; o++) {
+      if (offer_held(&offer_table[o]) && (pick < 0 || offer_table[o].order < offer_table[pick].order)) {
+        int count = 0;
+        for (idx = 0; idx < MAX_STASHES && count < 2; idx++) count += offer_fits(&offer_table[o], &stashes[idx]);
+        if (count < 2) pick = o;
+      }
+    }
+    if (pick >= 0) {
+      offer_rec_t *offer = &offer_table[pick];
+      int found = -1;
+      for (idx = 0; idx < MAX_STASHES; idx++) {
+        if (offer_fits(offer, &stashes[idx])) found = idx;
+      }
+      if (found < 0) {
+        offer->phase = OFFER_FREE;
+        return model_error("stash offer on slot %d to agent %d line 0x%llx fits no open stash", offer->slot, offer->tgt,
+                           offer->line);
+      }
+      if (offer_take(pick, found)) return 1;
+      changed = 1;
     }
   }
-  from->phase = STASH_OPEN;
-  stash_drop(older);
-  find_line(to->line)->skip_armed = 0;
-  if (to->phase == STASH_ACCEPTED && to->wrote) skip_arm(find_line(to->line), to);
-  if (verbose_level > 1) {
-    printf("MODEL: offer of line 0x%llx to agent %d moved to the stash of agent %d txn %d\n", to->line, to->tgt,
-           to->requester, to->txn);
+  return 0;
+}
+
+/* The requester's response names the stash's slot. Every other stash still waiting on that slot held it before
+   and was dropped. */
+static int stash_bind(int idx, int slot) {
+  stash_rec_t *rec = &stashes[idx];
+  int o, other;
+  if (rec->slot >= 0 && rec->slot != slot) {
+    return model_error("stash of agent %d txn %d line 0x%llx: the response names slot %d, but its offer came on slot %d",
+                       rec->requester, rec->txn, rec->line, slot, rec->slot);
   }
-  return 1;
+  rec->slot = slot;
+  for (o = 0; o < MAX_OFFERS; o++) {
+    offer_rec_t *offer = &offer_table[o];
+    int older = -1;
+    if (!offer_held(offer) || offer->slot != slot || !offer_fits(offer, rec)) continue;
+    for (other = 0; other < MAX_STASHES; other++) {
+      if (other != idx && stashes[other].slot == slot && offer_fits(offer, &stashes[other])) older = other;
+    }
+
+    /* A stash that named the slot before this one owns the offer only if the offer was closed before this stash
+       came. Once the offer is closed the messages cannot tell the two apart, so the older one takes it if it may,
+       which leaves this one free for an offer of its own. */
+    if (older >= 0 && offer_closed(offer) && offer_must_drop(offer, &stashes[older]) == DROP_NONE) {
+      if (offer_take(o, older)) return 1;
+    } else if (offer_take(o, idx)) {
+      return 1;
+    }
+  }
+  for (other = 0; other < MAX_STASHES; other++) {
+    stash_rec_t *prev = &stashes[other];
+    if (other == idx || prev->slot != slot) continue;
+    if (prev->phase == STASH_OFFERED || prev->phase == STASH_ACCEPTED) {
+      return model_error("agent %d txn %d got slot %d while the stash of agent %d to agent %d was still %s there",
+                         rec->requester, rec->txn, slot, prev->requester, prev->tgt,
+                         prev->phase == STASH_OFFERED ? "unanswered" : "waiting for its data");
+    }
+    if (prev->phase == STASH_OPEN && !prev->retried && !stash_held(other)) stash_drop(other);
+  }
+  return offers_resolve();
 }
 
 /* Requests to a line are served in admission order, and a stash holds the line until its target has answered and
-   taken its data. Once a later request on the line is served, every older stash there is over. */
-static int stash_finish_older(long long line, long long seq, int younger, const char *what) {
-  int idx;
+   taken its data. Once a later request on the line is served, every older stash there is over, and an offer sent
+   before belongs to that request or to an older stash. */
+static int stash_finish_older(long long line, long long seq, long long before_order, const char *what) {
+  int idx, o;
+  for (o = 0; o < MAX_OFFERS; o++) {
+    offer_rec_t *offer = &offer_table[o];
+    if (offer_held(offer) && offer->line == line && offer->order < before_order && offer->seq_limit > seq + 1) {
+      offer->seq_limit = seq + 1;
+    }
+  }
+  if (offers_resolve()) return 1;
+  for (o = 0; o < MAX_OFFERS; o++) {
+    offer_rec_t *offer = &offer_table[o];
+    int own = 0;
+    if (!offer_held(offer) || offer->line != line || offer->order >= before_order || offer_closed(offer)) continue;
+    for (idx = 0; idx < MAX_STASHES; idx++) own |= stashes[idx].seq == seq && offer_fits(offer, &stashes[idx]);
+    if (!own) {
+      return model_error("%s on line 0x%llx while the offer on slot %d to agent %d was still %s", what, line, offer->slot,
+                         offer->tgt, offer->phase == OFFER_SENT ? "unanswered" : "waiting for its data");
+    }
+  }
   for (idx = 0; idx < MAX_STASHES; idx++) {
     stash_rec_t *rec = &stashes[idx];
     if (rec->phase == STASH_FREE || rec->retried || rec->line != line || rec->seq >= seq) continue;
-    if (rec->phase == STASH_OPEN) {
+    if (rec->phase == STASH_OPEN && !stash_held(idx)) {
       stash_drop(idx);
-    } else if ((rec->phase == STASH_OFFERED || rec->phase == STASH_ACCEPTED) && !stash_rebind(idx, younger)) {
+    } else if (rec->phase == STASH_OFFERED || rec->phase == STASH_ACCEPTED) {
       return model_error("%s on line 0x%llx while the stash of agent %d to agent %d was still %s", what, line,
                          rec->requester, rec->tgt, rec->phase == STASH_OFFERED ? "unanswered" : "waiting for its data");
     }
@@ -468,9 +652,9 @@ static int stash_finish_older(long long line, long long seq, int younger, const 
 }
 
 static int stash_accepted_by(int agent, long long line) {
-  int idx;
-  for (idx = 0; idx < MAX_STASHES; idx++) {
-    if (stashes[idx].phase == STASH_ACCEPTED && stashes[idx].tgt == agent && stashes[idx].line == line) return 1;
+  int o;
+  for (o = 0; o < MAX_OFFERS; o++) {
+    if (offer_table[o].phase == OFFER_ACCEPTED && offer_table[o].tgt == agent && offer_table[o].line == line) return 1;
   }
   return 0;
 }
@@ -546,6 +730,8 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
     entry->line = line;
     entry->tgt = stash_tgt;
     entry->must_drop = stash_must_drop(agent, stash_tgt);
+    entry->slot = -1;
+    entry->offer = -1;
     rec->stash_idx = idx;
   }
   if (verbose_level > 1) {
@@ -609,7 +795,7 @@ static int upgrade_done(int agent, txn_rec_t *rec, line_rec_t *line, int state) 
   return 0;
 }
 
-int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
+int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slot) {
   txn_rec_t *rec;
   line_rec_t *line;
   if (!agent_ok(agent)) return model_error("response to bad agent %d", agent);
@@ -642,7 +828,7 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
       /* A refused request was never admitted, so its stash is neither offered nor dropped */
       if (rec->stash_idx >= 0) stashes[rec->stash_idx].phase = STASH_FREE;
       txn_close(agent, txn);
-      return 0;
+      return offers_resolve();
     }
     return model_error("error response (opcode %d) to agent %d txn %d op %d line 0x%llx", opcode, agent, txn, rec->op, rec->line);
   }
@@ -650,7 +836,7 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
     return model_error("agent %d txn %d op %d line 0x%llx was served (opcode %d) but must be refused (%s)", agent, txn,
                        rec->op, rec->line, opcode, rec->malformed ? "malformed" : "agent offline");
   }
-  if (opcode != RSP_RETRY_ACK && stash_finish_older(rec->line, rec->seq, rec->stash_idx, "a later request was answered")) {
+  if (opcode != RSP_RETRY_ACK && stash_finish_older(rec->line, rec->seq, offer_order + 1, "a later request was answered")) {
     return 1;
   }
 
@@ -660,13 +846,14 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
       rec->retried = 1;
       credit_wait[agent][rec->qos]++;
       if (rec->stash_idx >= 0) stashes[rec->stash_idx].retried = 1;
-      return 0;
+      return offers_resolve();
 
     case RSP_COMP:
       if (is_stash_once(rec->op)) {
         if (state != ST_I) return model_error("StashOnce of agent %d txn %d answered with state %s", agent, txn, state_name[state & 7]);
         if (rec->stash_idx >= 0) {
           stashes[rec->stash_idx].base_done = 1;
+          if (stash_bind(rec->stash_idx, slot)) return 1;
           stash_release(rec->stash_idx);
         }
         txn_close(agent, txn);
@@ -729,6 +916,7 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos) {
         if (rec->stash_idx >= 0 && stashes[rec->stash_idx].must_drop == DROP_NONE && monitor_armed(agent, rec->line)) {
           monitor_unsure[agent] = 1;
         }
+        if (rec->stash_idx >= 0 && stash_bind(rec->stash_idx, slot)) return 1;
         rec->dbid = 1;
         return 0;
       }
@@ -776,7 +964,7 @@ int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, i
                        rec->malformed ? "malformed" : "agent offline");
   }
   line = find_line(rec->line);
-  if (stash_finish_older(rec->line, rec->seq, -1, "a later request got its data")) return 1;
+  if (stash_finish_older(rec->line, rec->seq, offer_order + 1, "a later request got its data")) return 1;
 
   switch (rec->op) {
     case REQ_READ_SHARED: ok_state = state == ST_S || state == ST_E; break;
@@ -882,6 +1070,7 @@ int fbm_write_data(int agent, int txn, const svBitVecVal *data, const svBitVecVa
     stash_rec_t *entry = &stashes[rec->stash_idx];
     memcpy(entry->new_value, line->cur, sizeof(line->cur));
     entry->wrote = 1;
+    entry->wrote_at = ++event_clock;
     entry->base_done = 1;
     if (entry->phase == STASH_ACCEPTED || entry->phase == STASH_GRANTED) skip_arm(line, entry);
     stash_release(rec->stash_idx);
@@ -977,56 +1166,77 @@ static int holders_other_than(line_rec_t *line, int agent) {
   return count;
 }
 
-/* The oldest open stash on the line that names the agent and fits the snoop */
-static int stash_offer(int agent, int opcode, long long line_addr) {
-  int idx, found = -1;
+/* An offer opens a record of its own, taken by its stash at once when its slot fits one stash only. Monitors change
+   at the stash's first pass, and the offer shows that the first pass kept the stash. A StashOnceShared clears them
+   only on a miss, which the model cannot tell from an SC hit whose sharers are all evicting. */
+static int stash_offer(int agent, int opcode, long long line_addr, int slot) {
+  int o, idx, found = -1, writes = 0, onces = 0;
   int unique = opcode == SNP_STASH_UNIQUE;
-  stash_rec_t *rec;
   line_rec_t *line = find_line(line_addr);
-  for (idx = 0; idx < MAX_STASHES; idx++) {
-    stash_rec_t *entry = &stashes[idx];
-    if (entry->phase != STASH_OPEN || entry->retried || entry->line != line_addr || entry->tgt != agent) continue;
-    if ((entry->op == REQ_STASH_ONCE_SHARED) == unique) continue;
-    if (found < 0 || entry->seq < stashes[found].seq) found = idx;
+  offer_rec_t *offer;
+  for (o = 0; o < MAX_OFFERS; o++) {
+    if (offer_table[o].phase == OFFER_FREE) {
+      if (found < 0) found = o;
+    } else if (offer_table[o].slot == slot && !offer_closed(&offer_table[o])) {
+      return model_error("stash offer on slot %d to agent %d line 0x%llx while the offer on that slot to agent %d line 0x%llx "
+                         "was still open", slot, agent, line_addr, offer_table[o].tgt, offer_table[o].line);
+    }
   }
-  if (found < 0) {
-    return model_error("stash offer (snoop opcode %d) to agent %d line 0x%llx matches no open stash that names it", opcode,
-                       agent, line_addr);
-  }
-  rec = &stashes[found];
-  if (rec->must_drop == DROP_OFFLINE && online[agent]) rec->must_drop = DROP_NONE;
-  if (rec->must_drop) {
-    return model_error("stash of agent %d (op %d) line 0x%llx was offered to agent %d, but it must be dropped (%s)",
-                       rec->requester, rec->op, line_addr, agent, drop_name[rec->must_drop]);
-  }
-  if (stash_finish_older(line_addr, rec->seq, -1, "a stash offer was sent")) return 1;
-  rec->phase = STASH_OFFERED;
+  if (found < 0) return model_error("more than %d stash offers open", MAX_OFFERS);
+  offer = &offer_table[found];
+  memset(offer, 0, sizeof(*offer));
+  offer->phase = OFFER_SENT;
+  offer->slot = slot;
+  offer->tgt = agent;
+  offer->line = line_addr;
+  offer->unique = unique;
+  offer->seq_limit = req_seq + 1;
+  offer->order = ++offer_order;
+  offer->owner = -1;
+  offer->tgt_online = online[agent];
   stash_offers++;
+  if (verbose_level > 1) printf("MODEL: stash offer on slot %d to agent %d line 0x%llx\n", slot, agent, line_addr);
 
-  /* An offer shows that the first pass kept the stash, and monitors change only there. A StashOnceShared clears
-     them only on a miss, which the model cannot tell from an SC hit whose sharers are all evicting. */
-  if (is_write_unique(rec->op)) monitor_clear_others(-1, line_addr);
-  else if (unique) monitor_clear_others(agent, line_addr);
-  else if (holders_other_than(line, agent) == 0) monitor_unsure_others(agent, line_addr);
-  if (verbose_level > 1) {
-    printf("MODEL: stash of agent %d txn %d line 0x%llx offered to agent %d\n", rec->requester, rec->txn, line_addr, agent);
+  /* Stashes of another line or target that named this slot held it before and were dropped */
+  for (idx = 0; idx < MAX_STASHES; idx++) {
+    stash_rec_t *rec = &stashes[idx];
+    if (rec->slot != slot || rec->phase != STASH_OPEN || rec->retried || offer_fits(offer, rec) || stash_held(idx)) continue;
+    stash_drop(idx);
   }
-  return 0;
+
+  for (idx = 0; idx < MAX_STASHES; idx++) {
+    if (!offer_fits(offer, &stashes[idx])) continue;
+    if (is_write_unique(stashes[idx].op)) writes++;
+    else onces++;
+  }
+  if (unique && onces == 0) {
+    monitor_clear_others(-1, line_addr);
+  } else if (unique) {
+    monitor_clear_others(agent, line_addr);
+    if (writes != 0 && monitor_armed(agent, line_addr)) monitor_unsure[agent] = 1;
+  } else if (holders_other_than(line, agent) == 0) {
+    monitor_unsure_others(agent, line_addr);
+  }
+  return offers_resolve();
 }
 
 /* A target must decline a line that it holds, has in its eviction buffer, or has a request outstanding for. An
    accept names the txn_id under which the target then waits for its grant. */
-int fbm_stash_answer(int agent, long long line_addr, int accept, int txn) {
-  int idx, found = -1, other, outstanding = 0;
+int fbm_stash_answer(int agent, int slot, long long line_addr, int accept, int txn) {
+  int o, found = -1, other, outstanding = 0;
   line_rec_t *line;
-  stash_rec_t *rec;
+  offer_rec_t *offer;
   txn_rec_t *grant;
   if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN) return model_error("stash answer from bad agent %d txn %d", agent, txn);
-  for (idx = 0; idx < MAX_STASHES; idx++) {
-    if (stashes[idx].phase == STASH_OFFERED && stashes[idx].tgt == agent && stashes[idx].line == line_addr) found = idx;
+  for (o = 0; o < MAX_OFFERS; o++) {
+    if (offer_table[o].phase == OFFER_SENT && offer_table[o].tgt == agent && offer_table[o].slot == slot) found = o;
   }
-  if (found < 0) return model_error("agent %d answers a stash offer for line 0x%llx that was never made", agent, line_addr);
-  rec = &stashes[found];
+  if (found < 0) return model_error("agent %d answers a stash offer on slot %d that was never made", agent, slot);
+  offer = &offer_table[found];
+  if (offer->line != line_addr) {
+    return model_error("agent %d answers the offer on slot %d for line 0x%llx, but it was for line 0x%llx", agent, slot,
+                       line_addr, offer->line);
+  }
   line = find_line(line_addr);
   for (other = 0; other < NUM_TXN; other++) outstanding |= txns[agent][other].valid && txns[agent][other].line == line_addr;
   if (accept && (line->state[agent] != ST_I || line->evb[agent] != EVB_NONE || outstanding)) {
@@ -1034,9 +1244,10 @@ int fbm_stash_answer(int agent, long long line_addr, int accept, int txn) {
                        line_addr, state_name[line->state[agent]], line->evb[agent], outstanding ? "outstanding" : "none");
   }
   if (!accept) {
-    rec->phase = STASH_DECLINED;
+    offer->phase = OFFER_DECLINED;
     stash_declines++;
-    stash_release(found);
+    if (offer->owner >= 0) stashes[offer->owner].phase = STASH_DECLINED;
+    offer_settle(found);
     return 0;
   }
   grant = &txns[agent][txn];
@@ -1045,56 +1256,68 @@ int fbm_stash_answer(int agent, long long line_addr, int accept, int txn) {
   grant->valid = 1;
   grant->op = OP_STASH_GRANT;
   grant->line = line_addr;
-  grant->seq = rec->seq;
   grant->stash_idx = found;
-  rec->phase = STASH_ACCEPTED;
+  offer->phase = OFFER_ACCEPTED;
+  offer->returns = line->returns;
   stash_accepts++;
-  if (rec->wrote) skip_arm(line, rec);
+  if (offer->owner >= 0) {
+    stash_rec_t *rec = &stashes[offer->owner];
+    rec->phase = STASH_ACCEPTED;
+    if (rec->wrote) skip_arm(line, rec);
+  }
   return 0;
 }
 
-/* DAT_COMP_DATA to the target of an accepted stash */
+/* DAT_COMP_DATA to the target of an accepted stash. A grant state that only some of the stashes of a held offer
+   allow leaves the others out. */
 int fbm_stash_grant(int agent, int txn, int state, const svBitVecVal *data, int err) {
-  int found, other, ok_state;
+  int o, other, idx, fits = 0;
   long long line_addr;
   line_rec_t *line;
-  stash_rec_t *rec;
+  offer_rec_t *offer;
   if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN) return model_error("stash data to bad agent %d txn %d", agent, txn);
   if (!txns[agent][txn].valid || txns[agent][txn].op != OP_STASH_GRANT) {
     return model_error("stash data to agent %d txn %d, which accepted no stash", agent, txn);
   }
-  found = txns[agent][txn].stash_idx;
+  o = txns[agent][txn].stash_idx;
+  offer = &offer_table[o];
   line_addr = txns[agent][txn].line;
-  if (stashes[found].phase != STASH_ACCEPTED) {
+  txn_close(agent, txn);
+  if (offer->phase != OFFER_ACCEPTED) {
     return model_error("stash data to agent %d line 0x%llx without an accepted offer", agent, line_addr);
   }
-  txn_close(agent, txn);
-  rec = &stashes[found];
+  offer->phase = OFFER_GRANTED;
+  offer->grant_state = state;
+  offer->granted_at = ++event_clock;
   line = find_line(line_addr);
-  switch (rec->op) {
-    case REQ_STASH_ONCE_SHARED: ok_state = state == ST_S || state == ST_E; break;
-    case REQ_STASH_ONCE_UNIQUE: ok_state = state == ST_E; break;
-    default: ok_state = state == ST_M; break;
-  }
-  if (!ok_state) {
-    return model_error("stash (op %d) of agent %d line 0x%llx granted %s to agent %d", rec->op, rec->requester, line_addr,
-                       state_name[state & 7], agent);
-  }
-  if (is_write_unique(rec->op) && !rec->wrote) {
-    return model_error("write stash of line 0x%llx granted to agent %d before the writer sent its data", line_addr, agent);
+  if (offer->owner >= 0) {
+    stash_rec_t *rec = &stashes[offer->owner];
+    if (is_write_unique(rec->op) && !rec->wrote) {
+      return model_error("write stash of line 0x%llx granted to agent %d before the writer sent its data", line_addr, agent);
+    }
+    if (!grant_allowed(rec, offer)) {
+      return model_error("stash (op %d) of agent %d line 0x%llx granted %s to agent %d", rec->op, rec->requester, line_addr,
+                         state_name[state & 7], agent);
+    }
+  } else {
+    for (idx = 0; idx < MAX_STASHES; idx++) fits += offer_fits(offer, &stashes[idx]);
+    if (fits == 0) {
+      return model_error("stash grant of %s on slot %d to agent %d line 0x%llx fits none of the stashes its offer could be",
+                         state_name[state & 7], offer->slot, agent, line_addr);
+    }
   }
   if (err) {
     if (verbose_level) printf("MODEL: agent %d line 0x%llx got stash data with error status\n", agent, line_addr);
   } else if (!data_equal(line->cur, data)) {
     int word = first_diff(line->cur, data);
-    return model_error("stash (op %d) to agent %d line 0x%llx carried stale data: word %d is 0x%08x, current value 0x%08x",
-                       rec->op, agent, line_addr, word, (unsigned)data[word], line->cur[word]);
+    return model_error("stash to agent %d line 0x%llx carried stale data: word %d is 0x%08x, current value 0x%08x", agent,
+                       line_addr, word, (unsigned)data[word], line->cur[word]);
   }
   for (other = 0; other < num_agents; other++) {
     if (other == agent) continue;
     if (state != ST_S && line->state[other] != ST_I) {
       return model_error("stash to agent %d line 0x%llx granted %s while agent %d holds %s", agent, line_addr,
-                         state_name[state], other, state_name[line->state[other]]);
+                         state_name[state & 7], other, state_name[line->state[other]]);
     }
     if (state == ST_S && (line->state[other] == ST_E || line->state[other] == ST_M)) {
       return model_error("stash to agent %d line 0x%llx granted S while agent %d holds %s", agent, line_addr, other,
@@ -1103,15 +1326,28 @@ int fbm_stash_grant(int agent, int txn, int state, const svBitVecVal *data, int 
   }
   line->state[agent] = (uint8_t)state;
   if (state != ST_S) monitor_clear_others(agent, line_addr);
-  rec->phase = STASH_GRANTED;
   stash_grants++;
-  stash_release(found);
+  if (offer->owner >= 0) {
+    stashes[offer->owner].phase = STASH_GRANTED;
+    offer_settle(o);
+  } else if (offers_resolve()) {
+    return 1;
+  }
   return check_swmr(line, "a stash grant");
 }
 
-/* Once the slice is quiet, a stash that was never offered was dropped */
+/* Once the slice is quiet every response is in, so no offer can still be held, and a stash that was never offered
+   was dropped */
 int fbm_stash_settle(void) {
-  int idx, count = 0;
+  int idx, o, count = 0;
+  if (offers_resolve()) return -1;
+  for (o = 0; o < MAX_OFFERS; o++) {
+    offer_rec_t *offer = &offer_table[o];
+    if (!offer_held(offer)) continue;
+    model_error("stash offer on slot %d to agent %d line 0x%llx still fits more than one stash at a quiet point", offer->slot,
+                offer->tgt, offer->line);
+    offer->phase = OFFER_FREE;
+  }
   for (idx = 0; idx < MAX_STASHES; idx++) {
     if (stashes[idx].phase == STASH_OPEN && !stashes[idx].retried && stashes[idx].base_done) {
       stash_drop(idx);
@@ -1129,12 +1365,12 @@ void fbm_stash_counts(int *offers, int *accepts, int *declines, int *drops, int 
   *grants = stash_grants;
 }
 
-int fbm_snoop(int agent, int opcode, long long line_addr, int fwd_agent, int fwd_txn) {
+int fbm_snoop(int agent, int opcode, long long line_addr, int fwd_agent, int fwd_txn, int slot) {
   txn_rec_t *rec;
   int fwd = opcode == SNP_SHARED_FWD || opcode == SNP_UNIQUE_FWD || opcode == SNP_UNIQUE_FWD_CLEAN;
   if (!agent_ok(agent)) return model_error("snoop to bad agent %d", agent);
   if (opcode > SNP_STASH_UNIQUE) return model_error("snoop with bad opcode %d to agent %d", opcode, agent);
-  if (opcode == SNP_STASH_SHARED || opcode == SNP_STASH_UNIQUE) return stash_offer(agent, opcode, line_addr);
+  if (opcode == SNP_STASH_SHARED || opcode == SNP_STASH_UNIQUE) return stash_offer(agent, opcode, line_addr, slot);
   if (opcode == SNP_CLEAN_SHARED) read_once_note(find_line(line_addr), 1);
   if (!fwd) return 0;
   if (!agent_ok(fwd_agent) || fwd_txn < 0 || fwd_txn >= NUM_TXN) {
@@ -1155,7 +1391,7 @@ int fbm_snoop(int agent, int opcode, long long line_addr, int fwd_agent, int fwd
   if (opcode == SNP_UNIQUE_FWD_CLEAN && rec->op != REQ_READ_SHARED) {
     return model_error("SnpUniqueFwdClean for agent %d txn %d op %d", fwd_agent, fwd_txn, rec->op);
   }
-  return stash_finish_older(line_addr, rec->seq, -1, "a forwarding snoop was sent");
+  return stash_finish_older(line_addr, rec->seq, offer_order + 1, "a forwarding snoop was sent");
 }
 
 int fbm_data_out(int agent, long long line_addr, int kind, const svBitVecVal *data, int be_all) {
@@ -1163,6 +1399,7 @@ int fbm_data_out(int agent, long long line_addr, int kind, const svBitVecVal *da
   if (!agent_ok(agent)) return model_error("data from bad agent %d", agent);
   line = find_line(line_addr);
   line->skip_armed = 0;
+  line->returns++;
   if (kind == DATA_EVICT) {
     if (be_all && line->evb[agent] != EVB_DIRTY) {
       return model_error("agent %d sends eviction data for line 0x%llx with byte enables set after a snoop took it", agent, line_addr);
@@ -1269,6 +1506,14 @@ int fbm_final(void) {
     }
   }
   fbm_stash_settle();
+  for (idx = 0; idx < MAX_OFFERS; idx++) {
+    if (offer_table[idx].phase == OFFER_SENT || offer_table[idx].phase == OFFER_ACCEPTED) {
+      bad++;
+      model_error("final: stash offer on slot %d to agent %d line 0x%llx still %s", offer_table[idx].slot,
+                  offer_table[idx].tgt, offer_table[idx].line,
+                  offer_table[idx].phase == OFFER_SENT ? "unanswered" : "waiting for its data");
+    }
+  }
   for (idx = 0; idx < MAX_STASHES; idx++) {
     if (stashes[idx].phase == STASH_OFFERED || stashes[idx].phase == STASH_ACCEPTED) {
       bad++;

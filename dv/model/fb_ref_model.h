@@ -21,16 +21,16 @@ void fbm_mem_write(long long line, int beat, const svBitVecVal *data, unsigned i
 /* PORT EVENTS */
 int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry, int atomic_op, int atomic_dword,
             int offset, int stash, int stash_tgt);
-int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos);
+int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slot);
 int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, int forwarded);
-int fbm_snoop(int agent, int opcode, long long line, int fwd_agent, int fwd_txn);
+int fbm_snoop(int agent, int opcode, long long line, int fwd_agent, int fwd_txn, int slot);
 int fbm_data_out(int agent, long long line, int kind, const svBitVecVal *data, int be_all);
 int fbm_write_data(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be);
 int fbm_atomic_data(int agent, int txn, long long operand, long long swap);
 int fbm_atomic_result(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be, int err);
 
 /* STASHES */
-int fbm_stash_answer(int agent, long long line, int accept, int txn);
+int fbm_stash_answer(int agent, int slot, long long line, int accept, int txn);
 int fbm_stash_grant(int agent, int txn, int state, const svBitVecVal *data, int err);
 int fbm_stash_settle(void);
 void fbm_stash_counts(int *offers, int *accepts, int *declines, int *drops, int *grants);

@@ -417,7 +417,8 @@ class fb_agent;
     bit forward;
     bit to_home;
 
-    model_check(fbm_snoop(id, int'(snp.opcode), longint'(line), int'(snp.fwd_agent), int'(snp.fwd_txn_id)));
+    model_check(fbm_snoop(id, int'(snp.opcode), longint'(line), int'(snp.fwd_agent), int'(snp.fwd_txn_id),
+                          int'(snp.slot)));
     fabric.env_snoop_seen(snp);
     snoops_seen++;
     if (snp.opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE}) begin
@@ -538,7 +539,7 @@ class fb_agent;
     else accept = fb_rand::percent(stash_accept_pct);
     if (accept && !free_txn(txn)) accept = 1'b0;
 
-    model_check(fbm_stash_answer(id, longint'(line), int'(accept), int'(txn)));
+    model_check(fbm_stash_answer(id, int'(snp.slot), longint'(line), int'(accept), int'(txn)));
     if (accept) begin
       pending[txn] = new_entry(snp.opcode == SNP_STASH_UNIQUE ? REQ_STASH_ONCE_UNIQUE : REQ_STASH_ONCE_SHARED, line, txn);
       pending[txn].stash_grant = 1'b1;
@@ -559,7 +560,8 @@ class fb_agent;
     line_t line;
     line_state_e held;
 
-    model_check(fbm_rsp(id, int'(rsp.opcode), int'(rsp.txn_id), int'(rsp.state), int'(rsp.err), int'(rsp.qos)));
+    model_check(fbm_rsp(id, int'(rsp.opcode), int'(rsp.txn_id), int'(rsp.state), int'(rsp.err), int'(rsp.qos),
+                        int'(rsp.slot)));
 
     if (rsp.opcode == RSP_CREDIT_GRANT) begin
       credit_grants++;

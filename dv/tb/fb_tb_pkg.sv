@@ -19,17 +19,18 @@ package fb_tb_pkg;
   import "DPI-C" function int fbm_atomic_result(input int agent, input int txn, input bit [2*DataW-1:0] data,
                                                 input bit [2*BeW-1:0] be, input int err);
   import "DPI-C" function int fbm_rsp(input int agent, input int opcode, input int txn, input int state, input int err,
-                                      input int qos);
+                                      input int qos, input int slot);
   import "DPI-C" function int fbm_grant(input int agent, input int txn, input int state, input bit [2*DataW-1:0] data,
                                         input int err, input int forwarded);
   import "DPI-C" function int fbm_snoop(input int agent, input int opcode, input longint line, input int fwd_agent,
-                                        input int fwd_txn);
+                                        input int fwd_txn, input int slot);
   import "DPI-C" function int fbm_data_out(input int agent, input longint line, input int kind,
                                            input bit [2*DataW-1:0] data, input int be_all);
   import "DPI-C" function int fbm_state(input int agent, input longint line, input int state);
   import "DPI-C" function int fbm_store(input int agent, input longint line, input int word, input longint value);
   import "DPI-C" function int fbm_evict(input int agent, input longint line, input int dirty);
-  import "DPI-C" function int fbm_stash_answer(input int agent, input longint line, input int accept, input int txn);
+  import "DPI-C" function int fbm_stash_answer(input int agent, input int slot, input longint line, input int accept,
+                                               input int txn);
   import "DPI-C" function int fbm_stash_grant(input int agent, input int txn, input int state,
                                               input bit [2*DataW-1:0] data, input int err);
   import "DPI-C" function int fbm_stash_settle();
