@@ -49,6 +49,7 @@ class fb_cover_watch;
   localparam logic [ApbAddrW-1:0] AddrCommit = 12'h030;
   localparam logic [ApbAddrW-1:0] AddrStatus = 12'h034;
   localparam longint unsigned RoundGap = 500;  // cycles after which a slot's snoops start a new round
+  localparam int unsigned DropQuiet = 20;  // quiet cycles before a stash never offered counts as dropped
 
   fb_env env;
   virtual fb_tb_if vif;
@@ -97,6 +98,7 @@ class fb_cover_watch;
     int tgt;
     drop_reason_e reason;
     longint unsigned admitted;
+    int slot;  // from the requester's RSP_COMP or RSP_COMP_DBID, -1 before it
   } stash_seen_t;
 
   stash_seen_t stashes_open[$];
@@ -112,6 +114,7 @@ class fb_cover_watch;
   int unsigned snoops_open[line_t];
   int unsigned buffer_snoops[NumAgents];
   bit was_busy = 1'b0;
+  int unsigned quiet_cycles = 0;
 
   function new(fb_env env);
     this.env = env;
@@ -197,6 +200,7 @@ class fb_cover_watch;
     if (!vif.rst_n) begin
       if (was_busy) hit(CovResetInTraffic);
       was_busy = 1'b0;
+      quiet_cycles = 0;
       clear();
       return;
     end
@@ -211,7 +215,9 @@ class fb_cover_watch;
     for (int slot = 0; slot < int'(NumSlots); slot++) begin
       if (round_open[slot] && now - round_last[slot] > RoundGap) close_round(slot);
     end
-    if (stashes_open.size() != 0 && env.quiet()) begin
+    // The broadcast after a stash that an SA entry dropped starts a few cycles after the ports fall quiet
+    quiet_cycles = env.quiet() ? quiet_cycles + 1 : 0;
+    if (stashes_open.size() != 0 && quiet_cycles >= DropQuiet) begin
       while (stashes_open.size() != 0) stash_dropped(stashes_open.pop_front());
     end
   endfunction
@@ -290,6 +296,7 @@ class fb_cover_watch;
     entry.line = line;
     entry.tgt = tgt;
     entry.admitted = now;
+    entry.slot = -1;
     if (tgt == int'(req.src)) entry.reason = ReasonRequester;
     else if (!active_online[tgt]) entry.reason = going_offline[tgt] ? ReasonGoingOffline : ReasonOffline;
     else if (!active_stash[tgt]) entry.reason = ReasonDisabled;
@@ -310,11 +317,31 @@ class fb_cover_watch;
     end
   endfunction
 
-  // An offer ends the oldest open stash of its line and target, and every older stash of the line was dropped
+  // The requester's response names the slot that the stash's offer will carry
+  function void stash_slot(agent_t src, txn_t txn, slot_t slot);
+    foreach (stashes_open[idx]) begin
+      // The agent may reuse the txn_id once the response is in, so only the first response counts
+      if (stashes_open[idx].src == src && stashes_open[idx].txn == txn && stashes_open[idx].slot < 0) begin
+        stashes_open[idx].slot = int'(slot);
+      end
+    end
+  endfunction
+
+  // An offer ends the stash of its line and target that named its slot, or else the oldest one that has named no
+  // slot yet, and every older stash of the line was dropped. The reference model checks the attribution.
   function void stash_offered(fb_snp_flit_t snp);
     int found = -1;
     foreach (stashes_open[idx]) begin
-      if (found < 0 && stashes_open[idx].line == snp.line && stashes_open[idx].tgt == int'(snp.tgt)) found = idx;
+      if (found < 0 && stashes_open[idx].line == snp.line && stashes_open[idx].tgt == int'(snp.tgt) &&
+          stashes_open[idx].slot == int'(snp.slot)) begin
+        found = idx;
+      end
+    end
+    foreach (stashes_open[idx]) begin
+      if (found < 0 && stashes_open[idx].line == snp.line && stashes_open[idx].tgt == int'(snp.tgt) &&
+          stashes_open[idx].slot < 0) begin
+        found = idx;
+      end
     end
     if (found < 0) return;
     for (int idx = 0; idx < found; idx++) begin
@@ -434,6 +461,7 @@ class fb_cover_watch;
     if (!vif.rsp_out_valid) return;
     if (rsp.err) hit(CovRequestRefused);
     if (rsp.err) stash_refused(rsp.tgt, rsp.txn_id);
+    else if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID}) stash_slot(rsp.tgt, rsp.txn_id, rsp.slot);
     case (rsp.opcode)
       RSP_RETRY_ACK: hit(CovRetry);
       RSP_CREDIT_GRANT: hit(CovCreditGrant);
