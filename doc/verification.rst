@@ -36,8 +36,9 @@ change at the falling edge, and outputs are sampled one time unit later.
      - Role
    * - Reference model (``dv/model/fb_ref_model.c``, over DPI-C)
      - Keeps the current value and every agent's state of each line, the memory
-       image, the exclusive monitors and each outstanding request. It checks
-       every grant, forward, snoop, response, eviction and atomic result as it
+       image, the exclusive monitors, each outstanding request and each stash
+       with its offer. It checks every grant, forward, snoop, response,
+       eviction, atomic result, stash offer, answer and stash grant as it
        happens, and the final memory image at the end.
    * - Agent models (``fb_agent``, one per agent)
      - A MOESI cache with an eviction buffer per line, following the agent
@@ -71,8 +72,9 @@ The reference model fails the test on any of these:
 
 * data of a grant, a forward, a snoop response or an eviction that differs
   from the line's current value,
-* a granted state that the request type does not allow, M from the home, or a
-  grant that breaks single writer or multiple readers,
+* a granted state that the request type does not allow, M from the home other
+  than the grant of an accepted write stash, or a grant that breaks single
+  writer or multiple readers,
 * a forwarding snoop that names no outstanding request of a fitting type,
 * a request served that must be refused (malformed, or from an offline agent),
 * a StoreExcl that succeeds after its monitor was cleared,
@@ -80,6 +82,19 @@ The reference model fails the test on any of these:
   wrong old value,
 * eviction data with byte enables set after a snoop took the line, or clear
   when no snoop did,
+* a stash offer that no admitted stash of its line, target and kind can own,
+  or whose stash must be dropped (the target is the requester, is offline or
+  has its stash enable bit clear at admission),
+* an accept from a target that holds the line, has it in its eviction buffer
+  or has a request outstanding for it,
+* a stash grant in a state that the stash does not allow, with stale data, or
+  of a write stash before the writer's data,
+* a memory write that carries the data of an accepted write stash before its
+  target gave the line back,
+* a stash response that names another slot than the stash's offer, or a slot
+  on which an offered stash still waits for its answer or grant,
+* a later request on the line served while an older stash's offer is still
+  unanswered or its grant still due,
 * at the end, after every agent has evicted everything, a line still held or a
   memory line that differs from its current value.
 
@@ -96,6 +111,44 @@ The memory model also fails a burst that is not one 64-byte line of two beats.
 A cycle watchdog ends a run with requests outstanding and no port activity for
 20,000 cycles (``+idle_limit``), and any run past 400,000 cycles
 (``+max_cycles``).
+
+Stash offers
+~~~~~~~~~~~~
+
+The model matches each offer to its stash by slot. The offer carries the slot
+of its stash's transaction, which the requester's RSP_COMP (StashOnce) or
+RSP_COMP_DBID (write stash) names as well (interface notes, Flit fields). The
+two can reach the agents in either order, so an offer is held, with its answer
+and grant, while more than one stash can own it. A stash can own an offer when
+it was admitted before it, has the offer's line, target and kind, has had no
+offer yet, and its response has named the offer's slot or has not come yet.
+These events leave stashes out:
+
+* a response that names another slot,
+* a grant state that the stash does not allow, or a write stash grant before
+  that stash's write data,
+* a later request served on the line, which shows that the owner is older.
+
+As for every request, the model takes a stash's response to leave while the
+stash is served, so the first response that names the slot of a held offer is
+its owner's. Once one stash is left, the model checks its drop rules and
+applies the offer, answer and grant to it. Monitors are updated at the offer,
+for the kinds that can still own it.
+
+One order cannot be told apart at the ports. A stash dropped at its first pass
+after its response named slot s is followed by a younger stash of the same
+line, target and kind, which takes s, sends its offer and has it answered
+before its own response comes. The offer then fits both stashes, and later
+messages fit either reading. The model gives it to the older stash unless that
+one must be dropped, because that reading also allows a later offer to the
+younger one.
+
+The model matched an offer to the oldest open stash of its line and target
+before it had the slot. top_stash_random_s10_small failed on that: a
+StashOnceUnique of agent 7 to itself got its RSP_COMP on slot 9 and was
+dropped, and the offer of a younger write stash to agent 7 came on slot 0
+before that write's RSP_COMP_DBID, so the model gave the offer to the dropped
+stash and reported an offer that had to be dropped.
 
 Unit testbenches
 ----------------
@@ -692,6 +745,151 @@ Each test also runs in the Small build (``_small``).
        and at the end PERF17 equals the entries of the way and each holder
        gets one SnpCleanInvalid per entry.
 
+Cache stashing
+~~~~~~~~~~~~~~
+
+The stash tests use agent 1 as requester and agent 2 as target unless the
+table says otherwise, and most make a fresh line for each case. Every case that
+counts stashes reads PERF18 to PERF21 (offers, accepts, declines and drops)
+once the slice is quiet and compares them, and the offers on SNP out, with the
+counts of the reference model since the last mark. Each test with a
+``_small`` line also runs in the Small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_stash_regs, top_stash_regs_small
+     - Reset values of CFG_STASH_ENABLE0 and 1, ACT_STASH_ENABLE0 and 1 and
+       PERF18 to PERF21, a shadow write that reaches the active copy only at
+       the commit, PSLVERR on a write to the active copies (ACT_STASH_ENABLE1
+       in the Large build only), the enable bit of an agent taken offline
+       left set, and PERF21 counting one drop and clearing on a write.
+   * - top_stash_write_full_states, top_stash_write_ptl_states,
+       top_stash_once_shared_states, top_stash_once_unique_states, each also
+       ``_small``
+     - One stash kind on a miss, SC, SD, clean UX and dirty UX, for the write
+       stashes also on SC with the target a sharer and on UX with the target
+       the dirty owner, and in the Large build on a coarse entry that covers
+       the target without naming it. Each case runs once accepted and once
+       declined. It checks the snoops of the first pass (SnpUnique to every
+       holder, or to every member of a coarse group, SnpShared to the owner
+       only), exactly one offer with its opcode, the counts, the grant (M, E,
+       or S on a hit of a StashOnceShared), the holders left, the memory
+       writes (only dirty snoop data after an accepted write stash, one merged
+       line after a declined one), no memory read by a WriteUniqueFull stash,
+       and the grant of a later reader. Then an entry that turns SA while the
+       stash waits behind a slow read (the stash misses after the broadcast
+       and is offered), and a set that lost its tag before the stash (dropped).
+   * - top_stash_drop_requester, top_stash_drop_requester_small
+     - Each kind to its own requester, on a miss and over a dirty owner, is
+       dropped with no offer. A write stash is served as the plain write (the
+       owner is snooped and another agent's armed monitor is cleared), and a
+       StashOnce sends no snoop, writes nothing and leaves that monitor armed.
+   * - top_stash_drop_offline
+     - Each kind to a target whose offline operation has completed is dropped
+       and the target is never snooped. Once it is back online, a write stash
+       to it is offered and accepted.
+   * - top_stash_drop_going_offline
+     - Each kind to a target whose offline operation is still running, held by
+       the target's answer to the sweep's snoop 4,000 cycles late, is dropped.
+   * - top_stash_drop_disabled, top_stash_drop_disabled_small
+     - Each kind to a target whose stash enable bit is clear is dropped, a
+       write stash to another agent beside it is offered, and once the bit is
+       set again a StashOnceUnique to the target is offered.
+   * - top_stash_drop_sa
+     - Each kind over a dirty owner that answers its snoop 600 cycles late.
+       Meanwhile a read of another line of the set finds two flipped body bits
+       in the stash's way. The offer pass drops the stash, one
+       ERR_ECC_BODY_UNCORR is logged, the broadcast follows the stash, and a
+       later reader gets E from memory.
+   * - top_stash_drop_tag_lost, top_stash_drop_tag_lost_small
+     - Each kind in a set that lost a tag before the stash, and in a set whose
+       tag the stash's own read finds lost, is dropped at the first pass. A
+       write stash still broadcasts as the plain write, and a StashOnce sends
+       no snoop. Then each kind whose way loses its tag while the first-pass
+       snoop is out is dropped at the offer pass.
+   * - top_stash_drop_named, top_stash_drop_named_small
+     - StashOnceShared and StashOnceUnique whose entry names the target as a
+       sharer, as the dirty UX owner, as the SD owner and as an SD sharer are
+       dropped with no snoop and no memory write, and the target keeps its
+       state.
+   * - top_stash_malformed, top_stash_malformed_small
+     - The stash flag on ReadShared, ReadUnique, ReadOnce, CleanInvalid and
+       CleanShared, and a StashOnce without it, are refused with err and
+       ERR_REQ_MALFORMED. In the Small build each kind to a target outside the
+       build is refused too, also from an agent being taken offline. A plain
+       write with the flag clear and a target of 63 is served with no offer.
+   * - top_stash_once_shared_miss, top_stash_once_shared_miss_small
+     - Two StashOnceShared misses and a StashOnceUnique miss grant E. The
+       target stores silently, another agent's StoreExcl then fails, and a
+       later reader gets the dirty data forwarded, or the target's EvictDirty
+       is written to memory.
+   * - top_stash_target_offline, top_stash_target_offline_small
+     - A write stash whose target goes offline before its first pass, while
+       the chain head is a ReadOnce on 8,000-cycle memory or a ReadUnique whose
+       CompAck comes 3,000 cycles late, is dropped. One whose offer left before
+       the commit is accepted late and granted M, the offline operation waits
+       for it, and the sweep then takes the target's copy.
+   * - top_stash_ptl_slow_read
+     - Eight WriteUniquePtl stashes, on a miss and over a dirty owner, six
+       accepted and two declined. On a miss the RSP_COMP_DBID and the offer
+       come no earlier than the memory latency after the request. An accept
+       is granted M, and memory gets one merged line after a decline and only
+       the owner's dirty data after an accept.
+   * - top_stash_ptl_read_error
+     - A WriteUniquePtl stash whose old line comes with a read error is
+       dropped and written with its strobes. Over a dirty owner the snoop data
+       replaces the failed read and the stash is granted M. A StashOnceUnique
+       over a read error is granted E with err set.
+   * - top_stash_coarse_decline
+     - A coarse entry covers agents 8 to 11, and agent 8 holds S. A
+       StashOnceShared to agent 8 is offered and declined by the agent rules,
+       and a later WriteUniqueFull or ReadUnique still snoops agents 8 to 11.
+       Large build only.
+   * - top_stash_way_disable, top_stash_way_disable_small
+     - The way of a write stash whose target answers 2,000 cycles late is
+       disabled. The drain waits for the stash, then moves the entry of an
+       accepted stash (PERF16, one copy in the set) or finds the way of a
+       declined one written I.
+   * - top_stash_enable_change
+     - A StashOnceShared waits behind a ReadOnce on 3,000-cycle memory while
+       the target's enable bit changes, and keeps the bit of its admission.
+       A StashOnceUnique admitted after the commit uses the new bit.
+   * - top_stash_ecc_busy, top_stash_ecc_busy_small
+     - A write stash and a StashOnceShared whose entry takes two body bit
+       flips, and a write stash whose entry takes two tag bit flips, after the
+       offer left and before the target's late accept. The accept is still
+       granted and the write stash's memory write is still skipped. The
+       broadcast after the stash collects the target's copy, M data included,
+       or the tag-lost rules leave it with the target.
+   * - top_stash_reset, top_stash_reset_small
+     - Reset under random traffic with 30% stashes, with one offer unanswered
+       (the target answers 3,000 cycles late) and one accepted grant waiting
+       on 2,000-cycle memory. An ID read right after reset, ACT_STASH_ENABLE0
+       at its reset value, a write stash served after reset, and random
+       traffic again.
+   * - top_stash_random, top_stash_random_s9, top_stash_random_small,
+       top_stash_random_s10_small
+     - Random traffic of every request type with 20% stashes (30% for
+       ``_s9`` and ``_s10_small``, which run on 30 lines of one set). A stash
+       step sends a WriteUniqueFull stash (40%), a WriteUniquePtl stash (20%),
+       a StashOnceShared (20%) or a StashOnceUnique (20%) to any agent of the
+       test, the requester included, and a target accepts at random where the
+       agent rules let it (50%, 70% for ``_s9`` and 30% for ``_s10_small``).
+       At the end PERF18 to PERF21 must equal the model's counts, PERF18 must
+       equal PERF19 plus PERF20, and the run must have had an accept, a
+       decline and a drop.
+   * - top_stash_stream
+     - One agent streams 400 write stashes and then 200 StashOnceShared
+       misses over fresh lines to eight targets, 16 at a time, and each
+       target reads its line 200 cycles after the write completed. Every
+       stash must be offered and accepted. The test prints the stash rate, the
+       share of first reads that hit and the mean occupancy from the REQ flit
+       to the target's CompAck, and has no target.
+
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1115,13 +1313,47 @@ covergroup on REQ counts every request type.
      - RSP_EXCL_FAIL, and any response with ``err`` set.
    * - axi_read_error, axi_write_error
      - RRESP or BRESP other than OKAY.
+   * - stash_accepted, stash_declined
+     - RSP_STASH_ACCEPT and RSP_STASH_DECLINE on RSP in.
+   * - stash_drop_requester
+     - A stash that is never offered and names its own requester as target.
+   * - stash_drop_target_offline
+     - The same for a target that is offline in the active configuration at
+       the REQ flit or by the time the drop is counted.
+   * - stash_drop_target_going_offline
+     - The same for a target whose offline commit was accepted and whose
+       operation had not been seen done.
+   * - stash_drop_disabled
+     - The same for a target whose active stash enable bit was clear at the
+       REQ flit.
+   * - stash_drop_entry_sa
+     - The same for a stash whose line was broadcast from a back-invalidation
+       slot after its REQ flit (an entry turned SA).
+   * - stash_drop_tag_lost
+     - The same for a stash whose set had a broadcast from a tracker slot or
+       a backdoor write.
+   * - stash_drop_target_named
+     - The same for a StashOnce whose target held the line at the REQ flit.
    * - request_types (covergroup)
-     - One bin for each of the 13 request opcodes taken on REQ.
+     - One bin for each of the 15 request opcodes taken on REQ.
 
 Some definitions are looser than the scenario they stand for, because the
 ports do not show the SF way or the tracker state. A victim round and a
 broadcast are told apart by the number of agents snooped, and a sweep is taken
 to run from an accepted commit until a STATUS read shows BUSY clear.
+
+A stash counts as dropped when it was never offered, either once an offer
+shows that a younger stash of its line was served, or once the testbench has
+been quiet for 20 cycles. The watcher matches an offer to the stash of its
+line and target whose RSP_COMP or RSP_COMP_DBID named the offer's slot, or
+else to the oldest one whose response has not come yet. A drop gets one
+reason, from what the watcher saw at the REQ flit (own requester, offline
+target, clear enable bit, tag-lost set, named target, in that order), and
+otherwise from what came after it (an SA broadcast, a tag loss, or the target
+taken offline). The 20 quiet cycles let the broadcast that follows a stash
+dropped over an SA entry start first. When the watcher named the reason as
+soon as the testbench was quiet, top_stash_drop_sa counted its four SA drops
+as tag-lost drops.
 
 ``make coverage`` builds every bench with ``--coverage-user``, so the cover
 properties and covergroup bins go into the coverage data of each passing
@@ -1449,6 +1681,13 @@ Not covered yet
   because each spends one of its four requests (protocol notes, Model
   checking). It has no tracker capacity, so the reclaim of credit grants is not
   model-checked.
+* No random test changes a stash enable bit, takes a target offline or
+  injects an error while stashes run. These cases are reached only by the
+  directed stash tests.
+* An offer that two stashes of one slot can own in the same port messages
+  (Stash offers, above) goes to the older stash when it may be offered. A
+  slice that offered the younger one there although that one had to be
+  dropped would not be caught.
 * The message model checks one stash per run, with at most two other
   requests, and leaves out WriteUniquePtl, the stash enable mask, SA entries,
   tag-lost sets, monitors and memory read errors (protocol notes, Model
