@@ -163,7 +163,8 @@ module tb_snoop;
     cycles(1);
   endtask
 
-  task automatic send_rsp(rsp_op_e opcode, agent_t src, slot_t slot, int txn);
+  // Sets up an RSP flit for the next edge, on a credit the bench holds
+  task automatic put_rsp(rsp_op_e opcode, agent_t src, slot_t slot, int txn);
     while (rsp_credits == 0) cycles(1);
     rsp_credits--;
     rsp_valid_i = 1'b1;
@@ -173,8 +174,35 @@ module tb_snoop;
     rsp_flit_i.slot = slot;
     rsp_flit_i.txn_id = txn_t'(txn);
     rsp_flit_i.state = ST_M;  // ignored on a stash answer
+  endtask
+
+  task automatic send_rsp(rsp_op_e opcode, agent_t src, slot_t slot, int txn);
+    put_rsp(opcode, src, slot, txn);
     cycles(1);
   endtask
+
+  // Second flit of a snoop response with data, for the next edge
+  function automatic void put_snoop_data(agent_t src, slot_t slot);
+    dat_arrival_valid_i = 1'b1;
+    dat_arrival_i = '0;
+    dat_arrival_i.slot = slot;
+    dat_arrival_i.opcode = DAT_SNP_RESP_DATA;
+    dat_arrival_i.src = src;
+    dat_arrival_i.flit_idx = 1'b1;
+    dat_arrival_i.last = 1'b1;
+    dat_arrival_i.state = ST_I;
+    dat_arrival_i.fwd_state = ST_I;
+  endfunction
+
+  function automatic snoop_job_t plain_job(slot_t slot, line_t line, agent_t target);
+    snoop_job_t job = '0;
+    job.slot = slot;
+    job.line = line;
+    job.opcode = SNP_SHARED;
+    job.include_owner = 1'b1;
+    job.owner = target;
+    return job;
+  endfunction
 
   function automatic void expect_snoop(snp_op_e opcode, agent_t target, slot_t slot, line_t line);
     check(snoops.size() == 1, $sformatf("%0d SNP flits, expected one", snoops.size()));
@@ -307,6 +335,65 @@ module tb_snoop;
     clear_seen();
   endtask
 
+  // An accept whose slot waits behind other reports keeps its own id, whatever ids the responses
+  // that arrive in the meantime carry. Slots 21 to 24 finish together with the offer in slot 30
+  // (a response and a data flit each cycle), so that slot 30 reports after them.
+  task automatic case_accept_waits();
+    int stash_report = -1;
+    int other_reports = 0;
+    case_name = "accept waits to report";
+
+    // Slot 20 reports last before the case
+    send_job(0, plain_job(slot_t'(20), line_t'(42'h0ab_0020), agent_t'(2)));
+    cycles(4);
+    check(snoops.size() == 1, "plain snoop of slot 20 not sent");
+    send_rsp(RSP_SNP_RESP, agent_t'(2), slot_t'(20), 8'h20);
+    cycles(6);
+    check(done_slots.size() == 1 && done_slots[0] == slot_t'(20), "slot 20 did not report");
+    clear_seen();
+
+    for (int slot = 21; slot <= 24; slot++) begin
+      send_job(slot % 3, plain_job(slot_t'(slot), line_t'(42'h0ab_0000 + slot), agent_t'(slot - 19)));
+    end
+    send_job(0, offer(SNP_STASH_UNIQUE, slot_t'(30), line_t'(42'h0ab_0030), agent_t'(9)));
+    cycles(8);
+    check(snoops.size() == 5, $sformatf("%0d SNP flits, expected five", snoops.size()));
+    check(dat_expect_o[21] && dat_expect_o[23], "plain snoop slots do not expect snoop data");
+    snoops = {};
+
+    put_rsp(RSP_STASH_ACCEPT, agent_t'(9), slot_t'(30), 8'h5a);
+    put_snoop_data(agent_t'(2), slot_t'(21));
+    cycles(1);
+    put_rsp(RSP_SNP_RESP, agent_t'(3), slot_t'(22), 8'h22);
+    put_snoop_data(agent_t'(4), slot_t'(23));
+    cycles(1);
+    put_rsp(RSP_SNP_RESP, agent_t'(5), slot_t'(24), 8'h24);
+    cycles(12);
+
+    check(done_slots.size() == 5, $sformatf("%0d done reports, expected five", done_slots.size()));
+    foreach (done_slots[index]) begin
+      if (done_slots[index] == slot_t'(30)) begin
+        stash_report = index;
+        check(done_summaries[index].stash_answered && done_summaries[index].stash_accept &&
+              done_txns[index] == txn_t'(8'h5a),
+              $sformatf("slot 30 answered %0b accept %0b id %0h, expected an accept with id 5a",
+                        done_summaries[index].stash_answered, done_summaries[index].stash_accept,
+                        done_txns[index]));
+      end else if (done_slots[index] >= slot_t'(21) && done_slots[index] <= slot_t'(24)) begin
+        other_reports++;
+      end else begin
+        fail($sformatf("report for slot %0d, which has no job", done_slots[index]));
+      end
+    end
+    check(stash_report >= 0, "slot 30 did not report");
+    check(other_reports == 4, $sformatf("%0d reports of slots 21 to 24, expected four", other_reports));
+    check(stash_report != 0, "testbench: slot 30 reported first, so no response arrived while it waited");
+    check(accepts == 1 && declines == 0, $sformatf("%0d accepts and %0d declines counted", accepts,
+                                                   declines));
+    check(errs.size() == 0, "a response of the case logged as an error");
+    clear_seen();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "snoop_stash";
@@ -339,6 +426,7 @@ module tb_snoop;
         case_decline();
         case_internal_decline();
         case_stray_answer();
+        case_accept_waits();
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
