@@ -1915,6 +1915,11 @@ module tb_tracker;
     // before issue is made once after the release, which victim_case checks
     if (want("one cycle after, plain miss") && after_miss.first_edge < 0)
       fail("one cycle after, plain miss: the request made no first pass");
+    // The stale pass sent no snoop, so nothing is left to wait for once the second pass is in. The
+    // drain of the case bounds the wait.
+    if (want("one cycle after, plain miss") && (after_miss.lookups < 2 || !after_miss.released))
+      fail($sformatf("one cycle after, plain miss: %0d lookups and released %0b by the end of the case",
+                     after_miss.lookups, after_miss.released));
     if (want("one cycle after") && one_after.first_edge < 0)
       fail("one cycle after: the request made no first pass");
 
