@@ -383,7 +383,6 @@ module fb_trk_entry
             STASH_HOLD: begin
               if (result_i.stash_offer) begin
                 entry_next.stash_phase = STASH_OFFER;
-                entry_next.stash_offered = 1'b1;
               end else begin
                 entry_next = stash_closed(entry_next, 1'b0, write_stash, stash_once);
               end
@@ -421,7 +420,6 @@ module fb_trk_entry
               entry_next.stash_taken = 1'b1;
               entry_next.stash_phase = result_i.stash_offer ? STASH_OFFER : STASH_HOLD;
               entry_next.stash_grant = result_i.stash_grant;
-              entry_next.stash_offered = result_i.stash_offer;
             end
 
             // A dropped StashOnce needs no line
@@ -665,9 +663,13 @@ module fb_trk_entry
   logic declined_write;
   logic nothing_to_write;
   logic wrote_q;
+  logic result_kept;  // a result the entry takes as its own
+  logic offered_q;  // the entry's own passes made an offer
 
   assign declined_write = write_stash && !entry_q.stash_accept;
   assign nothing_to_write = entry_q.req_data && !entry_q.req_be_any && !entry_q.snoop_data;
+  assign result_kept = entry_q.valid && result_valid_i && (result_i.replay == REPLAY_NONE) &&
+      !result_i.wait_backinv && !stale_pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -679,9 +681,23 @@ module fb_trk_entry
     end
   end
 
+  // Offer of a first pass, or of an offer pass after a hold
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered_q <= 1'b0;
+    end else if (alloc_i || release_i) begin
+      offered_q <= 1'b0;
+    end else if (result_kept && stash_first) begin
+      offered_q <= result_i.stash_offer;
+    end else if (result_kept && stash_pass && (entry_q.stash_phase == STASH_HOLD) &&
+                 result_i.stash_offer) begin
+      offered_q <= 1'b1;
+    end
+  end
+
   a_stash_one_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_i && result_i.stash_offer && !stale_pass |-> !entry_q.stash_offered);
+      result_valid_i && result_i.stash_offer && !stale_pass |-> !offered_q);
   a_stash_data_after_accept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dat_issue_i && entry_q.req.stash |->

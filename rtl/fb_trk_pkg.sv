@@ -65,7 +65,6 @@ package fb_trk_pkg;
     logic stash_taken;  // the first pass kept the stash
     stash_phase_e stash_phase;
     line_state_e stash_grant;
-    logic stash_offered;
     logic stash_accept;
     logic stash_void;  // offer of a discarded pass: an accept gets state I and no answer pass
     txn_t stash_txn;  // the target's id from its accept
