@@ -56,5 +56,4 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M51 | rtl/fb_snoop.sv | 661 | `done_stash_txn_q <= done_stash_txn;` | `done_stash_txn_q <= type(done_stash_txn_q)'(0);` | snoop | snoop_stash,top_stash_write_full_states |  | not run |
 | M52 | rtl/fb_snoop.sv | 599 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | not run |
 | M53 | rtl/fb_sf_pipe.sv | 619 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | not run |
-| M54 | rtl/fb_trk_entry.sv | 371 | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent && !result_i.stash_offer);` | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent \|\| !result_i.stash_offer);` | tracker | tracker_stash,top_stash_write_full_states |  | not run |
-| M55 | rtl/fb_trk_entry.sv | 386 | `entry_next.stash_offered = 1'b1;` | `entry_next.stash_offered = type(entry_next.stash_offered)'(0);` | tracker | tracker_stash,top_stash_write_full_states |  | not run |
+| M54 | rtl/fb_trk_entry.sv | 371 | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent && !result_i.stash_offer);` | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent \|\| !result_i.stash_offer);` | tracker | tracker_same_cycle_victim,tracker_stash,top_stash_write_full_states |  | not run |
