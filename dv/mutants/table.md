@@ -52,8 +52,8 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M47 | rtl/fb_req_ingress.sv | 624 | `overrun_event.line = paddr_line(req_flit_i.addr);` | `overrun_event.line = type(overrun_event.line)'(0);` | req_ingress | top_rs_random,top_credit_overrun,top_err_log_overrun_line |  | killed by top_err_log_overrun_line |
 | M48 | rtl/fb_mem_wtable.sv | 385 | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line == read_line_i) queued_hit = 1'b1;` | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line != read_line_i) queued_hit = 1'b1;` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
 | M49 | rtl/fb_sf_decide.sv | 541 | `if (home_write) begin` | `if (!(home_write)) begin` | sf_pipe | top_write_unique,top_atomic,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_write_unique |
-| M50 | rtl/fb_snoop.sv | 229 | `if (active_job_q.exclude_valid && !active_stash) begin` | `if (active_job_q.exclude_valid \|\| !active_stash) begin` | snoop | top_stash_once_shared_states,top_stash_random |  | not run |
-| M51 | rtl/fb_snoop.sv | 661 | `done_stash_txn_q <= done_stash_txn;` | `done_stash_txn_q <= type(done_stash_txn_q)'(0);` | snoop | snoop_stash,top_stash_write_full_states |  | not run |
-| M52 | rtl/fb_snoop.sv | 599 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | not run |
-| M53 | rtl/fb_sf_pipe.sv | 619 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | not run |
-| M54 | rtl/fb_trk_entry.sv | 371 | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent && !result_i.stash_offer);` | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent \|\| !result_i.stash_offer);` | tracker | tracker_same_cycle_victim,tracker_stash,top_stash_write_full_states |  | not run |
+| M50 | rtl/fb_snoop.sv | 229 | `if (active_job_q.exclude_valid && !active_stash) begin` | `if (active_job_q.exclude_valid \|\| !active_stash) begin` | snoop | top_stash_once_shared_states,top_stash_random |  | killed by top_stash_once_shared_states |
+| M51 | rtl/fb_snoop.sv | 661 | `done_stash_txn_q <= done_stash_txn;` | `done_stash_txn_q <= type(done_stash_txn_q)'(0);` | snoop | snoop_stash,top_stash_write_full_states |  | killed by snoop_stash |
+| M52 | rtl/fb_snoop.sv | 599 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | killed by snoop_stash |
+| M53 | rtl/fb_sf_pipe.sv | 619 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
+| M54 | rtl/fb_trk_entry.sv | 371 | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent && !result_i.stash_offer);` | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent \|\| !result_i.stash_offer);` | tracker | tracker_same_cycle_victim,tracker_stash,top_stash_write_full_states |  | killed by tracker_same_cycle_victim |
