@@ -104,7 +104,8 @@ pnr-tidy-%:
 # The slice netlist of make synth runs one top-level test on the platform's cell models, with timing
 # checks off and every flop starting at X.
 GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP)_$(SYNTH_BUILD)/netlist.v
-GATE_TEST ?= top_rs_basic
+# Each build runs a test of its own build
+GATE_TEST ?= $(if $(filter small,$(SYNTH_BUILD)),top_latency_small,top_rs_basic)
 GATE_DIR ?= $(BUILD)/gate
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_PLUSARGS = $(shell awk '$$1 == "$(GATE_TEST)" { $$1 = ""; print }' dv/tests/top_tests.txt)
