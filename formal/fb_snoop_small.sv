@@ -19,6 +19,7 @@ module fb_snoop_small
   output logic done_valid_o,
   output slot_t done_slot_o,
   output snp_summary_t done_summary_o,
+  output txn_t done_stash_txn_o,
   output logic comp_ack_valid_o,
   output slot_t comp_ack_slot_o,
   output agent_t comp_ack_src_o,
