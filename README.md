@@ -72,7 +72,7 @@ Each target writes only under `build/`. The test command is `make test`.
 | `make model` | the two Murphi models of the protocol and the SF pipe (outside CI) |
 | `make model-bites` | copies of the message model, each with one rule taken out by a script in `model/bites` (deliberate test bugs), every one of which must fail (outside CI) |
 | `make pnr`, `make pnr-unit UNIT=name` | layout of each unit at both ASAP7 corners, with setup, hold, recovery and removal, equivalence of each routed netlist to its RTL, and `make gate-test` (`SYNTH_BUILD=small` for the Small build, outside CI) |
-| `make gate-test` | `top_rs_basic` on the netlist of `make synth`, started from X, with every control output checked after reset (`SYNTH_BUILD=small GATE_TEST=top_latency_small` for the Small build) |
+| `make gate-test` | `top_rs_basic` (Large) or `top_latency_small` (`SYNTH_BUILD=small`) on the netlist of `make synth`, started from X, with every control output checked after reset (`GATE_TEST=name` picks another test of the build) |
 
 Layout is done unit by unit, because the whole slice synthesizes to more than
 480,000 cells in `make synth`, far more than the 40,000 up to which a block is laid
