@@ -57,3 +57,4 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M52 | rtl/fb_snoop.sv | 599 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | killed by snoop_stash |
 | M53 | rtl/fb_sf_pipe.sv | 619 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
 | M54 | rtl/fb_trk_entry.sv | 371 | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent && !result_i.stash_offer);` | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent \|\| !result_i.stash_offer);` | tracker | tracker_same_cycle_victim,tracker_stash,top_stash_write_full_states |  | killed by tracker_same_cycle_victim |
+| M55 | rtl/fb_trk_entry.sv | 539 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | not run |
