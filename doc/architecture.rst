@@ -700,9 +700,14 @@ request (offer to accept, and grant to CompAck), and a StashOnce that misses
 also waits for its memory read before the grant can go. A WriteUniquePtl stash
 with no dirty copy on chip waits for the memory read before its
 RSP_COMP_DBID. The class reservations of an I/O agent that stashes must allow
-for this longer hold. The RSP_COMP_DBID of every other write stash and the
-RSP_COMP of a StashOnce are not delayed by the offer. No stash traffic has been
-measured yet against the targets of the Budgets section.
+for this longer hold. A write stash whose first pass found a dirty owner also
+holds its RSP_COMP_DBID until T has answered, and after an accept until the
+memory write of the snoop data has its B response, because the slot merges the
+write data over the snoop data in place and the dirty line must reach memory
+first. The RSP_COMP_DBID of every other write stash and the RSP_COMP of a
+StashOnce are not delayed by the offer. The stream of write stashes in
+``top_stash_stream`` held each tracker entry 161 cycles on average, and
+StashOnceShared misses 173 cycles (README, Measured results).
 
 Errors
 ------

@@ -72,8 +72,12 @@ whole suite, and only its cover counts are used here.
 A sixth review took the cache stashing plan, with the requirements and the
 protocol notes, before any stashing RTL was written. It reported five cases,
 ST-1 to ST-5, and their fixes are part of the architecture, protocol and
-interface notes. The tests named in their rows do not exist yet, so none of
-them has run, and the message model does not yet cover stashing.
+interface notes. The tests of these rows were written from the notes by
+verifiers who did not read the stashing RTL. Their results come from
+``make test`` on the sources that carry stashing (see the README), and the
+message model and its bite copies from ``make model`` and ``make model-bites``.
+
+TB-2 is a finding of the layout flow itself, from the release run of the SF pipe.
 
 .. list-table::
    :header-rows: 1
@@ -425,6 +429,19 @@ them has run, and the message model does not yet cover stashing.
      - make synth-units met in both builds with no such path. make pnr met
        every check in 17 of 18 units. fb_sf_pipe in the Large build missed
        setup at WC by 45.0 ps (listed in the known issues).
+   * - TB-2
+     - The unit layouts timed every border port from the ideal clock edge,
+       while the SF pipe's registers are clocked 300 to 600 ps late behind
+       the tree over its macros. Every input was padded for hold by about the
+       insertion delay (72,283 hold buffers against 62,933 synthesis cells in
+       the Large release run), on paths that are also setup-critical, and
+       every output lost the insertion delay from its budget.
+     - a unit that misses setup in layout because of its constraints
+     - After the clock tree, every border port is timed against the earliest
+       and latest clock latency of the unit's own registers at each corner,
+       with the budgets unchanged. The slice ports keep the ideal edge.
+     - make pnr in both builds
+     - see the timing notes, Results of layout
    * - MV-1
      - Way D drains and holds line L. A ReadUnique hits D at P4 in cycle t, one
        cycle ahead of the sweep operation on the set, and is not yet in the busy
@@ -593,10 +610,11 @@ them has run, and the message model does not yet cover stashing.
      - A StashOnceShared that grants E is recorded and treated exactly as a
        ReadShared miss: UX with owner T, every other monitor on the line
        cleared.
-     - top_stash_once_shared_miss (A accepts E and writes, then B's
-       ReadShared and A's EvictDirty, with B's monitor armed before the stash),
-       make model once the message model has stashes
-     - not yet written
+     - top_stash_once_shared_miss and its Small line (A accepts E and writes,
+       then B's StoreExcl must fail, B's ReadShared must get A's data and A's
+       EvictDirty must be written), make model, make model-bites (the copy that
+       records the E grant as a sharer fails)
+     - all passed, and the bite copy failed as it must
    * - ST-2
      - A write stash to A waits in its chain, A is committed offline and its
        sweep passes the set while no way is busy, then the first pass
@@ -609,9 +627,10 @@ them has run, and the message model does not yet cover stashing.
        send is answered inside the slice as a decline.
      - top_stash_target_offline (the stash held in the chain behind a
        ReadUnique whose CompAck is delayed while A is committed offline, and a
-       second round with the commit after the first pass), make model once the
-       message model has stashes
-     - not yet written
+       second round with the commit after the first pass) and its Small line,
+       make model, make model-bites (the copy that offers the line after the
+       offline commit fails)
+     - all passed, and the bite copy failed as it must
    * - ST-3
      - A WriteUniquePtl stash misses, its data merges into the slot, and the
        later memory read writes whole flits over it. A then gets M of the old
@@ -623,7 +642,7 @@ them has run, and the message model does not yet cover stashing.
      - top_stash_ptl_slow_read (200-cycle memory, the target accepts and must
        get the merged line), top_stash_ptl_read_error (RRESP error on the old
        line, memory image and PERF21)
-     - not yet written
+     - both passed
    * - ST-4
      - In the Large build an SC entry in coarse mode covers agents 8 to 11,
        agent 8 holds S, and a StashOnceShared names agent 8, which declines.
@@ -635,7 +654,7 @@ them has run, and the message model does not yet cover stashing.
        so a decline changes nothing.
      - top_stash_coarse_decline (Large build, a later WriteUniqueFull must
        snoop agents 9 to 11)
-     - not yet written
+     - passed
    * - ST-5
      - The plan counted one more snoop round trip for an accepted stash, while
        an accept needs two fabric round trips and a StashOnce miss also a
@@ -645,7 +664,8 @@ them has run, and the message model does not yet cover stashing.
        Cache stashing).
      - top_stash_stream (a stream of write stashes and StashOnce misses from
        one agent, tracker occupancy measured)
-     - not yet written
+     - passed. 161 cycles from the REQ flit to the target's CompAck for a
+       write stash, 173 for a StashOnceShared miss (README, Measured results)
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.

@@ -786,8 +786,12 @@ SNP_STASH_UNIQUE, grant M:
 The writer gets RSP_COMP_DBID as for the plain write (at the first pass on a
 miss, after every snoop response on a hit), except that a WriteUniquePtl stash
 sends it only once every snoop response is in and the old line is in the slot
-(snoop data, else memory), as an atomic does. The line sent to T is the write
-data merged over the slot, so T gets the whole new line.
+(snoop data, else memory), as an atomic does. When a snoop response of the
+first pass brought dirty data, the writer's RSP_COMP_DBID also waits for T's
+answer, and after an accept for the B response of the memory write of that
+data, because the write data is merged over the snoop data in the slot. The
+line sent to T is the write data merged over the slot, so T gets the whole new
+line.
 
 StashOnceUnique, offer SNP_STASH_UNIQUE, grant E:
 
