@@ -70,9 +70,10 @@ module fb_sf_stash_view
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Checked on the way terms, because the flags have no reset and start at any value
   always_comb begin
-    if (!$isunknown({named_o, owner_o})) begin
-      assert (!owner_o || named_o);
+    if (!$isunknown({hit_i, owner_ways, named_ways})) begin
+      assert ((hit_i & owner_ways & ~named_ways) == '0);
     end
   end
 `endif

@@ -37,23 +37,34 @@ private caches of its agents, and is the only AXI4 master to memory for those li
 - Way disable and enable, agent offline and online, and retuning of the migratory
   detector and class reservations while traffic runs, through an APB4 register block
   (`doc/registers.rst`, C header `include/fb_home_slice_regs.h`).
+- Cache stashing to a named agent: WriteUniqueFull and WriteUniquePtl with a stash
+  target, and StashOnceShared and StashOnceUnique. The home offers the line to the
+  target with a stash snoop once every other snoop of the transaction is answered,
+  and the target accepts or declines. An accepted write stash leaves the target in M
+  with the memory write skipped. A stash enable mask per agent and four counters sit
+  in the register block, and a stash whose target is the requester, offline, masked
+  or already named, or whose entry is shared by all or whose set lost a tag, is
+  dropped and served as its base request (protocol notes, Cache stashing).
 
 The agent protocol, the ports, the microarchitecture, the test plan and the review
 table are in `doc/` (`doc/index.rst` lists them). The tools, their versions and the
 commands that call them are described in `tools/README.rst`.
 
-## Release 1.0
+## Status
 
-This is release 1.0 of the slice, in the Large and Small builds described under
-Features. Both builds hold every unit, request type and reconfiguration of the
-requirements, and no known data loss, corruption or hang is open. Every figure
-under Measured results was taken on the release sources. The layout of every unit
-but the SF pipe was run from an earlier commit whose files of that unit are the
-same, and the timing notes name each commit. The units were
-laid out one by one with `make pnr-unit`, and one `make pnr` over all units was not
-run. The release misses one target: the SF pipe unit does not close setup at the
-slow corner in layout in either build, and the Known issues below say by how much
-and why. Every other check of the sign-off list passes.
+Release 1.0 holds every unit, request type and reconfiguration of the first
+requirements in both builds. Cache stashing, the first item of the later work, has
+been added since, with its specification, the message model, the RTL in every unit
+that the architecture notes name, and top-level tests written from the
+specification. Every test passes, and no known data loss, corruption or hang is
+open.
+
+The units are laid out under a unit-border clock that follows the clock latency of
+each unit's own registers (`doc/timing.rst`, Unit-border clock). Before stashing,
+every unit of both builds met every layout check. With stashing, one `make pnr` per
+build over all nine units, from one commit, met every check in eight units of each
+build. `fb_sf_pipe` misses setup at the slow corner in both builds, because the
+stash rows deepen its P4 decision, and the Known issues below give the figures.
 
 ## Build and test
 
@@ -117,6 +128,41 @@ the test and coverage results.
 
 Failing tests, surviving mutant rows and coverage shortfalls are listed one a line,
 with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
+
+- In `make pnr` on commit `5d42be6`, the first layout with stashing, `fb_sf_pipe`
+  misses setup at WC by 71.7 ps in the Large build (at `result_o[21]`) and by 38.9 ps
+  in the Small build (at `result_o[23]`), on paths from the P4 registers through the
+  decision rows, which the stash rows made deeper. Every other check of the unit is
+  met, and every other unit of both builds meets every check. Before stashing the
+  same unit met every check in both builds (+46.6 ps and +43.3 ps at WC on
+  `f19e5b3`). One attempt at a shorter path (the stash case decided at P3 and the
+  stash rows selected by one final multiplexer) met setup at WC by 60.5 ps in a
+  Small layout but missed hold at BC by 6.4 ps on a macro write-data pin, was not
+  laid out in the Large build, and is not in these sources (`doc/timing.rst`, Open
+  issues).
+- `fb_tracker` was laid out from `5d42be6`. Its later change moves a register that
+  only an assertion reads into the assertion section. Synthesis of the later sources
+  gives 183,340 cells against 183,245 with the same 19,749 registers, and the routed
+  netlist of `5d42be6` was not compared with the later RTL.
+- A stash whose lookup is already in the pipe when an older operation victimizes its
+  line comes back as a stale pass and looks up again, like any lookup. If that stale
+  pass missed, it has already sent its offer. An accept of that offer is answered
+  with DAT_COMP_DATA in state I and the target's CompAck, and the stash may then
+  offer the line a second time, so PERF18 counts two offers for one stash. The
+  target holds nothing after the first grant, and no line value is affected. The
+  protocol notes do not describe this grant of I.
+- By reading the tracker, not by a test: a plain WriteUniquePtl that hits an entry
+  with a possibly dirty owner whose snoop brings no data, and whose old-line memory
+  read returns an error, writes the whole merged line, so the bytes it did not write
+  take the value of the failed read.
+- The message model leaves out WriteUniquePtl stashes, the stash enable mask, SA and
+  tag-lost drops, monitors, migratory fields, read errors and coarse entries, and
+  runs with one stash per run (protocol notes, Model checking). No random test
+  changes stash enable bits, takes a target offline or injects errors while stashes
+  run; the directed stash tests cover those cases.
+- The offer that `fb_snoop` answers itself as a decline, when its target has become
+  unsnoopable, is reached only in the `fb_snoop` unit bench. No sequence at the
+  slice ports reaches it, because every online agent is snoopable.
 
 - Layout is done unit by unit, so the wires between units are timed only against the
   10 percent margin that the unit budgets leave on every border. The whole-slice
