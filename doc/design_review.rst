@@ -441,7 +441,7 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
        and latest clock latency of the unit's own registers at each corner,
        with the budgets unchanged. The slice ports keep the ideal edge.
      - make pnr in both builds
-     - see the timing notes, Results of layout
+     - make pnr on 5d42be6: 8 of 9 units met every check in each build, hold buffers 171,638 (Large) and 105,368 (Small) against 281,549 and 163,131 in the release runs. fb_sf_pipe misses setup at WC after stashing (known issue). Before stashing every unit of both builds met every check (timing notes, Runs before stashing)
    * - MV-1
      - Way D drains and holds line L. A ReadUnique hits D at P4 in cycle t, one
        cycle ahead of the sweep operation on the set, and is not yet in the busy

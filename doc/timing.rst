@@ -203,7 +203,7 @@ and where two such delays of one kind meet on a port the worse holds. Each corne
 smallest and largest latency. ``syn/hold.tcl`` does this after the clock tree is built, before the
 repair of that step, which the flow's own clock tree step no longer runs, and ``syn/signoff.tcl``
 does it once more on the routed tree before the figures are taken. Both write the latencies and the
-pins to ``border_clock.rpt`` in the unit's reports folder. The figures of Results of layout come from
+pins to ``border_clock.rpt`` in the unit's reports folder. The figures of Results of make pnr come from
 the second of these.
 
 Reset
@@ -691,7 +691,7 @@ after the edge against an output budget counted from the ideal edge, and the P3-
 P4 into ``p3_entries_q``. The unit-border clock removes both causes: the inputs are padded only for
 the skew, and the P4 outputs are due after the earliest register clock of the corner. The inputs of
 the P0 choice now come from registers at 30 percent or from the pipe's own hold registers (see Port
-budgets), and both builds meet every check (Results of layout).
+budgets), and before stashing both builds met every check (Runs before stashing).
 
 The core of ``fb_sf_pipe`` is set to 50 percent instead of 65. At 65 percent the second run left
 hold repair no room near the pin registers, and hold failed by up to 191.3 ps in the Small build.
@@ -705,8 +705,441 @@ The global router now keeps 45 percent of M4 free instead of the platform's 25 p
 (``syn/fastroute.tcl``), and the macros get a 5 um halo instead of 2 um, so that the wires reach
 the macro pins with room for the end-of-line spacing. Both settings apply to ``fb_databuf`` alone.
 
-Results of layout
-~~~~~~~~~~~~~~~~~
+Results of make pnr
+~~~~~~~~~~~~~~~~~~~
+
+One ``make pnr PNR_CORES=3 SYNTH_THREADS=3`` per build, the Large and the Small build side by side
+on 8 cores, laid out all nine units from commit ``5d42be6``, the first commit with cache stashing in
+every unit. ``make synth`` of both builds ran on the same commit beside it. The gate-level test of
+``make pnr`` passed in the Large build (``top_rs_basic``, 892 cycles, every listed output known in
+each of the 882 cycles after reset). In the Small build ``make pnr`` ran ``top_rs_basic``, a test of
+the Large build, which stalled on the Small netlist, so the target now picks ``top_latency_small``
+for that build, and ``make gate-test SYNTH_BUILD=small GATE_TEST=top_latency_small`` on the same
+netlist passed (886 cycles, every listed output known in each of the 876 cycles after reset).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Synthesis cells
+     - Hold buffers
+     - Routed cells
+     - Area (um²)
+     - Macros
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC
+     - Recovery BC
+     - Removal WC
+     - Removal BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Verdict
+   * - ``fb_backinv``
+     - Large
+     - 9,292
+     - 5,414
+     - 16,955
+     - 2,126
+     - 0
+     - +203.7
+     - +343.4
+     - +77.5
+     - +11.1
+     - +1314.6
+     - +1617.8
+     - +91.8
+     - +25.5
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_cfg``
+     - Large
+     - 8,168
+     - 3,523
+     - 13,544
+     - 1,716
+     - 0
+     - +73.0
+     - +337.4
+     - +84.1
+     - +15.6
+     - +1366.8
+     - +1632.1
+     - +95.6
+     - +30.0
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_req_ingress``
+     - Large
+     - 36,242
+     - 10,406
+     - 50,806
+     - 6,818
+     - 0
+     - +132.6
+     - +316.6
+     - +95.0
+     - +18.5
+     - +934.1
+     - +1430.2
+     - +91.2
+     - +23.3
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_atomic``
+     - Large
+     - 32,409
+     - 7,692
+     - 43,230
+     - 5,399
+     - 0
+     - +77.2
+     - +614.3
+     - +75.1
+     - +14.0
+     - +1561.0
+     - +1736.9
+     - +92.3
+     - +22.2
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_mem_if``
+     - Large
+     - 67,728
+     - 32,095
+     - 105,359
+     - 12,717
+     - 0
+     - +115.2
+     - +657.9
+     - +66.9
+     - +18.3
+     - +1157.3
+     - +1529.8
+     - +122.1
+     - +39.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_databuf``
+     - Large
+     - 55,240
+     - 36,323
+     - 97,825
+     - 17,593
+     - 4
+     - +112.1
+     - +630.6
+     - +92.5
+     - +13.3
+     - +1271.5
+     - +1567.4
+     - +155.0
+     - +54.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_snoop``
+     - Large
+     - 86,034
+     - 23,765
+     - 121,300
+     - 15,671
+     - 0
+     - +150.4
+     - +636.2
+     - +81.7
+     - +17.9
+     - +847.4
+     - +1384.7
+     - +114.7
+     - +36.1
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_sf_pipe``
+     - Large
+     - 66,161
+     - 34,606
+     - 122,213
+     - 105,224
+     - 68
+     - -71.7
+     - +511.5
+     - +60.4
+     - +1.3
+     - +473.1
+     - +1195.7
+     - +94.1
+     - +34.0
+     - 0
+     - 0
+     - equal
+     - missed
+   * - ``fb_tracker``
+     - Large
+     - 183,245
+     - 17,814
+     - 245,531
+     - 29,829
+     - 0
+     - +115.8
+     - +314.9
+     - +64.6
+     - +13.3
+     - +392.6
+     - +1154.0
+     - +190.3
+     - +70.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_backinv``
+     - Small
+     - 7,662
+     - 3,807
+     - 13,301
+     - 1,687
+     - 0
+     - +201.1
+     - +342.0
+     - +76.8
+     - +12.6
+     - +1422.3
+     - +1669.2
+     - +84.9
+     - +21.5
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_cfg``
+     - Small
+     - 6,039
+     - 2,197
+     - 9,528
+     - 1,225
+     - 0
+     - +109.4
+     - +334.0
+     - +78.5
+     - +15.0
+     - +1469.1
+     - +1690.7
+     - +86.9
+     - +21.1
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_req_ingress``
+     - Small
+     - 12,158
+     - 3,853
+     - 17,184
+     - 2,222
+     - 0
+     - +152.8
+     - +323.9
+     - +77.2
+     - +18.4
+     - +1345.3
+     - +1624.0
+     - +83.2
+     - +23.7
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_atomic``
+     - Small
+     - 15,926
+     - 6,178
+     - 24,045
+     - 2,891
+     - 0
+     - +214.6
+     - +677.5
+     - +76.0
+     - +17.0
+     - +1665.2
+     - +1786.3
+     - +105.7
+     - +34.4
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_mem_if``
+     - Small
+     - 55,506
+     - 21,593
+     - 82,475
+     - 10,199
+     - 0
+     - +251.7
+     - +712.7
+     - +55.9
+     - +11.8
+     - +1063.1
+     - +1495.4
+     - +97.3
+     - +27.5
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_databuf``
+     - Small
+     - 38,261
+     - 26,904
+     - 69,702
+     - 14,436
+     - 4
+     - +120.1
+     - +636.1
+     - +83.1
+     - +15.8
+     - +1352.1
+     - +1640.9
+     - +102.9
+     - +24.9
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_snoop``
+     - Small
+     - 41,758
+     - 16,275
+     - 62,365
+     - 7,756
+     - 0
+     - +243.7
+     - +685.3
+     - +73.8
+     - +17.9
+     - +1280.3
+     - +1598.5
+     - +115.5
+     - +35.0
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_sf_pipe``
+     - Small
+     - 27,002
+     - 18,199
+     - 52,406
+     - 52,296
+     - 36
+     - -38.9
+     - +541.8
+     - +88.9
+     - +0.5
+     - +955.6
+     - +1431.7
+     - +173.2
+     - +64.7
+     - 0
+     - 0
+     - equal
+     - missed
+   * - ``fb_tracker``
+     - Small
+     - 84,041
+     - 6,362
+     - 108,668
+     - 13,411
+     - 0
+     - +111.1
+     - +319.6
+     - +82.9
+     - +17.4
+     - +728.6
+     - +1330.1
+     - +142.8
+     - +48.9
+     - 0
+     - 0
+     - equal
+     - met
+
+Eight of nine units meet every check in each build. ``fb_sf_pipe`` misses setup at WC by 71.7 ps in
+the Large build (at ``result_o[21]``) and by 38.9 ps in the Small build (at ``result_o[23]``), on
+paths of about 25 cells from the P4 hit register through the decision rows, which the stash rows
+made deeper. Before stashing the same unit met by 46.6 ps and 43.3 ps (Runs before stashing, below).
+Every other check of the unit is met, hold at BC narrowly (+1.3 ps and +0.5 ps).
+
+The unit-border clock took the latencies below at sign-off (ps, from ``border_clock.rpt``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - WC smallest
+     - WC largest
+     - BC smallest
+     - BC largest
+   * - ``fb_sf_pipe``
+     - Large
+     - 359.7
+     - 443.6
+     - 214.9
+     - 269.8
+   * - ``fb_sf_pipe``
+     - Small
+     - 272.2
+     - 358.8
+     - 157.0
+     - 209.5
+   * - ``fb_cfg``
+     - Large
+     - 96.2
+     - 118.4
+     - 60.0
+     - 74.3
+   * - ``fb_cfg``
+     - Small
+     - 85.6
+     - 108.6
+     - 52.3
+     - 70.2
+
+Hold buffers over the nine units fell from 281,549 (Large) and 163,131 (Small) in the release runs to
+171,638 and 105,368, and in ``fb_sf_pipe`` from 72,283 and 32,238 to 34,606 and 18,199.
+
+``fb_tracker`` changed after ``5d42be6``: a register that only an assertion reads moved into the
+assertion section. ``make synth-unit UNIT=fb_tracker`` gives 183,340 cells against 183,245 with the
+same 19,749 registers, because the entry record is packed differently. The routed netlist of
+``5d42be6`` was not compared with the later RTL, and the unit was not laid out again.
+
+One attempt at the P4 miss moved the stash case to a register at P3 and selected the stash rows with
+one final multiplexer over the base rows. ``make pnr-unit UNIT=fb_sf_pipe SYNTH_BUILD=small`` then met
+setup at WC by 60.5 ps but missed hold at BC by 6.4 ps on a macro write-data pin, where hold repair
+stopped at its buffer limit. That change was not laid out in the Large build and is not in these
+sources.
+
+Runs before stashing
+~~~~~~~~~~~~~~~~~~~~
 
 Every unit of both builds was laid out under the unit-border clock by ``make pnr-unit UNIT=<unit>
 PNR_CORES=2`` (with ``SYNTH_BUILD=small`` for the Small build), two units at a time, from commit
@@ -1893,6 +2326,12 @@ Not checked in layout
 Open issues
 -----------
 
+- ``fb_sf_pipe`` misses setup at WC in both builds since stashing (Results of make pnr): 71.7 ps in
+  the Large build and 38.9 ps in the Small build, from the P4 hit register through the decision rows
+  to ``result_o``. The attempt described there met setup in the Small build and missed hold at BC by
+  6.4 ps. The next step is to decide the stash rows apart from the base rows and select them at the
+  end, as in that attempt, with the hold of the macro write-data pins repaired, and to lay out both
+  builds.
 - The admitted request's valid (``admit_valid_i`` of ``fb_sf_pipe``) is the one input of the P0
   choice that neither leaves a register of its driving unit nor is captured at the pipe's border.
   It keeps the default 55 percent and selects only at the end of the choice (see Port budgets).
@@ -1905,7 +2344,7 @@ Open issues
 - The reference pins of the border delays are chosen after the clock tree and again before
   sign-off. The repairs of global routing and detailed routing use the pins of the first choice,
   whose latencies can differ from the routed extremes by some tens of ps (see the latencies under
-  Results of layout), so a routed unit can read worse at sign-off than in its last repair.
+  Results of make pnr), so a routed unit can read worse at sign-off than in its last repair.
 - The netlist slack of the whole slice, timed with ideal clocks and no repair, is -298 ps in the
   Large build, inside ``fb_snoop`` (``slot_outstanding_q`` to ``u_done_arb.mask_q``), and -269 ps in
   the Small build, from ``paddr_i`` at the slice port to an error overflow register of ``fb_cfg``
@@ -1919,8 +2358,9 @@ Open issues
 Not run
 -------
 
-- A single ``make pnr`` over all units of a build. The units were laid out one by one with
-  ``make pnr-unit`` (see Results of layout).
+- ``make synth-units`` on ``5d42be6``. The synthesis step of each unit in ``make pnr`` is the same
+  run with its stages written, and every unit of both builds met the clock there with no path from
+  an input to an output and no registered-output fault.
 - Hold timing and the fast corner in synthesis. Synthesis times setup at the slow corner only, and
   hold is left to layout.
 - Recovery and removal in synthesis, where ``rst_ni`` is a false path in both constraint files.
