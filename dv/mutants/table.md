@@ -31,7 +31,7 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M23 | rtl/fb_req_ingress.sv | 349 | `cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) \|\|` | `cand_load[c] = !(cand_valid_q[c] \|\| waiting[c][cand_agent_q[c]]) \|\|` | req_ingress | top_retry_single |  | killed by top_retry_single |
 | M24 | rtl/fb_sf_array.sv | 36 | `localparam int unsigned TagLostCopies = 3;` | `localparam int unsigned TagLostCopies = 4;` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc | equivalent: every write to a PLRU row, the initialization included, stores the same bit in all copies, so the fourth copy always agrees with the other three and plru_o, tag_lost_o and plru_fix_o keep their values on every read after initialization. No test reaches the PLRU rows. Argued by reading, no equivalence run | waived |
 | M25 | rtl/fb_snoop.sv | 698 | `err_q.agent <= rsp_in_src_q;` | `err_q.agent <= type(err_q.agent)'(0);` | snoop | top_err_log_agents |  | killed by top_err_log_agents |
-| M27 | rtl/fb_backinv.sv | 104 | `info.include_owner   = (req.state == DIR_SD) \|\| (req.state == DIR_UX);` | `info.include_owner   = (req.state != DIR_SD) \|\| (req.state == DIR_UX);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_rs_random_victims |
+| M27 | rtl/fb_backinv.sv | 104 | `info.include_owner   = (req.state == DIR_SD) \|\| (req.state == DIR_UX);` | `info.include_owner   = (req.state != DIR_SD) \|\| (req.state == DIR_UX);` | backinv | top_all_random_s6,top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_all_random_s6 |
 | M28 | rtl/fb_sf_history.sv | 342 | `p3_tag_lost_q <= p2_tag_lost;` | `p3_tag_lost_q <= type(p3_tag_lost_q)'(0);` | sf_pipe | top_ecc_uncorrectable |  | killed by top_ecc_uncorrectable |
 | M30 | rtl/fb_trk_out.sv | 343 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims | equivalent: ATOMIC_ADD is encoded as zero, so the new text assigns the same value | waived |
 | M31 | rtl/fb_cfg.sv | 661 | `if (err_clear) begin` | `if (!(err_clear)) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_axi_errors |
@@ -57,4 +57,4 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M52 | rtl/fb_snoop.sv | 599 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | killed by snoop_stash |
 | M53 | rtl/fb_sf_pipe.sv | 619 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
 | M54 | rtl/fb_trk_entry.sv | 371 | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent && !result_i.stash_offer);` | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent \|\| !result_i.stash_offer);` | tracker | tracker_same_cycle_victim,tracker_stash,top_stash_write_full_states |  | killed by tracker_same_cycle_victim |
-| M55 | rtl/fb_trk_entry.sv | 539 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | not run |
+| M55 | rtl/fb_trk_entry.sv | 539 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | killed by top_stash_ptl_read_error |
