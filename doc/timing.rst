@@ -711,7 +711,10 @@ Results of make pnr
 One ``make pnr PNR_CORES=3 SYNTH_THREADS=3`` per build, the Large and the Small build side by side
 on 8 cores, laid out all nine units from commit ``5d42be6``, the first commit with cache stashing in
 every unit. ``make synth`` of both builds ran on the same commit beside it. The gate-level test of
-``make pnr`` passed in the Large build (``top_rs_basic``, 892 cycles, every listed output known in
+``make synth-units`` of both builds followed on the same commit, and every unit met the clock with no
+path from an input to an output and no registered-output fault, from +1 ps (``fb_snoop`` Small) to
++181 ps (``fb_backinv`` Small), the same figures as the synthesis step of each unit in ``make pnr``.
+The gate-level test of ``make pnr`` passed in the Large build (``top_rs_basic``, 892 cycles, every listed output known in
 each of the 882 cycles after reset). In the Small build ``make pnr`` ran ``top_rs_basic``, a test of
 the Large build, which stalled on the Small netlist, so the target now picks ``top_latency_small``
 for that build, and ``make gate-test SYNTH_BUILD=small GATE_TEST=top_latency_small`` on the same
@@ -2358,9 +2361,6 @@ Open issues
 Not run
 -------
 
-- ``make synth-units`` on ``5d42be6``. The synthesis step of each unit in ``make pnr`` is the same
-  run with its stages written, and every unit of both builds met the clock there with no path from
-  an input to an output and no registered-output fault.
 - Hold timing and the fast corner in synthesis. Synthesis times setup at the slow corner only, and
   hold is left to layout.
 - Recovery and removal in synthesis, where ``rst_ni`` is a false path in both constraint files.

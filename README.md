@@ -56,8 +56,9 @@ Release 1.0 holds every unit, request type and reconfiguration of the first
 requirements in both builds. Cache stashing, the first item of the later work, has
 been added since, with its specification, the message model, the RTL in every unit
 that the architecture notes name, and top-level tests written from the
-specification. Every test passes, and no known data loss, corruption or hang is
-open.
+specification. Every test passes. No known data loss, corruption or hang is open,
+apart from the memory read error case under Known issues, in which bytes whose old
+value could not be read are written with the value of the failed read.
 
 The units are laid out under a unit-border clock that follows the clock latency of
 each unit's own registers (`doc/timing.rst`, Unit-border clock). Before stashing,
@@ -97,32 +98,41 @@ without failing its target.
 
 ## Measured results
 
-Figures from the release sources: `make test` in the simulator (seed 1, Large build
-unless named) and `make coverage` as `bash .ci/run` ran them on a clean clone, and
-`make mutants`, `make model`, `make synth`, `make synth-units`, `make pnr-unit` for
-every unit and `make gate-test`. `doc/timing.rst` gives the synthesis and layout
-figures of every unit and the commits they were run from, and `doc/verification.rst`
-the test and coverage results.
+Figures from the sources with stashing: `make test` in the simulator (seed 1, Large
+build unless named) on commit `b99441b`, `make coverage` on the same commit, `make
+mutants`, `make model`, and `make synth`, `make synth-units`, `make pnr` and `make
+gate-test` on commit `5d42be6`, whose RTL differs from the later commits only as the Known issues say.
+`doc/timing.rst` gives the synthesis and layout figures of every unit, and
+`doc/verification.rst` the test and coverage results.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR (both builds) | `make test` (top_latency, top_latency_small) |
-| Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.490 | `make test` (top_stream) |
-| Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,279 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,456 cycles at 80.1% | `make test` (top_way_drain_load) |
-| The same with the other 15 ways at the occupancy of full private caches (512 full sets) | within 6,000 cycles at 70% of undisturbed throughput | 3,808 cycles at 76.5%, 764 entries moved and 516 back-invalidated | `make test` (top_way_drain_full) |
-| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,860 cycles at 102.2% | `make test` (top_way_disable) |
+| Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.491 | `make test` (top_stream) |
+| Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,280 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,472 cycles at 77.9% | `make test` (top_way_drain_load) |
+| The same with the other 15 ways at the occupancy of full private caches (512 full sets) | within 6,000 cycles at 70% of undisturbed throughput | 3,864 cycles at 76.4%, 764 entries moved and 516 back-invalidated | `make test` (top_way_drain_full) |
+| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,800 cycles at 95.6% | `make test` (top_way_disable) |
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer (both builds) | `make test` (top_mig_lock_handoff, top_mig_lock_handoff_small) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer | `make test` (top_mig_read_mostly) |
-| Tests | every test passes | 165 passed, 0 failed, none listed as known | `make test` |
-| Protocol model, 3 agents, 2 lines, 1-way SF | no error | 299,565 states in 13 s, no error | `make model` |
-| SF pipe model, P0 to P7 with PA, at most 2 open transactions, with a way drain by sweep | no error | 1,083,017 states in 47 s, no error | `make model` |
-| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +109 ps, Small +69 ps | `make synth` |
-| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from 0 ps (`fb_sf_pipe` Small) to +261 ps (`fb_backinv` Large), no such path | `make synth-units` |
-| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 8 of 9 units met every check in each build. `fb_sf_pipe` missed setup at WC by 136.2 ps (Large) and 97.2 ps (Small) in the release run, and by 115.5 ps and 17.5 ps at best, with every other check met | `make pnr-unit` |
-| Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist (562,802 cells) and top_latency_small on the Small netlist (292,576 cells), every listed control output known in every cycle after reset | `make gate-test` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.8% lines, 97.7% branches, 55 of 55 cover points, 165 tests merged | `make coverage` |
+| Tests | every test passes | 215 passed, 0 failed, none listed as known | `make test` |
+| Protocol model, 3 agents, 2 lines, 1-way SF, one stash per run | no error | 523,431 states in 63 s, no error | `make model` |
+| Protocol model copies without a stash rule (offer before the other answers, drop after the offline commit, E grant recorded as a sharer) | each fails | each failed | `make model-bites` |
+| SF pipe model, P0 to P7 with PA, at most 2 open transactions, with a way drain by sweep | no error | 1,083,017 states in 55 s, no error | `make model` |
+| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +60 ps (599,618 cells), Small +119 ps (308,825 cells) | `make synth` |
+| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +1 ps (`fb_snoop` Small) to +181 ps (`fb_backinv` Small), no such path | `make synth-units` |
+| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 8 of 9 units met every check in each build. `fb_sf_pipe` missed setup at WC by 71.7 ps (Large) and 38.9 ps (Small), with every other check met | `make pnr` |
+| Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output known in every cycle after reset | `make gate-test` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.9% lines, 97.9% branches, 66 of 66 cover points, 215 tests merged | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
-| Mutants | every row killed, at most two waived | 42 rows: 40 killed, 2 waived as equivalent (M24, M30) | `make mutants` |
+| Mutants | every row killed, at most two waived | 48 rows: 46 killed, 2 waived as equivalent (M24, M30); the six rows drawn over the stash lines (M50 to M55) are all killed | `make mutants` |
+
+Stashing figures (no targets), `make test` (top_stash_stream), one I/O agent stashing
+to eight targets:
+
+| Stream | Lines per cycle | First reads of the targets that hit | Tracker cycles per accepted stash |
+|---|---|---|---|
+| 400 write stashes | 0.298 | 100.0% | 161 |
+| 200 StashOnceShared misses | 0.476 | 83.0% | 173 |
 
 ## Known issues
 
@@ -160,16 +170,23 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   runs with one stash per run (protocol notes, Model checking). No random test
   changes stash enable bits, takes a target offline or injects errors while stashes
   run; the directed stash tests cover those cases.
+- The four targets of the requirements are measured by their own tests, which send
+  no stashes. Stashing in their traffic mix has not been measured.
+- The admitted request's valid (`admit_valid_i` of `fb_sf_pipe`) is the one input of
+  the P0 choice that neither leaves a register of its driving unit nor is captured at
+  the pipe's border. It keeps the default budget of 55 percent and selects only at the
+  end of the choice (`doc/timing.rst`, Open issues).
 - The offer that `fb_snoop` answers itself as a decline, when its target has become
   unsnoopable, is reached only in the `fb_snoop` unit bench. No sequence at the
   slice ports reaches it, because every online agent is snoopable.
 
 - Layout is done unit by unit, so the wires between units are timed only against the
   10 percent margin that the unit budgets leave on every border. The whole-slice
-  synthesis netlist, timed with ideal clocks and no repair, is 271 ps short (Large)
-  inside `fb_req_ingress` and 286 ps short (Small) from the APB address to `irq_o`,
-  while the synthesis estimate meets by 109 ps and 69 ps (`doc/timing.rst`, Open
-  issues). The unit layouts time these paths after repair.
+  synthesis netlist of `make synth` on `5d42be6`, timed with ideal clocks and no
+  repair, is 280 ps short (Large) inside `fb_atomic` (the ALU operand size to the
+  result flit) and 165 ps short (Small) inside `fb_mem_if`, while the synthesis
+  estimate meets by 60 ps and 119 ps (`doc/timing.rst`, Open issues). The unit
+  layouts time these paths after repair.
 - A lookup that finds every candidate way busy replays on a timer or a
   back-invalidation release for as long as its set stays busy, so it takes pipe slots
   and PERF13 counts each replay (architecture notes, SF pipe).
