@@ -644,17 +644,19 @@ the other agents of its group.
        RSP_COMP_DBID of a WriteUniquePtl stash until the old line is in the
        slot. Runs the offer phase: issues the offer pass when
        ``stash_after_snoops`` was set and the summary (and the old line) is in,
+       at once when the first pass sent no snoop,
        keeps T's ``txn_id`` from the accept, sends T's DAT_COMP_DATA through
        ``dat_send_t`` once the line is complete, issues the answer pass and
        takes T's CompAck. The transaction completes only after T's answer and,
        after an accept, T's CompAck.
    * - fb_sf_pipe
      - Holds the first-pass rows of the three stash requests, the drop checks
-       (``stash_drop``), the offer (``stash_offer`` with ``stash_grant``) or
-       its deferral (``stash_after_snoops``), allocation by a stash on a miss
-       with the victim and replay rules of a read miss, the offer pass (SA,
-       tag-lost and read error drops) and the answer pass (I after a decline of
-       a UX entry for T, T added to SC after an accept).
+       (``stash_drop``), the deferral of the offer (``stash_after_snoops``,
+       set by every first pass that keeps the stash), allocation by a stash on
+       a miss with the victim and replay rules of a read miss, the offer pass
+       (the offer as ``stash_offer`` with ``stash_grant``, or the SA, tag-lost
+       and read error drops) and the answer pass (I after a decline of a UX
+       entry for T, T added to SC after an accept).
    * - fb_snoop
      - Takes the offer as a one-target job with a stash opcode, expects exactly
        one RSP_STASH_ACCEPT or RSP_STASH_DECLINE for it, and reports

@@ -756,11 +756,12 @@ Write stashes and StashOnce
 T is the stash target. The tables give the first pass of a stash that the first
 pass does not drop (Stash drops, under Cache stashing). A dropped stash is
 served as its base request instead: a write stash as the plain write, and a
-StashOnce with RSP_COMP and nothing else. "Offer" says where the stash offer
-leaves. At the first pass it leaves together with the pass's other actions. At
-the offer pass it leaves from the completion pass that the tracker makes once
-every snoop response of the first pass is in (see Completion pass). A hit
-includes an entry in coarse mode and an entry that covers R or T.
+StashOnce with RSP_COMP and nothing else. The offer never leaves at the first
+pass. It leaves from the offer pass, the completion pass that the tracker makes
+once the first pass stands and every snoop response of the first pass is in
+(see Completion pass), so "Offer" in the tables says only what the offer pass
+waits for. A hit includes an entry in coarse mode and an entry that covers R or
+T.
 
 Write stash (WriteUniqueFull or WriteUniquePtl with ``stash`` set), offer
 SNP_STASH_UNIQUE, grant M:
@@ -775,12 +776,12 @@ SNP_STASH_UNIQUE, grant M:
      - Entry after the first pass
    * - miss
      - none
-     - WriteUniqueFull: first pass. WriteUniquePtl: offer pass, once the old
-       line is in the slot.
+     - WriteUniqueFull: at once. WriteUniquePtl: once the old line is in the
+       slot.
      - allocated, UX, owner T
    * - SC, SD or UX
      - SNP_UNIQUE to every holder
-     - offer pass (WriteUniquePtl: once the old line is in the slot as well)
+     - every snoop response (WriteUniquePtl: and the old line in the slot)
      - UX, owner T
 
 The writer gets RSP_COMP_DBID as for the plain write (at the first pass on a
@@ -806,12 +807,12 @@ StashOnceUnique, offer SNP_STASH_UNIQUE, grant E:
      - Entry after the first pass
    * - miss
      - none
-     - first pass
+     - at once
      - memory
      - allocated, UX, owner T
    * - SC, SD or UX, T not named
      - SNP_UNIQUE to every holder
-     - offer pass
+     - every snoop response
      - snoop data, else memory
      - UX, owner T
 
@@ -829,19 +830,19 @@ StashOnceShared, offer SNP_STASH_SHARED:
      - Entry after the first pass
    * - miss
      - none
-     - first pass
+     - at once
      - memory
      - E
      - allocated, UX, owner T
    * - SC, T not named
      - none
-     - first pass
+     - at once
      - memory
      - S
      - unchanged
    * - SD or UX, T not named
      - SNP_SHARED to O
-     - offer pass
+     - the response of O
      - snoop data, else memory
      - S
      - SC, sharers + O (O may be R)
@@ -906,7 +907,8 @@ A stash makes up to two completion passes of its own, the offer pass and the
 answer pass. The offer pass follows once every snoop response of the first
 pass is in, and for a WriteUniquePtl stash once the old line is also in the
 slot (or its memory read has returned with an error). It is made by every
-stash whose offer does not leave at the first pass. The answer pass follows
+stash that its first pass does not drop, also when the first pass sent no
+snoop, and then follows the first pass at once. The answer pass follows
 T's answer where the table asks for it. A stash is never a case of the rows
 above, because its snoops never forward and never count a migratory grantee
 clean.
@@ -1263,9 +1265,17 @@ The home makes at most one offer per stash. The offer is one SNP flit to T
 ``fwd_txn_id`` zero) and leaves only after every other snoop response of the
 transaction is in. T therefore never has a snoop of the stash and its offer
 outstanding at once, and when T takes the line no other agent holds a copy that
-the grant does not allow. On a miss, or on a hit with nobody to snoop, the
-offer leaves at the first pass, except for a WriteUniquePtl stash, and
-otherwise at the offer pass (Home transitions).
+the grant does not allow. The offer always leaves from the offer pass (Home
+transitions), never from the first pass.
+
+The first pass is a lookup, and a lookup that was already in the pipe when an
+older operation chose its line as a victim reads the set after the victim has
+left. Such a pass is stale. The tracker drops it, waits for the
+back-invalidation of the line and looks the line up again, as for any request.
+A stale pass has sent no offer, because no first pass sends one, so the stash
+makes its one offer from the offer pass after the lookup that stands. An
+accept is therefore always granted the state of the tables, and PERF18 counts
+one offer for the stash.
 
 T answers with RSP_STASH_ACCEPT or RSP_STASH_DECLINE by the agent rules. If
 ``fb_snoop`` finds T no longer snoopable when the offer is due, it sends
