@@ -644,7 +644,7 @@ the other agents of its group.
        RSP_COMP_DBID of a WriteUniquePtl stash until the old line is in the
        slot. Runs the offer phase: issues the offer pass when
        ``stash_after_snoops`` was set and the summary (and the old line) is in,
-       at once when the first pass sent no snoop,
+       at once when the first pass sent no snoop and no old line is awaited,
        keeps T's ``txn_id`` from the accept, sends T's DAT_COMP_DATA through
        ``dat_send_t`` once the line is complete, issues the answer pass and
        takes T's CompAck. The transaction completes only after T's answer and,

@@ -769,9 +769,9 @@ from the protocol notes (Cache stashing, Crossings).
 
 Orders that are free within one stash:
 
-* The RSP_COMP of a StashOnce, or the RSP_COMP_DBID of a write stash that
-  misses, and the offer. The response leaves at the first pass and the offer
-  at the offer pass, which may follow at once.
+* The RSP_COMP of a StashOnce, or the RSP_COMP_DBID of a WriteUniqueFull stash
+  that misses, and the offer. The response leaves at the first pass and the
+  offer at the offer pass, which may follow at once.
 * The writer's DAT_WRITE_DATA flits and T's answer. T's DAT_COMP_DATA follows
   both the accept and the last piece of the line, which for a write stash is
   the second write data flit.

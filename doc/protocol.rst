@@ -739,7 +739,8 @@ until their snoop responses are in.
      - RSP_COMP_DBID after all responses (at once on a miss). The write data is
        merged over any snoop data in the slot and the whole line is written. If
        no snoop returned data, the write goes to memory with the flits' byte
-       enables as strobes.
+       enables as strobes, also when a memory read of the line returned with an
+       error.
    * - Atomic
      - SNP_UNIQUE to every holder
      - RSP_COMP_DBID once all responses are in and the old line (snoop data,
@@ -908,7 +909,9 @@ answer pass. The offer pass follows once every snoop response of the first
 pass is in, and for a WriteUniquePtl stash once the old line is also in the
 slot (or its memory read has returned with an error). It is made by every
 stash that its first pass does not drop, also when the first pass sent no
-snoop, and then follows the first pass at once. The answer pass follows
+snoop. A stash other than a WriteUniquePtl stash that sent no snoop makes it
+at once after the first pass, and a WriteUniquePtl stash always waits for its
+old line first. The answer pass follows
 T's answer where the table asks for it. A stash is never a case of the rows
 above, because its snoops never forward and never count a migratory grantee
 clean.
@@ -1232,8 +1235,11 @@ size. A misaligned atomic is malformed and gets RSP_COMP with err set.
 * The new line is written to memory in every case, including a compare-swap
   that does not match.
 
-A memory read error on the old line sets ``err`` on the result. The operation is
-still performed.
+A memory read error on the old line sets ``err`` on the result. When no snoop
+data replaced the old line, the operation is not applied and nothing is written
+to memory, because the old value is unknown and no byte of a failed read may
+reach memory. When snoop data replaced it, the operation is applied to the
+snoop data and the new line is written as above, with ``err`` still set.
 
 Cache stashing
 --------------
@@ -1325,12 +1331,14 @@ goes to T.
 
 A WriteUniquePtl stash gathers the old line into the slot before the write data
 (snoop data, else memory), so that T can get a whole line. When it is declined,
-or dropped at the offer pass for a reason other than a read error, the merged
-line is written with every strobe set, which leaves the same memory image as
-the plain partial write. When the old line came from memory with a read error
-and no snoop data replaced it, the stash is dropped at the offer pass, and the
-write data goes to memory with its byte enables as strobes, as a plain partial
-write with no dirty copy on chip does.
+or dropped at the offer pass, the merged line is written with every strobe set,
+which leaves the same memory image as the plain partial write. When the old
+line came from memory with a read error and no snoop data replaced it, the
+stash is dropped at the offer pass, and the write data goes to memory with its
+byte enables as strobes, as a plain partial write with no dirty copy on chip
+does. The strobes follow the slot and not the reason of the drop, so an offer
+pass that also finds SA or a tag-lost set writes the same way. No byte of a
+failed read ever reaches memory.
 
 A memory read error on the line of a StashOnce sets ``err`` on T's
 DAT_COMP_DATA, and the state changes as without the error.
@@ -1338,7 +1346,8 @@ DAT_COMP_DATA, and the state changes as without the error.
 A StashOnce and a WriteUniquePtl stash read memory speculatively at admission
 under the same conditions as a read. A stash that its first pass does not drop,
 whose line can come from memory and that has no speculative read issues its
-read at the first pass. A WriteUniqueFull stash reads nothing. A stash dropped
+read at the first pass. A speculative read whose data was dropped, because the
+line was chosen as a victim before the first pass, counts as none. A WriteUniqueFull stash reads nothing. A stash dropped
 at its first pass issues no read, and its speculative read is cancelled or its
 data dropped on return.
 
