@@ -1,9 +1,9 @@
 # UNIT-BORDER CLOCK
 # The tree is built, so from here on the border ports are timed against the clock latency of the
-# unit's own registers at each corner (tools/border_clock.tcl, named by the layout target). The
-# repair of the clock tree step is moved here, behind that change (SKIP_CTS_REPAIR_TIMING in
-# syn/config.mk), so that it never pads the inputs for a border clock without latency.
-source $::env(BORDER_CLOCK_TCL)
+# unit's own registers at each corner (border_clock.tcl beside this hook). The repair of the clock
+# tree step is moved here, behind that change (SKIP_CTS_REPAIR_TIMING in syn/config.mk), so that it
+# never pads the inputs for a border clock without latency.
+source [file join [file dirname [info script]] border_clock.tcl]
 align_border_clock cts
 repair_timing_helper
 detailed_placement

@@ -6,7 +6,7 @@ unset_path_exceptions -from [get_ports rst_ni]
 
 # UNIT-BORDER CLOCK
 # The border ports are timed against the register latencies of the routed tree at each corner
-source $::env(BORDER_CLOCK_TCL)
+source [file join [file dirname [info script]] border_clock.tcl]
 align_border_clock signoff
 
 set block [ord::get_db_block]
