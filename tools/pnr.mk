@@ -21,9 +21,10 @@ PNR_CTS_ARGS_fb_sf_pipe := -sink_clustering_enable -repair_clock_nets -max_skew 
 # UNIT-BORDER CLOCK
 # After the tree is built, syn/hold.tcl and syn/signoff.tcl move the border port delays of
 # syn/unit.sdc from the virtual clock clk_border onto the register latencies of each corner with
-# tools/border_clock.tcl. laypnr's align_virtual_clocks (PNR_ALIGN_VIRTUAL_CLOCKS) is not used: it
-# gives the virtual clock one latency across WC and BC (LPN-0102), the earliest of BC to the latest
-# of WC, which pads the outputs for hold at BC and takes the BC latency from their setup at WC.
+# syn/border_clock.tcl, which they source from their own folder. laypnr's align_virtual_clocks
+# (PNR_ALIGN_VIRTUAL_CLOCKS) is not used: it gives the virtual clock one latency across WC and BC
+# (LPN-0102), the earliest of BC to the latest of WC, which pads the outputs for hold at BC and
+# takes the BC latency from their setup at WC.
 
 # The stock flow takes the netlist as it is and runs every step on laypnr. MAKEFLAGS is cleared so
 # that none of this Makefile's settings reach the flow. The build is passed on, because the settings
@@ -33,7 +34,6 @@ PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL make -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)
   DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(1) SLICE_BUILD=$(SYNTH_BUILD) WORK_HOME=. \
   SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/$(1)/synth/netlist.v) \
   $(if $(PNR_CTS_ARGS_$(1)),CTS_ARGS='$(PNR_CTS_ARGS_$(1))') \
-  BORDER_CLOCK_TCL=$(abspath tools/border_clock.tcl) \
   OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) finish
 
 PNR_RESULTS = $(PNR_DIR)/$(1)/results/asap7/$(1)/base
