@@ -25,6 +25,7 @@ class fb_fabric;
   longint unsigned out_due[3][$];  // credit returns scheduled
   bit hold_out_credits = 1'b0;  // tests withhold every return while set
   bit hold_channel[3] = '{1'b0, 1'b0, 1'b0};  // withhold the returns of one channel
+  bit hold_req = 1'b0;  // REQ flits wait in the queue while set
 
   forward_t forwards[$];
 
@@ -221,7 +222,7 @@ class fb_fabric;
       return;
     end
 
-    if (req_queue.size() != 0 && req_credits > 0 && !held_back()) begin
+    if (req_queue.size() != 0 && req_credits > 0 && !hold_req && !held_back()) begin
       req = req_queue.pop_front();
       req_credits--;
       vif.req_valid = 1'b1;
