@@ -90,9 +90,9 @@ class fb_tests_stash_mix extends fb_tests_stash;
   endtask
 
   // COMMITS AGAINST THE MODEL
-  // REQ flits are held back and every REQ buffer of the slice must be free before the commit, so that each request
-  // is admitted clearly before or after it. The interface notes leave the old or the new stash enable bit free for a
-  // flit taken in the commit cycle or before, and the model decides on the flit's cycle.
+  // REQ flits are held back until every REQ buffer of the slice is free, so that each request is admitted clearly
+  // before or after the commit. A stash taken in the commit cycle or earlier may see either enable bit, while the
+  // model judges every request by the cycle of its REQ flit.
   task automatic commit_between_requests(string what);
     longint unsigned limit = now + 20000;
     env.fabric.hold_req = 1'b1;
@@ -128,8 +128,8 @@ class fb_tests_stash_mix extends fb_tests_stash;
   endtask
 
   // The offline sweep may not get past a set that the traffic keeps busy. After 10,000 cycles every agent's traffic
-  // pauses until the operation is done, and the test counts the case. The notes give no bound for the operation,
-  // so the count is reported and does not fail the test.
+  // pauses until the operation is done, and the test counts the case. The operation has no stated time limit, so
+  // the count is only reported.
   task automatic wait_offline(int agent, string what, output longint unsigned cycles);
     logic [ApbDataW-1:0] status;
     longint unsigned begin_cycle = now;
