@@ -46,6 +46,7 @@ class fb_axi_mem;
   longint unsigned b_not_before = 0;  // no B response starts before this cycle
   int unsigned rd_err_next = 0;  // the next reads answer SLVERR
   int unsigned wr_err_next = 0;  // the next writes answer SLVERR
+  bit fail_lines[line_t];  // every read of these lines answers SLVERR with the data inverted
   int unsigned reads_done = 0;
   int unsigned ar_count = 0;  // AR handshakes
   int unsigned writes_done = 0;
@@ -197,6 +198,14 @@ class fb_axi_mem;
     end
   endfunction
 
+  // Data that differs from memory in every bit, so that a write built from a failed read shows in the image
+  function void fail_listed(ref read_t rd);
+    if (!fail_lines.exists(rd.line)) return;
+    rd.err = 1'b1;
+    rd.beat[0] = ~rd.beat[0];
+    rd.beat[1] = ~rd.beat[1];
+  endfunction
+
   // SAMPLE
   function void sample();
     read_t rd;
@@ -223,6 +232,7 @@ class fb_axi_mem;
       rd.beat[0] = beat_data;
       fbm_mem_read(longint'(line), 1, beat_data);
       rd.beat[1] = beat_data;
+      fail_listed(rd);
       reads.push_back(rd);
       ar_count++;
       if (knobs.verbose != 0) $display("%0d AR id %0d line 0x%0h", now, rd.id, line);
