@@ -201,5 +201,6 @@ package fb_tb_pkg;
   `include "fb_tests_perf.svh"
   `include "fb_tests_lost.svh"
   `include "fb_tests_stash.svh"
+  `include "fb_tests_stash_close.svh"
 
 endpackage

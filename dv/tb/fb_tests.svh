@@ -3,6 +3,7 @@ typedef class fb_tests_move;
 typedef class fb_tests_perf;
 typedef class fb_tests_lost;
 typedef class fb_tests_stash;
+typedef class fb_tests_stash_close;
 
 class fb_tests;
   fb_env env;
@@ -93,6 +94,7 @@ class fb_tests;
       end
       default: begin
         if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
+        else if (name.len() > 16 && name.substr(0, 15) == "top_stash_close_") run_stash_close(name);
         else if (name.len() > 10 && name.substr(0, 9) == "top_stash_") run_stash(name);
         else if (name.substr(0, 12) == "top_rs_random") random_traffic();
         else tb_fail($sformatf("no test named %s", name));
@@ -123,6 +125,11 @@ class fb_tests;
   task automatic run_stash(string name);
     fb_tests_stash stash = new(env);
     stash.run_stash(name);
+  endtask
+
+  task automatic run_stash_close(string name);
+    fb_tests_stash_close close = new(env);
+    close.run_stash_close(name);
   endtask
 
   virtual task automatic race_test(string name);
