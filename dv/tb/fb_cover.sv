@@ -65,6 +65,7 @@ module fb_cover
   `FB_COVER(stash_drop_entry_sa, CovStashDropSa)
   `FB_COVER(stash_drop_tag_lost, CovStashDropTagLost)
   `FB_COVER(stash_drop_target_named, CovStashDropNamed)
+  `FB_COVER(stash_meets_victim, CovStashMeetsVictim)
 
 `undef FB_COVER
 

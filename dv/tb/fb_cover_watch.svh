@@ -34,6 +34,7 @@ typedef enum int {
   CovStashDropSa,
   CovStashDropTagLost,
   CovStashDropNamed,
+  CovStashMeetsVictim,
   CovCount
 } cover_point_e;
 
@@ -50,6 +51,7 @@ class fb_cover_watch;
   localparam logic [ApbAddrW-1:0] AddrStatus = 12'h034;
   localparam longint unsigned RoundGap = 500;  // cycles after which a slot's snoops start a new round
   localparam int unsigned DropQuiet = 20;  // quiet cycles before a stash never offered counts as dropped
+  localparam longint unsigned VictimWindow = 12;  // cycles from a stash's REQ flit to a victim snoop of its line
 
   fb_env env;
   virtual fb_tb_if vif;
@@ -108,6 +110,7 @@ class fb_cover_watch;
   bit tag_lost_sets[set_t];
   bit poked_sets[set_t];
   longint unsigned line_broadcast[line_t];  // last broadcast of the line from a back-invalidation slot
+  longint unsigned victim_met[line_t];  // REQ cycle of the last stash counted as meeting a victim of its line
 
   longint unsigned error_lines[line_t];  // lines in flight when their set was written by the backdoor
   line_t snoop_line[int];  // snoops not yet answered, by slot and agent
@@ -143,6 +146,7 @@ class fb_cover_watch;
     tag_lost_sets.delete();
     poked_sets.delete();
     line_broadcast.delete();
+    victim_met.delete();
     shadow_stash = '1;
     active_stash = '1;
     shadow_online = '1;
@@ -355,6 +359,17 @@ class fb_cover_watch;
     stashes_open.delete(found);
   endfunction
 
+  // A victim snoop of a line whose stash came in a few cycles before, so that the stash's lookup may have been in
+  // the pipe when the victim was chosen
+  function void stash_meets_victim(line_t line);
+    foreach (stashes_open[idx]) begin
+      if (stashes_open[idx].line != line || now - stashes_open[idx].admitted > VictimWindow) continue;
+      if (victim_met.exists(line) && victim_met[line] == stashes_open[idx].admitted) continue;
+      victim_met[line] = stashes_open[idx].admitted;
+      hit(CovStashMeetsVictim);
+    end
+  endfunction
+
   function void stash_dropped(stash_seen_t entry);
     drop_reason_e reason = entry.reason;
     if (reason == ReasonNone && line_broadcast.exists(entry.line) && line_broadcast[entry.line] >= entry.admitted) begin
@@ -406,6 +421,7 @@ class fb_cover_watch;
       end
       default: ;
     endcase
+    if (slot_is_backinv(snp.slot) && !sweep_busy) stash_meets_victim(snp.line);
     if (drain_busy && slot_is_backinv(snp.slot) && upgrade_lines.exists(snp.line)) begin
       hit(CovDrainUpgradeLine);
       upgrade_lines.delete(snp.line);
