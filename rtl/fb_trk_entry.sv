@@ -133,11 +133,10 @@ module fb_trk_entry
     view.offer_hold = (e.stash_phase == STASH_HOLD) && view.old_line_needed &&
         (!view.old_line_in || (e.rd_err && !e.snoop_data));
 
-    // Stash line to the target: the writer's data over any old line, else snoop or memory data.
-    // The accept of a void offer takes the slot as it is, because the target keeps nothing.
+    // Stash line to the target: the writer's data over any old line, else snoop or memory data
     stash_line_in = view.write_stash ? e.req_data : view.old_line_in;
     stash_data = (e.stash_phase == STASH_DATA) && !e.dat_busy && !e.cancel_pending &&
-        (e.stash_void || (view.settled && stash_line_in));
+        view.settled && stash_line_in;
 
     // A write stash writes its line only once declined. Accepted, it writes the dirty snoop data
     // alone, before the writer's bytes can merge over it, so its RSP_COMP_DBID waits for the answer
@@ -220,7 +219,7 @@ module fb_trk_entry
   assign stale_pass = (result_i.kind == PIPE_LOOKUP) &&
       (entry_q.bi_wait || (victim_hit_i && !entry_q.first_done));
   assign stash_first = (result_i.kind == PIPE_LOOKUP) && entry_q.req.stash && !result_i.stash_drop &&
-      (result_i.stash_offer || result_i.stash_after_snoops);
+      result_i.stash_after_snoops;
   assign stash_pass = (result_i.kind == PIPE_COMPLETE) && (entry_q.stash_phase != STASH_NONE);
 
   // A partial write stash whose old line came from memory with a read error is dropped in place of
@@ -365,14 +364,10 @@ module fb_trk_entry
         end else if (stale_pass) begin
           // A lookup that was already in the pipe when its line was victimized reads the set after
           // the victim left and comes back as a plain miss. It is dropped and looked up again after
-          // the release, and its snoops, if any, are still waited for. A stash offer it made is
-          // answered before the next lookup, and an accept then gets the line in state I.
+          // the release, and its snoops, if any, are still waited for. A first pass never offers,
+          // so a stash has sent nothing yet.
           entry_next.lookup_hi = 1'b1;
-          entry_next.snp_wait = entry_q.snp_wait || (result_i.snoop_sent && !result_i.stash_offer);
-          if (result_i.stash_offer) begin
-            entry_next.stash_phase = STASH_OFFER;
-            entry_next.stash_void = 1'b1;
-          end
+          entry_next.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
         end else if (result_i.kind == PIPE_BI_RETIRE) begin
           entry_next.retire_owed = 1'b0;
           entry_next.retiring = 1'b0;
@@ -394,7 +389,7 @@ module fb_trk_entry
             end
           endcase
         end else begin
-          entry_next.snp_wait = entry_q.snp_wait || (result_i.snoop_sent && !result_i.stash_offer);
+          entry_next.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
           entry_next.ack_need = entry_q.ack_need || result_i.need_comp_ack;
           entry_next.rsp_err = entry_q.rsp_err || result_i.rsp_err;
           entry_next.wr_pending = entry_q.wr_pending || result_i.write_memory;
@@ -418,7 +413,7 @@ module fb_trk_entry
                 (result_i.data_src != DATA_FROM_REQUESTER);
             if (stash_first) begin
               entry_next.stash_taken = 1'b1;
-              entry_next.stash_phase = result_i.stash_offer ? STASH_OFFER : STASH_HOLD;
+              entry_next.stash_phase = STASH_HOLD;
               entry_next.stash_grant = result_i.stash_grant;
             end
 
@@ -429,10 +424,9 @@ module fb_trk_entry
             end
           end
 
-          // The first pass of a stash fixes the answer to the requester even when the offer
+          // The first pass of a stash fixes the answer to the requester, and its offer always
           // follows from a completion pass
-          if (stash_first ? result_i.stash_after_snoops :
-              (result_i.kind == PIPE_LOOKUP && result_i.need_comp_pass)) begin
+          if (stash_first || (result_i.kind == PIPE_LOOKUP && result_i.need_comp_pass)) begin
             entry_next.comp_pass = 1'b1;
           end
           if (stash_first || !(result_i.kind == PIPE_LOOKUP && result_i.need_comp_pass)) begin
@@ -455,10 +449,7 @@ module fb_trk_entry
         if (snp_summary_i.stash_answered && (entry_q.stash_phase == STASH_OFFER)) begin
           // The answer to the offer. The summary of the snoops before it stays for the final pass.
           entry_next.stash_txn = snp_stash_txn_i;
-          if (entry_q.stash_void) begin
-            entry_next.stash_phase = snp_summary_i.stash_accept ? STASH_DATA : STASH_NONE;
-            entry_next.stash_void = snp_summary_i.stash_accept;
-          end else if (snp_summary_i.stash_accept) begin
+          if (snp_summary_i.stash_accept) begin
             entry_next.stash_phase = STASH_DATA;
             entry_next.stash_accept = 1'b1;
             entry_next.snp.stash_answered = 1'b1;
@@ -563,10 +554,8 @@ module fb_trk_entry
 
       // The target has its line. Only a StashOnceShared on a hit adds it in an answer pass.
       if (entry_next.stash_phase == STASH_ACK && entry_next.ack_seen) begin
-        entry_next.stash_phase = (entry_q.stash_void || entry_q.stash_grant != ST_S) ? STASH_NONE :
-            STASH_FINAL;
-        entry_next.comp_pass = !entry_q.stash_void && entry_q.stash_grant == ST_S;
-        entry_next.stash_void = 1'b0;
+        entry_next.stash_phase = (entry_q.stash_grant != ST_S) ? STASH_NONE : STASH_FINAL;
+        entry_next.comp_pass = (entry_q.stash_grant == ST_S);
         entry_next.ack_seen = 1'b0;
       end
       if (dat_sent_i) begin
@@ -663,13 +652,10 @@ module fb_trk_entry
   logic declined_write;
   logic nothing_to_write;
   logic wrote_q;
-  logic result_kept;  // a result the entry takes as its own
-  logic offered_q;  // the entry's own passes made an offer
+  logic offered_q;  // a pass of this entry made an offer
 
   assign declined_write = write_stash && !entry_q.stash_accept;
   assign nothing_to_write = entry_q.req_data && !entry_q.req_be_any && !entry_q.snoop_data;
-  assign result_kept = entry_q.valid && result_valid_i && (result_i.replay == REPLAY_NONE) &&
-      !result_i.wait_backinv && !stale_pass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -681,27 +667,34 @@ module fb_trk_entry
     end
   end
 
-  // Offer of a first pass, or of an offer pass after a hold
+  // Every result counts, a stale one too, because the pipe sends the offer at P4 whatever the
+  // tracker then does with the result
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offered_q <= 1'b0;
     end else if (alloc_i || release_i) begin
       offered_q <= 1'b0;
-    end else if (result_kept && stash_first) begin
-      offered_q <= result_i.stash_offer;
-    end else if (result_kept && stash_pass && (entry_q.stash_phase == STASH_HOLD) &&
-                 result_i.stash_offer) begin
+    end else if (result_valid_i && result_i.stash_offer) begin
       offered_q <= 1'b1;
     end
   end
 
+  a_stash_no_first_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_i && (result_i.kind == PIPE_LOOKUP) |-> !result_i.stash_offer);
+  a_stash_stale_no_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_i && stale_pass |-> !result_i.stash_offer);
+  a_stash_offer_from_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_i && result_i.stash_offer |-> stash_pass && (entry_q.stash_phase == STASH_HOLD));
   a_stash_one_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      result_valid_i && result_i.stash_offer && !stale_pass |-> !offered_q);
+      result_valid_i && result_i.stash_offer |-> !offered_q);
   a_stash_data_after_accept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dat_issue_i && entry_q.req.stash |->
-      entry_q.stash_phase == STASH_DATA && (entry_q.stash_accept || entry_q.stash_void));
+      entry_q.stash_phase == STASH_DATA && entry_q.stash_accept);
   a_stash_final_after_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_q.valid && entry_next.stash_phase == STASH_FINAL && entry_q.stash_phase != STASH_FINAL
@@ -730,9 +723,6 @@ module fb_trk_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_issue_i && entry_q.stash_taken && entry_q.rsp_op == RSP_COMP_DBID &&
       entry_q.req.opcode == REQ_WRITE_UNIQUE_PTL |-> old_line_in || entry_q.strobed);
-  a_stash_no_void_after_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      entry_q.valid && entry_q.stash_void |-> !entry_q.first_done);
 `endif
 
 endmodule

@@ -115,8 +115,8 @@ module fb_trk_out
       if (entry_i[i].req.stash) begin
         entry_send[i].tgt = entry_i[i].req.stash_tgt;
         entry_send[i].txn_id = entry_i[i].stash_txn;
-        entry_send[i].state = entry_i[i].stash_void ? ST_I : entry_i[i].stash_grant;
-        entry_send[i].err = entry_i[i].rd_err && !entry_i[i].snoop_data && !entry_i[i].stash_void;
+        entry_send[i].state = entry_i[i].stash_grant;
+        entry_send[i].err = entry_i[i].rd_err && !entry_i[i].snoop_data;
       end
 
       entry_rsp[i] = '0;

@@ -66,7 +66,6 @@ package fb_trk_pkg;
     stash_phase_e stash_phase;
     line_state_e stash_grant;
     logic stash_accept;
-    logic stash_void;  // offer of a discarded pass: an accept gets state I and no answer pass
     txn_t stash_txn;  // the target's id from its accept
     logic retire_owed;  // the held way turned SA, so a PIPE_BI_RETIRE goes before the release
     logic retiring;  // the PIPE_BI_RETIRE is in an issue register or in the pipe

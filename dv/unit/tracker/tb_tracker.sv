@@ -2626,6 +2626,20 @@ module tb_tracker;
     return op;
   endfunction
 
+  // The offer pass, which must be the only op since the last check, answered with the offer
+  task automatic stash_offer_pass(line_t line, slot_t slot, int way);
+    pipe_op_t op;
+    pipe_result_t result;
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    stash_check(!op.snp.stash_answered && op.way == way_t'(way), "offer pass carries an answer or another way");
+    result = stash_result(slot, PIPE_COMPLETE);
+    result.hit = 1'b1;
+    result.way = way_t'(way);
+    result.stash_offer = 1'b1;
+    result.snoop_sent = 1'b1;
+    stash_pipe(line, result);
+  endtask
+
   function automatic void stash_rsp(rsp_op_e opcode, req_info_t req, slot_t slot);
     stash_count("RSP flits", stash_rsps.size(), 1);
     if (stash_rsps.size() == 0) return;
@@ -2669,8 +2683,8 @@ module tb_tracker;
     stash_clear();
   endfunction
 
-  // StashOnceUnique on a miss: RSP_COMP at the first pass, the offer at the first pass, an accept
-  // before the memory data, E to the target once the data is in, no answer pass
+  // StashOnceUnique on a miss: RSP_COMP at the first pass, the offer pass at once with no snoop to
+  // wait for, an accept before the memory data, E to the target once the data is in, no answer pass
   task automatic stash_once_miss();
     line_t line = make_line(70, 11'h0a1);
     req_info_t req = stash_req(REQ_STASH_ONCE_UNIQUE, line, 3, 17, 9);
@@ -2692,13 +2706,14 @@ module tb_tracker;
     result.hit = 1'b1;
     result.way = way_t'(2);
     result.prior_state = DIR_I;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_E;
     stash_pipe(line, result);
     stash_cycles(6);
     stash_rsp(RSP_COMP, req, slot);
-    stash_quiet("after the first pass");
+    stash_offer_pass(line, slot, 2);
+    stash_quiet("after the offer pass");
 
     // A CompAck before the accept is not expected
     stash_ack(slot, 9);
@@ -2724,8 +2739,8 @@ module tb_tracker;
     stash_done(0);
   endtask
 
-  // WriteUniqueFull stash on a miss, declined: the writer's DBID at the first pass, the answer pass
-  // of the decline, and the write with strobes as the plain write makes
+  // WriteUniqueFull stash on a miss, declined: the writer's DBID at the first pass, the offer pass
+  // at once, the answer pass of the decline, and the write with strobes as the plain write makes
   task automatic stash_write_decline();
     line_t line = make_line(71, 11'h0a2);
     req_info_t req = stash_req(REQ_WRITE_UNIQUE_FULL, line, 2, 40, 5);
@@ -2746,12 +2761,13 @@ module tb_tracker;
     result.rsp_op = RSP_COMP_DBID;
     result.strobed_write = 1'b1;
     result.cancel_spec = 1'b1;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_M;
     stash_pipe(line, result);
     stash_cycles(6);
     stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_offer_pass(line, slot, 1);
     stash_check(write_expect_o[slot], "write data not expected after RSP_COMP_DBID");
     stash_flits(slot, DAT_WRITE_DATA, 2);
     stash_cycles(6);
@@ -3032,12 +3048,13 @@ module tb_tracker;
     result.hit = 1'b1;
     result.way = way_t'(7);
     result.prior_state = DIR_I;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_E;
     stash_pipe(line, result);
     stash_cycles(4);
     stash_rsp(RSP_COMP, req, slot);
+    stash_offer_pass(line, slot, 7);
 
     // An error in another way of the set is not this entry's
     sf_err_i[line_pipe(line)].valid = 1'b1;
@@ -3138,16 +3155,17 @@ module tb_tracker;
     stash_done(0);
   endtask
 
-  // A first pass that comes back stale after its line was victimized still made its offer. An
-  // accept gets state I, and the stash looks up again after the back-invalidation, is offered
-  // again, declined, and takes the entry back to I in an answer pass.
-  task automatic stash_stale_offer();
+  // A first pass that comes back stale after its line was victimized has sent no offer, so the
+  // stash waits for the back-invalidation with nothing outstanding at its target. The lookup that
+  // follows makes exactly one offer pass, and the decline takes the entry back to I in an answer
+  // pass.
+  task automatic stash_stale_pass();
     line_t line = make_line(75, 11'h0a5);
     req_info_t req = stash_req(REQ_STASH_ONCE_UNIQUE, line, 5, 43, 11);
     pipe_result_t result;
     pipe_op_t op;
     slot_t slot;
-    stash_case = "StashOnceUnique with a stale offer";
+    stash_case = "StashOnceUnique with a stale first pass";
     stash_admit(req, slot);
     stash_cycles(6);
     stash_reads = {};
@@ -3156,8 +3174,8 @@ module tb_tracker;
     result = stash_result(slot, PIPE_LOOKUP);
     result.hit = 1'b1;
     result.prior_state = DIR_I;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_E;
     victim_query_valid_i[line_pipe(line)] = 1'b1;
     victim_query_line_i[line_pipe(line)] = line;
@@ -3165,14 +3183,15 @@ module tb_tracker;
     stash_cycles(4);
     stash_count("read cancels", stash_cancels.size(), 1);
     stash_read_done(slot, 1'b0, 1'b1);
-    stash_answer(slot, 1'b1, 8'h44);
-    stash_cycles(6);
-    stash_send(slot, 11, 8'h44, ST_I);
-    stash_check(stash_rsps.size() == 0 && stash_ops.size() == 0, "stale pass answered or looked up again");
-    stash_sent(slot);
-    stash_ack(slot, 11);
-    stash_cycles(6);
+    stash_cycles(20);
     stash_quiet("before the back-invalidation frees");
+    stash_count("memory reads", stash_reads.size(), 0);
+
+    // The target has nothing to answer, and an answer now is not expected
+    stash_ack(slot, 11);
+    stash_cycles(3);
+    stash_count("error events", stash_errs.size(), 1);
+    stash_errs = {};
 
     bi_release_valid_i = 1'b1;
     bi_release_line_i = line;
@@ -3183,8 +3202,8 @@ module tb_tracker;
     result.hit = 1'b1;
     result.way = way_t'(4);
     result.prior_state = DIR_I;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_E;
     stash_pipe(line, result);
     stash_cycles(6);
@@ -3192,6 +3211,10 @@ module tb_tracker;
     stash_count("memory reads", stash_reads.size(), 1);
     if (stash_reads.size() != 0) stash_check(!stash_reads[0].spec, "demand read of the line");
     stash_reads = {};
+    stash_offer_pass(line, slot, 4);
+    stash_cycles(12);
+    stash_quiet("with the offer out");
+
     stash_answer(slot, 1'b0, 0);
     stash_cycles(6);
     op = stash_op(PIPE_COMPLETE, slot, 1'b1);
@@ -3201,6 +3224,50 @@ module tb_tracker;
     stash_cycles(4);
     stash_count("read cancels", stash_cancels.size(), 2);
     stash_read_done(slot, 1'b0, 1'b1);
+    stash_cycles(8);
+    stash_count("data sends", stash_sends.size(), 0);
+    stash_done(0);
+  endtask
+
+  // StashOnceShared on an SC entry with nobody to snoop: the offer pass follows the first pass at
+  // once, and an accept gets S and an answer pass that adds the target
+  task automatic stash_shared_clean();
+    line_t line = make_line(81, 11'h0b2);
+    req_info_t req = stash_req(REQ_STASH_ONCE_SHARED, line, 6, 48, 2);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    stash_case = "StashOnceShared SC hit with nobody to snoop, accepted";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("memory reads", stash_reads.size(), 1);
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(3);
+    result.prior_state = DIR_SC;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
+    result.stash_grant = ST_S;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP, req, slot);
+    stash_offer_pass(line, slot, 3);
+    stash_read_done(slot, 1'b0, 1'b0);
+    stash_cycles(6);
+    stash_quiet("with the offer out");
+
+    stash_answer(slot, 1'b1, 8'h2c);
+    stash_cycles(6);
+    stash_send(slot, 2, 8'h2c, ST_S);
+    stash_sent(slot);
+    stash_ack(slot, 2);
+    stash_cycles(6);
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    stash_check(op.snp.stash_answered && op.snp.stash_accept, "answer pass of the accept");
+    stash_pipe(line, stash_result(slot, PIPE_COMPLETE));
     stash_cycles(8);
     stash_done(0);
   endtask
@@ -3226,7 +3293,8 @@ module tb_tracker;
     if (only_case == "" || only_case == "write_hit") stash_write_hit(1'b1);
     if (only_case == "" || only_case == "write_hit_decline") stash_write_hit(1'b0);
     if (only_case == "" || only_case == "shared_hit") stash_shared_hit();
-    if (only_case == "" || only_case == "stale_offer") stash_stale_offer();
+    if (only_case == "" || only_case == "stale_pass") stash_stale_pass();
+    if (only_case == "" || only_case == "shared_clean") stash_shared_clean();
     if (only_case == "" || only_case == "busy_sa") stash_busy_sa();
     stash_watch = 1'b0;
   endtask
