@@ -102,7 +102,10 @@ module fb_trk_out
       entry_write[i] = '0;
       entry_write[i].slot = slot_t'(i);
       entry_write[i].line = entry_i[i].req.line;
-      entry_write[i].strobed = entry_i[i].strobed;
+      // Memory data that came with a read error and that no snoop data replaced is never written
+      // back, so the write then takes the byte enables of the flits as strobes
+      entry_write[i].strobed = entry_i[i].strobed ||
+          (entry_i[i].mem_data && entry_i[i].rd_err && !entry_i[i].snoop_data);
 
       // The requester of a stash gets no data, so every line that a stash sends goes to its target
       entry_send[i] = '0;

@@ -2458,6 +2458,7 @@ module tb_tracker;
   mem_read_t stash_reads[$];
   mem_write_t stash_writes[$];
   slot_t stash_cancels[$];
+  slot_t stash_atoms[$];
   err_event_t stash_errs[$];
   int unsigned stash_releases = 0;
   int unsigned stash_drops = 0;
@@ -2473,6 +2474,7 @@ module tb_tracker;
       if (mem_rd_valid_o && mem_rd_ready_i) stash_reads.push_back(mem_rd_o);
       if (mem_wr_valid_o && mem_wr_ready_i) stash_writes.push_back(mem_wr_o);
       if (mem_cancel_valid_o) stash_cancels.push_back(mem_cancel_slot_o);
+      if (atom_cmd_valid_o) stash_atoms.push_back(atom_cmd_slot_o);
       if (err_o.valid) stash_errs.push_back(err_o);
       if (release_valid_o) stash_releases++;
       if (perf_o[PERF_STASH_DROP]) stash_drops++;
@@ -2492,6 +2494,7 @@ module tb_tracker;
       comp_ack_valid_i = 1'b0;
       dat_arrival_valid_i = 1'b0;
       dat_sent_valid_i = 1'b0;
+      atom_done_valid_i = 1'b0;
       mem_rd_done_valid_i = 1'b0;
       mem_rd_done_err_i = 1'b0;
       mem_rd_done_dropped_i = 1'b0;
@@ -2518,6 +2521,7 @@ module tb_tracker;
     stash_reads = {};
     stash_writes = {};
     stash_cancels = {};
+    stash_atoms = {};
     stash_errs = {};
     stash_releases = 0;
     stash_drops = 0;
@@ -3299,6 +3303,181 @@ module tb_tracker;
     stash_watch = 1'b0;
   endtask
 
+  // OLD LINE
+  // Writes over an old line from memory. Memory data that came with a read error and that no snoop
+  // data replaced must never reach memory, so such a write takes the flits' byte enables as strobes.
+  // The cases reuse the stash harness with the model switched off.
+  function automatic req_info_t plain_req(req_op_e opcode, line_t line, int src, int txn);
+    req_info_t req = '0;
+    req.opcode = opcode;
+    req.src = agent_t'(src);
+    req.txn_id = txn_t'(txn);
+    req.line = line;
+    req.qos = class_t'(1);
+    return req;
+  endfunction
+
+  function automatic void old_line_write(slot_t slot, line_t line, logic strobed);
+    stash_count("memory writes", stash_writes.size(), 1);
+    if (stash_writes.size() == 0) return;
+    stash_check(stash_writes[0].slot == slot && stash_writes[0].line == line,
+                "write of another slot or line");
+    stash_check(stash_writes[0].strobed == strobed,
+                strobed ? "write without strobes over an old line read with an error" :
+                "whole line expected over a good old line");
+  endfunction
+
+  // Plain WriteUniquePtl on an SD entry whose owner answers without data. The old line is read
+  // after the snoop, and the DBID waits for it.
+  task automatic old_line_partial(logic read_error);
+    line_t line = make_line(read_error ? 90 : 91, 11'h0c1);
+    req_info_t req = plain_req(REQ_WRITE_UNIQUE_PTL, line, 3, 50);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    snp_summary_t summary;
+    stash_case = read_error ? "WriteUniquePtl on SD, no snoop data, old line read error" :
+        "WriteUniquePtl on SD, no snoop data, old line read";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("speculative reads", stash_reads.size(), 0);
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(2);
+    result.prior_state = DIR_SD;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.write_memory = 1'b1;
+    result.cancel_spec = 1'b1;
+    result.snoop_sent = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_quiet("before the snoop response");
+
+    summary = '0;
+    summary.count = 1;
+    summary.owner_kept = ST_I;
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = summary;
+    stash_cycles(1);
+    stash_cycles(6);
+    stash_count("memory reads", stash_reads.size(), 1);
+    if (stash_reads.size() != 0)
+      stash_check(!stash_reads[0].spec && stash_reads[0].slot == slot, "demand read of the old line");
+    stash_reads = {};
+    stash_quiet("before the old line is in");
+
+    stash_read_done(slot, read_error, 1'b0);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_flits(slot, DAT_WRITE_DATA, 3);
+    stash_cycles(6);
+    old_line_write(slot, line, read_error);
+    stash_writes = {};
+    stash_write_done(slot);
+    stash_cycles(8);
+    stash_done(0);
+  endtask
+
+  // Atomic with its speculative read of the old line coming back with an error. On a miss the
+  // new line goes out with the operand's byte enables as strobes and the result carries err. When
+  // the dirty owner of a hit then sends its data, the snoop data replaces the old line and the whole
+  // line is written.
+  task automatic old_line_atomic(logic owner_data);
+    line_t line = make_line(owner_data ? 93 : 92, 11'h0c2);
+    req_info_t req = plain_req(REQ_ATOMIC, line, 4, 51);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    snp_summary_t summary;
+    stash_case = owner_data ? "Atomic on UX, read error, then the owner's data" :
+        "Atomic miss, old line read error";
+    req.atomic_op = ATOMIC_ADD;
+    req.offset = '0;
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("speculative reads", stash_reads.size(), 1);
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = owner_data;
+    result.way = way_t'(5);
+    result.prior_state = owner_data ? DIR_UX : DIR_I;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.write_memory = 1'b1;
+    result.snoop_sent = owner_data;
+    stash_pipe(line, result);
+    stash_read_done(slot, 1'b1, 1'b0);
+    stash_cycles(6);
+
+    if (owner_data) begin
+      stash_count("atomic commands before the snoop response", stash_atoms.size(), 0);
+      stash_flits(slot, DAT_SNP_RESP_DATA, 9);
+      summary = '0;
+      summary.data_to_home = 1'b1;
+      summary.dirty = 1'b1;
+      summary.owner_kept = ST_I;
+      summary.count = 1;
+      snp_done_valid_i = 1'b1;
+      snp_done_slot_i = slot;
+      snp_done_summary_i = summary;
+      stash_cycles(1);
+      stash_cycles(6);
+    end
+
+    // Old value saved, then the operand flits, then the new flit written
+    stash_count("atomic commands", stash_atoms.size(), 1);
+    stash_atoms = {};
+    atom_done_valid_i = 1'b1;
+    atom_done_slot_i = slot;
+    stash_cycles(1);
+    stash_cycles(4);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_flits(slot, DAT_ATOMIC_DATA, 4);
+    stash_cycles(2);
+    atom_done_valid_i = 1'b1;
+    atom_done_slot_i = slot;
+    stash_cycles(1);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_ATOMIC_RESULT && stash_sends[0].tgt == req.src &&
+                  (owner_data || stash_sends[0].err), "atomic result, with err after a read error");
+    stash_sends = {};
+    stash_sent(slot);
+    stash_cycles(4);
+    old_line_write(slot, line, !owner_data);
+    stash_writes = {};
+    stash_write_done(slot);
+    stash_cycles(8);
+    stash_done(0);
+  endtask
+
+  task automatic test_old_line();
+    running = 1'b0;
+    hi_allow = '1;
+    lo_allow = '1;
+    dat_send_ready_i = 1'b1;
+    mem_rd_ready_i = 1'b1;
+    mem_wr_ready_i = 1'b1;
+    admit_taken_i = '0;
+    stash_watch = 1'b1;
+    rsp_credit_i = 1'b1;
+    repeat (OutCreditMax - 1) @(negedge clk_i);
+    stash_cycles(2);
+    stash_clear();
+    if (only_case == "" || only_case == "partial_error") old_line_partial(1'b1);
+    if (only_case == "" || only_case == "partial") old_line_partial(1'b0);
+    if (only_case == "" || only_case == "atomic_error") old_line_atomic(1'b0);
+    if (only_case == "" || only_case == "atomic_snoop") old_line_atomic(1'b1);
+    stash_watch = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tracker_basic";
@@ -3384,6 +3563,7 @@ module tb_tracker;
       "tracker_admit_dropped": test_admit_dropped();
       "tracker_admit_untaken": test_admit_untaken();
       "tracker_stash": test_stash();
+      "tracker_old_line": test_old_line();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
