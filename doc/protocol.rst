@@ -739,7 +739,8 @@ until their snoop responses are in.
      - RSP_COMP_DBID after all responses (at once on a miss). The write data is
        merged over any snoop data in the slot and the whole line is written. If
        no snoop returned data, the write goes to memory with the flits' byte
-       enables as strobes.
+       enables as strobes, also when a memory read of the line returned with an
+       error.
    * - Atomic
      - SNP_UNIQUE to every holder
      - RSP_COMP_DBID once all responses are in and the old line (snoop data,
@@ -756,11 +757,12 @@ Write stashes and StashOnce
 T is the stash target. The tables give the first pass of a stash that the first
 pass does not drop (Stash drops, under Cache stashing). A dropped stash is
 served as its base request instead: a write stash as the plain write, and a
-StashOnce with RSP_COMP and nothing else. "Offer" says where the stash offer
-leaves. At the first pass it leaves together with the pass's other actions. At
-the offer pass it leaves from the completion pass that the tracker makes once
-every snoop response of the first pass is in (see Completion pass). A hit
-includes an entry in coarse mode and an entry that covers R or T.
+StashOnce with RSP_COMP and nothing else. The offer never leaves at the first
+pass. It leaves from the offer pass, the completion pass that the tracker makes
+once the first pass stands and every snoop response of the first pass is in
+(see Completion pass), so "Offer" in the tables says only what the offer pass
+waits for. A hit includes an entry in coarse mode and an entry that covers R or
+T.
 
 Write stash (WriteUniqueFull or WriteUniquePtl with ``stash`` set), offer
 SNP_STASH_UNIQUE, grant M:
@@ -775,12 +777,12 @@ SNP_STASH_UNIQUE, grant M:
      - Entry after the first pass
    * - miss
      - none
-     - WriteUniqueFull: first pass. WriteUniquePtl: offer pass, once the old
-       line is in the slot.
+     - WriteUniqueFull: at once. WriteUniquePtl: once the old line is in the
+       slot.
      - allocated, UX, owner T
    * - SC, SD or UX
      - SNP_UNIQUE to every holder
-     - offer pass (WriteUniquePtl: once the old line is in the slot as well)
+     - every snoop response (WriteUniquePtl: and the old line in the slot)
      - UX, owner T
 
 The writer gets RSP_COMP_DBID as for the plain write (at the first pass on a
@@ -806,12 +808,12 @@ StashOnceUnique, offer SNP_STASH_UNIQUE, grant E:
      - Entry after the first pass
    * - miss
      - none
-     - first pass
+     - at once
      - memory
      - allocated, UX, owner T
    * - SC, SD or UX, T not named
      - SNP_UNIQUE to every holder
-     - offer pass
+     - every snoop response
      - snoop data, else memory
      - UX, owner T
 
@@ -829,19 +831,19 @@ StashOnceShared, offer SNP_STASH_SHARED:
      - Entry after the first pass
    * - miss
      - none
-     - first pass
+     - at once
      - memory
      - E
      - allocated, UX, owner T
    * - SC, T not named
      - none
-     - first pass
+     - at once
      - memory
      - S
      - unchanged
    * - SD or UX, T not named
      - SNP_SHARED to O
-     - offer pass
+     - the response of O
      - snoop data, else memory
      - S
      - SC, sharers + O (O may be R)
@@ -906,7 +908,10 @@ A stash makes up to two completion passes of its own, the offer pass and the
 answer pass. The offer pass follows once every snoop response of the first
 pass is in, and for a WriteUniquePtl stash once the old line is also in the
 slot (or its memory read has returned with an error). It is made by every
-stash whose offer does not leave at the first pass. The answer pass follows
+stash that its first pass does not drop, also when the first pass sent no
+snoop. A stash other than a WriteUniquePtl stash that sent no snoop makes it
+at once after the first pass, and a WriteUniquePtl stash always waits for its
+old line first. The answer pass follows
 T's answer where the table asks for it. A stash is never a case of the rows
 above, because its snoops never forward and never count a migratory grantee
 clean.
@@ -1230,8 +1235,11 @@ size. A misaligned atomic is malformed and gets RSP_COMP with err set.
 * The new line is written to memory in every case, including a compare-swap
   that does not match.
 
-A memory read error on the old line sets ``err`` on the result. The operation is
-still performed.
+A memory read error on the old line sets ``err`` on the result. When no snoop
+data replaced the old line, the operation is not applied and nothing is written
+to memory, because the old value is unknown and no byte of a failed read may
+reach memory. When snoop data replaced it, the operation is applied to the
+snoop data and the new line is written as above, with ``err`` still set.
 
 Cache stashing
 --------------
@@ -1263,9 +1271,17 @@ The home makes at most one offer per stash. The offer is one SNP flit to T
 ``fwd_txn_id`` zero) and leaves only after every other snoop response of the
 transaction is in. T therefore never has a snoop of the stash and its offer
 outstanding at once, and when T takes the line no other agent holds a copy that
-the grant does not allow. On a miss, or on a hit with nobody to snoop, the
-offer leaves at the first pass, except for a WriteUniquePtl stash, and
-otherwise at the offer pass (Home transitions).
+the grant does not allow. The offer always leaves from the offer pass (Home
+transitions), never from the first pass.
+
+The first pass is a lookup, and a lookup that was already in the pipe when an
+older operation chose its line as a victim reads the set after the victim has
+left. Such a pass is stale. The tracker drops it, waits for the
+back-invalidation of the line and looks the line up again, as for any request.
+A stale pass has sent no offer, because no first pass sends one, so the stash
+makes its one offer from the offer pass after the lookup that stands. An
+accept is therefore always granted the state of the tables, and PERF18 counts
+one offer for the stash.
 
 T answers with RSP_STASH_ACCEPT or RSP_STASH_DECLINE by the agent rules. If
 ``fb_snoop`` finds T no longer snoopable when the offer is due, it sends
@@ -1315,12 +1331,14 @@ goes to T.
 
 A WriteUniquePtl stash gathers the old line into the slot before the write data
 (snoop data, else memory), so that T can get a whole line. When it is declined,
-or dropped at the offer pass for a reason other than a read error, the merged
-line is written with every strobe set, which leaves the same memory image as
-the plain partial write. When the old line came from memory with a read error
-and no snoop data replaced it, the stash is dropped at the offer pass, and the
-write data goes to memory with its byte enables as strobes, as a plain partial
-write with no dirty copy on chip does.
+or dropped at the offer pass, the merged line is written with every strobe set,
+which leaves the same memory image as the plain partial write. When the old
+line came from memory with a read error and no snoop data replaced it, the
+stash is dropped at the offer pass, and the write data goes to memory with its
+byte enables as strobes, as a plain partial write with no dirty copy on chip
+does. The strobes follow the slot and not the reason of the drop, so an offer
+pass that also finds SA or a tag-lost set writes the same way. No byte of a
+failed read ever reaches memory.
 
 A memory read error on the line of a StashOnce sets ``err`` on T's
 DAT_COMP_DATA, and the state changes as without the error.
@@ -1328,7 +1346,8 @@ DAT_COMP_DATA, and the state changes as without the error.
 A StashOnce and a WriteUniquePtl stash read memory speculatively at admission
 under the same conditions as a read. A stash that its first pass does not drop,
 whose line can come from memory and that has no speculative read issues its
-read at the first pass. A WriteUniqueFull stash reads nothing. A stash dropped
+read at the first pass. A speculative read whose data was dropped, because the
+line was chosen as a victim before the first pass, counts as none. A WriteUniqueFull stash reads nothing. A stash dropped
 at its first pass issues no read, and its speculative read is cancelled or its
 data dropped on return.
 

@@ -1,20 +1,22 @@
 # UNIT-BORDER CLOCK IN LAYOUT
 # syn/unit.sdc times every unit-border port against the virtual clock clk_border, which has no
-# latency, so that synthesis sees it ideal. From clock tree synthesis on, the rule is that a border
-# port is timed as if the clock reached the far side at the smallest (early) and the largest (late)
-# latency of the unit's own registers at each corner, the smallest for the latest required time
-# of an output and the earliest arrival of an input, the largest for the others.
+# latency, so that synthesis sees it ideal. From clock tree synthesis on, a border port is timed as
+# if the clock reached the far side at the smallest (early) and the largest (late) latency of the
+# unit's own registers at each corner, the smallest for the latest required time of an output and
+# the earliest arrival of an input, the largest for the others.
 #
-# laypnr's align_virtual_clocks gives a virtual clock one early and one late latency that span all
-# corners (LPN-0102), and a source latency set with -min and -max is read with one early and one
-# late value too, so neither holds the rule at WC and BC at once. A delay with -reference_pin is
-# counted from the arrival of clk at that pin, at each corner and for early and late paths apart,
-# and where several such delays of one kind meet on a port the worse holds. So every border delay
-# is moved here from clk_border to clk, once against the earliest register clock pin of each
-# corner and once against the latest: an input's late delay and an output's early delay from the
-# latest pins, an input's early delay and an output's late delay from the earliest. Each corner
-# then takes its own extremes, from the pins chosen at each corner. The delays themselves are those
-# of syn/unit.sdc, read back from the constraints in force.
+# A virtual clock has one source latency across both corners, and a latency set with -min and
+# -max is read with one early and one late value too, so neither holds the rule at WC and BC at
+# once. A delay with -reference_pin is counted from the arrival of clk at that pin, at each corner
+# and for early and late paths apart. Every border delay is therefore moved here from clk_border to
+# clk, once against the earliest register clock pin of each corner and once against the latest: an
+# input's late delay and an output's early delay from the latest pins, an input's early delay and
+# an output's late delay from the earliest. The delays themselves are those of syn/unit.sdc, read
+# back from the constraints in force.
+#
+# Note that this needs a timer that keeps delays with different reference pins on one port and
+# clock apart, the worse one holding where they meet. OpenROAD's own timer keeps one reference pin
+# per port and clock edge, the last one set, which would time every delay of a port from one pin.
 #
 # align_border_clock runs after the tree is built, and again before the sign-off figures with the
 # routed tree. Each run appends the latencies of each corner and the pins it chose to
@@ -25,7 +27,7 @@
 # earliest has its value in the column of the minimum, the latest in that of the maximum.
 proc border_clock_extremes {corner} {
   set file_name [file join $::env(REPORTS_DIR) border_clock_latency_$corner.txt]
-  report_clock_latency -clock [get_clocks clk] -scenes $corner -digits 2 > $file_name
+  report_clock_latency -clocks [get_clocks clk] -scenes $corner -digits 2 > $file_name
   set handle [open $file_name r]
   set text [read $handle]
   close $handle
