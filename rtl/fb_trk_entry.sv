@@ -198,6 +198,7 @@ module fb_trk_entry
   logic old_line_in;
   logic settled;
   logic write_skip;
+  logic atom_lost;  // old line from a failed read, no snoop data
   logic slot_quiet;
   logic stale_pass;
   entry_view_t view;
@@ -253,9 +254,14 @@ module fb_trk_entry
     return next;
   endfunction
 
+  // An atomic whose old line failed its memory read writes nothing, because no byte of the failed
+  // line may reach memory and the operation has no old value to work on. The atomic unit still
+  // runs, so the requester gets its result with err and the operand flits are taken.
+  assign atom_lost = is_atomic && entry_q.mem_data && entry_q.rd_err && !entry_q.snoop_data;
   assign write_skip = entry_q.wr_pending && settled && !entry_q.cancel_pending &&
       ((entry_q.data_src == DATA_FROM_REQUESTER) ?
-       !is_atomic && entry_q.req_data && !entry_q.req_be_any && !entry_q.snoop_data :
+       (is_atomic ? atom_lost :
+        entry_q.req_data && !entry_q.req_be_any && !entry_q.snoop_data) :
        !entry_q.snoop_data);
 
   always_comb begin
@@ -641,6 +647,7 @@ module fb_trk_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) atom_done_i |-> entry_q.atom_busy);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_issue_i && is_atomic && entry_q.rsp_op == RSP_COMP_DBID |-> entry_q.atom_held);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue_i && is_atomic |-> !atom_lost);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_q.valid && entry_q.first_done |-> !entry_q.pred_wait && !entry_q.bi_wait);
 

@@ -3382,10 +3382,44 @@ module tb_tracker;
     stash_done(0);
   endtask
 
-  // Atomic with its speculative read of the old line coming back with an error. On a miss the
-  // new line goes out with the operand's byte enables as strobes and the result carries err. When
-  // the dirty owner of a hit then sends its data, the snoop data replaces the old line and the whole
-  // line is written.
+  // Old value saved, operand flits, new flit written and the result sent. The result carries err
+  // after a read error of the old line. An atomic whose old line failed and that no snoop data
+  // replaced writes nothing, any other writes the whole line.
+  task automatic atomic_finish(slot_t slot, req_info_t req, line_t line, logic err, logic writes);
+    stash_count("atomic commands", stash_atoms.size(), 1);
+    stash_atoms = {};
+    atom_done_valid_i = 1'b1;
+    atom_done_slot_i = slot;
+    stash_cycles(1);
+    stash_cycles(4);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_flits(slot, DAT_ATOMIC_DATA, req.src);
+    stash_cycles(2);
+    atom_done_valid_i = 1'b1;
+    atom_done_slot_i = slot;
+    stash_cycles(1);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_ATOMIC_RESULT && stash_sends[0].tgt == req.src &&
+                  stash_sends[0].err == err,
+                  $sformatf("atomic result err %0b, expected %0b", stash_sends[0].err, err));
+    stash_sends = {};
+    stash_sent(slot);
+    stash_cycles(4);
+    if (writes) begin
+      old_line_write(slot, line, 1'b0);
+      stash_writes = {};
+      stash_write_done(slot);
+    end else begin
+      stash_count("memory writes", stash_writes.size(), 0);
+    end
+    stash_cycles(8);
+  endtask
+
+  // Atomic with its speculative read of the old line coming back with an error. On a miss nothing
+  // is written and the result carries err. When the dirty owner of a hit then sends its data, the
+  // snoop data replaces the old line, the whole line is written and the result still carries err.
   task automatic old_line_atomic(logic owner_data);
     line_t line = make_line(owner_data ? 93 : 92, 11'h0c2);
     req_info_t req = plain_req(REQ_ATOMIC, line, 4, 51);
@@ -3430,31 +3464,7 @@ module tb_tracker;
       stash_cycles(6);
     end
 
-    // Old value saved, then the operand flits, then the new flit written
-    stash_count("atomic commands", stash_atoms.size(), 1);
-    stash_atoms = {};
-    atom_done_valid_i = 1'b1;
-    atom_done_slot_i = slot;
-    stash_cycles(1);
-    stash_cycles(4);
-    stash_rsp(RSP_COMP_DBID, req, slot);
-    stash_flits(slot, DAT_ATOMIC_DATA, 4);
-    stash_cycles(2);
-    atom_done_valid_i = 1'b1;
-    atom_done_slot_i = slot;
-    stash_cycles(1);
-    stash_cycles(6);
-    stash_count("data sends", stash_sends.size(), 1);
-    if (stash_sends.size() != 0)
-      stash_check(stash_sends[0].opcode == DAT_ATOMIC_RESULT && stash_sends[0].tgt == req.src &&
-                  (owner_data || stash_sends[0].err), "atomic result, with err after a read error");
-    stash_sends = {};
-    stash_sent(slot);
-    stash_cycles(4);
-    old_line_write(slot, line, !owner_data);
-    stash_writes = {};
-    stash_write_done(slot);
-    stash_cycles(8);
+    atomic_finish(slot, req, line, 1'b1, owner_data);
     stash_done(0);
   endtask
 
