@@ -199,6 +199,7 @@ module fb_trk_entry
   logic settled;
   logic write_skip;
   logic atom_lost;  // old line from a failed read, no snoop data
+  logic data_drop;  // line victimized before the first pass, its read data dropped
   logic slot_quiet;
   logic stale_pass;
   entry_view_t view;
@@ -299,6 +300,7 @@ module fb_trk_entry
 
   always_comb begin
     entry_next = entry_q;
+    data_drop = 1'b0;
 
     if (entry_q.valid) begin
 
@@ -333,7 +335,7 @@ module fb_trk_entry
       if (victim_hit_i && !entry_q.first_done) begin
         entry_next.bi_wait = 1'b1;
         entry_next.lookup_hi = 1'b1;
-        entry_next.mem_data = 1'b0;
+        data_drop = 1'b1;
         if (entry_q.rd_out && !entry_q.rd_cancelled) begin
           entry_next.cancel_pending = 1'b1;
         end
@@ -363,7 +365,7 @@ module fb_trk_entry
           // come even when no victim query named the line.
           entry_next.bi_wait = 1'b1;
           entry_next.lookup_hi = 1'b1;
-          entry_next.mem_data = 1'b0;
+          data_drop = 1'b1;
           if (entry_q.rd_out && !entry_q.rd_cancelled) begin
             entry_next.cancel_pending = 1'b1;
           end
@@ -524,11 +526,17 @@ module fb_trk_entry
         entry_next.rd_out = 1'b0;
         entry_next.rd_cancelled = 1'b0;
         entry_next.cancel_pending = 1'b0;
-        if (!rd_dropped_i && !entry_q.rd_cancelled && !entry_q.cancel_pending &&
-            !entry_next.cancel_pending) begin
+        if (!rd_dropped_i && !entry_q.rd_cancelled && !entry_q.cancel_pending) begin
           entry_next.mem_data = 1'b1;
           entry_next.rd_err = rd_err_i;
         end
+      end
+
+      // Dropped read data takes its error with it, also when the read returns in the cycle of the
+      // drop. The lookup after the back-invalidation then reads the line again.
+      if (data_drop) begin
+        entry_next.mem_data = 1'b0;
+        entry_next.rd_err = 1'b0;
       end
 
       // The partial write goes to memory with its byte strobes, as a plain one with no dirty copy
@@ -648,6 +656,7 @@ module fb_trk_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_issue_i && is_atomic && entry_q.rsp_op == RSP_COMP_DBID |-> entry_q.atom_held);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue_i && is_atomic |-> !atom_lost);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_drop |=> !entry_q.mem_data);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_q.valid && entry_q.first_done |-> !entry_q.pred_wait && !entry_q.bi_wait);
 

@@ -3468,6 +3468,123 @@ module tb_tracker;
     stash_done(0);
   endtask
 
+  // A request whose speculative read is dropped because its line is victimized before the first
+  // pass. The read returns with an error before the victim, after it (the cancel came too late)
+  // or in the same cycle. The lookup after the back-invalidation reads the line itself, or takes
+  // the owner's data, and the error of the dropped read is gone either way.
+  task automatic dropped_read(req_op_e opcode, int unsigned when, logic owner_data);
+    line_t line = make_line(100 + 10 * int'(opcode == REQ_ATOMIC) + 3 * when + int'(owner_data),
+                            11'h0c4);
+    req_info_t req = plain_req(opcode, line, 6, 52);
+    logic is_atomic = (opcode == REQ_ATOMIC);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    snp_summary_t summary;
+    string timing;
+    timing = (when == 0) ? "returned before" : (when == 1) ? "returned after" : "returned with";
+    stash_case = $sformatf("%s, speculative read %s the victim, then %s", opcode.name(), timing,
+                           owner_data ? "the owner's data" : "a miss");
+    req.atomic_op = ATOMIC_ADD;
+    req.offset = '0;
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("speculative reads", stash_reads.size(), 1);
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+    if (when == 0) begin
+      stash_read_done(slot, 1'b1, 1'b0);
+      stash_cycles(2);
+    end
+
+    // Stale first pass, with the victim query in its cycle
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.prior_state = DIR_I;
+    result.data_src = is_atomic ? DATA_FROM_REQUESTER : DATA_MEMORY;
+    result.rsp_op = is_atomic ? RSP_COMP_DBID : RSP_COMP;
+    result.write_memory = is_atomic;
+    result.grant = is_atomic ? ST_I : ST_E;
+    victim_query_valid_i[line_pipe(line)] = 1'b1;
+    victim_query_line_i[line_pipe(line)] = line;
+    if (when == 2) begin
+      mem_rd_done_valid_i = 1'b1;
+      mem_rd_done_slot_i = slot;
+      mem_rd_done_err_i = 1'b1;
+      mem_rd_done_dropped_i = 1'b0;
+    end
+    stash_pipe(line, result);
+    stash_cycles(4);
+    stash_count("read cancels", stash_cancels.size(), (when == 1) ? 1 : 0);
+    stash_cancels = {};
+    if (when == 1) stash_read_done(slot, 1'b1, 1'b0);
+    stash_cycles(20);
+    stash_quiet("before the back-invalidation frees");
+    stash_count("memory reads", stash_reads.size(), 0);
+    stash_count("atomic commands", stash_atoms.size(), 0);
+
+    bi_release_valid_i = 1'b1;
+    bi_release_line_i = line;
+    stash_cycles(1);
+    stash_cycles(12);
+    op = stash_op(PIPE_LOOKUP, slot, 1'b1);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = owner_data;
+    result.way = way_t'(3);
+    result.prior_state = owner_data ? DIR_UX : DIR_I;
+    result.data_src = is_atomic ? DATA_FROM_REQUESTER :
+        owner_data ? DATA_HOME_AFTER_SNOOP : DATA_MEMORY;
+    result.rsp_op = is_atomic ? RSP_COMP_DBID : RSP_COMP;
+    result.write_memory = is_atomic;
+    result.grant = is_atomic ? ST_I : ST_E;
+    result.snoop_sent = owner_data;
+    stash_pipe(line, result);
+    stash_cycles(6);
+
+    if (owner_data) begin
+      stash_count("memory reads before the snoop response", stash_reads.size(), 0);
+      stash_flits(slot, DAT_SNP_RESP_DATA, 9);
+      summary = '0;
+      summary.data_to_home = 1'b1;
+      summary.dirty = 1'b1;
+      summary.owner_kept = ST_I;
+      summary.count = 1;
+      snp_done_valid_i = 1'b1;
+      snp_done_slot_i = slot;
+      snp_done_summary_i = summary;
+      stash_cycles(1);
+      stash_cycles(6);
+      stash_count("memory reads", stash_reads.size(), 0);
+    end else begin
+      stash_count("memory reads", stash_reads.size(), 1);
+      if (stash_reads.size() != 0)
+        stash_check(!stash_reads[0].spec && stash_reads[0].slot == slot, "demand read of the line");
+      stash_reads = {};
+      stash_read_done(slot, 1'b0, 1'b0);
+      stash_cycles(6);
+    end
+
+    if (is_atomic) begin
+      atomic_finish(slot, req, line, 1'b0, 1'b1);
+    end else begin
+      stash_count("data sends", stash_sends.size(), 1);
+      if (stash_sends.size() != 0)
+        stash_check(stash_sends[0].opcode == DAT_COMP_DATA && stash_sends[0].tgt == req.src &&
+                    !stash_sends[0].err, $sformatf("DAT_COMP_DATA err %0b after the dropped read",
+                                                   stash_sends[0].err));
+      stash_sends = {};
+      stash_sent(slot);
+      stash_cycles(4);
+      // Snoop data of a read is written with its own byte enables as strobes
+      if (owner_data) begin
+        old_line_write(slot, line, 1'b1);
+        stash_writes = {};
+        stash_write_done(slot);
+      end
+      stash_cycles(8);
+    end
+    stash_done(0);
+  endtask
+
   task automatic test_old_line();
     running = 1'b0;
     hi_allow = '1;
@@ -3485,6 +3602,28 @@ module tb_tracker;
     if (only_case == "" || only_case == "partial") old_line_partial(1'b0);
     if (only_case == "" || only_case == "atomic_error") old_line_atomic(1'b0);
     if (only_case == "" || only_case == "atomic_snoop") old_line_atomic(1'b1);
+    stash_watch = 1'b0;
+  endtask
+
+  task automatic test_dropped_read();
+    running = 1'b0;
+    hi_allow = '1;
+    lo_allow = '1;
+    dat_send_ready_i = 1'b1;
+    mem_rd_ready_i = 1'b1;
+    mem_wr_ready_i = 1'b1;
+    admit_taken_i = '0;
+    stash_watch = 1'b1;
+    rsp_credit_i = 1'b1;
+    repeat (OutCreditMax - 1) @(negedge clk_i);
+    stash_cycles(2);
+    stash_clear();
+    for (int when = 0; when < 3; when++) begin
+      dropped_read(REQ_READ_SHARED, when, 1'b0);
+      dropped_read(REQ_READ_SHARED, when, 1'b1);
+      dropped_read(REQ_ATOMIC, when, 1'b0);
+      dropped_read(REQ_ATOMIC, when, 1'b1);
+    end
     stash_watch = 1'b0;
   endtask
 
@@ -3574,6 +3713,7 @@ module tb_tracker;
       "tracker_admit_untaken": test_admit_untaken();
       "tracker_stash": test_stash();
       "tracker_old_line": test_old_line();
+      "tracker_dropped_read": test_dropped_read();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
