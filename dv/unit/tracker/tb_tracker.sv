@@ -2458,6 +2458,7 @@ module tb_tracker;
   mem_read_t stash_reads[$];
   mem_write_t stash_writes[$];
   slot_t stash_cancels[$];
+  slot_t stash_atoms[$];
   err_event_t stash_errs[$];
   int unsigned stash_releases = 0;
   int unsigned stash_drops = 0;
@@ -2473,6 +2474,7 @@ module tb_tracker;
       if (mem_rd_valid_o && mem_rd_ready_i) stash_reads.push_back(mem_rd_o);
       if (mem_wr_valid_o && mem_wr_ready_i) stash_writes.push_back(mem_wr_o);
       if (mem_cancel_valid_o) stash_cancels.push_back(mem_cancel_slot_o);
+      if (atom_cmd_valid_o) stash_atoms.push_back(atom_cmd_slot_o);
       if (err_o.valid) stash_errs.push_back(err_o);
       if (release_valid_o) stash_releases++;
       if (perf_o[PERF_STASH_DROP]) stash_drops++;
@@ -2492,6 +2494,7 @@ module tb_tracker;
       comp_ack_valid_i = 1'b0;
       dat_arrival_valid_i = 1'b0;
       dat_sent_valid_i = 1'b0;
+      atom_done_valid_i = 1'b0;
       mem_rd_done_valid_i = 1'b0;
       mem_rd_done_err_i = 1'b0;
       mem_rd_done_dropped_i = 1'b0;
@@ -2518,6 +2521,7 @@ module tb_tracker;
     stash_reads = {};
     stash_writes = {};
     stash_cancels = {};
+    stash_atoms = {};
     stash_errs = {};
     stash_releases = 0;
     stash_drops = 0;
@@ -2626,6 +2630,20 @@ module tb_tracker;
     return op;
   endfunction
 
+  // The offer pass, which must be the only op since the last check, answered with the offer
+  task automatic stash_offer_pass(line_t line, slot_t slot, int way);
+    pipe_op_t op;
+    pipe_result_t result;
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    stash_check(!op.snp.stash_answered && op.way == way_t'(way), "offer pass carries an answer or another way");
+    result = stash_result(slot, PIPE_COMPLETE);
+    result.hit = 1'b1;
+    result.way = way_t'(way);
+    result.stash_offer = 1'b1;
+    result.snoop_sent = 1'b1;
+    stash_pipe(line, result);
+  endtask
+
   function automatic void stash_rsp(rsp_op_e opcode, req_info_t req, slot_t slot);
     stash_count("RSP flits", stash_rsps.size(), 1);
     if (stash_rsps.size() == 0) return;
@@ -2669,8 +2687,8 @@ module tb_tracker;
     stash_clear();
   endfunction
 
-  // StashOnceUnique on a miss: RSP_COMP at the first pass, the offer at the first pass, an accept
-  // before the memory data, E to the target once the data is in, no answer pass
+  // StashOnceUnique on a miss: RSP_COMP at the first pass, the offer pass at once with no snoop to
+  // wait for, an accept before the memory data, E to the target once the data is in, no answer pass
   task automatic stash_once_miss();
     line_t line = make_line(70, 11'h0a1);
     req_info_t req = stash_req(REQ_STASH_ONCE_UNIQUE, line, 3, 17, 9);
@@ -2692,13 +2710,14 @@ module tb_tracker;
     result.hit = 1'b1;
     result.way = way_t'(2);
     result.prior_state = DIR_I;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_E;
     stash_pipe(line, result);
     stash_cycles(6);
     stash_rsp(RSP_COMP, req, slot);
-    stash_quiet("after the first pass");
+    stash_offer_pass(line, slot, 2);
+    stash_quiet("after the offer pass");
 
     // A CompAck before the accept is not expected
     stash_ack(slot, 9);
@@ -2724,8 +2743,8 @@ module tb_tracker;
     stash_done(0);
   endtask
 
-  // WriteUniqueFull stash on a miss, declined: the writer's DBID at the first pass, the answer pass
-  // of the decline, and the write with strobes as the plain write makes
+  // WriteUniqueFull stash on a miss, declined: the writer's DBID at the first pass, the offer pass
+  // at once, the answer pass of the decline, and the write with strobes as the plain write makes
   task automatic stash_write_decline();
     line_t line = make_line(71, 11'h0a2);
     req_info_t req = stash_req(REQ_WRITE_UNIQUE_FULL, line, 2, 40, 5);
@@ -2746,12 +2765,13 @@ module tb_tracker;
     result.rsp_op = RSP_COMP_DBID;
     result.strobed_write = 1'b1;
     result.cancel_spec = 1'b1;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_M;
     stash_pipe(line, result);
     stash_cycles(6);
     stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_offer_pass(line, slot, 1);
     stash_check(write_expect_o[slot], "write data not expected after RSP_COMP_DBID");
     stash_flits(slot, DAT_WRITE_DATA, 2);
     stash_cycles(6);
@@ -3032,12 +3052,13 @@ module tb_tracker;
     result.hit = 1'b1;
     result.way = way_t'(7);
     result.prior_state = DIR_I;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_E;
     stash_pipe(line, result);
     stash_cycles(4);
     stash_rsp(RSP_COMP, req, slot);
+    stash_offer_pass(line, slot, 7);
 
     // An error in another way of the set is not this entry's
     sf_err_i[line_pipe(line)].valid = 1'b1;
@@ -3138,16 +3159,17 @@ module tb_tracker;
     stash_done(0);
   endtask
 
-  // A first pass that comes back stale after its line was victimized still made its offer. An
-  // accept gets state I, and the stash looks up again after the back-invalidation, is offered
-  // again, declined, and takes the entry back to I in an answer pass.
-  task automatic stash_stale_offer();
+  // A first pass that comes back stale after its line was victimized has sent no offer, so the
+  // stash waits for the back-invalidation with nothing outstanding at its target. The lookup that
+  // follows makes exactly one offer pass, and the decline takes the entry back to I in an answer
+  // pass.
+  task automatic stash_stale_pass();
     line_t line = make_line(75, 11'h0a5);
     req_info_t req = stash_req(REQ_STASH_ONCE_UNIQUE, line, 5, 43, 11);
     pipe_result_t result;
     pipe_op_t op;
     slot_t slot;
-    stash_case = "StashOnceUnique with a stale offer";
+    stash_case = "StashOnceUnique with a stale first pass";
     stash_admit(req, slot);
     stash_cycles(6);
     stash_reads = {};
@@ -3156,8 +3178,8 @@ module tb_tracker;
     result = stash_result(slot, PIPE_LOOKUP);
     result.hit = 1'b1;
     result.prior_state = DIR_I;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_E;
     victim_query_valid_i[line_pipe(line)] = 1'b1;
     victim_query_line_i[line_pipe(line)] = line;
@@ -3165,14 +3187,15 @@ module tb_tracker;
     stash_cycles(4);
     stash_count("read cancels", stash_cancels.size(), 1);
     stash_read_done(slot, 1'b0, 1'b1);
-    stash_answer(slot, 1'b1, 8'h44);
-    stash_cycles(6);
-    stash_send(slot, 11, 8'h44, ST_I);
-    stash_check(stash_rsps.size() == 0 && stash_ops.size() == 0, "stale pass answered or looked up again");
-    stash_sent(slot);
-    stash_ack(slot, 11);
-    stash_cycles(6);
+    stash_cycles(20);
     stash_quiet("before the back-invalidation frees");
+    stash_count("memory reads", stash_reads.size(), 0);
+
+    // The target has nothing to answer, and an answer now is not expected
+    stash_ack(slot, 11);
+    stash_cycles(3);
+    stash_count("error events", stash_errs.size(), 1);
+    stash_errs = {};
 
     bi_release_valid_i = 1'b1;
     bi_release_line_i = line;
@@ -3183,8 +3206,8 @@ module tb_tracker;
     result.hit = 1'b1;
     result.way = way_t'(4);
     result.prior_state = DIR_I;
-    result.snoop_sent = 1'b1;
-    result.stash_offer = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
     result.stash_grant = ST_E;
     stash_pipe(line, result);
     stash_cycles(6);
@@ -3192,6 +3215,10 @@ module tb_tracker;
     stash_count("memory reads", stash_reads.size(), 1);
     if (stash_reads.size() != 0) stash_check(!stash_reads[0].spec, "demand read of the line");
     stash_reads = {};
+    stash_offer_pass(line, slot, 4);
+    stash_cycles(12);
+    stash_quiet("with the offer out");
+
     stash_answer(slot, 1'b0, 0);
     stash_cycles(6);
     op = stash_op(PIPE_COMPLETE, slot, 1'b1);
@@ -3201,6 +3228,50 @@ module tb_tracker;
     stash_cycles(4);
     stash_count("read cancels", stash_cancels.size(), 2);
     stash_read_done(slot, 1'b0, 1'b1);
+    stash_cycles(8);
+    stash_count("data sends", stash_sends.size(), 0);
+    stash_done(0);
+  endtask
+
+  // StashOnceShared on an SC entry with nobody to snoop: the offer pass follows the first pass at
+  // once, and an accept gets S and an answer pass that adds the target
+  task automatic stash_shared_clean();
+    line_t line = make_line(81, 11'h0b2);
+    req_info_t req = stash_req(REQ_STASH_ONCE_SHARED, line, 6, 48, 2);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    stash_case = "StashOnceShared SC hit with nobody to snoop, accepted";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("memory reads", stash_reads.size(), 1);
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(3);
+    result.prior_state = DIR_SC;
+    result.need_comp_pass = 1'b1;
+    result.stash_after_snoops = 1'b1;
+    result.stash_grant = ST_S;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP, req, slot);
+    stash_offer_pass(line, slot, 3);
+    stash_read_done(slot, 1'b0, 1'b0);
+    stash_cycles(6);
+    stash_quiet("with the offer out");
+
+    stash_answer(slot, 1'b1, 8'h2c);
+    stash_cycles(6);
+    stash_send(slot, 2, 8'h2c, ST_S);
+    stash_sent(slot);
+    stash_ack(slot, 2);
+    stash_cycles(6);
+    op = stash_op(PIPE_COMPLETE, slot, 1'b1);
+    stash_check(op.snp.stash_answered && op.snp.stash_accept, "answer pass of the accept");
+    stash_pipe(line, stash_result(slot, PIPE_COMPLETE));
     stash_cycles(8);
     stash_done(0);
   endtask
@@ -3226,8 +3297,333 @@ module tb_tracker;
     if (only_case == "" || only_case == "write_hit") stash_write_hit(1'b1);
     if (only_case == "" || only_case == "write_hit_decline") stash_write_hit(1'b0);
     if (only_case == "" || only_case == "shared_hit") stash_shared_hit();
-    if (only_case == "" || only_case == "stale_offer") stash_stale_offer();
+    if (only_case == "" || only_case == "stale_pass") stash_stale_pass();
+    if (only_case == "" || only_case == "shared_clean") stash_shared_clean();
     if (only_case == "" || only_case == "busy_sa") stash_busy_sa();
+    stash_watch = 1'b0;
+  endtask
+
+  // OLD LINE
+  // Writes over an old line from memory. Memory data that came with a read error and that no snoop
+  // data replaced must never reach memory, so such a write takes the flits' byte enables as strobes.
+  // The cases reuse the stash harness with the model switched off.
+  function automatic req_info_t plain_req(req_op_e opcode, line_t line, int src, int txn);
+    req_info_t req = '0;
+    req.opcode = opcode;
+    req.src = agent_t'(src);
+    req.txn_id = txn_t'(txn);
+    req.line = line;
+    req.qos = class_t'(1);
+    return req;
+  endfunction
+
+  function automatic void old_line_write(slot_t slot, line_t line, logic strobed);
+    stash_count("memory writes", stash_writes.size(), 1);
+    if (stash_writes.size() == 0) return;
+    stash_check(stash_writes[0].slot == slot && stash_writes[0].line == line,
+                "write of another slot or line");
+    stash_check(stash_writes[0].strobed == strobed,
+                strobed ? "write without strobes over an old line read with an error" :
+                "whole line expected over a good old line");
+  endfunction
+
+  // Plain WriteUniquePtl on an SD entry whose owner answers without data. The old line is read
+  // after the snoop, and the DBID waits for it.
+  task automatic old_line_partial(logic read_error);
+    line_t line = make_line(read_error ? 90 : 91, 11'h0c1);
+    req_info_t req = plain_req(REQ_WRITE_UNIQUE_PTL, line, 3, 50);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    snp_summary_t summary;
+    stash_case = read_error ? "WriteUniquePtl on SD, no snoop data, old line read error" :
+        "WriteUniquePtl on SD, no snoop data, old line read";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("speculative reads", stash_reads.size(), 0);
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(2);
+    result.prior_state = DIR_SD;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.write_memory = 1'b1;
+    result.cancel_spec = 1'b1;
+    result.snoop_sent = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_quiet("before the snoop response");
+
+    summary = '0;
+    summary.count = 1;
+    summary.owner_kept = ST_I;
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = summary;
+    stash_cycles(1);
+    stash_cycles(6);
+    stash_count("memory reads", stash_reads.size(), 1);
+    if (stash_reads.size() != 0)
+      stash_check(!stash_reads[0].spec && stash_reads[0].slot == slot, "demand read of the old line");
+    stash_reads = {};
+    stash_quiet("before the old line is in");
+
+    stash_read_done(slot, read_error, 1'b0);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_flits(slot, DAT_WRITE_DATA, 3);
+    stash_cycles(6);
+    old_line_write(slot, line, read_error);
+    stash_writes = {};
+    stash_write_done(slot);
+    stash_cycles(8);
+    stash_done(0);
+  endtask
+
+  // Old value saved, operand flits, new flit written and the result sent. The result carries err
+  // after a read error of the old line. An atomic whose old line failed and that no snoop data
+  // replaced writes nothing, any other writes the whole line.
+  task automatic atomic_finish(slot_t slot, req_info_t req, line_t line, logic err, logic writes);
+    stash_count("atomic commands", stash_atoms.size(), 1);
+    stash_atoms = {};
+    atom_done_valid_i = 1'b1;
+    atom_done_slot_i = slot;
+    stash_cycles(1);
+    stash_cycles(4);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_flits(slot, DAT_ATOMIC_DATA, req.src);
+    stash_cycles(2);
+    atom_done_valid_i = 1'b1;
+    atom_done_slot_i = slot;
+    stash_cycles(1);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_ATOMIC_RESULT && stash_sends[0].tgt == req.src &&
+                  stash_sends[0].err == err,
+                  $sformatf("atomic result err %0b, expected %0b", stash_sends[0].err, err));
+    stash_sends = {};
+    stash_sent(slot);
+    stash_cycles(4);
+    if (writes) begin
+      old_line_write(slot, line, 1'b0);
+      stash_writes = {};
+      stash_write_done(slot);
+    end else begin
+      stash_count("memory writes", stash_writes.size(), 0);
+    end
+    stash_cycles(8);
+  endtask
+
+  // Atomic with its speculative read of the old line coming back with an error. On a miss nothing
+  // is written and the result carries err. When the dirty owner of a hit then sends its data, the
+  // snoop data replaces the old line, the whole line is written and the result still carries err.
+  task automatic old_line_atomic(logic owner_data);
+    line_t line = make_line(owner_data ? 93 : 92, 11'h0c2);
+    req_info_t req = plain_req(REQ_ATOMIC, line, 4, 51);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    snp_summary_t summary;
+    stash_case = owner_data ? "Atomic on UX, read error, then the owner's data" :
+        "Atomic miss, old line read error";
+    req.atomic_op = ATOMIC_ADD;
+    req.offset = '0;
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("speculative reads", stash_reads.size(), 1);
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = owner_data;
+    result.way = way_t'(5);
+    result.prior_state = owner_data ? DIR_UX : DIR_I;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.write_memory = 1'b1;
+    result.snoop_sent = owner_data;
+    stash_pipe(line, result);
+    stash_read_done(slot, 1'b1, 1'b0);
+    stash_cycles(6);
+
+    if (owner_data) begin
+      stash_count("atomic commands before the snoop response", stash_atoms.size(), 0);
+      stash_flits(slot, DAT_SNP_RESP_DATA, 9);
+      summary = '0;
+      summary.data_to_home = 1'b1;
+      summary.dirty = 1'b1;
+      summary.owner_kept = ST_I;
+      summary.count = 1;
+      snp_done_valid_i = 1'b1;
+      snp_done_slot_i = slot;
+      snp_done_summary_i = summary;
+      stash_cycles(1);
+      stash_cycles(6);
+    end
+
+    atomic_finish(slot, req, line, 1'b1, owner_data);
+    stash_done(0);
+  endtask
+
+  // A request whose speculative read is dropped because its line is victimized before the first
+  // pass. The read returns with an error before the victim, after it (the cancel came too late)
+  // or in the same cycle. The lookup after the back-invalidation reads the line itself, or takes
+  // the owner's data, and the error of the dropped read is gone either way.
+  task automatic dropped_read(req_op_e opcode, int unsigned when, logic owner_data);
+    line_t line = make_line(100 + 10 * int'(opcode == REQ_ATOMIC) + 3 * when + int'(owner_data),
+                            11'h0c4);
+    req_info_t req = plain_req(opcode, line, 6, 52);
+    logic is_atomic = (opcode == REQ_ATOMIC);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    snp_summary_t summary;
+    string timing;
+    timing = (when == 0) ? "returned before" : (when == 1) ? "returned after" : "returned with";
+    stash_case = $sformatf("%s, speculative read %s the victim, then %s", opcode.name(), timing,
+                           owner_data ? "the owner's data" : "a miss");
+    req.atomic_op = ATOMIC_ADD;
+    req.offset = '0;
+    stash_admit(req, slot);
+    stash_cycles(6);
+    stash_count("speculative reads", stash_reads.size(), 1);
+    stash_reads = {};
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+    if (when == 0) begin
+      stash_read_done(slot, 1'b1, 1'b0);
+      stash_cycles(2);
+    end
+
+    // Stale first pass, with the victim query in its cycle
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.prior_state = DIR_I;
+    result.data_src = is_atomic ? DATA_FROM_REQUESTER : DATA_MEMORY;
+    result.rsp_op = is_atomic ? RSP_COMP_DBID : RSP_COMP;
+    result.write_memory = is_atomic;
+    result.grant = is_atomic ? ST_I : ST_E;
+    victim_query_valid_i[line_pipe(line)] = 1'b1;
+    victim_query_line_i[line_pipe(line)] = line;
+    if (when == 2) begin
+      mem_rd_done_valid_i = 1'b1;
+      mem_rd_done_slot_i = slot;
+      mem_rd_done_err_i = 1'b1;
+      mem_rd_done_dropped_i = 1'b0;
+    end
+    stash_pipe(line, result);
+    stash_cycles(4);
+    stash_count("read cancels", stash_cancels.size(), (when == 1) ? 1 : 0);
+    stash_cancels = {};
+    if (when == 1) stash_read_done(slot, 1'b1, 1'b0);
+    stash_cycles(20);
+    stash_quiet("before the back-invalidation frees");
+    stash_count("memory reads", stash_reads.size(), 0);
+    stash_count("atomic commands", stash_atoms.size(), 0);
+
+    bi_release_valid_i = 1'b1;
+    bi_release_line_i = line;
+    stash_cycles(1);
+    stash_cycles(12);
+    op = stash_op(PIPE_LOOKUP, slot, 1'b1);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = owner_data;
+    result.way = way_t'(3);
+    result.prior_state = owner_data ? DIR_UX : DIR_I;
+    result.data_src = is_atomic ? DATA_FROM_REQUESTER :
+        owner_data ? DATA_HOME_AFTER_SNOOP : DATA_MEMORY;
+    result.rsp_op = is_atomic ? RSP_COMP_DBID : RSP_COMP;
+    result.write_memory = is_atomic;
+    result.grant = is_atomic ? ST_I : ST_E;
+    result.snoop_sent = owner_data;
+    stash_pipe(line, result);
+    stash_cycles(6);
+
+    if (owner_data) begin
+      stash_count("memory reads before the snoop response", stash_reads.size(), 0);
+      stash_flits(slot, DAT_SNP_RESP_DATA, 9);
+      summary = '0;
+      summary.data_to_home = 1'b1;
+      summary.dirty = 1'b1;
+      summary.owner_kept = ST_I;
+      summary.count = 1;
+      snp_done_valid_i = 1'b1;
+      snp_done_slot_i = slot;
+      snp_done_summary_i = summary;
+      stash_cycles(1);
+      stash_cycles(6);
+      stash_count("memory reads", stash_reads.size(), 0);
+    end else begin
+      stash_count("memory reads", stash_reads.size(), 1);
+      if (stash_reads.size() != 0)
+        stash_check(!stash_reads[0].spec && stash_reads[0].slot == slot, "demand read of the line");
+      stash_reads = {};
+      stash_read_done(slot, 1'b0, 1'b0);
+      stash_cycles(6);
+    end
+
+    if (is_atomic) begin
+      atomic_finish(slot, req, line, 1'b0, 1'b1);
+    end else begin
+      stash_count("data sends", stash_sends.size(), 1);
+      if (stash_sends.size() != 0)
+        stash_check(stash_sends[0].opcode == DAT_COMP_DATA && stash_sends[0].tgt == req.src &&
+                    !stash_sends[0].err, $sformatf("DAT_COMP_DATA err %0b after the dropped read",
+                                                   stash_sends[0].err));
+      stash_sends = {};
+      stash_sent(slot);
+      stash_cycles(4);
+      // Snoop data of a read is written with its own byte enables as strobes
+      if (owner_data) begin
+        old_line_write(slot, line, 1'b1);
+        stash_writes = {};
+        stash_write_done(slot);
+      end
+      stash_cycles(8);
+    end
+    stash_done(0);
+  endtask
+
+  task automatic test_old_line();
+    running = 1'b0;
+    hi_allow = '1;
+    lo_allow = '1;
+    dat_send_ready_i = 1'b1;
+    mem_rd_ready_i = 1'b1;
+    mem_wr_ready_i = 1'b1;
+    admit_taken_i = '0;
+    stash_watch = 1'b1;
+    rsp_credit_i = 1'b1;
+    repeat (OutCreditMax - 1) @(negedge clk_i);
+    stash_cycles(2);
+    stash_clear();
+    if (only_case == "" || only_case == "partial_error") old_line_partial(1'b1);
+    if (only_case == "" || only_case == "partial") old_line_partial(1'b0);
+    if (only_case == "" || only_case == "atomic_error") old_line_atomic(1'b0);
+    if (only_case == "" || only_case == "atomic_snoop") old_line_atomic(1'b1);
+    stash_watch = 1'b0;
+  endtask
+
+  task automatic test_dropped_read();
+    running = 1'b0;
+    hi_allow = '1;
+    lo_allow = '1;
+    dat_send_ready_i = 1'b1;
+    mem_rd_ready_i = 1'b1;
+    mem_wr_ready_i = 1'b1;
+    admit_taken_i = '0;
+    stash_watch = 1'b1;
+    rsp_credit_i = 1'b1;
+    repeat (OutCreditMax - 1) @(negedge clk_i);
+    stash_cycles(2);
+    stash_clear();
+    for (int when = 0; when < 3; when++) begin
+      dropped_read(REQ_READ_SHARED, when, 1'b0);
+      dropped_read(REQ_READ_SHARED, when, 1'b1);
+      dropped_read(REQ_ATOMIC, when, 1'b0);
+      dropped_read(REQ_ATOMIC, when, 1'b1);
+    end
     stash_watch = 1'b0;
   endtask
 
@@ -3316,6 +3712,8 @@ module tb_tracker;
       "tracker_admit_dropped": test_admit_dropped();
       "tracker_admit_untaken": test_admit_untaken();
       "tracker_stash": test_stash();
+      "tracker_old_line": test_old_line();
+      "tracker_dropped_read": test_dropped_read();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
