@@ -10,11 +10,28 @@ module fb_sf_decide
   input logic migratory_enable_i,
   input logic [1:0] migratory_threshold_i,
 
-  // Stash target at P3, registered
-  input logic stash_early_drop_i,
-  input logic stash_named_i,
+  // Requester in the hit entry at P3, registered
+  input logic owner_is_requester_i,
+  input logic requester_named_i,
+  input logic requester_covered_i,
+  input logic rest_empty_i,
+  input logic sharers_empty_i,
+  input logic migrate_i,
+
+  // Stash case of the P3 view
+  input logic stash_first_i,
+  input logic stash_first_drop_i,
+  input logic stash_own_i,
+  input logic stash_alloc_i,
+  input logic stash_share_i,
+  input logic stash_complete_i,
+  input logic stash_offer_pass_i,
+  input logic stash_offer_drop_i,
+  input logic stash_decline_i,
+  input logic stash_add_i,
+  input logic stash_target_unique_i,
   input logic stash_covered_i,
-  input logic stash_owner_i,
+  input line_state_e stash_grant_i,
 
   // Entry change
   output logic write_o,  // hit way, or the allocated way, takes entry_o
@@ -67,11 +84,7 @@ module fb_sf_decide
     ROW_BACKINV_HIT,
     ROW_COMPLETE_SHARED,
     ROW_COMPLETE_CLEAN,
-    ROW_COMPLETE_GRANT,
-    ROW_STASH_OWN,
-    ROW_STASH_SHARE,
-    ROW_STASH_FREE,
-    ROW_STASH_ADD
+    ROW_COMPLETE_GRANT
   } row_e;
 
   row_e row;
@@ -98,6 +111,7 @@ module fb_sf_decide
   logic once_op;  // ReadOnce or CleanShared
   logic unique_op;  // ReadUnique, Upgrade or StoreExcl
   logic home_write;  // WriteUniqueFull, WriteUniquePtl or Atomic
+  logic once;  // StashOnceShared or StashOnceUnique
   logic miss_broadcast;
   line_state_e owner_kept;
 
@@ -105,9 +119,6 @@ module fb_sf_decide
   sharer_t remove_requester;
   sharer_t add_owner;
   sharer_t requester_alone;
-  logic named;
-  logic covered;
-  logic rest_empty;
   mig_t mig_next;
   logic dirty_read;
   logic upgrade_nonowner;
@@ -121,7 +132,7 @@ module fb_sf_decide
   assign lookup = (op_i.kind == PIPE_LOOKUP);
   assign complete = (op_i.kind == PIPE_COMPLETE);
   assign has_owner = (state == DIR_SD) || (state == DIR_UX);
-  assign owner_is_requester = has_owner && (owner == requester);
+  assign owner_is_requester = owner_is_requester_i;
   assign owner_other = has_owner && !owner_is_requester;
   assign owner_kept = op_i.snp.owner_kept;
 
@@ -132,6 +143,7 @@ module fb_sf_decide
                      (opcode == REQ_STORE_EXCL);
   assign home_write = (opcode == REQ_WRITE_UNIQUE_FULL) || (opcode == REQ_WRITE_UNIQUE_PTL) ||
                       (opcode == REQ_ATOMIC);
+  assign once = (opcode == REQ_STASH_ONCE_SHARED) || (opcode == REQ_STASH_ONCE_UNIQUE);
 
   // Each instance serves only some outputs of the shared encoder and detector
   /* verilator lint_off PINCONNECTEMPTY */
@@ -140,20 +152,9 @@ module fb_sf_decide
     .agent_i  (requester),
     .add_o    (add_requester),
     .remove_o (remove_requester),
-    .named_o  (named),
-    .covered_o(covered),
-    .empty_o  (sharers_empty),
-    .expand_o ()
-  );
-
-  fb_sharer_enc u_rest_enc (
-    .sharers_i(remove_requester),
-    .agent_i  (requester),
-    .add_o    (),
-    .remove_o (),
     .named_o  (),
     .covered_o(),
-    .empty_o  (rest_empty),
+    .empty_o  (),
     .expand_o ()
   );
 
@@ -181,7 +182,7 @@ module fb_sf_decide
   /* verilator lint_on PINCONNECTEMPTY */
 
   // STASH
-  logic stash;
+  logic stash_rows;
   logic stash_own;
   logic stash_alloc;
   logic stash_share;
@@ -202,11 +203,21 @@ module fb_sf_decide
     .entry_i           (entry_i),
     .tag_lost_i        (tag_lost_i),
     .requester_alone_i (requester_alone),
-    .requester_sharer_i(covered),
-    .early_drop_i      (stash_early_drop_i),
-    .named_i           (stash_named_i),
+    .requester_sharer_i(requester_covered_i),
+    .first_i           (stash_first_i),
+    .first_drop_i      (stash_first_drop_i),
+    .own_i             (stash_own_i),
+    .alloc_i           (stash_alloc_i),
+    .share_i           (stash_share_i),
+    .complete_i        (stash_complete_i),
+    .offer_pass_i      (stash_offer_pass_i),
+    .offer_drop_i      (stash_offer_drop_i),
+    .decline_i         (stash_decline_i),
+    .add_i             (stash_add_i),
+    .target_unique_i   (stash_target_unique_i),
     .covered_i         (stash_covered_i),
-    .owner_i           (stash_owner_i),
+    .grant_i           (stash_grant_i),
+    .rows_o            (stash_rows),
     .own_o             (stash_own),
     .alloc_o           (stash_alloc),
     .share_o           (stash_share),
@@ -215,7 +226,6 @@ module fb_sf_decide
     .added_o           (target_added),
     .share_sharers_o   (share_sharers),
     .share_targets_o   (share_targets),
-    .stash_o           (stash),
     .offer_o           (stash_offer),
     .after_snoops_o    (stash_after_snoops),
     .drop_o            (stash_drop),
@@ -231,9 +241,10 @@ module fb_sf_decide
   assign stash_after_snoops_o = stash_after_snoops;
   assign stash_drop_o = stash_drop;
 
-  assign requester_named = owner_is_requester || (hit_i && named);
-  assign requester_covered = owner_is_requester || (hit_i && covered);
-  assign others_in_sharers = hit_i && !rest_empty;
+  assign requester_named = owner_is_requester || (hit_i && requester_named_i);
+  assign requester_covered = owner_is_requester || (hit_i && requester_covered_i);
+  assign sharers_empty = sharers_empty_i;
+  assign others_in_sharers = hit_i && !rest_empty_i;
   assign other_holder = owner_other || others_in_sharers;
   assign any_holder = other_holder || requester_covered;
   assign only_owner = owner_other && !others_in_sharers && !requester_covered;
@@ -241,17 +252,7 @@ module fb_sf_decide
 
   // MIGRATORY
   /* verilator lint_off PINCONNECTEMPTY */
-  fb_migratory u_migratory_check (
-    .mig_i             (entry_i.body.mig),
-    .enable_i          (migratory_enable_i),
-    .threshold_i       (migratory_threshold_i),
-    .dirty_read_i      (1'b0),
-    .upgrade_nonowner_i(1'b0),
-    .grant_i           (1'b0),
-    .wasted_grant_i    (1'b0),
-    .mig_o             (),
-    .migrate_o         (migrate)
-  );
+  assign migrate = migrate_i;
 
   assign dirty_read = (row == ROW_COMPLETE_SHARED) && (owner_kept == ST_O);
   assign upgrade_nonowner = lookup && (opcode == REQ_UPGRADE) && (state == DIR_SD) &&
@@ -307,14 +308,11 @@ module fb_sf_decide
             REQ_READ_ONCE, REQ_CLEAN_SHARED: begin
               row = has_owner ? ROW_CLEAN_SHARED : ROW_REPLY;
             end
-            REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
-              row = stash_own ? ROW_STASH_OWN : ROW_INVALIDATE;
-            end
-            REQ_ATOMIC, REQ_CLEAN_INVALID: begin
+            REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_ATOMIC, REQ_CLEAN_INVALID: begin
               row = ROW_INVALIDATE;
             end
             REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE: begin
-              row = stash_own ? ROW_STASH_OWN : stash_share ? ROW_STASH_SHARE : ROW_NOP;
+              row = ROW_NOP;
             end
             default: row = ROW_REPLY;
           endcase
@@ -326,8 +324,6 @@ module fb_sf_decide
         else if ((read_shared || unique_op) && (state == DIR_UX) && owner_is_requester &&
                  entry_i.body.mig.mig_grant)
           row = ROW_COMPLETE_GRANT;
-        else if (stash_free) row = ROW_STASH_FREE;
-        else if (stash_add) row = ROW_STASH_ADD;
       end
       PIPE_BI_RETIRE: begin
         if (state == DIR_SA) row = ROW_BACKINV_HIT;
@@ -343,305 +339,279 @@ module fb_sf_decide
                           (opcode <= REQ_ATOMIC);
 
   // ROW OUTPUTS
+  logic base_write;
+  dir_entry_t base_entry;
+  data_src_e base_data_src;
+  logic base_snoop_requester;
+  logic base_need_comp_pass;
+  logic base_need_comp_ack;
+  logic base_cancel_spec;
+  logic base_write_memory;
+  logic base_strobed_write;
+  rsp_op_e base_rsp_op;
+  line_state_e base_grant;
+  logic base_rsp_err;
+  logic base_snoop_valid;
+  snoop_job_t base_snoop_job;
+  logic base_mon_update_valid;
+  mon_update_t base_mon_update;
+
   always_comb begin
-    write_o = 1'b0;
+    base_write = 1'b0;
     alloc_o = 1'b0;
     bi_hit_o = 1'b0;
-    entry_o = entry_i;
-    entry_o.tag.tag = line_tag(op_i.req.line);
+    base_entry = entry_i;
+    base_entry.tag.tag = line_tag(op_i.req.line);
 
-    data_src_o = DATA_NONE;
-    need_comp_pass_o = 1'b0;
-    need_comp_ack_o = 1'b0;
-    cancel_spec_o = 1'b0;
-    write_memory_o = 1'b0;
-    strobed_write_o = 1'b0;
-    rsp_op_o = RSP_COMP;
-    grant_o = ST_I;
-    rsp_err_o = 1'b0;
+    base_data_src = DATA_NONE;
+    base_need_comp_pass = 1'b0;
+    base_need_comp_ack = 1'b0;
+    base_cancel_spec = 1'b0;
+    base_write_memory = 1'b0;
+    base_strobed_write = 1'b0;
+    base_rsp_op = RSP_COMP;
+    base_grant = ST_I;
+    base_rsp_err = 1'b0;
 
-    snoop_valid_o = 1'b0;
-    snoop_job_o = '0;
-    snoop_job_o.slot = op_i.slot;
-    snoop_job_o.line = op_i.req.line;
-    snoop_job_o.owner = owner;
-    snoop_job_o.sharers = entry_i.body.sharers;
-    snoop_job_o.exclude = requester;
-    snoop_job_o.fwd_agent = requester;
-    snoop_job_o.fwd_txn_id = op_i.req.txn_id;
+    base_snoop_valid = 1'b0;
+    base_snoop_job = '0;
+    base_snoop_job.slot = op_i.slot;
+    base_snoop_job.line = op_i.req.line;
+    base_snoop_job.owner = owner;
+    base_snoop_job.sharers = entry_i.body.sharers;
+    base_snoop_job.exclude = requester;
+    base_snoop_job.fwd_agent = requester;
+    base_snoop_job.fwd_txn_id = op_i.req.txn_id;
 
-    mon_update_valid_o = 1'b0;
-    mon_update_o.kind = MON_NONE;
-    mon_update_o.agent = (stash && !home_write) ? op_i.req.stash_tgt : requester;
-    mon_update_o.line = op_i.req.line;
+    base_mon_update_valid = 1'b0;
+    base_mon_update.kind = MON_NONE;
+    base_mon_update.agent = requester;
+    base_mon_update.line = op_i.req.line;
 
     unique case (row)
       ROW_ALLOC_UNIQUE: begin
-        write_o = 1'b1;
+        base_write = 1'b1;
         alloc_o = 1'b1;
-        entry_o.tag.state = DIR_UX;
-        entry_o.body = '0;
-        entry_o.body.owner = requester;
-        data_src_o = DATA_MEMORY;
-        need_comp_ack_o = 1'b1;
-        grant_o = ST_E;
+        base_entry.tag.state = DIR_UX;
+        base_entry.body = '0;
+        base_entry.body.owner = requester;
+        base_data_src = DATA_MEMORY;
+        base_need_comp_ack = 1'b1;
+        base_grant = ST_E;
       end
       ROW_ALLOC_SHARED: begin
-        write_o = 1'b1;
+        base_write = 1'b1;
         alloc_o = 1'b1;
-        entry_o.tag.state = DIR_SC;
-        entry_o.body = '0;
-        entry_o.body.sharers = requester_alone;
-        data_src_o = DATA_MEMORY;
-        need_comp_ack_o = 1'b1;
-        grant_o = ST_S;
+        base_entry.tag.state = DIR_SC;
+        base_entry.body = '0;
+        base_entry.body.sharers = requester_alone;
+        base_data_src = DATA_MEMORY;
+        base_need_comp_ack = 1'b1;
+        base_grant = ST_S;
       end
       ROW_SHARED_ADD: begin
-        write_o = 1'b1;
-        entry_o.body.sharers = add_requester;
-        data_src_o = DATA_MEMORY;
-        need_comp_ack_o = 1'b1;
-        grant_o = ST_S;
+        base_write = 1'b1;
+        base_entry.body.sharers = add_requester;
+        base_data_src = DATA_MEMORY;
+        base_need_comp_ack = 1'b1;
+        base_grant = ST_S;
       end
       ROW_SHARED_FWD: begin
         // A covered requester is snooped too, so the owner is no longer the only
         // target and the home supplies the data.
-        write_o = 1'b1;
-        entry_o.tag.state = DIR_SD;
-        entry_o.body.sharers = add_requester;
-        snoop_valid_o = 1'b1;
-        snoop_job_o.opcode = requester_covered ? SNP_SHARED : SNP_SHARED_FWD;
-        snoop_job_o.include_owner = 1'b1;
-        snoop_job_o.include_sharers = requester_covered;
-        snoop_job_o.sharers = requester_alone;
-        data_src_o = requester_covered ? DATA_HOME_AFTER_SNOOP : DATA_FORWARD;
-        need_comp_pass_o = 1'b1;
-        need_comp_ack_o = 1'b1;
-        cancel_spec_o = !requester_covered;
-        write_memory_o = 1'b1;
-        grant_o = ST_S;
+        base_write = 1'b1;
+        base_entry.tag.state = DIR_SD;
+        base_entry.body.sharers = add_requester;
+        base_snoop_valid = 1'b1;
+        base_snoop_job.opcode = requester_covered ? SNP_SHARED : SNP_SHARED_FWD;
+        base_snoop_job.include_owner = 1'b1;
+        base_snoop_job.include_sharers = requester_covered;
+        base_snoop_job.sharers = requester_alone;
+        base_data_src = requester_covered ? DATA_HOME_AFTER_SNOOP : DATA_FORWARD;
+        base_need_comp_pass = 1'b1;
+        base_need_comp_ack = 1'b1;
+        base_cancel_spec = !requester_covered;
+        base_write_memory = 1'b1;
+        base_grant = ST_S;
       end
       ROW_SHARED_OWNER: begin
-        write_o = 1'b1;
-        entry_o.tag.state = DIR_SC;
-        entry_o.body.owner = '0;
-        entry_o.body.sharers = add_requester;
-        snoop_valid_o = 1'b1;
-        snoop_job_o.opcode = SNP_SHARED;
-        snoop_job_o.include_owner = 1'b1;
-        data_src_o = DATA_HOME_AFTER_SNOOP;
-        need_comp_ack_o = 1'b1;
-        write_memory_o = 1'b1;
-        grant_o = ST_S;
+        base_write = 1'b1;
+        base_entry.tag.state = DIR_SC;
+        base_entry.body.owner = '0;
+        base_entry.body.sharers = add_requester;
+        base_snoop_valid = 1'b1;
+        base_snoop_job.opcode = SNP_SHARED;
+        base_snoop_job.include_owner = 1'b1;
+        base_data_src = DATA_HOME_AFTER_SNOOP;
+        base_need_comp_ack = 1'b1;
+        base_write_memory = 1'b1;
+        base_grant = ST_S;
       end
       ROW_SHARED_MIGRATE: begin
-        write_o = 1'b1;
-        entry_o.tag.state = DIR_UX;
-        entry_o.body.owner = requester;
-        entry_o.body.sharers = '0;
-        entry_o.body.mig = mig_next;
-        entry_o.body.mig.dirty_read = 1'b0;
-        snoop_valid_o = 1'b1;
-        snoop_job_o.opcode = only_owner ? SNP_UNIQUE_FWD_CLEAN : SNP_UNIQUE;
-        snoop_job_o.include_owner = 1'b1;
-        snoop_job_o.include_sharers = !only_owner;
-        data_src_o = only_owner ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;
-        need_comp_pass_o = grant_pending;
-        need_comp_ack_o = 1'b1;
-        cancel_spec_o = only_owner;
-        write_memory_o = 1'b1;
-        grant_o = ST_E;
+        base_write = 1'b1;
+        base_entry.tag.state = DIR_UX;
+        base_entry.body.owner = requester;
+        base_entry.body.sharers = '0;
+        base_entry.body.mig = mig_next;
+        base_entry.body.mig.dirty_read = 1'b0;
+        base_snoop_valid = 1'b1;
+        base_snoop_job.opcode = only_owner ? SNP_UNIQUE_FWD_CLEAN : SNP_UNIQUE;
+        base_snoop_job.include_owner = 1'b1;
+        base_snoop_job.include_sharers = !only_owner;
+        base_data_src = only_owner ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;
+        base_need_comp_pass = grant_pending;
+        base_need_comp_ack = 1'b1;
+        base_cancel_spec = only_owner;
+        base_write_memory = 1'b1;
+        base_grant = ST_E;
       end
       ROW_UNIQUE: begin
         // A UX owner holding a migratory grant keeps the flag as a mark until the
         // completion pass has seen whether it was still clean.
-        write_o = 1'b1;
-        entry_o.tag.state = DIR_UX;
-        entry_o.body.owner = requester;
-        entry_o.body.sharers = '0;
-        entry_o.body.mig = mig_next;
-        entry_o.body.mig.dirty_read = 1'b0;
-        entry_o.body.mig.mig_grant = grant_pending;
-        snoop_valid_o = any_holder;
-        snoop_job_o.opcode = only_owner ? SNP_UNIQUE_FWD : SNP_UNIQUE;
-        snoop_job_o.include_owner = has_owner;
-        snoop_job_o.include_sharers = !only_owner;
-        data_src_o = only_owner ? DATA_FORWARD : any_holder ? DATA_HOME_AFTER_SNOOP : DATA_MEMORY;
-        need_comp_pass_o = grant_pending;
-        need_comp_ack_o = 1'b1;
-        cancel_spec_o = only_owner;
-        write_memory_o = any_holder;
-        grant_o = ST_E;
+        base_write = 1'b1;
+        base_entry.tag.state = DIR_UX;
+        base_entry.body.owner = requester;
+        base_entry.body.sharers = '0;
+        base_entry.body.mig = mig_next;
+        base_entry.body.mig.dirty_read = 1'b0;
+        base_entry.body.mig.mig_grant = grant_pending;
+        base_snoop_valid = any_holder;
+        base_snoop_job.opcode = only_owner ? SNP_UNIQUE_FWD : SNP_UNIQUE;
+        base_snoop_job.include_owner = has_owner;
+        base_snoop_job.include_sharers = !only_owner;
+        base_data_src = only_owner ? DATA_FORWARD : any_holder ? DATA_HOME_AFTER_SNOOP : DATA_MEMORY;
+        base_need_comp_pass = grant_pending;
+        base_need_comp_ack = 1'b1;
+        base_cancel_spec = only_owner;
+        base_write_memory = any_holder;
+        base_grant = ST_E;
       end
       ROW_UPGRADE: begin
-        write_o = 1'b1;
-        entry_o.tag.state = DIR_UX;
-        entry_o.body.owner = requester;
-        entry_o.body.sharers = '0;
-        entry_o.body.mig = mig_next;
-        entry_o.body.mig.dirty_read = 1'b0;
-        entry_o.body.mig.mig_grant = 1'b0;
-        snoop_valid_o = other_holder;
-        snoop_job_o.opcode = SNP_UNIQUE;
-        snoop_job_o.include_owner = owner_other;
-        snoop_job_o.include_sharers = 1'b1;
-        snoop_job_o.exclude_valid = 1'b1;
-        need_comp_ack_o = 1'b1;
-        cancel_spec_o = 1'b1;
-        write_memory_o = other_holder;
-        grant_o = owner_is_requester ? ST_M : ST_E;
+        base_write = 1'b1;
+        base_entry.tag.state = DIR_UX;
+        base_entry.body.owner = requester;
+        base_entry.body.sharers = '0;
+        base_entry.body.mig = mig_next;
+        base_entry.body.mig.dirty_read = 1'b0;
+        base_entry.body.mig.mig_grant = 1'b0;
+        base_snoop_valid = other_holder;
+        base_snoop_job.opcode = SNP_UNIQUE;
+        base_snoop_job.include_owner = owner_other;
+        base_snoop_job.include_sharers = 1'b1;
+        base_snoop_job.exclude_valid = 1'b1;
+        base_need_comp_ack = 1'b1;
+        base_cancel_spec = 1'b1;
+        base_write_memory = other_holder;
+        base_grant = owner_is_requester ? ST_M : ST_E;
       end
       ROW_EVICT_REMOVE: begin
-        write_o = 1'b1;
+        base_write = 1'b1;
         if (owner_is_requester) begin
-          entry_o.body.owner = '0;
-          entry_o.tag.state  = ((state == DIR_SD) && !sharers_empty) ? DIR_SC : DIR_I;
+          base_entry.body.owner = '0;
+          base_entry.tag.state  = ((state == DIR_SD) && !sharers_empty) ? DIR_SC : DIR_I;
         end else begin
-          entry_o.body.sharers = remove_requester;
-          if ((state == DIR_SC) && rest_empty) begin
-            entry_o.tag.state = DIR_I;
+          base_entry.body.sharers = remove_requester;
+          if ((state == DIR_SC) && rest_empty_i) begin
+            base_entry.tag.state = DIR_I;
           end
         end
       end
       ROW_EVICT_TAKE: begin
-        write_o = 1'b1;
-        entry_o.body.owner = '0;
-        entry_o.tag.state = ((state == DIR_SD) && !sharers_empty) ? DIR_SC : DIR_I;
-        rsp_op_o = RSP_COMP_DBID;
-        data_src_o = DATA_FROM_REQUESTER;
-        write_memory_o = 1'b1;
-        strobed_write_o = 1'b1;
+        base_write = 1'b1;
+        base_entry.body.owner = '0;
+        base_entry.tag.state = ((state == DIR_SD) && !sharers_empty) ? DIR_SC : DIR_I;
+        base_rsp_op = RSP_COMP_DBID;
+        base_data_src = DATA_FROM_REQUESTER;
+        base_write_memory = 1'b1;
+        base_strobed_write = 1'b1;
       end
       ROW_EVICT_TAKE_MISS: begin
-        rsp_op_o = RSP_COMP_DBID;
-        data_src_o = DATA_FROM_REQUESTER;
-        write_memory_o = 1'b1;
-        strobed_write_o = 1'b1;
+        base_rsp_op = RSP_COMP_DBID;
+        base_data_src = DATA_FROM_REQUESTER;
+        base_write_memory = 1'b1;
+        base_strobed_write = 1'b1;
       end
       ROW_CLEAN_SHARED: begin
-        snoop_valid_o = 1'b1;
-        snoop_job_o.opcode = SNP_CLEAN_SHARED;
-        snoop_job_o.include_owner = 1'b1;
-        snoop_job_o.include_sharers = requester_covered && !owner_is_requester;
-        snoop_job_o.sharers = requester_alone;
-        need_comp_pass_o = 1'b1;
-        write_memory_o = 1'b1;
+        base_snoop_valid = 1'b1;
+        base_snoop_job.opcode = SNP_CLEAN_SHARED;
+        base_snoop_job.include_owner = 1'b1;
+        base_snoop_job.include_sharers = requester_covered && !owner_is_requester;
+        base_snoop_job.sharers = requester_alone;
+        base_need_comp_pass = 1'b1;
+        base_write_memory = 1'b1;
         if (opcode == REQ_READ_ONCE) begin
-          data_src_o = DATA_HOME_AFTER_SNOOP;
+          base_data_src = DATA_HOME_AFTER_SNOOP;
         end
       end
       ROW_INVALIDATE: begin
-        write_o = hit_i;
-        entry_o = '0;
-        snoop_valid_o = any_holder;
-        snoop_job_o.opcode = (opcode == REQ_CLEAN_INVALID) ? SNP_CLEAN_INVALID : SNP_UNIQUE;
-        snoop_job_o.include_owner = has_owner;
-        snoop_job_o.include_sharers = 1'b1;
-        write_memory_o = any_holder;
+        base_write = hit_i;
+        base_entry = '0;
+        base_snoop_valid = any_holder;
+        base_snoop_job.opcode = (opcode == REQ_CLEAN_INVALID) ? SNP_CLEAN_INVALID : SNP_UNIQUE;
+        base_snoop_job.include_owner = has_owner;
+        base_snoop_job.include_sharers = 1'b1;
+        base_write_memory = any_holder;
         if (home_write) begin
-          rsp_op_o = RSP_COMP_DBID;
-          data_src_o = DATA_FROM_REQUESTER;
-          write_memory_o = 1'b1;
-          strobed_write_o = !any_holder && (opcode != REQ_ATOMIC);
-          cancel_spec_o = (opcode != REQ_ATOMIC);
+          base_rsp_op = RSP_COMP_DBID;
+          base_data_src = DATA_FROM_REQUESTER;
+          base_write_memory = 1'b1;
+          base_strobed_write = !any_holder && (opcode != REQ_ATOMIC);
+          base_cancel_spec = (opcode != REQ_ATOMIC);
         end
       end
       ROW_EXCL_FAIL: begin
-        rsp_op_o = RSP_EXCL_FAIL;
+        base_rsp_op = RSP_EXCL_FAIL;
       end
       ROW_BACKINV_HIT: begin
         bi_hit_o = 1'b1;
       end
       ROW_COMPLETE_SHARED: begin
-        write_o = 1'b1;
-        entry_o.body.mig = mig_next;
-        entry_o.body.mig.mig_grant = 1'b0;
+        base_write = 1'b1;
+        base_entry.body.mig = mig_next;
+        base_entry.body.mig.mig_grant = 1'b0;
         unique case (owner_kept)
           ST_S: begin
-            entry_o.tag.state = DIR_SC;
-            entry_o.body.owner = '0;
-            entry_o.body.sharers = add_owner;
+            base_entry.tag.state = DIR_SC;
+            base_entry.body.owner = '0;
+            base_entry.body.sharers = add_owner;
           end
           ST_I: begin
-            entry_o.tag.state  = sharers_empty ? DIR_I : DIR_SC;
-            entry_o.body.owner = '0;
+            base_entry.tag.state  = sharers_empty ? DIR_I : DIR_SC;
+            base_entry.body.owner = '0;
           end
           default: begin
           end
         endcase
       end
       ROW_COMPLETE_CLEAN: begin
-        write_o = 1'b1;
-        entry_o.body.mig = mig_next;
+        base_write = 1'b1;
+        base_entry.body.mig = mig_next;
         if (owner_other) begin
-          entry_o.body.mig.mig_grant = 1'b0;
+          base_entry.body.mig.mig_grant = 1'b0;
         end
         unique case (owner_kept)
           ST_S: begin
-            entry_o.tag.state = DIR_SC;
-            entry_o.body.owner = '0;
-            entry_o.body.sharers = add_owner;
+            base_entry.tag.state = DIR_SC;
+            base_entry.body.owner = '0;
+            base_entry.body.sharers = add_owner;
           end
           ST_I: begin
-            entry_o.tag.state  = sharers_empty ? DIR_I : DIR_SC;
-            entry_o.body.owner = '0;
+            base_entry.tag.state  = sharers_empty ? DIR_I : DIR_SC;
+            base_entry.body.owner = '0;
           end
           default: begin
           end
         endcase
       end
       ROW_COMPLETE_GRANT: begin
-        write_o = 1'b1;
-        entry_o.body.mig = mig_next;
-        entry_o.body.mig.mig_grant = read_shared;
-      end
-      ROW_STASH_OWN: begin
-        // Over a hit the counter stays, and the flags go as for any new owner
-        write_o = 1'b1;
-        entry_o.tag.state = DIR_UX;
-        entry_o.body.owner = op_i.req.stash_tgt;
-        entry_o.body.sharers = '0;
-        entry_o.body.mig.dirty_read = 1'b0;
-        entry_o.body.mig.mig_grant = 1'b0;
-        if (!hit_i) begin
-          entry_o.body.mig = '0;
-        end
-        snoop_valid_o = any_holder;
-        snoop_job_o.opcode = hit_i ? SNP_UNIQUE : SNP_SHARED;
-        snoop_job_o.include_owner = has_owner;
-        snoop_job_o.include_sharers = hit_i;
-        if (home_write) begin
-          rsp_op_o = RSP_COMP_DBID;
-          data_src_o = DATA_FROM_REQUESTER;
-          cancel_spec_o = (opcode == REQ_WRITE_UNIQUE_FULL);
-        end else begin
-          write_memory_o = any_holder;
-        end
-      end
-      ROW_STASH_SHARE: begin
-        write_o = 1'b1;
-        entry_o.tag.state = DIR_SC;
-        entry_o.body.owner = '0;
-        entry_o.body.sharers = add_owner;
-        snoop_valid_o = 1'b1;
-        snoop_job_o.opcode = SNP_SHARED;
-        snoop_job_o.include_owner = 1'b1;
-        snoop_job_o.include_sharers = share_sharers;
-        snoop_job_o.sharers = share_targets;
-        write_memory_o = 1'b1;
-      end
-      ROW_STASH_FREE: begin
-        write_o = 1'b1;
-        entry_o = '0;
-      end
-      ROW_STASH_ADD: begin
-        write_o = 1'b1;
-        entry_o.body.sharers = target_added;
+        base_write = 1'b1;
+        base_entry.body.mig = mig_next;
+        base_entry.body.mig.mig_grant = read_shared;
       end
       ROW_REPLY: begin
-        rsp_err_o = lookup && (opcode > REQ_ATOMIC);
+        base_rsp_err = lookup && (opcode > REQ_ATOMIC);
         if (lookup && (opcode == REQ_READ_ONCE)) begin
-          data_src_o = DATA_MEMORY;
+          base_data_src = DATA_MEMORY;
         end
       end
       default: begin
@@ -651,31 +621,20 @@ module fb_sf_decide
     // The answer of a completion pass follows from the request and the snoop summary
     // alone, because an entry that turned SA meanwhile no longer shows the first pass.
     if (complete) begin
-      write_memory_o = op_i.snp.data_to_home;
+      base_write_memory = op_i.snp.data_to_home;
       if (read_op || unique_op) begin
-        data_src_o = op_i.snp.forwarded ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;
-        need_comp_ack_o = 1'b1;
-        grant_o = (unique_op || (read_shared && (state == DIR_UX) && owner_is_requester)) ?
-                  ST_E : ST_S;
+        base_data_src = op_i.snp.forwarded ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;
+        base_need_comp_ack = 1'b1;
+        base_grant = (unique_op || (read_shared && (state == DIR_UX) && owner_is_requester)) ?
+                     ST_E : ST_S;
       end else if (opcode == REQ_READ_ONCE) begin
-        data_src_o = DATA_HOME_AFTER_SNOOP;
+        base_data_src = DATA_HOME_AFTER_SNOOP;
       end
     end
 
-    // A write stash goes to memory only when it is dropped at its offer pass, and then as the
-    // plain write would write it. The answer pass of a decline leaves the write to the tracker.
-    if (complete && stash) begin
-      write_memory_o  = home_write ? stash_drop : (op_i.snp.data_to_home && !op_i.snp.stash_answered);
-      strobed_write_o = home_write && stash_drop && op_i.stash_read_err;
-    end
-
-    // A dropped StashOnce reads nothing
-    if (lookup && stash && !home_write && stash_drop) begin
-      cancel_spec_o = 1'b1;
-    end
-
-    if (stash_after_snoops) begin
-      need_comp_pass_o = 1'b1;
+    // A StashOnce that reaches the base rows was dropped and reads nothing
+    if (lookup && once && (row == ROW_NOP)) begin
+      base_cancel_spec = 1'b1;
     end
 
     // Kept out of the row, because the replay decision waits for it
@@ -683,55 +642,164 @@ module fb_sf_decide
       alloc_o = 1'b1;
     end
 
-    // Stash offer, one target. The rows leave the opcode zero and the job empty wherever an
-    // offer goes, so the offer is ORed in and adds no select to the late opcode.
-    if (stash_offer) begin
-      snoop_valid_o = 1'b1;
-      snoop_job_o.opcode = snp_op_e'(snoop_job_o.opcode | offer_opcode);
-      snoop_job_o.include_owner = 1'b1;
-      snoop_job_o.owner = op_i.req.stash_tgt;
-      snoop_job_o.fwd_agent = '0;
-      snoop_job_o.fwd_txn_id = '0;
-    end
-
     // Tag-lost overlay
     if (miss_broadcast) begin
-      snoop_valid_o = 1'b1;
-      snoop_job_o.opcode = SNP_CLEAN_INVALID;
-      snoop_job_o.broadcast = 1'b1;
-      snoop_job_o.include_owner = 1'b0;
-      snoop_job_o.include_sharers = 1'b0;
-      snoop_job_o.exclude_valid = 1'b0;
-      write_memory_o = 1'b1;
-      strobed_write_o = 1'b0;
-      if (data_src_o == DATA_MEMORY) begin
-        data_src_o = DATA_HOME_AFTER_SNOOP;
+      base_snoop_valid = 1'b1;
+      base_snoop_job.opcode = SNP_CLEAN_INVALID;
+      base_snoop_job.broadcast = 1'b1;
+      base_snoop_job.include_owner = 1'b0;
+      base_snoop_job.include_sharers = 1'b0;
+      base_snoop_job.exclude_valid = 1'b0;
+      base_write_memory = 1'b1;
+      base_strobed_write = 1'b0;
+      if (base_data_src == DATA_MEMORY) begin
+        base_data_src = DATA_HOME_AFTER_SNOOP;
       end
     end
 
     // Monitors
     if (lookup && (opcode == REQ_READ_EXCL) && (row != ROW_BACKINV_HIT)) begin
-      mon_update_valid_o = 1'b1;
-      mon_update_o.kind  = MON_ARM;
+      base_mon_update_valid = 1'b1;
+      base_mon_update.kind  = MON_ARM;
     end else if (((row == ROW_ALLOC_UNIQUE) || (row == ROW_SHARED_MIGRATE) ||
                   (row == ROW_UNIQUE) || (row == ROW_UPGRADE) ||
                   ((row == ROW_INVALIDATE) && home_write))) begin
-      mon_update_valid_o = 1'b1;
-      mon_update_o.kind  = MON_CLEAR_LINE;
-    end else if (stash_clear_all) begin
-      mon_update_valid_o = 1'b1;
-      mon_update_o.kind  = MON_CLEAR_ALL;
-    end else if (stash_clear_others) begin
-      mon_update_valid_o = 1'b1;
-      mon_update_o.kind  = MON_CLEAR_LINE;
+      base_mon_update_valid = 1'b1;
+      base_mon_update.kind  = MON_CLEAR_LINE;
     end
   end
 
-  assign snoop_requester_o = snoop_valid_o &&
-                             (snoop_job_o.broadcast ||
-                              (!snoop_job_o.exclude_valid &&
-                               ((snoop_job_o.include_owner && owner_is_requester) ||
-                                (snoop_job_o.include_sharers && requester_covered))));
+  assign base_snoop_requester = base_snoop_valid &&
+                                (base_snoop_job.broadcast ||
+                                 (!base_snoop_job.exclude_valid &&
+                                  ((base_snoop_job.include_owner && owner_is_requester) ||
+                                   (base_snoop_job.include_sharers && requester_covered))));
+
+  // STASH ROWS
+  // The stash case comes from registers, so these rows are chosen over the base rows by a late
+  // select and stay off the path through the row select.
+  logic stash_write;
+  dir_entry_t stash_entry;
+  data_src_e stash_data_src;
+  logic stash_snoop_requester;
+  logic stash_cancel_spec;
+  logic stash_write_memory;
+  logic stash_strobed_write;
+  rsp_op_e stash_rsp_op;
+  logic stash_snoop_valid;
+  snoop_job_t stash_snoop_job;
+  logic stash_mon_update_valid;
+  mon_update_t stash_mon_update;
+
+  always_comb begin
+    stash_write = stash_own || stash_share || stash_free || stash_add;
+    stash_entry = entry_i;
+    stash_entry.tag.tag = line_tag(op_i.req.line);
+    stash_data_src = DATA_NONE;
+    stash_cancel_spec = 1'b0;
+    stash_write_memory = 1'b0;
+    stash_strobed_write = 1'b0;
+    stash_rsp_op = RSP_COMP;
+
+    stash_snoop_valid = 1'b0;
+    stash_snoop_job = '0;
+    stash_snoop_job.slot = op_i.slot;
+    stash_snoop_job.line = op_i.req.line;
+    stash_snoop_job.owner = owner;
+    stash_snoop_job.sharers = entry_i.body.sharers;
+    stash_snoop_job.exclude = requester;
+    stash_snoop_job.fwd_agent = requester;
+    stash_snoop_job.fwd_txn_id = op_i.req.txn_id;
+
+    stash_mon_update_valid = stash_clear_all || stash_clear_others;
+    stash_mon_update.kind = stash_clear_all ? MON_CLEAR_ALL : MON_CLEAR_LINE;
+    stash_mon_update.agent = home_write ? requester : op_i.req.stash_tgt;
+    stash_mon_update.line = op_i.req.line;
+
+    // Over a hit the counter stays, and the flags go as for any new owner
+    if (stash_own) begin
+      stash_entry.tag.state = DIR_UX;
+      stash_entry.body.owner = op_i.req.stash_tgt;
+      stash_entry.body.sharers = '0;
+      stash_entry.body.mig.dirty_read = 1'b0;
+      stash_entry.body.mig.mig_grant = 1'b0;
+      if (!hit_i) begin
+        stash_entry.body.mig = '0;
+      end
+      stash_snoop_valid = any_holder;
+      stash_snoop_job.opcode = hit_i ? SNP_UNIQUE : SNP_SHARED;
+      stash_snoop_job.include_owner = has_owner;
+      stash_snoop_job.include_sharers = hit_i;
+      if (home_write) begin
+        stash_rsp_op = RSP_COMP_DBID;
+        stash_data_src = DATA_FROM_REQUESTER;
+        stash_cancel_spec = (opcode == REQ_WRITE_UNIQUE_FULL);
+      end else begin
+        stash_write_memory = any_holder;
+      end
+    end
+
+    if (stash_share) begin
+      stash_entry.tag.state = DIR_SC;
+      stash_entry.body.owner = '0;
+      stash_entry.body.sharers = add_owner;
+      stash_snoop_valid = 1'b1;
+      stash_snoop_job.opcode = SNP_SHARED;
+      stash_snoop_job.include_owner = 1'b1;
+      stash_snoop_job.include_sharers = share_sharers;
+      stash_snoop_job.sharers = share_targets;
+      stash_write_memory = 1'b1;
+    end
+
+    if (stash_free) begin
+      stash_entry = '0;
+    end
+
+    if (stash_add) begin
+      stash_entry.body.sharers = target_added;
+    end
+
+    // A write stash goes to memory only when it is dropped at its offer pass, and then as the
+    // plain write would write it. The answer pass of a decline leaves the write to the tracker.
+    if (stash_complete_i) begin
+      stash_write_memory = home_write ? stash_drop :
+                           (op_i.snp.data_to_home && !op_i.snp.stash_answered);
+      stash_strobed_write = home_write && stash_drop && op_i.stash_read_err;
+    end
+
+    // Offer, one target
+    if (stash_offer) begin
+      stash_snoop_valid = 1'b1;
+      stash_snoop_job.opcode = offer_opcode;
+      stash_snoop_job.include_owner = 1'b1;
+      stash_snoop_job.owner = op_i.req.stash_tgt;
+      stash_snoop_job.fwd_agent = '0;
+      stash_snoop_job.fwd_txn_id = '0;
+    end
+  end
+
+  // The target is never the requester, so an offer never snoops it
+  assign stash_snoop_requester = stash_snoop_valid && !stash_offer &&
+                                 ((stash_snoop_job.include_owner && owner_is_requester) ||
+                                  (stash_snoop_job.include_sharers && requester_covered));
+
+  // LATE SELECT
+  assign write_o = stash_rows ? stash_write : base_write;
+  assign entry_o = stash_rows ? stash_entry : base_entry;
+  assign data_src_o = stash_rows ? stash_data_src : base_data_src;
+  assign snoop_requester_o = stash_rows ? stash_snoop_requester : base_snoop_requester;
+  assign need_comp_pass_o = stash_rows ? stash_after_snoops : base_need_comp_pass;
+  assign need_comp_ack_o = stash_rows ? 1'b0 : base_need_comp_ack;
+  assign cancel_spec_o = stash_rows ? stash_cancel_spec : base_cancel_spec;
+  assign write_memory_o = stash_rows ? stash_write_memory : base_write_memory;
+  assign strobed_write_o = stash_rows ? stash_strobed_write : base_strobed_write;
+  assign rsp_op_o = stash_rows ? stash_rsp_op : base_rsp_op;
+  assign grant_o = stash_rows ? ST_I : base_grant;
+  assign rsp_err_o = stash_rows ? 1'b0 : base_rsp_err;
+  assign snoop_valid_o = stash_rows ? stash_snoop_valid : base_snoop_valid;
+  assign snoop_job_o = stash_rows ? stash_snoop_job : base_snoop_job;
+  assign mon_update_valid_o = stash_rows ? stash_mon_update_valid : base_mon_update_valid;
+  assign mon_update_o = stash_rows ? stash_mon_update : base_mon_update;
 
   assign mig_grant_o = (row == ROW_SHARED_MIGRATE);
   assign mig_decay_o = wasted_grant && (entry_i.body.mig.counter != '0);
@@ -745,7 +813,10 @@ module fb_sf_decide
   // ASSERTIONS
 `ifndef SYNTHESIS
   always_comb begin
-    if (!$isunknown({op_i, hit_i, entry_i, tag_lost_i, mon_armed_i})) begin
+    if (!$isunknown({op_i, hit_i, entry_i, tag_lost_i, mon_armed_i, stash_first_i, stash_first_drop_i,
+                     stash_own_i, stash_alloc_i, stash_share_i, stash_complete_i, stash_offer_pass_i,
+                     stash_offer_drop_i, stash_decline_i, stash_add_i, stash_target_unique_i,
+                     stash_covered_i, stash_grant_i})) begin
       assert (!(alloc_o && hit_i));
       assert (!(bi_hit_o && (write_o || snoop_valid_o)));
       assert (!(snoop_valid_o && snoop_job_o.exclude_valid && snoop_requester_o));
@@ -758,6 +829,8 @@ module fb_sf_decide
                (snoop_job_o.owner == op_i.req.stash_tgt) &&
                (snoop_job_o.opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE})));
       assert (!stash_after_snoops_o || need_comp_pass_o);
+      assert (!stash_offer_o || complete);
+      assert (!(stash_rows && lookup) || stash_after_snoops_o);
       assert (!stash_offer_o || !snoop_requester_o);
       assert (!(stash_drop_o && lookup && !home_write) ||
               !(write_o || alloc_o || snoop_valid_o || mon_update_valid_o));

@@ -30,6 +30,8 @@ module fb_sf_history
   // P3 set and hits, for the stash view
   output dir_entry_t [SfWays-1:0] p3_entries_o,
   output way_mask_t p3_hit_o,
+  output logic p3_tag_lost_o,  // the set's mark or a tag error in the operation's own read
+  output dir_entry_t p3_hit_entry_o,
 
   // P4 set and ways
   output dir_entry_t [SfWays-1:0] p4_entries_o,
@@ -38,6 +40,7 @@ module fb_sf_history
   output way_mask_t p4_tag_err_o,
   output way_mask_t p4_body_err_o,
   output way_mask_t p4_hit_o,
+  output dir_entry_t p4_hit_entry_o,  // hit entry of the P3 view
   output way_mask_t p4_invalid_o,  // victim candidates
   output way_mask_t p4_unique_o,
   output way_mask_t p4_other_o,
@@ -352,6 +355,7 @@ module fb_sf_history
 
   assign p3_entries_o = p3_entries_q;
   assign p3_hit_o = p3_hit;
+  assign p3_tag_lost_o = p3_tag_lost_q || (|p3_tag_err_q);
   way_mask_t p3_invalid;
   way_mask_t p3_unique;
   way_mask_t p3_other;
@@ -397,7 +401,25 @@ module fb_sf_history
     end
   end
 
+  // The hit entry is taken from the P3 view, ahead of the P4-entry bypass. The operation one
+  // cycle ahead only moves a tracker operation's hit entry with its content, or sends it to a
+  // back-invalidation that replays the operation, so the P3 content is the P4 content, and the
+  // 16-way select leaves the P4 decision.
+  dir_entry_t p3_hit_entry;
+
+  always_comb begin
+    p3_hit_entry = '0;
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      p3_hit_entry |= p3_hit[way] ? p3_entries_q[way] : '0;
+    end
+  end
+
+  dir_entry_t p4_hit_entry_q;
+
+  assign p3_hit_entry_o = p3_hit_entry;
+
   always_ff @(posedge clk_i) begin
+    p4_hit_entry_q <= p3_hit_entry;
     p4_hit_q     <= p3_rehit;
     p4_invalid_q <= p3_invalid & ~p3_blocked;
     p4_unique_q  <= p3_unique & ~p3_blocked;
@@ -431,6 +453,7 @@ module fb_sf_history
   assign p4_tag_err_o   = p4_tag_err_q;
   assign p4_body_err_o  = p4_body_err_q;
   assign p4_hit_o       = p4_hit_q;
+  assign p4_hit_entry_o = p4_hit_entry_q;
   assign p4_invalid_o   = p4_invalid_q;
   assign p4_unique_o    = p4_unique_q;
   assign p4_other_o     = p4_other_q;

@@ -230,23 +230,57 @@ module fb_sf_pipe
 
   dir_entry_t [SfWays-1:0] p3_entries;
   way_mask_t p3_hit;
-  logic p4_stash_drop_q;
-  logic p4_stash_named_q;
+  logic p3_tag_lost;
+  dir_entry_t p3_hit_entry;
+  logic p4_owner_is_requester_q;
+  logic p4_requester_named_q;
+  logic p4_requester_covered_q;
+  logic p4_rest_empty_q;
+  logic p4_sharers_empty_q;
+  logic p4_migrate_q;
+  logic p4_stash_first_q;
+  logic p4_stash_first_drop_q;
+  logic p4_stash_own_q;
+  logic p4_stash_alloc_q;
+  logic p4_stash_share_q;
+  logic p4_stash_complete_q;
+  logic p4_stash_offer_pass_q;
+  logic p4_stash_offer_drop_q;
+  logic p4_stash_decline_q;
+  logic p4_stash_add_q;
+  logic p4_stash_target_unique_q;
   logic p4_stash_covered_q;
-  logic p4_stash_owner_q;
+  line_state_e p4_stash_grant_q;
 
   fb_sf_stash_view u_stash_view (
-    .clk_i       (clk_i),
-    .target_i    (p3_op_q.req.stash_tgt),
-    .requester_i (p3_op_q.req.src),
-    .enabled_i   (p3_op_q.req.stash_enabled),
-    .entries_i   (p3_entries),
-    .hit_i       (p3_hit),
-    .online_i    (cfg_i.agent_online),
-    .early_drop_o(p4_stash_drop_q),
-    .named_o     (p4_stash_named_q),
-    .covered_o   (p4_stash_covered_q),
-    .owner_o     (p4_stash_owner_q)
+    .clk_i                (clk_i),
+    .op_i                 (p3_op_q),
+    .entries_i            (p3_entries),
+    .hit_i                (p3_hit),
+    .hit_entry_i          (p3_hit_entry),
+    .tag_lost_i           (p3_tag_lost),
+    .online_i             (cfg_i.agent_online),
+    .migratory_enable_i   (cfg_i.migratory_enable),
+    .migratory_threshold_i(cfg_i.migratory_threshold),
+    .owner_is_requester_o (p4_owner_is_requester_q),
+    .requester_named_o    (p4_requester_named_q),
+    .requester_covered_o  (p4_requester_covered_q),
+    .rest_empty_o         (p4_rest_empty_q),
+    .sharers_empty_o      (p4_sharers_empty_q),
+    .migrate_o            (p4_migrate_q),
+    .first_o              (p4_stash_first_q),
+    .first_drop_o         (p4_stash_first_drop_q),
+    .own_o                (p4_stash_own_q),
+    .alloc_o              (p4_stash_alloc_q),
+    .share_o              (p4_stash_share_q),
+    .complete_o           (p4_stash_complete_q),
+    .offer_pass_o         (p4_stash_offer_pass_q),
+    .offer_drop_o         (p4_stash_offer_drop_q),
+    .decline_o            (p4_stash_decline_q),
+    .add_o                (p4_stash_add_q),
+    .target_unique_o      (p4_stash_target_unique_q),
+    .covered_o            (p4_stash_covered_q),
+    .grant_o              (p4_stash_grant_q)
   );
 
   // ==========================================================================
@@ -306,6 +340,7 @@ module fb_sf_pipe
   logic sweep_op;
   logic hit;
   way_t hit_way;
+  dir_entry_t p4_hit_entry_q;
   dir_entry_t hit_entry;
   logic act;
   replay_e replay;
@@ -313,14 +348,13 @@ module fb_sf_pipe
   assign tracker_op = p4_valid_q && is_tracker_op(p4_op_q.kind);
   assign sweep_op   = p4_valid_q && (p4_op_q.kind == PIPE_SWEEP);
   assign hit        = |p4_hit_q;
+  assign hit_entry  = p4_hit_entry_q;
 
-  // The hit vector is one-hot, so the selects are plain AND-OR.
+  // The hit vector is one-hot, so the select is plain AND-OR
   always_comb begin
-    hit_way   = '0;
-    hit_entry = '0;
+    hit_way = '0;
     for (int unsigned way = 0; way < SfWays; way++) begin
       hit_way |= p4_hit_q[way] ? way_t'(way) : '0;
-      hit_entry |= p4_hit_q[way] ? p4_entries_q[way] : '0;
     end
   end
 
@@ -358,10 +392,25 @@ module fb_sf_pipe
     .mon_armed_i          (p4_armed_q),
     .migratory_enable_i   (p4_mig_enable_q),
     .migratory_threshold_i(p4_mig_threshold_q),
-    .stash_early_drop_i   (p4_stash_drop_q),
-    .stash_named_i        (p4_stash_named_q),
+    .owner_is_requester_i (p4_owner_is_requester_q),
+    .requester_named_i    (p4_requester_named_q),
+    .requester_covered_i  (p4_requester_covered_q),
+    .rest_empty_i         (p4_rest_empty_q),
+    .sharers_empty_i      (p4_sharers_empty_q),
+    .migrate_i            (p4_migrate_q),
+    .stash_first_i        (p4_stash_first_q),
+    .stash_first_drop_i   (p4_stash_first_drop_q),
+    .stash_own_i          (p4_stash_own_q),
+    .stash_alloc_i        (p4_stash_alloc_q),
+    .stash_share_i        (p4_stash_share_q),
+    .stash_complete_i     (p4_stash_complete_q),
+    .stash_offer_pass_i   (p4_stash_offer_pass_q),
+    .stash_offer_drop_i   (p4_stash_offer_drop_q),
+    .stash_decline_i      (p4_stash_decline_q),
+    .stash_add_i          (p4_stash_add_q),
+    .stash_target_unique_i(p4_stash_target_unique_q),
     .stash_covered_i      (p4_stash_covered_q),
-    .stash_owner_i        (p4_stash_owner_q),
+    .stash_grant_i        (p4_stash_grant_q),
     .write_o              (dec_write),
     .alloc_o              (dec_alloc),
     .bi_hit_o             (dec_bi_hit),
@@ -514,12 +563,15 @@ module fb_sf_pipe
     .p3_busy_i         (p3_busy_q),
     .p3_entries_o      (p3_entries),
     .p3_hit_o          (p3_hit),
+    .p3_tag_lost_o     (p3_tag_lost),
+    .p3_hit_entry_o    (p3_hit_entry),
     .p4_entries_o      (p4_entries_q),
     .p4_plru_o         (p4_plru_q),
     .p4_corrected_o    (p4_corrected_q),
     .p4_tag_err_o      (p4_tag_err_q),
     .p4_body_err_o     (p4_body_err_q),
     .p4_hit_o          (p4_hit_q),
+    .p4_hit_entry_o    (p4_hit_entry_q),
     .p4_invalid_o      (p4_invalid_q),
     .p4_unique_o       (p4_unique_q),
     .p4_other_o        (p4_other_q),

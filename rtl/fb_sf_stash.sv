@@ -1,4 +1,4 @@
-// P4 stash decision: drops, the offer or its deferral, the target's grant and its entry changes.
+// P4 stash verdict from the case registered at P3, with the target's entry changes.
 module fb_sf_stash
   import fb_pkg::*;
 (
@@ -9,13 +9,23 @@ module fb_sf_stash
   input sharer_t requester_alone_i,  // sharer field naming the requester alone
   input logic requester_sharer_i,  // sharer field covers the requester
 
-  // Target flags of the P3 view
-  input logic early_drop_i,
-  input logic named_i,
+  // Case of the P3 view
+  input logic first_i,
+  input logic first_drop_i,
+  input logic own_i,
+  input logic alloc_i,
+  input logic share_i,
+  input logic complete_i,
+  input logic offer_pass_i,
+  input logic offer_drop_i,
+  input logic decline_i,
+  input logic add_i,
+  input logic target_unique_i,
   input logic covered_i,
-  input logic owner_i,
+  input line_state_e grant_i,
 
   // Entry change
+  output logic rows_o,  // the stash rows replace the base rows
   output logic own_o,  // first pass: UX with the target as owner, allocated on a miss
   output logic alloc_o,  // own_o on a miss
   output logic share_o,  // first pass: StashOnceShared on SD or UX, the owner joins the sharers
@@ -26,7 +36,6 @@ module fb_sf_stash
   output sharer_t share_targets_o,  // requester and target where the sharer field covers them
 
   // Result
-  output logic stash_o,  // write stash or StashOnce
   output logic offer_o,
   output logic after_snoops_o,
   output logic drop_o,
@@ -35,90 +44,54 @@ module fb_sf_stash
   output logic clear_others_o  // clear every monitor on the line but the target's
 );
 
-  req_op_e opcode;
   agent_t target;
-  dir_state_e state;
   logic write_stash;
-  logic partial;
   logic once_shared;
   logic once_unique;
-  logic once;
-  logic stash;
-  logic lookup;
-  logic complete;
+  logic lost_body;
+  logic unique_entry;
+  logic shared_entry;
 
-  assign opcode = op_i.req.opcode;
   assign target = op_i.req.stash_tgt;
-  assign state = hit_i ? entry_i.tag.state : DIR_I;
-  assign lookup = (op_i.kind == PIPE_LOOKUP);
-  assign complete = (op_i.kind == PIPE_COMPLETE);
+  assign write_stash = (op_i.req.opcode == REQ_WRITE_UNIQUE_FULL) ||
+                       (op_i.req.opcode == REQ_WRITE_UNIQUE_PTL);
+  assign once_shared = (op_i.req.opcode == REQ_STASH_ONCE_SHARED);
+  assign once_unique = (op_i.req.opcode == REQ_STASH_ONCE_UNIQUE);
 
-  // A StashOnce always carries its target, a write stash only with the flag set
-  assign write_stash = op_i.req.stash &&
-                       ((opcode == REQ_WRITE_UNIQUE_FULL) || (opcode == REQ_WRITE_UNIQUE_PTL));
-  assign partial = write_stash && (opcode == REQ_WRITE_UNIQUE_PTL);
-  assign once_shared = (opcode == REQ_STASH_ONCE_SHARED);
-  assign once_unique = (opcode == REQ_STASH_ONCE_UNIQUE);
-  assign once = once_shared || once_unique;
-  assign stash = write_stash || once;
+  // P4 CHECKS
+  assign lost_body = hit_i && (entry_i.tag.state == DIR_SA);
+  assign unique_entry = hit_i && (entry_i.tag.state == DIR_UX);
+  assign shared_entry = hit_i && (entry_i.tag.state == DIR_SC);
 
   // FIRST PASS
-  // A lookup that hits SA goes to the back-invalidation and decides on the miss that follows.
-  logic decided;
-  logic first_drop;
+  // Every first pass that keeps the stash defers the offer to the offer pass
   logic first_live;
-  logic first_offer;
-  logic first_after;
 
-  assign decided = lookup && stash && (state != DIR_SA);
-  assign first_drop = decided && (early_drop_i || tag_lost_i || (once && hit_i && named_i));
-  assign first_live = decided && !first_drop;
+  assign first_live = first_i && !first_drop_i && !lost_body && !tag_lost_i;
 
-  // A partial write stash offers only once its old line is in the slot
-  assign first_offer = first_live && ((!hit_i && !partial) || (once_shared && (state == DIR_SC)));
-  assign first_after = first_live && !first_offer;
+  assign own_o = first_live && own_i;
+  assign alloc_o = alloc_i && !tag_lost_i;
+  assign share_o = first_live && share_i;
 
-  assign own_o = first_live && (write_stash || once_unique || !hit_i);
-
-  // The same as own_o on a miss, written out because it reaches the replay decision
-  assign alloc_o = lookup && stash && !hit_i && !early_drop_i && !tag_lost_i;
-  assign share_o = first_live && once_shared && ((state == DIR_SD) || (state == DIR_UX));
-
-  // OFFER PASS
-  logic answered;
-  logic offer_pass;
+  // OFFER AND ANSWER PASSES
   logic offer_drop;
-  logic answer_pass;
 
-  assign answered = op_i.snp.stash_answered;
-  assign offer_pass = complete && stash && !answered;
-  assign offer_drop = offer_pass &&
-                      ((state == DIR_SA) || tag_lost_i || (partial && op_i.stash_read_err));
-  assign answer_pass = complete && stash && answered;
+  assign offer_drop = offer_pass_i && (offer_drop_i || lost_body || tag_lost_i);
 
   // Only an entry that a first pass wrote UX for the target names it as owner here
-  assign free_o = (offer_drop || (answer_pass && !op_i.snp.stash_accept)) &&
-                  (state == DIR_UX) && owner_i;
-  assign add_o = answer_pass && op_i.snp.stash_accept && once_shared && (state == DIR_SC);
+  assign free_o = (offer_drop || decline_i) && target_unique_i && unique_entry;
+  assign add_o = add_i && shared_entry;
 
   // RESULT
-  assign stash_o = stash;
-  assign offer_o = first_offer || (offer_pass && !offer_drop);
-  assign after_snoops_o = first_after;
-  assign drop_o = first_drop || offer_drop;
-
-  always_comb begin
-    grant_o = ST_I;
-    if (offer_o || after_snoops_o) begin
-      if (write_stash) grant_o = ST_M;
-      else if (once_shared && hit_i) grant_o = ST_S;
-      else grant_o = ST_E;
-    end
-  end
+  assign rows_o = first_live || complete_i;
+  assign offer_o = offer_pass_i && !offer_drop;
+  assign after_snoops_o = first_live;
+  assign drop_o = (first_i && !lost_body && (first_drop_i || tag_lost_i)) || offer_drop;
+  assign grant_o = (offer_o || after_snoops_o) ? grant_i : ST_I;
 
   // Monitors change at the first pass only
   assign clear_all_o = first_live && write_stash;
-  assign clear_others_o = first_live && (once_unique || (once_shared && !hit_i));
+  assign clear_others_o = first_live && (once_unique || (once_shared && own_i));
 
   // TARGET CODES
   sharer_t target_alone;
@@ -167,14 +140,14 @@ module fb_sf_stash
   // ASSERTIONS
 `ifndef SYNTHESIS
   always_comb begin
-    if (!$isunknown({op_i, hit_i, entry_i, tag_lost_i, early_drop_i, named_i, covered_i, owner_i})) begin
+    if (!$isunknown({op_i, hit_i, entry_i, tag_lost_i, first_i, first_drop_i, own_i, alloc_i, share_i,
+                     complete_i, offer_pass_i, offer_drop_i, decline_i, add_i, target_unique_i})) begin
       assert ($onehot0({offer_o, after_snoops_o, drop_o}));
       assert ($onehot0({own_o, share_o, free_o, add_o}));
       assert (!(offer_o || after_snoops_o) || (grant_o inside {ST_S, ST_E, ST_M}));
-      assert (!after_snoops_o || lookup);
+      assert (!(first_i && complete_i));
       assert (!(clear_all_o && clear_others_o));
-      assert (alloc_o == (own_o && !hit_i));
-      assert (stash || !(offer_o || after_snoops_o || drop_o || own_o || share_o || free_o || add_o));
+      assert (!alloc_o || own_o);
     end
   end
 `endif

@@ -564,6 +564,15 @@ package sf_pipe_tb_pkg;
            (stash_once(req) && hit && named(entry, target));
   endfunction
 
+  // A first pass that keeps the stash never offers. The offer leaves from the offer pass, which
+  // follows at once where the first pass sent no snoop.
+  function automatic expect_t stash_after(expect_t outcome);
+    /* verilator no_inline_task */
+    outcome.stash_after = 1'b1;
+    outcome.comp_pass = 1'b1;
+    return outcome;
+  endfunction
+
   function automatic expect_t stash_first_pass(entry_t entry, logic hit, req_info_t req, tag_t tag,
                                                fb_cfg_t cfg, logic set_lost);
     /* verilator no_inline_task */
@@ -600,21 +609,13 @@ package sf_pipe_tb_pkg;
       if (!hit) begin
         outcome.allocate = 1'b1;
         outcome.next = unique_entry(tag, target, 2'd0);
-        if (full) begin
-          outcome = stash_offer(outcome, req);
-        end else begin
-          outcome.stash_after = 1'b1;
-          outcome.comp_pass = 1'b1;
-        end
       end else begin
         outcome.next = unique_entry(tag, target, entry.counter);
         outcome.snoop = (holders(entry) != '0);
         outcome.snoop_op = SNP_UNIQUE;
         outcome.targets = holders(entry);
-        outcome.stash_after = 1'b1;
-        outcome.comp_pass = 1'b1;
       end
-      return outcome;
+      return stash_after(outcome);
     end
 
     outcome.data_src = DATA_NONE;
@@ -625,7 +626,7 @@ package sf_pipe_tb_pkg;
       outcome.stash_grant = ST_E;
       outcome.mon_kind = MON_CLEAR_LINE;
       outcome.mon_target = 1'b1;
-      return stash_offer(outcome, req);
+      return stash_after(outcome);
     end
 
     if (req.opcode == REQ_STASH_ONCE_UNIQUE) begin
@@ -636,16 +637,14 @@ package sf_pipe_tb_pkg;
       outcome.targets = holders(entry);
       outcome.check_write_memory = 1'b0;  // a snooped holder may send dirty data
       outcome.stash_grant = ST_E;
-      outcome.stash_after = 1'b1;
-      outcome.comp_pass = 1'b1;
       outcome.mon_kind = MON_CLEAR_LINE;
       outcome.mon_target = 1'b1;
-      return outcome;
+      return stash_after(outcome);
     end
 
     // StashOnceShared on a hit: grant S, no monitor change
     outcome.stash_grant = ST_S;
-    if (entry.state == DIR_SC) return stash_offer(outcome, req);
+    if (entry.state == DIR_SC) return stash_after(outcome);
     outcome.change = 1'b1;
     outcome.next = add_sharer(set_state(entry, DIR_SC), entry.owner);
     outcome.snoop = 1'b1;
@@ -654,9 +653,7 @@ package sf_pipe_tb_pkg;
     if (covered(entry, req.src)) outcome.targets |= agent_bit(req.src);
     if (covered(entry, target)) outcome.targets |= agent_bit(target);
     outcome.check_write_memory = 1'b0;
-    outcome.stash_after = 1'b1;
-    outcome.comp_pass = 1'b1;
-    return outcome;
+    return stash_after(outcome);
   endfunction
 
   function automatic expect_t first_pass(entry_t entry, logic hit, req_info_t req, tag_t tag,
@@ -688,8 +685,11 @@ package sf_pipe_tb_pkg;
         outcome.strobed = write_stash(req) && partial && read_err;
         return outcome;
       end
+      // A StashOnceShared that missed left the target as owner and grants E
       outcome = stash_offer(outcome, req);
-      outcome.stash_grant = write_stash(req) ? ST_M : (req.opcode == REQ_STASH_ONCE_SHARED) ? ST_S : ST_E;
+      if (write_stash(req)) outcome.stash_grant = ST_M;
+      else if (req.opcode == REQ_STASH_ONCE_SHARED && !target_unique) outcome.stash_grant = ST_S;
+      else outcome.stash_grant = ST_E;
       outcome.write_memory = write_stash(req) ? 1'b0 : summary.data_to_home;
       return outcome;
     end
@@ -705,10 +705,12 @@ package sf_pipe_tb_pkg;
     return outcome;
   endfunction
 
-  // Snoop answers of a stash's first pass: its snoops never forward
-  function automatic snp_summary_t stash_summary(req_info_t req, entry_t entry);
+  // Snoop answers of a stash's first pass: its snoops never forward, and a first pass without a
+  // snoop has none
+  function automatic snp_summary_t stash_summary(req_info_t req, entry_t entry, logic snooped);
     /* verilator no_inline_task */
     snp_summary_t summary = '0;
+    if (!snooped) return summary;
     summary.count = 1;
     if ($urandom_range(1)) begin
       summary.data_to_home = 1'b1;

@@ -1172,7 +1172,7 @@ module tb_sf_pipe;
     if (is_stash(txn.req) && outcome.stash_after) begin
       txn.phase = TXN_COMP_WAIT;
       txn.due = cycle + 3 + $urandom_range(30);
-      txn.summary = stash_summary(txn.req, dir[set][txn.way]);
+      txn.summary = stash_summary(txn.req, dir[set][txn.way], outcome.snoop);
     end else if (is_stash(txn.req) && outcome.stash_offer) begin
       entry_t left = dir[set][txn.way];
       logic accept = (txn.answer >= 0) ? txn.answer[0] : $urandom_range(1);
@@ -3894,9 +3894,10 @@ module tb_sf_pipe;
     stash_migratory();
     drain();
     report_stash();
-    needed = '{"REQ_WRITE_UNIQUE_FULL first pass miss offer", "REQ_WRITE_UNIQUE_PTL first pass miss after snoops",
-               "REQ_WRITE_UNIQUE_FULL first pass hit after snoops", "REQ_STASH_ONCE_SHARED first pass miss offer",
-               "REQ_STASH_ONCE_SHARED first pass hit offer", "REQ_STASH_ONCE_SHARED first pass hit after snoops",
+    needed = '{"REQ_WRITE_UNIQUE_FULL first pass miss after snoops", "REQ_WRITE_UNIQUE_PTL first pass miss after snoops",
+               "REQ_WRITE_UNIQUE_FULL first pass hit after snoops", "REQ_STASH_ONCE_SHARED first pass miss after snoops",
+               "REQ_STASH_ONCE_UNIQUE first pass miss after snoops", "REQ_STASH_ONCE_SHARED first pass hit after snoops",
+               "REQ_WRITE_UNIQUE_FULL offer pass hit offer", "REQ_STASH_ONCE_SHARED offer pass hit offer",
                "REQ_STASH_ONCE_UNIQUE first pass hit after snoops", "REQ_STASH_ONCE_UNIQUE first pass hit drop",
                "REQ_WRITE_UNIQUE_FULL first pass hit drop", "REQ_STASH_ONCE_SHARED first pass miss drop",
                "REQ_STASH_ONCE_UNIQUE offer pass hit offer", "REQ_WRITE_UNIQUE_PTL offer pass hit drop",
