@@ -60,9 +60,12 @@ endif
 export SETUP_SLACK_MARGIN = 30
 export HOLD_SLACK_MARGIN = 20
 # The SF pipe missed hold at BC by 4.3 ps after routing. Its deep clock tree over the macros moves
-# more between the estimate and the routed wires, so its hold is padded to 45 ps.
+# more between the estimate and the routed wires, so its hold is padded to 60 ps. At 45 ps a run
+# with the stash case registered at P3 still missed hold at BC by 6.4 ps at a macro write-data pin,
+# because the repair after global routing stopped at its buffer limit, and the runs before it held
+# by about 1 ps.
 ifeq ($(DESIGN_NAME),fb_sf_pipe)
-export HOLD_SLACK_MARGIN = 45
+export HOLD_SLACK_MARGIN = 60
 endif
 export POST_CTS_TCL      = $(SYN_DIR)hold.tcl
 # The border ports take the register latencies in the hook after the tree is built, so the repair of
