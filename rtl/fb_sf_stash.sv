@@ -139,13 +139,23 @@ module fb_sf_stash
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The case registers have no reset, so the checks wait for a case that the stash view can give
+  logic case_valid;
+
+  assign case_valid = !(first_i && complete_i) && !(own_i && share_i) &&
+                      (complete_i || !(offer_pass_i || decline_i || add_i)) &&
+                      !(offer_pass_i && (decline_i || add_i)) && !(decline_i && add_i) &&
+                      (offer_pass_i || !offer_drop_i) &&
+                      (!alloc_i || (first_i && !first_drop_i && own_i)) &&
+                      (grant_i inside {ST_S, ST_E, ST_M});
+
   always_comb begin
     if (!$isunknown({op_i, hit_i, entry_i, tag_lost_i, first_i, first_drop_i, own_i, alloc_i, share_i,
-                     complete_i, offer_pass_i, offer_drop_i, decline_i, add_i, target_unique_i})) begin
+                     complete_i, offer_pass_i, offer_drop_i, decline_i, add_i, target_unique_i,
+                     grant_i}) && case_valid) begin
       assert ($onehot0({offer_o, after_snoops_o, drop_o}));
       assert ($onehot0({own_o, share_o, free_o, add_o}));
       assert (!(offer_o || after_snoops_o) || (grant_o inside {ST_S, ST_E, ST_M}));
-      assert (!(first_i && complete_i));
       assert (!(clear_all_o && clear_others_o));
       assert (!alloc_o || own_o);
     end

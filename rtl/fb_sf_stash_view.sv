@@ -228,6 +228,7 @@ module fb_sf_stash_view
     if (!$isunknown({hit_i, owner_ways, named_ways})) begin
       assert ((hit_i & owner_ways & ~named_ways) == '0);
       assert ($onehot0(hit_i) || !(first || offer_pass || answer_pass));
+      assert ($onehot0({first, offer_pass, answer_pass}));
     end
   end
 `endif
