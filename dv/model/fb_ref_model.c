@@ -95,6 +95,9 @@ typedef struct {
   int offset;
   int result_due; /* operand sent, DAT_ATOMIC_RESULT expected */
   uint64_t old_value;
+  int returns_at_req;            /* Atomic: the line's returns to the home at admission */
+  int snoop_data;                /* Atomic: snoop or eviction data came in before the operand */
+  uint32_t before[LINE_WORDS];   /* Atomic: line value before the operation */
   int snooped;                   /* ReadOnce: an owner answered SNP_CLEAN_SHARED */
   uint32_t at_snoop[LINE_WORDS]; /* ReadOnce: line value at that answer */
   long long seq;                 /* order of admission at the REQ port */
@@ -714,6 +717,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
   rec->offset = offset;
   rec->seq = ++req_seq;
   rec->stash_idx = -1;
+  if (op == REQ_ATOMIC) rec->returns_at_req = find_line(line)->returns;
   rec->malformed = op > REQ_STASH_ONCE_UNIQUE || (op == REQ_ATOMIC && atomic_misaligned(atomic_op, atomic_dword, offset)) ||
                    stash_fields_malformed(op, stash, stash_tgt);
   if (is_stash_request(op, stash) && !rec->malformed && !refusal_due(rec)) {
@@ -1093,6 +1097,8 @@ int fbm_atomic_data(int agent, int txn, long long operand, long long swap) {
   line = find_line(rec->line);
   size = rec->atomic_dword ? 8 : 4;
   mask = size == 8 ? ~0ULL : 0xffffffffULL;
+  memcpy(rec->before, line->cur, sizeof(rec->before));
+  rec->snoop_data = line->returns != rec->returns_at_req;
   old_value = line_get(line->cur, rec->offset, size);
   new_value = old_value;
   switch (rec->atomic_op) {
@@ -1118,10 +1124,12 @@ int fbm_atomic_data(int agent, int txn, long long operand, long long swap) {
   return 0;
 }
 
-/* DAT_ATOMIC_RESULT: the old value in its own lanes, exactly those byte enables set */
+/* DAT_ATOMIC_RESULT: the old value in its own lanes, exactly those byte enables set. With err set and no snoop data
+   the operation was not applied and the line not written, so the line keeps its value and the old value lanes are
+   left unchecked. */
 int fbm_atomic_result(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be, int err) {
   txn_rec_t *rec;
-  int size, byte;
+  int size, byte, unknown;
   uint64_t seen;
   if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN || !txns[agent][txn].valid) {
     return model_error("atomic result to agent %d txn %d, which has no request outstanding", agent, txn);
@@ -1140,8 +1148,14 @@ int fbm_atomic_result(int agent, int txn, const svBitVecVal *data, const svBitVe
       break;
     }
   }
+  unknown = err && !rec->snoop_data;
+  if (unknown) {
+    line_rec_t *line = find_line(rec->line);
+    memcpy(line->cur, rec->before, sizeof(line->cur));
+    if (verbose_level) printf("MODEL: atomic of agent %d line 0x%llx not applied after a failed read\n", agent, rec->line);
+  }
   seen = line_get((const uint32_t *)data, rec->offset, size);
-  if (!err && seen != rec->old_value) {
+  if (!unknown && seen != rec->old_value) {
     model_error("atomic result to agent %d txn %d line 0x%llx op %d offset %d: old value 0x%llx, expected 0x%llx",
                        agent, txn, rec->line, rec->atomic_op, rec->offset, (unsigned long long)seen,
                        (unsigned long long)rec->old_value);
