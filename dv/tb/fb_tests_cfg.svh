@@ -599,6 +599,7 @@ class fb_tests_cfg extends fb_tests_mutants;
     line_t line_atomic = make_line(2002, 522);
     logic [ApbDataW-1:0] value;
     logic [ApbDataW-1:0] line_low;
+    int unsigned writes_before;
     start();
     reg_write(RegIrqEnable, 32'h1);
     clear_errors();
@@ -639,9 +640,15 @@ class fb_tests_cfg extends fb_tests_mutants;
                           ErrAxiRead));
 
     // Atomic over a read error
+    // With no snoop data the operation is not applied and the line is not written
     env.mem.rd_err_next = 1;
+    writes_before = env.mem.writes_done;
     do_atomic(4, line_atomic, ATOMIC_ADD, 1'b1, 0, 64'd7);
+    env.wait_quiet(20);
     expect_true(env.agents[4].last_atomic_err, "memory read error not flagged on the atomic result");
+    expect_true(env.mem.writes_done == writes_before,
+                $sformatf("%0d memory writes after an atomic over a failed read, expected none",
+                          env.mem.writes_done - writes_before));
     env.flush_and_check();
   endtask
 

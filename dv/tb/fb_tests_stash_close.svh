@@ -443,37 +443,89 @@ class fb_tests_stash_close extends fb_tests_stash;
   endtask
 
   // ATOMIC OVER A FAILED READ
-  // The failed read carries memory's own value here, because the notes leave open the value that an atomic writes
-  // over a corrupt old line. The result must carry err, and the new line must still reach memory.
+  // Every read of the line answers SLVERR with memory inverted. With no snoop data the atomic must not be applied
+  // and the line must not be written at all. A dirty owner's snoop data replaces the failed read, so the operation is
+  // applied to that data and the new line is written, with err set when a read was made. Faults are counted per
+  // round and the test fails at its end, so that one run shows every case.
+  int unsigned round_faults = 0;
+  string first_round_fault = "";
+
+  function void expect_round(bit ok, string message);
+    if (ok) return;
+    $display("ERROR: %s (cycle %0d)", message, now);
+    if (round_faults == 0) first_round_fault = message;
+    round_faults++;
+  endfunction
+
+  function line_data_t atomic_applied(line_data_t old_value, atomic_op_e op, bit dword, int offset, bit [63:0] operand);
+    int size = dword ? 8 : 4;
+    bit [63:0] mask = dword ? 64'hffff_ffff_ffff_ffff : 64'h0000_0000_ffff_ffff;
+    bit [63:0] value = '0;
+    for (int byte_idx = 0; byte_idx < size; byte_idx++) value[byte_idx*8+:8] = old_value[(offset+byte_idx)*8+:8];
+    case (op)
+      ATOMIC_ADD: value = (value + operand) & mask;
+      ATOMIC_SWAP: value = operand & mask;
+      default: tb_fail($sformatf("no expected value for atomic op %s", op.name()));
+    endcase
+    for (int byte_idx = 0; byte_idx < size; byte_idx++) old_value[(offset+byte_idx)*8+:8] = value[byte_idx*8+:8];
+    return old_value;
+  endfunction
+
   task automatic atomic_read_error();
     start();
-    for (int round = 0; round < 4; round++) begin
-      bit hit = round < 2;
-      bit late = round == 1;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned mode = round % 4;
+      bit swap = round >= 4;
+      atomic_op_e op = swap ? ATOMIC_SWAP : ATOMIC_ADD;
+      bit dword = !swap;
+      int offset = swap ? 36 : 8;
+      bit [63:0] operand = swap ? 64'h5a5a_0f0f : 64'h0123_4567_89ab_cdef;
       line_t line = make_line(9800 + round, 1980 + round);
-      string what = $sformatf("Atomic over a failed read (%s)", hit ? (late ? "clean owner answering late" :
-                              "clean owner") : "miss");
+      line_data_t old_image;
+      line_data_t want;
+      bit ok;
+      string what = $sformatf("Atomic %s round %0d over a failed read (%s)", op.name(), round,
+                              mode == 0 ? "miss" : mode == 1 ? "clean owner" :
+                              mode == 2 ? "clean owner answering late" : "dirty owner");
 
-      if (hit) make_clean_owner(line);
+      if (mode != 0) make_clean_owner(line);
+      if (mode == 3) begin
+        void'(env.agents[holder_a].store(line));
+        void'(env.agents[holder_a].store(line));
+      end
       clear_errors();
       stash_mark();
-      env.agents[holder_a].snoop_delay = late ? 300 : 0;
-      env.mem.rd_err_next = 1;
-      if (round % 2 == 0) do_atomic(reader, line, ATOMIC_ADD, 1'b1, 8, 64'h0123_4567_89ab_cdef);
-      else do_atomic(reader, line, ATOMIC_SWAP, 1'b0, 36, 64'h5a5a_0f0f);
+      old_image = memory_of(line);
+      want = mode == 3 ? atomic_applied(env.agents[holder_a].data[line], op, dword, offset, operand) : old_image;
+      env.agents[holder_a].snoop_delay = mode == 2 ? 300 : 0;
+      fail_reads(line);
+      do_atomic(reader, line, op, dword, offset, operand);
       env.wait_quiet(20);
+      heal_reads(line);
       env.agents[holder_a].snoop_delay = 0;
 
-      expect_true(env.mem.rd_err_next == 0, {what, ": no memory read"});
-      env.mem.rd_err_next = 0;
-      expect_true(env.agents[reader].last_atomic_err, {what, ": the result came without err"});
+      expect_true(snoops_since(SNP_UNIQUE) == (mode != 0), $sformatf("%s: %0d SnpUnique", what, snoops_since(SNP_UNIQUE)));
       expect_state(holder_a, line, ST_I);
-      expect_writes(what, 1);
-      expect_error(ErrAxiRead, what);
+      if (mode == 3) begin
+        expect_round(env.agents[reader].last_atomic_err == (reads_since() != 0),
+                     $sformatf("%s: result err %0b after %0d memory reads", what, env.agents[reader].last_atomic_err,
+                               reads_since()));
+        expect_round(writes_since() != 0, {what, ": the new line was not written"});
+      end else begin
+        expect_round(reads_since() != 0, {what, ": no memory read of the old line"});
+        expect_round(env.agents[reader].last_atomic_err, {what, ": the result came without err"});
+        expect_round(writes_since() == 0, $sformatf("%s: %0d memory writes, expected none", what, writes_since()));
+      end
+      ok = expect_memory(what, line, want, old_image);
+      expect_read_error_logged(what);
+      $display("INFO: %s: %0d memory reads, %0d writes, memory %s", what, reads_since(), writes_since(),
+               ok ? "as expected" : "wrong");
       request(neighbour, REQ_READ_SHARED, line);
       expect_grant(neighbour, line, ST_E, 1'b0);
       request(neighbour, REQ_EVICT_CLEAN, line);
     end
+    expect_no_memory_fault(8);
+    if (round_faults != 0) tb_fail($sformatf("%0d faults in 8 rounds, first: %s", round_faults, first_round_fault));
     env.flush_and_check();
   endtask
 endclass
