@@ -609,9 +609,6 @@ begin
     CompletionPass(l);
     txn[l].shared_fwd := false;
   endif;
-  if txn[l].stash = STASH_WAIT then
-    SendOffer(l);
-  endif;
   switch txn[l].finish
   case FIN_DATA_S:
     if !txn[l].forwarded then
@@ -685,7 +682,7 @@ begin
   op := txn[l].op;
   txn[l].phase := PH_WAIT;
   LookupDecide(l, r, op);
-  if SnoopsDone(l) & (txn[l].finish != FIN_NONE | txn[l].shared_fwd | txn[l].stash = STASH_WAIT) then
+  if SnoopsDone(l) & (txn[l].finish != FIN_NONE | txn[l].shared_fwd) then
     Finalize(l);
   endif;
 end;
@@ -1168,13 +1165,11 @@ ruleset a: Agent; l: Line do
       case STASH_ACCEPTED:
         -- the target holds the only copy, so memory is not written
         SendAnswer(txn[l].target, l, ANS_COMP_DATA, AS_M, m.fresh);
-      case STASH_OFFERED:
+      case STASH_WAIT, STASH_OFFERED:
         txn[l].write_held := true;
         txn[l].write_fresh := m.fresh;
       case STASH_NONE:
         mem_fresh[l] := m.fresh;
-      else
-        error "write data before the offer";
       endswitch;
     case UP_STASH_ACCEPT:
       assert txn[l].phase = PH_WAIT & txn[l].stash = STASH_OFFERED & txn[l].target = a "unexpected accept";
@@ -1233,6 +1228,16 @@ ruleset l: Line do
   ==>
   begin
     Lookup(l);
+  end;
+
+  -- A stash never offers from its first pass, which may be stale. The offer pass is a step of its own
+  -- once the first pass has stood and its snoops are answered, also when it sent none.
+  rule "home offer pass"
+    txn[l].phase = PH_WAIT & txn[l].stash = STASH_WAIT & SnoopsDone(l)
+    & txn[l].finish = FIN_NONE & !txn[l].shared_fwd
+  ==>
+  begin
+    SendOffer(l);
   end;
 
   rule "home completes"
