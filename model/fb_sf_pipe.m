@@ -10,7 +10,7 @@ type
   Way: 0..NumWays - 1;
   Value: 0..1;
   OpKind: enum {OP_LOOKUP, OP_COMPLETE, OP_SWEEP};
-  TxnState: enum {TX_IDLE, TX_LOOKUP, TX_HELD, TX_COMPLETE, TX_DONE};
+  TxnState: enum {TX_IDLE, TX_LOOKUP, TX_AGAIN, TX_HELD, TX_COMPLETE, TX_DONE};
   DrainState: enum {DRAIN_OFF, DRAIN_SWEEP, DRAIN_DONE};
 
   WayEntry: record
@@ -46,6 +46,10 @@ type
   Txn: record
     state: TxnState;
     way: Way;
+    stale: boolean;             -- its line was victimized while the lookup was in flight
+    stash: boolean;
+    offer_due: boolean;         -- the first pass stood, the offer pass is still to come
+    offers: 0..2;
   end;
 
   LineCopy: record
@@ -96,12 +100,23 @@ begin
   e.value := 0;
 end;
 
+procedure CloseTxn(l: LineId);
+begin
+  undefine txn[l];
+  txn[l].state := TX_IDLE;
+end;
+
+function HoldsWay(l: LineId): boolean;
+begin
+  return txn[l].state = TX_HELD | txn[l].state = TX_COMPLETE | txn[l].state = TX_DONE;
+end;
+
 -- P4 DECISION
 
 function HeldByTracker(set: SetId; w: Way): boolean;
 begin
   for l: LineId do
-    if SetOf(l) = set & txn[l].state != TX_IDLE & txn[l].state != TX_LOOKUP & txn[l].way = w then
+    if SetOf(l) = set & HoldsWay(l) & txn[l].way = w then
       return true;
     endif;
   endfor;
@@ -195,6 +210,13 @@ begin
   r.touched[w] := true;
   r.view.plru := 1 - w;
   return r;
+end;
+
+-- A stash offers from its offer pass, the first completion pass after a first pass that stood, and
+-- never from a lookup, which may come back stale
+function Offers(s: Stage): boolean;
+begin
+  return s.op.kind = OP_COMPLETE & txn[s.op.line].stash & txn[s.op.line].offer_due;
 end;
 
 -- P3 ENTRY BYPASS
@@ -302,9 +324,33 @@ begin
   endif;
 end;
 
+-- Victim compare of the tracker. A lookup of the line already chosen, from P0 to P3, is marked and
+-- its pass is dropped as stale, whatever the pipe makes of it.
+procedure MarkStale(l: LineId);
+begin
+  if txn[l].state = TX_LOOKUP then
+    txn[l].stale := true;
+  endif;
+end;
+
+function InView(v: SetView; l: LineId): boolean;
+begin
+  return exists w: Way do v.ways[w].valid & v.ways[w].line = l endexists;
+end;
+
+-- every line that the op at P4 takes out of the SF, as a victim or by a drain
+procedure MarkVictims(s: Stage; r: Stage);
+begin
+  for w: Way do
+    if s.view.ways[w].valid & !InView(r.view, s.view.ways[w].line) then
+      MarkStale(s.view.ways[w].line);
+    endif;
+  endfor;
+end;
+
 -- ONE CYCLE
 
-procedure Cycle(issue: boolean; kind: OpKind; line: LineId; sweep: SetId; admit_clear: boolean);
+procedure Cycle(issue: boolean; kind: OpKind; line: LineId; sweep: SetId; admit_clear: boolean; stash: boolean);
 var p4result: Stage;
     next3: Stage;
     next4: Stage;
@@ -313,6 +359,7 @@ var p4result: Stage;
     set: SetId;
     l: LineId;
     source: 0..7;
+    offer: boolean;
 begin
   -- P4 decision, checked against the sequential reference
   if p4.op.valid then
@@ -377,7 +424,7 @@ begin
       next3.blocked[w] := Older(p4result, p2.op, w) | Older(p5, p2.op, w) | Older(p6, p2.op, w);
     endfor;
     for x: LineId do
-      if SetOf(x) = set & txn[x].state != TX_IDLE & txn[x].state != TX_LOOKUP then
+      if SetOf(x) = set & HoldsWay(x) then
         next3.blocked[txn[x].way] := true;
       endif;
     endfor;
@@ -434,8 +481,20 @@ begin
       nexta.op.way := txn[line].way;
       txn[line].state := TX_COMPLETE;
     elsif kind = OP_LOOKUP & admit_clear then
+      if txn[line].state = TX_IDLE & stash then
+        txn[line].stash := true;
+        txn[line].offers := 0;
+      elsif txn[line].state = TX_IDLE then
+        txn[line].stash := false;
+      endif;
       txn[line].state := TX_LOOKUP;
+      txn[line].stale := false;
     endif;
+  endif;
+
+  -- victim compare, which also sees the lookup chosen in this cycle
+  if p4.op.valid then
+    MarkVictims(p4, p4result);
   endif;
 
   -- P6 write
@@ -446,20 +505,36 @@ begin
   -- the busy query above was taken before this update, so a first pass shows from the next cycle
   if p4.op.valid & p4.op.kind != OP_SWEEP then
     l := p4.op.line;
-    if p4result.replay then
-      if p4.op.kind = OP_LOOKUP then
-        txn[l].state := TX_IDLE;
-        undefine txn[l].way;
+    offer := !p4result.replay & Offers(p4);
+    if offer then
+      txn[l].offers := txn[l].offers + 1;
+    endif;
+
+    -- A read carries nothing from one lookup to the next, so it is closed and any later lookup of
+    -- the line stands for the next one. A stash stays open to keep its count of offers.
+    if p4.op.kind = OP_LOOKUP & (p4result.replay | txn[l].stale) then
+      if txn[l].stash then
+        txn[l].state := TX_AGAIN;
+        undefine txn[l].stale;
       else
-        txn[l].state := TX_HELD;
+        CloseTxn(l);
       endif;
+    elsif p4result.replay then
+      txn[l].state := TX_HELD;
     elsif p4.op.kind = OP_LOOKUP then
       txn[l].state := TX_HELD;
+      undefine txn[l].stale;
       for w: Way do
         if p4result.view.ways[w].valid & p4result.view.ways[w].line = l then
           txn[l].way := w;
         endif;
       endfor;
+      if txn[l].stash then
+        txn[l].offer_due := true;
+      endif;
+    elsif offer then
+      txn[l].offer_due := false;
+      txn[l].state := TX_HELD;
     else
       txn[l].state := TX_DONE;
     endif;
@@ -593,46 +668,58 @@ rule "cycle without issue"
   true
 ==>
 begin
-  Cycle(false, OP_LOOKUP, LINE_A, 0, true);
+  Cycle(false, OP_LOOKUP, LINE_A, 0, true, false);
 end;
 
 ruleset l: LineId do
 
-  -- B stays idle in the drain run, to keep the run inside the time limit
-  rule "issue lookup"
-    txn[l].state = TX_IDLE & ActiveCount() < MaxActive & !P5Loads() & !(drain != DRAIN_OFF & l = LINE_B)
-  ==>
-  begin
-    Cycle(true, OP_LOOKUP, l, 0, true);
+  -- B stays idle in the drain run, and only A stashes, from the empty start, to keep the run inside the
+  -- time limit
+  ruleset stash: boolean do
+    rule "issue lookup"
+      txn[l].state = TX_IDLE & ActiveCount() < MaxActive & !P5Loads() & !(drain != DRAIN_OFF & l = LINE_B)
+      & (!stash | l = LINE_A & drain = DRAIN_OFF)
+    ==>
+    begin
+      Cycle(true, OP_LOOKUP, l, 0, true, stash);
+    end;
   end;
 
+  -- a stash whose lookup replayed or came back stale
+  rule "issue lookup again"
+    txn[l].state = TX_AGAIN & !P5Loads()
+  ==>
+  begin
+    Cycle(true, OP_LOOKUP, l, 0, true, true);
+  end;
+
+  -- the first one after a stash's first pass is its offer pass
   rule "issue completion pass"
     txn[l].state = TX_HELD & !LineInPipe(l) & !P5Loads()
   ==>
   begin
-    Cycle(true, OP_COMPLETE, l, 0, true);
+    Cycle(true, OP_COMPLETE, l, 0, true, false);
   end;
 
   -- The admitted request takes P0 only when nothing else is chosen. Its verdict stands for the
   -- tracker's compare of the admission cycle: a line with an active entry is never clear, and any
   -- other line may match a back-invalidation or a P5 victim, which this model leaves out.
-  ruleset admit_clear: boolean do
+  ruleset admit_clear: boolean; stash: boolean do
     rule "admitted lookup"
-      (!admit_clear | txn[l].state = TX_IDLE & ActiveCount() < MaxActive) & !P5Loads()
-      & !(drain != DRAIN_OFF & l = LINE_B)
+      (!admit_clear & !stash | admit_clear & txn[l].state = TX_IDLE & ActiveCount() < MaxActive) & !P5Loads()
+      & !(drain != DRAIN_OFF & l = LINE_B) & (!stash | l = LINE_A & drain = DRAIN_OFF)
     ==>
     begin
-      Cycle(true, OP_LOOKUP, l, 0, admit_clear);
+      Cycle(true, OP_LOOKUP, l, 0, admit_clear, stash);
     end;
   end;
 
   -- a transaction ends between two cycles
   rule "transaction completes"
-    (txn[l].state = TX_HELD | txn[l].state = TX_DONE) & !LineInPipe(l)
+    (txn[l].state = TX_HELD & !(txn[l].stash & txn[l].offer_due) | txn[l].state = TX_DONE) & !LineInPipe(l)
   ==>
   begin
-    txn[l].state := TX_IDLE;
-    undefine txn[l].way;
+    CloseTxn(l);
   end;
 
 end;
@@ -644,7 +731,7 @@ rule "issue sweep operation"
   drain = DRAIN_SWEEP & !sweep_busy & !P5Loads()
 ==>
 begin
-  Cycle(true, OP_SWEEP, LINE_A, sweep_set, true);
+  Cycle(true, OP_SWEEP, LINE_A, sweep_set, true, false);
 end;
 
 -- PROPERTIES
@@ -661,7 +748,7 @@ invariant "no line in two ways"
 
 invariant "held way still holds its line"
   forall l: LineId do
-    (txn[l].state = TX_HELD | txn[l].state = TX_COMPLETE | txn[l].state = TX_DONE)
+    HoldsWay(l)
       -> (reference[SetOf(l)].ways[txn[l].way].valid & reference[SetOf(l)].ways[txn[l].way].line = l)
   endforall;
 
@@ -688,6 +775,16 @@ invariant "drained way holds no entry"
 invariant "memory catches up when the pipe drains"
   (!pa.op.valid & !p1.op.valid & !p2.op.valid & !p3.op.valid & !p4.op.valid & !p5.op.valid & !p6.op.valid)
     -> sram = reference;
+
+invariant "no stale or replayed pass carries an offer"
+  forall l: LineId do
+    txn[l].state = TX_AGAIN -> txn[l].offers = 0
+  endforall;
+
+invariant "a stash makes at most one offer"
+  forall l: LineId do
+    (txn[l].state != TX_IDLE & txn[l].stash) -> txn[l].offers <= 1
+  endforall;
 
 liveness "the drain completes"
   drain != DRAIN_SWEEP;

@@ -42,11 +42,13 @@ model:
 	exit $$status
 
 # BITE CHECKS
-# Each script in model/bites takes one rule out of a copy of the message model. Every copy must fail,
-# so a script that changes nothing, a copy that passes and a copy that runs past the limit all fail
-# the target. One thread keeps the search breadth-first, so each copy reports its shortest trace.
+# Each script in model/bites takes one rule out of a copy of a model, the pipe model for the scripts
+# in PIPE_BITES and the message model for the rest. Every copy must fail, so a script that changes
+# nothing, a copy that passes and a copy that runs past the limit all fail the target. One thread
+# keeps the search breadth-first, so each copy reports its shortest trace.
 BITE_DIR := model/bites
 BITES := $(sort $(basename $(notdir $(wildcard $(BITE_DIR)/*.sed))))
+PIPE_BITES := stash_offer_stale
 
 .PHONY: model-bites
 
@@ -56,13 +58,15 @@ model-bites:
 	@test -n "$(BITES)" || { echo "model-bites: no script in $(BITE_DIR)" >&2; exit 1; }
 	@status=0; \
 	for name in $(BITES); do \
+	  model=fb_protocol; flags="--deadlock-detection stuck"; \
+	  case " $(PIPE_BITES) " in *" $$name "*) model=fb_sf_pipe; flags="";; esac; \
 	  copy=$(MODEL_DIR)/bite_$$name; \
 	  log=$$copy.log; \
-	  sed -f $(BITE_DIR)/$$name.sed model/fb_protocol.m > $$copy.m; \
-	  if cmp -s model/fb_protocol.m $$copy.m; then \
+	  sed -f $(BITE_DIR)/$$name.sed model/$$model.m > $$copy.m; \
+	  if cmp -s model/$$model.m $$copy.m; then \
 	    echo "model-bites: $$name: FAILED, the script changed nothing"; status=1; continue; \
 	  fi; \
-	  if ! rumur --threads 1 --deadlock-detection stuck --output $$copy.c $$copy.m > $$log 2>&1 \
+	  if ! rumur --threads 1 $$flags --output $$copy.c $$copy.m > $$log 2>&1 \
 	     || ! cc -O2 -mcx16 -o $$copy $$copy.c -lpthread >> $$log 2>&1; then \
 	    echo "model-bites: $$name: FAILED, the copy does not build"; cat $$log; status=1; continue; \
 	  fi; \
@@ -73,7 +77,7 @@ model-bites:
 	  if [ $$rc = 124 ]; then \
 	    echo "model-bites: $$name: FAILED, ran past $(MODEL_TIME_LIMIT) s"; status=1; \
 	  elif [ -n "$$failed" ] && [ -n "$$summary" ]; then \
-	    echo "model-bites: $$name: fails as it must, $$failed ($$summary, trace in $$log)"; \
+	    echo "model-bites: $$name ($$model): fails as it must, $$failed ($$summary, trace in $$log)"; \
 	  else \
 	    echo "model-bites: $$name: FAILED, the copy found no error (exit $$rc)"; status=1; \
 	  fi; \
