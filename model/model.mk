@@ -1,7 +1,8 @@
 # PROTOCOL MODELS
 MODELS := fb_protocol fb_sf_pipe
 MODEL_DIR := $(BUILD)/model
-MODEL_TIME_LIMIT := 300  # seconds per model, the limit of the specification
+# seconds per model, the limit of the specification
+MODEL_TIME_LIMIT := 300
 
 .PHONY: model
 
