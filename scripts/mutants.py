@@ -343,14 +343,15 @@ def run(args):
     os.makedirs(args.out, exist_ok=True)
     tests = sorted({test for row in chosen for test in row["test"].split(",")})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        baseline = dict(zip(tests, pool.map(
-            lambda test: run_test(args, os.path.abspath("."), test, os.path.join(args.out, "baseline", test)),
-            tests)))
+        # A row waits only for the baselines of its own tests. They are queued ahead of every row, so
+        # they are running or done by the time a row waits on them.
+        baseline = {test: pool.submit(run_test, args, os.path.abspath("."), test,
+                                      os.path.join(args.out, "baseline", test)) for test in tests}
 
         # A row may name several tests, and the first that fails kills it
         def one(row):
             names = row["test"].split(",")
-            failing = [name for name in names if baseline[name][0] != "pass"]
+            failing = [name for name in names if baseline[name].result()[0] != "pass"]
             if failing:
                 return row, "not run", f"test {failing[0]} fails on the design itself"
             root = os.path.join(args.out, row["id"])

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import collections
 import concurrent.futures
 import glob
 import json
@@ -310,10 +311,18 @@ def main():
         return 0
 
     os.makedirs(args.out, exist_ok=True)
+    # Benches with the most tests build first, and each bench's tests are queued as soon as it is built
+    sizes = collections.Counter(id(test.bench) for test in tests)
     benches = {id(test.bench): test.bench for test in tests}
+    runs = [None] * len(tests)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda bench: build(args, bench), benches.values()))
-        results = list(pool.map(lambda test: run(args, test), tests))
+        builds = {pool.submit(build, args, benches[key]): key for key, _ in sizes.most_common()}
+        for done in concurrent.futures.as_completed(builds):
+            done.result()
+            for index, test in enumerate(tests):
+                if id(test.bench) == builds[done]:
+                    runs[index] = pool.submit(run, args, test)
+        results = [future.result() for future in runs]
     results = missing + results
 
     known = load_known(known_path)

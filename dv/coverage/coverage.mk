@@ -7,9 +7,10 @@ COVERAGE_BUILD = $(subst --assert,--assert --coverage-line --coverage-user,$(VER
 COVERAGE_RUN = $(VERILATOR_RUN) \
   +verilator+coverage+file+{dir}/cov_$$(printf %s {plusargs} | md5sum | cut -c1-12).dat
 COVERAGE_MIN ?= 90
-# Every bench builds at once, each compiler with JOBS threads, so on a loaded machine of 8 cores the
-# top-level bench took more than the runner's default 600 s to build. A bench that still does not
-# build in time fails its tests, as before.
+# Up to JOBS benches build at once, each compiler with JOBS threads, and on a loaded machine of 8
+# cores the top-level bench took more than the runner's default 600 s to build. The benches with
+# the most tests build first, and each bench's tests start as soon as it is built. A bench that
+# still does not build in time fails its tests, as before.
 COVERAGE_BUILD_TIMEOUT ?= 1800
 
 coverage:
