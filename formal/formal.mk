@@ -36,21 +36,21 @@ formal-proofs:
 	@mkdir -p $(FORMAL_OUT)/proofs
 	@for job in $(FORMAL_JOBS); do \
 	  file=$${job%%:*}; task=$${job#*:}; name=$$file$${task:+_$$task}; \
-	  ( start=$$(date +%s); \
+	  ( start=$$(date +%s); code=0; \
 	    TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_OUT)/proofs/$$name formal/$$file.sby $$task \
-	      > $(FORMAL_OUT)/proofs/$$name.log 2>&1; \
-	    echo "$$? $$(( $$(date +%s) - start ))" > $(FORMAL_OUT)/proofs/$$name.rc ) & \
+	      > $(FORMAL_OUT)/proofs/$$name.log 2>&1 || code=$$?; \
+	    echo "$$code $$(( $$(date +%s) - start ))" > $(FORMAL_OUT)/proofs/$$name.rc ) & \
 	done; \
 	wait; \
 	status=0; \
 	printf '%-28s %-7s %-6s %-8s %s\n' job mode depth seconds result; \
 	for job in $(FORMAL_JOBS); do \
 	  file=$${job%%:*}; task=$${job#*:}; name=$$file$${task:+_$$task}; \
-	  read code seconds < $(FORMAL_OUT)/proofs/$$name.rc; \
+	  code=none; seconds=-; read code seconds < $(FORMAL_OUT)/proofs/$$name.rc || true; \
 	  config=$(FORMAL_OUT)/proofs/$$name/config.sby; \
-	  mode=$$(awk '$$1 == "mode" {print $$2}' $$config 2>/dev/null | tail -n 1); \
-	  depth=$$(awk '$$1 == "depth" {print $$2}' $$config 2>/dev/null | tail -n 1); \
-	  result=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_OUT)/proofs/$$name.log | tail -n 1 | cut -c7-); \
+	  mode=$$(awk '$$1 == "mode" {print $$2}' $$config 2>/dev/null | tail -n 1 || true); \
+	  depth=$$(awk '$$1 == "depth" {print $$2}' $$config 2>/dev/null | tail -n 1 || true); \
+	  result=$$(grep -o 'DONE ([A-Z]*' $(FORMAL_OUT)/proofs/$$name.log 2>/dev/null | tail -n 1 | cut -c7- || true); \
 	  [ "$$code" = 124 ] && result=TIMEOUT; \
 	  if [ "$$code" != 0 ] || [ "$$result" != PASS ]; then \
 	    status=1; result="$${result:-ERROR} (exit $$code, log $(FORMAL_OUT)/proofs/$$name.log)"; \
