@@ -523,7 +523,9 @@ Ordering and errors:
 * Reads and writes to different lines are in free order. R responses may return
   in any order across ids, and the slice accepts them.
 * An RRESP error (SLVERR or DECERR) on either beat sets ``err`` on the data sent
-  to the requester and is logged as ERR_AXI_READ. A BRESP error is logged as
+  to the requester, unless snoop data replaced the read's data, and is logged
+  as ERR_AXI_READ. No byte of a failed read is ever written to memory
+  (protocol notes, Far atomics and Cache stashing). A BRESP error is logged as
   ERR_AXI_WRITE and raises the interrupt. No agent is told.
 
 APB4 slave

@@ -1239,7 +1239,8 @@ A memory read error on the old line sets ``err`` on the result. When no snoop
 data replaced the old line, the operation is not applied and nothing is written
 to memory, because the old value is unknown and no byte of a failed read may
 reach memory. When snoop data replaced it, the operation is applied to the
-snoop data and the new line is written as above, with ``err`` still set.
+snoop data and the new line is written as above, and ``err`` is clear, because
+no data of the failed read was used.
 
 Cache stashing
 --------------
@@ -1477,7 +1478,9 @@ Retry and errors
   malformed by its stash fields is refused as malformed also when its agent is
   offline, as a request with an opcode out of range is.
 * A memory read error sets ``err`` on the DAT_COMP_DATA or DAT_ATOMIC_RESULT of
-  that transaction. The state change happens as without the error.
+  that transaction when the data sent, or the old line of an atomic, came from
+  that read. Snoop data that replaced it clears the error. The state change
+  happens as without the error.
 
 Reconfiguration seen by agents
 ------------------------------

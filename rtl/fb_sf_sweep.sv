@@ -38,6 +38,7 @@ module fb_sf_sweep
   way_mask_t pick;
   way_mask_t init_work;
   way_mask_t empty_drain;
+  way_mask_t offline_idle;  // live, not busy and holding nothing of the offline agents
   agent_mask_t [SfWays-1:0] offline_holders;
   agent_mask_t picked_holders;
   agent_t single_agent;
@@ -97,6 +98,12 @@ module fb_sf_sweep
   end
 
   assign offline_ready = offline_work & ~blocked_i;
+
+  // An idle way found without the agents is done for good. The agents install nothing after the
+  // sweep starts, and a move into the way clears its mark, so a later visit must not see the way
+  // pending again only because a new transaction has taken it by then.
+  assign offline_idle = (|cmd_i.offline_agents) ?
+                        (live_i & ~blocked_i & ~cmd_i.drain_ways & ~offline_work) : '0;
 
   // ONE MOVE OR BACK-INVALIDATION PER VISIT
   assign drain_pick = drain_ready & ~(drain_ready - 1'b1);
@@ -203,7 +210,7 @@ module fb_sf_sweep
   // agent keeps the set open, and the free way loses its done mark from an earlier offline
   // back-invalidation that left it empty.
   assign change_o = init_work | pick | move_from | move_to_o;
-  assign done_next = (done_i | init_work | empty_drain | pick | move_from) & ~move_to_o;
+  assign done_next = (done_i | init_work | empty_drain | offline_idle | pick | move_from) & ~move_to_o;
   assign done_o = done_next;
   assign complete_o = !(|((drain_work | offline_work) & ~done_next)) &&
                       !(move && (|picked_holders));

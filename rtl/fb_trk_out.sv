@@ -114,7 +114,7 @@ module fb_trk_out
       entry_send[i].tgt = entry_i[i].req.src;
       entry_send[i].txn_id = entry_i[i].req.txn_id;
       entry_send[i].state = entry_i[i].grant;
-      entry_send[i].err = entry_i[i].rsp_err || entry_i[i].rd_err;
+      entry_send[i].err = entry_i[i].rsp_err || (entry_i[i].rd_err && !entry_i[i].snoop_data);
       if (entry_i[i].req.stash) begin
         entry_send[i].tgt = entry_i[i].req.stash_tgt;
         entry_send[i].txn_id = entry_i[i].stash_txn;

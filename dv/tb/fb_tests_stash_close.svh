@@ -445,8 +445,8 @@ class fb_tests_stash_close extends fb_tests_stash;
   // ATOMIC OVER A FAILED READ
   // Every read of the line answers SLVERR with memory inverted. With no snoop data the atomic must not be applied
   // and the line must not be written at all. A dirty owner's snoop data replaces the failed read, so the operation is
-  // applied to that data and the new line is written, with err set when a read was made. Faults are counted per
-  // round and the test fails at its end, so that one run shows every case.
+  // applied to that data and the new line is written, with err clear because no data of the failed read was used.
+  // Faults are counted per round and the test fails at its end, so that one run shows every case.
   int unsigned round_faults = 0;
   string first_round_fault = "";
 
@@ -507,7 +507,7 @@ class fb_tests_stash_close extends fb_tests_stash;
       expect_true(snoops_since(SNP_UNIQUE) == (mode != 0), $sformatf("%s: %0d SnpUnique", what, snoops_since(SNP_UNIQUE)));
       expect_state(holder_a, line, ST_I);
       if (mode == 3) begin
-        expect_round(env.agents[reader].last_atomic_err == (reads_since() != 0),
+        expect_round(!env.agents[reader].last_atomic_err,
                      $sformatf("%s: result err %0b after %0d memory reads", what, env.agents[reader].last_atomic_err,
                                reads_since()));
         expect_round(writes_since() != 0, {what, ": the new line was not written"});
