@@ -1528,8 +1528,10 @@ Model checking
 
 Two Murphi models are checked with rumur by ``make model``, which fails on any
 error and on a run past 300 s. The times are wall-clock figures of one run of
-``make model JOBS=2`` on commit e7feac0, on a shared 8-core machine where other
-jobs held the one-minute load average between 6 and 13 during the run.
+``make model JOBS=2`` on commit cf74e4f, on a shared 8-core machine where other
+jobs held the one-minute load average between 22 and 40 during the run. An
+earlier run of the same models at a load average near 65 took the message
+model past 300 s, and the target failed.
 
 .. list-table::
    :header-rows: 1
@@ -1544,15 +1546,16 @@ jobs held the one-minute load average between 6 and 13 during the run.
      - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
        offline commit or a retry counting as one, at most one stash,
        counting as two
-     - 523,431
-     - 63 s
+     - 535,992
+     - 85 s
      - no error
    * - fb_sf_pipe.m
      - P0, PA and P1 to P7, 2 ways, 3 lines in one set and 1 in another set of
-       the same bank, at most 2 transactions open, and a drain run that empties
-       way 1 of both sets with 2 lines in the first set
-     - 1,083,017
-     - 55 s
+       the same bank, at most 2 transactions open, line A a read or a stash,
+       and a drain run without stashes that empties way 1 of both sets with 2
+       lines in the first set
+     - 1,477,027
+     - 104 s
      - no error
 
 Message model
@@ -1573,13 +1576,16 @@ its requests is outstanding.
   back-invalidation and the offline sweep.
 * Stashing. The first pass drops a stash whose target is the requester or not
   online, and a StashOnce whose entry names T. A kept stash allocates on a miss
-  with the victim rules of a read, and the offer leaves at the first pass or at
-  the offer pass as Cache stashing says. T accepts or declines freely within
-  the agent rules, and the answer pass follows. An offer to a target that is no
-  longer snoopable is taken as a decline inside the home. The writer's data
-  reaches the home before or after T's answer, and the home holds it until the
-  answer. A write stash whose target is its own requester is served as the
-  plain WriteUniqueFull, so the model covers the plain write that way.
+  with the victim rules of a read. The offer leaves from the offer pass, a home
+  step of its own that follows the first pass once every snoop response of the
+  first pass is in. A first pass that sent no snoop is followed by the offer
+  pass in a later step as well, never in its own. T accepts or declines freely
+  within the agent rules, and the answer pass follows. An offer to a target
+  that is no longer snoopable is taken as a decline inside the home. The
+  writer's data reaches the home before the offer, between the offer and T's
+  answer, or after the answer, and the home holds it until the answer. A write
+  stash whose target is its own requester is served as the plain
+  WriteUniqueFull, so the model covers the plain write that way.
 * Channels. Each channel holds at most one message per agent and line, and the
   slots are delivered in any order. The model asserts that a slot is free
   whenever a message is sent, which also checks that the protocol never puts two
@@ -1612,6 +1618,11 @@ its requests is outstanding.
   memory holds it when no dirty copy exists, an offline agent holds nothing,
   and a message that a state does not expect fails an assertion at the agent or
   at the home.
+* Offer pass. The transaction of a kept stash cannot complete before its
+  offer pass, so the progress check below also shows that every kept stash
+  reaches it. Write data may reach the home before the offer. A copy that
+  raised an error on such data failed after 10,339 states, so that order is
+  reached. The copy was run outside ``make model`` and not kept.
 * Progress. Every rule apart from the end-of-run rule consumes a message,
   advances a transaction or spends a request, so the state graph has no cycle.
   The model is run with stuck-state detection, and no state other than the quiet
@@ -1649,7 +1660,9 @@ snoops T before its offer. We checked this with a copy of the model with cover
 statements, run outside ``make model`` with two threads and not kept. It
 reached every other stash case: each drop, each grant, accepts and declines
 before and after the write data, an accept by a target committed offline after
-the first pass, and a StashOnceShared whose owner answered from its EB.
+the first pass, and a StashOnceShared whose owner answered from its EB. This
+copy, and the copies of the next paragraph, were run before the offer pass
+became a step of its own and were not repeated.
 
 To confirm that the cut model still finds the faults in the findings below, we
 ran copies of it (not kept) with one rule removed each: the wait for older
@@ -1661,14 +1674,17 @@ the loaded machine.
 Bite checks
 ~~~~~~~~~~~
 
-``make model-bites`` builds copies of the message model, each with one rule
-taken out by a sed script in ``model/bites``. These scripts are deliberate test
-bugs. Every copy must fail, and the target fails when a script changes
-nothing, when a copy passes and when a copy runs past 300 s. Each copy runs
-with one thread, so that the search stays breadth-first and reports its
-shortest trace, which is kept in ``build/model/bite_<name>.log``. The figures
-below are from one run of ``make model-bites JOBS=2`` on commit e7feac0, in
-131 s of wall-clock time for all three, building included.
+``make model-bites`` builds copies of the models, each with one rule taken out
+by a sed script in ``model/bites``. These scripts are deliberate test bugs.
+The scripts named in ``PIPE_BITES`` in ``model/model.mk`` apply to the pipe
+model and the others to the message model. Every copy must fail, and the
+target fails when a script changes nothing, when a copy passes and when a copy
+runs past 300 s. Each copy runs with one thread, so that the search stays
+breadth-first and reports its shortest trace, which is kept in
+``build/model/bite_<name>.log``. The figures
+below are from one run of ``make model-bites JOBS=2`` on commit cf74e4f, in
+296 s of wall-clock time for all four, building included, at a load average
+between 30 and 90.
 
 .. list-table::
    :header-rows: 1
@@ -1680,18 +1696,24 @@ below are from one run of ``make model-bites JOBS=2`` on commit e7feac0, in
      - States
    * - stash_offer_early
      - The offer waits for every other snoop answer of the transaction. The
-       copy sends it at the first pass.
+       copy sends it in the first-pass step, before the offer pass.
      - assertion that one snoop per agent and line is in flight
      - 63,064
    * - stash_offline_target
      - The first pass drops a stash whose target is not online.
      - offline agent holds nothing
-     - 169,485
+     - 208,939
    * - stash_shared_e_as_sharer
      - A StashOnceShared that grants E writes UX with owner T. The copy writes
        SC with T as a sharer.
      - data in flight is the latest
-     - 214,213
+     - 255,974
+   * - stash_offer_stale (pipe model)
+     - A stash offers only from its offer pass. The copy offers from a first
+       pass that misses and then owes no offer pass, as the rule was before
+       the offer pass.
+     - no stale or replayed pass carries an offer
+     - 155,110
 
 Pipe model
 ~~~~~~~~~~
@@ -1734,12 +1756,33 @@ back-invalidation entry or a P5 victim that the model does not keep. A lookup
 that is not clear is dropped in PA and leaves no trace. One that is clear goes
 on exactly as a lookup from the issue port.
 
+The tracker's victim compare is modelled as a mark on the transaction. When
+the operation at P4 takes a line out of the SF, as a victim or by a drain, the
+transaction of that line is marked if its lookup has been chosen and has not
+reached P4, including a lookup chosen at P0 in the same cycle. A marked lookup
+comes back stale. The pipe writes its result as that of a plain miss, because
+the pipe does not see the mark, but the transaction does not take the way and
+looks up again. A read carries nothing from one lookup to the next, so the
+model closes it and lets any later lookup of the line stand for the next one,
+as it does after a replay. Before the mark was added, a stale pass of a read
+stood as a first pass and held its way.
+
+Line A may be a stash in the empty start. A stash stays open after a stale or
+replayed pass and looks up again from the issue port. Its first pass sends no
+offer. A first pass that stands leaves the offer due, and the stash's next
+completion pass is its offer pass, which carries the offer. The stash can
+complete only after it, with or without one more completion pass for the
+answer. The copy of the bite stash_offer_stale (Bite checks) differs from the
+model only in where the offer leaves, so its trace is also a run of the model,
+in which the stash's stale pass carries no offer. The stale stash pass is
+therefore reached.
+
 Nothing in the model writes an entry I, so a move needs a start of its own.
 Runs from the empty start never drain. The drain run starts with D in way 1 of
 set 0, C in way 1 of set 1, way 0 of both sets invalid and the way disable
 committed, and line B stays idle in it. In copies with one start each (run
-outside ``make model`` and not kept), the empty start reached 603,317 states
-and the drain run 479,700.
+outside ``make model`` and not kept, before stale passes and stashes were
+added), the empty start reached 603,317 states and the drain run 479,700.
 
 * At P4 every operation's view of its set, ways and PLRU bit, must equal a
   sequential reference of all older operations in issue order.
@@ -1759,6 +1802,8 @@ and the drain run 479,700.
 * No lookup allocates way 1 in the drain run, and no entry of way 1 is valid
   once the drain is complete. From every state of the drain run the drain can
   still complete (a rumur liveness property).
+* A stash that waits to look up again after a stale or replayed pass has made
+  no offer, so no stale pass carries one, and a stash makes at most one offer.
 
 The model undefines every register field that no later cycle reads. These are
 the fields that a stage's own work no longer needs, the P7 history when the
@@ -1774,9 +1819,9 @@ pipe that replayed such a lookup would be safe but would fail this check. The
 RTL was not read for this model, so the integration tests must show which of
 the two it does.
 
-At most two transactions are open at once (``MaxActive``). We tried larger
-runs on copies of the model with three threads, outside ``make model``, and
-kept none of them:
+At most two transactions are open at once (``MaxActive``). Before stale passes
+and stashes were added, we tried larger runs on copies of the model with three
+threads, outside ``make model``, and kept none of them:
 
 * With no limit, the empty start alone passed 7,660,000 states and was stopped
   at 600 s. The drain run alone took 375 s for 1,692,196 states, most of it in
@@ -1817,18 +1862,36 @@ operation in the pipe, and a commit of the way disable while operations are in
 flight, so a lookup that allocates way 1 just before the commit is not covered.
 These are checked only by the unit and top-level tests.
 
+Of stale passes and stashes, the model leaves out the replay at P2 of a lookup
+whose line already has a back-invalidation entry. A marked lookup that was at
+P0 or PA when the victim was chosen therefore comes back stale in the model,
+where the pipe replays it. Either way its pass does not stand and sends no
+offer. A lookup chosen one cycle after the victim is not marked in the model
+and stands as a plain miss, where the tracker marks it and the pipe replays it
+at P2. Only line A stashes, and only from the empty start, so no stash meets a
+drain and no two stashes are open at once. With stashes on every line, a copy
+of the model passed 3,270,000 states in 439 s with two threads and was
+stopped. With stashes on A in both starts, a copy took 451 s for 1,858,633
+states. Both ran outside ``make model`` at a load average between 50 and 140
+and were not kept. The model has no agents and no snoops, so an offer pass may
+follow a first pass that stood at any later cycle. It leaves out the drops of
+a stash at either pass, the old line of a partial write stash and T's answer.
+The offer and answer passes change the entry as any other completion pass
+does.
+
 The free-way exclusion is not exercised. Way 0 is invalid only until its first
 allocation, and every way that an older operation touches is valid, so the
 bypassed view already shows it taken. A copy of this model without the
-exclusion passed with the same 1,083,017 states. Because no lookup allocates way 1 in the drain run, the
-pending rule is exercised only for a way 1 that is busy or that an older
-operation hits.
+exclusion, before stale passes and stashes were added, passed with the same
+1,083,017 states as the model then had. Because no lookup allocates way 1 in
+the drain run, the pending rule is exercised only for a way 1 that is busy or
+that an older operation hits.
 
 To confirm that the checks bite, we ran copies of this model (not kept) with
-one rule removed each, on three threads each. The table gives the check that
-failed first and the states reached. Every copy failed within 2 s apart from
-the liveness copy, which must explore the whole state space first and failed
-after 127 s.
+one rule removed each, on three threads each, before stale passes and stashes
+were added. The table gives the check that failed first and the states
+reached. Every copy failed within 2 s apart from the liveness copy, which must
+explore the whole state space first and failed after 127 s.
 
 .. list-table::
    :header-rows: 1
@@ -1889,10 +1952,11 @@ after 127 s.
      - 2,181
 
 A copy without the exclusion of the operations three and four cycles ahead (P5
-and P6 seen at P2) passed with 1,055,399 states. In this model the busy mask
-already covers those operations when they belong to a transaction, and a way
-that a sweep operation touches is held by no transaction, so that part of the
-exclusion is never needed here.
+and P6 seen at P2) passed with 1,055,399 states, also before stale passes and
+stashes were added. In this model the busy mask already covers those
+operations when they belong to a transaction, and a way that a sweep operation
+touches is held by no transaction, so that part of the exclusion is never
+needed here.
 
 Findings
 ~~~~~~~~
@@ -1958,6 +2022,17 @@ Findings
        stashing).
      - model_stash_offer_early, model_stash_offline_target,
        model_stash_shared_e_as_sharer
+   * - Bite check of the pipe model (``make model-bites``, stash_offer_stale).
+       Set 0 holds A in way 0 and B in way 1, and neither is held. A lookup of
+       D is chosen, and the lookup of a stash of A two cycles behind it. D takes
+       way 0 as its victim at P4 while the lookup of A is in P2. The lookup of
+       A takes the set from D's result through the P3-entry bypass, misses and
+       allocates way 1, and the tracker drops the pass as stale. With the
+       offer sent at the first pass of a miss, that stale pass has already
+       offered when the stash looks up again.
+     - No first pass sends an offer. Every kept stash offers from its offer
+       pass, after the lookup that stands (Cache stashing, Offer and answer).
+     - model_stash_stale_pass, not yet written
    * - A copy of the model that sends an agent no credit grant after its
        offline commit stops with a retried request of that agent never
        answered.
