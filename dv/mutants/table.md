@@ -14,26 +14,24 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M03 | rtl/fb_tracker.sv | 462 | `if (lo_flush[p]) begin` | `if (!(lo_flush[p])) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  | killed by tracker_basic |
 | M04 | rtl/fb_req_ingress.sv | 402 | `if (cand_load[c]) begin` | `if (!(cand_load[c])) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_retry_grant |
 | M05 | rtl/fb_atomic.sv | 92 | `if (agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line) begin` | `if (!(agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line)) begin` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_excl |
-| M07 | rtl/fb_sf_pipe.sv | 473 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
+| M07 | rtl/fb_sf_pipe.sv | 522 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
 | M08 | rtl/fb_cfg.sv | 605 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  | killed by top_axi_errors |
 | M09 | rtl/fb_backinv.sv | 331 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_backinv,top_reset_backinv_small,top_reset_victims_s5 |  | killed by top_reset_backinv |
-| M10 | rtl/fb_trk_entry.sv | 351 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
+| M10 | rtl/fb_trk_entry.sv | 358 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
 | M11 | rtl/fb_backinv.sv | 359 | `if (wr_done_hit && (wr_done_index == entry_t'(e))) begin` | `if (wr_done_hit && (wr_done_index != entry_t'(e))) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_victim |
 | M12 | rtl/fb_snoop.sv | 174 | `if (job_bypass[k]) begin` | `if (!(job_bypass[k])) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  | killed by top_rs_random |
 | M13 | rtl/fb_req_ingress.sv | 591 | `if (grant_fire) begin` | `if (!(grant_fire)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
 | M14 | rtl/fb_req_ingress.sv | 499 | `if (head_valid && head_error) begin` | `if (!(head_valid && head_error)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
 | M15 | rtl/fb_req_ingress.sv | 636 | `err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;` | `err_q.code <= type(err_q.code)'(0);` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_agent_offline |
 | M17 | rtl/fb_atomic.sv | 415 | `cmd_state_q[read_index] <= CMD_ALU;` | `cmd_state_q[read_index] <= type(cmd_state_q[read_index])'(0);` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_all_random |
-| M18 | rtl/fb_sf_decide.sv | 527 | `need_comp_pass_o = 1'b1;` | `need_comp_pass_o = type(need_comp_pass_o)'(0);` | sf_pipe | top_read_once_targets_small,top_read_once_targets,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_read_once_targets_small |
 | M19 | rtl/fb_atomic.sv | 373 | `result_be = be_t'(size_mask) << result_offset[LineOffW-2:0];` | `result_be = type(result_be)'(0);` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_atomic |
-| M20 | rtl/fb_sf_decide.sv | 477 | `write_o = 1'b1;` | `write_o = type(write_o)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
 | M21 | rtl/fb_cfg.sv | 645 | `irq_set[IrqCommitRejected] = commit_reject;` | `irq_set[IrqCommitRejected] = type(irq_set[IrqCommitRejected])'(0);` | cfg | top_cfg_retune |  | killed by top_cfg_retune |
 | M23 | rtl/fb_req_ingress.sv | 349 | `cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) \|\|` | `cand_load[c] = !(cand_valid_q[c] \|\| waiting[c][cand_agent_q[c]]) \|\|` | req_ingress | top_retry_single |  | killed by top_retry_single |
 | M24 | rtl/fb_sf_array.sv | 36 | `localparam int unsigned TagLostCopies = 3;` | `localparam int unsigned TagLostCopies = 4;` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc | equivalent: every write to a PLRU row, the initialization included, stores the same bit in all copies, so the fourth copy always agrees with the other three and plru_o, tag_lost_o and plru_fix_o keep their values on every read after initialization. No test reaches the PLRU rows. Argued by reading, no equivalence run | waived |
 | M25 | rtl/fb_snoop.sv | 698 | `err_q.agent <= rsp_in_src_q;` | `err_q.agent <= type(err_q.agent)'(0);` | snoop | top_err_log_agents |  | killed by top_err_log_agents |
 | M27 | rtl/fb_backinv.sv | 104 | `info.include_owner   = (req.state == DIR_SD) \|\| (req.state == DIR_UX);` | `info.include_owner   = (req.state != DIR_SD) \|\| (req.state == DIR_UX);` | backinv | top_all_random_s6,top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_all_random_s6 |
-| M28 | rtl/fb_sf_history.sv | 342 | `p3_tag_lost_q <= p2_tag_lost;` | `p3_tag_lost_q <= type(p3_tag_lost_q)'(0);` | sf_pipe | top_ecc_uncorrectable |  | killed by top_ecc_uncorrectable |
-| M30 | rtl/fb_trk_out.sv | 343 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims | equivalent: ATOMIC_ADD is encoded as zero, so the new text assigns the same value | waived |
+| M28 | rtl/fb_sf_history.sv | 345 | `p3_tag_lost_q <= p2_tag_lost;` | `p3_tag_lost_q <= type(p3_tag_lost_q)'(0);` | sf_pipe | top_ecc_uncorrectable |  | killed by top_ecc_uncorrectable |
+| M30 | rtl/fb_trk_out.sv | 346 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims | equivalent: ATOMIC_ADD is encoded as zero, so the new text assigns the same value | waived |
 | M31 | rtl/fb_cfg.sv | 661 | `if (err_clear) begin` | `if (!(err_clear)) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_axi_errors |
 | M32 | rtl/fb_backinv.sv | 423 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  | killed by top_victim |
 | M33 | rtl/fb_cfg.sv | 604 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_credit_overrun |
@@ -51,10 +49,9 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M46 | rtl/fb_databuf.sv | 585 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random,top_write_ptl_one_flit |  | killed by top_write_ptl_one_flit |
 | M47 | rtl/fb_req_ingress.sv | 624 | `overrun_event.line = paddr_line(req_flit_i.addr);` | `overrun_event.line = type(overrun_event.line)'(0);` | req_ingress | top_rs_random,top_credit_overrun,top_err_log_overrun_line |  | killed by top_err_log_overrun_line |
 | M48 | rtl/fb_mem_wtable.sv | 385 | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line == read_line_i) queued_hit = 1'b1;` | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line != read_line_i) queued_hit = 1'b1;` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
-| M49 | rtl/fb_sf_decide.sv | 541 | `if (home_write) begin` | `if (!(home_write)) begin` | sf_pipe | top_write_unique,top_atomic,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_write_unique |
+| M49 | rtl/fb_sf_decide.sv | 554 | `if (home_write) begin` | `if (!(home_write)) begin` | sf_pipe | top_write_unique,top_atomic,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_write_unique |
 | M50 | rtl/fb_snoop.sv | 229 | `if (active_job_q.exclude_valid && !active_stash) begin` | `if (active_job_q.exclude_valid \|\| !active_stash) begin` | snoop | top_stash_once_shared_states,top_stash_random |  | killed by top_stash_once_shared_states |
 | M51 | rtl/fb_snoop.sv | 661 | `done_stash_txn_q <= done_stash_txn;` | `done_stash_txn_q <= type(done_stash_txn_q)'(0);` | snoop | snoop_stash,top_stash_write_full_states |  | killed by snoop_stash |
 | M52 | rtl/fb_snoop.sv | 599 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | killed by snoop_stash |
-| M53 | rtl/fb_sf_pipe.sv | 619 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
-| M54 | rtl/fb_trk_entry.sv | 371 | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent && !result_i.stash_offer);` | `entry_next.snp_wait = entry_q.snp_wait \|\| (result_i.snoop_sent \|\| !result_i.stash_offer);` | tracker | tracker_same_cycle_victim,tracker_stash,top_stash_write_full_states |  | killed by tracker_same_cycle_victim |
-| M55 | rtl/fb_trk_entry.sv | 539 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | killed by top_stash_ptl_read_error |
+| M53 | rtl/fb_sf_pipe.sv | 671 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
+| M55 | rtl/fb_trk_entry.sv | 544 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | killed by top_stash_ptl_read_error |
