@@ -1,6 +1,7 @@
 `include "fb_tests_mutants.svh"
+`include "fb_tests_mutants2.svh"
 
-class fb_tests_cfg extends fb_tests_mutants;
+class fb_tests_cfg extends fb_tests_mutants2;
   // SF row layout found at run time, the tag field offset and bits that only the body codeword uses
   int tag_offset = -1;
   int body_bits[$];

@@ -1003,6 +1003,25 @@ module tb_sf_pipe;
     end
   endfunction
 
+  // COMPLETION ANSWER
+  // The tracker takes its answer from the first pass, so only sf_pipe_comp_answer checks this one
+  logic check_comp_answer = 1'b0;
+  int unsigned seen_comp_answer[string];
+
+  function automatic void check_answer(txn_c txn);
+    req_op_e opcode = txn.req.opcode;
+    data_src_e wanted = DATA_NONE;
+    if (opcode inside {REQ_READ_SHARED, REQ_READ_EXCL, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_STORE_EXCL})
+      wanted = txn.summary.forwarded ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;
+    else if (opcode == REQ_READ_ONCE) wanted = DATA_HOME_AFTER_SNOOP;
+    seen_comp_answer[{opcode.name(), " ", wanted.name()}]++;
+    if (s_result.data_src != wanted) begin
+      fail_kind("completion answer", $sformatf("slot %0d %s line %h, %s: completion pass data from %s, expected %s",
+                txn.slot, opcode.name(), txn.req.line, txn.summary.forwarded ? "forwarded" : "not forwarded",
+                s_result.data_src.name(), wanted.name()));
+    end
+  endfunction
+
   // Each op's view at P4 is the directory after every older op, in order
   function automatic void check_result(pass_c pass);
     txn_c txn = pass.txn;
@@ -1130,6 +1149,7 @@ module tb_sf_pipe;
            ));
     end
     check_fields(txn, pass.kind, outcome);
+    if (check_comp_answer && pass.kind == PIPE_COMPLETE && !is_stash(txn.req)) check_answer(txn);
     if (lost_body) dir[set][way] = empty_entry();  // SA from now on, and its set is not used again
     stash_perf_next = {outcome.stash_drop, outcome.stash_offer};
     if (is_stash(txn.req)) note_stash(txn, pass.kind, outcome, hit);
@@ -2565,6 +2585,33 @@ module tb_sf_pipe;
     $display("%0d StoreExcl answers changed by an update made at their P3", seen_monitor_bypass);
   endtask
 
+  // Completion passes of forwarded reads with every owner answer, then of every request type
+  task automatic test_comp_answer();
+    set_t sets[$];
+    string needed[$];
+    check_comp_answer = 1'b1;
+    for (int answer = 0; answer < 4; answer++) begin
+      line_t line = test_line(answer, make_set(58, 0));
+      serial(REQ_READ_SHARED, line, agent_t'(1));
+      forwarded_read(line, agent_t'(3), answer);
+    end
+
+    sets.push_back(make_set(58, 1));
+    sets.push_back(make_set(58, 2));
+    sets.push_back(make_set(59, 1));
+    all_requests = 1'b1;
+    random_traffic(sets, SfWays + SfWays / 2, 4000);
+    drain();
+    audit();
+    foreach (seen_comp_answer[kind]) $display("completion answer: %s: %0d", kind, seen_comp_answer[kind]);
+    needed = '{"REQ_READ_SHARED DATA_FORWARD", "REQ_READ_SHARED DATA_HOME_AFTER_SNOOP",
+               "REQ_READ_EXCL DATA_FORWARD", "REQ_READ_EXCL DATA_HOME_AFTER_SNOOP",
+               "REQ_READ_ONCE DATA_HOME_AFTER_SNOOP", "REQ_CLEAN_SHARED DATA_NONE"};
+    foreach (needed[index]) begin
+      if (!seen_comp_answer.exists(needed[index])) fail($sformatf("completion answer not reached: %s", needed[index]));
+    end
+  endtask
+
   // A disabled way that holds garbage and copies of live entries must raise nothing and never hit
   task automatic test_dead_way();
     int unsigned dead = SfWays - 3;
@@ -3997,6 +4044,7 @@ module tb_sf_pipe;
       "sf_pipe_dead_way": test_dead_way();
       "sf_pipe_ecc": test_ecc();
       "sf_pipe_requests": test_requests();
+      "sf_pipe_comp_answer": test_comp_answer();
       "sf_pipe_bi_full": test_bi_full();
       "sf_pipe_drain": test_drain();
       "sf_pipe_distance_victim": test_distance("victim");
