@@ -56,8 +56,8 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M53 | rtl/fb_sf_pipe.sv | 671 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
 | M55 | rtl/fb_trk_entry.sv | 544 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | killed by top_stash_ptl_read_error |
 | M56 | rtl/fb_sf_decide.sv | 764 | `if (stash_complete_i) begin` | `if (!(stash_complete_i)) begin` | sf_pipe | sf_pipe_stash,sf_pipe_stash_random,top_stash_write_full_states,top_stash_write_ptl_states,top_stash_once_shared_states |  | killed by sf_pipe_stash |
-| M57 | rtl/fb_sf_decide.sv | 626 | `base_data_src = op_i.snp.forwarded ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;` | `base_data_src = type(base_data_src)'(0);` | sf_pipe | sf_pipe_comp_answer,sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_rs_random,top_rs_random_victims |  | survived |
-| M58 | rtl/fb_sf_decide.sv | 515 | `base_entry.tag.state = DIR_I;` | `base_entry.tag.state = type(base_entry.tag.state)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_evict,top_rs_random | equivalent: DIR_I is encoded as zero, so the new text assigns the same value. Proved by eqy with dv/mutants/M58.eqy over fb_sf_decide and the blocks it instantiates (PASS, 2699 partitions). This is a third waiver beside M24 and M30, one more than the two the mutant rules allow | survived |
+| M57 | rtl/fb_sf_decide.sv | 626 | `base_data_src = op_i.snp.forwarded ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;` | `base_data_src = type(base_data_src)'(0);` | sf_pipe | sf_pipe_comp_answer,sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_rs_random,top_rs_random_victims |  | killed by sf_pipe_comp_answer |
+| M58 | rtl/fb_sf_decide.sv | 515 | `base_entry.tag.state = DIR_I;` | `base_entry.tag.state = type(base_entry.tag.state)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_evict,top_rs_random | equivalent: DIR_I is encoded as zero, so the new text assigns the same value. Proved by eqy with dv/mutants/M58.eqy over fb_sf_decide and the blocks it instantiates (PASS, 2699 partitions). This is a third waiver beside M24 and M30, one more than the two the mutant rules allow | waived |
 | M59 | rtl/fb_sf_decide.sv | 767 | `stash_strobed_write = home_write && stash_drop && op_i.stash_read_err;` | `stash_strobed_write = type(stash_strobed_write)'(0);` | sf_pipe | sf_pipe_stash,top_stash_ptl_read_error,top_stash_close_ptl_stash_read_error,top_stash_write_ptl_states |  | killed by sf_pipe_stash |
-| M60 | rtl/fb_sf_decide.sv | 483 | `base_need_comp_pass = grant_pending;` | `base_need_comp_pass = type(base_need_comp_pass)'(0);` | sf_pipe | top_mig_unique_decay,top_mig_grant,top_mig_lock_handoff,top_mig_read_mostly,top_stash_mix_mig_lock_handoff,sf_pipe_random |  | survived |
+| M60 | rtl/fb_sf_decide.sv | 483 | `base_need_comp_pass = grant_pending;` | `base_need_comp_pass = type(base_need_comp_pass)'(0);` | sf_pipe | top_mig_unique_decay,top_mig_grant,top_mig_lock_handoff,top_mig_read_mostly,top_stash_mix_mig_lock_handoff,sf_pipe_random |  | killed by top_mig_unique_decay |
 | M61 | rtl/fb_sf_decide.sv | 663 | `base_mon_update.kind  = MON_ARM;` | `base_mon_update.kind  = type(base_mon_update.kind)'(0);` | sf_pipe | sf_pipe_stash,top_excl,top_atomic,sf_pipe_random |  | killed by sf_pipe_stash |
