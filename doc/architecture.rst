@@ -256,6 +256,22 @@ Stalls and bypasses are exactly these.
   and answered at P2. It shows every tracker entry whose first pass ended at
   least one cycle before the answer, so it covers the operations three and
   more cycles ahead.
+* The hit entry's content, the requester's flags in it (owner is the
+  requester, named, covered, sharers empty with and without the requester, and
+  the migratory grant check with the configuration read at P3) and the whole
+  stash case are decided from the P3 view before the P4-entry bypass and
+  registered into P4. The stash case holds the first pass, its drop, own,
+  allocate and share, the completion, offer and answer passes, the offer-pass
+  drop, the decline, the add, the target's UX ownership and cover, and the
+  grant. At P4 the base rows hold no stash logic, and one final select chooses
+  the stash rows over them. P4 still checks the hit entry for SA and the
+  tag-lost mark, and either demotes a kept stash to a drop. The P3 view stays
+  good for P4 because the operation one cycle ahead can only move the hit
+  entry with its content or back-invalidate it, which replays this lookup, the
+  way of an offer or answer pass is busy, so only an error changes it, and an
+  error that the operation ahead finds in its read is also in this operation's
+  read. This took the stash rows off the P4 path to ``result_o``, which they
+  had made about 25 cells deep (Large +53 registers, Small +37).
 * A StoreExcl asks its monitor at P2 and gets the answer at P3, as the monitor
   stood after the updates of the P2 cycle. At P3 the pipe applies the P4 monitor
   updates of both pipes in that cycle, pipe 0 first as in ``fb_atomic``, so the
@@ -356,6 +372,15 @@ both pipes.
   replays. A lookup that still reaches P2 while the line has a
   back-invalidation entry replays, and one that the pipe took before the mark
   comes back stale and is made again after the release.
+* The pipe itself replays a lookup whose line an older operation of its set
+  chose as a victim while the lookup was between P2 and P4 (the P2 compare
+  against the victims of P4 to P6 and the back-invalidation entries, and the
+  P3 compare against the victim of P4), and a replayed pass writes and snoops
+  nothing and is counted only as a replay. The tracker's stale check stays behind it as a second guard.
+  No stash sends its offer from a first pass (protocol notes, Cache stashing),
+  so a stale pass never carries an offer whichever of the two catches it. The
+  tracker asserts this, and top_stash_close_victim_full and its neighbours
+  sweep a stash 1 to 9 cycles behind the miss that victimizes its line.
 
 A tracker entry and its data buffer slot live until the transaction is
 complete: every snoop response in, all data sent, the CompAck received where one

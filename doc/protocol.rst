@@ -1070,6 +1070,17 @@ offline sweep, busy ways stay pending, and the sweep moves to the next set once
 the mask holds every live way. Without the mask an entry whose coarse bit still
 covers the agent would be visited forever.
 
+A live way that an offline sweep operation finds not busy and not covering the
+agent joins the mask at once. No later pass can make it cover the agent again:
+the agent's installing transactions completed before the sweep started, a stash
+to the agent whose first pass comes after the commit is dropped, and a move into
+the way clears its mark. Without this, a set under steady traffic never came
+back complete, because some way was busy again at every visit (about 1,000
+visits, 8 to 23 cycles apart, in top_stash_mix_random_s12). Only ways that were
+busy at a visit now stay pending. A transaction that takes such a way again
+before the next visit keeps the set open, so the notes give no bound on the
+sweep under traffic that stays on one set (README, Known issues).
+
 Crossings
 ---------
 

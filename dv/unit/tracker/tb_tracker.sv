@@ -3419,7 +3419,7 @@ module tb_tracker;
 
   // Atomic with its speculative read of the old line coming back with an error. On a miss nothing
   // is written and the result carries err. When the dirty owner of a hit then sends its data, the
-  // snoop data replaces the old line, the whole line is written and the result still carries err.
+  // snoop data replaces the old line, the whole line is written and the result carries no err.
   task automatic old_line_atomic(logic owner_data);
     line_t line = make_line(owner_data ? 93 : 92, 11'h0c2);
     req_info_t req = plain_req(REQ_ATOMIC, line, 4, 51);
@@ -3464,7 +3464,7 @@ module tb_tracker;
       stash_cycles(6);
     end
 
-    atomic_finish(slot, req, line, 1'b1, owner_data);
+    atomic_finish(slot, req, line, !owner_data, owner_data);
     stash_done(0);
   endtask
 
