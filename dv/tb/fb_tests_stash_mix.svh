@@ -127,9 +127,9 @@ class fb_tests_stash_mix extends fb_tests_stash;
     $display("INFO: cycle %0d: stash enables 0x%016h", now, IsLarge ? mask : {48'h0, mask[15:0]});
   endtask
 
-  // The offline sweep may not get past a set that the traffic keeps busy. After 10,000 cycles every agent's traffic
-  // pauses until the operation is done, and the test counts the case. The operation has no stated time limit, so
-  // the count is only reported.
+  // An offline sweep must get past a set that the traffic keeps busy. After 10,000 cycles every agent's traffic
+  // pauses until the operation is done, so that the run can end, and the test fails at its end on every such case.
+  // The 10,000 cycles are the test's own limit, not one of the specification.
   task automatic wait_offline(int agent, string what, output longint unsigned cycles);
     logic [ApbDataW-1:0] status;
     longint unsigned begin_cycle = now;
@@ -295,8 +295,8 @@ class fb_tests_stash_mix extends fb_tests_stash;
              events_done[int'(EVENT_ENABLE)], events_done[int'(EVENT_OFFLINE)], events_done[int'(EVENT_WAY)],
              events_done[int'(EVENT_ECC_CORRECTED)], events_done[int'(EVENT_ECC_BODY)], events_done[int'(EVENT_ECC_TAG)], corrected);
     if (offline_starved != 0) begin
-      $display("INFO: %0d of %0d offline operations finished only after the traffic paused", offline_starved,
-               events_done[int'(EVENT_OFFLINE)]);
+      tb_fail($sformatf("%0d of %0d offline operations finished only after the traffic paused", offline_starved,
+                        events_done[int'(EVENT_OFFLINE)]));
     end
     check_stash_counters("random stash traffic");
     begin
