@@ -77,6 +77,14 @@ verifiers who did not read the stashing RTL. Their results come from
 ``make test`` on the sources that carry stashing (see the README), and the
 message model and its bite copies from ``make model`` and ``make model-bites``.
 
+A seventh review took the closure of stashing, with the protocol, interface and
+architecture notes and the README alone, before the RTL of the closure was
+merged: every offer sent from the offer pass, a stale first pass that must not
+have offered, and partial writes and atomics after a failed memory read. It
+reported six cases, ST-6 to ST-11. SW-1 was found by the random stash tests,
+not by a review. The results of these rows come from ``make test`` on the
+merged sources of the closure (README, Measured results).
+
 TB-2 is a finding of the layout flow itself, from the release run of the SF pipe.
 
 .. list-table::
@@ -666,6 +674,93 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
        one agent, tracker occupancy measured)
      - passed. 161 cycles from the REQ flit to the target's CompAck for a
        write stash, 173 for a StashOnceShared miss (README, Measured results)
+   * - ST-6
+     - A WriteUniquePtl stash misses and sends no snoop. Read as "the offer
+       pass follows at once", the offer leaves before the old line, T accepts,
+       the read then fails, and T is granted M of a line with bytes of the
+       failed read while the memory write is skipped.
+     - data corruption
+     - The notes now say in every place that the offer pass of a WriteUniquePtl
+       stash waits for its old line, and that only the RSP_COMP_DBID of a
+       WriteUniqueFull stash leaves at the first pass. The tracker already
+       held the offer pass for the old line.
+     - top_stash_ptl_slow_read, top_stash_ptl_read_error,
+       top_stash_close_ptl_stash_read_error and its Small line
+     - all passed
+   * - ST-7
+     - A WriteUniquePtl stash over a clean holder has its old line read fail,
+       and its entry turns SA before the offer pass. A drop "for a reason other
+       than a read error" wrote the merged line with every strobe set, so bytes
+       of the failed read reached memory.
+     - data corruption
+     - The strobes follow the slot, not the reason of the drop: memory data
+       with a read error that no snoop data replaced is never written, and the
+       write takes the flits' byte enables.
+     - top_stash_close_ptl_stash_read_error (dropped at the first pass and at
+       the offer pass) and its Small line. SA together with a read error has no
+       directed test.
+     - passed
+   * - ST-8
+     - An Atomic misses, or hits a clean holder, and its old line comes back
+       from memory with SLVERR. The operation was applied to the failed data
+       and the new line written, so failed bytes reached memory.
+     - data corruption
+     - Without snoop data the operation is not applied and nothing is written.
+       The result carries err. With snoop data the operation is applied to it
+       and err is clear.
+     - top_stash_close_atomic_read_error and its Small line (miss, clean owner
+       answering at once and late, dirty owner), top_axi_errors,
+       tracker_old_line
+     - all passed. Both top-level tests failed on the RTL before the fix.
+   * - ST-9
+     - A stash lookup is in the pipe when an older miss victimizes its line.
+       If that stale pass acted, it would allocate an entry, clear monitors and
+       send the offer, and the tracker would drop the result.
+     - protocol error
+     - The pipe replays such a lookup (victims of P4 to P6 and the
+       back-invalidation entries at P2, the P4 victim at P3), and a replay
+       acts on nothing. No first pass sends an offer, so even a stale pass that
+       the tracker's own check catches has sent none. The tracker asserts it.
+     - top_stash_close_victim_full, top_stash_close_victim_once_shared,
+       top_stash_close_victim_once_unique and their Small lines (102 rounds
+       each, the stash 1 to 9 cycles behind the miss), tracker_stash
+       (stale_pass case), make model and make model-bites (pipe model, the
+       copy that offers from the first pass fails)
+     - all passed. No run at the ports has shown a stale pass that acted.
+   * - ST-10
+     - A stash is admitted in the cycle its line is chosen as a victim, its
+       speculative read data is dropped, and the lookup after the release makes
+       no read of its own, so the offer pass or the grant waits forever.
+     - hang
+     - A dropped read counts as none. The tracker applied a drop in the cycle
+       of the read's return too early and kept the dropped data. The drop now
+       follows the return, and the read error goes with the data.
+     - tracker_dropped_read and its Small line (read return before, after and
+       in the cycle of the victim)
+     - passed
+   * - ST-11
+     - A WriteUniqueFull stash that misses reads nothing and snoops nobody, so
+       its offer is its first SNP. From the offer pass it leaves one trip
+       through the issue port and the pipe later than from the first pass.
+     - latency target
+     - None in the design. The figure is measured and listed as a known issue.
+     - top_stash_mix_latency and its Small line
+     - failed as listed: 16 cycles to SNP for stashes, 8 for every other
+       request, 4 to AR
+   * - SW-1
+     - Random traffic on 30 lines of one set while an agent goes offline. A
+       way that the sweep found idle and clean of the agent was not marked
+       done, so every later visit judged it again and found it busy with a new
+       transaction. The set never came back complete in 1,040 visits, and the
+       offline operation waited until the traffic stopped.
+     - hang of a reconfiguration under traffic
+     - A live way found not busy and not covering the offline agents joins the
+       done mask of the set. A bound under traffic that stays on one set needs
+       the flagged transaction to keep the way until the next visit, which is
+       not built (README, Known issues).
+     - top_stash_mix_random, top_stash_mix_random_s12 and their Small lines
+       (every offline operation must complete while the traffic runs)
+     - all passed
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
