@@ -39,8 +39,8 @@ private caches of its agents, and is the only AXI4 master to memory for those li
   (`doc/registers.rst`, C header `include/fb_home_slice_regs.h`).
 - Cache stashing to a named agent: WriteUniqueFull and WriteUniquePtl with a stash
   target, and StashOnceShared and StashOnceUnique. The home offers the line to the
-  target with a stash snoop once every other snoop of the transaction is answered,
-  and the target accepts or declines. An accepted write stash leaves the target in M
+  target with a stash snoop from a completion pass of its own, once every other snoop
+  of the transaction is answered, and the target accepts or declines. An accepted write stash leaves the target in M
   with the memory write skipped. A stash enable mask per agent and four counters sit
   in the register block, and a stash whose target is the requester, offline, masked
   or already named, or whose entry is shared by all or whose set lost a tag, is
