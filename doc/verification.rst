@@ -889,6 +889,45 @@ counts of the reference model since the last mark. Each test with a
        stash must be offered and accepted. The test prints the stash rate, the
        share of first reads that hit and the mean occupancy from the REQ flit
        to the target's CompAck, and has no target.
+   * - top_stash_close_victim_full, top_stash_close_victim_once_shared,
+       top_stash_close_victim_once_unique and their ``_small`` lines
+     - A full set in which the next ReadShared miss victimizes the stash's
+       line (the only dirty UX entry, or the pseudo-LRU choice among SC
+       entries). The stash follows the miss by 1 to 9 cycles, in some rounds
+       behind a read of another set in the same bank. Each of 102 rounds must
+       give exactly one offer, one grant in the state of the order in which
+       the two were served (M, E after the victim, S for a StashOnceShared
+       hit), one offer and one accept in PERF18 to PERF21 and the model, and a
+       later reader that finds the expected entry. This is also the top-level
+       form of the pipe model's stale stash pass (protocol notes, Model
+       checking).
+   * - top_stash_close_ptl_read_error, top_stash_close_ptl_stash_read_error,
+       top_stash_close_once_read_error, top_stash_close_read_once_error,
+       top_stash_close_atomic_read_error and their ``_small`` lines
+     - Every read of the line answers SLVERR with the memory data inverted, so
+       that any write built from a failed read shows in the final image. A
+       WriteUniquePtl over a clean owner or on a miss, and a WriteUniquePtl
+       stash dropped at either pass, must write with the byte enables as
+       strobes. A StashOnce grants its usual state with err and writes
+       nothing, and ReadOnce and CleanShared write nothing. An ATOMIC_ADD or
+       ATOMIC_SWAP on a miss or over a clean owner (answering at once or 300
+       cycles late) must carry err and leave the line unwritten, and over a
+       dirty owner must write the new line computed on the snoop data, with
+       err clear. The WriteUniquePtl and atomic tests failed on the RTL before
+       the fixes.
+   * - top_stash_mix_random, top_stash_mix_random_s12,
+       top_stash_mix_random_small, top_stash_mix_random_s14_small
+     - Random traffic of every request type with about 25% stashes of all four
+       kinds (``_s12`` and ``_s14_small`` on 30 lines of one set), during
+       which four stash enable commits, two agents taken offline and brought
+       online again, two ways disabled and enabled again, three correctable
+       and two uncorrectable body errors happen at random times, and an
+       uncorrectable tag error last (after a tag loss no agent can be taken
+       offline). Commits land while no REQ flit is in the slice, so that the
+       model knows which requests came before them. PERF18 to PERF21 must
+       equal the model's counts, and every offline operation must complete
+       while the traffic runs (the test pauses the traffic after 10,000
+       cycles so that a stuck operation ends the run, and then fails).
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -986,6 +1025,51 @@ top_way_disable drains a way that holds a few dozen lines under light traffic,
 which does not load the slice. top_way_drain_load measures the same target with
 a full way and a saturated slice, and top_way_drain_full with the rest of the SF
 half full as well, as described next.
+
+The same targets are measured with stashes in the traffic by the
+``top_stash_mix_*`` tests, beside the tests above, which stay as they are.
+About 10% of requests are stashes of all four kinds, and the undisturbed rate of
+the way-drain test is measured with the same mix. A line moved counts a read
+grant or a stash grant. The figures are from ``make test`` on the sources of
+the README's Measured results, seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Test
+     - Mix
+     - Target
+     - Figure
+   * - top_stash_mix_latency, top_stash_mix_latency_small
+     - six stash cases (misses and hits) beside the plain cases, one at a
+       time, 100-cycle memory
+     - at most 8 cycles
+     - plain 8 (AR 4, SNP 8). Stashes AR 4, SNP 16: missed, known issue
+   * - top_stash_mix_stream
+     - 8.5% of REQ flits are stashes of fresh lines to another agent, which
+       accepts
+     - at least 0.45 lines per cycle
+     - 0.441 (0.365 read grants): missed, known issue
+   * - top_stash_mix_way_drain
+     - 10% stashes in both windows, saturating load, 80 to 200-cycle memory
+     - within 6,000 cycles at 70% or more
+     - 2,632 cycles, 76.7%, 1,279 sets
+   * - top_stash_mix_mig_lock_handoff and its Small line
+     - 11% stashes with the detector off, 20% with it on
+     - at least 30% fewer messages per handoff
+     - 41.0 (9.72 to 5.73 messages per handoff)
+   * - top_stash_mix_mig_read_mostly
+     - 10.7% stashes
+     - at most 2% more messages
+     - 0.00. The detector made no migratory grant in this workload, so the
+       figure shows that it adds nothing, not a saving.
+
+The stash latency is that of a WriteUniqueFull stash that misses, whose first
+SNP is its offer. The offer leaves from the offer pass (protocol notes, Cache
+stashing), one more trip through the tracker's issue port and the pipe than
+the first pass. Every other stash case issues its AR or first SNP within 8
+cycles.
 
 Way drain under load
 ~~~~~~~~~~~~~~~~~~~~
@@ -1334,6 +1418,11 @@ covergroup on REQ counts every request type.
        a backdoor write.
    * - stash_drop_target_named
      - The same for a StashOnce whose target held the line at the REQ flit.
+   * - stash_meets_victim
+     - A back-invalidation snoop of a line leaves within 12 cycles of the REQ
+       flit of a stash of that line that has not been offered. This is looser
+       than a stash lookup in the pipe when its line is victimized, which the
+       ports do not show.
    * - request_types (covergroup)
      - One bin for each of the 15 request opcodes taken on REQ.
 
@@ -1681,9 +1770,6 @@ Not covered yet
   because each spends one of its four requests (protocol notes, Model
   checking). It has no tracker capacity, so the reclaim of credit grants is not
   model-checked.
-* No random test changes a stash enable bit, takes a target offline or
-  injects an error while stashes run. These cases are reached only by the
-  directed stash tests.
 * An offer that two stashes of one slot can own in the same port messages
   (Stash offers, above) goes to the older stash when it may be offered. A
   slice that offered the younger one there although that one had to be
