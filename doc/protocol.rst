@@ -691,6 +691,38 @@ coarse group bit or a sharer pointer never makes the home take eviction data,
 because an agent in M or O is always the owner. Evictions never snoop, never
 allocate and send no CompAck.
 
+WriteClean
+~~~~~~~~~~
+
+WriteClean is specified and not yet built (Forwarding to a remote socket's
+home node). The home serves it for every agent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Entry
+     - Answer
+     - Entry after the first pass
+   * - UX, O = R
+     - RSP_COMP_DBID, then two DAT_EVICT_DATA flits written to memory with
+       their byte enables as strobes
+     - unchanged (R now in E)
+   * - SD, O = R
+     - as above
+     - SC, R becomes a sharer
+   * - miss in a tag-lost set
+     - as above, no broadcast
+     - no entry
+   * - any other case (stale after a crossing snoop, R named but not O,
+       coarse cover, miss)
+     - RSP_COMP, no data
+     - unchanged
+
+Like an eviction, WriteClean never snoops, never allocates and sends no
+CompAck. It changes no monitor and no migratory field. For a remote line the
+memory write is the proxy's own WriteClean on the link.
+
 ReadOnce and CleanShared
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1376,6 +1408,8 @@ stash is dropped when any of these holds:
 * the set is tag-lost, by an older mark or by an uncorrectable tag error in
   the pass's own read,
 * the request is a StashOnce and the entry names T precisely.
+* the line is remote, or T is the gateway agent (specified and not yet built,
+  see Forwarding to a remote socket's home node).
 
 The base request then goes on alone. A write stash is served exactly as the
 plain write, monitors included. A StashOnce gets RSP_COMP and nothing else: no
@@ -1441,6 +1475,447 @@ Errors and reconfiguration during a stash
 * Reset. A reset loses every stash in flight. T, like every agent, must be
   reset with the slice, so an accepted stash whose grant never came is never
   left waiting.
+
+Forwarding to a remote socket's home node
+-----------------------------------------
+
+This section is specified and not yet built. No RTL, reference model or test
+implements it so far.
+
+In a two-socket server each socket is the home of its own part of the physical
+address space. Agents still send every request to the slice that the line
+hashes to, so a slice also receives requests for lines whose home is the slice
+of the same index in the other socket. These are remote lines, and the others
+local lines. A line is remote when its address falls in an enabled range of the
+address map (interface notes, Link port). The slice forwards the work of a
+remote line over its link port to that slice, the remote home.
+
+For a remote line the slice is the proxy of its socket. Toward its own agents
+it is the home, with every rule of the sections above: it keeps SF entries,
+serializes the requests of a line in its chain and serves from its agents what
+the socket's permission allows. Toward the remote home it is one agent, named
+there by the link agent id, and it keeps the agent rules as one cache that
+holds the union of its agents' copies. The other socket's requests for local
+lines reach this slice as requests of the gateway agent (gateway id), and are
+served as local lines with the differences given under Progress.
+
+Link messages are the agent-side messages of this document. A link request
+carries the link agent id in ``src``, the proxy's slot in ``txn_id``, the
+class of the local request in ``qos`` (class 0 for a back-invalidation's
+eviction) and ``allow_retry`` set on its first send. The remote home's answers
+and snoops name the link agent id in ``tgt``, and its grants carry the
+proxy's slot in ``txn_id``. A snoop answer on LRSP out or LDAT out carries the
+snoop's ``slot``.
+
+Socket state
+~~~~~~~~~~~~
+
+The socket state of a remote line is I, S or unique (E or M at the remote
+home). It is kept in the entry's state field, which takes the spare encoding
+SCU for an SC entry whose socket holds the line unique. Local lines never use
+SCU.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Entry of a remote line
+     - Socket state
+     - Meaning
+   * - miss or I
+     - I
+     - No local agent holds the line. The socket has no copy, or its eviction
+       is on the link.
+   * - SC
+     - S
+     - Clean local sharers. The remote home names the link agent id as a
+       sharer or covers it.
+   * - SCU
+     - unique
+     - Clean local sharers. The remote home holds the link agent id as owner.
+   * - SD, UX
+     - unique
+     - As for a local line. A local O or M copy needs a unique socket.
+   * - SA
+     - unknown
+     - See Errors and reset of the link.
+
+A way drain that moves the entry keeps its state, SCU included, and sends
+nothing on the link. A first pass, a completion pass or a back-invalidation
+that leaves a remote line with no local holder while the socket holds it sends
+the socket's eviction (Memory operations of a remote line).
+
+The proxy never keeps O at the remote home. Where the agent snoop table would
+keep O, it keeps S and sends the dirty data with its answer (Link snoops).
+
+Link first
+~~~~~~~~~~
+
+A transaction of a remote line looks up its entry as a local line does. When
+the row it would take needs the link, the lookup sends one link request and
+nothing else: no snoop, no grant decision, no entry or monitor write, no
+allocation and no victim. A row needs the link when the socket lacks the
+permission that the grant needs, or when the row takes data from the home
+(data column "memory", "home after responses" or "snoop data, else memory").
+The link request is chosen from the table below.
+
+When the answer is in (the completion with its data in the slot, or RSP_COMP
+of an Upgrade), the transaction makes its first pass. The pass runs the row of
+a local line on the entry as it then stands, which link snoops may have
+changed meanwhile, and takes the socket state from a grant. A ReadOnce answer
+leaves the socket state as it is. If the entry as it stands needs a link
+request that the answer does not satisfy, the pass again sends that request
+and decides nothing, and the earlier data is dropped. A transaction that needs
+no link request is served exactly as for a local line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Local request
+     - Socket I
+     - Socket S
+     - Socket unique
+   * - ReadShared, ReadExcl
+     - ReadShared
+     - ReadOnce where the row takes home data
+     - ReadOnce where the row takes home data
+   * - ReadUnique, Upgrade or StoreExcl served as a ReadUnique
+     - ReadUnique
+     - ReadUnique
+     - ReadOnce where the row takes home data
+   * - Upgrade or StoreExcl that the entry names precisely
+     - (not possible)
+     - Upgrade
+     - none
+   * - ReadOnce
+     - ReadOnce
+     - ReadOnce
+     - ReadOnce
+   * - StoreExcl whose monitor is not armed
+     - none, RSP_EXCL_FAIL
+     - none, RSP_EXCL_FAIL
+     - none, RSP_EXCL_FAIL
+
+The link grant caps the local grant by the local row, and the entry is written
+from what was granted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - Link answer
+     - Socket state
+     - Local request and first pass
+   * - ReadShared, granted S
+     - S
+     - ReadShared and ReadExcl get S. The entry is SC with R added.
+   * - ReadShared, granted E
+     - unique
+     - ReadShared takes the miss row (E, UX with owner R). ReadExcl gets S and
+       the entry is SCU {R}.
+   * - ReadUnique, granted E or M
+     - unique
+     - R gets the granted state, UX with owner R. From socket S the remote
+       home snooped the link agent id first, so the entry is a miss by then.
+   * - Upgrade, RSP_COMP with E
+     - unique
+     - The Upgrade row, RSP_COMP E or M as that row gives, UX with owner R.
+   * - Upgrade, DAT_COMP_DATA
+     - unique
+     - The entry no longer names R (a link snoop passed the request), so the
+       request is served as a ReadUnique with the link data.
+   * - ReadOnce, DAT_COMP_DATA I
+     - unchanged
+     - The link data stands where the row takes memory data. Snoop data
+       replaces it as for a local line.
+
+The proxy sends the link CompAck of a grant after the local requester's
+CompAck, or at the first pass when no local CompAck follows (RSP_EXCL_FAIL, an
+error). A link ReadShared, ReadUnique or ReadOnce is never speculative, because
+the link has no cancel. The proxy sends ReadOnce, ReadUnique and CleanShared
+in any socket state, where an agent would send them from I only.
+
+A StoreExcl checks its monitor at the lookup and at the first pass, and
+succeeds only at a first pass that finds the socket unique. Its Upgrade or
+ReadUnique is sent only while the monitor is armed. When a link snoop that
+passed it left the socket I, the monitor was cleared, so the first pass answers
+RSP_EXCL_FAIL and keeps the socket's new unique state in the entry (SCU, or the
+socket eviction when no local holder is left).
+
+Memory operations of a remote line
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The remote home stands where memory stands for a local line. Remote lines never
+reach AXI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Local operation
+     - Link form
+   * - Memory read
+     - ReadOnce, or the socket's ReadShared, ReadUnique or Upgrade when the
+       permission is missing (Link first).
+   * - Memory write, socket keeps the line
+     - WriteClean of the slot's line. The socket stays unique.
+   * - Last local holder leaves (EvictClean, EvictDirty, victim, sweep,
+       broadcast, a first pass that writes the entry I)
+     - EvictDirty with the slot's line when the transaction holds dirty data
+       for it, EvictClean otherwise. The socket state is I from that pass on.
+   * - WriteUniqueFull, WriteUniquePtl, Atomic, CleanInvalid
+     - The local part takes the line out of the socket (every holder snooped,
+       entry written I, socket eviction), then the request is sent on LREQ
+       with the requester's ``qos`` and executed at the remote home.
+   * - CleanShared
+     - The local part runs as for a local line (dirty data to the remote home
+       by WriteClean), then CleanShared is sent on LREQ.
+   * - StashOnceShared, StashOnceUnique, write stash
+     - Dropped at the first pass (Cache stashing, Stash drops), counted in
+       PERF21 and, as its own drop reason, in STASH_DROP_REMOTE. A write stash
+       then proceeds as the plain write. The gateway agent is never a stash
+       target either, and such a stash is dropped in PERF21 alone.
+
+A forwarded request passes the remote home's answers through. The requester
+gets RSP_COMP_DBID when the link RSP_COMP_DBID is in, its data goes on to the
+remote slot as it arrives, DAT_ATOMIC_RESULT is passed back, and RSP_COMP
+follows the link RSP_COMP. In socket I the local part is empty. The socket's
+eviction is answered (RSP_COMP, or the data sent after RSP_COMP_DBID) before
+the forwarded request is sent, so the remote home sees the two in that order.
+
+A link WriteClean, EvictClean or EvictDirty leaves once every local snoop
+response of its transaction is in and its line is complete in the slot. A
+back-invalidation entry of a remote line sends its eviction in the same way
+and frees only after the link answer and, after RSP_COMP_DBID, its two
+DAT_EVICT_DATA flits. A line has at most one link request outstanding, because
+one transaction or back-invalidation at a time works on it.
+
+Link snoops
+~~~~~~~~~~~
+
+A snoop from the remote home (LSNP) is taken into one of four tracker entries
+reserved for link snoops, with their slots. It looks up the SF like a request,
+snoops the local holders, answers on LRSP out or LDAT out and updates the
+entry in a completion pass as the local snoop summary gives (Completion pass).
+A snoop that finds no entry and no transaction of its line is answered
+RSP_SNP_RESP I. Below, "data" means the snoop's slot holds dirty data of the
+line: data from a local snoop response, or the line of an own WriteClean or
+EvictDirty that the snoop passed (Passing rule). A local response's data
+replaces the older line in the slot. Where the table keeps S or E and no local
+holder is left after the local snoops, the answer keeps I instead and the
+socket state becomes I.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 20 30 28
+
+   * - Link snoop
+     - Socket S (SC)
+     - Socket unique (SCU, SD, UX)
+     - Socket state after
+   * - SNP_SHARED, SNP_SHARED_FWD
+     - no local snoop, RSP_SNP_RESP S
+     - SNP_SHARED to the owner (none for SCU). SNP_SHARED: data S, else resp
+       S. SNP_SHARED_FWD with data: DAT_COMP_DATA S to ``fwd_agent`` and
+       DAT_SNP_RESP_DATA (S, ``fwd_state`` S). Without data: resp S, no
+       forward.
+     - S
+   * - SNP_CLEAN_SHARED
+     - no local snoop, RSP_SNP_RESP S
+     - SNP_CLEAN_SHARED to the owner (none for SCU). Data E, else resp E.
+     - unchanged
+   * - SNP_UNIQUE, SNP_CLEAN_INVALID
+     - the same opcode to every holder, RSP_SNP_RESP I
+     - the same opcode to every holder. Data I, else resp I.
+     - I
+   * - SNP_UNIQUE_FWD
+     - as SNP_UNIQUE
+     - SNP_UNIQUE to every holder. With data: DAT_COMP_DATA M to
+       ``fwd_agent`` and RSP_SNP_RESP_FWDED (I, M). Without data: resp I.
+     - I
+   * - SNP_UNIQUE_FWD_CLEAN
+     - as SNP_UNIQUE
+     - SNP_UNIQUE to every holder. With data: DAT_COMP_DATA E to
+       ``fwd_agent`` and DAT_SNP_RESP_DATA (I, ``fwd_state`` E). Without data:
+       resp I.
+     - I
+   * - SNP_STASH_SHARED, SNP_STASH_UNIQUE
+     - RSP_STASH_DECLINE at once, no lookup, logged
+     - RSP_STASH_DECLINE at once, no lookup, logged
+     - unchanged
+
+The entry after a link snoop is the entry of the local snoop summary with the
+state from the last column: SC for S, SCU for a unique SC, and I for I. A
+forward goes on LDAT out with ``tgt`` = ``fwd_agent``, ``txn_id`` =
+``fwd_txn_id`` and ``slot`` = the snoop's ``slot``. The proxy never forwards a
+clean line, because it holds no clean copy of its own. A forwarding snoop
+answered without a forward is served by the remote home from its memory, which
+is current because no local copy was dirty, as for an owner that answered I
+(Home rules, Data and grants).
+
+A link snoop that passes its line's own EvictClean or EvictDirty (socket I,
+entry I) answers from the slot as the eviction buffer table gives for EB_M
+(EvictDirty whose line was not yet given to a snoop) or EB_E, with the
+difference that an EvictClean never forwards. The eviction's line then counts
+as given, and after a later RSP_COMP_DBID its DAT_EVICT_DATA flits carry every
+byte enable clear. A WriteClean whose line was given to a snoop does the same.
+
+Whenever the socket state goes to I (the pass that sends the socket eviction,
+or a link snoop's pass that leaves I), every local exclusive monitor on the
+line is cleared, because writes at the remote home no longer reach the socket.
+
+Passing rule
+~~~~~~~~~~~~
+
+A link snoop waits behind the transaction or back-invalidation of its line,
+except in two cases, where it passes and is served at once:
+
+* the transaction waits for a link answer with nothing decided (Link first),
+  until that answer is complete,
+* every local part of the transaction or back-invalidation is over (snoop
+  responses in, grants delivered and acknowledged) and only its own link
+  requests are open: WriteClean, EvictClean, EvictDirty, or a forwarded
+  CleanShared, CleanInvalid, WriteUniqueFull, WriteUniquePtl or Atomic with
+  the data that it passes through.
+
+Local parts never wait for the link, so a waiting link snoop depends only on
+local agents. Because a passed transaction has decided nothing, or has no
+local work left, no snoop reaches a local requester between its decision and
+its grant. A link snoop also waits behind an earlier link snoop of its line,
+so link snoops of one line are served in the order they arrive.
+
+The WriteClean request
+~~~~~~~~~~~~~~~~~~~~~~
+
+WriteClean (REQ_WRITE_CLEAN, opcode 15) is a new request that the home serves
+for every agent, the proxy's remote home included. An agent in M or O writes
+its dirty line to the home and keeps a clean copy (M to E, O to S). It has no
+stash and no CompAck.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 20 62
+
+   * - Request
+     - Agent state when sent
+     - Answers the requester can get
+   * - WriteClean (REQ_WRITE_CLEAN)
+     - M, O (the line stays in the cache)
+     - RSP_COMP, or RSP_COMP_DBID followed by two DAT_EVICT_DATA flits from
+       the agent
+
+Agent rules for WriteClean:
+
+* The agent keeps the line in its state while the WriteClean is open. It may
+  read and, in M, write it, and it answers snoops from its current state.
+* On RSP_COMP_DBID it sends both DAT_EVICT_DATA flits of its current line,
+  every byte enable set when it is then in M or O and clear otherwise, and
+  goes M to E or O to S in the same step.
+* On RSP_COMP nothing changes.
+* It sends no other request for the line until the answer is in, and the line
+  counts as a pending request for stash offers.
+
+The home rows are under Home transitions, WriteClean. Crossings:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Crossing
+     - Outcome
+   * - Any snoop meets the agent's pending WriteClean
+     - The agent answers from its current state. The WriteClean is then served
+       on the entry as it stands: RSP_COMP_DBID only while the owner pointer
+       names the agent, and the agent sends its line with the byte enables
+       that its state at that time gives.
+   * - A snoop of a later transaction overtakes the RSP_COMP of a WriteClean
+     - The agent answers from its current state. The late RSP_COMP changes
+       nothing.
+
+After RSP_COMP_DBID no snoop of the line to the writer is in flight, for the
+reason given under Crossings.
+
+Progress
+~~~~~~~~
+
+A link snoop depends only on the local agents, which sink SNP, and on the
+remote home, which sinks LRSP and LDAT. The proxy sinks LSNP without
+condition into a queue of 112 entries (Small 64), as many as the remote home
+has tracker and back-invalidation entries, since the remote home sends at most
+one snoop to the gateway per entry. A full link therefore never stops the
+remote home's SNP output, which its own agents share.
+
+At the home, requests of the gateway agent are admitted into tracker entries
+reserved for them (at least one, set in the link configuration), which
+transactions of remote lines never take. Gateway requests may also take any
+other entry of their class. A transaction for the other socket never waits for
+this socket's link, while a transaction of a remote line waits for the other
+home, so without the reserve two linked slices full of remote transactions
+would wait for each other. The four link-snoop entries are taken by link snoops
+only. A link request refused with RSP_RETRY_ACK waits in its tracker or
+back-invalidation entry for a credit grant of its class and is resent with
+``allow_retry`` clear.
+
+Errors and reset of the link
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Event
+     - Action
+   * - Request for a remote line while the link is disabled
+     - RSP_COMP with err set, nothing changed, logged (LINK_DISABLED).
+   * - Request of the gateway agent for a line that the map makes remote, or
+       a link snoop for a local line
+     - The request gets RSP_COMP with err set. The snoop is answered
+       RSP_SNP_RESP I. Both are logged (LINK_MAP).
+   * - Error response on LRSP in (``err`` set)
+     - The local requester gets RSP_COMP with err set. For a link grant the
+       socket state is not changed and the transaction ends as an error.
+   * - Link data flagged with ``err``
+     - Passed on flagged, as a memory read error is (Retry and errors). A
+       WriteClean or eviction has no requester, and the error is logged.
+   * - Unexpected or malformed link message, link flit without a credit
+     - Dropped and logged (LINK_UNEXPECTED, CREDIT_OVERRUN) like one from an
+       agent, except that a link snoop is always answered.
+   * - Uncorrectable body error on a remote line's entry (SA)
+     - The broadcast back-invalidation collects every local copy and then
+       sends the socket eviction (EvictDirty with collected data, else
+       EvictClean). An eviction that the remote home finds stale is answered
+       RSP_COMP.
+   * - Miss of a remote line in a tag-lost set
+     - The broadcast runs as for a local line. A request then sends the
+       socket eviction as above and proceeds with socket I. A link snoop
+       answers from the broadcast's data as from EB_M, else RSP_SNP_RESP I.
+
+Two linked slices are reset together, because each holds the other's snoops,
+grants and CompAcks. After reset the link ports take no flit and return no
+credit until both slices have finished initialization (``link_ready_i`` and
+``link_ready_o`` both high). A slice reset alone leaves the remote home's
+chains open for good and is not supported.
+
+Decisions of the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* SCU, a spare state encoding, records a unique socket under an SC entry, so
+  the body codeword is unchanged.
+* A row that takes home data sends ReadOnce first, even where the snoop data
+  will usually replace it, so that no link read is ever sent after a decision.
+* A unique request in socket S sends ReadUnique when the row needs data and
+  Upgrade only when the entry names R precisely.
+* The proxy never keeps O. Dirty data goes with the answer of SNP_SHARED or
+  SNP_SHARED_FWD, and the answer of a forwarding snoop without dirty data
+  carries no forward.
+* The passing rule also lets a snoop pass an EvictClean and the forwarded
+  requests, once every local part of the transaction is over.
+* WriteClean takes opcode 15, so no REQ opcode value is out of range any
+  longer, and its data uses DAT_EVICT_DATA.
+* A StoreExcl that fails after its socket request keeps the new socket state.
+* Link snoops use four reserved tracker entries in both builds.
+* A stash offer arriving on LSNP is declined at once and logged.
 
 Retry and errors
 ----------------
