@@ -736,6 +736,146 @@ StashOnce are not delayed by the offer. The stream of write stashes in
 ``top_stash_stream`` held each tracker entry 161 cycles on average, and
 StashOnceShared misses 173 cycles (README, Measured results).
 
+Forwarding to a remote socket's home node
+-----------------------------------------
+
+This section describes a design that is specified and not yet built. No RTL
+of it exists, and the unit descriptions above do not include it.
+
+In a two-socket server each socket is the home of its own part of the address
+space, and agents still send every request to the slice that the line hashes
+to. A slice therefore also sees requests for remote lines, whose home is the
+slice of the same index in the other socket. It forwards their work over a
+link port to that slice, the remote home. The protocol notes give every row
+and message. This section says how the work is split.
+
+Role of the proxy. For a remote line the slice is its socket's proxy. Toward
+its agents it stays the home: it keeps the line's SF entry, orders the line's
+requests in its chain and serves from its agents whatever the socket's
+permission allows. Toward the remote home it is one caching agent, named there
+by the link agent id, and it keeps the agent rules as one cache holding the
+union of its agents' copies. Its state there, the socket state, is I, S or
+unique. SD and UX entries imply unique, and an SC entry of a unique socket is
+written with the spare state encoding SCU, so the body codeword does not
+change. The other socket's requests for our local lines come from the gateway
+agent, an agent id of this slice set in the link configuration.
+
+Link port. One port of credited channels mirrors the agent side: LREQ out,
+LSNP in, LRSP out and in, and LDAT out and in. The flits are the agent-side
+flit types, passed as the same type parameters. The slice sinks LRSP in and
+LDAT in without condition, because each names a slot that waits for it. It
+also sinks LSNP without condition into a queue of 112 entries (Small 64),
+because the remote home, running the same build, has at most one snoop to the
+gateway outstanding per tracker and back-invalidation entry. A full link
+therefore never blocks the remote home's SNP output, which its own agents
+share.
+
+Link first. A transaction of a remote line that needs anything from the link
+sends its link request from the lookup that finds this out and does nothing
+else there. When the answer is in, its first pass runs the row of a local line
+on the entry as it then stands, with the link data in the slot and the socket
+state taken from the grant, and the requester's grant is capped by its own row
+(S for ReadExcl, S or E for ReadShared). A row that takes data from the home
+sends its ReadOnce first for the same reason, so no link read ever leaves
+after a decision. A transaction that needs nothing from the link runs as for
+a local line.
+
+Memory operations of a remote line. The remote home stands where memory
+stands. A memory read becomes a ReadOnce, never speculative because the link
+has no cancel, or the socket's ReadShared, ReadUnique or Upgrade when the
+permission is missing. A memory write becomes a WriteClean while the socket
+keeps the line. When the last local holder leaves, the socket evicts with
+EvictClean, or EvictDirty with the collected line. WriteUniqueFull,
+WriteUniquePtl, Atomic and CleanInvalid take the line out of the socket and
+are then executed at the remote home, with the DBID flow and the atomic result
+passed back. CleanShared runs its local part and is then forwarded. Stashes of
+remote lines are dropped. WriteClean is a new request of the protocol, which
+the home also serves for its own agents (M to E, O to S).
+
+Link snoops. A snoop from the LSNP queue takes one of four tracker entries
+reserved for link snoops, with its slot. It looks up the SF, snoops the local
+holders as the protocol notes give for the socket state, answers on LRSP out
+or LDAT out, and updates the entry and the socket state in a completion pass.
+The proxy has no data store, so a link forward is made only from dirty data
+that a local snoop put in the slot. Otherwise the answer carries no forward
+and the remote home supplies the line from its memory, which is current in
+that case. Every local monitor on the line is cleared when the socket state
+goes to I.
+
+Ordering and passing rule. A link snoop waits behind the transaction of its
+line, whose local parts never wait for the link. It passes the transaction
+only while that transaction waits for a link answer with nothing decided, or
+when only its own link requests are left (WriteClean, eviction, a forwarded
+request), whose dirty line in the slot then answers the snoop as an eviction
+buffer would. A passed transaction has decided nothing, or has finished with
+its local agents, so no snoop reaches a requester between its decision and
+its grant.
+
+Progress and the gateway's reserved entries. Link snoops depend only on the
+local agents and on the remote home, which sink what the slice sends them. At
+the home, the gateway's requests have tracker entries reserved for them that
+transactions of remote lines never take. A transaction for the other socket
+never waits for this socket's link, while a transaction of a remote line waits
+for the other home, so without the reserve two linked slices full of remote
+transactions would wait for each other. A retried link request waits in its
+tracker entry for a credit grant and is resent.
+
+Configuration. The address map has eight ranges (base, size, enable), and a
+line in an enabled range is remote. The map, the link agent id, the gateway id,
+the gateway reserve and the link enable are shadow configuration, committed
+with the rest. They can change only while the link is disabled. A commit that
+enables the link locks them until reset, because moving a line's home between
+sockets needs the caches flushed first.
+
+Errors and reset. A request for a remote line while the link is disabled gets
+an error response and is logged. An error response from the remote home gives
+the local requester an error response, and data flagged with an error is
+passed on flagged. An unexpected or malformed link message is logged and
+dropped like one from an agent, except that a link snoop is always answered.
+Two linked slices are reset together, because each holds the other's snoops,
+grants and CompAcks, and their link ports take nothing and return no credit
+until both have initialized.
+
+Timing. The map decode compares the line with the eight ranges in the
+admission cycle and is registered with the admitted request. The socket
+permission check is made at P3 from the entry and registered, like the stash
+view, and the P4 rows choose between the memory and the link form of their
+action with one final multiplexer. The unloaded latency bound applies to a
+remote line with the LREQ flit at the port in place of the AR. Remote lines
+never reach AXI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Unit
+     - Forwarding work
+   * - fb_link (new)
+     - The six link channels and their credits, the LSNP queue, link
+       transaction ids to slots, resend after a retry, the ready handshake
+       after reset.
+   * - fb_req_ingress
+     - Map decode, the disabled-link and map errors, the gateway's reserved
+       entries and the link-snoop entries in the admission check.
+   * - fb_tracker
+     - Link first, link-snoop transactions, the passing rule, link CompAck
+       after the local CompAck, WriteClean and socket evictions, forwarded
+       requests and their pass-through.
+   * - fb_sf_pipe
+     - Socket state (SCU), the permission check at P3, the link form of each
+       row at P4, the stash drop of a remote line, the home rows of WriteClean.
+   * - fb_snoop
+     - Local snoops of link-snoop transactions.
+   * - fb_databuf
+     - Slots to and from LDAT, forwards to remote requesters.
+   * - fb_backinv
+     - Socket eviction after a remote victim, sweep or broadcast.
+   * - fb_atomic
+     - Monitors cleared when a socket state goes to I.
+   * - fb_cfg
+     - Map, ids, gateway reserve, enable, lock, link error source and
+       counters.
+
 Errors
 ------
 
