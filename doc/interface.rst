@@ -616,6 +616,168 @@ Interrupt
 ``irq_o`` is a level output, high while any enabled interrupt status bit is set.
 Its sources and their clearing are given in the register map.
 
+Link port
+---------
+
+The link port, the address map and the link configuration are specified and
+not yet in the RTL. The ports below are not on ``fb_home_slice`` yet.
+
+The link port connects the slice to the home node slice of the same index in
+the other socket, the remote home, for lines that the address map makes
+remote. Toward the remote home the slice is one agent with the link agent id,
+and the remote home's requests for this slice's lines come in on the agent
+channels from the gateway agent. The protocol over the link is given in the
+protocol notes (Forwarding to a remote socket's home node). In a two-slice
+system the link port of each slice is wired to the agent channels of the
+other, as the channels of the gateway agent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 14 48
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``lreq_valid_o``, ``lreq_flit_o``
+     - out
+     - 1, 80 (78)
+     - LREQ, link requests to the remote home.
+   * - ``lreq_credit_i``
+     - in
+     - 1
+     - LREQ credit return.
+   * - ``lsnp_valid_i``, ``lsnp_flit_i``
+     - in
+     - 1, 73 (69)
+     - LSNP, snoops from the remote home.
+   * - ``lsnp_credit_o``
+     - out
+     - 1
+     - LSNP credit return.
+   * - ``lrsp_out_valid_o``, ``lrsp_out_flit_o``
+     - out
+     - 1, 40 (36)
+     - LRSP out, snoop answers and CompAck.
+   * - ``lrsp_out_credit_i``
+     - in
+     - 1
+     - LRSP out credit return.
+   * - ``lrsp_in_valid_i``, ``lrsp_in_flit_i``
+     - in
+     - 1, 40 (36)
+     - LRSP in, completions, data buffer ids, retry and credit grants.
+   * - ``lrsp_in_credit_o``
+     - out
+     - 1
+     - LRSP in credit return.
+   * - ``ldat_out_valid_o``, ``ldat_out_flit_o``
+     - out
+     - 1, 326 (322)
+     - LDAT out, eviction, write, operand and snoop data, and forwards to
+       remote requesters.
+   * - ``ldat_out_credit_i``
+     - in
+     - 1
+     - LDAT out credit return.
+   * - ``ldat_in_valid_i``, ``ldat_in_flit_i``
+     - in
+     - 1, 326 (322)
+     - LDAT in, grants, forwarded data and atomic results.
+   * - ``ldat_in_credit_o``
+     - out
+     - 1
+     - LDAT in credit return.
+   * - ``link_ready_o``
+     - out
+     - 1
+     - This slice has finished initialization since reset.
+   * - ``link_ready_i``
+     - in
+     - 1
+     - The remote home has finished initialization since reset.
+
+The link flits are the agent-side types ``req_flit_t``, ``snp_flit_t``,
+``rsp_flit_t`` and ``dat_flit_t``, so both ends of a link use the same type
+parameters. Both slices of a link must be of the same build.
+
+Link credits
+~~~~~~~~~~~~
+
+Credits work as on the agent channels (Agent channels, Credits), with these
+differences.
+
+* No link input takes a flit and no credit is returned until ``link_ready_o``
+  and ``link_ready_i`` are both high and the link is enabled. Output credits
+  are counted from the first cycle after reset.
+* LSNP has a queue of 112 entries (Small 64), and the slice returns that many
+  credits, so the sender of LSNP must be able to count that many. In a system
+  this is the fabric, and the remote home's own SNP credits (at most
+  ``OutCreditMax``) stay between it and the fabric. LSNP, LRSP in and LDAT in
+  are sunk without condition, one flit per cycle each, and never wait for
+  another channel, a tracker entry or a credit of an output.
+* LRSP in and LDAT in return 8 credits each at start, as RSP in and DAT in do.
+* A link flit without a credit is dropped and logged as CREDIT_OVERRUN.
+* LREQ out is held only by its credits. A refused link request waits in its
+  entry for a credit grant of its class.
+
+Link orders
+~~~~~~~~~~~
+
+* The slice has at most one link request outstanding per line.
+* A link CompAck follows the local requester's CompAck, and goes on LRSP out
+  in no fixed order with snoop answers of other lines.
+* The two flits of a link data message are sent in order. Data messages of
+  different slots are in free order, on LDAT out as on LDAT in.
+* A forward to a remote requester on LDAT out and the snoop answer on LRSP out
+  or LDAT out are in free order.
+* Link snoops of one line are answered in the order they were taken. Snoops of
+  different lines are answered in free order.
+* A link snoop may arrive before or after the grant data of a link request of
+  its line, and the slice handles either order (protocol notes, Passing rule).
+
+Address map and link configuration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Setting
+     - Meaning
+   * - Map ranges 0 to 7
+     - Base, size and enable of each range, in 1 MiB units. A line is remote
+       when its address lies in an enabled range. Overlapping ranges are
+       allowed.
+   * - Link agent id
+     - The agent id of this slice at the remote home, in ``src`` of every
+       link request and answer.
+   * - Gateway id
+     - The agent of this slice whose requests come from the remote home.
+   * - Gateway reserve
+     - Tracker entries reserved for the gateway's requests, 1 to 16.
+   * - Link enable
+     - Remote lines are forwarded. While clear, a request for a remote line
+       gets an error response.
+   * - Lock
+     - Set by the commit that enables the link, cleared only by reset. While
+       it is set the settings above cannot be written.
+
+The map decode acts on requests admitted from the second cycle after the
+commit on, as the other admission settings do. The link-snoop entries (four)
+and the gateway reserve are taken from the tracker while the link is enabled,
+and a commit whose class reservations, gateway reserve and link-snoop entries
+add up to more than the tracker entries is rejected. The registers are under
+Link (planned) in the register map.
+
+Link errors
+~~~~~~~~~~~
+
+Link events reach the error log from a new source 8, the link unit, with
+codes LINK_DISABLED, LINK_MAP, LINK_UNEXPECTED and LINK_ERR_RESP, and set the
+ERROR interrupt. Link requests by type, link snoops and the summed latency of
+link reads are counted in new performance counters.
+
 Where requests meet
 -------------------
 

@@ -1873,11 +1873,11 @@ Errors and reset of the link
      - The request gets RSP_COMP with err set. The snoop is answered
        RSP_SNP_RESP I. Both are logged (LINK_MAP).
    * - Error response on LRSP in (``err`` set)
-     - The local requester gets RSP_COMP with err set. For a link grant the
-       socket state is not changed and the transaction ends as an error.
+     - The local requester gets RSP_COMP with err set, and the socket state
+       is not changed. Logged (LINK_ERR_RESP).
    * - Link data flagged with ``err``
-     - Passed on flagged, as a memory read error is (Retry and errors). A
-       WriteClean or eviction has no requester, and the error is logged.
+     - Passed on flagged, as data of a memory read error is (Retry and
+       errors), with the grant's state change. Logged (LINK_ERR_RESP).
    * - Unexpected or malformed link message, link flit without a credit
      - Dropped and logged (LINK_UNEXPECTED, CREDIT_OVERRUN) like one from an
        agent, except that a link snoop is always answered.
