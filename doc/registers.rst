@@ -544,3 +544,168 @@ PERF18 equals PERF19 plus PERF20, and PERF18 plus PERF21 equals the number of
 write stashes and StashOnce requests admitted. SNP flits of an offer count in
 PERF4 like any SNP flit, and an offer that the snoop unit answers itself sends
 no flit.
+
+Link (planned, not in this register map version)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The registers below belong to forwarding to a remote socket's home node, which
+is specified and not yet built. They are not in register map version 2, every
+offset below still completes with ``pslverr_o``, and
+``include/fb_home_slice_regs.h`` does not hold them yet. The header and the
+version in ID change with the RTL. The offsets do not collide with the map
+above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 8 14 42
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - 0x0C0
+     - CFG_LINK
+     - RW
+     - 0x04000000
+     - Shadow link enable, link agent id, gateway id and gateway reserve, see
+       below.
+   * - 0x0C4
+     - ACT_LINK
+     - RO
+     - 0x04000000
+     - Active copy of CFG_LINK.
+   * - 0x0C8
+     - LINK_STATUS
+     - RO
+     - 0
+     - Lock and ready bits, see below.
+   * - 0x200 + 8n
+     - CFG_MAP_BASEn, n = 0 to 7
+     - RW
+     - 0
+     - Base of range n, address bits [47:20] in [27:0].
+   * - 0x204 + 8n
+     - CFG_MAP_SIZEn, n = 0 to 7
+     - RW
+     - 0
+     - Size of range n in MiB in [27:0], enable in [31].
+   * - 0x158 to 0x178
+     - PERF22 to PERF30
+     - WC
+     - 0
+     - Link counters, see below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Field
+     - Bits
+     - Meaning
+   * - CFG_LINK.ENABLE
+     - [0]
+     - Remote lines are forwarded on the link port (reset 0).
+   * - CFG_LINK.LINK_AGENT_ID
+     - [13:8] (Small [11:8])
+     - Agent id of this slice at the remote home.
+   * - CFG_LINK.GATEWAY_ID
+     - [21:16] (Small [19:16])
+     - Agent whose requests come from the remote home.
+   * - CFG_LINK.GW_RESERVE
+     - [28:24]
+     - Tracker entries reserved for the gateway's requests, 1 to 16 (reset
+       4).
+   * - LINK_STATUS.LOCKED
+     - [0]
+     - Set by the accepted commit that enables the link, cleared by reset.
+   * - LINK_STATUS.READY
+     - [1]
+     - ``link_ready_o``.
+   * - LINK_STATUS.REMOTE_READY
+     - [2]
+     - ``link_ready_i``.
+   * - STATUS.REJECT_LINK
+     - [14]
+     - The last commit write was rejected because it enables the link with
+       GW_RESERVE 0 or above 16, or with an enabled map range of size 0.
+       Cleared by the next accepted commit.
+
+Range n holds a line when the range is enabled and address bits [47:20] are
+at or above CFG_MAP_BASEn and below CFG_MAP_BASEn plus the size. The map is committed with the rest of the
+shadow configuration and has no separate active copy. It acts on requests
+admitted from the second cycle after the commit on, also while the link is
+disabled, so that a request for a remote line gets its error response. While
+LOCKED is set, a write to CFG_LINK or to a map register completes with
+``pslverr_o`` and has no effect, so the link can be disabled and the map
+changed only after a reset. While the link is enabled, the four link-snoop
+entries and GW_RESERVE count with the class reservations, and a commit whose
+sum exceeds the tracker entries is rejected with REJECT_CAUSE [10].
+
+The link adds error source 8, the link unit, after the configuration block in
+the order of the error log, and these codes. Each sets IRQ_STATUS.ERROR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 58
+
+   * - Code
+     - Name
+     - Event
+   * - 11
+     - LINK_DISABLED
+     - Request for a remote line while the link is disabled.
+   * - 12
+     - LINK_MAP
+     - Request of the gateway for a line that the map makes remote, or a link
+       snoop for a local line.
+   * - 13
+     - LINK_UNEXPECTED
+     - Link message that no slot expects, malformed link message, or stash
+       offer on LSNP.
+   * - 14
+     - LINK_ERR_RESP
+     - Error response or data flagged with an error from the remote home.
+
+A link flit without a credit is logged as CREDIT_OVERRUN from source 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - n
+     - Event
+     - Meaning
+   * - 22
+     - LINK_READ
+     - ReadShared, ReadUnique and ReadOnce sent on LREQ.
+   * - 23
+     - LINK_UPGRADE
+     - Upgrade sent on LREQ.
+   * - 24
+     - LINK_WRITEBACK
+     - WriteClean and EvictDirty sent on LREQ.
+   * - 25
+     - LINK_EVICT_CLEAN
+     - EvictClean sent on LREQ.
+   * - 26
+     - LINK_FORWARD
+     - CleanShared, CleanInvalid, WriteUniqueFull, WriteUniquePtl and Atomic
+       sent on LREQ.
+   * - 27
+     - LINK_RETRY
+     - RSP_RETRY_ACK taken on LRSP in.
+   * - 28
+     - LINK_SNOOP
+     - LSNP flits taken.
+   * - 29
+     - LINK_READ_CYCLES
+     - Cycles from the last send of each link read on LREQ to its second
+       data flit, summed over the reads counted in PERF22.
+   * - 30
+     - STASH_DROP_REMOTE
+     - Stashes dropped because their line is remote, also counted in PERF21.
+
+A link request counts once in its type's counter, at its first send, and a
+resend counts only in PERF27. Once every link read is done, PERF29 divided by
+PERF22 is the mean latency of a link read.
