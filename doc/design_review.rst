@@ -85,6 +85,16 @@ reported six cases, ST-6 to ST-11. SW-1 was found by the random stash tests,
 not by a review. The results of these rows come from ``make test`` on the
 merged sources of the closure (README, Measured results).
 
+An eighth review took the plan for forwarding to a remote socket's home node,
+with the requirements and the protocol notes, before the forwarding was
+specified or built. A reviewer who had no part in the plan worked cases
+through two slices wired back to back: line X is homed at slice B, slice A is
+the proxy of its socket, and gwA is A's gateway agent at B. It reported five
+cases, FW-1 to FW-5, and their fixes are part of the forwarding sections of
+the architecture, protocol, interface and register notes. Nothing of the
+forwarding is built, so the covering tests of these rows are planned and have
+not been written or run.
+
 TB-2 is a finding of the layout flow itself, from the release run of the SF pipe.
 
 .. list-table::
@@ -761,6 +771,72 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - top_stash_mix_random, top_stash_mix_random_s12 and their Small lines
        (every offline operation must complete while the traffic runs)
      - all passed
+   * - FW-1
+     - A holds X in SC {a1, a2}, socket S. b1's ReadUnique makes B snoop gwA,
+       while a1's Upgrade at A takes the Upgrade row (snoop a2, grant E
+       without data, UX a1) and sends the socket's Upgrade. The link snoop
+       passes it and invalidates a1, B serves A's Upgrade as a ReadUnique with
+       data, and A still answers a1 with RSP_COMP E, so a1 writes a line it
+       does not hold and b1's write is lost.
+     - data loss
+     - Link first. A transaction that needs the link sends only its link
+       request, decides and writes nothing, and makes its first pass on the
+       entry as it stands once the answer is in. A link snoop passes only such
+       a transaction, or one with only its own link requests left.
+     - planned: top_link_upgrade_pass (two slices, a1's Upgrade crossing
+       b1's ReadUnique, a1 must get data and b1's write must survive),
+       make model
+     - not built yet
+   * - FW-2
+     - a1's ReadShared misses at A, takes the miss row (UX a1, grant E) and B
+       grants S, which is passed to a1. A's entry still says UX, so a2's
+       ReadUnique is served inside the socket by a forward from a1 while b1
+       reads its S copy. A link E granted to a ReadExcl would also let a1
+       write without clearing a2's monitor.
+     - coherence broken
+     - The first pass after the link answer writes the entry and the socket
+       state from the grant, and the requester's grant is capped by its row
+       (S for ReadExcl, S or E for ReadShared).
+     - planned: top_link_grant_cap (each link grant against each local
+       request, a later local write must reach b1's copy and a2's monitor),
+       make model
+     - not built yet
+   * - FW-3
+     - (a) A's link-snoop entries are full, A stops returning LSNP credits,
+       B's next snoop to gwA blocks the head of B's one SNP output, and B's
+       link snoops wait in the same way on A's SNP output, which holds a
+       snoop to gwB. (b) With no reserve, each slice admits 96 requests for
+       the other's lines, both trackers are full and neither admits the
+       other's link requests.
+     - deadlock
+     - The proxy sinks LSNP without condition into a queue as deep as the
+       remote home's tracker and back-invalidation entries (112, Small 64),
+       and the home admits gateway requests into reserved tracker entries
+       that transactions of remote lines never take.
+     - planned: top_link_fill (two slices, both trackers filled with remote
+       requests and snoops flooded to both gateways, every request must
+       complete)
+     - not built yet
+   * - FW-4
+     - a1 arms its monitor on the remote lock line X with ReadExcl, its copy
+       leaves and the socket evicts X, b1 takes the lock at B without a snoop
+       of socket A, and a1's StoreExcl then gets the line unique with its
+       monitor still armed.
+     - exclusive pair not atomic
+     - Every local monitor on a remote line is cleared when the socket state
+       goes to I.
+     - planned: top_link_monitor_evict (a1's StoreExcl after the socket
+       eviction and b1's write must fail)
+     - not built yet
+   * - FW-5
+     - B waits for gwA's CompAck on X and for A's answer to a snoop on Y when
+       A is reset, so B's chains on X and Y never close.
+     - deadlock
+     - Two linked slices are reset together, and their link ports take
+       nothing and return no credit until both have initialized.
+     - planned: top_link_joint_reset (both slices reset in mid-traffic,
+       remote lines accessed from the first cycle after reset)
+     - not built yet
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
