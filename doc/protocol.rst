@@ -1670,7 +1670,8 @@ reach AXI.
        with the requester's ``qos`` and executed at the remote home.
    * - CleanShared
      - The local part runs as for a local line (dirty data to the remote home
-       by WriteClean), then CleanShared is sent on LREQ.
+       by WriteClean). Once the WriteClean is answered, CleanShared is sent on
+       LREQ.
    * - StashOnceShared, StashOnceUnique, write stash
      - Dropped at the first pass (Cache stashing, Stash drops), counted in
        PERF21 and, as its own drop reason, in STASH_DROP_REMOTE. A write stash
@@ -1688,8 +1689,18 @@ A link WriteClean, EvictClean or EvictDirty leaves once every local snoop
 response of its transaction is in and its line is complete in the slot. A
 back-invalidation entry of a remote line sends its eviction in the same way
 and frees only after the link answer and, after RSP_COMP_DBID, its two
-DAT_EVICT_DATA flits. A line has at most one link request outstanding, because
-one transaction or back-invalidation at a time works on it.
+DAT_EVICT_DATA flits. An offline back-invalidation that leaves other holders
+sends the WriteClean of its dirty data instead. A line has at most one link
+request outstanding, because one transaction or back-invalidation at a time
+works on it, and each sends its link requests one after the other.
+
+A local forwarding snoop of a remote line (SNP_SHARED_FWD, SNP_UNIQUE_FWD,
+SNP_UNIQUE_FWD_CLEAN to the owner) takes no home data, so its row sends no
+ReadOnce. If it comes back with neither a forward nor data, which the agent
+rules do not allow for an owner, the home cannot read the line without
+deciding first. The requester then gets RSP_COMP with err set, the event is
+logged (LINK_UNEXPECTED), and the entry keeps what the first pass wrote, which
+still names a superset of the holders.
 
 Link snoops
 ~~~~~~~~~~~
@@ -1752,7 +1763,9 @@ forward goes on LDAT out with ``tgt`` = ``fwd_agent``, ``txn_id`` =
 clean line, because it holds no clean copy of its own. A forwarding snoop
 answered without a forward is served by the remote home from its memory, which
 is current because no local copy was dirty, as for an owner that answered I
-(Home rules, Data and grants).
+(Home rules, Data and grants). The home completes such an answer of the
+gateway by the Completion pass table for the kept state, and sends R the line
+with the state the forward would have given (S for SNP_SHARED_FWD).
 
 A link snoop that passes its line's own EvictClean or EvictDirty (socket I,
 entry I) answers from the slot as the eviction buffer table gives for EB_M
@@ -1761,9 +1774,10 @@ difference that an EvictClean never forwards. The eviction's line then counts
 as given, and after a later RSP_COMP_DBID its DAT_EVICT_DATA flits carry every
 byte enable clear. A WriteClean whose line was given to a snoop does the same.
 
-Whenever the socket state goes to I (the pass that sends the socket eviction,
-or a link snoop's pass that leaves I), every local exclusive monitor on the
-line is cleared, because writes at the remote home no longer reach the socket.
+Whenever the socket state goes to I (the pass that writes the entry I and so
+decides the socket eviction, or a link snoop's pass that leaves I), every
+local exclusive monitor on the line is cleared, because writes at the remote
+home no longer reach the socket.
 
 Passing rule
 ~~~~~~~~~~~~
@@ -1849,7 +1863,9 @@ remote home's SNP output, which its own agents share.
 At the home, requests of the gateway agent are admitted into tracker entries
 reserved for them (at least one, set in the link configuration), which
 transactions of remote lines never take. Gateway requests may also take any
-other entry of their class. A transaction for the other socket never waits for
+other entry of their class. The home serves the gateway by the tables as they
+stand. A ReadUnique, ReadOnce or CleanShared from the gateway may come from a
+covered requester, which is then snooped like any holder. A transaction for the other socket never waits for
 this socket's link, while a transaction of a remote line waits for the other
 home, so without the reserve two linked slices full of remote transactions
 would wait for each other. The four link-snoop entries are taken by link snoops
@@ -1916,6 +1932,19 @@ Decisions of the specification
 * A StoreExcl that fails after its socket request keeps the new socket state.
 * Link snoops use four reserved tracker entries in both builds.
 * A stash offer arriving on LSNP is declined at once and logged.
+* A local forwarding snoop that returns neither a forward nor data for a
+  remote line ends the request with an error instead of a late link read.
+* A link request carries the local request's class, and a back-invalidation's
+  eviction class 0. A ReadExcl asks the socket for ReadShared.
+* The link CompAck follows the local CompAck, or leaves at the first pass when
+  none follows.
+* The gateway reserve is a field of the link configuration (1 to 16, reset
+  4), and link-snoop entries and the reserve count against the tracker with
+  the class reservations.
+* Map ranges are in 1 MiB units. The ready handshake (``link_ready_o``,
+  ``link_ready_i``) opens both link ports after a joint reset.
+* New error codes LINK_DISABLED, LINK_MAP, LINK_UNEXPECTED and LINK_ERR_RESP
+  come from a new error source, the link unit.
 
 Retry and errors
 ----------------
