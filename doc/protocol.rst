@@ -1557,7 +1557,10 @@ nothing else: no snoop, no grant decision, no entry or monitor write, no
 allocation and no victim. A row needs the link when the socket lacks the
 permission that the grant needs, or when the row takes data from the home
 (data column "memory", "home after responses" or "snoop data, else memory").
-The link request is chosen from the table below.
+The link request is chosen from the table below. The lookup keeps the way it
+hit busy, as a transaction holds its way, so the entry is never chosen as a
+victim or moved by a drain while the answer is awaited, and no
+back-invalidation can send a second link request for the line.
 
 When the answer is in (the completion with its data in the slot, or RSP_COMP
 of an Upgrade), the transaction makes its first pass. The pass runs the row of
@@ -1620,7 +1623,7 @@ from what was granted.
        home snooped the link agent id first, so the entry is a miss by then.
    * - Upgrade, RSP_COMP with E
      - unique
-     - The Upgrade row, RSP_COMP E or M as that row gives, UX with owner R.
+     - The Upgrade row (RSP_COMP E, UX with owner R).
    * - Upgrade, DAT_COMP_DATA
      - unique
      - The entry no longer names R (a link snoop passed the request), so the
@@ -1633,8 +1636,8 @@ from what was granted.
 The proxy sends the link CompAck of a grant after the local requester's
 CompAck, or at the first pass when no local CompAck follows (RSP_EXCL_FAIL, an
 error). A link ReadShared, ReadUnique or ReadOnce is never speculative, because
-the link has no cancel. The proxy sends ReadOnce, ReadUnique and CleanShared
-in any socket state, where an agent would send them from I only.
+the link has no cancel. The proxy sends ReadOnce and ReadUnique in any socket
+state, where an agent sends them from I only.
 
 A StoreExcl checks its monitor at the lookup and at the first pass, and
 succeeds only at a first pass that finds the socket unique. Its Upgrade or
@@ -1863,15 +1866,19 @@ remote home's SNP output, which its own agents share.
 At the home, requests of the gateway agent are admitted into tracker entries
 reserved for them (at least one, set in the link configuration), which
 transactions of remote lines never take. Gateway requests may also take any
-other entry of their class. The home serves the gateway by the tables as they
-stand. A ReadUnique, ReadOnce or CleanShared from the gateway may come from a
-covered requester, which is then snooped like any holder. A transaction for the other socket never waits for
+other entry of their class. A transaction for the other socket never waits for
 this socket's link, while a transaction of a remote line waits for the other
 home, so without the reserve two linked slices full of remote transactions
 would wait for each other. The four link-snoop entries are taken by link snoops
 only. A link request refused with RSP_RETRY_ACK waits in its tracker or
 back-invalidation entry for a credit grant of its class and is resent with
 ``allow_retry`` clear.
+
+The home serves the gateway by the tables as they stand. A ReadUnique or
+ReadOnce from the gateway may come from a requester that the entry covers,
+which is then snooped like any holder. The link requests of a back-invalidation
+are evictions and WriteClean, which never allocate at the remote home, so they
+never wait for a back-invalidation entry there.
 
 Errors and reset of the link
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
