@@ -772,7 +772,8 @@ share.
 
 Link first. A transaction of a remote line that needs anything from the link
 sends its link request from the lookup that finds this out and does nothing
-else there. When the answer is in, its first pass runs the row of a local line
+else there, apart from keeping the way it hit busy so that no victim choice
+or drain takes the entry meanwhile. When the answer is in, its first pass runs the row of a local line
 on the entry as it then stands, with the link data in the slot and the socket
 state taken from the grant, and the requester's grant is capped by its own row
 (S for ReadExcl, S or E for ReadShared). A row that takes data from the home

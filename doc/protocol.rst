@@ -1480,7 +1480,8 @@ Forwarding to a remote socket's home node
 -----------------------------------------
 
 This section is specified and not yet built. No RTL, reference model or test
-implements it so far.
+implements it so far. The message model will gain the proxy, a remote home and
+one remote agent before the RTL is written.
 
 In a two-socket server each socket is the home of its own part of the physical
 address space. Agents still send every request to the slice that the line
