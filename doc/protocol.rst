@@ -1714,7 +1714,8 @@ reserved for link snoops, with their slots. It looks up the SF like a request,
 snoops the local holders, answers on LRSP out or LDAT out and updates the
 entry in a completion pass as the local snoop summary gives (Completion pass).
 A snoop that finds no entry and no transaction of its line is answered
-RSP_SNP_RESP I. Below, "data" means the snoop's slot holds dirty data of the
+RSP_SNP_RESP I. While a link snoop is open, later requests of its line wait
+behind it as behind a transaction. Below, "data" means the snoop's slot holds dirty data of the
 line: data from a local snoop response, or the line of an own WriteClean or
 EvictDirty that the snoop passed (Passing rule). A local response's data
 replaces the older line in the slot. Where the table keeps S or E and no local
@@ -1909,7 +1910,8 @@ Errors and reset of the link
      - The broadcast back-invalidation collects every local copy and then
        sends the socket eviction (EvictDirty with collected data, else
        EvictClean). An eviction that the remote home finds stale is answered
-       RSP_COMP.
+       RSP_COMP. A link snoop that hits SA waits for the broadcast and then
+       passes the back-invalidation, whose only open item is the eviction.
    * - Miss of a remote line in a tag-lost set
      - The broadcast runs as for a local line. A request then sends the
        socket eviction as above and proceeds with socket I. A link snoop
