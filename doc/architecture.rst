@@ -772,14 +772,14 @@ share.
 
 Link first. A transaction of a remote line that needs anything from the link
 sends its link request from the lookup that finds this out and does nothing
-else there, apart from keeping the way it hit busy so that no victim choice
-or drain takes the entry meanwhile. When the answer is in, its first pass runs the row of a local line
-on the entry as it then stands, with the link data in the slot and the socket
-state taken from the grant, and the requester's grant is capped by its own row
-(S for ReadExcl, S or E for ReadShared). A row that takes data from the home
-sends its ReadOnce first for the same reason, so no link read ever leaves
-after a decision. A transaction that needs nothing from the link runs as for
-a local line.
+else there, apart from keeping the way it hit busy so that no victim choice or
+drain takes the entry meanwhile. When the answer is in, its first pass runs the
+row of a local line on the entry as it then stands, with the link data in the
+slot and the socket state taken from the grant, and the requester's grant is
+capped by its own row (S for ReadExcl, S or E for ReadShared). A row that takes
+data from the home sends a ReadOnce in the same way, before it decides, so no
+link read ever leaves after a decision. A transaction that needs nothing from
+the link runs as for a local line.
 
 Memory operations of a remote line. The remote home stands where memory
 stands. A memory read becomes a ReadOnce, never speculative because the link
@@ -839,11 +839,11 @@ until both have initialized.
 
 Timing. The map decode compares the line with the eight ranges in the
 admission cycle and is registered with the admitted request. The socket
-permission check is made at P3 from the entry and registered, like the stash
-view, and the P4 rows choose between the memory and the link form of their
-action with one final multiplexer. The unloaded latency bound applies to a
-remote line with the LREQ flit at the port in place of the AR. Remote lines
-never reach AXI.
+permission check is made at P3 from the entry and registered, like the P3
+view of a stash case, and the P4 rows choose between the memory and the link
+form of their action with one final multiplexer. The 8-cycle latency target
+(Budgets) applies to a remote line with the LREQ flit at the port in place of
+the AR. Remote lines never reach AXI.
 
 .. list-table::
    :header-rows: 1
