@@ -724,7 +724,8 @@ differences.
 Link orders
 ~~~~~~~~~~~
 
-* The slice has at most one link request outstanding per line.
+* The slice has at most one link request outstanding per line. Link requests
+  of different lines leave in free order.
 * A link CompAck follows the local requester's CompAck, and goes on LRSP out
   in no fixed order with snoop answers of other lines.
 * The two flits of a link data message are sent in order. Data messages of
@@ -767,8 +768,8 @@ The map decode acts on requests admitted from the second cycle after the
 commit on, as the other admission settings do. The link-snoop entries (four)
 and the gateway reserve are taken from the tracker while the link is enabled,
 and a commit whose class reservations, gateway reserve and link-snoop entries
-add up to more than the tracker entries is rejected. The registers are under
-Link (planned) in the register map.
+add up to more than the tracker entries is rejected. The registers are in the
+register map under Link (planned, not in this register map version).
 
 Link errors
 ~~~~~~~~~~~
