@@ -1504,8 +1504,10 @@ Link messages are the agent-side messages of this document. A link request
 carries the link agent id in ``src``, the proxy's slot in ``txn_id``, the
 class of the local request in ``qos`` (class 0 for a back-invalidation's
 eviction) and ``allow_retry`` set on its first send. The remote home's answers
-and snoops name the link agent id in ``tgt``, and its grants carry the
-proxy's slot in ``txn_id``. A snoop answer on LRSP out or LDAT out carries the
+and snoops name the link agent id in ``tgt``, and its grants and forwards
+carry the proxy's slot in ``txn_id``, by which the proxy finds the slot. The
+proxy's CompAck and data carry the remote home's ``slot`` from the grant or
+RSP_COMP_DBID. A snoop answer on LRSP out or LDAT out carries the
 snoop's ``slot``.
 
 Socket state
@@ -1556,7 +1558,8 @@ A transaction of a remote line looks up its entry as a local line does. When
 the row it would take needs the link, the lookup sends one link request and
 nothing else: no snoop, no grant decision, no entry or monitor write, no
 allocation and no victim. A row needs the link when the socket lacks the
-permission that the grant needs, or when the row takes data from the home
+permission that the grant needs (S or unique for a grant of S, unique for E, M
+or an Upgrade), or when the row takes data from the home
 (data column "memory", "home after responses" or "snoop data, else memory").
 The link request is chosen from the table below. The lookup keeps the way it
 hit busy, as a transaction holds its way, so the entry is never chosen as a
@@ -1835,6 +1838,12 @@ Agent rules for WriteClean:
 * It sends no other request for the line until the answer is in, and the line
   counts as a pending request for stash offers.
 
+The home expects DAT_EVICT_DATA at a slot that sent RSP_COMP_DBID for a
+WriteClean as for an EvictDirty (Unexpected messages). A WriteClean with
+``stash`` set is malformed. A WriteClean of an agent that is offline or being
+taken offline is refused as offline (ERR_REQ_OFFLINE), and the agent keeps
+its line for the offline sweep to collect.
+
 The home rows are under Home transitions, WriteClean. Crossings:
 
 .. list-table::
@@ -1938,7 +1947,8 @@ Decisions of the specification
 * The passing rule also lets a snoop pass an EvictClean and the forwarded
   requests, once every local part of the transaction is over.
 * WriteClean takes opcode 15, so no REQ opcode value is out of range any
-  longer, and its data uses DAT_EVICT_DATA.
+  longer, and its data uses DAT_EVICT_DATA. An agent going offline has its
+  WriteClean refused, unlike its evictions.
 * A StoreExcl that fails after its socket request keeps the new socket state.
 * Link snoops use four reserved tracker entries in both builds.
 * A stash offer arriving on LSNP is declined at once and logged.
