@@ -1544,9 +1544,10 @@ SCU.
      - See Errors and reset of the link.
 
 A way drain that moves the entry keeps its state, SCU included, and sends
-nothing on the link. A first pass, a completion pass or a back-invalidation
-that leaves a remote line with no local holder while the socket holds it sends
-the socket's eviction (Memory operations of a remote line).
+nothing on the link. A first pass or completion pass of a request, or a
+back-invalidation, that leaves a remote line with no local holder while the
+socket holds it sends the socket's eviction (Memory operations of a remote
+line). A link snoop that leaves no local holder answers with kept I instead.
 
 The proxy never keeps O at the remote home. Where the agent snoop table would
 keep O, it keeps S and sends the dirty data with its answer (Link snoops).
@@ -1718,10 +1719,13 @@ snoops the local holders, answers on LRSP out or LDAT out and updates the
 entry in a completion pass as the local snoop summary gives (Completion pass).
 A snoop that finds no entry and no transaction of its line is answered
 RSP_SNP_RESP I. While a link snoop is open, later requests of its line wait
-behind it as behind a transaction. Below, "data" means the snoop's slot holds dirty data of the
-line: data from a local snoop response, or the line of an own WriteClean or
-EvictDirty that the snoop passed (Passing rule). A local response's data
-replaces the older line in the slot. Where the table keeps S or E and no local
+behind it as behind a transaction.
+
+In the table, "data X" is DAT_SNP_RESP_DATA keeping X and "resp X" is
+RSP_SNP_RESP keeping X. "With data" means that the snoop's slot holds dirty
+data of the line, from a local snoop response or from the line of an own
+WriteClean or EvictDirty that the snoop passed (Passing rule). A local
+response's data replaces the older line in the slot. Where the table keeps S or E and no local
 holder is left after the local snoops, the answer keeps I instead and the
 socket state becomes I.
 
@@ -1735,18 +1739,19 @@ socket state becomes I.
      - Socket state after
    * - SNP_SHARED, SNP_SHARED_FWD
      - no local snoop, RSP_SNP_RESP S
-     - SNP_SHARED to the owner (none for SCU). SNP_SHARED: data S, else resp
-       S. SNP_SHARED_FWD with data: DAT_COMP_DATA S to ``fwd_agent`` and
+     - SNP_SHARED to the owner (none for SCU). SNP_SHARED: data S with data,
+       else resp S. SNP_SHARED_FWD with data: DAT_COMP_DATA S to ``fwd_agent`` and
        DAT_SNP_RESP_DATA (S, ``fwd_state`` S). Without data: resp S, no
        forward.
      - S
    * - SNP_CLEAN_SHARED
      - no local snoop, RSP_SNP_RESP S
-     - SNP_CLEAN_SHARED to the owner (none for SCU). Data E, else resp E.
+     - SNP_CLEAN_SHARED to the owner (none for SCU). Data E with data, else
+       resp E.
      - unchanged
    * - SNP_UNIQUE, SNP_CLEAN_INVALID
      - the same opcode to every holder, RSP_SNP_RESP I
-     - the same opcode to every holder. Data I, else resp I.
+     - the same opcode to every holder. Data I with data, else resp I.
      - I
    * - SNP_UNIQUE_FWD
      - as SNP_UNIQUE
