@@ -1725,9 +1725,9 @@ In the table, "data X" is DAT_SNP_RESP_DATA keeping X and "resp X" is
 RSP_SNP_RESP keeping X. "With data" means that the snoop's slot holds dirty
 data of the line, from a local snoop response or from the line of an own
 WriteClean or EvictDirty that the snoop passed (Passing rule). A local
-response's data replaces the older line in the slot. Where the table keeps S or E and no local
-holder is left after the local snoops, the answer keeps I instead and the
-socket state becomes I.
+response's data replaces the older line in the slot. Where the table keeps S or
+E and no local holder is left after the local snoops, the answer keeps I
+instead and the socket state becomes I.
 
 .. list-table::
    :header-rows: 1
@@ -1740,9 +1740,9 @@ socket state becomes I.
    * - SNP_SHARED, SNP_SHARED_FWD
      - no local snoop, RSP_SNP_RESP S
      - SNP_SHARED to the owner (none for SCU). SNP_SHARED: data S with data,
-       else resp S. SNP_SHARED_FWD with data: DAT_COMP_DATA S to ``fwd_agent`` and
-       DAT_SNP_RESP_DATA (S, ``fwd_state`` S). Without data: resp S, no
-       forward.
+       else resp S. SNP_SHARED_FWD with data: DAT_COMP_DATA S to
+       ``fwd_agent`` and DAT_SNP_RESP_DATA (S, ``fwd_state`` S). Without data:
+       resp S, no forward.
      - S
    * - SNP_CLEAN_SHARED
      - no local snoop, RSP_SNP_RESP S
