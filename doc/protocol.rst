@@ -1809,10 +1809,10 @@ except in two cases, where it passes and is served at once:
 A passing link snoop reads and writes the entry in the way that the passed
 transaction keeps busy, and the passed transaction then finds the entry as the
 snoop left it. Local parts never wait for the link, so a waiting link snoop
-depends only on local agents. Because a passed transaction has decided nothing, or has no
-local work left, no snoop reaches a local requester between its decision and
-its grant. A link snoop also waits behind an earlier link snoop of its line,
-so link snoops of one line are served in the order they arrive.
+depends only on local agents. Because a passed transaction has decided nothing,
+or has no local work left, no snoop reaches a local requester between its
+decision and its grant. A link snoop also waits behind an earlier link snoop of
+its line, so link snoops of one line are served in the order they arrive.
 
 The WriteClean request
 ~~~~~~~~~~~~~~~~~~~~~~

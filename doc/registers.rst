@@ -631,16 +631,16 @@ above.
        GW_RESERVE 0 or above 16, or with an enabled map range of size 0.
        Cleared by the next accepted commit.
 
-Range n holds a line when the range is enabled and address bits [47:20] are
-at or above CFG_MAP_BASEn and below CFG_MAP_BASEn plus the size. The map is committed with the rest of the
-shadow configuration and has no separate active copy. It acts on requests
-admitted from the second cycle after the commit on, also while the link is
-disabled, so that a request for a remote line gets its error response. While
-LOCKED is set, a write to CFG_LINK or to a map register completes with
-``pslverr_o`` and has no effect, so the link can be disabled and the map
-changed only after a reset. While the link is enabled, the four link-snoop
-entries and GW_RESERVE count with the class reservations, and a commit whose
-sum exceeds the tracker entries is rejected with REJECT_CAUSE [10].
+Range n holds a line when the range is enabled and address bits [47:20] are at
+or above CFG_MAP_BASEn and below CFG_MAP_BASEn plus the size. The map is
+committed with the rest of the shadow configuration and has no separate active
+copy. It acts on requests admitted from the second cycle after the commit on,
+also while the link is disabled, so that a request for a remote line gets its
+error response. While LOCKED is set, a write to CFG_LINK or to a map register
+completes with ``pslverr_o`` and has no effect, so the link can be disabled and
+the map changed only after a reset. While the link is enabled, the four link-
+snoop entries and GW_RESERVE count with the class reservations, and a commit
+whose sum exceeds the tracker entries is rejected with REJECT_CAUSE [10].
 
 The link adds error source 8, the link unit, after the configuration block in
 the order of the error log, and these codes. Each sets IRQ_STATUS.ERROR.
