@@ -756,7 +756,8 @@ Address map and link configuration
    * - Gateway id
      - The agent of this slice whose requests come from the remote home.
    * - Gateway reserve
-     - Tracker entries reserved for the gateway's requests, 1 to 16.
+     - Tracker entries reserved for the gateway's requests, 2 to 16. One of
+       them takes only the gateway's EvictClean, EvictDirty and WriteClean.
    * - Link enable
      - Remote lines are forwarded. While clear, a request for a remote line
        gets an error response.

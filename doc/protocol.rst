@@ -1882,7 +1882,7 @@ one snoop to the gateway per entry. A full link therefore never stops the
 remote home's SNP output, which its own agents share.
 
 At the home, requests of the gateway agent are admitted into tracker entries
-reserved for them (at least one, set in the link configuration), which
+reserved for them (at least two, set in the link configuration), which
 transactions of remote lines never take. Gateway requests may also take any
 other entry of their class. A transaction for the other socket never waits for
 this socket's link, while a transaction of a remote line waits for the other
@@ -1897,6 +1897,19 @@ ReadOnce from the gateway may come from a requester that the entry covers,
 which is then snooped like any holder. The link requests of a back-invalidation
 are evictions and WriteClean, which never allocate at the remote home, so they
 never wait for a back-invalidation entry there.
+
+A back-invalidation of a remote line holds its entry until its socket eviction
+is answered, so an allocation that needs a back-invalidation entry can wait
+for the other home. One entry of the gateway reserve is therefore kept for the
+gateway's EvictClean, EvictDirty and WriteClean, so a socket eviction is
+always admitted at the remote home. While the eviction is live, the remote
+entry covers the link agent id, so the requests ahead of it in the remote
+chain hit and never need a back-invalidation entry. These rules do not exclude
+one cycle: an eviction that a link snoop has made stale, and that is admitted
+late after a retry, can wait behind a remote request that misses and waits
+for a back-invalidation entry, while both slices' entries are held by such
+evictions. This point is open and must be settled before the RTL is
+written.
 
 Errors and reset of the link
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1965,9 +1978,10 @@ Decisions of the specification
   eviction class 0. A ReadExcl asks the socket for ReadShared.
 * The link CompAck follows the local CompAck, or leaves at the first pass when
   none follows.
-* The gateway reserve is a field of the link configuration (1 to 16, reset
-  4), and link-snoop entries and the reserve count against the tracker with
-  the class reservations.
+* The gateway reserve is a field of the link configuration (2 to 16, reset
+  4), one of its entries is kept for the gateway's write-backs, and the
+  link-snoop entries and the reserve count against the tracker with the class
+  reservations.
 * Map ranges are in 1 MiB units. The ready handshake (``link_ready_o``,
   ``link_ready_i``) opens both link ports after a joint reset.
 * New error codes LINK_DISABLED, LINK_MAP, LINK_UNEXPECTED and LINK_ERR_RESP

@@ -614,8 +614,8 @@ above.
      - Agent whose requests come from the remote home.
    * - CFG_LINK.GW_RESERVE
      - [28:24]
-     - Tracker entries reserved for the gateway's requests, 1 to 16 (reset
-       4).
+     - Tracker entries reserved for the gateway's requests, 2 to 16 (reset
+       4). One of them takes only the gateway's write-backs.
    * - LINK_STATUS.LOCKED
      - [0]
      - Set by the accepted commit that enables the link, cleared by reset.
@@ -628,7 +628,7 @@ above.
    * - STATUS.REJECT_LINK
      - [14]
      - The last commit write was rejected because it enables the link with
-       GW_RESERVE 0 or above 16, or with an enabled map range of size 0.
+       GW_RESERVE below 2 or above 16, or with an enabled map range of size 0.
        Cleared by the next accepted commit.
 
 Range n holds a line when the range is enabled and address bits [47:20] are at
