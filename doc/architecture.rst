@@ -818,8 +818,12 @@ the home, the gateway's requests have tracker entries reserved for them that
 transactions of remote lines never take. A transaction for the other socket
 never waits for this socket's link, while a transaction of a remote line waits
 for the other home, so without the reserve two linked slices full of remote
-transactions would wait for each other. A retried link request waits in its
-tracker entry for a credit grant and is resent.
+transactions would wait for each other. One reserved entry takes only the
+gateway's write-backs, so a socket eviction is always admitted at the remote
+home. A retried link request waits in its tracker entry for a credit grant and
+is resent. A cycle through back-invalidation entries held by stale socket
+evictions is not yet excluded, and the protocol notes (Progress) describe it
+as open.
 
 Configuration. The address map has eight ranges (base, size, enable), and a
 line in an enabled range is remote. The map, the link agent id, the gateway id,
