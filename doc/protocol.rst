@@ -1935,6 +1935,10 @@ Errors and reset of the link
    * - Unexpected or malformed link message, link flit without a credit
      - Dropped and logged (LINK_UNEXPECTED, CREDIT_OVERRUN) like one from an
        agent, except that a link snoop is always answered.
+   * - Gateway agent taken offline
+     - As for any agent (Reconfiguration seen by agents). The remote home's
+       link requests then get error responses, and its sweep takes this
+       socket's lines from the remote proxy by link snoops.
    * - Uncorrectable body error on a remote line's entry (SA)
      - The broadcast back-invalidation collects every local copy and then
        sends the socket eviction (EvictDirty with collected data, else
