@@ -1936,9 +1936,10 @@ Errors and reset of the link
      - Dropped and logged (LINK_UNEXPECTED, CREDIT_OVERRUN) like one from an
        agent, except that a link snoop is always answered.
    * - Gateway agent taken offline
-     - As for any agent (Reconfiguration seen by agents). The remote home's
-       link requests then get error responses, and its sweep takes this
-       socket's lines from the remote proxy by link snoops.
+     - As for any agent (Reconfiguration seen by agents). The requests that
+       the other slice forwards then get error responses, and the offline
+       sweep here takes this slice's lines back from the other slice with
+       snoops that arrive there as link snoops.
    * - Uncorrectable body error on a remote line's entry (SA)
      - The broadcast back-invalidation collects every local copy and then
        sends the socket eviction (EvictDirty with collected data, else
