@@ -750,7 +750,7 @@ link port to that slice, the remote home. The protocol notes give every row
 and message. This section says how the work is split.
 
 Role of the proxy. For a remote line the slice is its socket's proxy. Toward
-its agents it stays the home: it keeps the line's SF entry, orders the line's
+its agents it stays the home. It keeps the line's SF entry, orders the line's
 requests in its chain and serves from its agents whatever the socket's
 permission allows. Toward the remote home it is one caching agent, named there
 by the link agent id, and it keeps the agent rules as one cache holding the

@@ -87,13 +87,12 @@ merged sources of the closure (README, Measured results).
 
 An eighth review took the plan for forwarding to a remote socket's home node,
 with the requirements and the protocol notes, before the forwarding was
-specified or built. A reviewer who had no part in the plan worked cases
-through two slices wired back to back: line X is homed at slice B, slice A is
-the proxy of its socket, and gwA is A's gateway agent at B. It reported five
-cases, FW-1 to FW-5, and their fixes are part of the forwarding sections of
-the architecture, protocol, interface and register notes. Nothing of the
-forwarding is built, so the covering tests of these rows are planned and have
-not been written or run.
+specified or built. A reviewer who had no part in the plan worked cases through
+two slices wired back to back, with line X homed at slice B, slice A the proxy
+of its socket and gwA its gateway agent at B. It reported five cases, FW-1 to
+FW-5, and their fixes are part of the forwarding sections of the architecture,
+protocol, interface and register notes. Nothing of the forwarding is built, so
+the covering tests of these rows are planned and have not been written or run.
 
 TB-2 is a finding of the layout flow itself, from the release run of the SF pipe.
 

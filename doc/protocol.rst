@@ -1492,7 +1492,7 @@ address map (interface notes, Link port). The slice forwards the work of a
 remote line over its link port to that slice, the remote home.
 
 For a remote line the slice is the proxy of its socket. Toward its own agents
-it is the home, with every rule of the sections above: it keeps SF entries,
+it is the home, with every rule of the sections above. It keeps SF entries,
 serializes the requests of a line in its chain and serves from its agents what
 the socket's permission allows. Toward the remote home it is one agent, named
 there by the link agent id, and it keeps the agent rules as one cache that
@@ -1861,9 +1861,9 @@ The home rows are under Home transitions, WriteClean. Crossings:
      - Outcome
    * - Any snoop meets the agent's pending WriteClean
      - The agent answers from its current state. The WriteClean is then served
-       on the entry as it stands: RSP_COMP_DBID only while the owner pointer
-       names the agent, and the agent sends its line with the byte enables
-       that its state at that time gives.
+       on the entry as it stands. It gets RSP_COMP_DBID only while the owner
+       pointer names the agent, and the agent then sends its line with the
+       byte enables that its state at that time gives.
    * - A snoop of a later transaction overtakes the RSP_COMP of a WriteClean
      - The agent answers from its current state. The late RSP_COMP changes
        nothing.
@@ -1899,17 +1899,16 @@ are evictions and WriteClean, which never allocate at the remote home, so they
 never wait for a back-invalidation entry there.
 
 A back-invalidation of a remote line holds its entry until its socket eviction
-is answered, so an allocation that needs a back-invalidation entry can wait
-for the other home. One entry of the gateway reserve is therefore kept for the
-gateway's EvictClean, EvictDirty and WriteClean, so a socket eviction is
-always admitted at the remote home. While the eviction is live, the remote
-entry covers the link agent id, so the requests ahead of it in the remote
-chain hit and never need a back-invalidation entry. These rules do not exclude
-one cycle: an eviction that a link snoop has made stale, and that is admitted
-late after a retry, can wait behind a remote request that misses and waits
-for a back-invalidation entry, while both slices' entries are held by such
-evictions. This point is open and must be settled before the RTL is
-written.
+is answered, so an allocation that needs a back-invalidation entry can wait for
+the other home. One entry of the gateway reserve is therefore kept for the
+gateway's EvictClean, EvictDirty and WriteClean, so a socket eviction is always
+admitted at the remote home. While the eviction is live, the remote entry
+covers the link agent id, so the requests ahead of it in the remote chain hit
+and never need a back-invalidation entry. These rules do not exclude one cycle.
+An eviction that a link snoop has made stale, and that is admitted late after a
+retry, can wait behind a remote request that misses and waits for a back-
+invalidation entry, while both slices' entries are held by such evictions. This
+point is open and must be settled before the RTL is written.
 
 Errors and reset of the link
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
