@@ -90,9 +90,12 @@ module fb_sf_sweep
   always_comb begin
     for (int unsigned way = 0; way < SfWays; way++) begin
       // A busy way stays pending even when its entry no longer names the agent, because the
-      // transaction holding it may still be snooping that agent
+      // transaction holding it may still be snooping that agent. An SA entry names nobody but
+      // may cover the agent, so it is taken whole by a broadcast.
       offline_work[way] = !cmd_i.drain_ways[way] && !done_i[way] &&
                           ((holds[way] && (|offline_holders[way])) ||
+                           (holds[way] && (entries_i[way].tag.state == DIR_SA) &&
+                            (|cmd_i.offline_agents)) ||
                            (live_i[way] && blocked_i[way] && (|cmd_i.offline_agents)));
     end
   end
