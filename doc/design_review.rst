@@ -81,8 +81,8 @@ A seventh review took the closure of stashing, with the protocol, interface and
 architecture notes and the README alone, before the RTL of the closure was
 merged: every offer sent from the offer pass, a stale first pass that must not
 have offered, and partial writes and atomics after a failed memory read. It
-reported six cases, ST-6 to ST-11. SW-1 was found by the random stash tests,
-not by a review. The results of these rows come from ``make test`` on the
+reported six cases, ST-6 to ST-11. SW-1 was found by the random stash tests and
+SW-2 by reading the sweep while SW-1 was mended, not by a review. The results of these rows come from ``make test`` on the
 merged sources of the closure (README, Measured results).
 
 An eighth review took the plan for forwarding to a remote socket's home node,
@@ -770,6 +770,18 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - top_stash_mix_random, top_stash_mix_random_s12 and their Small lines
        (every offline operation must complete while the traffic runs)
      - all passed
+   * - SW-2
+     - An entry turns SA while the back-invalidation port is taken, so it is
+       not broadcast at once and stays SA. Agent X holds its line dirty and is
+       taken offline. The sweep took only entries whose body names X, the SA
+       body names nobody, and the operation completed with X's dirty line
+       still in X's cache.
+     - data loss
+     - An SA entry is offline work of every offline sweep, taken whole by a
+       broadcast back-invalidation (BI_OFFLINE), and its way is written I.
+     - top_offline_sa_entry and its Small line (an SA entry written by the
+       backdoor over a line that X holds in M)
+     - see the verification notes
    * - FW-1
      - A holds X in SC {a1, a2}, socket S. b1's ReadUnique makes B snoop gwA,
        while a1's Upgrade at A takes the Upgrade row (snoop a2, grant E

@@ -1080,7 +1080,8 @@ does one of the following, taking one back-invalidation entry per visit.
 * Agent offline. An entry that covers the agent gets a back-invalidation of that
   agent alone (BI_OFFLINE, SNP_CLEAN_INVALID). The agent is removed from the
   entry where it is named. A coarse group bit stays, so the entry still names a
-  superset.
+  superset. An SA entry names nobody and may cover the agent, so it goes whole
+  to a broadcast back-invalidation (BI_OFFLINE) and its way is written I.
 * Way initialization. The newly enabled way is written I in every set.
 
 A busy way is left pending, the tracker entry holding it is flagged, and the
