@@ -203,5 +203,6 @@ package fb_tb_pkg;
   `include "fb_tests_stash.svh"
   `include "fb_tests_stash_mix.svh"
   `include "fb_tests_stash_close.svh"
+  `include "fb_tests_offline_sa.svh"
 
 endpackage

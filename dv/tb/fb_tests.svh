@@ -5,6 +5,7 @@ typedef class fb_tests_lost;
 typedef class fb_tests_stash;
 typedef class fb_tests_stash_mix;
 typedef class fb_tests_stash_close;
+typedef class fb_tests_offline_sa;
 
 class fb_tests;
   fb_env env;
@@ -94,7 +95,8 @@ class fb_tests;
         drain.way_drain_full();
       end
       default: begin
-        if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
+        if (name.len() > 15 && name.substr(0, 14) == "top_offline_sa_") run_offline_sa(name);
+        else if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_stash_mix_") run_stash_mix(name);
         else if (name.len() > 16 && name.substr(0, 15) == "top_stash_close_") run_stash_close(name);
         else if (name.len() > 10 && name.substr(0, 9) == "top_stash_") run_stash(name);
@@ -137,6 +139,11 @@ class fb_tests;
   task automatic run_stash_close(string name);
     fb_tests_stash_close close = new(env);
     close.run_stash_close(name);
+  endtask
+
+  task automatic run_offline_sa(string name);
+    fb_tests_offline_sa offline_sa = new(env);
+    offline_sa.run_offline_sa(name);
   endtask
 
   virtual task automatic race_test(string name);
