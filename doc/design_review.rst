@@ -781,7 +781,7 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
        broadcast back-invalidation (BI_OFFLINE), and its way is written I.
      - top_offline_sa_entry and its Small line (an SA entry written by the
        backdoor over a line that X holds in M)
-     - see the verification notes
+     - both passed, and both failed on the RTL before the fix
    * - FW-1
      - A holds X in SC {a1, a2}, socket S. b1's ReadUnique makes B snoop gwA,
        while a1's Upgrade at A takes the Upgrade row (snoop a2, grant E

@@ -634,7 +634,7 @@ build is passed on to ``syn/config.mk`` as ``SLICE_BUILD``.
    * - Setup margin
      - 30 ps
    * - Hold margin
-     - 20 ps (45 ps for ``fb_sf_pipe``), repaired at every corner with no cap on the number of hold
+     - 20 ps (60 ps for ``fb_sf_pipe``), repaired at every corner with no cap on the number of hold
        buffers (``syn/hold.tcl``)
    * - Reset
      - false path up to the clock tree, then recovery and removal timed and repaired at every
@@ -670,7 +670,10 @@ reset needed hold padding against the late registers. Under the earlier budgets 
 the last one missed hold at BC by 4.3 ps after routing, with hold repaired to a 20 ps margin. Two
 settings now apply to this unit:
 
-- Hold is repaired to 45 ps instead of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``).
+- Hold is repaired to 60 ps instead of 20 ps (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``). It was
+  45 ps until the stash case moved to P3, when a Small layout held at BC by 6.4 ps less than
+  that, at a macro write-data pin where the repair after global routing stopped at its buffer
+  limit.
 - The skew of the clock tree is limited to 75 ps (``tools/pnr.mk``, because the limit is an option
   of the router's own). Clock tree synthesis alone on the placed trial unit then gave 63 ps of skew
   in 7 to 10 levels, with a latency of 366 to 429 ps.
@@ -707,6 +710,11 @@ the macro pins with room for the end-of-line spacing. Both settings apply to ``f
 
 Results of make pnr
 ~~~~~~~~~~~~~~~~~~~
+
+RESULTS_PLACEHOLDER
+
+First layout with stashing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 One ``make pnr PNR_CORES=3 SYNTH_THREADS=3`` per build, the Large and the Small build side by side
 on 8 cores, laid out all nine units from commit ``5d42be6``, the first commit with cache stashing in

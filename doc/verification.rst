@@ -929,6 +929,24 @@ counts of the reference model since the last mark. Each test with a
        while the traffic runs (the test pauses the traffic after 10,000
        cycles so that a stuck operation ends the run, and then fails).
 
+Offline sweep over an SA entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+top_offline_sa_entry and its ``_small`` line take agent 5 offline while it
+holds a dirty line whose entry was written SA, with valid check bits, through
+the SF backdoor, so that nothing has broadcast it yet. Every agent, agent 5
+included, must get SNP_CLEAN_INVALID for the line before STATUS shows done, the
+dirty data must reach memory, and a later ReadShared must miss and get it.
+Both lines failed on the RTL before the sweep took SA entries.
+
+The mutant rows M57 and M60 are killed by two tests written for them.
+sf_pipe_comp_answer (both builds) checks the data source that a completion
+pass reports in all six request and answer cases, a value the tracker reads
+only from the first pass, so the check is of the pipe's own output.
+top_mig_unique_decay checks that a ReadUnique that ends a clean migratory grant
+makes the counter decay, so that the next reader gets S, with one grant and one
+decay counted.
+
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
