@@ -711,7 +711,401 @@ the macro pins with room for the end-of-line spacing. Both settings apply to ``f
 Results of make pnr
 ~~~~~~~~~~~~~~~~~~~
 
-RESULTS_PLACEHOLDER
+Every unit of both builds was laid out under the unit-border clock by the layout target of the unit
+that ``make pnr`` runs (``make pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, with
+``SYNTH_BUILD=small`` for the Small build), the two builds side by side, and all 18 met every check.
+The runs come from three commits whose sources are those of the landed commit for the units they
+laid out. Seven units were laid out from ``eca1b0e``, the first commit with the border-clock script
+in ``syn/``: ``fb_backinv``, ``fb_cfg``, ``fb_req_ingress``, ``fb_atomic``, ``fb_mem_if``,
+``fb_databuf`` and ``fb_snoop``. Later commits change only ``rtl/fb_sf_*.sv``, ``rtl/fb_trk_*.sv``
+and the ``fb_sf_pipe`` lines of ``syn/config.mk``, which none of the seven reads (``git diff`` of
+``rtl/``, ``syn/`` and ``tools/``). ``fb_tracker`` was laid out from ``4ce3b21``, after which only
+``rtl/fb_sf_sweep.sv`` changed, and ``fb_sf_pipe`` from ``4046b7d``, whose ``rtl/``, ``syn/`` and
+``tools/`` are those of the landed commit. A single ``make pnr`` call over all nine units was not
+made. ``make synth`` and ``make gate-test`` of both builds ran on ``4046b7d`` (Gate-level test), and
+``make synth-units`` of both builds too: every unit met the clock with no path from an input to an
+output and no registered-output fault, from 0 ps (``fb_sf_pipe`` Large) to +181 ps (``fb_backinv``
+Small).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Synthesis cells
+     - Hold buffers
+     - Routed cells
+     - Area (um²)
+     - Macros
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+     - Recovery WC
+     - Recovery BC
+     - Removal WC
+     - Removal BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Verdict
+   * - ``fb_backinv``
+     - Large
+     - 9,292
+     - 5,414
+     - 16,955
+     - 2,126
+     - 0
+     - +203.7
+     - +343.4
+     - +77.5
+     - +11.1
+     - +1314.6
+     - +1617.8
+     - +91.8
+     - +25.5
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_cfg``
+     - Large
+     - 8,168
+     - 3,523
+     - 13,544
+     - 1,716
+     - 0
+     - +73.0
+     - +337.4
+     - +84.1
+     - +15.6
+     - +1366.8
+     - +1632.1
+     - +95.6
+     - +30.0
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_req_ingress``
+     - Large
+     - 36,242
+     - 10,406
+     - 50,806
+     - 6,818
+     - 0
+     - +132.6
+     - +316.6
+     - +95.0
+     - +18.5
+     - +934.1
+     - +1430.2
+     - +91.2
+     - +23.3
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_atomic``
+     - Large
+     - 32,409
+     - 7,692
+     - 43,230
+     - 5,399
+     - 0
+     - +77.2
+     - +614.3
+     - +75.1
+     - +14.0
+     - +1561.0
+     - +1736.9
+     - +92.3
+     - +22.2
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_mem_if``
+     - Large
+     - 67,728
+     - 32,095
+     - 105,359
+     - 12,717
+     - 0
+     - +115.2
+     - +657.9
+     - +66.9
+     - +18.3
+     - +1157.3
+     - +1529.8
+     - +122.1
+     - +39.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_databuf``
+     - Large
+     - 55,240
+     - 36,323
+     - 97,825
+     - 17,593
+     - 4
+     - +112.1
+     - +630.6
+     - +92.5
+     - +13.3
+     - +1271.5
+     - +1567.4
+     - +155.0
+     - +54.6
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_snoop``
+     - Large
+     - 86,034
+     - 23,765
+     - 121,300
+     - 15,671
+     - 0
+     - +150.4
+     - +636.2
+     - +81.7
+     - +17.9
+     - +847.4
+     - +1384.7
+     - +114.7
+     - +36.1
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_sf_pipe``
+     - Large
+     - 67,528
+     - 47,407
+     - 130,548
+     - 105,851
+     - 68
+     - +66.1
+     - +616.2
+     - +38.4
+     - +14.1
+     - +853.0
+     - +1383.9
+     - +202.8
+     - +88.9
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_tracker``
+     - Large
+     - 182,181
+     - 17,138
+     - 239,002
+     - 29,059
+     - 0
+     - +94.1
+     - +311.1
+     - +40.4
+     - +10.6
+     - +603.7
+     - +1183.5
+     - +148.2
+     - +43.8
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_backinv``
+     - Small
+     - 7,662
+     - 3,807
+     - 13,301
+     - 1,687
+     - 0
+     - +201.1
+     - +342.0
+     - +76.8
+     - +12.6
+     - +1422.3
+     - +1669.2
+     - +84.9
+     - +21.5
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_cfg``
+     - Small
+     - 6,039
+     - 2,197
+     - 9,528
+     - 1,225
+     - 0
+     - +109.4
+     - +334.0
+     - +78.5
+     - +15.0
+     - +1469.1
+     - +1690.7
+     - +86.9
+     - +21.1
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_req_ingress``
+     - Small
+     - 12,158
+     - 3,853
+     - 17,184
+     - 2,222
+     - 0
+     - +152.8
+     - +323.9
+     - +77.2
+     - +18.4
+     - +1345.3
+     - +1624.0
+     - +83.2
+     - +23.7
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_atomic``
+     - Small
+     - 15,926
+     - 6,178
+     - 24,045
+     - 2,891
+     - 0
+     - +214.6
+     - +677.5
+     - +76.0
+     - +17.0
+     - +1665.2
+     - +1786.3
+     - +105.7
+     - +34.4
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_mem_if``
+     - Small
+     - 55,506
+     - 21,593
+     - 82,475
+     - 10,199
+     - 0
+     - +251.7
+     - +712.7
+     - +55.9
+     - +11.8
+     - +1063.1
+     - +1495.4
+     - +97.3
+     - +27.5
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_databuf``
+     - Small
+     - 38,261
+     - 26,904
+     - 69,702
+     - 14,436
+     - 4
+     - +120.1
+     - +636.1
+     - +83.1
+     - +15.8
+     - +1352.1
+     - +1640.9
+     - +102.9
+     - +24.9
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_snoop``
+     - Small
+     - 41,758
+     - 16,275
+     - 62,365
+     - 7,756
+     - 0
+     - +243.7
+     - +685.3
+     - +73.8
+     - +17.9
+     - +1280.3
+     - +1598.5
+     - +115.5
+     - +35.0
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_sf_pipe``
+     - Small
+     - 28,533
+     - 24,726
+     - 60,286
+     - 52,912
+     - 36
+     - +91.9
+     - +631.9
+     - +95.5
+     - +18.3
+     - +965.9
+     - +1425.0
+     - +127.9
+     - +59.4
+     - 0
+     - 0
+     - equal
+     - met
+   * - ``fb_tracker``
+     - Small
+     - 83,311
+     - 6,658
+     - 107,247
+     - 13,272
+     - 0
+     - +120.8
+     - +320.9
+     - +72.2
+     - +14.5
+     - +737.0
+     - +1330.9
+     - +107.7
+     - +34.4
+     - 0
+     - 0
+     - equal
+     - met
+
+Hold buffers over the nine units are 183,763 (Large) and 112,191 (Small), against 171,638 and 105,368
+in the first layout with stashing, most of the rise in ``fb_sf_pipe`` (47,407 and 24,726 against
+34,606 and 18,199), whose hold is now repaired to 60 ps instead of 45 ps. The worst setup paths of
+``fb_sf_pipe`` at WC now run from the victim candidate registers through the victim choice and the
+replay decision to ``result_o`` (Large, 25 cells) and from the P4 operation register to
+``result_o`` (Small, 24 cells), in the run of the stash case at P3 before the sweep took SA entries.
+At sign-off the unit-border clock took latencies of 318.0 to 413.7 ps (WC) and 209.5 to 254.8 ps
+(BC) in the Large build, and 263.1 to 344.2 ps and 152.4 to 203.3 ps in the Small build, the
+earliest at a macro clock pin in both.
+
+The stash case moved to P3 in two steps, each laid out in both builds. The first, with the stash
+rows selected over the base rows by one final select and the hold margin of 60 ps, met every check
+at ``f035be8`` (Large +72.8 ps, Small +111.6 ps at WC). The offline sweep then took SA entries and
+ways found idle (``4046b7d``), and the unit was laid out again for the figures above.
 
 First layout with stashing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2319,7 +2713,9 @@ passed on the Large netlist (886 cycles) and ``top_latency_small`` on the Small 
 cycles), and every listed output was known in each of the 876 and 874 cycles after reset. On the
 netlists of ``f19e5b3``, ``top_rs_basic`` passed on the Large netlist (892 cycles) and
 ``top_latency_small`` on the Small netlist (886 cycles), with every listed output known in each of
-the 882 and 876 cycles after reset.
+the 882 and 876 cycles after reset. On the netlists of ``4046b7d`` the same two tests passed with
+the same cycle counts, and every listed output was known in each of the 882 and 876 cycles after
+reset.
 
 Not checked in layout
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2337,12 +2733,6 @@ Not checked in layout
 Open issues
 -----------
 
-- ``fb_sf_pipe`` misses setup at WC in both builds since stashing (Results of make pnr): 71.7 ps in
-  the Large build and 38.9 ps in the Small build, from the P4 hit register through the decision rows
-  to ``result_o``. The attempt described there met setup in the Small build and missed hold at BC by
-  6.4 ps. The next step is to decide the stash rows apart from the base rows and select them at the
-  end, as in that attempt, with the hold of the macro write-data pins repaired, and to lay out both
-  builds.
 - The admitted request's valid (``admit_valid_i`` of ``fb_sf_pipe``) is the one input of the P0
   choice that neither leaves a register of its driving unit nor is captured at the pipe's border.
   It keeps the default 55 percent and selects only at the end of the choice (see Port budgets).
@@ -2356,7 +2746,10 @@ Open issues
   sign-off. The repairs of global routing and detailed routing use the pins of the first choice,
   whose latencies can differ from the routed extremes by some tens of ps (see the latencies under
   Results of make pnr), so a routed unit can read worse at sign-off than in its last repair.
-- The netlist slack of the whole slice, timed with ideal clocks and no repair, is -298 ps in the
+- The netlist slack of the whole slice, timed with ideal clocks and no repair, is -299 ps in the
+  Large build and -181 ps in the Small build on ``4046b7d`` (``make synth``, estimates +99 ps with
+  591,737 cells and +52 ps with 307,114 cells, both worst paths inside ``fb_mem_if``). Before that
+  it was -298 ps in the
   Large build, inside ``fb_snoop`` (``slot_outstanding_q`` to ``u_done_arb.mask_q``), and -269 ps in
   the Small build, from ``paddr_i`` at the slice port to an error overflow register of ``fb_cfg``
   (``make synth`` on ``f19e5b3``). The synthesis estimate meets by 110 ps and 97 ps, and the unit
