@@ -732,9 +732,13 @@ holds its RSP_COMP_DBID until T has answered, and after an accept until the
 memory write of the snoop data has its B response, because the slot merges the
 write data over the snoop data in place and the dirty line must reach memory
 first. The RSP_COMP_DBID of every other write stash and the RSP_COMP of a
-StashOnce are not delayed by the offer. The stream of write stashes in
-``top_stash_stream`` held each tracker entry 161 cycles on average, and
-StashOnceShared misses 173 cycles (README, Measured results).
+StashOnce are not delayed by the offer. Every kept stash also makes an offer
+pass after its first pass, one more trip through the tracker's issue port and
+the pipe before the offer, so a WriteUniqueFull stash that misses sends its
+offer 16 cycles after its REQ flit instead of 8. The stream of write stashes in
+``top_stash_stream`` held each tracker entry 163 cycles on average (161 while
+the offer of a miss left at the first pass), and StashOnceShared misses 173
+cycles (README, Measured results).
 
 Forwarding to a remote socket's home node
 -----------------------------------------

@@ -681,7 +681,7 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
        Cache stashing).
      - top_stash_stream (a stream of write stashes and StashOnce misses from
        one agent, tracker occupancy measured)
-     - passed. 161 cycles from the REQ flit to the target's CompAck for a
+     - passed. 161 cycles (163 since every offer leaves from its own pass) from the REQ flit to the target's CompAck for a
        write stash, 173 for a StashOnceShared miss (README, Measured results)
    * - ST-6
      - A WriteUniquePtl stash misses and sends no snoop. Read as "the offer
