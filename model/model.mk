@@ -1,13 +1,14 @@
 # PROTOCOL MODELS
-MODELS := fb_protocol fb_sf_pipe
+MODELS := fb_protocol fb_sf_pipe fb_link
 MODEL_DIR := $(BUILD)/model
 # seconds per model, the limit of the specification
 MODEL_TIME_LIMIT := 300
 
 .PHONY: model
 
-# The message model ends each run quiet once its requests are spent, so there only a state with no
+# The message models end each run quiet once their requests are spent, so there only a state with no
 # rule left at all counts as a deadlock.
+STUCK_MODELS := fb_protocol fb_link
 
 model:
 	@mkdir -p $(MODEL_DIR)
@@ -16,7 +17,7 @@ model:
 	for name in $(MODELS); do \
 	  log=$(MODEL_DIR)/$$name.log; \
 	  flags="--threads $(JOBS)"; \
-	  if [ $$name = fb_protocol ]; then flags="$$flags --deadlock-detection stuck"; fi; \
+	  case " $(STUCK_MODELS) " in *" $$name "*) flags="$$flags --deadlock-detection stuck";; esac; \
 	  if ! rumur $$flags --output $(MODEL_DIR)/$$name.c model/$$name.m > $$log 2>&1; then \
 	    echo "model: $$name: rumur failed"; cat $$log; status=1; continue; \
 	  fi; \
@@ -44,9 +45,10 @@ model:
 
 # BITE CHECKS
 # Each script in model/bites takes one rule out of a copy of a model, the pipe model for the scripts
-# in PIPE_BITES and the message model for the rest. Every copy must fail, so a script that changes
-# nothing, a copy that passes and a copy that runs past the limit all fail the target. One thread
-# keeps the search breadth-first, so each copy reports its shortest trace.
+# in PIPE_BITES, the link model for the scripts named link_* and the message model for the rest.
+# Every copy must fail, so a script that changes nothing, a copy that passes and a copy that runs
+# past the limit all fail the target. One thread keeps the search breadth-first, so each copy
+# reports its shortest trace.
 BITE_DIR := model/bites
 BITES := $(sort $(basename $(notdir $(wildcard $(BITE_DIR)/*.sed))))
 PIPE_BITES := stash_offer_stale
@@ -61,6 +63,7 @@ model-bites:
 	for name in $(BITES); do \
 	  model=fb_protocol; flags="--deadlock-detection stuck"; \
 	  case " $(PIPE_BITES) " in *" $$name "*) model=fb_sf_pipe; flags="";; esac; \
+	  case $$name in link_*) model=fb_link;; esac; \
 	  copy=$(MODEL_DIR)/bite_$$name; \
 	  log=$$copy.log; \
 	  sed -f $(BITE_DIR)/$$name.sed model/$$model.m > $$copy.m; \

@@ -1,0 +1,3 @@
+/^procedure SocketInvalid/,/^end;/{
+  /^    monitor\[a\] := false;$/d
+}

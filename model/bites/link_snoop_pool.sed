@@ -1,0 +1,1 @@
+s/^  bsnp\[BP_SOCKET\]\.valid & lsnp\.phase = LS_NONE$/& \& txn.phase = PH_IDLE/
