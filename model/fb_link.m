@@ -1,6 +1,6 @@
 const
   NumLocal: 2;
-  MaxRequests: 6;              -- requests sent in one run over all agents, a victim counting as one
+  MaxRequests: 7;              -- requests sent in one run over all agents, a victim counting as one
 
 type
   LAgent: scalarset(NumLocal);
@@ -432,10 +432,24 @@ begin
   return op = RQ_READ_UNIQUE | op = RQ_UPGRADE;
 end;
 
--- The link request a transaction needs before its first pass, given the entry as it stands
+-- The row forwards from the owner and takes no home data
+function ForwardRow(r: LAgent; op: ReqOp): boolean;
+begin
+  if !sf.valid | sf.state = DIR_SC then
+    return false;
+  endif;
+  if sf.owner = r then
+    return false;
+  endif;
+  return ReadOp(op) | (OnlyOwner() & !Named(r));
+end;
+
+-- The link request a transaction needs before its first pass, given the entry as it stands. A row
+-- that takes home data sends ReadOnce first, even where snoop data will replace it.
 function LinkNeed(): ReqOp;
 var r: LAgent;
     op: ReqOp;
+    upgrade: boolean;
 begin
   r := txn.requester;
   op := txn.op;
@@ -443,21 +457,21 @@ begin
     if socket = SK_I then
       return RQ_READ_SHARED;
     endif;
-    if !txn.line_valid & (!sf.valid | sf.state = DIR_SC) then
+    if !txn.line_valid & !ForwardRow(r, op) then
       return RQ_READ_ONCE;
     endif;
   elsif UniqueOp(op) then
+    upgrade := op = RQ_UPGRADE & Named(r);
     if socket = SK_I then
       return RQ_READ_UNIQUE;
     endif;
     if socket = SK_S then
-      if op = RQ_UPGRADE & Named(r) then
+      if upgrade then
         return RQ_UPGRADE;
       endif;
       return RQ_READ_UNIQUE;
     endif;
-    -- a unique grant from clean sharers takes the line from the remote home
-    if !txn.line_valid & !(op = RQ_UPGRADE & Named(r)) & (!sf.valid | sf.state = DIR_SC) then
+    if !txn.line_valid & !upgrade & !ForwardRow(r, op) then
       return RQ_READ_ONCE;
     endif;
   endif;
@@ -847,6 +861,18 @@ begin
       endif;
       socket := SK_S;
     endif;
+  case SNP_CLEAN_SHARED:
+    -- the socket stays unique, and an O owner keeps S
+    if socket = SK_U & sf.valid & sf.state != DIR_SC then
+      o := sf.owner;
+      SendSnoop(o, SNP_CLEAN_SHARED, FROM_LINK, o);
+      lsnp.waiting[o] := true;
+      if sf.state = DIR_SD then
+        sf.state := DIR_SC;
+        undefine sf.owner;
+        sf.sharers[o] := true;
+      endif;
+    endif;
   case SNP_UNIQUE:
     for a: LAgent do
       if Named(a) then
@@ -919,6 +945,13 @@ begin
     case SNP_SHARED:
       agent[a].state := AS_S;
       FillUp(up_net[a], UP_SNP_RESP_DATA, s.source, AS_S, false, true, fresh);
+    case SNP_CLEAN_SHARED:
+      if agent[a].state = AS_M then
+        agent[a].state := AS_E;
+      else
+        agent[a].state := AS_S;
+      endif;
+      FillUp(up_net[a], UP_SNP_RESP_DATA, s.source, agent[a].state, false, true, fresh);
     case SNP_UNIQUE, SNP_CLEAN_INVALID:
       agent[a].state := AS_I;
       undefine agent[a].fresh;
@@ -940,6 +973,8 @@ begin
     case SNP_SHARED:
       agent[a].state := AS_S;
       FillUp(up_net[a], UP_SNP_RESP, s.source, AS_S, false, false, false);
+    case SNP_CLEAN_SHARED:
+      FillUp(up_net[a], UP_SNP_RESP, s.source, agent[a].state, false, false, false);
     case SNP_UNIQUE, SNP_CLEAN_INVALID:
       agent[a].state := AS_I;
       undefine agent[a].fresh;
@@ -1323,6 +1358,15 @@ begin
   HomeAdmit(BP_REMOTE, RQ_READ_UNIQUE);
 end;
 
+rule "remote read once"
+  remote.state = AS_I & remote.pending = RQ_NONE & remote.eb = EB_NONE & requests_left > 0
+==>
+begin
+  requests_left := requests_left - 1;
+  remote.pending := RQ_READ_ONCE;
+  HomeAdmit(BP_REMOTE, RQ_READ_ONCE);
+end;
+
 rule "remote write"
   remote.state = AS_E & remote.pending = RQ_NONE
 ==>
@@ -1383,7 +1427,12 @@ begin
   bans[BP_REMOTE].op := ANS_NONE;
   switch m.op
   case ANS_COMP_DATA:
-    assert remote.pending = RQ_READ_SHARED | remote.pending = RQ_READ_UNIQUE "remote data without a read";
+    assert remote.pending = RQ_READ_SHARED | remote.pending = RQ_READ_UNIQUE | remote.pending = RQ_READ_ONCE
+           "remote data without a read";
+    if remote.pending = RQ_READ_ONCE then
+      remote.pending := RQ_NONE;
+      return;
+    endif;
     remote.state := m.state;
     remote.fresh := m.fresh;
     remote.pending := RQ_NONE;
@@ -1734,16 +1783,17 @@ invariant "dirty eviction buffer is the latest"
   (forall a: LAgent do DirtyEb(agent[a].eb) -> agent[a].eb_fresh endforall)
   & (DirtyEb(remote.eb) -> remote.eb_fresh);
 
--- Write data may be older than the copy its writer kept and wrote again. ReadOnce data that a
--- passing link snoop has made stale is never used.
+-- Write data, and the data of a SNP_CLEAN_SHARED answer, may be older than the copy its sender
+-- kept and wrote again. ReadOnce data is a
+-- snapshot, and data for the socket that a passing link snoop has made stale is never used.
 invariant "data in flight is the latest"
   (forall a: LAgent do
      (ans_net[a].op = ANS_COMP_DATA -> ans_net[a].fresh)
      & ((up_net[a].op = UP_EVICT_DATA & up_net[a].has_data) -> up_net[a].fresh)
      & ((up_net[a].op = UP_WRITE_DATA & up_net[a].has_data) -> (up_net[a].fresh | DirtyCopy(agent[a])))
-     & ((up_net[a].op = UP_SNP_RESP_DATA & !up_net[a].forwarded) -> up_net[a].fresh)
+     & ((up_net[a].op = UP_SNP_RESP_DATA & !up_net[a].forwarded) -> (up_net[a].fresh | DirtyCopy(agent[a])))
    endforall)
-  & ((bans[BP_REMOTE].op = ANS_COMP_DATA) -> bans[BP_REMOTE].fresh)
+  & ((bans[BP_REMOTE].op = ANS_COMP_DATA & bans[BP_REMOTE].state != AS_I) -> bans[BP_REMOTE].fresh)
   & ((bans[BP_SOCKET].op = ANS_COMP_DATA & bans[BP_SOCKET].state != AS_I) -> bans[BP_SOCKET].fresh)
   & (DataUp(bup[BP_REMOTE]) -> (bup[BP_REMOTE].fresh | DirtyCopy(remote)))
   & (DataUp(bup[BP_SOCKET]) -> (bup[BP_SOCKET].fresh | SocketNewer()));
