@@ -8,12 +8,12 @@ type
 
   AgentState: enum {AS_I, AS_S, AS_E, AS_M, AS_O};
   EbState: enum {EB_NONE, EB_M, EB_O, EB_E, EB_S, EB_I};
-  ReqOp: enum {RQ_NONE, RQ_READ_SHARED, RQ_READ_EXCL, RQ_READ_UNIQUE, RQ_UPGRADE, RQ_EVICT_CLEAN,
-               RQ_EVICT_DIRTY, RQ_WRITE_CLEAN, RQ_READ_ONCE, RQ_VICTIM};
+  ReqOp: enum {RQ_NONE, RQ_READ_SHARED, RQ_READ_EXCL, RQ_READ_UNIQUE, RQ_UPGRADE, RQ_STORE_EXCL,
+               RQ_EVICT_CLEAN, RQ_EVICT_DIRTY, RQ_WRITE_CLEAN, RQ_READ_ONCE, RQ_VICTIM};
   SnpOp: enum {SNP_SHARED, SNP_CLEAN_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_SHARED_FWD,
                SNP_UNIQUE_FWD};
   SnpSource: enum {FROM_TRACKER, FROM_LINK};
-  AnsOp: enum {ANS_NONE, ANS_COMP, ANS_COMP_DBID, ANS_COMP_ERR, ANS_COMP_DATA};
+  AnsOp: enum {ANS_NONE, ANS_COMP, ANS_COMP_DBID, ANS_COMP_ERR, ANS_COMP_DATA, ANS_EXCL_FAIL};
   UpOp: enum {UP_NONE, UP_SNP_RESP, UP_SNP_RESP_FWDED, UP_SNP_RESP_DATA, UP_COMP_ACK, UP_EVICT_DATA,
               UP_WRITE_DATA};
   DirState: enum {DIR_SC, DIR_SD, DIR_UX};
@@ -121,7 +121,7 @@ var
   chain_count: 0..NumLocal;
   lsnp: LinkSnoop;
   monitor: array [LAgent] of boolean;
-  monitor_broken: array [LAgent] of boolean;  -- another agent wrote since the monitor was armed
+  monitor_broken: array [LAgent] of boolean;  -- another agent wrote since the data of the last ReadExcl
   link_enabled: boolean;
 
   -- REMOTE HOME
@@ -217,11 +217,20 @@ begin
   endif;
 end;
 
+-- The ghost bit matters only to an armed monitor or an open StoreExcl
+procedure ClearMonitor(a: LAgent);
+begin
+  monitor[a] := false;
+  if agent[a].pending != RQ_STORE_EXCL then
+    monitor_broken[a] := false;
+  endif;
+end;
+
 procedure ClearOtherMonitors(r: LAgent);
 begin
   for a: LAgent do
     if a != r then
-      monitor[a] := false;
+      ClearMonitor(a);
     endif;
   endfor;
 end;
@@ -231,7 +240,7 @@ procedure SocketInvalid();
 begin
   socket := SK_I;
   for a: LAgent do
-    monitor[a] := false;
+    ClearMonitor(a);
   endfor;
 end;
 
@@ -429,7 +438,13 @@ end;
 
 function UniqueOp(op: ReqOp): boolean;
 begin
-  return op = RQ_READ_UNIQUE | op = RQ_UPGRADE;
+  return op = RQ_READ_UNIQUE | op = RQ_UPGRADE | op = RQ_STORE_EXCL;
+end;
+
+-- Upgrade, or a StoreExcl served as one
+function UpgradeRow(r: LAgent; op: ReqOp): boolean;
+begin
+  return (op = RQ_UPGRADE | op = RQ_STORE_EXCL) & Named(r);
 end;
 
 -- The row forwards from the owner and takes no home data
@@ -460,8 +475,10 @@ begin
     if !txn.line_valid & !ForwardRow(r, op) then
       return RQ_READ_ONCE;
     endif;
+  elsif op = RQ_STORE_EXCL & !monitor[r] then
+    return RQ_NONE;
   elsif UniqueOp(op) then
-    upgrade := op = RQ_UPGRADE & Named(r);
+    upgrade := UpgradeRow(r, op);
     if socket = SK_I then
       return RQ_READ_UNIQUE;
     endif;
@@ -526,6 +543,17 @@ begin
   endif;
 
   r := txn.requester;
+
+  -- a StoreExcl whose monitor a passing link snoop cleared keeps the socket's new state
+  if op = RQ_STORE_EXCL & !monitor[r] then
+    SendAnswer(r, ANS_EXCL_FAIL, AS_I, false);
+    if txn.link_ack then
+      FillUp(bup[BP_SOCKET], UP_COMP_ACK, FROM_TRACKER, AS_I, false, false, false);
+      txn.link_ack := false;
+    endif;
+    return;
+  endif;
+
   if op = RQ_EVICT_CLEAN then
     if Named(r) then
       RemoveAgent(r);
@@ -598,7 +626,7 @@ begin
       ClearOtherMonitors(r);
     endif;
 
-  elsif op = RQ_UPGRADE & Named(r) then
+  elsif UpgradeRow(r, op) then
     txn.need_ack := true;
     if IsOwner(r) then
       txn.grant := AS_M;
@@ -615,7 +643,7 @@ begin
     ClearOtherMonitors(r);
 
   else
-    -- ReadUnique, or an Upgrade whose requester is not named
+    -- ReadUnique, or an Upgrade or StoreExcl whose requester is not named
     txn.need_ack := true;
     if !sf.valid then
       SetUnique(r);
@@ -1061,7 +1089,7 @@ begin
   if agent[a].eb != EB_NONE & agent[a].eb != EB_I then
     agent[a].eb_fresh := false;
   endif;
-  if monitor[a] then
+  if monitor[a] | agent[a].pending = RQ_STORE_EXCL then
     monitor_broken[a] := true;
   endif;
 end;
@@ -1104,6 +1132,25 @@ begin
       bup[p].fresh := false;
     endif;
   endfor;
+end;
+
+procedure LocalWrite(w: LAgent);
+begin
+  agent[w].state := AS_M;
+  agent[w].fresh := true;
+  MessagesStale();
+  for b: LAgent do
+    if b != w then
+      LocalStale(b);
+    endif;
+  endfor;
+  RemoteStale();
+end;
+
+procedure StoreExclusive(a: LAgent);
+begin
+  assert !monitor_broken[a] "StoreExcl succeeded after another agent wrote";
+  LocalWrite(a);
 end;
 
 -- PROXY: ADMISSION
@@ -1211,19 +1258,21 @@ ruleset a: LAgent do
     Admit(a, RQ_UPGRADE);
   end;
 
+  -- a StoreExcl follows a ReadExcl, and may find its copy gone
+  rule "agent store exclusive"
+    agent[a].state != AS_E & agent[a].state != AS_M & agent[a].pending = RQ_NONE & agent[a].eb = EB_NONE
+    & monitor[a] & requests_left > 0
+  ==>
+  begin
+    agent[a].pending := RQ_STORE_EXCL;
+    Admit(a, RQ_STORE_EXCL);
+  end;
+
   rule "agent write"
     agent[a].state = AS_E & agent[a].pending = RQ_NONE
   ==>
   begin
-    agent[a].state := AS_M;
-    agent[a].fresh := true;
-    MessagesStale();
-    for b: LAgent do
-      if b != a then
-        LocalStale(b);
-      endif;
-    endfor;
-    RemoteStale();
+    LocalWrite(a);
   end;
 
   rule "agent write clean"
@@ -1277,6 +1326,7 @@ ruleset a: LAgent do
     case ANS_COMP_DATA:
       assert agent[a].pending = RQ_READ_SHARED | agent[a].pending = RQ_READ_EXCL
              | agent[a].pending = RQ_READ_UNIQUE | agent[a].pending = RQ_UPGRADE
+             | agent[a].pending = RQ_STORE_EXCL
              "data without a read or upgrade";
       -- the pair is checked from the value the ReadExcl returned
       if agent[a].pending = RQ_READ_EXCL then
@@ -1284,12 +1334,24 @@ ruleset a: LAgent do
       endif;
       agent[a].state := m.state;
       agent[a].fresh := m.fresh;
+      if agent[a].pending = RQ_STORE_EXCL then
+        StoreExclusive(a);
+      endif;
       agent[a].pending := RQ_NONE;
       FillUp(up_net[a], UP_COMP_ACK, FROM_TRACKER, AS_I, false, false, false);
+    case ANS_EXCL_FAIL:
+      assert agent[a].pending = RQ_STORE_EXCL "exclusive fail without a StoreExcl";
+      agent[a].pending := RQ_NONE;
+      if !monitor[a] then
+        monitor_broken[a] := false;
+      endif;
     case ANS_COMP:
-      if agent[a].pending = RQ_UPGRADE then
+      if agent[a].pending = RQ_UPGRADE | agent[a].pending = RQ_STORE_EXCL then
         assert agent[a].state = AS_S | agent[a].state = AS_O "upgrade granted without a copy";
         agent[a].state := m.state;
+        if agent[a].pending = RQ_STORE_EXCL then
+          StoreExclusive(a);
+        endif;
         agent[a].pending := RQ_NONE;
         FillUp(up_net[a], UP_COMP_ACK, FROM_TRACKER, AS_I, false, false, false);
       elsif agent[a].pending = RQ_WRITE_CLEAN then

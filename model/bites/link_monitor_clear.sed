@@ -1,3 +1,3 @@
 /^procedure SocketInvalid/,/^end;/{
-  /^    monitor\[a\] := false;$/d
+  /^    ClearMonitor(a);$/d
 }
