@@ -1549,12 +1549,15 @@ Reconfiguration seen by agents
 Model checking
 --------------
 
-Two Murphi models are checked with rumur by ``make model``, which fails on any
-error and on a run past 300 s. The times are wall-clock figures of one run of
-``make model JOBS=2`` on commit cf74e4f, on a shared 8-core machine where other
-jobs held the one-minute load average between 22 and 40 during the run. An
-earlier run of the same models at a load average near 65 took the message
-model past 300 s, and the target failed.
+Three Murphi models are checked with rumur by ``make model``, which fails on
+any error and on a run past 300 s. The times of the message and pipe models
+are wall-clock figures of one run of ``make model JOBS=2`` on commit cf74e4f,
+on a shared 8-core machine where other jobs held the one-minute load average
+between 22 and 40 during the run. An earlier run of the same models at a load
+average near 65 took the message model past 300 s, and the target failed. The
+link model's figures are from one run of ``make model JOBS=2`` on commit
+c482825 at a load average between 37 and 65, in which the message model took
+178 s and the pipe model 162 s.
 
 .. list-table::
    :header-rows: 1
@@ -1579,6 +1582,12 @@ model past 300 s, and the target failed.
        lines in the first set
      - 1,477,027
      - 104 s
+     - no error
+   * - fb_link.m
+     - 2 local agents, a one-way SF and the socket state, a remote home with 1
+       agent, 1 line, at most 7 requests per run, a victim counting as one
+     - 1,572,846
+     - 49 s
      - no error
 
 Message model
@@ -1700,14 +1709,16 @@ Bite checks
 ``make model-bites`` builds copies of the models, each with one rule taken out
 by a sed script in ``model/bites``. These scripts are deliberate test bugs.
 The scripts named in ``PIPE_BITES`` in ``model/model.mk`` apply to the pipe
-model and the others to the message model. Every copy must fail, and the
+model, the scripts named ``link_*`` to the link model and the others to the
+message model. Every copy must fail, and the
 target fails when a script changes nothing, when a copy passes and when a copy
 runs past 300 s. Each copy runs with one thread, so that the search stays
 breadth-first and reports its shortest trace, which is kept in
 ``build/model/bite_<name>.log``. The figures
 below are from one run of ``make model-bites JOBS=2`` on commit cf74e4f, in
 296 s of wall-clock time for all four, building included, at a load average
-between 30 and 90.
+between 30 and 90. The link rows are from one run on commit c482825, in 210 s
+for all ten scripts, at a load average that fell from about 38 to 7.
 
 .. list-table::
    :header-rows: 1
@@ -1737,6 +1748,48 @@ between 30 and 90.
        the offer pass.
      - no stale or replayed pass carries an offer
      - 155,110
+   * - link_first
+     - A lookup that needs the link sends only its link request and decides
+       nothing. The copy takes the Upgrade row at the lookup, grants it and
+       sends the socket's Upgrade alongside.
+     - socket state covers local copies
+     - 57,180
+   * - link_grant_cap
+     - The link grant caps the requester's grant, and the entry is written
+       from what was granted. The copy grants and writes the local row (E and
+       UX on a miss) whatever the socket got.
+     - single writer or multiple readers
+     - 14,387
+   * - link_snoop_pool
+     - The proxy sinks LSNP into link-snoop entries of its own. The copy takes
+       a link snoop only while no transaction of its line is open, as if link
+       snoops waited for the tracker entries of requests.
+     - deadlock
+     - 39,928
+   * - link_monitor_clear
+     - Every local monitor on the line is cleared when the socket state goes
+       to I. The copy leaves them armed.
+     - armed monitor saw no other write
+     - 85,620
+   * - link_pass_evict_clean
+     - A link snoop passes its line's own EvictClean. The copy lets it pass
+       only a WriteClean or EvictDirty, as the architecture notes had it.
+     - deadlock
+     - 131,306
+   * - link_store_excl_recheck
+     - A StoreExcl checks its monitor again at the first pass after its link
+       answer. The copy checks it at the lookup only.
+     - socket state covers local copies
+     - 982,843
+
+In the copy ``link_store_excl_recheck`` a passing SNP_UNIQUE cleared the
+monitor and left the socket I while the StoreExcl waited for ReadOnce data,
+and the copy then granted E with the socket in I. The copy
+``link_snoop_pool`` shows the proxy's half of the circular wait
+between two linked slices: a link snoop that is held waits for a transaction
+that waits for the remote home, which waits for the snoop's answer. The other
+half, and the gateway's reserved tracker entries, need two slices and are not
+modelled.
 
 Pipe model
 ~~~~~~~~~~
@@ -1980,6 +2033,110 @@ stashes were added. In this model the busy mask already covers those
 operations when they belong to a transaction, and a way that a sweep operation
 touches is held by no transaction, so that part of the exclusion is never
 needed here.
+
+Link model
+~~~~~~~~~~
+
+The model (``model/fb_link.m``) has one remote line. On the proxy side it has
+two local agents, a one-way SF and the socket state of the line. On the other
+side it has the remote home of the line, with one agent of its own, a precise
+directory of the socket (the link agent id) and of that agent, and its memory.
+Both homes follow the tables of this document, and the proxy follows the
+section Forwarding to a remote socket's home node.
+
+* Local requests: ReadShared, ReadExcl and ReadUnique from I, Upgrade from S
+  or O, StoreExcl from I, S or O, EvictClean, EvictDirty, WriteClean from M
+  or O, and silent writes in E. A StoreExcl is sent only while the agent's
+  monitor is armed, so every StoreExcl tests a live pair. It checks the
+  monitor at the lookup and again at the first pass after its link answer.
+  The remote agent sends ReadShared, ReadUnique and ReadOnce from I,
+  EvictClean, EvictDirty and WriteClean, and writes silently in E.
+* Link first. A lookup that needs the link sends only its link request
+  (ReadShared, ReadUnique, Upgrade or ReadOnce, chosen by the table of Link
+  first) and decides nothing. Once the answer is in, the first pass runs the
+  row on the entry as it stands, caps the grant by the socket state and writes
+  the entry from the grant. When the entry then needs a link request that the
+  answer does not satisfy, the pass sends it and decides nothing again.
+* Memory operations. Dirty data that a transaction collects goes to the remote
+  home by WriteClean while the socket keeps the line, and by the socket's
+  EvictDirty when the pass leaves the entry I. A pass that leaves the entry I
+  with clean data sends EvictClean. The socket state goes to I, and every
+  monitor on the line is cleared, at that pass.
+* Victims. The SF victim of another line's allocation is a proxy step of its
+  own, taken at most once per run while no transaction holds the way and no
+  link snoop is looking up the line. It back-invalidates every holder and sends
+  the socket's eviction.
+* Link snoops. The remote home sends SNP_SHARED, SNP_CLEAN_SHARED and
+  SNP_UNIQUE to the socket, and snoops the socket for its own ReadUnique when it
+  names it. The proxy sinks LSNP into a queue of one entry, which covers the one
+  snoop the remote home can have open here. A link snoop passes a transaction
+  that waits for its link answer, or one whose only open item is its own
+  WriteClean, EvictClean or EvictDirty, and it then answers from the slot.
+  Otherwise it waits.
+* Link enable. The link starts disabled and is committed enabled once, at any
+  step. A local request before the commit gets an error response.
+* Channels and the remote home. Each channel holds at most one message per
+  agent, and the model asserts that a slot is free whenever a message is sent.
+  A link request is admitted at the remote home as it is sent. The remote home
+  serves one request at a time in arrival order, snoops without forwarding and
+  sends the data itself once every answer is in.
+* Bounds. At most 7 requests per run over the three agents, the victim
+  counting as one. The link enable spends none.
+* Properties. Single writer or multiple readers over the three caches, at most
+  one O copy, inclusion at the proxy, a remote directory that covers the
+  socket whenever a local agent holds the line (unique whenever a local agent
+  holds E, M or O) and covers its own agent, a socket state that covers every
+  local copy, every copy, dirty EB and data message holding the latest value,
+  remote memory holding it when no dirty copy exists, and no write by another
+  agent between the data of a ReadExcl and a successful StoreExcl or the end
+  of the monitor (a ghost bit per agent). The model is run with stuck-state
+  detection as the message model is, so a state in which requests are
+  outstanding and no rule is enabled fails.
+
+Two exceptions apply to the value check of messages. Write data and the data
+of a SNP_CLEAN_SHARED answer may be older than a dirty copy that the sender
+kept and wrote again, or that the socket still holds. ReadOnce data is a
+snapshot and is not checked in flight. Where a passing link snoop has made
+ReadOnce data stale, the proxy never grants it, because the pass after the
+answer sends a new link request, and the copy invariants check this.
+
+In the run of ``make model JOBS=2`` above, the link model passed with 1,572,846
+states and 4,946,125 rules fired in 49 s. Before StoreExcl was added, it
+passed with 2,238,488 states in 45 s with 8 requests per run, outside ``make
+model``, and we kept 7 for margin on a loaded machine. A copy of commit
+c482825 with cover statements, run outside ``make model`` with two threads and
+not kept, reached each of these cases: a link snoop passing a link-first
+transaction, a WriteClean, an EvictClean and an EvictDirty, a snoop answered
+from the slot, a second link request after an answer, an Upgrade answered with
+and without data, a ReadOnce, a victim's EvictDirty, a refusal while the link
+is disabled, the remote home snooping the socket for its own ReadUnique, a
+link SNP_CLEAN_SHARED collecting dirty data, a monitor cleared as the socket
+went to I, and a StoreExcl failing at the lookup, failing at the pass after
+its link answer, and succeeding with and without the link.
+
+With the passing rule of the architecture notes, which names only WriteClean
+and EvictDirty, the model deadlocked. Local agent a1 got the line by ReadExcl
+(socket unique, entry SC), evicted it clean, and the pass sent the socket's
+EvictClean. The remote agent's ReadShared had reached the remote home first,
+so the remote home snooped the socket, the snoop waited at the proxy behind
+the EvictClean, and the EvictClean waited at the remote home behind the
+ReadShared. The protocol notes let a snoop pass an EvictClean as well, which
+the model follows, and the bite check ``link_pass_evict_clean`` keeps the
+case. It also becomes a directed two-slice test.
+
+The model leaves out a second line (so a victim chosen by a real allocation,
+and the set conflicts of that choice), forwarding snoops on the link and
+forwards to remote requesters, ReadOnce, CleanShared, CleanInvalid,
+WriteUniqueFull, WriteUniquePtl and atomics of local agents and their
+forwarding to the remote home, stashing, retry and credits on both sides,
+every error other than the refusal while the link is disabled, SA entries and
+tag-lost sets, way drains, sweeps and offline agents, the other direction (the
+slice as home of the other socket's requests through the gateway, with its
+reserved tracker entries), more than one link snoop queued, and the joint
+reset. The remote home has no SF victims of its own. The agent rules let an
+agent write its line in M while its WriteClean is open, and the model lets an
+agent write only from E, which gives the same values because a second write in
+M changes no other copy.
 
 Findings
 ~~~~~~~~

@@ -1104,7 +1104,7 @@ begin
   endif;
 end;
 
--- every copy but the writer's, and every message and buffer with data
+-- memory, slots and every message with data
 procedure MessagesStale();
 begin
   bmem_fresh := false;
@@ -1846,8 +1846,8 @@ invariant "dirty eviction buffer is the latest"
   & (DirtyEb(remote.eb) -> remote.eb_fresh);
 
 -- Write data, and the data of a SNP_CLEAN_SHARED answer, may be older than the copy its sender
--- kept and wrote again. ReadOnce data is a
--- snapshot, and data for the socket that a passing link snoop has made stale is never used.
+-- kept and wrote again. ReadOnce data is a snapshot, and data for the socket that a passing link
+-- snoop has made stale is never used.
 invariant "data in flight is the latest"
   (forall a: LAgent do
      (ans_net[a].op = ANS_COMP_DATA -> ans_net[a].fresh)
