@@ -1,0 +1,3 @@
+/^procedure SocketInvalid/,/^end;/{
+  /^    ClearMonitor(a);$/d
+}
