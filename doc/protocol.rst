@@ -1481,8 +1481,9 @@ Forwarding to a remote socket's home node
 -----------------------------------------
 
 This section is specified and not yet built. No RTL, reference model or test
-implements it so far. The message model will gain the proxy, a remote home and
-one remote agent before the RTL is written.
+implements it so far. The link model (Model checking, Link model) checks the
+proxy with two local agents and a one-way SF against a remote home with one
+remote agent, on one line, before the RTL is written.
 
 In a two-socket server each socket is the home of its own part of the physical
 address space. Agents still send every request to the slice that the line
