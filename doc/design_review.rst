@@ -797,7 +797,8 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - planned: top_link_upgrade_pass (two slices, a1's Upgrade crossing
        b1's ReadUnique, a1 must get data and b1's write must survive),
        make model
-     - not built yet
+     - RTL not built. make model-bites: the link model copy that grants
+       before the link answer (link_first) fails
    * - FW-2
      - a1's ReadShared misses at A, takes the miss row (UX a1, grant E) and B
        grants S, which is passed to a1. A's entry still says UX, so a2's
@@ -811,7 +812,8 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - planned: top_link_grant_cap (each link grant against each local
        request, a later local write must reach b1's copy and a2's monitor),
        make model
-     - not built yet
+     - RTL not built. make model-bites: the link model copy that writes the
+       entry from the local row (link_grant_cap) fails
    * - FW-3
      - (a) A's link-snoop entries are full, A stops returning LSNP credits,
        B's next snoop to gwA blocks the head of B's one SNP output, and B's
@@ -827,7 +829,9 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - planned: top_link_fill (two slices, both trackers filled with remote
        requests and snoops flooded to both gateways, every request must
        complete)
-     - not built yet
+     - RTL not built. make model-bites: the link model copy that takes a link
+       snoop only while its line is quiet (link_snoop_pool) deadlocks. The
+       gateway reserve needs two slices and is not modelled
    * - FW-4
      - a1 arms its monitor on the remote lock line X with ReadExcl, its copy
        leaves and the socket evicts X, b1 takes the lock at B without a snoop
@@ -838,7 +842,8 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
        goes to I.
      - planned: top_link_monitor_evict (a1's StoreExcl after the socket
        eviction and b1's write must fail)
-     - not built yet
+     - RTL not built. make model-bites: the link model copy that leaves
+       monitors armed (link_monitor_clear) fails
    * - FW-5
      - B waits for gwA's CompAck on X and for A's answer to a snoop on Y when
        A is reset, so B's chains on X and Y never close.
@@ -847,7 +852,7 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
        nothing and return no credit until both have initialized.
      - planned: top_link_joint_reset (both slices reset in mid-traffic,
        remote lines accessed from the first cycle after reset)
-     - not built yet
+     - RTL not built, not modelled
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.
