@@ -2,6 +2,9 @@
 module fb_sf_decide
   import fb_pkg::*;
 (
+  input logic clk_i,  // assertions only
+  input logic rst_ni,
+  input logic valid_i,  // P4 holds an operation
   input pipe_op_t op_i,
   input logic hit_i,
   input dir_entry_t entry_i,  // hit entry after bypass
@@ -198,6 +201,9 @@ module fb_sf_decide
   logic stash_drop;
 
   fb_sf_stash u_stash (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .valid_i           (valid_i),
     .op_i              (op_i),
     .hit_i             (hit_i),
     .entry_i           (entry_i),
@@ -812,34 +818,47 @@ module fb_sf_decide
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  always_comb begin
-    if (!$isunknown({op_i, hit_i, entry_i, tag_lost_i, mon_armed_i, stash_first_i, stash_first_drop_i,
-                     stash_own_i, stash_alloc_i, stash_share_i, stash_complete_i, stash_offer_pass_i,
-                     stash_offer_drop_i, stash_decline_i, stash_add_i, stash_target_unique_i,
-                     stash_covered_i, stash_grant_i})) begin
-      assert (!(alloc_o && hit_i));
-      assert (!(bi_hit_o && (write_o || snoop_valid_o)));
-      assert (!(snoop_valid_o && snoop_job_o.exclude_valid && snoop_requester_o));
+  // Checked at the clock edge while P4 holds an operation, because the P4 registers have no reset
+  // and hold any value until the first edge in reset
+  logic check;
 
-      // Stash
-      assert ($onehot0({stash_offer_o, stash_after_snoops_o, stash_drop_o}));
-      assert (!stash_offer_o ||
-              (snoop_valid_o && snoop_job_o.include_owner && !snoop_job_o.include_sharers &&
-               !snoop_job_o.broadcast && !snoop_job_o.exclude_valid &&
-               (snoop_job_o.owner == op_i.req.stash_tgt) &&
-               (snoop_job_o.opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE})));
-      assert (!stash_after_snoops_o || need_comp_pass_o);
-      assert (!stash_offer_o || complete);
-      assert (!(stash_rows && lookup) || stash_after_snoops_o);
-      assert (!stash_offer_o || !snoop_requester_o);
-      assert (!(stash_drop_o && lookup && !home_write) ||
-              !(write_o || alloc_o || snoop_valid_o || mon_update_valid_o));
-      assert (!(stash_drop_o && lookup && home_write) ||
-              ((row == ROW_INVALIDATE) && !alloc_o && (!write_o || (entry_o.tag.state == DIR_I))));
-      assert (!(stash_drop_o && complete) ||
-              (!alloc_o && (!write_o || (entry_o.tag.state == DIR_I))));
-    end
-  end
+  assign check = valid_i &&
+                 !$isunknown({op_i, hit_i, entry_i, tag_lost_i, mon_armed_i, stash_first_i,
+                              stash_first_drop_i, stash_own_i, stash_alloc_i, stash_share_i,
+                              stash_complete_i, stash_offer_pass_i, stash_offer_drop_i, stash_decline_i,
+                              stash_add_i, stash_target_unique_i, stash_covered_i, stash_grant_i});
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check |-> !(alloc_o && hit_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> !(bi_hit_o && (write_o || snoop_valid_o)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> !(snoop_valid_o && snoop_job_o.exclude_valid && snoop_requester_o));
+
+  // Stash
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> $onehot0({stash_offer_o, stash_after_snoops_o, stash_drop_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> (!stash_offer_o ||
+                              (snoop_valid_o && snoop_job_o.include_owner && !snoop_job_o.include_sharers &&
+                               !snoop_job_o.broadcast && !snoop_job_o.exclude_valid &&
+                               (snoop_job_o.owner == op_i.req.stash_tgt) &&
+                               (snoop_job_o.opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE}))));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> (!stash_after_snoops_o || need_comp_pass_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check |-> (!stash_offer_o || complete));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> (!(stash_rows && lookup) || stash_after_snoops_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check |-> (!stash_offer_o || !snoop_requester_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> (!(stash_drop_o && lookup && !home_write) ||
+                              !(write_o || alloc_o || snoop_valid_o || mon_update_valid_o)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> (!(stash_drop_o && lookup && home_write) ||
+                              ((row == ROW_INVALIDATE) && !alloc_o &&
+                               (!write_o || (entry_o.tag.state == DIR_I)))));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> (!(stash_drop_o && complete) ||
+                              (!alloc_o && (!write_o || (entry_o.tag.state == DIR_I)))));
 `endif
 
 endmodule

@@ -385,6 +385,9 @@ module fb_sf_pipe
   line_state_e dec_stash_grant;
 
   fb_sf_decide u_decide (
+    .clk_i                (clk_i),
+    .rst_ni               (rst_ni),
+    .valid_i              (p4_valid_q),
     .op_i                 (p4_op_q),
     .hit_i                (hit),
     .entry_i              (hit_entry),

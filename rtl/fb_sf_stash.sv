@@ -2,6 +2,9 @@
 module fb_sf_stash
   import fb_pkg::*;
 (
+  input logic clk_i,  // assertions only
+  input logic rst_ni,
+  input logic valid_i,  // P4 holds an operation
   input pipe_op_t op_i,
   input logic hit_i,
   input dir_entry_t entry_i,  // hit entry after bypass
@@ -139,8 +142,10 @@ module fb_sf_stash
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The case registers have no reset, so the checks wait for a case that the stash view can give
+  // Checked at the clock edge while P4 holds an operation, because the case registers have no
+  // reset and hold any value until the first edge in reset
   logic case_valid;
+  logic check;
 
   assign case_valid = !(first_i && complete_i) && !(own_i && share_i) &&
                       (complete_i || !(offer_pass_i || decline_i || add_i)) &&
@@ -148,18 +153,20 @@ module fb_sf_stash
                       (offer_pass_i || !offer_drop_i) &&
                       (!alloc_i || (first_i && !first_drop_i && own_i)) &&
                       (grant_i inside {ST_S, ST_E, ST_M});
+  assign check = valid_i &&
+                 !$isunknown({op_i, hit_i, entry_i, tag_lost_i, first_i, first_drop_i, own_i, alloc_i,
+                              share_i, complete_i, offer_pass_i, offer_drop_i, decline_i, add_i,
+                              target_unique_i, grant_i});
 
-  always_comb begin
-    if (!$isunknown({op_i, hit_i, entry_i, tag_lost_i, first_i, first_drop_i, own_i, alloc_i, share_i,
-                     complete_i, offer_pass_i, offer_drop_i, decline_i, add_i, target_unique_i,
-                     grant_i}) && case_valid) begin
-      assert ($onehot0({offer_o, after_snoops_o, drop_o}));
-      assert ($onehot0({own_o, share_o, free_o, add_o}));
-      assert (!(offer_o || after_snoops_o) || (grant_o inside {ST_S, ST_E, ST_M}));
-      assert (!(clear_all_o && clear_others_o));
-      assert (!alloc_o || own_o);
-    end
-  end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check |-> case_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> $onehot0({offer_o, after_snoops_o, drop_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> $onehot0({own_o, share_o, free_o, add_o}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   check |-> (!(offer_o || after_snoops_o) || (grant_o inside {ST_S, ST_E, ST_M})));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check |-> !(clear_all_o && clear_others_o));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) check |-> (!alloc_o || own_o));
 `endif
 
 endmodule
