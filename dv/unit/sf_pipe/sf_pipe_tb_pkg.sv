@@ -226,6 +226,13 @@ package sf_pipe_tb_pkg;
     return outcome;
   endfunction
 
+  // A UX owner holding a migratory grant that is snooped for another agent needs the completion
+  // pass, which finds out whether the grant was wasted
+  function automatic logic grant_snooped(entry_t entry, logic hit, agent_t requester);
+    /* verilator no_inline_task */
+    return hit && (entry.state == DIR_UX) && (entry.owner != requester) && entry.mig_grant;
+  endfunction
+
   function automatic entry_t unique_entry(tag_t tag, agent_t owner, logic [1:0] counter);
     /* verilator no_inline_task */
     entry_t entry = empty_entry();
@@ -263,6 +270,8 @@ package sf_pipe_tb_pkg;
     end
 
     outcome.next = unique_entry(tag, req.src, upgrade_counter(entry, req));
+    outcome.next.mig_grant = grant_snooped(entry, hit, req.src);
+    outcome.comp_pass = grant_snooped(entry, hit, req.src);
     outcome.check_write_memory = 1'b0;
     others = holders(entry) & ~agent_bit(req.src);
     outcome.snoop = 1'b1;
@@ -332,6 +341,7 @@ package sf_pipe_tb_pkg;
           outcome.change = 1'b1;
           outcome.next = unique_entry(tag, requester, entry.counter);
           outcome.next.mig_grant = 1'b1;
+          outcome.comp_pass = grant_snooped(entry, hit, requester);
           outcome.snoop = 1'b1;
           outcome.targets = holders(entry);
           outcome.grant = ST_E;
@@ -507,6 +517,16 @@ package sf_pipe_tb_pkg;
     outcome.check_write_memory = 1'b0;
     outcome.change = 1'b1;
     outcome.next = entry;
+
+    // The new UX owner's pass after a snooped migratory grantee. Only a new migratory grant
+    // keeps the flag.
+    if (opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_STORE_EXCL} &&
+        (entry.state == DIR_UX) && entry.mig_grant) begin
+      if (!summary.dirty && outcome.next.counter != 0) outcome.next.counter--;
+      outcome.next.mig_grant = (opcode == REQ_READ_SHARED);
+      return outcome;
+    end
+
     if (opcode inside {REQ_READ_ONCE, REQ_CLEAN_SHARED}) begin
       if (summary.owner_kept == ST_S) begin
         outcome.next = add_sharer(set_state(entry, DIR_SC), entry.owner);

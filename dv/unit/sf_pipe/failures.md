@@ -61,3 +61,21 @@ testbench cycles from time zero.
     only from five cycles behind on, so either the architecture notes must add the lost way to the exclusions or
     the RTL must make it a candidate. Until then the uncorrectable half of this test cannot reach the bypass it
     was written for.
+
+- SP3 (resolved in the bench). The directory model gave no completion pass to a request that snoops a migratory
+  grantee.
+  - Test and seed: `sf_pipe_stash_random` seed 34 and `sf_pipe_stash_random_small` seed 35, in Verilator with a
+    random initial state (`make coverage`), against the RTL of commit 6e4ff47. The simulator runs of the same lines
+    and of 30 more seeds of the Large line (101 to 130) pass with the old model, so they never reach the case.
+  - Stimulus: with migratory mode on and the threshold at 1, agent A gets a migratory grant on line L (UX, owner
+    A, mig_grant set) and its transaction ends without a completion pass. A ReadShared or a ReadUnique of another
+    agent then hits L and snoops A.
+  - Expected by the protocol notes (Completion pass, "Any snoop of the owner of a UX entry with mig_grant set"):
+    the request makes a completion pass, which decrements the counter when A was clean and clears mig_grant,
+    unless the request was itself a new migratory grant. A ReadUnique keeps mig_grant in the entry as a mark
+    until that pass.
+  - Seen: the pipe sets need_comp_pass and keeps the mark as required, while the model expected no completion
+    pass (Large, cycle 4465, a ReadShared of line 0x801c7 from agent 6).
+  - Resolution: the model now asks for the completion pass in this case, keeps the mark on a ReadUnique, Upgrade
+    or StoreExcl, and at the pass decrements the counter of a clean grantee and keeps mig_grant only for a
+    ReadShared.
