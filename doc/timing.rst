@@ -720,9 +720,13 @@ in ``syn/``: ``fb_backinv``, ``fb_cfg``, ``fb_req_ingress``, ``fb_atomic``, ``fb
 ``fb_databuf`` and ``fb_snoop``. Later commits change only ``rtl/fb_sf_*.sv``, ``rtl/fb_trk_*.sv``
 and the ``fb_sf_pipe`` lines of ``syn/config.mk``, which none of the seven reads (``git diff`` of
 ``rtl/``, ``syn/`` and ``tools/``). ``fb_tracker`` was laid out from ``4ce3b21``, after which only
-``rtl/fb_sf_sweep.sv`` changed, and ``fb_sf_pipe`` from ``4046b7d``, whose ``rtl/``, ``syn/`` and
-``tools/`` are those of the landed commit. A single ``make pnr`` call over all nine units was not
-made. ``make synth`` and ``make gate-test`` of both builds ran on ``4046b7d`` (Gate-level test), and
+``rtl/fb_sf_sweep.sv`` changed, and ``fb_sf_pipe`` from ``4046b7d``. After that layout the
+assertions of the P4 decision became clocked checks, which gave ``fb_sf_decide`` and
+``fb_sf_stash`` a clock, a reset and a valid input read only inside ``ifndef SYNTHESIS``
+(``049a37f``). The routed netlists of ``4046b7d`` were compared once more with a reference built
+from the RTL of ``0523d5d``, whose ``rtl/`` is that of the landed commit, by the equivalence step
+of the layout target (``pnr-check-fb_sf_pipe``), and both builds were equal. A single ``make pnr``
+call over all nine units was not made. ``make synth`` and ``make gate-test`` of both builds ran on ``4046b7d`` (Gate-level test), and
 ``make synth-units`` of both builds too: every unit met the clock with no path from an input to an
 output and no registered-output fault, from 0 ps (``fb_sf_pipe`` Large) to +181 ps (``fb_backinv``
 Small).
