@@ -1476,6 +1476,12 @@ test reached in one ``COVER:`` line of the log.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
+``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit ``1888fd6``, the sources
+of the stashing closure, with an empty ``HOME`` and ``CI=true``, merged the data of 248 tests and
+reached 1,874 of 1,892 RTL lines (99.0%), 1,341 of 1,367 branches (98.1%) and 67 of 67 cover
+points. The three tests listed as known issues (the targets missed with stashes) failed their
+targets and were left out. The tables below are those of the release.
+
 The figures below come from ``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit
 ``a9ff6d6``, whose RTL is that of the release, with an empty ``HOME`` and ``CI=true``. It merged the
 data of all 165 tests, every one of which passed in Verilator.

@@ -53,19 +53,26 @@ commands that call them are described in `tools/README.rst`.
 ## Status
 
 Release 1.0 holds every unit, request type and reconfiguration of the first
-requirements in both builds. Cache stashing, the first item of the later work, has
-been added since, with its specification, the message model, the RTL in every unit
-that the architecture notes name, and top-level tests written from the
-specification. Every test passes. No known data loss, corruption or hang is open,
-apart from the memory read error case under Known issues, in which bytes whose old
-value could not be read are written with the value of the failed read.
+requirements in both builds. Cache stashing, the first item of the later work, is
+complete: its specification, the message and pipe models, the RTL in every unit that
+the architecture notes name, top-level tests written from the specification, random
+tests that reconfigure and inject errors while stashes run, and the layout of every
+unit. Every offer leaves from a completion pass of its own, so a lookup that comes
+back stale has sent none. No byte of a failed memory read is written to memory by a
+partial write, a stash or an atomic. Every test passes apart from three target tests
+with stashes in their traffic, listed under Known issues. No known data loss or
+corruption is open. An offline sweep under traffic that stays on one set has no
+proven bound, although every one of the random tests completed while its traffic
+ran (Known issues).
 
-The units are laid out under a unit-border clock that follows the clock latency of
-each unit's own registers (`doc/timing.rst`, Unit-border clock). Before stashing,
-every unit of both builds met every layout check. With stashing, one `make pnr` per
-build over all nine units, from one commit, met every check in eight units of each
-build. `fb_sf_pipe` misses setup at the slow corner in both builds, because the
-stash rows deepen its P4 decision, and the Known issues below give the figures.
+Every unit of both builds meets every layout check under the unit-border clock
+(`doc/timing.rst`, Results of make pnr), `fb_sf_pipe` again since its stash case is
+decided at P3.
+
+Forwarding to a remote socket's home node, the second item of the later work, is
+specified in the architecture, protocol, interface and register notes and is not
+built. Nothing of it is in the RTL, the register map or the tests, and the register
+header does not list its registers.
 
 ## Build and test
 
@@ -81,8 +88,8 @@ Each target writes only under `build/`. The test command is `make test`.
 | `make formal` | SymbiYosys proofs of the units in `formal/`, and the same properties as concurrent assertions in the simulator |
 | `make mutants` | the deliberate test bugs of `dv/mutants/table.md`, for the units in `dv/mutants/enabled.txt` (`MUTANTS_RECORD=1` writes each verdict into the table) |
 | `make synth`, `make synth-unit UNIT=name`, `make synth-units` | synthesis at the ASAP7 slow corner, 2.6 ns, with a timing summary, of the whole slice, one unit or all nine units (`SYNTH_BUILD=small` for the Small build); a unit run also fails on a path from an input to an output |
-| `make model` | the two Murphi models of the protocol and the SF pipe (outside CI) |
-| `make model-bites` | copies of the message model, each with one rule taken out by a script in `model/bites` (deliberate test bugs), every one of which must fail (outside CI) |
+| `make model` | the three Murphi models: the protocol, the SF pipe and the link to a remote socket's home (outside CI) |
+| `make model-bites` | copies of the three models, each with one rule taken out by a script in `model/bites` (deliberate test bugs), every one of which must fail (outside CI) |
 | `make pnr`, `make pnr-unit UNIT=name` | layout of each unit at both ASAP7 corners, with setup, hold, recovery and removal, equivalence of each routed netlist to its RTL, and `make gate-test` (`SYNTH_BUILD=small` for the Small build, outside CI) |
 | `make gate-test` | `top_rs_basic` (Large) or `top_latency_small` (`SYNTH_BUILD=small`) on the netlist of `make synth`, started from X, with every control output checked after reset (`GATE_TEST=name` picks another test of the build) |
 
@@ -90,88 +97,110 @@ Layout is done unit by unit, because the whole slice synthesizes to more than
 480,000 cells in `make synth`, far more than the 40,000 up to which a block is laid
 out whole. The runs are described in `doc/timing.rst`.
 
-CI runs `bash .ci/run`, which checks its tools, installs what is missing and runs
-`make lint`, `elab`, `formal`, `mutants`, `coverage` and then `make test`, which ends
-with one line `N passed, N failed`. A test, a mutant row or a coverage shortfall
+CI runs `bash .ci/run`, which checks its tools and installs what is missing. It runs
+`make lint`, `elab` and `formal` side by side, then `make mutants`, `coverage` and
+`test` side by side, each with half of the cores and its own log under `build/ci/`.
+The logs are then printed whole in that order, each with its verdict and wall time,
+and the output ends with the line `N passed, N failed` of `make test`. The script
+fails if any target fails or cannot run. A test, a mutant row or a coverage shortfall
 listed in `dv/tests/known_issues.txt` still runs, and is reported on its own line
 without failing its target.
 
 ## Measured results
 
-Figures from the sources with stashing: `make test` in the simulator (seed 1, Large
-build unless named) on commit `b99441b`, `make coverage` on the same commit, `make
-mutants`, `make model`, and `make synth`, `make synth-units`, `make pnr` and `make
-gate-test` on commit `5d42be6`, whose RTL differs from the later commits only as the Known issues say.
-`doc/timing.rst` gives the synthesis and layout figures of every unit, and
-`doc/verification.rst` the test and coverage results.
+Figures from the sources of the stashing closure: `make test` in the simulator (seed 1,
+Large build unless named), `make coverage`, `make mutants` and `make formal` as `bash
+.ci/run` ran them on a clean clone of commit `1888fd6` (1,532 s on 8 cores, every target
+passed), `make
+model` and `make model-bites` on `c482825`, whose models differ from the later
+commits only in two comments, and `make synth`, `make synth-units`, `make gate-test` and the unit layouts of
+`make pnr` on the commits that `doc/timing.rst` names (Results of make pnr), whose
+sources of each unit are those of the later commits. `doc/verification.rst` gives the
+test and coverage results.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
 | Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR (both builds) | `make test` (top_latency, top_latency_small) |
+| The same with stashes among the requests | at most 8 cycles | 8 to SNP and 4 to AR for plain requests, 4 to AR and 16 to SNP for stashes (both builds), missed (Known issues) | `make test` (top_stash_mix_latency, top_stash_mix_latency_small) |
 | Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.491 | `make test` (top_stream) |
+| The same with 8.5% of REQ flits being stashes | at least 0.45 lines per cycle | 0.441, missed (Known issues) | `make test` (top_stash_mix_stream) |
 | Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,280 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,472 cycles at 77.9% | `make test` (top_way_drain_load) |
+| The same with 10% stashes in the traffic | within 6,000 cycles at 70% of undisturbed throughput | 2,632 cycles at 76.7% | `make test` (top_stash_mix_way_drain) |
 | The same with the other 15 ways at the occupancy of full private caches (512 full sets) | within 6,000 cycles at 70% of undisturbed throughput | 3,864 cycles at 76.4%, 764 entries moved and 516 back-invalidated | `make test` (top_way_drain_full) |
 | Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,800 cycles at 95.6% | `make test` (top_way_disable) |
-| Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer (both builds) | `make test` (top_mig_lock_handoff, top_mig_lock_handoff_small) |
-| Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer | `make test` (top_mig_read_mostly) |
-| Tests | every test passes | 215 passed, 0 failed, none listed as known | `make test` |
-| Protocol model, 3 agents, 2 lines, 1-way SF, one stash per run | no error | 523,431 states in 63 s, no error | `make model` |
+| Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer (both builds), 41.0% fewer with stashes in the traffic (both builds) | `make test` (top_mig_lock_handoff, top_stash_mix_mig_lock_handoff and their Small lines) |
+| Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer, 0.00% with stashes in the traffic | `make test` (top_mig_read_mostly, top_stash_mix_mig_read_mostly) |
+| Tests | every test passes | 248 passed, 0 failed, and the 3 tests listed as known issues failed as listed | `make test` |
+| Protocol model, 3 agents, 2 lines, 1-way SF, one stash per run, offer from its own pass | no error | 535,992 states in 178 s on a loaded machine (85 s at a lighter load), no error | `make model` |
 | Protocol model copies without a stash rule (offer before the other answers, drop after the offline commit, E grant recorded as a sharer) | each fails | each failed | `make model-bites` |
-| SF pipe model, P0 to P7 with PA, at most 2 open transactions, with a way drain by sweep | no error | 1,083,017 states in 55 s, no error | `make model` |
-| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +60 ps (599,618 cells), Small +119 ps (308,825 cells) | `make synth` |
-| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +1 ps (`fb_snoop` Small) to +181 ps (`fb_backinv` Small), no such path | `make synth-units` |
-| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 8 of 9 units met every check in each build. `fb_sf_pipe` missed setup at WC by 71.7 ps (Large) and 38.9 ps (Small), with every other check met | `make pnr` |
+| SF pipe model, P0 to P7 with PA, at most 2 open transactions, a way drain by sweep, stale lookups and a stash on one line | no error | 1,477,027 states in 162 s on a loaded machine (104 s at a lighter load), no error | `make model` |
+| SF pipe model copy that offers from the first pass | fails | failed (a stale pass carried an offer) | `make model-bites` |
+| Link model (not built in RTL): proxy with 2 agents and a 1-way SF, remote home with 1 agent, 1 line, at most 7 requests | no error | 1,572,846 states in 49 s, no error | `make model` |
+| Link model copies without a rule (link first, grant cap, link-snoop pool, monitor clear, passing of an EvictClean, StoreExcl re-check) | each fails | each failed | `make model-bites` |
+| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +99 ps (591,737 cells), Small +52 ps (307,114 cells) | `make synth` |
+| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from 0 ps (`fb_sf_pipe` Large) to +181 ps (`fb_backinv` Small), no such path | `make synth-units` |
+| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 9 of 9 units met every check in each build, `fb_sf_pipe` at +66.1 ps (Large) and +91.9 ps (Small) setup at WC | `make pnr` (unit by unit) |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output known in every cycle after reset | `make gate-test` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 98.9% lines, 97.9% branches, 66 of 66 cover points, 215 tests merged | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.0% lines, 98.1% branches, 67 of 67 cover points, 248 tests merged (the 3 tests listed as known issues are left out) | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
-| Mutants | every row killed, at most two waived | 48 rows: 46 killed, 2 waived as equivalent (M24, M30); the six rows drawn over the stash lines (M50 to M55) are all killed | `make mutants` |
+| Mutants | every row killed, at most two waived | 51 rows: 48 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading; the six rows drawn over the lines changed in the stashing closure (M56 to M61) are killed but M58 | `make mutants` |
 
 Stashing figures (no targets), `make test` (top_stash_stream), one I/O agent stashing
 to eight targets:
 
 | Stream | Lines per cycle | First reads of the targets that hit | Tracker cycles per accepted stash |
 |---|---|---|---|
-| 400 write stashes | 0.298 | 100.0% | 161 |
-| 200 StashOnceShared misses | 0.476 | 83.0% | 173 |
+| 400 write stashes | 0.298 | 100.0% | 163 |
+| 200 StashOnceShared misses | 0.469 | 83.5% | 173 |
 
 ## Known issues
 
 Failing tests, surviving mutant rows and coverage shortfalls are listed one a line,
 with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
 
-- In `make pnr` on commit `5d42be6`, the first layout with stashing, `fb_sf_pipe`
-  misses setup at WC by 71.7 ps in the Large build (at `result_o[21]`) and by 38.9 ps
-  in the Small build (at `result_o[23]`), on paths from the P4 registers through the
-  decision rows, which the stash rows made deeper. Every other check of the unit is
-  met, and every other unit of both builds meets every check. Before stashing the
-  same unit met every check in both builds (+46.6 ps and +43.3 ps at WC on
-  `f19e5b3`). One attempt at a shorter path (the stash case decided at P3 and the
-  stash rows selected by one final multiplexer) met setup at WC by 60.5 ps in a
-  Small layout but missed hold at BC by 6.4 ps on a macro write-data pin, was not
-  laid out in the Large build, and is not in these sources (`doc/timing.rst`, Open
-  issues).
-- `fb_tracker` was laid out from `5d42be6`. Its later change moves a register that
-  only an assertion reads into the assertion section. Synthesis of the later sources
-  gives 183,340 cells against 183,245 with the same 19,749 registers, and the routed
-  netlist of `5d42be6` was not compared with the later RTL.
-- A stash whose lookup is already in the pipe when an older operation victimizes its
-  line comes back as a stale pass and looks up again, like any lookup. If that stale
-  pass missed, it has already sent its offer. An accept of that offer is answered
-  with DAT_COMP_DATA in state I and the target's CompAck, and the stash may then
-  offer the line a second time, so PERF18 counts two offers for one stash. The
-  target holds nothing after the first grant, and no line value is affected. The
-  protocol notes do not describe this grant of I.
-- By reading the tracker, not by a test: a plain WriteUniquePtl that hits an entry
-  with a possibly dirty owner whose snoop brings no data, and whose old-line memory
-  read returns an error, writes the whole merged line, so the bytes it did not write
-  take the value of the failed read.
+- Three targets of the requirements are missed with stashes in the traffic mix
+  (`dv/tests/known_issues.txt`). A WriteUniqueFull stash that misses reads nothing and
+  snoops nobody, so its first SNP is its offer, 16 cycles after the REQ flit against
+  the 8-cycle latency target (top_stash_mix_latency and its Small line), because the
+  offer leaves from the offer pass, one more trip through the tracker's issue port and
+  the pipe. Every other request, stashes included, issues its AR within 4 cycles or its
+  first SNP within 8. With 8.5 percent of REQ flits being stashes, 64 agents streaming
+  read misses move 0.441 lines per cycle against 0.45 (top_stash_mix_stream). The same
+  targets without stashes are met.
+- An offline sweep under traffic that stays on one set has no proven bound. A way that
+  the sweep finds busy stays pending, and a new transaction can take it again between
+  two visits once its holder has finished. Ways found idle are now done for good, which
+  let every offline operation of the random stash tests complete while the traffic ran
+  (protocol notes, Sweeps). A bound needs the flagged transaction to keep its tracker
+  entry until the next visit of its set, which is not built.
+- The offline sweep over an SA entry (SW-2 in `doc/design_review.rst`) is checked by
+  one directed test that writes the SA entry through the SF backdoor. No test at the
+  ports makes an entry stay SA because the back-invalidation port was taken.
+- A WriteUniquePtl stash whose old line failed its read while its entry also turned SA
+  writes with the byte enables as strobes by the rule of the slot (ST-7), but no test
+  makes the two meet.
+- A stale first pass that the tracker's own check catches, and that the pipe did not
+  replay, would count a stash drop in PERF21 and the lookup after it could count the
+  drop again (by reading the SF pipe and the tracker). No sequence at the ports was
+  found that makes such a pass.
+- A plain WriteUniquePtl still reads the old line when its entry has a possibly dirty
+  owner, and its data buffer id waits for that read, although a write with no snoop
+  data goes to memory with its byte enables as strobes and does not need it. This
+  costs latency, not data.
+- Forwarding to a remote socket's home node is specified and model-checked and not
+  built. Its specification leaves one wait open that must be settled before the RTL:
+  a socket eviction made stale by a link snoop and admitted late after a retry can wait
+  behind a remote miss that waits for a back-invalidation entry, while such evictions
+  hold the entries of both slices (protocol notes, Forwarding to a remote socket's home
+  node, Progress). The link model leaves out a second line, forwarding snoops on the
+  link, the forwarded requests, stashes, retry, errors other than the disabled link,
+  SA and tag-lost entries, sweeps, the gateway direction with its reserved entries and
+  the joint reset (protocol notes, Model checking, Link model). Its counterexample of
+  a link snoop waiting behind the line's own EvictClean is fixed in the specification
+  and has no test, because nothing of the link is built.
 - The message model leaves out WriteUniquePtl stashes, the stash enable mask, SA and
   tag-lost drops, monitors, migratory fields, read errors and coarse entries, and
-  runs with one stash per run (protocol notes, Model checking). No random test
-  changes stash enable bits, takes a target offline or injects errors while stashes
-  run; the directed stash tests cover those cases.
-- The four targets of the requirements are measured by their own tests, which send
-  no stashes. Stashing in their traffic mix has not been measured.
+  runs with one stash per run (protocol notes, Model checking).
 - The admitted request's valid (`admit_valid_i` of `fb_sf_pipe`) is the one input of
   the P0 choice that neither leaves a register of its driving unit nor is captured at
   the pipe's border. It keeps the default budget of 55 percent and selects only at the
@@ -195,9 +224,15 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   reached only by the tracker unit bench. The slice cannot make them, because the
   sweep ends only after every set has come back complete, and the last operation on
   a set clears its flags and holds.
-- The two mutant waivers (M24, M30) rest on reading the RTL and are not proved by an
-  equivalence run. M24 had no such run, and the run of M30 did not finish within
-  15 minutes.
+- Three mutant rows survive as equivalent. M58 (a state written I, whose encoding is
+  zero) is proved equivalent by eqy (`dv/mutants/M58.eqy`). The two waivers, M24 and
+  M30, rest on reading the RTL: M24 had no equivalence run, and the runs of M30 did not
+  finish within 15 and 9 minutes. The draw's stuck-at operator skips `'0` and `1'b0`
+  but not enumeration constants encoded as zero, which is how M30 and M58 came to
+  change nothing.
+- The Verilator build of the Small SF pipe bench took 1,549 s in a clean-clone run of
+  `.ci/run` on a heavily loaded machine, against the 1,800 s limit of coverage builds,
+  because one generated C++ function holds that bench's initial block.
 - When one sweep takes several agents offline, an entry that covers more than one of
   them is back-invalidated whole instead of losing one agent at a time, because a
   back-invalidation of the offline sweep names a single agent. The online holders of
