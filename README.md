@@ -211,10 +211,10 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
 
 - Layout is done unit by unit, so the wires between units are timed only against the
   10 percent margin that the unit budgets leave on every border. The whole-slice
-  synthesis netlist of `make synth` on `5d42be6`, timed with ideal clocks and no
-  repair, is 280 ps short (Large) inside `fb_atomic` (the ALU operand size to the
-  result flit) and 165 ps short (Small) inside `fb_mem_if`, while the synthesis
-  estimate meets by 60 ps and 119 ps (`doc/timing.rst`, Open issues). The unit
+  synthesis netlist of `make synth` on `4046b7d`, timed with ideal clocks and no
+  repair, is 299 ps short (Large) and 181 ps short (Small), while the synthesis
+  estimate meets by 99 ps and 52 ps, both worst paths inside `fb_mem_if`
+  (`doc/timing.rst`, Open issues). The unit
   layouts time these paths after repair.
 - A lookup that finds every candidate way busy replays on a timer or a
   back-invalidation release for as long as its set stays busy, so it takes pipe slots
