@@ -2752,7 +2752,7 @@ Open issues
   Results of make pnr), so a routed unit can read worse at sign-off than in its last repair.
 - The netlist slack of the whole slice, timed with ideal clocks and no repair, is -299 ps in the
   Large build and -181 ps in the Small build on ``4046b7d`` (``make synth``, estimates +99 ps with
-  591,737 cells and +52 ps with 307,114 cells, both worst paths inside ``fb_mem_if``). Before that
+  591,737 cells and +52 ps with 307,114 cells, the estimate's worst paths inside ``fb_mem_if``). Before that
   it was -298 ps in the
   Large build, inside ``fb_snoop`` (``slot_outstanding_q`` to ``u_done_arb.mask_q``), and -269 ps in
   the Small build, from ``paddr_i`` at the slice port to an error overflow register of ``fb_cfg``

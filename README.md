@@ -213,7 +213,7 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   10 percent margin that the unit budgets leave on every border. The whole-slice
   synthesis netlist of `make synth` on `4046b7d`, timed with ideal clocks and no
   repair, is 299 ps short (Large) and 181 ps short (Small), while the synthesis
-  estimate meets by 99 ps and 52 ps, both worst paths inside `fb_mem_if`
+  estimate meets by 99 ps and 52 ps on paths inside `fb_mem_if`
   (`doc/timing.rst`, Open issues). The unit
   layouts time these paths after repair.
 - A lookup that finds every candidate way busy replays on a timer or a
