@@ -825,9 +825,11 @@ for the other home, so without the reserve two linked slices full of remote
 transactions would wait for each other. One reserved entry takes only the
 gateway's write-backs, so a socket eviction is always admitted at the remote
 home. A retried link request waits in its tracker entry for a credit grant and
-is resent. A cycle through back-invalidation entries held by stale socket
-evictions is not yet excluded, and the protocol notes (Progress) describe it
-as open.
+is resent. Evictions queued behind a miss that waits for a way or a
+back-invalidation entry are answered at once, and a transaction waiting for a
+link answer gives up its way when a passing link snoop empties the entry, so a
+socket eviction never waits for a way or a back-invalidation entry of either
+slice (protocol notes, Progress).
 
 Configuration. The address map has eight ranges (base, size, enable), and a
 line in an enabled range is remote. The map, the link agent id, the gateway id,

@@ -91,7 +91,9 @@ specified or built. A reviewer who had no part in the plan worked cases through
 two slices wired back to back, with line X homed at slice B, slice A the proxy
 of its socket and gwA its gateway agent at B. It reported five cases, FW-1 to
 FW-5, and their fixes are part of the forwarding sections of the architecture,
-protocol, interface and register notes. Nothing of the forwarding is built, so
+protocol, interface and register notes. FW-6 is the wait that the specification
+itself had left open (protocol notes, Progress), settled after the review and
+not reviewed since. Nothing of the forwarding is built, so
 the covering tests of these rows are planned and have not been written or run.
 
 TB-2 is a finding of the layout flow itself, from the release run of the SF pipe.
@@ -853,6 +855,23 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - planned: top_link_joint_reset (both slices reset in mid-traffic,
        remote lines accessed from the first cycle after reset)
      - RTL not built, not modelled
+   * - FW-6
+     - A's back-invalidation entries all hold socket evictions of lines homed
+       at B. Link snoops made them stale, and at B each waits in its line's
+       chain behind a request that missed and waits for a back-invalidation
+       entry, while B's entries hold stale evictions waiting at A in the same
+       way. A transaction of a remote line whose entry a passing link snoop
+       emptied likewise keeps its way while it waits for the other home.
+     - deadlock
+     - The home answers every EvictClean, EvictDirty and WriteClean queued
+       behind a miss that waits for a way or a back-invalidation entry at
+       once (RSP_COMP, no change, entry freed). A link-first transaction gives
+       up its way when a passing link snoop writes the entry I. Excluded
+       outside tag-lost sets only.
+     - planned: an eviction queued behind a miss that waits for a
+       back-invalidation entry (one slice), top_link_fill (two slices)
+     - Argued in the protocol notes (Progress) by reading, not modelled: the
+       link model has one line and one slice pair
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.

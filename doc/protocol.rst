@@ -1904,13 +1904,38 @@ A back-invalidation of a remote line holds its entry until its socket eviction
 is answered, so an allocation that needs a back-invalidation entry can wait for
 the other home. One entry of the gateway reserve is therefore kept for the
 gateway's EvictClean, EvictDirty and WriteClean, so a socket eviction is always
-admitted at the remote home. While the eviction is live, the remote entry
-covers the link agent id, so the requests ahead of it in the remote chain hit
-and never need a back-invalidation entry. These rules do not exclude one cycle.
-An eviction that a link snoop has made stale, and that is admitted late after a
-retry, can wait behind a remote request that misses and waits for a back-
-invalidation entry, while both slices' entries are held by such evictions. This
-point is open and must be settled before the RTL is written.
+admitted at the remote home. Two more rules keep a socket eviction from waiting
+for a way or a back-invalidation entry of either slice.
+
+* At the home, while the transaction at the head of a line's chain has missed
+  outside a tag-lost set and replays for want of a way or a back-invalidation
+  entry, every EvictClean, EvictDirty and WriteClean behind it in the chain is
+  answered RSP_COMP at once, changes nothing and frees its tracker entry. A
+  line without an entry names no agent, and the head can name only its own
+  requester, which sends no eviction while its request is open, so these
+  requests are stale in any order. The rule holds for every agent.
+* At the proxy, a transaction that waits for a link answer gives up the way it
+  hit when a passing link snoop writes the entry I. Its first pass then finds
+  a miss and allocates as a miss does.
+
+A socket eviction is stale exactly when a link snoop passed it, and then the
+remote entry no longer covers the link agent id. At the remote home it waits
+behind a transaction that hit, which needs only local agents and link snoops
+that pass, or behind a miss, which answers it at once by the first rule. It
+never shares its chain with another request of the gateway, because the proxy
+has one link request per line. So every socket eviction is answered without
+waiting for a way or a back-invalidation entry, and a back-invalidation entry
+of a remote line frees once the eviction's answer is in. A transaction of a
+remote line that still holds a way has a valid entry, so the remote entry
+covers the link agent id and its link request hits there, and a hit takes no
+way and no back-invalidation entry. The argument is made here by reading and
+is not model-checked, because the link model has one line and one slice pair
+with a one-way SF, and no second set to fill.
+
+The first rule does not apply in a tag-lost set, where an EvictDirty or a
+WriteClean that misses gets RSP_COMP_DBID. A cycle through a broadcast that
+waits for a back-invalidation entry is therefore not excluded in a slice with a
+tag-lost set (README, Known issues).
 
 Errors and reset of the link
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1992,6 +2017,11 @@ Decisions of the specification
   ``link_ready_i``) opens both link ports after a joint reset.
 * New error codes LINK_DISABLED, LINK_MAP, LINK_UNEXPECTED and LINK_ERR_RESP
   come from a new error source, the link unit.
+* Evictions and WriteClean queued behind a miss that waits for a way or a
+  back-invalidation entry are answered at once, for every agent, and a link-first
+  transaction gives up its way when a passing link snoop writes the entry I.
+  Together with the write-back entry of the gateway reserve, these keep socket
+  evictions off the ways and back-invalidation entries of both slices.
 
 Retry and errors
 ----------------
