@@ -454,7 +454,7 @@ module fb_atomic
                             dat_arrival_i.fwd_state, dat_arrival_i.be_any, dat_arrival_i.err,
                             cfg_i.way_enable, cfg_i.migratory_enable, cfg_i.migratory_threshold,
                             cfg_i.class_reserve, cfg_i.sweep_share, cfg_i.speculation_enable,
-                            cfg_i.stash_enable};
+                            cfg_i.stash_enable, cfg_i.link, cfg_i.map};
 
   // ==========================================================================
   // ASSERTIONS

@@ -161,7 +161,8 @@ package fb_pkg;
     REQ_STORE_EXCL      = 4'd11,
     REQ_ATOMIC          = 4'd12,
     REQ_STASH_ONCE_SHARED = 4'd13,
-    REQ_STASH_ONCE_UNIQUE = 4'd14
+    REQ_STASH_ONCE_UNIQUE = 4'd14,
+    REQ_WRITE_CLEAN     = 4'd15
   } req_op_e;
 
   // A stash target field is wide enough for the Large build in both builds, so that the Small
@@ -264,6 +265,29 @@ package fb_pkg;
     data_t data;
   } fb_dat_flit_t;
 
+  // ADDRESS MAP AND LINK
+  localparam int unsigned NumMapRanges = 8;
+  localparam int unsigned MapUnitW = 20;  // ranges in 1 MiB units
+  localparam int unsigned MapAddrW = PaW - MapUnitW;  // address bits [47:20]
+  localparam int unsigned GwReserveW = 5;
+  localparam int unsigned GwReserveMin = 2;
+  localparam int unsigned GwReserveMax = 16;
+  localparam int unsigned LinkSnoopEntries = 4;
+  typedef logic [MapAddrW-1:0] map_addr_t;
+
+  typedef struct packed {
+    logic enable;
+    map_addr_t base;
+    map_addr_t size;
+  } map_range_t;
+
+  typedef struct packed {
+    logic enable;
+    agent_t link_agent_id;
+    agent_t gateway_id;
+    logic [GwReserveW-1:0] gw_reserve;
+  } link_cfg_t;
+
   // CONFIGURATION
   typedef struct packed {
     way_mask_t way_enable;
@@ -274,6 +298,8 @@ package fb_pkg;
     logic [3:0] sweep_share;  // one sweep slot in every N cycles while lookups wait
     logic speculation_enable;
     agent_mask_t stash_enable;  // agents that may be offered a stash
+    link_cfg_t link;
+    map_range_t [NumMapRanges-1:0] map;
   } fb_cfg_t;
 
   // Reset values of the configuration
@@ -288,6 +314,7 @@ package fb_pkg;
     cfg.sweep_share = 4'd3;
     cfg.speculation_enable = 1'b1;
     cfg.stash_enable = '1;
+    cfg.link.gw_reserve = GwReserveW'(4);
     return cfg;
   endfunction
 
@@ -310,7 +337,11 @@ package fb_pkg;
     ERR_ECC_TAG_UNCORR = 4'd7,
     ERR_AXI_READ       = 4'd8,
     ERR_AXI_WRITE      = 4'd9,
-    ERR_OFFLINE_TAG_LOST = 4'd10  // agent offline done while a set was tag-lost
+    ERR_OFFLINE_TAG_LOST = 4'd10,  // agent offline done while a set was tag-lost
+    ERR_LINK_DISABLED  = 4'd11,
+    ERR_LINK_MAP       = 4'd12,
+    ERR_LINK_UNEXPECTED = 4'd13,
+    ERR_LINK_ERR_RESP  = 4'd14
   } err_code_e;
 
   localparam int unsigned ErrExtraW = WayW;  // an SF lookup finds up to one event per way

@@ -654,7 +654,7 @@ module fb_req_ingress
   logic unused_cfg;
 
   assign unused_cfg = ^{cfg_i.way_enable, cfg_i.migratory_enable, cfg_i.migratory_threshold,
-                        cfg_i.sweep_share, cfg_i.speculation_enable};
+                        cfg_i.sweep_share, cfg_i.speculation_enable, cfg_i.link, cfg_i.map};
 
   // Events leave from a register, a cycle after they happen
   perf_vec_t perf_q;

@@ -757,7 +757,7 @@ module fb_sf_pipe
   logic unused_inputs;
 
   assign unused_inputs = ^{cfg_i.way_enable, cfg_i.class_reserve,
-                           cfg_i.speculation_enable, cfg_i.stash_enable,
+                           cfg_i.speculation_enable, cfg_i.stash_enable, cfg_i.link, cfg_i.map,
                            p4_op_q.way, p4_op_q.req.offset, p4_op_q.req.qos,
                            p4_op_q.req.atomic_op, p4_op_q.req.atomic_dword,
                            p4_op_q.snp.data_to_home, p4_op_q.snp.dirty,

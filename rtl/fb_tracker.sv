@@ -788,7 +788,7 @@ module fb_tracker
 
   assign unused_cfg = ^{cfg_i.way_enable, cfg_i.agent_online, cfg_i.migratory_enable,
                         cfg_i.migratory_threshold, cfg_i.class_reserve, cfg_i.sweep_share,
-                        cfg_i.stash_enable};
+                        cfg_i.stash_enable, cfg_i.link, cfg_i.map};
 
 
   // ==========================================================================
