@@ -143,6 +143,15 @@ module fb_tracker
     return valid && (slot == index);
   endfunction
 
+  function automatic slot_t slot_field(slot_t [N-1:0] field, slot_t slot);
+    slot_t value;
+    value = '0;
+    for (int i = 0; i < N; i++) begin
+      value |= (slot == slot_t'(i)) ? field[i] : '0;
+    end
+    return value;
+  endfunction
+
   trk_entry_t [N-1:0] entry;
   trk_want_t [N-1:0] want;
   entry_mask_t entry_valid;
@@ -151,6 +160,12 @@ module fb_tracker
   entry_mask_t entry_holds;
   entry_mask_t entry_sweep_flag;
   entry_mask_t entry_sweep_hold;
+  entry_mask_t entry_pred_wait;
+  entry_mask_t entry_miss_wait;
+  entry_mask_t entry_early;
+  entry_mask_t entry_snp_wait;
+  slot_t [N-1:0] entry_pred;
+  slot_t [N-1:0] entry_root;
   entry_mask_t entry_rd_out;
   entry_mask_t entry_wr_out;
   entry_mask_t entry_bi_wait;
@@ -170,6 +185,12 @@ module fb_tracker
       entry_holds[i] = entry[i].holds_way;
       entry_sweep_flag[i] = entry[i].sweep_flag;
       entry_sweep_hold[i] = entry[i].sweep_hold;
+      entry_pred_wait[i] = entry[i].pred_wait;
+      entry_miss_wait[i] = entry[i].miss_wait;
+      entry_early[i] = entry[i].early;
+      entry_snp_wait[i] = entry[i].snp_wait;
+      entry_pred[i] = entry[i].pred;
+      entry_root[i] = entry[i].root;
       entry_rd_out[i] = entry[i].rd_out;
       entry_wr_out[i] = entry[i].wr_out;
       entry_bi_wait[i] = entry[i].bi_wait;
@@ -272,17 +293,26 @@ module fb_tracker
   );
 
   // A tail that frees in the admission cycle passes its line on as if the new entry had been chained.
+  // A tail answered early behind a waiting miss frees from the middle of its chain, so the new
+  // entry is chained to the entry ahead of it instead.
   entry_mask_t chain_tail;
   logic chain;
   logic tail_freeing;
+  logic mid_tail_freeing;
+  slot_t chain_pred;
+  logic release_mid;  // the entry freed in this cycle was behind another one
+  logic release_tail;
+  slot_t release_pred;
   logic admit_sweep_passed;
   logic admit_sweep_hold;
   logic admit_wait_bi;
   logic admit_clear;
 
   assign chain_tail = admit_tail & ~release_onehot;
-  assign chain = |chain_tail;
   assign tail_freeing = |(admit_tail & release_onehot);
+  assign mid_tail_freeing = tail_freeing && release_mid;
+  assign chain = |chain_tail || mid_tail_freeing;
+  assign chain_pred = onehot_slot(chain_tail) | (mid_tail_freeing ? release_pred : '0);
 
   always_comb begin
     admit_sweep_passed = 1'b0;
@@ -292,8 +322,9 @@ module fb_tracker
     end
   end
 
-  assign admit_sweep_hold = tail_freeing && slot_bit(entry_sweep_flag, release_slot) &&
-      !admit_sweep_passed && sweep_busy_i;
+  assign admit_sweep_hold = tail_freeing && !release_mid &&
+      slot_bit(entry_sweep_flag | entry_sweep_hold, release_slot) && !admit_sweep_passed &&
+      sweep_busy_i;
   assign admit_wait_bi = admit_bi || admit_victim;
   assign admit_clear = !chain && !admit_wait_bi && !admit_sweep_hold;
 
@@ -594,6 +625,75 @@ module fb_tracker
   end
 
   // ==========================================================================
+  // CHAIN UPKEEP
+  // ==========================================================================
+
+  // Only an early answer frees an entry that still waits for the one ahead. Its successor is then
+  // pointed at that entry, and the entry ahead becomes the tail again unless a request of the line
+  // is chained to it in the same cycle.
+  entry_mask_t regain_tail;
+  entry_mask_t successor;
+  logic head_free;
+  slot_t head_next;
+
+  always_comb begin
+    release_mid = 1'b0;
+    release_tail = 1'b0;
+    release_pred = '0;
+    for (int i = 0; i < N; i++) begin
+      release_mid |= release_onehot[i] && entry[i].pred_wait;
+      release_tail |= release_onehot[i] && entry[i].tail;
+      release_pred |= release_onehot[i] ? entry[i].pred : '0;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      regain_tail[i] = release_any && release_mid && release_tail &&
+          (release_pred == slot_t'(i)) && !(admit && tail_freeing);
+      successor[i] = entry_valid[i] && entry_pred_wait[i] && (entry_pred[i] == release_slot);
+    end
+  end
+
+  assign head_free = release_any && !release_mid;
+  assign head_next = onehot_slot(successor);
+
+  // An entry learns the head of its chain in the cycle after admission, from the entry it was
+  // chained to, which keeps the head flags off the admission compare.
+  logic inherit_q;
+  slot_t inherit_pred_q;
+  slot_t inherit_root;
+  logic inherit_miss_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inherit_q <= 1'b0;
+      inherit_pred_q <= '0;
+    end else begin
+      inherit_q <= admit && chain;
+      inherit_pred_q <= chain_pred;
+    end
+  end
+
+  assign inherit_root = slot_field(entry_root, inherit_pred_q);
+  assign inherit_miss_wait = slot_bit(entry_miss_wait, inherit_pred_q);
+
+  // A first pass that missed outside a tag-lost set and replays for want of a way or a
+  // back-invalidation entry, by a head that waits for nothing else
+  logic [NumPipes-1:0] root_result_miss;
+  slot_t [NumPipes-1:0] root_result_slot;
+
+  always_comb begin
+    for (int p = 0; p < NumPipes; p++) begin
+      root_result_slot[p] = pipe_result_i[p].slot;
+      root_result_miss[p] = (pipe_result_i[p].kind == PIPE_LOOKUP) &&
+          (pipe_result_i[p].replay inside {REPLAY_ALL_BUSY, REPLAY_NO_BI}) &&
+          (pipe_result_i[p].prior_state == DIR_I) && !pipe_result_i[p].tag_lost_set &&
+          !slot_bit(entry_bi_wait | entry_snp_wait, pipe_result_i[p].slot);
+    end
+  end
+
+  // ==========================================================================
   // ENTRIES
   // ==========================================================================
 
@@ -633,16 +733,29 @@ module fb_tracker
       .alloc_i            (alloc_onehot[i]),
       .alloc_req_i        (admit_req_i),
       .alloc_chain_i      (chain),
-      .alloc_pred_i       (onehot_slot(chain_tail)),
+      .alloc_pred_i       (chain_pred),
       .alloc_bi_wait_i    (admit_wait_bi),
       .alloc_sweep_hold_i (admit_sweep_hold),
       .alloc_victim_i     (admit_victim),
+      .alloc_root_i       (alloc_slot_q),
       .release_grant_i    (release_grant[i]),
       .release_i          (release_onehot[i]),
       .lost_tail_i        (admit && chain_tail[i]),
       .pred_free_valid_i  (release_any),
       .pred_free_slot_i   (release_slot),
-      .pred_free_flagged_i(slot_bit(entry_sweep_flag, release_slot)),
+      .pred_free_flagged_i(slot_bit(entry_sweep_flag | entry_sweep_hold, release_slot)),
+      .pred_free_mid_i    (release_mid),
+      .pred_free_pred_i   (release_pred),
+      .regain_tail_i      (regain_tail[i]),
+      .inherit_i          (inherit_q && (admit_slot_q == slot_t'(i))),
+      .inherit_root_i     (inherit_root),
+      .inherit_miss_wait_i(inherit_miss_wait),
+      .head_free_i        (head_free),
+      .head_free_slot_i   (release_slot),
+      .head_next_slot_i   (head_next),
+      .root_result_valid_i(pipe_result_valid_i),
+      .root_result_slot_i (root_result_slot),
+      .root_result_miss_i (root_result_miss),
       .bi_release_i       (bi_release_hit[i]),
       .bi_release_any_i   (bi_release_valid_i),
       .replay_tick_i      (replay_tick),
@@ -876,5 +989,50 @@ module fb_tracker
       entry[i].pred
     )].req.line == entry[i].req.line);
   end
+
+  // Early answers behind a waiting miss
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(successor));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(regain_tail));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_any && release_mid |-> slot_bit(entry_early, release_slot) && !slot_bit(
+    entry_sweep_flag | entry_sweep_hold, release_slot
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_free |-> (successor & entry_miss_wait) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mid_tail_freeing && admit |-> chain_tail == '0);
+
+  for (genvar i = 0; i < N; i++) begin : g_root_check
+    logic settled_root;  // past the first cycle after admission
+
+    assign settled_root = !(inherit_q && admitted_index == index_t'(i));
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_valid[i] && !entry_pred_wait[i] |-> entry_root[i] == slot_t'(i));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_valid[i] && entry_pred_wait[i] && settled_root |->
+        entry_valid[index_of(entry_root[i])] && !entry_pred_wait[index_of(entry_root[i])] &&
+        entry_line[index_of(entry_root[i])] == entry_line[i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_valid[i] && entry_pred_wait[i] && entry_miss_wait[i] |->
+        !entry_first_done[index_of(entry_root[i])]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        entry_valid[i] && entry_early[i] |-> !entry_holds[i] && !entry[i].issued &&
+        !entry[i].first_done);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (lo_take[0][i] || lo_take[1][i] || hi_take[0][i] || hi_take[1][i]) |-> !entry_early[i]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rsp_take[i] && entry_early[i] |-> entry[i].rsp_op == RSP_COMP && !entry[i].rsp_err &&
+        entry[i].grant == ST_I);
+  end
+
+  cover_early_answer :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (entry_early & ~$past(entry_early)) != '0);
+  cover_unlink_middle :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_any && release_mid && !release_tail);
+  cover_unlink_tail :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_any && release_mid && release_tail);
+  cover_unlink_admit :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) admit && mid_tail_freeing);
 
 endmodule

@@ -14,6 +14,7 @@ module fb_trk_entry
   input  logic alloc_bi_wait_i,
   input  logic alloc_sweep_hold_i,
   input  logic alloc_victim_i,  // victimized in the admission cycle
+  input  slot_t alloc_root_i,
   input  logic release_grant_i,  // chosen for release, freed in the next cycle
   input  logic release_i,
 
@@ -22,6 +23,18 @@ module fb_trk_entry
   input  logic pred_free_valid_i,
   input  slot_t pred_free_slot_i,
   input  logic pred_free_flagged_i,
+  input  logic pred_free_mid_i,  // the freed entry was itself behind another one
+  input  slot_t pred_free_pred_i,  // its predecessor, the new one of its successor
+  input  logic regain_tail_i,  // the freed tail was right behind this entry
+  input  logic inherit_i,  // chained in the previous cycle, takes its root from the entry ahead
+  input  slot_t inherit_root_i,
+  input  logic inherit_miss_wait_i,
+  input  logic head_free_i,  // the head of a chain frees
+  input  slot_t head_free_slot_i,
+  input  slot_t head_next_slot_i,  // the entry behind it, the chain's new head
+  input  logic [NumPipes-1:0] root_result_valid_i,  // a result for some head
+  input  slot_t [NumPipes-1:0] root_result_slot_i,
+  input  logic [NumPipes-1:0] root_result_miss_i,  // missed and replays for a way or a BI entry
   input  logic bi_release_i,  // back-invalidation of this line freed
   input  logic bi_release_any_i,
   input  logic replay_tick_i,
@@ -165,15 +178,15 @@ module fb_trk_entry
     end
 
     // A StashOnce answers its requester at the first pass, without waiting for the snoops
-    lookup = e.valid && !e.first_done && !e.issued && !e.pred_wait && !e.bi_wait && !e.sweep_hold &&
-        !e.replay_wait && (e.stash_phase == STASH_NONE);
+    lookup = e.valid && !e.first_done && !e.early && !e.issued && !e.pred_wait && !e.bi_wait &&
+        !e.sweep_hold && !e.replay_wait && (e.stash_phase == STASH_NONE);
     view.wants.lookup_lo = lookup && !e.lookup_hi;
     view.wants.read = view.memory_needed && !e.mem_data && !e.rd_out;
-    view.finished = e.valid && e.first_done && view.settled && !e.issued && !e.comp_pass &&
-        !(e.ack_need && !e.ack_seen) && !e.rsp_pending && !e.dat_pending && !e.dat_busy &&
-        !e.rd_out && !view.wants.read && !e.cancel_pending && !e.wr_pending && !e.wr_out &&
-        !e.atom_busy && !(e.dbid_sent && !e.req_data) && !(view.atomic && e.dbid_sent &&
-        !e.atom_done) && (e.stash_phase == STASH_NONE);
+    view.finished = e.valid && (e.first_done || e.early) && view.settled && !e.issued &&
+        !e.comp_pass && !(e.ack_need && !e.ack_seen) && !e.rsp_pending && !e.dat_pending &&
+        !e.dat_busy && !e.rd_out && !view.wants.read && !e.cancel_pending && !e.wr_pending &&
+        !e.wr_out && !e.atom_busy && !(e.dbid_sent && !e.req_data) &&
+        !(view.atomic && e.dbid_sent && !e.atom_done) && (e.stash_phase == STASH_NONE);
 
     view.wants.pipe_hi = lookup && e.lookup_hi ||
         e.valid && e.comp_pass && !e.snp_wait && !e.issued && !view.offer_hold;
@@ -202,6 +215,9 @@ module fb_trk_entry
   logic data_drop;  // line victimized before the first pass, its read data dropped
   logic slot_quiet;
   logic stale_pass;
+  logic eviction;
+  logic early_now;
+  slot_t root_now;
   entry_view_t view;
   entry_view_t next_view;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -218,6 +234,10 @@ module fb_trk_entry
   assign old_line_in = view.old_line_in;
   assign settled = view.settled;
   assign slot_quiet = !entry_q.rd_out && !entry_q.cancel_pending;
+  assign eviction = entry_q.req.opcode inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_WRITE_CLEAN};
+  assign early_now = entry_q.valid && entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&
+      eviction;
+  assign root_now = inherit_i ? inherit_root_i : entry_q.root;
   assign stale_pass = (result_i.kind == PIPE_LOOKUP) &&
       (entry_q.bi_wait || (victim_hit_i && !entry_q.first_done));
   assign stash_first = (result_i.kind == PIPE_LOOKUP) && entry_q.req.stash && !result_i.stash_drop &&
@@ -289,6 +309,7 @@ module fb_trk_entry
     entry_alloc.tail = 1'b1;
     entry_alloc.pred_wait = alloc_chain_i;
     entry_alloc.pred = alloc_pred_i;
+    entry_alloc.root = alloc_root_i;
     entry_alloc.bi_wait = alloc_bi_wait_i;
     entry_alloc.sweep_hold = alloc_sweep_hold_i;
     entry_alloc.lookup_hi = alloc_victim_i;
@@ -308,9 +329,44 @@ module fb_trk_entry
       if (lost_tail_i) begin
         entry_next.tail = 1'b0;
       end
+      if (regain_tail_i) begin
+        entry_next.tail = 1'b1;
+      end
       if (pred_free_valid_i && entry_q.pred_wait && pred_free_slot_i == entry_q.pred) begin
-        entry_next.pred_wait = 1'b0;
-        entry_next.sweep_hold = pred_free_flagged_i && !sweep_passed_i;
+        if (pred_free_mid_i) begin
+          entry_next.pred = pred_free_pred_i;
+        end else begin
+          entry_next.pred_wait = 1'b0;
+          entry_next.sweep_hold = pred_free_flagged_i && !sweep_passed_i;
+        end
+      end
+
+      // Chain head
+      // Every result of the head says whether it still waits after a miss. The flag is read from
+      // its register only, so an answer is decided before any later pass of the head can allocate.
+      entry_next.root = root_now;
+      if (inherit_i) begin
+        entry_next.miss_wait = inherit_miss_wait_i;
+      end
+      for (int p = 0; p < NumPipes; p++) begin
+        if (root_result_valid_i[p] && (root_result_slot_i[p] == root_now)) begin
+          entry_next.miss_wait = root_result_miss_i[p];
+        end
+      end
+      if (head_free_i && (head_free_slot_i == root_now)) begin
+        entry_next.root = head_next_slot_i;
+        entry_next.miss_wait = 1'b0;
+      end
+
+      // Early answer behind a waiting miss
+      if (early_now) begin
+        entry_next.early = 1'b1;
+        entry_next.final_seen = 1'b1;
+        entry_next.data_src = DATA_NONE;
+        entry_next.rsp_op = RSP_COMP;
+        entry_next.grant = ST_I;
+        entry_next.rsp_err = 1'b0;
+        entry_next.rsp_pending = 1'b1;
       end
 
       // Sweep hold
@@ -662,6 +718,18 @@ module fb_trk_entry
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_q.valid && entry_q.holds_way |-> entry_q.first_done);
+
+  // Early answer
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      early_now |-> !entry_q.first_done && !entry_q.issued && !entry_q.rsp_pending &&
+      !entry_q.rd_out && !entry_q.wr_pending && !entry_q.dbid_sent);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue_i |-> !entry_q.early);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_q.valid && entry_q.early |-> eviction && !entry_q.wr_pending && !entry_q.wr_out &&
+      !entry_q.rd_out && !entry_q.dat_pending && !entry_q.comp_pass);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_free_valid_i && pred_free_mid_i && entry_q.pred_wait && (pred_free_slot_i == entry_q.pred)
+      |-> pred_free_pred_i != entry_q.pred);
 
   // Stash
 `ifndef SYNTHESIS

@@ -24,6 +24,9 @@ package fb_trk_pkg;
     logic tail;  // youngest entry of its line
     logic pred_wait;  // waits for the entry ahead in its line
     slot_t pred;
+    slot_t root;  // head of its line's chain, itself when nothing is ahead
+    logic miss_wait;  // the head missed and replays for a way or a back-invalidation entry
+    logic early;  // eviction answered behind a waiting miss, freed without a pass
     logic bi_wait;  // waits for the back-invalidation of its line
     logic sweep_flag;  // a sweep found its way busy
     logic sweep_hold;  // waits for the sweep to pass its set
