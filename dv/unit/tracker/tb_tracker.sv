@@ -311,6 +311,7 @@ module tb_tracker;
   int unsigned seen_dropped = 0;
   int unsigned seen_untaken = 0;
   int unsigned seen_noise = 0;
+  int unsigned seen_early = 0;
 
   // Sampled at the rising edge, before the DUT updates
   logic s_free;
@@ -572,6 +573,8 @@ module tb_tracker;
     end
     if (txn.replays.size() != 0) begin
       result.replay = txn.replays.pop_front();
+      result.prior_state = txn.replay_state;
+      result.tag_lost_set = txn.replay_tag_lost;
       return result;
     end
 
@@ -880,9 +883,32 @@ module tb_tracker;
     ack_q.push_back(item);
   endfunction
 
+  function automatic logic is_eviction(req_op_e opcode);
+    return opcode inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_WRITE_CLEAN};
+  endfunction
+
+  // Every result says whether its transaction now waits after a miss, as the tracker reads it
+  function automatic void note_miss_wait(txn_c txn, pipe_kind_e kind, pipe_result_t result);
+    logic waits = (kind == PIPE_LOOKUP) &&
+        (result.replay inside {REPLAY_ALL_BUSY, REPLAY_NO_BI}) && (result.prior_state == DIR_I) &&
+        !result.tag_lost_set && !txn.waiting && !(txn.snoop && !txn.snp_done);
+    if (waits && !txn.miss_wait) txn.miss_set.push_back(now);
+    if (!waits && txn.miss_wait) txn.miss_end.push_back(now);
+    txn.miss_wait = waits;
+  endfunction
+
+  // The transaction waited after a miss at some edge after the given one
+  function automatic logic waited_after(txn_c txn, longint from);
+    foreach (txn.miss_set[index]) begin
+      if (index >= txn.miss_end.size() || txn.miss_end[index] > from) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void apply_result(flight_c flight, pipe_result_t result);
     txn_c txn = flight.txn;
     txn.in_flight--;
+    note_miss_wait(txn, flight.kind, result);
     if (flight.stale) begin
       txn.stale_results++;
       seen_stale++;
@@ -1018,6 +1044,8 @@ module tb_tracker;
 
     if (op.kind == PIPE_LOOKUP) begin
       if (txn.first_done) fail($sformatf("%s looked up again after its first pass", txn_text(txn)));
+      if (txn.early)
+        fail_kind("early_lookup", $sformatf("%s looked up after its early answer", txn_text(txn)));
       if (txn.in_flight != 0)
         fail($sformatf("%s issued a second lookup while one is in the pipe", txn_text(txn)));
       if (txn.waiting && now > txn.mark_edge)
@@ -1220,6 +1248,15 @@ module tb_tracker;
     if (txn == null) begin
       foreach (all_txns[index]) begin
         txn_c other = all_txns[index];
+        if (is_eviction(other.req.opcode) && !other.early && !other.first_done &&
+            other.rsp_seen == 0 && other.slot >= 0 && !other.released &&
+            other.req.src == s_rsp_flit.tgt && other.req.txn_id == s_rsp_flit.txn_id) begin
+          take_early(other);
+          return;
+        end
+      end
+      foreach (all_txns[index]) begin
+        txn_c other = all_txns[index];
         if (other.first_done && other.first.data_src == DATA_FORWARD &&
             other.req.src == s_rsp_flit.tgt && other.req.txn_id == s_rsp_flit.txn_id) begin
           fail_kind("fwd_rsp", $sformatf("RSP flit %s state %s sent to the requester of forwarded %s",
@@ -1265,6 +1302,40 @@ module tb_tracker;
     if (txn.need_ack) queue_ack(txn, now + rand_delay(2, 2 + ack_delay));
   endfunction
 
+  // An eviction answered before any pass must sit behind an older request of its line that waited
+  // after a miss while the eviction was in its entry
+  function automatic void take_early(txn_c txn);
+    txn_c head = null;
+    foreach (all_txns[index]) begin
+      txn_c other = all_txns[index];
+      if (other != txn && other.req.line == txn.req.line && other.admitted < txn.admitted &&
+          waited_after(other, txn.admitted))
+        head = other;
+    end
+    seen_early++;
+    txn.early = 1'b1;
+    txn.early_edge = now;
+    txn.expect_rsp = 1'b1;
+    txn.rsp_op = RSP_COMP;
+    txn.rsp_seen++;
+    txn.rsp_edge = now;
+    if (verbose) $display("%0d: early answer %s", now, txn_text(txn));
+    if (head == null)
+      fail_kind("early_unwarranted", $sformatf(
+                "%s answered early with no older request of its line waiting after a miss",
+                txn_text(txn)));
+    if (txn.lookups != 0)
+      fail_kind("early_after_lookup", $sformatf("%s answered early after %0d lookups", txn_text(txn),
+                                                txn.lookups));
+    if (s_rsp_flit.opcode != RSP_COMP || s_rsp_flit.err || s_rsp_flit.slot != slot_t'(txn.slot) ||
+        s_rsp_flit.state != ST_I || s_rsp_flit.fwd_state != ST_I || s_rsp_flit.qos != txn.req.qos ||
+        s_rsp_flit.src != '0)
+      fail_kind("early_fields", $sformatf(
+                "early answer to %s is %s slot %0d state %s err %0b qos %0d, expected RSP_COMP slot %0d state I",
+                txn_text(txn), s_rsp_flit.opcode.name(), s_rsp_flit.slot, s_rsp_flit.state.name(),
+                s_rsp_flit.err, s_rsp_flit.qos, txn.slot));
+  endfunction
+
   function automatic void take_ingress();
     if (s_ing_valid && s_ing_ready) begin
       ing_expect.push_back(s_ing_flit);
@@ -1275,6 +1346,7 @@ module tb_tracker;
   endfunction
 
   function automatic logic is_complete(txn_c txn);
+    if (txn.early) return txn.rsp_seen != 0 && txn.in_flight == 0;
     return txn.first_done && txn.in_flight == 0 && (!txn.first.need_comp_pass || txn.comp_done) &&
         (!txn.snoop || txn.snp_done) && (!txn.expect_dat || txn.dat_sent) &&
         (!txn.need_ack || txn.ack_done) && txn.reads_out == 0 &&
@@ -2144,6 +2216,156 @@ module tb_tracker;
     if (verbose)
       $display("%s: head freed %0d, resume %0d, successor lookup %0d", name, free_edge, resume_edge,
                tail.issue_edge);
+  endtask
+
+  // EARLY ANSWERS
+  // A head that missed replays while requests of its line queue behind it. The evictions behind it
+  // are answered at once when it replays for want of a way or a back-invalidation entry after a
+  // miss outside a tag-lost set, and wait their turn otherwise.
+  int unsigned unlinked_with_admission = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.admit && u_dut.mid_tail_freeing) unlinked_with_admission++;
+  end
+
+  function automatic plan_e plan_for(req_op_e opcode);
+    case (opcode)
+      REQ_EVICT_CLEAN, REQ_WRITE_CLEAN: return PLAN_EVICT_CLEAN;
+      REQ_EVICT_DIRTY: return PLAN_EVICT_STALE;
+      default: return PLAN_MISS;
+    endcase
+  endfunction
+
+  function automatic txn_c waiting_head(line_t line, replay_e cause, int replays, int agent);
+    txn_c head = new_txn(REQ_READ_SHARED, line, agent, PLAN_MISS, 0);
+    repeat (replays) head.replays.push_back(cause);
+    return head;
+  endfunction
+
+  // Requests behind the head in admission order: reads keep their order and start only after the
+  // head's first pass, evictions are answered early or after the head, as the case wants
+  function automatic void check_behind(string name, txn_c head, txn_c behind[$], logic early_wanted);
+    longint last_issue = head.first_edge;
+    if (head.first_edge < 0) fail($sformatf("%s: head %s never passed", name, txn_text(head)));
+    foreach (behind[index]) begin
+      txn_c txn = behind[index];
+      if (is_eviction(txn.req.opcode) && early_wanted) begin
+        if (!txn.early || txn.lookups != 0)
+          fail($sformatf("%s: %s not answered early (early %0b, lookups %0d)", name, txn_text(txn),
+                         txn.early, txn.lookups));
+        else if (txn.early_edge >= head.first_edge)
+          fail($sformatf("%s: %s answered at %0d, after the head passed at %0d", name,
+                         txn_text(txn), txn.early_edge, head.first_edge));
+        continue;
+      end
+      if (txn.early) begin
+        fail($sformatf("%s: %s answered early", name, txn_text(txn)));
+        continue;
+      end
+      if (txn.issue_edge <= last_issue)
+        fail($sformatf("%s: %s looked up at %0d, not after the request ahead at %0d", name,
+                       txn_text(txn), txn.issue_edge, last_issue));
+      last_issue = txn.issue_edge;
+    end
+  endfunction
+
+  task automatic early_case(string name, line_t line, replay_e cause, dir_state_e state,
+                            logic tag_lost, logic early_wanted);
+    req_op_e pattern[$] = '{REQ_READ_SHARED, REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_READ_UNIQUE,
+                            REQ_WRITE_CLEAN, REQ_READ_SHARED, REQ_EVICT_CLEAN};
+    txn_c head;
+    txn_c behind[$];
+    int early_before = seen_early;
+    if (!want(name)) return;
+    pool = {line};
+    head = waiting_head(line, cause, 6, 1);
+    head.replay_state = state;
+    head.replay_tag_lost = tag_lost;
+    admit_at(head, now + 3);
+    foreach (pattern[index]) begin
+      txn_c txn = new_txn(pattern[index], line, 2 + index, plan_for(pattern[index]), index % 4);
+      behind.push_back(txn);
+      admit_at(txn, now + 4 + index);
+    end
+    drain(4000);
+    if (head.lookups != 7)
+      fail($sformatf("%s: head looked up %0d times, expected 7", name, head.lookups));
+    check_behind(name, head, behind, early_wanted);
+    if (verbose)
+      $display("%s: %0d early answers, head passed at %0d", name, seen_early - early_before,
+               head.first_edge);
+  endtask
+
+  task automatic test_early();
+    early_case("no back-invalidation entry", make_line(90, 11'h0a1), REPLAY_NO_BI, DIR_I, 1'b0,
+               1'b1);
+    early_case("every way busy", make_line(91, 11'h0a2), REPLAY_ALL_BUSY, DIR_I, 1'b0, 1'b1);
+    early_case("head hit", make_line(92, 11'h0a3), REPLAY_NO_BI, DIR_SA, 1'b0, 1'b0);
+    early_case("tag-lost set", make_line(93, 11'h0a4), REPLAY_ALL_BUSY, DIR_I, 1'b1, 1'b0);
+    early_case("head victimized", make_line(94, 11'h0a5), REPLAY_HIT_VICTIMIZED, DIR_I, 1'b0, 1'b0);
+  endtask
+
+  // An entry answered early frees from the middle or the tail of its chain
+  task automatic early_unlink_case(string name, line_t line);
+    txn_c head, first, eviction, second, late;
+    txn_c behind[$];
+    int admissions_before = unlinked_with_admission;
+    if (!want(name)) return;
+    pool = {line};
+    head = waiting_head(line, REPLAY_NO_BI, 12, 1);
+    admit_at(head, now + 3);
+    first = new_txn(REQ_READ_SHARED, line, 2, PLAN_MISS, 1);
+    eviction = new_txn(REQ_EVICT_DIRTY, line, 3, PLAN_EVICT_STALE, 0);
+    second = new_txn(REQ_READ_UNIQUE, line, 4, PLAN_MISS, 2);
+    late = new_txn(REQ_EVICT_CLEAN, line, 5, PLAN_EVICT_CLEAN, 3);
+    case (name)
+      "unlink right behind the head": begin
+        admit_at(eviction, now + 4);
+        admit_at(first, now + 5);
+        behind = {eviction, first};
+      end
+      "unlink in the middle": begin
+        admit_at(first, now + 4);
+        admit_at(eviction, now + 5);
+        admit_at(second, now + 6);
+        behind = {first, eviction, second};
+      end
+      "unlink at the tail": begin
+        admit_at(first, now + 4);
+        admit_at(eviction, now + 5);
+        while (!eviction.released && now < max_cycles) step();
+        admit_at(second, now + 2);
+        admit_at(late, now + 3);
+        behind = {first, eviction, second, late};
+      end
+      default: begin  // admission in the unlink cycle
+        admit_at(first, now + 4);
+        admit_at(eviction, now + 5);
+        second.on_release = 1'b1;
+        admit_at(second, now + 6);
+        admit_at(late, now + 7);
+        behind = {first, eviction, second, late};
+      end
+    endcase
+    drain(6000);
+    check_behind(name, head, behind, 1'b1);
+    if (second.admitted >= 0 && second.admitted >= head.first_edge && behind.size() > 3)
+      fail($sformatf("%s: %s admitted at %0d, after the head passed at %0d", name, txn_text(second),
+                     second.admitted, head.first_edge));
+    if (name == "admission in the unlink cycle") begin
+      if (second.admitted != eviction.release_edge)
+        fail($sformatf("%s: %s admitted at %0d, the eviction freed at %0d", name, txn_text(second),
+                       second.admitted, eviction.release_edge));
+      if (unlinked_with_admission == admissions_before)
+        fail($sformatf("%s: no admission met a tail freed from the middle of its chain", name));
+    end
+  endtask
+
+  task automatic test_early_unlink();
+    early_unlink_case("unlink right behind the head", make_line(95, 11'h0b1));
+    early_unlink_case("unlink in the middle", make_line(96, 11'h0b2));
+    early_unlink_case("unlink at the tail", make_line(97, 11'h0b3));
+    early_unlink_case("admission in the unlink cycle", make_line(98, 11'h0b4));
   endtask
 
   task automatic test_sweep_hold();
@@ -3714,6 +3936,8 @@ module tb_tracker;
       "tracker_stash": test_stash();
       "tracker_old_line": test_old_line();
       "tracker_dropped_read": test_dropped_read();
+      "tracker_early": test_early();
+      "tracker_early_unlink": test_early_unlink();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
@@ -3724,6 +3948,7 @@ module tb_tracker;
              seen_replays, seen_cancels, rsp_flits, busy_checks);
     $display("admitted lookups: %0d taken and clear, %0d taken and dropped, %0d clear and not taken, %0d taken flags with no clear verdict",
              seen_taken, seen_dropped, seen_untaken, seen_noise);
+    $display("%0d evictions answered early behind a waiting miss", seen_early);
     foreach (repeats[kind]) if (repeats[kind] > 1) $display("%s: %0d times in all", kind, repeats[kind]);
     if (errors == 0) begin
       $display("TEST PASSED: %s", label);

@@ -33,6 +33,8 @@ package tracker_tb_pkg;
     req_info_t req;
     plan_e plan;
     replay_e replays[$];  // replays the pipe gives before a real answer
+    dir_state_e replay_state = DIR_I;  // prior state the replays carry, DIR_I for a miss
+    bit replay_tag_lost;  // the replays come from a tag-lost set
     bit wait_result;  // the first answer asks to wait for a back-invalidation
     bit replay_pending;
     longint admitted;
@@ -101,6 +103,13 @@ package tracker_tb_pkg;
     bit cancel_check;
     longint cancel_due;
     bit cancelled;
+
+    // Early answer behind a waiting miss
+    bit miss_wait;  // last result missed and replays for a way or a back-invalidation entry
+    longint miss_set[$];  // edges at which such waits began
+    longint miss_end[$];  // and ended, one fewer while a wait is open
+    bit early;
+    longint early_edge = -1;
 
     // Life
     bit complete;
