@@ -176,11 +176,19 @@ Unit testbenches
        and an audit reads every entry back at the end. Described below.
    * - ``tracker``
      - tracker_basic, tracker_chain, tracker_same_cycle_victim,
-       tracker_completion, tracker_rsp_merge, tracker_random_11 to 13
+       tracker_completion, tracker_rsp_merge, tracker_random_11 to 13,
+       tracker_early and tracker_early_unlink, with ``_small`` lines of both
      - Plays every unit around the tracker, with planned pipe results, snoop
        summaries, memory and credits. It checks chain order, speculative reads,
        hazards against back-invalidation, slot reuse, the RSP out port and that
-       every entry is freed.
+       every entry is freed. An eviction answered before any pass must sit
+       behind an older request of its line whose last result was a miss
+       replayed for a way or a back-invalidation entry. tracker_early has such
+       a head with EvictClean, EvictDirty, WriteClean and reads behind it, for
+       both replay causes, and with no early answer for a head that hit, a
+       tag-lost set and a victimized line. tracker_early_unlink frees the
+       answered entry right behind the head, in the middle and at the tail of
+       its chain, and admits a request of the line in the cycle the tail frees.
    * - ``mem_if``
      - mem_if_cancel_beat, mem_if_repark, mem_if_read_behind_queued_write,
        mem_if_random, mem_if_aw_ahead, and the Small build runs
@@ -1441,6 +1449,11 @@ covergroup on REQ counts every request type.
        flit of a stash of that line that has not been offered. This is looser
        than a stash lookup in the pipe when its line is victimized, which the
        ports do not show.
+   * - eviction_answered_early
+     - An EvictClean, EvictDirty or WriteClean gets RSP_COMP (``err`` clear)
+       while another agent's older request of its line, not retried, is still
+       pending. Lines are served in REQ order, so only an early answer behind a
+       waiting miss does this.
    * - request_types (covergroup)
      - One bin for each of the 15 request opcodes taken on REQ.
 

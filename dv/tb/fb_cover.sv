@@ -67,6 +67,9 @@ module fb_cover
   `FB_COVER(stash_drop_target_named, CovStashDropNamed)
   `FB_COVER(stash_meets_victim, CovStashMeetsVictim)
 
+  // CHAINS
+  `FB_COVER(eviction_answered_early, CovEvictionEarly)
+
 `undef FB_COVER
 
   // REQUEST TYPES

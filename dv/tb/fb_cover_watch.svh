@@ -35,6 +35,7 @@ typedef enum int {
   CovStashDropTagLost,
   CovStashDropNamed,
   CovStashMeetsVictim,
+  CovEvictionEarly,
   CovCount
 } cover_point_e;
 
@@ -58,6 +59,8 @@ class fb_cover_watch;
 
   // REQUESTS SEEN ON REQ
   req_op_e op_of[int];
+  line_t line_of[int];
+  longint unsigned req_at[int];  // cycle of the last REQ flit, a resent request included
   bit monitor_armed[NumAgents];
 
   // CONFIGURATION SEEN ON APB
@@ -134,6 +137,8 @@ class fb_cover_watch;
 
   function void clear();
     op_of.delete();
+    line_of.delete();
+    req_at.delete();
     upgrade_lines.delete();
     error_lines.delete();
     snoop_line.delete();
@@ -277,6 +282,8 @@ class fb_cover_watch;
     fb_req_flit_t req = vif.req_flit;
     if (!vif.req_valid) return;
     op_of[key(req.src, req.txn_id)] = req.opcode;
+    line_of[key(req.src, req.txn_id)] = paddr_line(req.addr);
+    req_at[key(req.src, req.txn_id)] = now;
     if (req.opcode == REQ_STORE_EXCL) monitor_armed[req.src] = 1'b0;
     if (req.stash && req.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
                                         REQ_STASH_ONCE_UNIQUE} && int'(req.stash_tgt) < int'(NumAgents)) begin
@@ -478,12 +485,32 @@ class fb_cover_watch;
     if (rsp.err) hit(CovRequestRefused);
     if (rsp.err) stash_refused(rsp.tgt, rsp.txn_id);
     else if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID}) stash_slot(rsp.tgt, rsp.txn_id, rsp.slot);
+    if (!rsp.err && rsp.opcode == RSP_COMP) eviction_answered(rsp.tgt, rsp.txn_id);
     case (rsp.opcode)
       RSP_RETRY_ACK: hit(CovRetry);
       RSP_CREDIT_GRANT: hit(CovCreditGrant);
       RSP_EXCL_FAIL: hit(CovExclFail);
       default: ;
     endcase
+  endfunction
+
+  // A line's requests are served in REQ order, so an eviction answered while an older request of
+  // another agent on its line is still open was answered early, behind a miss that waits
+  function void eviction_answered(agent_t src, txn_t txn);
+    int own = key(src, txn);
+    if (!op_of.exists(own) || !(op_of[own] inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_WRITE_CLEAN})) return;
+    for (int agent = 0; agent < int'(env.knobs.agents); agent++) begin
+      if (agent == int'(src)) continue;
+      foreach (env.agents[agent].pending[other]) begin
+        int older = key(agent, other);
+        if (env.agents[agent].pending[other].line != line_of[own] || env.agents[agent].pending[other].retried) continue;
+        if (env.agents[agent].pending[other].op inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_WRITE_CLEAN}) continue;
+        if (req_at.exists(older) && req_at[older] < req_at[own]) begin
+          hit(CovEvictionEarly);
+          return;
+        end
+      end
+    end
   endfunction
 
   function void watch_dat();
