@@ -568,6 +568,68 @@ The split of ``fb_sf_pipe.sv`` into the pipe, ``fb_sf_front.sv`` and ``fb_sf_his
 (``26c5d0b``) left the synthesized unit as it was: ``make synth-unit UNIT=fb_sf_pipe`` gave the same
 cells, registers, area and slack before and after it in both builds.
 
+Early answers in the tracker
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The early answers to evictions behind a waiting miss (``e346ecd``) give every tracker entry the slot
+of its chain's head and two flags, and add the unlink of an entry freed from the middle of its
+chain. We ran ``make synth-unit-fb_tracker`` and ``make synth-unit-fb_tracker SYNTH_BUILD=small`` on
+``e346ecd`` and on the commit before it (``97be513``), one run at a time. Every run met the clock,
+had no path from an input to an output and passed the check of its registered outputs. The worst
+path of the estimate stays the victim query into an entry's port requests in both builds, and no
+register of the new chain logic is among the 30 worst endpoints of the netlist timing
+(``endpoints.txt``) in either build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 10 10 10 9 33 10
+
+   * - Build
+     - Commit
+     - Cells
+     - Registers
+     - Area (um²)
+     - Slack (ps)
+     - Worst path (depth)
+     - Netlist slack (ps)
+   * - Large
+     - ``97be513``
+     - 182,350
+     - 19,653
+     - 24,636
+     - 30
+     - ``victim_query_line_i`` to ``g_entry[73].u_entry.wants_q`` (22)
+     - -129
+   * - Large
+     - ``e346ecd``
+     - 193,712
+     - 20,525
+     - 26,193
+     - 32
+     - ``victim_query_line_i`` to ``g_entry[3].u_entry.wants_q`` (22)
+     - -151
+   * - Small
+     - ``97be513``
+     - 83,146
+     - 9,511
+     - 11,396
+     - 27
+     - ``victim_query_line_i`` to ``g_entry[40].u_entry.wants_q`` (21)
+     - -52
+   * - Small
+     - ``e346ecd``
+     - 88,821
+     - 9,902
+     - 12,112
+     - 35
+     - ``victim_query_line_i`` to ``g_entry[36].u_entry.wants_q`` (25)
+     - -58
+
+The change costs 6.3 percent of the unit's area in each build. The netlist slack is timed with an
+ideal clock and no repair. Its worst path in the Large build moved from ``pipe_result_i`` into an
+entry's port requests (-129 ps) to ``pipe_hi_ready_i`` into the mask of the hi port arbiter
+(-151 ps), logic that the change does not touch. The unit was not laid out again.
+
 Failing paths
 -------------
 
