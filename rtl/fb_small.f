@@ -43,4 +43,6 @@ rtl/fb_atomic_alu.sv
 rtl/fb_atomic.sv
 rtl/fb_cfg_offline.sv
 rtl/fb_cfg.sv
+rtl/fb_link_snq.sv
+rtl/fb_link.sv
 rtl/fb_home_slice.sv
