@@ -46,23 +46,31 @@ versions:
 	@$(TOOL_VERSIONS)
 
 # LINT
-# The four runs go in parallel, and every log is shown, so that one report holds all that fails.
+# Units outside the slice's hierarchy are linted as tops of their own. All runs go in parallel, and
+# every log is shown, so that one report holds all that fails.
+LINT_TOPS := $(TOP) fb_link
 lint:
 	@mkdir -p $(BUILD)/lint
 	@rm -f $(BUILD)/lint/*.rc
 	@for build in $(BUILDS); do \
-	  ( rc=0; verilator --lint-only -Wall lint/verilator.vlt -f rtl/fb_$$build.f $(MACRO_FILES) --top-module $(TOP) \
-	      > $(BUILD)/lint/verilator_$$build.log 2>&1 || rc=$$?; echo $$rc > $(BUILD)/lint/verilator_$$build.rc ) & \
-	  ( rc=0; slang -Werror --error-limit=0 -f rtl/fb_$$build.f $(MACRO_FILES) --top $(TOP) \
-	      > $(BUILD)/lint/slang_$$build.log 2>&1 || rc=$$?; echo $$rc > $(BUILD)/lint/slang_$$build.rc ) & \
+	  for top in $(LINT_TOPS); do \
+	    ( rc=0; verilator --lint-only -Wall lint/verilator.vlt -f rtl/fb_$$build.f $(MACRO_FILES) --top-module $$top \
+	        > $(BUILD)/lint/verilator_$${build}_$$top.log 2>&1 || rc=$$?; \
+	      echo $$rc > $(BUILD)/lint/verilator_$${build}_$$top.rc ) & \
+	    ( rc=0; slang -Werror --error-limit=0 -f rtl/fb_$$build.f $(MACRO_FILES) --top $$top \
+	        > $(BUILD)/lint/slang_$${build}_$$top.log 2>&1 || rc=$$?; \
+	      echo $$rc > $(BUILD)/lint/slang_$${build}_$$top.rc ) & \
+	  done; \
 	done; \
 	wait; \
 	status=0; \
 	for build in $(BUILDS); do \
-	  for tool in verilator slang; do \
-	    echo "lint: $$tool, $$build build"; \
-	    cat $(BUILD)/lint/$${tool}_$$build.log; \
-	    [ "$$(cat $(BUILD)/lint/$${tool}_$$build.rc 2>/dev/null)" = 0 ] || status=1; \
+	  for top in $(LINT_TOPS); do \
+	    for tool in verilator slang; do \
+	      echo "lint: $$tool, $$build build, top $$top"; \
+	      cat $(BUILD)/lint/$${tool}_$${build}_$$top.log; \
+	      [ "$$(cat $(BUILD)/lint/$${tool}_$${build}_$$top.rc 2>/dev/null)" = 0 ] || status=1; \
+	    done; \
 	  done; \
 	done; \
 	if [ $$status = 0 ]; then echo "lint: clean in both builds"; else echo "lint: FAILED"; fi; \
