@@ -211,6 +211,8 @@ module fb_link
     slot_t slot;
   } own_answer_t;
 
+  // The link input registers take every flit, valid or not, to keep the valid inputs off the wide
+  // enables
   logic snp_in_valid_q;
   snp_flit_t snp_in_q;
   logic snp_in_stash;
@@ -231,9 +233,7 @@ module fb_link
       snp_in_q <= '0;
     end else begin
       snp_in_valid_q <= snp_take;
-      if (snp_take) begin
-        snp_in_q <= lsnp_flit_i;
-      end
+      snp_in_q <= lsnp_flit_i;
     end
   end
 
@@ -308,13 +308,9 @@ module fb_link
       dat_in_q <= '0;
     end else begin
       rsp_in_valid_q <= rsp_take;
-      if (rsp_take) begin
-        rsp_in_q <= lrsp_in_flit_i;
-      end
+      rsp_in_q <= lrsp_in_flit_i;
       dat_in_valid_q <= dat_take;
-      if (dat_take) begin
-        dat_in_q <= ldat_in_flit_i;
-      end
+      dat_in_q <= ldat_in_flit_i;
     end
   end
 
@@ -332,11 +328,7 @@ module fb_link
   logic dat_pass;
   logic dat_unexpected;
   logic dat_error;
-  slot_t rsp_in_slot;
-  slot_t dat_in_slot;
 
-  assign rsp_in_slot = slot_t'(rsp_in_q.txn_id);
-  assign dat_in_slot = slot_t'(dat_in_q.txn_id);
   assign rsp_slot_ok = slot_in_range(rsp_in_q.txn_id) &&
                        expect_i[slot_index_t'(rsp_in_q.txn_id)];
   assign dat_slot_ok = slot_in_range(dat_in_q.txn_id) &&
@@ -357,6 +349,7 @@ module fb_link
   assign dat_unexpected = dat_in_valid_q && !dat_pass;
   assign dat_error = dat_pass && dat_in_q.err;
 
+  // The flits are loaded every cycle and qualified by the valid bits alone
   logic rsp_valid_q;
   rsp_flit_t rsp_q;
   logic dat_valid_q;
@@ -376,13 +369,9 @@ module fb_link
       rsp_valid_q <= rsp_pass;
       retry_valid_q <= rsp_retry;
       grant_valid_q <= rsp_grant;
-      if (rsp_pass || rsp_retry || rsp_grant) begin
-        rsp_q <= rsp_in_q;
-      end
+      rsp_q <= rsp_in_q;
       dat_valid_q <= dat_pass;
-      if (dat_pass) begin
-        dat_q <= dat_in_q;
-      end
+      dat_q <= dat_in_q;
     end
   end
 
@@ -402,6 +391,7 @@ module fb_link
   // LREQ OUT
   // ==========================================================================
 
+  // The output registers load whenever a credit is held, valid or not, for the same reason
   logic [CreditW-1:0] lreq_credit_q;
   logic lreq_valid_q;
   logic lreq_read_q;
@@ -423,7 +413,7 @@ module fb_link
       lreq_credit_q <= lreq_credit_q + CreditW'(lreq_credit_i) - CreditW'(req_send);
       lreq_valid_q <= req_send;
       lreq_read_q <= req_send && req_read;
-      if (req_send) begin
+      if (req_ready_o) begin
         lreq_q <= req_i;
         lreq_q.src <= link_id_q;
         lreq_q.txn_id <= txn_t'(req_slot_i);
@@ -501,7 +491,7 @@ module fb_link
     end else begin
       ldat_credit_q <= ldat_credit_q + CreditW'(ldat_out_credit_i) - CreditW'(data_send);
       ldat_valid_q <= data_send;
-      if (data_send) begin
+      if (data_ready_o) begin
         ldat_q <= data_i;
         ldat_q.src <= link_id_q;
       end
@@ -515,19 +505,22 @@ module fb_link
   // OPEN READS
   // ==========================================================================
 
-  // A read counts in every cycle after its LREQ flit is at the port, up to the cycle of its second
-  // data flit at the port, so the sum is the latency. A retry or a completion without data also
-  // ends it.
+  // A read counts from the second cycle after its LREQ flit is at the port up to the cycle after its
+  // second data flit, so the sum is the latency. Both ends are taken from registers, a cycle late,
+  // to keep the slot mask input off the path into the count. A retry or a completion without data
+  // also ends a read.
   slot_mask_t reads_q;
   slot_mask_t read_start;
   slot_mask_t read_end;
   slot_mask_t reads_counted;
+  logic read_start_q;
+  slot_t read_start_slot_q;
   logic [ReadsW-1:0] reads_count;
   logic [ReadsW-1:0] reads_open_q;
 
-  assign read_start = slot_decode(lreq_valid_q && lreq_read_q, slot_t'(lreq_q.txn_id));
-  assign read_end = slot_decode(rsp_pass || rsp_retry, rsp_in_slot) |
-                    slot_decode(dat_pass && dat_in_q.flit_idx, dat_in_slot);
+  assign read_start = slot_decode(read_start_q, read_start_slot_q);
+  assign read_end = slot_decode(rsp_valid_q || retry_valid_q, slot_t'(rsp_q.txn_id)) |
+                    slot_decode(dat_valid_q && dat_q.flit_idx, slot_t'(dat_q.txn_id));
   assign reads_counted = reads_q & ~read_end;
 
   always_comb begin
@@ -539,9 +532,13 @@ module fb_link
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_start_q <= 1'b0;
+      read_start_slot_q <= '0;
       reads_q <= '0;
       reads_open_q <= '0;
     end else begin
+      read_start_q <= lreq_valid_q && lreq_read_q;
+      read_start_slot_q <= slot_t'(lreq_q.txn_id);
       reads_q <= (reads_q & ~read_end) | read_start;
       reads_open_q <= reads_count;
     end
@@ -553,15 +550,41 @@ module fb_link
   // ERRORS AND EVENTS
   // ==========================================================================
 
-  // Overruns first, then own snoop answers, responses and data. The others count as extra.
+  // Overruns first, then own snoop answers, responses and data. The others count as extra. The
+  // checks of responses and data against the slot mask are registered once more first, to keep
+  // the mask input off the path into the event.
   localparam int unsigned NumErrKinds = 8;
+  logic rsp_unexpected_q;
+  logic rsp_error_q;
+  logic dat_unexpected_q;
+  logic dat_error_q;
+  agent_t rsp_src_q;
+  agent_t dat_src_q;
   logic [NumErrKinds-1:0] err_kinds;
   logic [ErrExtraW-1:0] err_total;
   err_event_t err_q;
   logic [LinkPerfEvents-1:0] perf_q;
 
-  assign err_kinds = {dat_error, dat_unexpected, rsp_error, rsp_unexpected, snp_in_own, dat_overrun,
-                      rsp_overrun, snp_overrun};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_unexpected_q <= 1'b0;
+      rsp_error_q <= 1'b0;
+      dat_unexpected_q <= 1'b0;
+      dat_error_q <= 1'b0;
+      rsp_src_q <= '0;
+      dat_src_q <= '0;
+    end else begin
+      rsp_unexpected_q <= rsp_unexpected;
+      rsp_error_q <= rsp_error;
+      dat_unexpected_q <= dat_unexpected;
+      dat_error_q <= dat_error;
+      rsp_src_q <= rsp_in_q.src;
+      dat_src_q <= dat_in_q.src;
+    end
+  end
+
+  assign err_kinds = {dat_error_q, dat_unexpected_q, rsp_error_q, rsp_unexpected_q, snp_in_own,
+                      dat_overrun, rsp_overrun, snp_overrun};
 
   always_comb begin
     err_total = '0;
@@ -593,22 +616,22 @@ module fb_link
         err_q.valid <= 1'b1;
         err_q.code <= ERR_LINK_UNEXPECTED;
         err_q.line <= snp_in_q.line;
-      end else if (rsp_unexpected) begin
+      end else if (rsp_unexpected_q) begin
         err_q.valid <= 1'b1;
         err_q.code <= ERR_LINK_UNEXPECTED;
-        err_q.agent <= rsp_in_q.src;
-      end else if (rsp_error) begin
+        err_q.agent <= rsp_src_q;
+      end else if (rsp_error_q) begin
         err_q.valid <= 1'b1;
         err_q.code <= ERR_LINK_ERR_RESP;
-        err_q.agent <= rsp_in_q.src;
-      end else if (dat_unexpected) begin
+        err_q.agent <= rsp_src_q;
+      end else if (dat_unexpected_q) begin
         err_q.valid <= 1'b1;
         err_q.code <= ERR_LINK_UNEXPECTED;
-        err_q.agent <= dat_in_q.src;
-      end else if (dat_error) begin
+        err_q.agent <= dat_src_q;
+      end else if (dat_error_q) begin
         err_q.valid <= 1'b1;
         err_q.code <= ERR_LINK_ERR_RESP;
-        err_q.agent <= dat_in_q.src;
+        err_q.agent <= dat_src_q;
       end
       if (err_total != '0) begin
         err_q.extra <= err_total - 1'b1;
