@@ -19,7 +19,7 @@ MACRO_NAMES = $(basename $(notdir $(MACRO_MODELS)))
 MACRO_FILES = $(if $(wildcard $(MACRO_LIST)),-f $(MACRO_LIST))
 
 # TESTS
-UNITS := sharer_enc migratory secded atomic_alu sf_pipe tracker mem_if snoop
+UNITS := sharer_enc migratory secded atomic_alu sf_pipe tracker mem_if snoop link
 TEST_TIMEOUT ?= 300
 # ONLY narrows a run to the tests whose names match a regular expression
 ONLY ?=

@@ -1,0 +1,1134 @@
+module tb_link;
+  import fb_pkg::*;
+
+  localparam int unsigned MaxErrors = 40;
+  localparam int unsigned SnoopDepth = NumSlots;
+  localparam int unsigned ReadsW = $clog2(NumSlots + 1);
+  localparam agent_t LinkId = agent_t'(NumAgents - 3);
+
+  // CLOCK AND RESET
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  longint now = 0;
+
+  always #5 clk_i = ~clk_i;
+  always @(posedge clk_i) now <= now + 1;
+
+  // DUT PORTS
+  link_cfg_t link_cfg_i;
+  logic init_done_i;
+  logic lreq_valid_o;
+  fb_req_flit_t lreq_flit_o;
+  logic lreq_credit_i;
+  logic lsnp_valid_i;
+  fb_snp_flit_t lsnp_flit_i;
+  logic lsnp_credit_o;
+  logic lrsp_out_valid_o;
+  fb_rsp_flit_t lrsp_out_flit_o;
+  logic lrsp_out_credit_i;
+  logic lrsp_in_valid_i;
+  fb_rsp_flit_t lrsp_in_flit_i;
+  logic lrsp_in_credit_o;
+  logic ldat_out_valid_o;
+  fb_dat_flit_t ldat_out_flit_o;
+  logic ldat_out_credit_i;
+  logic ldat_in_valid_i;
+  fb_dat_flit_t ldat_in_flit_i;
+  logic ldat_in_credit_o;
+  logic link_ready_o;
+  logic link_ready_i;
+  logic req_valid_i;
+  logic req_ready_o;
+  fb_req_flit_t req_i;
+  slot_t req_slot_i;
+  logic [NumSlots-1:0] expect_i;
+  logic rsp_valid_o;
+  slot_t rsp_slot_o;
+  fb_rsp_flit_t rsp_o;
+  logic dat_valid_o;
+  slot_t dat_slot_o;
+  fb_dat_flit_t dat_o;
+  logic retry_valid_o;
+  slot_t retry_slot_o;
+  class_t retry_class_o;
+  logic grant_valid_o;
+  class_t grant_class_o;
+  logic snp_valid_o;
+  logic snp_ready_i;
+  fb_snp_flit_t snp_o;
+  logic answer_valid_i;
+  logic answer_ready_o;
+  fb_rsp_flit_t answer_i;
+  logic data_valid_i;
+  logic data_ready_o;
+  fb_dat_flit_t data_i;
+  err_event_t err_o;
+  logic [6:0] perf_o;
+  logic [ReadsW-1:0] reads_open_o;
+
+  fb_link #(
+    .req_flit_t(fb_req_flit_t),
+    .snp_flit_t(fb_snp_flit_t),
+    .rsp_flit_t(fb_rsp_flit_t),
+    .dat_flit_t(fb_dat_flit_t)
+  ) u_dut (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .link_cfg_i       (link_cfg_i),
+    .init_done_i      (init_done_i),
+    .lreq_valid_o     (lreq_valid_o),
+    .lreq_flit_o      (lreq_flit_o),
+    .lreq_credit_i    (lreq_credit_i),
+    .lsnp_valid_i     (lsnp_valid_i),
+    .lsnp_flit_i      (lsnp_flit_i),
+    .lsnp_credit_o    (lsnp_credit_o),
+    .lrsp_out_valid_o (lrsp_out_valid_o),
+    .lrsp_out_flit_o  (lrsp_out_flit_o),
+    .lrsp_out_credit_i(lrsp_out_credit_i),
+    .lrsp_in_valid_i  (lrsp_in_valid_i),
+    .lrsp_in_flit_i   (lrsp_in_flit_i),
+    .lrsp_in_credit_o (lrsp_in_credit_o),
+    .ldat_out_valid_o (ldat_out_valid_o),
+    .ldat_out_flit_o  (ldat_out_flit_o),
+    .ldat_out_credit_i(ldat_out_credit_i),
+    .ldat_in_valid_i  (ldat_in_valid_i),
+    .ldat_in_flit_i   (ldat_in_flit_i),
+    .ldat_in_credit_o (ldat_in_credit_o),
+    .link_ready_o     (link_ready_o),
+    .link_ready_i     (link_ready_i),
+    .req_valid_i      (req_valid_i),
+    .req_ready_o      (req_ready_o),
+    .req_i            (req_i),
+    .req_slot_i       (req_slot_i),
+    .expect_i         (expect_i),
+    .rsp_valid_o      (rsp_valid_o),
+    .rsp_slot_o       (rsp_slot_o),
+    .rsp_o            (rsp_o),
+    .dat_valid_o      (dat_valid_o),
+    .dat_slot_o       (dat_slot_o),
+    .dat_o            (dat_o),
+    .retry_valid_o    (retry_valid_o),
+    .retry_slot_o     (retry_slot_o),
+    .retry_class_o    (retry_class_o),
+    .grant_valid_o    (grant_valid_o),
+    .grant_class_o    (grant_class_o),
+    .snp_valid_o      (snp_valid_o),
+    .snp_ready_i      (snp_ready_i),
+    .snp_o            (snp_o),
+    .answer_valid_i   (answer_valid_i),
+    .answer_ready_o   (answer_ready_o),
+    .answer_i         (answer_i),
+    .data_valid_i     (data_valid_i),
+    .data_ready_o     (data_ready_o),
+    .data_i           (data_i),
+    .err_o            (err_o),
+    .perf_o           (perf_o),
+    .reads_open_o     (reads_open_o)
+  );
+
+  // TEST CONTROL
+  string test_name;
+  string label;
+  int unsigned seed;
+  int unsigned errors = 0;
+  string first_error = "";
+  string case_name = "";
+
+  function automatic void fail(string message);
+    errors++;
+    if (first_error == "") first_error = message;
+    $display("ERROR cycle %0d: %s: %s", now, case_name, message);
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED: %s: %0d errors, first: %s", label, errors, first_error);
+      $fatal(1, "stopping after %0d errors", errors);
+    end
+  endfunction
+
+  // An unknown result fails too
+  function automatic void check(logic ok, string what);
+    if (ok !== 1'b1) fail(what);
+  endfunction
+
+  // REMOTE HOME SIDE
+  // Credits the bench holds for the link inputs, and credits it has given for the link outputs
+  int lsnp_credits = 0;
+  int lrsp_in_credits = 0;
+  int ldat_in_credits = 0;
+  int lreq_given = 0;
+  int lrsp_out_given = 0;
+  int ldat_out_given = 0;
+  int lsnp_returned = 0;
+  int lrsp_in_returned = 0;
+  int ldat_in_returned = 0;
+
+  // Output credit policy: the remote returns a credit for every flit it takes, after this many
+  // cycles, while out_credit_hold is clear
+  int unsigned out_credit_delay = 2;
+  bit out_credit_hold = 1'b0;
+  longint lreq_return_at[$];
+  longint lrsp_return_at[$];
+  longint ldat_return_at[$];
+
+  fb_req_flit_t lreqs[$];
+  fb_rsp_flit_t lrsp_outs[$];
+  fb_dat_flit_t ldat_outs[$];
+
+  // SLICE SIDE
+  fb_snp_flit_t snoops[$];
+  longint snoop_cycles[$];
+  fb_rsp_flit_t rsps[$];
+  slot_t rsp_slots[$];
+  fb_dat_flit_t dats[$];
+  slot_t dat_slots[$];
+  slot_t retry_slots[$];
+  class_t retry_classes[$];
+  class_t grant_classes[$];
+  err_event_t errs[$];
+  int unsigned perf_count[7];
+  longint reads_sum = 0;
+  longint lreq_port_at[int];  // cycle of the last LREQ flit of each slot
+  longint read_end_at[int];  // cycle of the answer that ends each slot's read
+  int unsigned snp_ready_percent = 100;
+
+  // Queues the bench drives from, one flit a cycle each
+  fb_snp_flit_t lsnp_send[$];
+  fb_rsp_flit_t lrsp_in_send[$];
+  fb_dat_flit_t ldat_in_send[$];
+  fb_req_flit_t req_send[$];
+  fb_rsp_flit_t answer_send[$];
+  fb_dat_flit_t data_send[$];
+  bit ignore_credit = 1'b0;  // send link input flits without credits
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      // Link outputs, each against a credit the bench gave
+      if (lreq_valid_o) begin
+        lreqs.push_back(lreq_flit_o);
+        lreq_port_at[int'(lreq_flit_o.txn_id)] = now;
+        check(lreq_given > 0, "LREQ flit without a credit");
+        lreq_given--;
+        lreq_return_at.push_back(now + out_credit_delay);
+      end
+      if (lrsp_out_valid_o) begin
+        lrsp_outs.push_back(lrsp_out_flit_o);
+        check(lrsp_out_given > 0, "LRSP out flit without a credit");
+        lrsp_out_given--;
+        lrsp_return_at.push_back(now + out_credit_delay);
+      end
+      if (ldat_out_valid_o) begin
+        ldat_outs.push_back(ldat_out_flit_o);
+        check(ldat_out_given > 0, "LDAT out flit without a credit");
+        ldat_out_given--;
+        ldat_return_at.push_back(now + out_credit_delay);
+      end
+      if (lreq_credit_i) lreq_given++;
+      if (lrsp_out_credit_i) lrsp_out_given++;
+      if (ldat_out_credit_i) ldat_out_given++;
+      check(lreq_given <= OutCreditMax && lrsp_out_given <= OutCreditMax &&
+            ldat_out_given <= OutCreditMax, "testbench: output credits above OutCreditMax");
+
+      // Input credits
+      if (lsnp_credit_o) begin
+        lsnp_credits++;
+        lsnp_returned++;
+      end
+      if (lrsp_in_credit_o) begin
+        lrsp_in_credits++;
+        lrsp_in_returned++;
+      end
+      if (ldat_in_credit_o) begin
+        ldat_in_credits++;
+        ldat_in_returned++;
+      end
+      check(lsnp_credits <= SnoopDepth, $sformatf("%0d LSNP credits held", lsnp_credits));
+      check(lrsp_in_credits <= RspInCredits, $sformatf("%0d LRSP in credits held", lrsp_in_credits));
+      check(ldat_in_credits <= DatInCredits, $sformatf("%0d LDAT in credits held", ldat_in_credits));
+      if (lsnp_valid_i && !ignore_credit) lsnp_credits--;
+      if (lrsp_in_valid_i && !ignore_credit) lrsp_in_credits--;
+      if (ldat_in_valid_i && !ignore_credit) ldat_in_credits--;
+      if (ldat_in_valid_i && ldat_in_flit_i.flit_idx) read_end_at[int'(ldat_in_flit_i.txn_id)] = now;
+      if (lrsp_in_valid_i && lrsp_in_flit_i.opcode inside {RSP_COMP, RSP_RETRY_ACK}) begin
+        read_end_at[int'(lrsp_in_flit_i.txn_id)] = now;
+      end
+
+      // Slice side
+      if (snp_valid_o && snp_ready_i) begin
+        snoops.push_back(snp_o);
+        snoop_cycles.push_back(now);
+      end
+      if (rsp_valid_o) begin
+        rsps.push_back(rsp_o);
+        rsp_slots.push_back(rsp_slot_o);
+      end
+      if (dat_valid_o) begin
+        dats.push_back(dat_o);
+        dat_slots.push_back(dat_slot_o);
+      end
+      if (retry_valid_o) begin
+        retry_slots.push_back(retry_slot_o);
+        retry_classes.push_back(retry_class_o);
+      end
+      if (grant_valid_o) grant_classes.push_back(grant_class_o);
+      check(($countones({rsp_valid_o, retry_valid_o, grant_valid_o})) <= 1,
+            "two LRSP events in one cycle");
+      if (err_o.valid) errs.push_back(err_o);
+      for (int k = 0; k < 7; k++) begin
+        if (perf_o[k]) perf_count[k]++;
+      end
+      reads_sum += reads_open_o;
+
+      // Handshakes of the bench's own queues
+      if (lsnp_valid_i) void'(lsnp_send.pop_front());
+      if (lrsp_in_valid_i) void'(lrsp_in_send.pop_front());
+      if (ldat_in_valid_i) void'(ldat_in_send.pop_front());
+      if (req_valid_i && req_ready_o) void'(req_send.pop_front());
+      if (answer_valid_i && answer_ready_o) void'(answer_send.pop_front());
+      if (data_valid_i && data_ready_o) void'(data_send.pop_front());
+    end
+  end
+
+  // Inputs change after the falling edge
+  always @(negedge clk_i) begin
+    lreq_credit_i = 1'b0;
+    lrsp_out_credit_i = 1'b0;
+    ldat_out_credit_i = 1'b0;
+    if (rst_ni && !out_credit_hold) begin
+      if (lreq_return_at.size() > 0 && lreq_return_at[0] <= now) begin
+        void'(lreq_return_at.pop_front());
+        lreq_credit_i = 1'b1;
+      end
+      if (lrsp_return_at.size() > 0 && lrsp_return_at[0] <= now) begin
+        void'(lrsp_return_at.pop_front());
+        lrsp_out_credit_i = 1'b1;
+      end
+      if (ldat_return_at.size() > 0 && ldat_return_at[0] <= now) begin
+        void'(ldat_return_at.pop_front());
+        ldat_out_credit_i = 1'b1;
+      end
+    end
+
+    lsnp_valid_i = 1'b0;
+    lsnp_flit_i = '0;
+    if (lsnp_send.size() > 0 && (ignore_credit || lsnp_credits > 0)) begin
+      lsnp_valid_i = 1'b1;
+      lsnp_flit_i = lsnp_send[0];
+    end
+    lrsp_in_valid_i = 1'b0;
+    lrsp_in_flit_i = '0;
+    if (lrsp_in_send.size() > 0 && (ignore_credit || lrsp_in_credits > 0)) begin
+      lrsp_in_valid_i = 1'b1;
+      lrsp_in_flit_i = lrsp_in_send[0];
+    end
+    ldat_in_valid_i = 1'b0;
+    ldat_in_flit_i = '0;
+    if (ldat_in_send.size() > 0 && (ignore_credit || ldat_in_credits > 0)) begin
+      ldat_in_valid_i = 1'b1;
+      ldat_in_flit_i = ldat_in_send[0];
+    end
+
+    req_valid_i = (req_send.size() > 0);
+    req_i = req_valid_i ? req_send[0] : '0;
+    req_slot_i = req_valid_i ? slot_t'(req_send[0].txn_id) : '0;
+    answer_valid_i = (answer_send.size() > 0);
+    answer_i = answer_valid_i ? answer_send[0] : '0;
+    data_valid_i = (data_send.size() > 0);
+    data_i = data_valid_i ? data_send[0] : '0;
+    snp_ready_i = ($urandom_range(99) < snp_ready_percent);
+  end
+
+  task automatic cycles(int unsigned count);
+    repeat (count) @(negedge clk_i);
+  endtask
+
+  // Waits until every bench queue is sent and the unit is quiet
+  task automatic settle(int unsigned extra = 12);
+    int unsigned guard = 0;
+    while ((lsnp_send.size() + lrsp_in_send.size() + ldat_in_send.size() + req_send.size() +
+            answer_send.size() + data_send.size()) != 0) begin
+      cycles(1);
+      guard++;
+      if (guard > 3000) begin
+        fail("bench queues did not drain");
+        break;
+      end
+    end
+    cycles(extra);
+  endtask
+
+  function automatic void clear_seen();
+    lreqs = {};
+    lrsp_outs = {};
+    ldat_outs = {};
+    snoops = {};
+    snoop_cycles = {};
+    rsps = {};
+    rsp_slots = {};
+    dats = {};
+    dat_slots = {};
+    retry_slots = {};
+    retry_classes = {};
+    grant_classes = {};
+    errs = {};
+    foreach (perf_count[k]) perf_count[k] = 0;
+    reads_sum = 0;
+    lreq_port_at.delete();
+    read_end_at.delete();
+  endfunction
+
+  // FLITS
+  function automatic fb_snp_flit_t snoop(snp_op_e opcode, int slot, int line);
+    fb_snp_flit_t flit = '0;
+    flit.opcode = opcode;
+    flit.tgt = LinkId;
+    flit.slot = slot_t'(slot);
+    flit.line = line_t'(line);
+    if (opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_UNIQUE_FWD_CLEAN}) begin
+      flit.fwd_agent = agent_t'(2);
+      flit.fwd_txn_id = txn_t'(slot + 1);
+    end
+    return flit;
+  endfunction
+
+  function automatic fb_rsp_flit_t home_rsp(rsp_op_e opcode, int proxy_slot, int home_slot);
+    fb_rsp_flit_t flit = '0;
+    flit.opcode = opcode;
+    flit.tgt = LinkId;
+    flit.txn_id = txn_t'(proxy_slot);
+    flit.slot = slot_t'(home_slot);
+    flit.state = (opcode == RSP_COMP) ? ST_E : ST_I;
+    return flit;
+  endfunction
+
+  function automatic fb_dat_flit_t home_dat(dat_op_e opcode, int proxy_slot, int home_slot, bit index);
+    fb_dat_flit_t flit = '0;
+    flit.opcode = opcode;
+    flit.tgt = LinkId;
+    flit.txn_id = txn_t'(proxy_slot);
+    flit.slot = slot_t'(home_slot);
+    flit.flit_idx = index;
+    flit.state = ST_S;
+    flit.be = '1;
+    flit.data = {8{32'(proxy_slot * 1000 + home_slot * 2 + index)}};
+    return flit;
+  endfunction
+
+  function automatic fb_req_flit_t request(req_op_e opcode, int slot, int line, bit first);
+    fb_req_flit_t flit = '0;
+    flit.opcode = opcode;
+    flit.src = agent_t'(1);  // overwritten by the unit
+    flit.txn_id = txn_t'(slot);  // the bench's driver takes the slot from here
+    flit.addr = paddr_t'({line_t'(line), 6'h00});
+    flit.qos = class_t'(slot % NumClasses);
+    flit.allow_retry = first;
+    flit.stash = 1'b1;  // cleared by the unit
+    flit.stash_tgt = '1;
+    return flit;
+  endfunction
+
+  function automatic void expect_errors(err_code_e code, int count);
+    int seen = 0;
+    foreach (errs[k]) begin
+      if (errs[k].code == code) seen += 1 + int'(errs[k].extra);
+      check(errs[k].irq && !errs[k].fatal, "link event without the interrupt, or fatal");
+    end
+    check(seen == count, $sformatf("%0d %s events, expected %0d", seen, code.name(), count));
+  endfunction
+
+  function automatic void expect_no_errors();
+    check(errs.size() == 0, $sformatf("%0d error events, first %s", errs.size(),
+                                      errs.size() ? errs[0].code.name() : "none"));
+  endfunction
+
+  // Opens the link: initialization done, remote ready, enable, in that order unless told
+  task automatic open_link(bit enable_first = 1'b0);
+    if (enable_first) begin
+      link_cfg_i.enable = 1'b1;
+      cycles(5);
+    end
+    init_done_i = 1'b1;
+    cycles(5);
+    link_ready_i = 1'b1;
+    cycles(5);
+    link_cfg_i.enable = 1'b1;
+    cycles(SnoopDepth + 12);
+  endtask
+
+  // CASES
+  // Nothing is returned or taken until both homes are ready and the link is enabled. Each gate is
+  // held back in turn, and flits that arrive meanwhile are dropped as overruns.
+  task automatic case_credits_at_start();
+    case_name = "credits at start";
+    cycles(10);
+    check(!link_ready_o, "link_ready_o before initialization");
+    check(lsnp_returned == 0 && lrsp_in_returned == 0 && ldat_in_returned == 0,
+          "credits returned before initialization");
+
+    // Output credits count from the first cycle after reset
+    for (int k = 0; k < 3; k++) begin
+      lreq_return_at.push_back(now);
+      lrsp_return_at.push_back(now);
+      ldat_return_at.push_back(now);
+    end
+    req_send.push_back(request(REQ_READ_SHARED, 3, 'h100, 1'b1));
+    cycles(8);
+    check(lreqs.size() == 1, "LREQ not sent on a credit given before the link opened");
+
+    init_done_i = 1'b1;
+    cycles(3);
+    check(link_ready_o, "link_ready_o not set after initialization");
+    link_cfg_i.enable = 1'b1;
+    cycles(20);
+    check(lsnp_returned == 0 && lrsp_in_returned == 0 && ldat_in_returned == 0,
+          "credits returned before the remote home was ready");
+
+    // Flits without credits are dropped
+    ignore_credit = 1'b1;
+    lsnp_send.push_back(snoop(SNP_SHARED, 4, 'h200));
+    lrsp_in_send.push_back(home_rsp(RSP_COMP, 3, 9));
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 3, 9, 1'b0));
+    cycles(10);
+    ignore_credit = 1'b0;
+    expect_errors(ERR_CREDIT_OVERRUN, 3);
+    check(snoops.size() == 0 && rsps.size() == 0 && dats.size() == 0,
+          "a flit was taken before the link opened");
+    errs = {};
+
+    link_ready_i = 1'b1;
+    cycles(SnoopDepth + 12);
+    check(lsnp_returned == SnoopDepth && lrsp_in_returned == RspInCredits &&
+          ldat_in_returned == DatInCredits,
+          $sformatf("%0d, %0d and %0d credits returned at start, expected %0d, %0d and %0d",
+                    lsnp_returned, lrsp_in_returned, ldat_in_returned, SnoopDepth, RspInCredits,
+                    DatInCredits));
+    expect_no_errors();
+    clear_seen();
+  endtask
+
+  // The sender of LSNP can fill the whole queue while the slice takes nothing, and every snoop then
+  // reaches the slice once, in order, with one credit back for each
+  task automatic case_snoop_flood();
+    int unsigned first_ok;
+    case_name = "snoop flood";
+    open_link();
+    snp_ready_percent = 0;
+    for (int k = 0; k < SnoopDepth; k++) begin
+      lsnp_send.push_back(snoop(snp_op_e'(k % 7), k, 'h1000 + k));
+    end
+    settle(20);
+    check(lsnp_credits == 0, $sformatf("%0d LSNP credits left after the flood", lsnp_credits));
+    check(snoops.size() == 0, "snoops taken while the slice was not ready");
+    check(lsnp_returned == SnoopDepth, "a credit came back while the queue was full");
+
+    // One more is an overrun
+    ignore_credit = 1'b1;
+    lsnp_send.push_back(snoop(SNP_SHARED, 0, 'h9999));
+    cycles(4);
+    ignore_credit = 1'b0;
+    expect_errors(ERR_CREDIT_OVERRUN, 1);
+    errs = {};
+
+    snp_ready_percent = 100;
+    cycles(SnoopDepth + 20);
+    check(snoops.size() == SnoopDepth, $sformatf("%0d snoops drained, expected %0d", snoops.size(),
+                                                 SnoopDepth));
+    first_ok = 1;
+    foreach (snoops[k]) begin
+      if (snoops[k] !== snoop(snp_op_e'(k % 7), k, 'h1000 + k) && first_ok) begin
+        fail($sformatf("snoop %0d drained as slot %0d line %0h", k, snoops[k].slot, snoops[k].line));
+        first_ok = 0;
+      end
+    end
+    // A full drain leaves at one snoop per cycle
+    if (snoops.size() == SnoopDepth) begin
+      check(snoop_cycles[SnoopDepth-1] - snoop_cycles[0] == SnoopDepth - 1,
+            $sformatf("drain of %0d snoops took %0d cycles", SnoopDepth,
+                      snoop_cycles[SnoopDepth-1] - snoop_cycles[0] + 1));
+    end
+    check(lsnp_credits == SnoopDepth, $sformatf("%0d LSNP credits after the drain", lsnp_credits));
+    check(perf_count[6] == SnoopDepth, $sformatf("%0d snoops counted in PERF28", perf_count[6]));
+    expect_no_errors();
+    clear_seen();
+  endtask
+
+  // Snoops arrive every cycle while the slice takes them at random. Nothing is lost, duplicated or
+  // reordered, whatever the banks of the writes and reads.
+  task automatic case_snoop_stream();
+    int unsigned total = 4 * SnoopDepth + 37;
+    int unsigned bad = 0;
+    case_name = "snoop stream";
+    open_link();
+    snp_ready_percent = 70;
+    for (int k = 0; k < total; k++) begin
+      lsnp_send.push_back(snoop(snp_op_e'(k % 7), k % NumSlots, 'h4000 + k));
+    end
+    settle(10);
+    snp_ready_percent = 100;
+    cycles(SnoopDepth + 10);
+    check(snoops.size() == total, $sformatf("%0d snoops, expected %0d", snoops.size(), total));
+    foreach (snoops[k]) begin
+      if (snoops[k].line !== line_t'('h4000 + k) && bad++ == 0) begin
+        fail($sformatf("snoop %0d has line %0h", k, snoops[k].line));
+      end
+    end
+    check(lsnp_credits == SnoopDepth, $sformatf("%0d LSNP credits after the stream", lsnp_credits));
+
+    // At full rate on both sides one snoop leaves per cycle
+    clear_seen();
+    for (int k = 0; k < 3 * SnoopDepth; k++) begin
+      lsnp_send.push_back(snoop(SNP_UNIQUE, k % NumSlots, 'h8000 + k));
+    end
+    settle(10);
+    check(snoops.size() == 3 * SnoopDepth, $sformatf("%0d snoops at full rate", snoops.size()));
+    if (snoops.size() == 3 * SnoopDepth) begin
+      check(snoop_cycles[3*SnoopDepth-1] - snoop_cycles[0] <= 3 * SnoopDepth + 2,
+            $sformatf("%0d snoops at full rate took %0d cycles", 3 * SnoopDepth,
+                      snoop_cycles[3*SnoopDepth-1] - snoop_cycles[0] + 1));
+    end
+    expect_no_errors();
+    clear_seen();
+  endtask
+
+  // Stash offers are declined at once and never reach the slice, snoops for another agent and
+  // malformed snoops get RSP_SNP_RESP I. Each is logged, and each credit comes back.
+  task automatic case_stash_decline();
+    case_name = "stash decline";
+    open_link();
+    for (int k = 0; k < OutCreditMax; k++) lrsp_return_at.push_back(now);
+    lsnp_send.push_back(snoop(SNP_STASH_SHARED, 11, 'h300));
+    lsnp_send.push_back(snoop(SNP_SHARED, 12, 'h301));
+    lsnp_send.push_back(snoop(SNP_STASH_UNIQUE, NumSlots - 1, 'h302));
+    begin
+      fb_snp_flit_t other = snoop(SNP_UNIQUE, 14, 'h303);
+      fb_snp_flit_t bad_op = snoop(SNP_SHARED, 15, 'h304);
+      other.tgt = LinkId + 1'b1;
+      bad_op.opcode = snp_op_e'(4'd9);
+      lsnp_send.push_back(other);
+      lsnp_send.push_back(bad_op);
+    end
+    settle(20);
+    check(snoops.size() == 1 && snoops[0].slot == slot_t'(12), "only the plain snoop reaches the slice");
+    check(lrsp_outs.size() == 4, $sformatf("%0d own answers, expected 4", lrsp_outs.size()));
+    if (lrsp_outs.size() == 4) begin
+      check(lrsp_outs[0].opcode == RSP_STASH_DECLINE && lrsp_outs[0].slot == slot_t'(11) &&
+            lrsp_outs[0].src == LinkId, "SNP_STASH_SHARED not declined with its slot and our id");
+      check(lrsp_outs[1].opcode == RSP_STASH_DECLINE && lrsp_outs[1].slot == slot_t'(NumSlots - 1),
+            "SNP_STASH_UNIQUE not declined");
+      check(lrsp_outs[2].opcode == RSP_SNP_RESP && lrsp_outs[2].state == ST_I &&
+            lrsp_outs[2].slot == slot_t'(14) && lrsp_outs[2].src == LinkId,
+            "snoop for another agent not answered RSP_SNP_RESP I");
+      check(lrsp_outs[3].opcode == RSP_SNP_RESP && lrsp_outs[3].slot == slot_t'(15),
+            "malformed snoop not answered");
+    end
+    expect_errors(ERR_LINK_UNEXPECTED, 4);
+    check(lsnp_credits == SnoopDepth, $sformatf("%0d LSNP credits after the answers", lsnp_credits));
+    clear_seen();
+
+    // A flood of offers while LRSP out has no credit waits in the own answers, and each credit
+    // comes back as its decline leaves
+    out_credit_hold = 1'b1;
+    cycles(OutCreditMax + 4);
+    begin
+      int held = lrsp_out_given;
+      for (int k = 0; k < SnoopDepth; k++) lsnp_send.push_back(snoop(SNP_STASH_UNIQUE, k, 'h500 + k));
+      settle(10);
+      check(lrsp_outs.size() == held, $sformatf("%0d declines sent on %0d credits", lrsp_outs.size(),
+                                                held));
+      check(lsnp_credits == held, $sformatf("%0d LSNP credits with %0d declines sent", lsnp_credits,
+                                             held));
+    end
+    out_credit_hold = 1'b0;
+    cycles(3 * SnoopDepth + 20);
+    check(lrsp_outs.size() == SnoopDepth, $sformatf("%0d declines, expected %0d", lrsp_outs.size(),
+                                                     SnoopDepth));
+    foreach (lrsp_outs[k]) begin
+      check(lrsp_outs[k].opcode == RSP_STASH_DECLINE && lrsp_outs[k].slot == slot_t'(k),
+            $sformatf("decline %0d for slot %0d", k, lrsp_outs[k].slot));
+    end
+    check(lsnp_credits == SnoopDepth, $sformatf("%0d LSNP credits after the declines", lsnp_credits));
+    check(snoops.size() == 0, "an offer reached the slice");
+    clear_seen();
+  endtask
+
+  // Answers by slot: only slots that the slice marks pass, the rest are dropped and logged
+  task automatic case_unexpected_slot();
+    case_name = "unexpected slot";
+    open_link();
+    expect_i = '0;
+    expect_i[7] = 1'b1;
+    expect_i[NumSlots-1] = 1'b1;
+    lrsp_in_send.push_back(home_rsp(RSP_COMP_DBID, 7, 33));
+    lrsp_in_send.push_back(home_rsp(RSP_COMP, 8, 33));
+    lrsp_in_send.push_back(home_rsp(RSP_COMP, NumSlots, 33));
+    begin
+      fb_rsp_flit_t other = home_rsp(RSP_COMP, 7, 34);
+      fb_rsp_flit_t agent_op = home_rsp(RSP_SNP_RESP, 7, 35);
+      other.tgt = LinkId - 1'b1;
+      lrsp_in_send.push_back(other);
+      lrsp_in_send.push_back(agent_op);
+    end
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, NumSlots - 1, 40, 1'b0));
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, NumSlots - 1, 40, 1'b1));
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 9, 41, 1'b0));
+    ldat_in_send.push_back(home_dat(DAT_SNP_RESP_DATA, 7, 42, 1'b0));
+    ldat_in_send.push_back(home_dat(DAT_ATOMIC_RESULT, 7, 43, 1'b0));
+    settle(10);
+    check(rsps.size() == 1 && rsp_slots[0] == slot_t'(7) && rsps[0].opcode == RSP_COMP_DBID &&
+          rsps[0].slot == slot_t'(33), "RSP_COMP_DBID for slot 7 not passed on by slot");
+    check(dats.size() == 3, $sformatf("%0d data flits passed, expected 3", dats.size()));
+    if (dats.size() == 3) begin
+      check(dat_slots[0] == slot_t'(NumSlots - 1) && dat_slots[1] == slot_t'(NumSlots - 1) &&
+            dats[0] == home_dat(DAT_COMP_DATA, NumSlots - 1, 40, 1'b0) &&
+            dats[1] == home_dat(DAT_COMP_DATA, NumSlots - 1, 40, 1'b1),
+            "grant data not passed on whole and by slot");
+      check(dat_slots[2] == slot_t'(7) && dats[2].opcode == DAT_ATOMIC_RESULT,
+            "atomic result not passed on");
+    end
+    expect_errors(ERR_LINK_UNEXPECTED, 6);
+    check(lrsp_in_credits == RspInCredits && ldat_in_credits == DatInCredits,
+          "a dropped flit kept its credit");
+    expect_i = '0;
+    clear_seen();
+  endtask
+
+  // Error responses and flagged data are passed on and logged
+  task automatic case_error_response();
+    fb_rsp_flit_t comp;
+    fb_dat_flit_t flagged;
+    case_name = "error response";
+    open_link();
+    expect_i = '0;
+    expect_i[20] = 1'b1;
+    expect_i[21] = 1'b1;
+    comp = home_rsp(RSP_COMP, 20, 5);
+    comp.err = 1'b1;
+    lrsp_in_send.push_back(comp);
+    flagged = home_dat(DAT_COMP_DATA, 21, 6, 1'b0);
+    flagged.err = 1'b1;
+    ldat_in_send.push_back(flagged);
+    flagged.flit_idx = 1'b1;
+    ldat_in_send.push_back(flagged);
+    settle(10);
+    check(rsps.size() == 1 && rsps[0] == comp, "error response not passed on");
+    check(dats.size() == 2 && dats[0].err && dats[1].err, "flagged data not passed on flagged");
+    expect_errors(ERR_LINK_ERR_RESP, 3);
+    expect_i = '0;
+    clear_seen();
+  endtask
+
+  // RSP_RETRY_ACK and RSP_CREDIT_GRANT become events, and the resend counts only as a retry
+  task automatic case_retry_grant();
+    fb_rsp_flit_t grant;
+    case_name = "retry and grant";
+    open_link();
+    for (int k = 0; k < 8; k++) lreq_return_at.push_back(now);
+    req_send.push_back(request(REQ_READ_UNIQUE, 30, 'h700, 1'b1));
+    req_send.push_back(request(REQ_EVICT_DIRTY, 31, 'h701, 1'b1));
+    settle(4);
+    expect_i = '0;
+    expect_i[30] = 1'b1;
+    expect_i[31] = 1'b1;
+    lrsp_in_send.push_back(home_rsp(RSP_RETRY_ACK, 30, 0));
+    lrsp_in_send[$].qos = class_t'(2);
+    grant = home_rsp(RSP_CREDIT_GRANT, 0, 0);
+    grant.qos = class_t'(2);
+    lrsp_in_send.push_back(grant);
+    lrsp_in_send.push_back(home_rsp(RSP_RETRY_ACK, 32, 0));
+    grant.tgt = LinkId + 1'b1;
+    lrsp_in_send.push_back(grant);
+    settle(6);
+    check(retry_slots.size() == 1 && retry_slots[0] == slot_t'(30) && retry_classes[0] == class_t'(2),
+          "retry of slot 30 in class 2 not reported");
+    check(grant_classes.size() == 1 && grant_classes[0] == class_t'(2),
+          "grant of class 2 not reported");
+    check(rsps.size() == 0, "retry or grant passed on as a response");
+    expect_errors(ERR_LINK_UNEXPECTED, 2);
+    errs = {};
+    req_send.push_back(request(REQ_READ_UNIQUE, 30, 'h700, 1'b0));
+    settle(4);
+    check(lreqs.size() == 3 && !lreqs[2].allow_retry && lreqs[2].txn_id == txn_t'(30),
+          "resend not sent with allow_retry clear");
+    check(perf_count[0] == 1 && perf_count[2] == 1 && perf_count[5] == 1,
+          $sformatf("PERF22 %0d, PERF24 %0d, PERF27 %0d, expected 1 each", perf_count[0],
+                    perf_count[2], perf_count[5]));
+    foreach (lreqs[k]) begin
+      check(lreqs[k].src == LinkId && !lreqs[k].stash && lreqs[k].stash_tgt == '0,
+            "LREQ src or stash fields not set by the unit");
+    end
+    expect_i = '0;
+    expect_no_errors();
+    clear_seen();
+  endtask
+
+  // Every link request type counts once in its counter, and PERF29 sums the read latency
+  task automatic case_requests();
+    req_op_e ops[] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE, REQ_UPGRADE, REQ_WRITE_CLEAN,
+                       REQ_EVICT_DIRTY, REQ_EVICT_CLEAN, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
+                       REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_ATOMIC};
+    longint want = 0;
+    case_name = "requests";
+    open_link();
+
+    // Four credits for twelve requests, each back 6 cycles after its flit
+    out_credit_delay = 6;
+    for (int k = 0; k < 4; k++) lreq_return_at.push_back(now);
+    foreach (ops[k]) req_send.push_back(request(ops[k], 40 + k, 'h800 + k, 1'b1));
+    cycles(12);
+    check(lreqs.size() < ops.size(), "requests did not wait for credits");
+    settle(6);
+    out_credit_delay = 2;
+    check(lreqs.size() == ops.size(), $sformatf("%0d LREQ flits, expected %0d", lreqs.size(),
+                                                ops.size()));
+    foreach (lreqs[k]) begin
+      fb_req_flit_t want = request(ops[k], 40 + k, 'h800 + k, 1'b1);
+      want.src = LinkId;
+      want.stash = 1'b0;
+      want.stash_tgt = '0;
+      check(lreqs[k] == want, $sformatf("LREQ %0d is %p", k, lreqs[k]));
+    end
+    check(perf_count[0] == 3 && perf_count[1] == 1 && perf_count[2] == 2 && perf_count[3] == 1 &&
+          perf_count[4] == 5, $sformatf("request counters %0d %0d %0d %0d %0d", perf_count[0],
+          perf_count[1], perf_count[2], perf_count[3], perf_count[4]));
+
+    // Close the three reads, 30, 50 and 70 cycles after the last LREQ flit, with a completion
+    // for the third
+    expect_i = '0;
+    expect_i[40] = 1'b1;
+    expect_i[41] = 1'b1;
+    expect_i[42] = 1'b1;
+    cycles(28);
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 40, 1, 1'b0));
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 40, 1, 1'b1));
+    cycles(19);
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 41, 2, 1'b0));
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 41, 2, 1'b1));
+    cycles(20);
+    lrsp_in_send.push_back(home_rsp(RSP_COMP, 42, 3));
+    settle(10);
+    check(reads_open_o == '0, "a read still counted after its answer");
+    for (int k = 40; k <= 42; k++) want += read_end_at[k] - lreq_port_at[k];
+    check(reads_sum == want && want > 150, $sformatf("PERF29 summed %0d read cycles, expected %0d",
+                                                     reads_sum, want));
+    expect_i = '0;
+    expect_no_errors();
+    clear_seen();
+  endtask
+
+  // Both outputs under backpressure: the slice's answers and the unit's declines share LRSP out,
+  // and neither output sends without a credit or reorders a source's flits
+  task automatic case_out_backpressure();
+    int unsigned answers = 40;
+    int unsigned declines = 30;
+    int unsigned bad = 0;
+    int next_answer = 0;
+    int next_decline = 0;
+    case_name = "output backpressure";
+    open_link();
+    out_credit_delay = 9;
+    for (int k = 0; k < 3; k++) begin
+      lrsp_return_at.push_back(now);
+      ldat_return_at.push_back(now);
+    end
+    for (int k = 0; k < answers; k++) begin
+      fb_rsp_flit_t answer = '0;
+      fb_dat_flit_t data = home_dat(DAT_SNP_RESP_DATA, k, k, k[0]);
+      answer.opcode = (k % 3 == 0) ? RSP_COMP_ACK : RSP_SNP_RESP;
+      answer.slot = slot_t'(k);
+      answer.state = ST_S;
+      answer_send.push_back(answer);
+      data.src = '0;
+      data.tgt = '0;
+      data_send.push_back(data);
+    end
+    for (int k = 0; k < declines; k++) lsnp_send.push_back(snoop(SNP_STASH_SHARED, k, 'h900 + k));
+    settle(40);
+    out_credit_delay = 2;
+    check(lrsp_outs.size() == answers + declines, $sformatf("%0d LRSP out flits, expected %0d",
+                                                            lrsp_outs.size(), answers + declines));
+    check(ldat_outs.size() == answers, $sformatf("%0d LDAT out flits, expected %0d",
+                                                 ldat_outs.size(), answers));
+    foreach (lrsp_outs[k]) begin
+      check(lrsp_outs[k].src == LinkId, "LRSP out without our id");
+      if (lrsp_outs[k].opcode == RSP_STASH_DECLINE) begin
+        if (lrsp_outs[k].slot !== slot_t'(next_decline) && bad++ == 0) fail("declines reordered");
+        next_decline++;
+      end else begin
+        if (lrsp_outs[k].slot !== slot_t'(next_answer) && bad++ == 0) fail("answers reordered");
+        next_answer++;
+      end
+    end
+    foreach (ldat_outs[k]) begin
+      fb_dat_flit_t want = home_dat(DAT_SNP_RESP_DATA, k, k, k[0]);
+      want.src = LinkId;
+      want.tgt = '0;
+      if (ldat_outs[k] !== want && bad++ == 0) fail($sformatf("LDAT out flit %0d changed", k));
+    end
+    // With both sources waiting they take turns, so the declines are not left to the end
+    check(lrsp_outs.size() > declines && lrsp_outs[$].opcode != RSP_STASH_DECLINE ||
+          answers <= declines, "the slice's answers waited for every decline");
+    check(lsnp_credits == SnoopDepth, "LSNP credits not back after the declines");
+    expect_errors(ERR_LINK_UNEXPECTED, declines);
+    clear_seen();
+
+    // With declines and answers both waiting when credits come back, the two take turns
+    out_credit_hold = 1'b1;
+    cycles(OutCreditMax + 4);
+    begin
+      int held = lrsp_out_given;
+      for (int k = 0; k < held; k++) lsnp_send.push_back(snoop(SNP_STASH_SHARED, k, 'ha80 + k));
+      settle(4);
+    end
+    check(lrsp_out_given == 0, "testbench: LRSP out credits left before the turns");
+    clear_seen();
+    for (int k = 0; k < 10; k++) lsnp_send.push_back(snoop(SNP_STASH_SHARED, k, 'ha00 + k));
+    settle(4);
+    for (int k = 0; k < 10; k++) begin
+      fb_rsp_flit_t answer = '0;
+      answer.opcode = RSP_SNP_RESP;
+      answer.slot = slot_t'(k);
+      answer_send.push_back(answer);
+    end
+    cycles(2);
+    out_credit_hold = 1'b0;
+    settle(30);
+    check(lrsp_outs.size() == 20, $sformatf("%0d LRSP out flits, expected 20", lrsp_outs.size()));
+    for (int k = 0; k + 1 < lrsp_outs.size(); k++) begin
+      if ((lrsp_outs[k].opcode == lrsp_outs[k+1].opcode) && bad++ == 0) begin
+        fail($sformatf("flits %0d and %0d of LRSP out are both %s while the other source waited", k,
+                       k + 1, lrsp_outs[k].opcode.name()));
+      end
+    end
+    clear_seen();
+  endtask
+
+  // Random traffic on every channel. Every LSNP flit leaves exactly once, to the slice or as an own
+  // answer, in order. Every answer of the remote home is passed on or dropped as the slots that
+  // wait decide, and every credit is back at the end.
+  task automatic case_random();
+    fb_snp_flit_t want_snoops[$];
+    fb_rsp_flit_t want_own[$];
+    fb_rsp_flit_t want_rsps[$];
+    fb_dat_flit_t want_dats[$];
+    fb_rsp_flit_t want_answers[$];
+    slot_t want_retries[$];
+    class_t want_grants[$];
+    int want_errors = 0;
+    int seen_errors = 0;
+    int bad = 0;
+    int next_own = 0;
+    int next_answer = 0;
+    case_name = "random";
+    open_link();
+    out_credit_delay = 4;
+    for (int k = 0; k < OutCreditMax; k++) begin
+      lrsp_return_at.push_back(now);
+      ldat_return_at.push_back(now);
+      lreq_return_at.push_back(now);
+    end
+    snp_ready_percent = 60;
+    for (int s = 0; s < NumSlots; s++) expect_i[s] = ($urandom_range(1) == 1);
+
+    for (int round = 0; round < 600; round++) begin
+      // LSNP
+      if ($urandom_range(99) < 60) begin
+        int kind = $urandom_range(9);
+        fb_snp_flit_t flit = snoop(snp_op_e'($urandom_range(6)), $urandom_range(NumSlots - 1),
+                                   $urandom);
+        fb_rsp_flit_t own = '0;
+        own.src = LinkId;
+        own.state = ST_I;
+        own.fwd_state = ST_I;
+        if (kind == 0) flit.opcode = ($urandom_range(1) == 1) ? SNP_STASH_SHARED : SNP_STASH_UNIQUE;
+        if (kind == 1) flit.tgt = agent_t'($urandom_range(NumAgents - 4));
+        if (kind == 2) flit.opcode = snp_op_e'($urandom_range(15, 9));
+        lsnp_send.push_back(flit);
+        if (kind <= 2) begin
+          own.opcode = (flit.opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE}) ? RSP_STASH_DECLINE
+                                                                               : RSP_SNP_RESP;
+          own.slot = flit.slot;
+          want_own.push_back(own);
+          want_errors++;
+        end else begin
+          want_snoops.push_back(flit);
+        end
+      end
+
+      // LRSP in
+      if ($urandom_range(99) < 50) begin
+        int slot = $urandom_range(NumSlots + 3);
+        rsp_op_e ops[] = '{RSP_COMP, RSP_COMP_DBID, RSP_RETRY_ACK, RSP_CREDIT_GRANT, RSP_SNP_RESP};
+        fb_rsp_flit_t flit = home_rsp(ops[$urandom_range(4)], slot, $urandom_range(NumSlots - 1));
+        bit for_us = ($urandom_range(9) != 0);
+        bit waits;
+        flit.qos = class_t'($urandom_range(3));
+        flit.err = ($urandom_range(9) == 0);
+        if (!for_us) flit.tgt = LinkId + 1'b1;
+        waits = (slot < NumSlots) && expect_i[slot];
+        lrsp_in_send.push_back(flit);
+        if (!for_us || flit.opcode == RSP_SNP_RESP) begin
+          want_errors++;
+        end else if (flit.opcode == RSP_CREDIT_GRANT) begin
+          want_grants.push_back(flit.qos);
+        end else if (!waits) begin
+          want_errors++;
+        end else if (flit.opcode == RSP_RETRY_ACK) begin
+          want_retries.push_back(slot_t'(slot));
+        end else begin
+          want_rsps.push_back(flit);
+          if (flit.err) want_errors++;
+        end
+      end
+
+      // LDAT in
+      if ($urandom_range(99) < 50) begin
+        int slot = $urandom_range(NumSlots + 3);
+        dat_op_e ops[] = '{DAT_COMP_DATA, DAT_ATOMIC_RESULT, DAT_COMP_DATA, DAT_EVICT_DATA};
+        fb_dat_flit_t flit = home_dat(ops[$urandom_range(3)], slot, $urandom_range(NumSlots - 1),
+                                      $urandom_range(1));
+        bit for_us = ($urandom_range(9) != 0);
+        flit.err = ($urandom_range(9) == 0);
+        if (!for_us) flit.tgt = LinkId - 1'b1;
+        ldat_in_send.push_back(flit);
+        if (!for_us || flit.opcode == DAT_EVICT_DATA || slot >= NumSlots || !expect_i[slot]) begin
+          want_errors++;
+        end else begin
+          want_dats.push_back(flit);
+          if (flit.err) want_errors++;
+        end
+      end
+
+      // Slice answers and data
+      if ($urandom_range(99) < 30) begin
+        fb_rsp_flit_t answer = '0;
+        answer.opcode = ($urandom_range(1) == 1) ? RSP_COMP_ACK : RSP_SNP_RESP;
+        answer.slot = slot_t'($urandom_range(NumSlots - 1));
+        answer.txn_id = txn_t'(round);
+        answer_send.push_back(answer);
+        answer.src = LinkId;
+        want_answers.push_back(answer);
+      end
+      if ($urandom_range(99) < 30) data_send.push_back(home_dat(DAT_SNP_RESP_DATA, round % 100, 0, 0));
+      if ($urandom_range(99) < 20) begin
+        req_send.push_back(request(req_op_e'($urandom_range(15)), $urandom_range(NumSlots - 1),
+                                   $urandom, $urandom_range(1)));
+      end
+      cycles(1);
+    end
+    settle(20);
+    snp_ready_percent = 100;
+    cycles(SnoopDepth + 40);
+
+    check(snoops.size() == want_snoops.size(), $sformatf("%0d snoops at the slice, expected %0d",
+                                                         snoops.size(), want_snoops.size()));
+    foreach (snoops[k]) begin
+      if (k < want_snoops.size() && snoops[k] !== want_snoops[k] && bad++ == 0) begin
+        fail($sformatf("snoop %0d at the slice differs", k));
+      end
+    end
+    foreach (lrsp_outs[k]) begin
+      if (next_answer < want_answers.size() && lrsp_outs[k] === want_answers[next_answer]) begin
+        next_answer++;
+      end else if (next_own < want_own.size() && lrsp_outs[k] === want_own[next_own]) begin
+        next_own++;
+      end else if (bad++ == 0) begin
+        fail($sformatf("LRSP out flit %0d (%s slot %0d) is neither the next answer nor the next own one",
+                       k, lrsp_outs[k].opcode.name(), lrsp_outs[k].slot));
+      end
+    end
+    check(next_answer == want_answers.size() && next_own == want_own.size(),
+          $sformatf("%0d of %0d slice answers and %0d of %0d own answers sent", next_answer,
+                    want_answers.size(), next_own, want_own.size()));
+    check(rsps.size() == want_rsps.size(), $sformatf("%0d responses passed, expected %0d",
+                                                     rsps.size(), want_rsps.size()));
+    foreach (rsps[k]) begin
+      if (k < want_rsps.size() && (rsps[k] !== want_rsps[k] || rsp_slots[k] !== slot_t'(rsps[k].txn_id))
+          && bad++ == 0) fail($sformatf("response %0d differs", k));
+    end
+    check(dats.size() == want_dats.size(), $sformatf("%0d data flits passed, expected %0d",
+                                                     dats.size(), want_dats.size()));
+    foreach (dats[k]) begin
+      if (k < want_dats.size() && dats[k] !== want_dats[k] && bad++ == 0) begin
+        fail($sformatf("data flit %0d differs", k));
+      end
+    end
+    check(retry_slots == want_retries, "retry events differ");
+    check(grant_classes == want_grants, "grant events differ");
+    foreach (errs[k]) seen_errors += 1 + int'(errs[k].extra);
+    check(seen_errors == want_errors, $sformatf("%0d error events, expected %0d", seen_errors,
+                                                want_errors));
+    check(lsnp_credits == SnoopDepth && lrsp_in_credits == RspInCredits &&
+          ldat_in_credits == DatInCredits, $sformatf("input credits %0d, %0d and %0d at the end",
+          lsnp_credits, lrsp_in_credits, ldat_in_credits));
+    out_credit_delay = 2;
+    expect_i = '0;
+    clear_seen();
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "link_credits";
+    if (!$value$plusargs("label=%s", label)) label = test_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    link_cfg_i = '0;
+    link_cfg_i.link_agent_id = LinkId;
+    link_cfg_i.gateway_id = agent_t'(1);
+    link_cfg_i.gw_reserve = GwReserveW'(4);
+    init_done_i = 1'b0;
+    link_ready_i = 1'b0;
+    expect_i = '0;
+    lsnp_valid_i = 1'b0;
+    lsnp_flit_i = '0;
+    lrsp_in_valid_i = 1'b0;
+    lrsp_in_flit_i = '0;
+    ldat_in_valid_i = 1'b0;
+    ldat_in_flit_i = '0;
+    lreq_credit_i = 1'b0;
+    lrsp_out_credit_i = 1'b0;
+    ldat_out_credit_i = 1'b0;
+    req_valid_i = 1'b0;
+    req_i = '0;
+    req_slot_i = '0;
+    answer_valid_i = 1'b0;
+    answer_i = '0;
+    data_valid_i = 1'b0;
+    data_i = '0;
+    snp_ready_i = 1'b1;
+
+    repeat (4) @(negedge clk_i);
+    rst_ni = 1'b1;
+    @(negedge clk_i);
+
+    case (test_name)
+      "link_credits": case_credits_at_start();
+      "link_snoop_flood": case_snoop_flood();
+      "link_snoop_stream": case_snoop_stream();
+      "link_stash_decline": case_stash_decline();
+      "link_unexpected_slot": case_unexpected_slot();
+      "link_error_response": case_error_response();
+      "link_retry_grant": case_retry_grant();
+      "link_requests": case_requests();
+      "link_out_backpressure": case_out_backpressure();
+      "link_random": case_random();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    if (errors == 0) begin
+      $display("TEST PASSED: %s", label);
+      $finish;
+    end else begin
+      $display("TEST FAILED: %s: %0d errors, first: %s", label, errors, first_error);
+      $fatal(1, "test failed");
+    end
+  end
+
+  // Cycle watchdog
+  always @(posedge clk_i) begin
+    if (now > 20000) begin
+      $display("TEST FAILED: %s: cycle watchdog at %0d cycles, first error: %s", label, now,
+               first_error);
+      $fatal(1, "cycle watchdog");
+    end
+  end
+
+endmodule
