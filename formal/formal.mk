@@ -12,11 +12,13 @@ FORMAL_JOBS := \
   fb_trk_rsp:prove fb_trk_rsp:cover \
   fb_snoop: \
   fb_databuf: \
-  fb_mem_wtable:bmc fb_mem_wtable:cover
+  fb_mem_wtable:bmc fb_mem_wtable:cover \
+  fb_link_snq:prove_entries6 fb_link_snq:prove_entries8 fb_link_snq:cover_entries6
 
 # Property wrappers in the simulator, with their concurrent assertions
 FORMAL_SIM_FILES = rtl/fb_pkg.sv rtl/fb_secded_pkg.sv rtl/fb_secded_enc.sv rtl/fb_secded_dec.sv \
   rtl/fb_sharer_enc.sv rtl/fb_migratory.sv rtl/fb_fifo.sv rtl/fb_rr_arb.sv rtl/fb_ram_sp.sv \
+  rtl/fb_link_snq.sv \
   rtl/fb_trk_rsp.sv rtl/fb_snoop.sv rtl/fb_databuf_banks.sv rtl/fb_databuf.sv \
   rtl/fb_mem_wtable.sv $(MACRO_FILES) \
   $(filter-out formal/tb_formal_props.sv,$(wildcard formal/*.sv)) formal/tb_formal_props.sv

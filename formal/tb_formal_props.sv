@@ -59,6 +59,21 @@ module tb_formal_props;
     .advance_i(arb_advance)
   );
 
+  // LINK SNOOP QUEUE
+  logic snq_push;
+  logic [3:0] snq_data;
+  logic snq_ready;
+  logic snq_pick;
+
+  fb_link_snq_props u_link_snq (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .push_i     (snq_push),
+    .push_data_i(snq_data),
+    .pop_ready_i(snq_ready),
+    .pick_i     (snq_pick)
+  );
+
   // COMBINATIONAL UNITS
   sharer_t sharers;
   agent_t agent;
@@ -229,6 +244,7 @@ module tb_formal_props;
   initial begin
     watch_line = line_t'($urandom_range(3));
     {fifo_in_valid, fifo_in_data, fifo_out_ready, fifo_pick, arb_req, arb_take} = '0;
+    {snq_push, snq_data, snq_ready, snq_pick} = '0;
     {sharers, agent, other, mig, mig_enable, mig_threshold, mig_events} = '0;
     {secded_data, secded_first, secded_second} = '0;
     {trk_valid, ing_valid, trk_flit, ing_flit} = '0;
@@ -245,6 +261,10 @@ module tb_formal_props;
     fifo_pick      <= chance(10);
     arb_req        <= 4'($urandom);
     arb_take       <= chance(70);
+    snq_push       <= chance(60);
+    snq_data       <= 4'($urandom);
+    snq_ready      <= chance(50);
+    snq_pick       <= chance(10);
 
     sharers       <= sharer_t'({$urandom, $urandom});
     agent         <= agent_t'($urandom);
