@@ -188,6 +188,10 @@ module tb_link;
   longint reads_sum = 0;
   longint lreq_port_at[int];  // cycle of the last LREQ flit of each slot
   longint read_end_at[int];  // cycle of the answer that ends each slot's read
+  longint lsnp_port_at[int];  // cycle of the last LSNP flit of each slot
+  longint lrsp_in_at[$];
+  longint lrsp_out_at[$];
+  longint rsp_at[$];
   int unsigned snp_ready_percent = 100;
 
   // Queues the bench drives from, one flit a cycle each
@@ -211,6 +215,7 @@ module tb_link;
       end
       if (lrsp_out_valid_o) begin
         lrsp_outs.push_back(lrsp_out_flit_o);
+        lrsp_out_at.push_back(now);
         check(lrsp_out_given > 0, "LRSP out flit without a credit");
         lrsp_out_given--;
         lrsp_return_at.push_back(now + out_credit_delay);
@@ -256,8 +261,11 @@ module tb_link;
         snoops.push_back(snp_o);
         snoop_cycles.push_back(now);
       end
+      if (lsnp_valid_i) lsnp_port_at[int'(lsnp_flit_i.slot)] = now;
+      if (lrsp_in_valid_i) lrsp_in_at.push_back(now);
       if (rsp_valid_o) begin
         rsps.push_back(rsp_o);
+        rsp_at.push_back(now);
         rsp_slots.push_back(rsp_slot_o);
       end
       if (dat_valid_o) begin
@@ -373,6 +381,10 @@ module tb_link;
     reads_sum = 0;
     lreq_port_at.delete();
     read_end_at.delete();
+    lsnp_port_at.delete();
+    lrsp_in_at = {};
+    lrsp_out_at = {};
+    rsp_at = {};
   endfunction
 
   // FLITS
@@ -481,12 +493,28 @@ module tb_link;
     check(lsnp_returned == 0 && lrsp_in_returned == 0 && ldat_in_returned == 0,
           "credits returned before the remote home was ready");
 
-    // Flits without credits are dropped
+    // Flits without credits are dropped, all three in one cycle and then one at a time
     ignore_credit = 1'b1;
     lsnp_send.push_back(snoop(SNP_SHARED, 4, 'h200));
     lrsp_in_send.push_back(home_rsp(RSP_COMP, 3, 9));
     ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 3, 9, 1'b0));
     cycles(10);
+    expect_errors(ERR_CREDIT_OVERRUN, 3);
+    errs = {};
+    begin
+      fb_rsp_flit_t flit = home_rsp(RSP_COMP, 3, 9);
+      fb_dat_flit_t data = home_dat(DAT_COMP_DATA, 3, 9, 1'b0);
+      flit.src = agent_t'(5);
+      data.src = agent_t'(6);
+      lrsp_in_send.push_back(flit);
+      cycles(4);
+      ldat_in_send.push_back(data);
+      cycles(4);
+      lsnp_send.push_back(snoop(SNP_UNIQUE, 4, 'h201));
+      cycles(6);
+    end
+    check(errs.size() == 3 && errs[0].agent == agent_t'(5) && errs[1].agent == agent_t'(6) &&
+          errs[2].line == line_t'('h201), "overruns logged one at a time without the flit's src or line");
     ignore_credit = 1'b0;
     expect_errors(ERR_CREDIT_OVERRUN, 3);
     check(snoops.size() == 0 && rsps.size() == 0 && dats.size() == 0,
@@ -607,6 +635,10 @@ module tb_link;
     end
     settle(20);
     check(snoops.size() == 1 && snoops[0].slot == slot_t'(12), "only the plain snoop reaches the slice");
+    check(snoop_cycles.size() == 1 && snoop_cycles[0] - lsnp_port_at[12] == 4,
+          "a snoop into the empty queue did not reach the slice 4 cycles after the port");
+    check(lrsp_out_at.size() > 0 && lrsp_out_at[0] - lsnp_port_at[11] == 3,
+          "a decline with a credit held did not leave 3 cycles after its snoop");
     check(lrsp_outs.size() == 4, $sformatf("%0d own answers, expected 4", lrsp_outs.size()));
     if (lrsp_outs.size() == 4) begin
       check(lrsp_outs[0].opcode == RSP_STASH_DECLINE && lrsp_outs[0].slot == slot_t'(11) &&
@@ -674,6 +706,8 @@ module tb_link;
     settle(10);
     check(rsps.size() == 1 && rsp_slots[0] == slot_t'(7) && rsps[0].opcode == RSP_COMP_DBID &&
           rsps[0].slot == slot_t'(33), "RSP_COMP_DBID for slot 7 not passed on by slot");
+    check(rsp_at.size() == 1 && lrsp_in_at.size() > 0 && rsp_at[0] - lrsp_in_at[0] == 2,
+          "a response did not reach the slice 2 cycles after the port");
     check(dats.size() == 3, $sformatf("%0d data flits passed, expected 3", dats.size()));
     if (dats.size() == 3) begin
       check(dat_slots[0] == slot_t'(NumSlots - 1) && dat_slots[1] == slot_t'(NumSlots - 1) &&
