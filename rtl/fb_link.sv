@@ -6,7 +6,7 @@ module fb_link
   parameter type snp_flit_t = fb_snp_flit_t,
   parameter type rsp_flit_t = fb_rsp_flit_t,
   parameter type dat_flit_t = fb_dat_flit_t,
-  parameter int unsigned SnoopQueueEntries = NumSlots,  // remote tracker and back-invalidation entries
+  parameter int unsigned SnoopQueueEntries = NumSlots,  // the remote home's slots
   parameter bit SnoopQueueMacro = 1'b1,
   localparam int unsigned LinkPerfEvents = 7,
   localparam int unsigned ReadsW = $clog2(NumSlots + 1)
@@ -77,7 +77,8 @@ module fb_link
 );
 
   localparam int unsigned SnoopCountW = $clog2(SnoopQueueEntries + 1);
-  localparam int unsigned InCreditW = $clog2(RspInCredits + 1);
+  localparam int unsigned InCreditMax = (RspInCredits > DatInCredits) ? RspInCredits : DatInCredits;
+  localparam int unsigned InCreditW = $clog2(InCreditMax + 1);
   localparam int unsigned SlotIndexW = $clog2(NumSlots);
 
   // Bits of perf_o, PERF22 to PERF28 in order
@@ -204,8 +205,8 @@ module fb_link
   // LSNP INTAKE
   // ==========================================================================
 
-  // Own answers: a stash offer is declined, and a snoop that is not for us or malformed gets a plain
-  // answer that keeps I. Each is logged and never reaches the slice.
+  // Own answers. A stash offer is declined, and a snoop that is not for us or is malformed gets a
+  // plain answer that keeps I. Each is logged and never reaches the slice.
   typedef struct packed {
     logic decline;
     slot_t slot;
@@ -505,10 +506,10 @@ module fb_link
   // OPEN READS
   // ==========================================================================
 
-  // A read counts from the second cycle after its LREQ flit is at the port up to the cycle after its
-  // second data flit, so the sum is the latency. Both ends are taken from registers, a cycle late,
-  // to keep the slot mask input off the path into the count. A retry or a completion without data
-  // also ends a read.
+  // A read counts from the second cycle after its LREQ flit is at the port up to the cycle after
+  // its second data flit, so the sum is the latency. Both ends are taken from registers, a cycle
+  // late, to keep the slot mask input off the path into the count. A retry or a completion without
+  // data also ends a read.
   slot_mask_t reads_q;
   slot_mask_t read_start;
   slot_mask_t read_end;
