@@ -887,6 +887,170 @@ the AR. Remote lines never reach AXI.
      - Map, ids, gateway reserve, enable, lock, link error source and
        counters.
 
+Link unit
+~~~~~~~~~
+
+``fb_link`` (``rtl/fb_link.sv`` and the queue ``rtl/fb_link_snq.sv``) is written
+and has its own unit bench (``dv/unit/link``). It is not instantiated in
+``fb_home_slice`` yet, because the tracker, SF pipe and data buffer sides of
+forwarding are not built. Its slice side is kept thin and works by slot, the
+proxy's slot being the ``txn_id`` of every link request and of every answer to
+it.
+
+The unit registers every link input as it arrives and checks it in the next
+cycle. A flit without a credit is dropped at the port. LRSP in and LDAT in
+flits then go to the slice by slot, or become retry and grant events, or are
+dropped. LSNP flits are written into the snoop queue, apart from the ones the
+unit answers itself. Every flit to the slice and every flit on the link leaves
+a register, and no input reaches an output without one.
+
+* Credits. The input credits are returned only after ``link_ready_o``,
+  ``link_ready_i`` and the link enable have all been seen high, and from then
+  on the link stays open until reset. At that point the unit owes 112 (Small 64)
+  LSNP credits and 8 each on LRSP in and LDAT in, and returns one per cycle
+  per channel. An LRSP in or LDAT in credit comes back for every flit taken,
+  and an LSNP credit when its snoop leaves the queue toward the slice or its
+  own answer leaves on LRSP out. Output credits are counted from the first
+  cycle after reset, up to ``OutCreditMax``.
+* Snoop queue. The queue is two single-port RAM banks behind ``fb_ram_sp``,
+  even entries in one and odd entries in the other, each a 256x128 macro of
+  which 56 rows (Small 32) and the low 73 (69) bits are used. A write never
+  waits. A read that meets a write on its bank waits one cycle, after which the
+  two pointers sit on different banks until the queue runs empty, so the queue
+  takes and gives one snoop per cycle. Reads run ahead into a three-entry
+  output buffer that covers the RAM latency. A snoop at the port is offered to
+  the slice 4 cycles later when the queue is empty (``link_stash_decline`` of
+  ``make test``). ``make formal`` proves on the queue alone, at 6 and 8
+  entries, that every snoop leaves exactly once and in order, and that the
+  queue never holds a snoop for more than 2 cycles without offering one.
+* Own answers. SNP_STASH_SHARED and SNP_STASH_UNIQUE are declined with
+  RSP_STASH_DECLINE. A snoop whose ``tgt`` is not the link agent id, whose
+  opcode is above 8 or whose ``slot`` is 112 (Small 64) or more is answered
+  RSP_SNP_RESP with state I, and a stash offer among them is declined instead,
+  because the remote home takes only a stash answer for an offer. Each is
+  logged as LINK_UNEXPECTED and goes into a flop FIFO of 112 (64) entries, one
+  for every LSNP credit, so it never waits for the snoop queue and never
+  overflows. The answer is on LRSP out 3 cycles after the snoop when an LRSP
+  out credit is held (``link_stash_decline``). Its LSNP credit is withheld
+  until then.
+* LRSP out. The slice's answers and the own answers share LRSP out and take
+  turns while both wait. ``answer_ready_o`` and ``data_ready_o`` depend only on
+  registers (a credit held and the turn).
+* Answers by slot. A response or data flit is passed on only when its ``tgt``
+  is the link agent id, its ``txn_id`` is a slot below 112 (64) whose bit in
+  ``expect_i`` is set, and its opcode is one the remote home sends to a
+  requester (RSP_COMP, RSP_COMP_DBID, RSP_RETRY_ACK, DAT_COMP_DATA,
+  DAT_ATOMIC_RESULT). RSP_CREDIT_GRANT names no slot and needs only the
+  ``tgt``. Anything else is dropped and logged as LINK_UNEXPECTED. A passed
+  response or data flit with ``err`` set is logged as LINK_ERR_RESP. A passed
+  response reaches the slice 2 cycles after it is at the port
+  (``link_unexpected_slot``).
+* Errors. The unit is error source 8 and reports one event a cycle, with the
+  further events of that cycle in ``extra``. Overruns come first, then own
+  answers, then responses and data. Every link event sets ``irq``.
+* Counters. ``perf_o`` pulses once per event for PERF22 to PERF28. The request
+  counters take a request sent with ``allow_retry`` set, so a resend shows only
+  as the retry before it. PERF27 counts the retries passed to the slice, and
+  PERF28 every LSNP flit taken with a credit. ``reads_open_o`` is the number of link reads open in
+  the cycle, for the configuration block to add into PERF29 every cycle. A
+  ReadShared, ReadUnique or ReadOnce is open from its last LREQ flit to its
+  second data flit, or to the retry or completion that ends it, so the sum is
+  the latency of the reads in cycles (``link_requests`` of ``make test``).
+
+Parameters: the four flit types, ``SnoopQueueEntries`` (default ``NumSlots``)
+and ``SnoopQueueMacro`` (default set, clear for the wrapper's flop form). The link port is the twelve ports and the ready
+pair of the interface notes (Link port), with the flit types as type
+parameters, and is not repeated here. Widths are for the Large build, with the
+Small build in parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 14 52
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``link_cfg_i``
+     - in
+     - ``link_cfg_t``
+     - Active link configuration. The enable and the link agent id are used
+       and registered in the unit.
+   * - ``init_done_i``
+     - in
+     - 1
+     - SF initialization done. ``link_ready_o`` is set one cycle later and
+       stays set until reset.
+   * - ``req_valid_i``, ``req_ready_o``
+     - in, out
+     - 1 each
+     - Link request from the slice. Ready while an LREQ credit is held.
+   * - ``req_i``
+     - in
+     - 80 (78)
+     - The request. ``src``, ``txn_id``, ``stash`` and ``stash_tgt`` are
+       replaced, by the link agent id, the slot and zero.
+   * - ``req_slot_i``
+     - in
+     - 7
+     - Slot of the request, below 112 (64).
+   * - ``expect_i``
+     - in
+     - 112 (64)
+     - Slots that wait for a link answer. A slot's bit must stay set until its
+       last response or data flit has been passed on.
+   * - ``rsp_valid_o``, ``rsp_slot_o``, ``rsp_o``
+     - out
+     - 1, 7, 40 (36)
+     - RSP_COMP or RSP_COMP_DBID for a slot, with the whole flit. Taken
+       without condition.
+   * - ``dat_valid_o``, ``dat_slot_o``, ``dat_o``
+     - out
+     - 1, 7, 326 (322)
+     - DAT_COMP_DATA or DAT_ATOMIC_RESULT flit for a slot. Taken without
+       condition.
+   * - ``retry_valid_o``, ``retry_slot_o``, ``retry_class_o``
+     - out
+     - 1, 7, 2
+     - RSP_RETRY_ACK for a slot, with its class. The slot's entry resends
+       with ``allow_retry`` clear after a grant of the class.
+   * - ``grant_valid_o``, ``grant_class_o``
+     - out
+     - 1, 2
+     - RSP_CREDIT_GRANT of a class.
+   * - ``snp_valid_o``, ``snp_ready_i``, ``snp_o``
+     - out, in, out
+     - 1, 1, 73 (69)
+     - Head of the snoop queue, toward the link-snoop admission.
+   * - ``answer_valid_i``, ``answer_ready_o``, ``answer_i``
+     - in, out, in
+     - 1, 1, 40 (36)
+     - Snoop answer or CompAck for LRSP out. ``src`` is replaced by the link
+       agent id.
+   * - ``data_valid_i``, ``data_ready_o``, ``data_i``
+     - in, out, in
+     - 1, 1, 326 (322)
+     - Data flit for LDAT out. ``src`` is replaced by the link agent id.
+   * - ``err_o``
+     - out
+     - ``err_event_t``
+     - Link events for the error log, source 8.
+   * - ``perf_o``
+     - out
+     - 7
+     - Pulses for PERF22 to PERF28, bit 0 for PERF22.
+   * - ``reads_open_o``
+     - out
+     - 7
+     - Link reads open in the cycle, summed into PERF29.
+
+The border budgets of ``fb_link`` in the unit constraints come with its
+neighbours. Until then every port, the link port included, takes the default
+border budget of 55 percent of the period. Under that budget ``make
+synth-unit-fb_link`` met 2.6 ns with +132 ps in the Large build (8,785 cells,
+area 4,194 um2 with the two macros) and +173 ps in the Small build (6,884
+cells, 3,907 um2), with no path through the unit without a register.
+
 Errors
 ------
 
