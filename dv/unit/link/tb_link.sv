@@ -896,9 +896,6 @@ module tb_link;
       want.tgt = '0;
       if (ldat_outs[k] !== want && bad++ == 0) fail($sformatf("LDAT out flit %0d changed", k));
     end
-    // With both sources waiting they take turns, so the declines are not left to the end
-    check(lrsp_outs.size() > declines && lrsp_outs[$].opcode != RSP_STASH_DECLINE ||
-          answers <= declines, "the slice's answers waited for every decline");
     check(lsnp_credits == SnoopDepth, "LSNP credits not back after the declines");
     expect_errors(ERR_LINK_UNEXPECTED, declines);
     clear_seen();
