@@ -157,7 +157,7 @@ module fb_req_ingress
   // Fields that depend on the flit alone are decoded into the head register
   typedef struct packed {
     req_info_t info;
-    logic fields_bad;  // opcode, atomic or stash fields out of range
+    logic fields_bad;  // atomic or stash fields out of range
     logic source_bad;
     logic is_evict;
     logic resend;
@@ -165,7 +165,6 @@ module fb_req_ingress
 
   function automatic head_t decode(req_flit_t flit);
     head_t result;
-    logic opcode_bad;
     logic atomic_bad;
     logic atomic_misaligned;
     logic atomic_cas_misaligned;
@@ -181,7 +180,6 @@ module fb_req_ingress
     result.info.qos = flit.qos;
     result.info.atomic_op = flit.atomic_op;
     result.info.atomic_dword = flit.atomic_dword;
-    opcode_bad = (flit.opcode > REQ_STASH_ONCE_UNIQUE);
     // Misaligned operands, and a compare-swap pair not aligned to twice its size, are malformed
     atomic_misaligned = flit.atomic_dword ? (flit.addr[2:0] != '0) : (flit.addr[1:0] != '0);
     atomic_cas_misaligned = (flit.atomic_op == ATOMIC_CAS)
@@ -198,8 +196,9 @@ module fb_req_ingress
         (flit.stash && (32'(flit.stash_tgt) >= NumAgents));
     result.info.stash = flit.stash;
     result.info.stash_tgt = flit.stash ? agent_t'(flit.stash_tgt) : '0;
-    result.fields_bad = opcode_bad || atomic_bad || stash_bad;
+    result.fields_bad = atomic_bad || stash_bad;
     result.source_bad = (32'(flit.src) >= NumAgents);
+    // WriteClean is no eviction here, so an agent going offline keeps its line for the sweep
     result.is_evict = (flit.opcode == REQ_EVICT_CLEAN) || (flit.opcode == REQ_EVICT_DIRTY);
     result.resend = !flit.allow_retry;
     return result;
