@@ -80,7 +80,8 @@ module fb_sf_decide
     ROW_UPGRADE,
     ROW_EVICT_REMOVE,
     ROW_EVICT_TAKE,
-    ROW_EVICT_TAKE_MISS,
+    ROW_TAKE_DATA,  // requester's data to memory, entry unchanged
+    ROW_CLEAN_SHARE,
     ROW_CLEAN_SHARED,
     ROW_INVALIDATE,
     ROW_EXCL_FAIL,
@@ -308,7 +309,12 @@ module fb_sf_decide
             REQ_EVICT_DIRTY: begin
               if (owner_is_requester) row = ROW_EVICT_TAKE;
               else if (requester_named) row = ROW_EVICT_REMOVE;
-              else if (!hit_i && tag_lost_i) row = ROW_EVICT_TAKE_MISS;
+              else if (!hit_i && tag_lost_i) row = ROW_TAKE_DATA;
+              else row = ROW_REPLY;
+            end
+            REQ_WRITE_CLEAN: begin
+              if (owner_is_requester && (state == DIR_SD)) row = ROW_CLEAN_SHARE;
+              else if (owner_is_requester || (!hit_i && tag_lost_i)) row = ROW_TAKE_DATA;
               else row = ROW_REPLY;
             end
             REQ_READ_ONCE, REQ_CLEAN_SHARED: begin
@@ -339,7 +345,8 @@ module fb_sf_decide
   end
 
   // A miss in a tag-lost set broadcasts SnpCleanInvalid for its own line first, because
-  // the lost entry may have named a dirty owner. Evictions need no data and skip it.
+  // the lost entry may have named a dirty owner. Evictions and WriteClean bring their own data
+  // and skip it.
   assign miss_broadcast = lookup && !hit_i && tag_lost_i && (row != ROW_EXCL_FAIL) &&
                           (opcode != REQ_EVICT_CLEAN) && (opcode != REQ_EVICT_DIRTY) &&
                           (opcode <= REQ_ATOMIC);
@@ -356,7 +363,6 @@ module fb_sf_decide
   logic base_strobed_write;
   rsp_op_e base_rsp_op;
   line_state_e base_grant;
-  logic base_rsp_err;
   logic base_snoop_valid;
   snoop_job_t base_snoop_job;
   logic base_mon_update_valid;
@@ -377,7 +383,6 @@ module fb_sf_decide
     base_strobed_write = 1'b0;
     base_rsp_op = RSP_COMP;
     base_grant = ST_I;
-    base_rsp_err = 1'b0;
 
     base_snoop_valid = 1'b0;
     base_snoop_job = '0;
@@ -531,7 +536,17 @@ module fb_sf_decide
         base_write_memory = 1'b1;
         base_strobed_write = 1'b1;
       end
-      ROW_EVICT_TAKE_MISS: begin
+      ROW_TAKE_DATA: begin
+        base_rsp_op = RSP_COMP_DBID;
+        base_data_src = DATA_FROM_REQUESTER;
+        base_write_memory = 1'b1;
+        base_strobed_write = 1'b1;
+      end
+      ROW_CLEAN_SHARE: begin
+        base_write = 1'b1;
+        base_entry.tag.state = DIR_SC;
+        base_entry.body.owner = '0;
+        base_entry.body.sharers = add_requester;
         base_rsp_op = RSP_COMP_DBID;
         base_data_src = DATA_FROM_REQUESTER;
         base_write_memory = 1'b1;
@@ -615,7 +630,6 @@ module fb_sf_decide
         base_entry.body.mig.mig_grant = read_shared;
       end
       ROW_REPLY: begin
-        base_rsp_err = lookup && (opcode > REQ_ATOMIC);
         if (lookup && (opcode == REQ_READ_ONCE)) begin
           base_data_src = DATA_MEMORY;
         end
@@ -801,7 +815,8 @@ module fb_sf_decide
   assign strobed_write_o = stash_rows ? stash_strobed_write : base_strobed_write;
   assign rsp_op_o = stash_rows ? stash_rsp_op : base_rsp_op;
   assign grant_o = stash_rows ? ST_I : base_grant;
-  assign rsp_err_o = stash_rows ? 1'b0 : base_rsp_err;
+  // The ingress refuses every malformed request, so no decision answers with an error
+  assign rsp_err_o = 1'b0;
   assign snoop_valid_o = stash_rows ? stash_snoop_valid : base_snoop_valid;
   assign snoop_job_o = stash_rows ? stash_snoop_job : base_snoop_job;
   assign mon_update_valid_o = stash_rows ? stash_mon_update_valid : base_mon_update_valid;
