@@ -748,7 +748,8 @@ module fb_tracker
       waits_data = entry[i].valid && entry[i].dbid_sent && !entry[i].req_data;
       write_expect_o[i] = waits_data && ((entry[i].req.opcode == REQ_WRITE_UNIQUE_FULL) ||
                                          (entry[i].req.opcode == REQ_WRITE_UNIQUE_PTL));
-      evict_expect_o[i] = waits_data && (entry[i].req.opcode == REQ_EVICT_DIRTY);
+      evict_expect_o[i] = waits_data && ((entry[i].req.opcode == REQ_EVICT_DIRTY) ||
+                                         (entry[i].req.opcode == REQ_WRITE_CLEAN));
       atomic_expect_o[i] = waits_data && (entry[i].req.opcode == REQ_ATOMIC);
     end
   end
