@@ -407,6 +407,21 @@ package sf_pipe_tb_pkg;
         end
       end
 
+      // The owner keeps a clean copy: UX stays as it is, SD becomes SC with the owner a sharer
+      REQ_WRITE_CLEAN: begin
+        outcome.check_strobed = 1'b1;
+        if (hit && entry.state inside {DIR_SD, DIR_UX} && entry.owner == requester) begin
+          outcome.rsp_op = RSP_COMP_DBID;
+          outcome.data_src = DATA_FROM_REQUESTER;
+          outcome.write_memory = 1'b1;
+          outcome.strobed = 1'b1;
+          if (entry.state == DIR_SD) begin
+            outcome.change = 1'b1;
+            outcome.next = add_sharer(set_state(entry, DIR_SC), requester);
+          end
+        end
+      end
+
       REQ_READ_EXCL: begin
         outcome.comp_ack = 1'b1;
         outcome.check_grant = 1'b1;
@@ -476,16 +491,17 @@ package sf_pipe_tb_pkg;
   endfunction
 
   // A miss in a tag-lost set first broadcasts SnpCleanInvalid for its own line, the requester
-  // included, and is then served as a miss. Evictions do not broadcast, and an EvictDirty that
-  // misses there is taken with its data.
+  // included, and is then served as a miss. Evictions and WriteClean do not broadcast, and an
+  // EvictDirty or WriteClean that misses there is taken with its data.
   function automatic expect_t tag_lost_miss(expect_t outcome, req_info_t req);
     /* verilator no_inline_task */
     if (req.opcode inside {REQ_EVICT_CLEAN, REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE}) return outcome;
-    if (req.opcode == REQ_EVICT_DIRTY) begin
+    if (req.opcode inside {REQ_EVICT_DIRTY, REQ_WRITE_CLEAN}) begin
       outcome.rsp_op = RSP_COMP_DBID;
       outcome.data_src = DATA_FROM_REQUESTER;
       outcome.write_memory = 1'b1;
       outcome.check_write_memory = 1'b1;
+      outcome.strobed = 1'b1;
       return outcome;
     end
     outcome.snoop = 1'b1;

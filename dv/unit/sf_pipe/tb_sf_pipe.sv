@@ -656,6 +656,11 @@ module tb_sf_pipe;
         else opcode = REQ_ATOMIC;
       end
     end
+    if (all_requests && $urandom_range(99) < 6) begin
+      opcode = REQ_WRITE_CLEAN;
+      agent = (entry.state inside {DIR_SD, DIR_UX} && $urandom_range(99) < 70) ? entry.owner :
+          pick_holder(entry, 50);
+    end
     if (stash_requests && $urandom_range(99) < 30) return random_stash(line);
     return new_txn(opcode, line, agent);
   endfunction
@@ -3975,6 +3980,95 @@ module tb_sf_pipe;
     if (seen_stash.num() < 20) fail($sformatf("only %0d stash outcomes reached", seen_stash.num()));
   endtask
 
+  // WRITECLEAN
+  int unsigned seen_write_clean[string];
+
+  // One WriteClean at a time, with its answer checked here as well as by the model
+  task automatic write_clean(line_t line, agent_t agent, logic take, string what);
+    txn_c txn = new_txn(REQ_WRITE_CLEAN, line, agent);
+    pass_note_t note;
+    wait_phase(txn, TXN_DONE);
+    if (txn == null || txn.notes.size() == 0) begin
+      fail($sformatf("WriteClean %s gave no result", what));
+      return;
+    end
+    note = txn.notes[txn.notes.size() - 1];
+    if (note.result.rsp_op != (take ? RSP_COMP_DBID : RSP_COMP))
+      fail($sformatf("WriteClean %s answered %s", what, note.result.rsp_op.name()));
+    if (note.result.data_src != (take ? DATA_FROM_REQUESTER : DATA_NONE))
+      fail($sformatf("WriteClean %s data from %s", what, note.result.data_src.name()));
+    if (note.result.write_memory != take || (take && !note.result.strobed_write))
+      fail($sformatf("WriteClean %s: write_memory %0b strobed %0b", what, note.result.write_memory,
+                     note.result.strobed_write));
+    if (note.snoop_valid || note.mon_valid || note.result.need_comp_ack || note.result.need_comp_pass)
+      fail($sformatf("WriteClean %s snooped, changed a monitor or waits for more", what));
+    seen_write_clean[what]++;
+  endtask
+
+  task automatic test_write_clean();
+    set_t set = make_set(70, 1);
+    line_t line;
+    agent_t owner = agent_t'(3);
+    agent_t reader = agent_t'(9);
+    map_macros('1);
+
+    // UX with the requester as owner stays UX, and a later read still forwards from it
+    line = test_line(0, set);
+    serial(REQ_READ_UNIQUE, line, owner);
+    write_clean(line, owner, 1'b1, "UX owner");
+    write_clean(line, reader, 1'b0, "UX other owner");
+    serial(REQ_READ_SHARED, line, reader);
+
+    // SD with the requester as owner becomes SC with the owner among the sharers
+    line = test_line(1, set);
+    serial(REQ_READ_SHARED, line, owner);
+    forwarded_read(line, reader, 1);
+    write_clean(line, reader, 1'b0, "SD sharer");
+    write_clean(line, owner, 1'b1, "SD owner");
+    write_clean(line, owner, 1'b0, "SC sharer");
+    serial(REQ_READ_UNIQUE, line, agent_t'(12));
+
+    // The owner joins four sharer pointers, so the Large field turns coarse
+    line = test_line(2, set);
+    serial(REQ_READ_SHARED, line, owner);
+    for (int index = 0; index < NumPointers; index++)
+      forwarded_read(line, agent_t'(8 + index), 1);
+    write_clean(line, owner, 1'b1, "SD owner, pointers full");
+    if (IsLarge) begin
+      entry_t entry = entry_of(line);
+      int covered_agent = agent_covered_only(entry);
+      if (!entry.coarse) fail("the owner's WriteClean did not turn the sharer field coarse");
+      if (covered_agent < 0) fail("no agent is covered only by a group bit");
+      else write_clean(line, agent_t'(covered_agent), 1'b0, "coarse cover");
+    end
+    serial(REQ_READ_UNIQUE, line, agent_t'(1));
+
+    // A snoop of a later request took the line from the writer first
+    line = test_line(3, set);
+    serial(REQ_READ_UNIQUE, line, owner);
+    serial(REQ_READ_UNIQUE, line, reader);
+    write_clean(line, owner, 1'b0, "stale after a snoop");
+    write_clean(test_line(4, set), owner, 1'b0, "miss");
+    drain();
+
+    // A miss in a tag-lost set takes the data and leaves no entry, first when the WriteClean
+    // itself finds the error and then on the mark
+    begin
+      set_t lost_set = make_set(71, 2);
+      line_t lost = test_line(0, lost_set);
+      serial(REQ_READ_UNIQUE, lost, owner);
+      drain();
+      inject_tag_loss(lost_set, way_t'(find_way(lost)));
+      write_clean(lost, owner, 1'b1, "tag-lost miss, error found");
+      write_clean(test_line(1, lost_set), reader, 1'b1, "tag-lost miss, marked set");
+      if (find_way(test_line(1, lost_set)) >= 0) fail("a WriteClean in a tag-lost set took a way");
+      drain();
+    end
+
+    audit();
+    foreach (seen_write_clean[what]) $display("WriteClean %s: %0d", what, seen_write_clean[what]);
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf_pipe_basic";
@@ -4059,6 +4153,7 @@ module tb_sf_pipe;
       "sf_pipe_bypass_flags": test_bypass_flags();
       "sf_pipe_stash": test_stash();
       "sf_pipe_stash_random": test_stash_random();
+      "sf_pipe_write_clean": test_write_clean();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
