@@ -95,6 +95,7 @@ module tb_tracker;
   err_event_t err_o;
   perf_vec_t perf_o;
   logic [TrkEntries-1:0] write_expect_o;
+  logic [TrkEntries-1:0] evict_expect_o;
 
   // The pipe takes one op per cycle, a completion pass or replay ahead of a lookup
   logic [NumPipes-1:0] hi_allow;
@@ -160,6 +161,7 @@ module tb_tracker;
     .buf_clear_valid_o(buf_clear_valid_o),
     .buf_clear_slot_o(buf_clear_slot_o),
     .write_expect_o(write_expect_o),
+    .evict_expect_o(evict_expect_o),
     .mem_rd_valid_o(mem_rd_valid_o),
     .mem_rd_o(mem_rd_o),
     .mem_rd_ready_i(mem_rd_ready_i),
@@ -300,6 +302,7 @@ module tb_tracker;
 
   // Statistics
   int unsigned seen_victims = 0;
+  int unsigned seen_evict_flits = 0;
   int unsigned seen_marks = 0;
   int unsigned seen_stale = 0;
   int unsigned seen_cancels = 0;
@@ -345,6 +348,7 @@ module tb_tracker;
   logic s_idle;
   err_event_t s_err;
   logic s_atom_valid;
+  logic [TrkEntries-1:0] s_evict_expect;
 
   always @(posedge clk_i) begin
     s_free = free_o;
@@ -387,6 +391,7 @@ module tb_tracker;
     s_idle = idle_o;
     s_err = err_o;
     s_atom_valid = atom_cmd_valid_o;
+    s_evict_expect = evict_expect_o;
     now = now + 1;
   end
 
@@ -434,8 +439,8 @@ module tb_tracker;
   endfunction
 
   function automatic logic never_reads(req_op_e opcode);
-    return opcode inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
-                          REQ_WRITE_UNIQUE_FULL};
+    return opcode inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_WRITE_CLEAN, REQ_CLEAN_SHARED,
+                          REQ_CLEAN_INVALID, REQ_WRITE_UNIQUE_FULL};
   endfunction
 
   function automatic logic bi_active(line_t line, longint at);
@@ -865,6 +870,12 @@ module tb_tracker;
     end
     if (d_wr != null) d_wr.txn.writes_done++;
     if (d_arr != null) begin
+      // The data buffer takes eviction data only for a slot that the tracker names
+      if (d_arr.arrival.opcode == DAT_EVICT_DATA) begin
+        seen_evict_flits++;
+        if (!s_evict_expect[d_arr.txn.slot])
+          fail($sformatf("eviction data for %s while its slot did not expect it", txn_text(d_arr.txn)));
+      end
       d_arr.txn.arrivals++;
       if (d_arr.arrival.last) d_arr.txn.data_edge = now;
     end
@@ -2017,6 +2028,35 @@ module tb_tracker;
     if (stale.writes != 0) fail("stale EvictDirty wrote memory");
   endtask
 
+  // WriteClean takes its data and writes memory as EvictDirty does, with no CompAck, and its entry
+  // holds the line until the write is done. A stale one gets RSP_COMP and writes nothing.
+  task automatic test_write_clean();
+    txn_c writer, behind, stale;
+    line_t line = make_line(50, 11'h071);
+    int unsigned flits_before = seen_evict_flits;
+    pool = {line};
+
+    hold_wr_until = now + 300;
+    writer = new_txn(REQ_WRITE_CLEAN, line, 4, PLAN_EVICT_DIRTY, 3);
+    behind = new_txn(REQ_READ_SHARED, line, 6, PLAN_SC, 1);
+    admit_at(writer, now + 3);
+    admit_at(behind, now + 4);
+    drain(3000);
+    hold_wr_until = 0;
+    if (writer.writes != 1) fail($sformatf("WriteClean made %0d memory writes", writer.writes));
+    if (writer.rsp_op != RSP_COMP_DBID || writer.need_ack)
+      fail($sformatf("WriteClean answered %s, CompAck wanted %0b", writer.rsp_op.name(), writer.need_ack));
+    if (seen_evict_flits - flits_before != 2)
+      fail($sformatf("%0d eviction flits for the WriteClean", seen_evict_flits - flits_before));
+    if (!behind.released) fail("the read behind the WriteClean never finished");
+
+    stale = new_txn(REQ_WRITE_CLEAN, make_line(51, 11'h072), 8, PLAN_EVICT_STALE, 2);
+    admit_at(stale, now + 3);
+    drain(3000);
+    if (stale.writes != 0 || stale.rsp_op != RSP_COMP || stale.arrivals != 0)
+      fail($sformatf("stale WriteClean answered %s with %0d writes", stale.rsp_op.name(), stale.writes));
+  endtask
+
   task automatic test_rsp_merge();
     line_t lines[$];
     credit_start = now + 60;
@@ -2373,7 +2413,7 @@ module tb_tracker;
         return pick == 0 ? PLAN_MISS : (pick == 1 ? PLAN_UNIQUE_SNOOP : PLAN_UNIQUE_FWD_EB);
       end
       REQ_UPGRADE: return PLAN_UPGRADE;
-      REQ_EVICT_DIRTY: return chance(70) ? PLAN_EVICT_DIRTY : PLAN_EVICT_STALE;
+      REQ_EVICT_DIRTY, REQ_WRITE_CLEAN: return chance(70) ? PLAN_EVICT_DIRTY : PLAN_EVICT_STALE;
       default: return PLAN_EVICT_CLEAN;
     endcase
   endfunction
@@ -2394,7 +2434,8 @@ module tb_tracker;
   endfunction
 
   task automatic test_random(int unsigned count);
-    req_op_e kinds[5] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_EVICT_DIRTY, REQ_EVICT_CLEAN};
+    req_op_e kinds[6] = '{REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_EVICT_DIRTY, REQ_EVICT_CLEAN,
+                          REQ_WRITE_CLEAN};
     set_t sets[3];
     sets[0] = set_t'($urandom_range(SfSets - 1)) | 11'h1;
     sets[1] = set_t'($urandom_range(SfSets - 1)) & ~11'h1;
@@ -2412,7 +2453,7 @@ module tb_tracker;
     ack_delay = 20;
     rd_latency = 8;
     for (int index = 0; index < count; index++) begin
-      req_op_e opcode = kinds[$urandom_range(4)];
+      req_op_e opcode = kinds[$urandom_range(5)];
       line_t line = pool[$urandom_range(pool.size() - 1)];
       int agent = $urandom_range(NumAgents - 1);
       txn_c txn;
@@ -3714,6 +3755,7 @@ module tb_tracker;
       "tracker_stash": test_stash();
       "tracker_old_line": test_old_line();
       "tracker_dropped_read": test_dropped_read();
+      "tracker_write_clean": test_write_clean();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
