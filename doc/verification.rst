@@ -164,10 +164,11 @@ Unit testbenches
      - sf_pipe_basic, sf_pipe_set_conflict, sf_pipe_random, sf_pipe_dead_way,
        sf_pipe_ecc, sf_pipe_requests, sf_pipe_bi_full, sf_pipe_drain, the
        distance tests, sf_pipe_tag_lost_distance, sf_pipe_admit,
-       sf_pipe_pin_share, sf_pipe_bypass_flags, sf_pipe_stash and
-       sf_pipe_stash_random. The Small build runs sf_pipe_basic_small,
-       sf_pipe_random_small, sf_pipe_drain_small and a ``_small`` line of each
-       distance, tag-lost, admission, pin sharing, bypass flag and stash test.
+       sf_pipe_pin_share, sf_pipe_bypass_flags, sf_pipe_stash,
+       sf_pipe_stash_random and sf_pipe_write_clean. The Small build runs
+       sf_pipe_basic_small, sf_pipe_random_small, sf_pipe_drain_small and a
+       ``_small`` line of each distance, tag-lost, admission, pin sharing,
+       bypass flag, stash and WriteClean test.
      - Drives the three issue ports and the admitted source, and plays the
        ingress, the tracker, back-invalidation, the other pipe and the sweep
        engine around one pipe (as pipe 1). A directory model checks each result
@@ -176,11 +177,17 @@ Unit testbenches
        and an audit reads every entry back at the end. Described below.
    * - ``tracker``
      - tracker_basic, tracker_chain, tracker_same_cycle_victim,
-       tracker_completion, tracker_rsp_merge, tracker_random_11 to 13
+       tracker_completion, tracker_rsp_merge, tracker_random_11 to 13,
+       tracker_write_clean and its ``_small`` line
      - Plays every unit around the tracker, with planned pipe results, snoop
        summaries, memory and credits. It checks chain order, speculative reads,
        hazards against back-invalidation, slot reuse, the RSP out port and that
-       every entry is freed.
+       every entry is freed. Eviction data is sent only to a slot that the
+       tracker names as expecting it. tracker_write_clean runs a WriteClean
+       answered RSP_COMP_DBID, with a ReadShared behind it on the line and the
+       memory write held back, which must make exactly one write with strobes
+       after both flits and ask for no CompAck, and then a stale WriteClean,
+       which must get RSP_COMP and write nothing.
    * - ``mem_if``
      - mem_if_cancel_beat, mem_if_repark, mem_if_read_behind_queued_write,
        mem_if_random, mem_if_aw_ahead, and the Small build runs
@@ -345,6 +352,20 @@ Every test has a ``_small`` line for the Small build.
      - Random traffic of every request type with 30% stashes, random targets
        and enable bits, chains and migratory mode on, checked as above, and an
        audit at the end.
+   * - sf_pipe_write_clean
+     - One WriteClean at a time from the UX owner, the SD owner (once with four
+       sharer pointers, so that the owner joining them turns the Large field
+       coarse), a sharer of SD and of SC, an agent that only a group bit
+       covers (Large), a stale owner after another agent's ReadUnique, a miss,
+       and two misses in a tag-lost set (the first finds the uncorrectable tag
+       in its own read). Each answer is checked against the WriteClean rows of
+       the protocol notes (RSP_COMP_DBID with data from the requester, a
+       strobed memory write and no entry change for UX, SC with the owner as a
+       sharer for SD, no way taken in a tag-lost set, RSP_COMP otherwise),
+       with no snoop, monitor update, CompAck or completion pass. A later
+       request on each line and an audit check the entry left behind. The
+       random traffic of sf_pipe_requests, sf_pipe_comp_answer and
+       sf_pipe_stash_random also sends WriteClean, mostly from the owner.
 
 Tests by feature
 ----------------
@@ -1441,13 +1462,25 @@ covergroup on REQ counts every request type.
        flit of a stash of that line that has not been offered. This is looser
        than a stash lookup in the pipe when its line is victimized, which the
        ports do not show.
+   * - write_clean_from_unique
+     - A WriteClean gets RSP_COMP_DBID outside a known tag-lost set while the
+       writer holds the line in M or E (a UX entry).
+   * - write_clean_from_shared
+     - The same while the writer holds the line in O or S (an SD entry).
+   * - write_clean_stale
+     - A WriteClean gets RSP_COMP without ``err``.
+   * - write_clean_tag_lost
+     - A WriteClean gets RSP_COMP_DBID in a set that had a broadcast from a
+       tracker slot or a backdoor write.
    * - request_types (covergroup)
-     - One bin for each of the 15 request opcodes taken on REQ.
+     - One bin for each of the 16 request opcodes taken on REQ.
 
 Some definitions are looser than the scenario they stand for, because the
 ports do not show the SF way or the tracker state. A victim round and a
 broadcast are told apart by the number of agents snooped, and a sweep is taken
-to run from an accepted commit until a STATUS read shows BUSY clear.
+to run from an accepted commit until a STATUS read shows BUSY clear. The two
+WriteClean points with data are told apart by the writer's state in the cycle
+of the answer, which the writer may already have taken (M to E, O to S).
 
 A stash counts as dropped when it was never offered, either once an offer
 shows that a younger stash of its line was served, or once the testbench has
@@ -1481,6 +1514,11 @@ of the stashing closure, with an empty ``HOME`` and ``CI=true``, merged the data
 reached 1,874 of 1,892 RTL lines (99.0%), 1,341 of 1,367 branches (98.1%) and 67 of 67 cover
 points. The three tests listed as known issues (the targets missed with stashes) failed their
 targets and were left out. The tables below are those of the release.
+
+The four WriteClean cover points and the ``write_clean`` bin of ``request_types`` were added
+after that run, and ``make coverage`` has not been run with them. The agents of the top-level
+testbench do not send WriteClean yet, so no top-level test can reach them, and they are listed
+in ``dv/tests/known_issues.txt`` until such tests exist.
 
 The figures below come from ``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit
 ``a9ff6d6``, whose RTL is that of the release, with an empty ``HOME`` and ``CI=true``. It merged the

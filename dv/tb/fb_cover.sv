@@ -67,6 +67,12 @@ module fb_cover
   `FB_COVER(stash_drop_target_named, CovStashDropNamed)
   `FB_COVER(stash_meets_victim, CovStashMeetsVictim)
 
+  // WRITECLEAN
+  `FB_COVER(write_clean_from_unique, CovWriteCleanUnique)
+  `FB_COVER(write_clean_from_shared, CovWriteCleanShared)
+  `FB_COVER(write_clean_stale, CovWriteCleanStale)
+  `FB_COVER(write_clean_tag_lost, CovWriteCleanTagLost)
+
 `undef FB_COVER
 
   // REQUEST TYPES
@@ -87,6 +93,7 @@ module fb_cover
       bins atomic = {REQ_ATOMIC};
       bins stash_once_shared = {REQ_STASH_ONCE_SHARED};
       bins stash_once_unique = {REQ_STASH_ONCE_UNIQUE};
+      bins write_clean = {REQ_WRITE_CLEAN};
     }
   endgroup
 

@@ -35,6 +35,10 @@ typedef enum int {
   CovStashDropTagLost,
   CovStashDropNamed,
   CovStashMeetsVictim,
+  CovWriteCleanUnique,
+  CovWriteCleanShared,
+  CovWriteCleanStale,
+  CovWriteCleanTagLost,
   CovCount
 } cover_point_e;
 
@@ -58,6 +62,7 @@ class fb_cover_watch;
 
   // REQUESTS SEEN ON REQ
   req_op_e op_of[int];
+  line_t write_clean_line[int];
   bit monitor_armed[NumAgents];
 
   // CONFIGURATION SEEN ON APB
@@ -134,6 +139,7 @@ class fb_cover_watch;
 
   function void clear();
     op_of.delete();
+    write_clean_line.delete();
     upgrade_lines.delete();
     error_lines.delete();
     snoop_line.delete();
@@ -277,6 +283,7 @@ class fb_cover_watch;
     fb_req_flit_t req = vif.req_flit;
     if (!vif.req_valid) return;
     op_of[key(req.src, req.txn_id)] = req.opcode;
+    if (req.opcode == REQ_WRITE_CLEAN) write_clean_line[key(req.src, req.txn_id)] = paddr_line(req.addr);
     if (req.opcode == REQ_STORE_EXCL) monitor_armed[req.src] = 1'b0;
     if (req.stash && req.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
                                         REQ_STASH_ONCE_UNIQUE} && int'(req.stash_tgt) < int'(NumAgents)) begin
@@ -478,12 +485,27 @@ class fb_cover_watch;
     if (rsp.err) hit(CovRequestRefused);
     if (rsp.err) stash_refused(rsp.tgt, rsp.txn_id);
     else if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID}) stash_slot(rsp.tgt, rsp.txn_id, rsp.slot);
+    if (!rsp.err && rsp.opcode inside {RSP_COMP, RSP_COMP_DBID} && write_clean_line.exists(key(rsp.tgt, rsp.txn_id))) begin
+      write_clean_answered(rsp);
+    end
     case (rsp.opcode)
       RSP_RETRY_ACK: hit(CovRetry);
       RSP_CREDIT_GRANT: hit(CovCreditGrant);
       RSP_EXCL_FAIL: hit(CovExclFail);
       default: ;
     endcase
+  endfunction
+
+  // The writer keeps its line until the answer is in, and may have taken RSP_COMP_DBID already this cycle, so M
+  // or E stands for a UX entry and O or S for SD
+  function void write_clean_answered(fb_rsp_flit_t rsp);
+    line_t line = write_clean_line[key(rsp.tgt, rsp.txn_id)];
+    line_state_e held = env.agents[rsp.tgt].state_of(line);
+    write_clean_line.delete(key(rsp.tgt, rsp.txn_id));
+    if (rsp.opcode == RSP_COMP) hit(CovWriteCleanStale);
+    else if (tag_lost_sets.exists(line_set(line)) || poked_sets.exists(line_set(line))) hit(CovWriteCleanTagLost);
+    else if (held inside {ST_M, ST_E}) hit(CovWriteCleanUnique);
+    else if (held inside {ST_O, ST_S}) hit(CovWriteCleanShared);
   endfunction
 
   function void watch_dat();
