@@ -284,6 +284,7 @@ class fb_cover_watch;
     if (!vif.req_valid) return;
     op_of[key(req.src, req.txn_id)] = req.opcode;
     if (req.opcode == REQ_WRITE_CLEAN) write_clean_line[key(req.src, req.txn_id)] = paddr_line(req.addr);
+    else write_clean_line.delete(key(req.src, req.txn_id));
     if (req.opcode == REQ_STORE_EXCL) monitor_armed[req.src] = 1'b0;
     if (req.stash && req.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
                                         REQ_STASH_ONCE_UNIQUE} && int'(req.stash_tgt) < int'(NumAgents)) begin
@@ -485,8 +486,9 @@ class fb_cover_watch;
     if (rsp.err) hit(CovRequestRefused);
     if (rsp.err) stash_refused(rsp.tgt, rsp.txn_id);
     else if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID}) stash_slot(rsp.tgt, rsp.txn_id, rsp.slot);
-    if (!rsp.err && rsp.opcode inside {RSP_COMP, RSP_COMP_DBID} && write_clean_line.exists(key(rsp.tgt, rsp.txn_id))) begin
-      write_clean_answered(rsp);
+    if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID} && write_clean_line.exists(key(rsp.tgt, rsp.txn_id))) begin
+      if (rsp.err) write_clean_line.delete(key(rsp.tgt, rsp.txn_id));
+      else write_clean_answered(rsp);
     end
     case (rsp.opcode)
       RSP_RETRY_ACK: hit(CovRetry);
