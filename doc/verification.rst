@@ -187,7 +187,8 @@ Unit testbenches
        answered RSP_COMP_DBID, with a ReadShared behind it on the line and the
        memory write held back, which must make exactly one write with strobes
        after both flits and ask for no CompAck, and then a stale WriteClean,
-       which must get RSP_COMP and write nothing.
+       which must get RSP_COMP and write nothing. The random tests send
+       WriteClean among the evictions.
    * - ``mem_if``
      - mem_if_cancel_beat, mem_if_repark, mem_if_read_behind_queued_write,
        mem_if_random, mem_if_aw_ahead, and the Small build runs
