@@ -69,6 +69,11 @@ module fb_cover
 
   // CHAINS
   `FB_COVER(eviction_answered_early, CovEvictionEarly)
+  // WRITECLEAN
+  `FB_COVER(write_clean_from_unique, CovWriteCleanUnique)
+  `FB_COVER(write_clean_from_shared, CovWriteCleanShared)
+  `FB_COVER(write_clean_stale, CovWriteCleanStale)
+  `FB_COVER(write_clean_tag_lost, CovWriteCleanTagLost)
 
 `undef FB_COVER
 
@@ -90,6 +95,7 @@ module fb_cover
       bins atomic = {REQ_ATOMIC};
       bins stash_once_shared = {REQ_STASH_ONCE_SHARED};
       bins stash_once_unique = {REQ_STASH_ONCE_UNIQUE};
+      bins write_clean = {REQ_WRITE_CLEAN};
     }
   endgroup
 

@@ -36,6 +36,10 @@ typedef enum int {
   CovStashDropNamed,
   CovStashMeetsVictim,
   CovEvictionEarly,
+  CovWriteCleanUnique,
+  CovWriteCleanShared,
+  CovWriteCleanStale,
+  CovWriteCleanTagLost,
   CovCount
 } cover_point_e;
 
@@ -61,6 +65,7 @@ class fb_cover_watch;
   req_op_e op_of[int];
   line_t line_of[int];
   longint unsigned req_at[int];  // cycle of the last REQ flit, a resent request included
+  line_t write_clean_line[int];
   bit monitor_armed[NumAgents];
 
   // CONFIGURATION SEEN ON APB
@@ -139,6 +144,7 @@ class fb_cover_watch;
     op_of.delete();
     line_of.delete();
     req_at.delete();
+    write_clean_line.delete();
     upgrade_lines.delete();
     error_lines.delete();
     snoop_line.delete();
@@ -284,6 +290,8 @@ class fb_cover_watch;
     op_of[key(req.src, req.txn_id)] = req.opcode;
     line_of[key(req.src, req.txn_id)] = paddr_line(req.addr);
     req_at[key(req.src, req.txn_id)] = now;
+    if (req.opcode == REQ_WRITE_CLEAN) write_clean_line[key(req.src, req.txn_id)] = paddr_line(req.addr);
+    else write_clean_line.delete(key(req.src, req.txn_id));
     if (req.opcode == REQ_STORE_EXCL) monitor_armed[req.src] = 1'b0;
     if (req.stash && req.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
                                         REQ_STASH_ONCE_UNIQUE} && int'(req.stash_tgt) < int'(NumAgents)) begin
@@ -486,6 +494,10 @@ class fb_cover_watch;
     if (rsp.err) stash_refused(rsp.tgt, rsp.txn_id);
     else if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID}) stash_slot(rsp.tgt, rsp.txn_id, rsp.slot);
     if (!rsp.err && rsp.opcode == RSP_COMP) eviction_answered(rsp.tgt, rsp.txn_id);
+    if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID} && write_clean_line.exists(key(rsp.tgt, rsp.txn_id))) begin
+      if (rsp.err) write_clean_line.delete(key(rsp.tgt, rsp.txn_id));
+      else write_clean_answered(rsp);
+    end
     case (rsp.opcode)
       RSP_RETRY_ACK: hit(CovRetry);
       RSP_CREDIT_GRANT: hit(CovCreditGrant);
@@ -511,6 +523,18 @@ class fb_cover_watch;
         end
       end
     end
+  endfunction
+
+  // The writer keeps its line until the answer is in, and may have taken RSP_COMP_DBID already this cycle, so M
+  // or E stands for a UX entry and O or S for SD
+  function void write_clean_answered(fb_rsp_flit_t rsp);
+    line_t line = write_clean_line[key(rsp.tgt, rsp.txn_id)];
+    line_state_e held = env.agents[rsp.tgt].state_of(line);
+    write_clean_line.delete(key(rsp.tgt, rsp.txn_id));
+    if (rsp.opcode == RSP_COMP) hit(CovWriteCleanStale);
+    else if (tag_lost_sets.exists(line_set(line)) || poked_sets.exists(line_set(line))) hit(CovWriteCleanTagLost);
+    else if (held inside {ST_M, ST_E}) hit(CovWriteCleanUnique);
+    else if (held inside {ST_O, ST_S}) hit(CovWriteCleanShared);
   endfunction
 
   function void watch_dat();
