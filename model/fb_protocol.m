@@ -14,7 +14,7 @@ type
   AgentState: enum {AS_I, AS_S, AS_E, AS_M, AS_O};
   EbState: enum {EB_NONE, EB_M, EB_O, EB_E, EB_S, EB_I};
   ReqOp: enum {RQ_NONE, RQ_READ_SHARED, RQ_READ_UNIQUE, RQ_UPGRADE, RQ_EVICT_CLEAN, RQ_EVICT_DIRTY,
-              RQ_CLEAN_INVALID, RQ_WRITE_STASH, RQ_STASH_SHARED, RQ_STASH_UNIQUE,
+              RQ_CLEAN_INVALID, RQ_WRITE_STASH, RQ_STASH_SHARED, RQ_STASH_UNIQUE, RQ_WRITE_CLEAN,
               RQ_STASH_ACCEPTED};  -- the last one marks an accepted offer at the target
   DirState: enum {DIR_SC, DIR_SD, DIR_UX};
   SnpOp: enum {SNP_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_SHARED_FWD, SNP_UNIQUE_FWD,
@@ -383,6 +383,20 @@ begin
         RemoveAgent(r);
       endif;
       SendAnswer(r, l, ANS_COMP, AS_I, false);
+    endif;
+
+  elsif op = RQ_WRITE_CLEAN then
+    txn[l].need_evict_data := Hit(l) & IsOwner(r);
+    if txn[l].need_evict_data then
+      SendAnswer(r, l, ANS_COMP_DBID, AS_I, false);
+    else
+      SendAnswer(r, l, ANS_COMP, AS_I, false);
+    endif;
+    -- an owner in O keeps S, and a UX entry stays as it is
+    if Hit(l) & IsOwner(r) & sf.state = DIR_SD then
+      sf.state := DIR_SC;
+      undefine sf.owner;
+      sf.sharers[r] := true;
     endif;
 
   elsif op = RQ_CLEAN_INVALID then
@@ -900,6 +914,14 @@ begin
   return n < MaxPending & requests_left > 0;
 end;
 
+function CleanState(s: AgentState): AgentState;
+begin
+  if s = AS_M then
+    return AS_E;
+  endif;
+  return AS_S;
+end;
+
 -- a retired agent sends nothing until it is brought online again
 function Quiet(a: Agent): boolean;
 begin
@@ -937,7 +959,7 @@ ruleset a: Agent; l: Line; retry: boolean do
 
   rule "agent write"
     !retry & (agent[a][l].state = AS_E | (agent[a][l].state = AS_M & mem_fresh[l]))
-    & agent[a][l].pending = RQ_NONE
+    & (agent[a][l].pending = RQ_NONE | agent[a][l].pending = RQ_WRITE_CLEAN)
   ==>
   begin
     agent[a][l].state := AS_M;
@@ -968,6 +990,15 @@ ruleset a: Agent; l: Line; retry: boolean do
     agent[a][l].state := AS_I;
     undefine agent[a][l].fresh;
     Admit(a, l, agent[a][l].pending, a, true, retry);
+  end;
+
+  rule "agent write clean"
+    (agent[a][l].state = AS_M | agent[a][l].state = AS_O) & agent[a][l].pending = RQ_NONE
+    & CanIssue() & !Quiet(a) & (!retry | (!retry_used & requests_left > 1))
+  ==>
+  begin
+    agent[a][l].pending := RQ_WRITE_CLEAN;
+    Admit(a, l, RQ_WRITE_CLEAN, a, true, retry);
   end;
 
   rule "agent clean invalid"
@@ -1087,6 +1118,8 @@ ruleset a: Agent; l: Line do
       elsif agent[a][l].pending = RQ_CLEAN_INVALID | StashOnce(agent[a][l].pending) then
         agent[a][l].pending := RQ_NONE;
         undefine agent[a][l].target;
+      elsif agent[a][l].pending = RQ_WRITE_CLEAN then
+        agent[a][l].pending := RQ_NONE;
       else
         assert agent[a][l].pending = RQ_EVICT_CLEAN | agent[a][l].pending = RQ_EVICT_DIRTY
                "completion without a request";
@@ -1096,12 +1129,21 @@ ruleset a: Agent; l: Line do
       endif;
     case ANS_COMP_DBID:
       assert agent[a][l].pending = RQ_EVICT_DIRTY | agent[a][l].pending = RQ_WRITE_STASH
+             | agent[a][l].pending = RQ_WRITE_CLEAN
              "data buffer id without EvictDirty or a write";
       if agent[a][l].pending = RQ_WRITE_STASH then
         -- the write takes effect as its data leaves
         MakeOthersStale(a, l);
         SendUp(a, l, UP_WRITE_DATA, FROM_TRACKER, AS_I, false, true, true);
         undefine agent[a][l].target;
+      elsif agent[a][l].pending = RQ_WRITE_CLEAN then
+        -- the byte enables follow the state at this step, and the line stays cached clean
+        if agent[a][l].state = AS_M | agent[a][l].state = AS_O then
+          SendUp(a, l, UP_EVICT_DATA, FROM_TRACKER, AS_I, false, true, agent[a][l].fresh);
+          agent[a][l].state := CleanState(agent[a][l].state);
+        else
+          SendUp(a, l, UP_EVICT_DATA, FROM_TRACKER, AS_I, false, false, false);
+        endif;
       elsif agent[a][l].eb = EB_M | agent[a][l].eb = EB_O then
         SendUp(a, l, UP_EVICT_DATA, FROM_TRACKER, AS_I, false, true, agent[a][l].eb_fresh);
       else
@@ -1400,6 +1442,15 @@ ruleset l: Line do
          | (agent[a][l].eb != EB_NONE & ans_net[a][l].op != ANS_NONE))
     endforall;
 
+  -- The home takes eviction and WriteClean data only from the owner, which relies on this. The
+  -- entry of a WriteClean is written before its RSP_COMP_DBID reaches the agent.
+  invariant "a dirty copy is the owner"
+    forall a: Agent do
+      (agent[a][l].state = AS_M | agent[a][l].state = AS_O) ->
+        ((Hit(l) & IsOwner(a)) | snp_net[a][l].valid
+         | (agent[a][l].pending = RQ_WRITE_CLEAN & ans_net[a][l].op = ANS_COMP_DBID))
+    endforall;
+
   invariant "cached data is the latest"
     forall a: Agent do
       ValidCopy(agent[a][l].state) -> agent[a][l].fresh
@@ -1413,8 +1464,10 @@ ruleset l: Line do
   invariant "data in flight is the latest"
     forall a: Agent do
       (ans_net[a][l].op = ANS_COMP_DATA -> ans_net[a][l].fresh)
-      & (((up_net[a][l].op = UP_EVICT_DATA | up_net[a][l].op = UP_WRITE_DATA) & up_net[a][l].has_data)
-         -> up_net[a][l].fresh)
+      & ((up_net[a][l].op = UP_WRITE_DATA & up_net[a][l].has_data) -> up_net[a][l].fresh)
+      -- a WriteClean writer may write again, or evict, before its data reaches the home
+      & ((up_net[a][l].op = UP_EVICT_DATA & up_net[a][l].has_data)
+         -> (up_net[a][l].fresh | agent[a][l].state = AS_M | agent[a][l].eb = EB_M))
       -- a requester that got E by a unique forward may write before the old dirty data reaches the home
       & ((up_net[a][l].op = UP_SNP_RESP_DATA & !up_net[a][l].forwarded) -> up_net[a][l].fresh)
     endforall;
