@@ -290,20 +290,24 @@ begin
   return true;
 end;
 
-function CanLookup(l: Line): boolean;
+-- The head of the chain has missed and replays for want of a way or a back-invalidation entry. A
+-- busy way is never a victim, and the victim line's own back-invalidation entry is still taken.
+function WaitsForWay(l: Line): boolean;
 var v: Line;
 begin
   if txn[l].phase != PH_LOOKUP | victim_bi[l].active | offline_bi[l].active then
     return false;
   endif;
-  if (Allocates(txn[l].op) | StashKept(l)) & sf.valid & sf.line != l then
-    v := sf.line;
-    -- a busy way is never a victim, so the request replays
-    if Busy(v) | victim_bi[v].active then
-      return false;
-    endif;
+  if !(Allocates(txn[l].op) | StashKept(l)) | !sf.valid | sf.line = l then
+    return false;
   endif;
-  return true;
+  v := sf.line;
+  return Busy(v) | victim_bi[v].active;
+end;
+
+function CanLookup(l: Line): boolean;
+begin
+  return txn[l].phase = PH_LOOKUP & !victim_bi[l].active & !offline_bi[l].active & !WaitsForWay(l);
 end;
 
 procedure Allocate(l: Line);
@@ -673,18 +677,23 @@ begin
   txn[l].need_evict_data := false;
 end;
 
+procedure RemoveFromChain(l: Line; k: ChainIndex);
+begin
+  for i: ChainIndex do
+    if i >= k & i < chain_count[l] - 1 then
+      chain[l][i] := chain[l][i + 1];
+    endif;
+  endfor;
+  undefine chain[l][chain_count[l] - 1];
+  chain_count[l] := chain_count[l] - 1;
+end;
+
 procedure CompleteTxn(l: Line);
 begin
   ClearTxn(l);
   if chain_count[l] > 0 then
     StartTxn(l, chain[l][0].requester, chain[l][0].op, chain[l][0].target);
-    for i: ChainIndex do
-      if i < chain_count[l] - 1 then
-        chain[l][i] := chain[l][i + 1];
-      endif;
-    endfor;
-    undefine chain[l][chain_count[l] - 1];
-    chain_count[l] := chain_count[l] - 1;
+    RemoveFromChain(l, 0);
   endif;
 end;
 
@@ -1288,6 +1297,26 @@ ruleset l: Line do
   ==>
   begin
     CompleteTxn(l);
+  end;
+
+end;
+
+-- A line without an entry names no agent, so every EvictClean, EvictDirty and WriteClean behind a
+-- head that waits for a way is stale and is answered at once. The head's own back-invalidation is
+-- no way wait, because its snoops may still be on their way to these agents.
+function WriteBack(op: ReqOp): boolean;
+begin
+  return op = RQ_EVICT_CLEAN | op = RQ_EVICT_DIRTY | op = RQ_WRITE_CLEAN;
+end;
+
+ruleset l: Line; k: ChainIndex do
+
+  rule "home answers a write-back behind a waiting miss"
+    k < chain_count[l] & WaitsForWay(l) & WriteBack(chain[l][k].op)
+  ==>
+  begin
+    SendAnswer(chain[l][k].requester, l, ANS_COMP, AS_I, false);
+    RemoveFromChain(l, k);
   end;
 
 end;
