@@ -1,0 +1,1 @@
+/^ *agent\[a\]\[l\]\.state := CleanState(agent\[a\]\[l\]\.state);$/d

@@ -1,0 +1,1 @@
+/^function CleanState/,/^end;/s/^  return AS_S;$/  return AS_E;/
