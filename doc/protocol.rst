@@ -2131,14 +2131,12 @@ Model checking
 --------------
 
 Three Murphi models are checked with rumur by ``make model``, which fails on
-any error and on a run past 300 s. The times of the message and pipe models
-are wall-clock figures of one run of ``make model JOBS=2`` on commit cf74e4f,
-on a shared 8-core machine where other jobs held the one-minute load average
-between 22 and 40 during the run. An earlier run of the same models at a load
-average near 65 took the message model past 300 s, and the target failed. The
-link model's figures are from one run of ``make model JOBS=2`` on commit
-c482825 at a load average between 37 and 65, in which the message model took
-178 s and the pipe model 162 s.
+any error and on a run of one model past 300 s. The times are wall-clock
+figures of one run of ``make model JOBS=2`` on commit 4aa6e37, on a shared
+8-core machine where the one-minute load average read during the run was
+between 59 and 80. The whole run took 576 s, building included. An
+earlier version of the message model once ran past 300 s at a load average
+near 65, and the target failed, so the times depend strongly on the load.
 
 .. list-table::
    :header-rows: 1
@@ -2153,8 +2151,8 @@ c482825 at a load average between 37 and 65, in which the message model took
      - 3 agents, 2 lines, one SF way, at most 4 requests per run, an
        offline commit or a retry counting as one, at most one stash,
        counting as two
-     - 535,992
-     - 85 s
+     - 565,506
+     - 194 s
      - no error
    * - fb_sf_pipe.m
      - P0, PA and P1 to P7, 2 ways, 3 lines in one set and 1 in another set of
@@ -2162,13 +2160,13 @@ c482825 at a load average between 37 and 65, in which the message model took
        and a drain run without stashes that empties way 1 of both sets with 2
        lines in the first set
      - 1,477,027
-     - 104 s
+     - 234 s
      - no error
    * - fb_link.m
      - 2 local agents, a one-way SF and the socket state, a remote home with 1
        agent, 1 line, at most 7 requests per run, a victim counting as one
      - 1,572,846
-     - 49 s
+     - 86 s
      - no error
 
 Message model
@@ -2176,13 +2174,20 @@ Message model
 
 The model (``model/fb_protocol.m``) has three agents and two lines that share
 one SF way, so every allocation victimizes the other line. The sharers are a
-precise vector. Agents load, store, write silently in E, evict and stash at
-any time. One request per run may be retried, one may be a stash, and one
-agent may be taken offline once per run and brought online again when none of
-its requests is outstanding.
+precise vector. Agents load, store, write silently in E, evict, write back
+with WriteClean and stash at any time. One request per run may be retried, one
+may be a stash, and one agent may be taken offline once per run and brought
+online again when none of its requests is outstanding.
 
-* Requests covered: ReadShared, ReadUnique, Upgrade, EvictClean, EvictDirty
-  and CleanInvalid (sent from any state, so the requester may be snooped), the
+WriteClean and the early answers of write-backs added 29,514 states. Before
+them the model had 535,992 states and took 52 s in one run of ``make model
+JOBS=2`` on commit 97be513 at a load average below 3. With them, a run of the
+same model with two threads outside ``make model`` a few minutes later took
+56 s, at a load average that was not recorded.
+
+* Requests covered: ReadShared, ReadUnique, Upgrade, EvictClean, EvictDirty,
+  WriteClean (sent from M or O) and CleanInvalid (sent from any state, so the
+  requester may be snooped), the
   write stash (WriteUniqueFull with ``stash`` set, sent from I), StashOnceShared
   and StashOnceUnique (sent from any state). A stash may name any of the three
   agents as T. The home follows the tables above, with victim
@@ -2199,6 +2204,22 @@ its requests is outstanding.
   answer, or after the answer, and the home holds it until the answer. A write
   stash whose target is its own requester is served as the plain
   WriteUniqueFull, so the model covers the plain write that way.
+* WriteClean. The agent keeps its line while the request is open and answers
+  snoops from its current state. The home answers RSP_COMP_DBID only when the
+  entry names R as owner, writes an SD entry to SC with R as a sharer and
+  leaves a UX entry as it is. Every other case gets RSP_COMP and changes
+  nothing. On RSP_COMP_DBID the agent sends its line, with the byte enables
+  set in M or O and clear otherwise, and goes M to E or O to S in the same
+  step. It may then write the line again before the data reaches the home. A
+  WriteClean of an agent that is draining or offline is refused, and the agent
+  keeps its line for the sweep. An open WriteClean makes the agent decline a
+  stash offer, as any pending request does.
+* Early answers. While the head of a line's chain is a miss that allocates and
+  cannot take the way (the way is busy, or the victim line's back-invalidation
+  entry is still taken), every EvictClean, EvictDirty and WriteClean behind it
+  is answered RSP_COMP and leaves the chain. A head that waits for its own
+  line's back-invalidation does not count, because that back-invalidation's
+  snoops may still be on their way to the evicting agents.
 * Channels. Each channel holds at most one message per agent and line, and the
   slots are delivered in any order. The model asserts that a slot is free
   whenever a message is sent, which also checks that the protocol never puts two
@@ -2226,11 +2247,14 @@ its requests is outstanding.
   they hold the latest written value. A write clears the bit everywhere else.
 * Properties. Single writer or multiple readers, at most one O copy, inclusion
   (every valid copy or dirty EB is named by the entry, has a snoop on its way,
-  or is an EB whose eviction answer is on its way), every cached copy, dirty EB,
-  data message and stash write data held at the home holds the latest value,
-  memory holds it when no dirty copy exists, an offline agent holds nothing,
-  and a message that a state does not expect fails an assertion at the agent or
-  at the home.
+  or is an EB whose eviction answer is on its way), every copy in M or O is the
+  entry's owner (or has a snoop, or the RSP_COMP_DBID of its WriteClean, on its
+  way), every cached copy, dirty EB, data message and stash write data held at
+  the home holds the latest value, memory holds it when no dirty copy exists,
+  an offline agent holds nothing, and a message that a state does not expect
+  fails an assertion at the agent or at the home. WriteClean data in flight
+  may be older than the latest value only while its writer holds the line in
+  M or EB_M, because the writer may write again once the data has left.
 * Offer pass. The transaction of a kept stash cannot complete before its
   offer pass, so the progress check below also shows that every kept stash
   reaches it. Write data may reach the home before the offer. A copy that
@@ -2243,6 +2267,38 @@ its requests is outstanding.
   number of steps. A retried request that never got its grant would leave a
   stuck state, because an agent with a request outstanding is not brought
   online again, so every request is also answered.
+
+We checked the reach of the new rules with a copy of the model with cover
+statements, run outside ``make model`` with two threads and not kept. It
+reached RSP_COMP_DBID from UX and from SD with and without other sharers, and
+RSP_COMP for a miss, for an entry that does not name R and for one that names
+R as a sharer only (after a StashOnceShared snooped R). Victim and forwarding
+snoops met an open WriteClean, a WriteClean was refused as offline and one was
+retried, and the writer wrote in E while its data was in flight. Each of
+EvictClean, EvictDirty and WriteClean was answered early. The copy did not
+reach these cases:
+
+* RSP_COMP_DBID to a writer that is no longer in M or O, so the data with
+  clear byte enables is never sent. The entry names R as owner only while R
+  is in M or O, and no snoop reaches R between the RSP_COMP_DBID and its data.
+  Only a link snoop or a tag-lost set can cause the clear byte enables, and
+  the message model has neither.
+* A write in M while a WriteClean is open. The model lets an agent write in M
+  only while memory holds the latest value, which never held during an open
+  WriteClean. A second write by the only dirty copy changes no state of the
+  model.
+* An early answer to a request other than the first behind the head, and one
+  given while the victim line's back-invalidation entry is taken. Both need
+  more than 4 requests.
+
+The early answers add no state. The model of commit 1e6e480, without them,
+also has 565,506 states (two threads, 174 s at a load average near 50,
+outside ``make model``). The rule only adds transitions, so the two state sets
+are equal, and every state that an early answer reaches is also reached when
+the stale write-back is admitted ahead of the miss. The rule is therefore safe
+within the bounds. What it is for, a socket eviction that never waits for a
+way or a back-invalidation entry of two linked slices (Forwarding to a remote
+socket's home node, Progress), needs two slices and is not modelled.
 
 The model leaves out ReadOnce, WriteUniquePtl, CleanShared, ReadExcl,
 StoreExcl, atomics, migratory detection, coarse sharer groups, SA entries,
@@ -2296,10 +2352,9 @@ target fails when a script changes nothing, when a copy passes and when a copy
 runs past 300 s. Each copy runs with one thread, so that the search stays
 breadth-first and reports its shortest trace, which is kept in
 ``build/model/bite_<name>.log``. The figures
-below are from one run of ``make model-bites JOBS=2`` on commit cf74e4f, in
-296 s of wall-clock time for all four, building included, at a load average
-between 30 and 90. The link rows are from one run on commit c482825, in 210 s
-for all ten scripts, at a load average that fell from about 38 to 7.
+below are from one run of ``make model-bites JOBS=2`` on commit 4aa6e37, in
+964 s of wall-clock time for all thirteen scripts, building included. The
+one-minute load average read during the run was between 69 and 90.
 
 .. list-table::
    :header-rows: 1
@@ -2313,22 +2368,37 @@ for all ten scripts, at a load average that fell from about 38 to 7.
      - The offer waits for every other snoop answer of the transaction. The
        copy sends it in the first-pass step, before the offer pass.
      - assertion that one snoop per agent and line is in flight
-     - 63,064
+     - 63,501
    * - stash_offline_target
      - The first pass drops a stash whose target is not online.
      - offline agent holds nothing
-     - 208,939
+     - 213,170
    * - stash_shared_e_as_sharer
      - A StashOnceShared that grants E writes UX with owner T. The copy writes
        SC with T as a sharer.
-     - data in flight is the latest
-     - 255,974
+     - a dirty copy is the owner
+     - 84,689
    * - stash_offer_stale (pipe model)
      - A stash offers only from its offer pass. The copy offers from a first
        pass that misses and then owes no offer pass, as the rule was before
        the offer pass.
      - no stale or replayed pass carries an offer
      - 155,110
+   * - write_clean_keep_dirty
+     - On RSP_COMP_DBID a WriteClean writer goes M to E or O to S. The copy
+       keeps M or O.
+     - a dirty copy is the owner
+     - 461,946
+   * - write_clean_owner_to_e
+     - The copy takes a WriteClean writer from O to E, as from M.
+     - single writer or multiple readers
+     - 461,074
+   * - early_answer_own_back_inv
+     - Write-backs behind a miss are answered early only while the miss waits
+       for a way or a back-invalidation entry. The copy answers them also
+       while it waits for its own line's back-invalidation.
+     - memory is the latest when no dirty copy exists
+     - 265,573
    * - link_first
      - A lookup that needs the link sends only its link request and decides
        nothing. The copy takes the Upgrade row at the lookup, grants it and
@@ -2362,6 +2432,33 @@ for all ten scripts, at a load average that fell from about 38 to 7.
        answer. The copy checks it at the lookup only.
      - socket state covers local copies
      - 982,843
+
+Each new copy failed as expected. In ``write_clean_keep_dirty`` the owner
+in O of an SD entry with a sharer kept O after its WriteClean data, while the
+entry became SC. In ``write_clean_owner_to_e`` the same writer went to E
+beside that sharer. In ``early_answer_own_back_inv`` an agent evicted a dirty
+line behind a ReadShared whose line had just been taken as a victim. The
+eviction was answered while the victim's snoop was still on its way, so the
+agent freed its dirty EB and no copy of the latest data was left. The
+copy ``stash_shared_e_as_sharer`` now fails earlier, by the new property that
+a dirty copy is the owner, because its target writes in E under an SC entry.
+
+Two more copies did not fail, so they are not kept in ``model/bites``, where
+every copy must fail. Each ran with one thread outside ``make model-bites``,
+on the model of commit 9a26bb6 at a load average between 30 and 70.
+
+* A home that answers RSP_COMP_DBID to a WriteClean whenever the entry names
+  R, owner or not (565,506 states, no error, 125 s). An entry that names the
+  writer only as a sharer is left by a crossing snoop that took the writer to
+  S, and the writer then sends its line with every byte enable clear, so
+  memory is not written. In the model the owner check of the home row only
+  saves the data transfer, and the agent's byte enable rule keeps memory
+  right. The property that a dirty copy is the owner shows that no writer in
+  M or O is named as a sharer only.
+* A writer that keeps M instead of going to E (570,582 states, no error,
+  114 s). The UX entry still names it as owner, so the only cost is a later
+  write-back of clean data. Only the O case breaks the entry, and
+  ``write_clean_keep_dirty`` covers it.
 
 In the copy ``link_store_excl_recheck`` a passing SNP_UNIQUE cleared the
 monitor and left the socket I while the StoreExcl waited for ReadOnce data,
