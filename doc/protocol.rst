@@ -2211,8 +2211,8 @@ same model with two threads outside ``make model`` a few minutes later took
   nothing. On RSP_COMP_DBID the agent sends its line, with the byte enables
   set in M or O and clear otherwise, and goes M to E or O to S in the same
   step. It may then write the line again before the data reaches the home. A
-  WriteClean of an agent that is draining or offline is refused, and the agent
-  keeps its line for the sweep. An open WriteClean makes the agent decline a
+  WriteClean of an agent that is offline or being taken offline is refused,
+  and the agent keeps its line for the sweep. An open WriteClean makes the agent decline a
   stash offer, as any pending request does.
 * Early answers. While the head of a line's chain is a miss that allocates and
   cannot take the way (the way is busy, or the victim line's back-invalidation

@@ -291,7 +291,7 @@ begin
 end;
 
 -- The head of the chain has missed and replays for want of a way or a back-invalidation entry. A
--- busy way is never a victim, and the victim line's own back-invalidation entry is still taken.
+-- busy way is never a victim, and a line whose back-invalidation is still open is not taken again.
 function WaitsForWay(l: Line): boolean;
 var v: Line;
 begin
