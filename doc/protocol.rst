@@ -2132,11 +2132,14 @@ Model checking
 
 Three Murphi models are checked with rumur by ``make model``, which fails on
 any error and on a run of one model past 300 s. The times are wall-clock
-figures of one run of ``make model JOBS=2`` on commit 4aa6e37, on a shared
-8-core machine where the one-minute load average read during the run was
-between 59 and 80. The whole run took 576 s, building included. An
-earlier version of the message model once ran past 300 s at a load average
-near 65, and the target failed, so the times depend strongly on the load.
+figures of one run of ``make model JOBS=2`` on commit 28a55a2, on a shared
+8-core machine where the one-minute load average fell from 49 to 13 during the
+run. The whole run took 247 s, building included. An earlier run on commit
+4aa6e37, whose models are the same, took 576 s at a load average between 59
+and 80, with 194 s for the message model, 234 s for the pipe model and 86 s
+for the link model. An earlier version of the message model once ran past
+300 s at a load average near 65, and the target failed, so the times depend
+strongly on the load.
 
 .. list-table::
    :header-rows: 1
@@ -2152,7 +2155,7 @@ near 65, and the target failed, so the times depend strongly on the load.
        offline commit or a retry counting as one, at most one stash,
        counting as two
      - 565,506
-     - 194 s
+     - 120 s
      - no error
    * - fb_sf_pipe.m
      - P0, PA and P1 to P7, 2 ways, 3 lines in one set and 1 in another set of
@@ -2160,13 +2163,13 @@ near 65, and the target failed, so the times depend strongly on the load.
        and a drain run without stashes that empties way 1 of both sets with 2
        lines in the first set
      - 1,477,027
-     - 234 s
+     - 69 s
      - no error
    * - fb_link.m
      - 2 local agents, a one-way SF and the socket state, a remote home with 1
        agent, 1 line, at most 7 requests per run, a victim counting as one
      - 1,572,846
-     - 86 s
+     - 19 s
      - no error
 
 Message model
