@@ -2135,11 +2135,11 @@ any error and on a run of one model past 300 s. The times are wall-clock
 figures of one run of ``make model JOBS=2`` on commit 28a55a2, on a shared
 8-core machine where the one-minute load average fell from 49 to 13 during the
 run. The whole run took 247 s, building included. An earlier run on commit
-4aa6e37, whose models are the same, took 576 s at a load average between 59
-and 80, with 194 s for the message model, 234 s for the pipe model and 86 s
-for the link model. An earlier version of the message model once ran past
-300 s at a load average near 65, and the target failed, so the times depend
-strongly on the load.
+4aa6e37, whose models differ only in a comment, took 576 s at a load average
+between 59 and 80, with 194 s for the message model, 234 s for the pipe model
+and 86 s for the link model. An earlier version of the message model once ran
+past 300 s at a load average near 65, and the target failed, so the times
+depend strongly on the load.
 
 .. list-table::
    :header-rows: 1
