@@ -24,7 +24,8 @@ enum {
   REQ_STORE_EXCL = 11,
   REQ_ATOMIC = 12,
   REQ_STASH_ONCE_SHARED = 13,
-  REQ_STASH_ONCE_UNIQUE = 14
+  REQ_STASH_ONCE_UNIQUE = 14,
+  REQ_WRITE_CLEAN = 15
 };
 
 enum {
@@ -718,7 +719,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
   rec->seq = ++req_seq;
   rec->stash_idx = -1;
   if (op == REQ_ATOMIC) rec->returns_at_req = find_line(line)->returns;
-  rec->malformed = op > REQ_STASH_ONCE_UNIQUE || (op == REQ_ATOMIC && atomic_misaligned(atomic_op, atomic_dword, offset)) ||
+  rec->malformed = op > REQ_WRITE_CLEAN || (op == REQ_ATOMIC && atomic_misaligned(atomic_op, atomic_dword, offset)) ||
                    stash_fields_malformed(op, stash, stash_tgt);
   if (is_stash_request(op, stash) && !rec->malformed && !refusal_due(rec)) {
     int idx = stash_alloc();
@@ -799,6 +800,73 @@ static int upgrade_done(int agent, txn_rec_t *rec, line_rec_t *line, int state) 
   return 0;
 }
 
+/* WRITECLEAN
+   The home decides at the first pass, and no snoop reaches the writer between that pass and its answer, except one
+   of a later transaction overtaking an RSP_COMP. Snoops only take M or O away, and the writer writes only in M, so
+   a writer in M or O at RSP_COMP was an owner when the home answered it. An owner pointer never names an agent in
+   S, so RSP_COMP_DBID may find the writer in M, O or E, or in I after a broadcast of a tag-lost set. */
+static int write_clean_comp(int agent, int txn, txn_rec_t *rec, line_rec_t *line) {
+  int held = line->state[agent];
+  if (held == ST_M || held == ST_O) {
+    return model_error("WriteClean of agent %d line 0x%llx answered RSP_COMP while the agent holds %s, so it was the owner",
+                       agent, rec->line, state_name[held]);
+  }
+  txn_close(agent, txn);
+  return 0;
+}
+
+static int write_clean_dbid(int agent, int txn, txn_rec_t *rec, line_rec_t *line) {
+  int held = line->state[agent];
+  if (held == ST_S) {
+    return model_error("WriteClean of agent %d line 0x%llx answered RSP_COMP_DBID while the agent holds S, which no owner "
+                       "pointer names", agent, rec->line);
+  }
+  rec->dbid = 1;
+  if (verbose_level > 1) printf("MODEL: WriteClean of agent %d txn %d line 0x%llx asked for data in %s\n", agent, txn,
+                                rec->line, state_name[held]);
+  return 0;
+}
+
+/* DAT_EVICT_DATA of a WriteClean carries the current line, every byte enable set in M or O and clear otherwise.
+   A test may send fewer byte enables, and the enabled bytes must still be current. The writer then keeps a clean
+   copy (M to E, O to S). */
+int fbm_write_clean_data(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be) {
+  txn_rec_t *rec;
+  line_rec_t *line;
+  int byte, held, enabled = 0;
+  if (!agent_ok(agent) || txn < 0 || txn >= NUM_TXN || !txns[agent][txn].valid) {
+    return model_error("WriteClean data from agent %d txn %d, which has no request outstanding", agent, txn);
+  }
+  rec = &txns[agent][txn];
+  if (rec->op != REQ_WRITE_CLEAN || !rec->dbid) {
+    return model_error("WriteClean data from agent %d txn %d op %d without a CompDBID", agent, txn, rec->op);
+  }
+  line = find_line(rec->line);
+  held = line->state[agent];
+  for (byte = 0; byte < 64; byte++) {
+    if (!((be[byte / 32] >> (byte % 32)) & 1u)) continue;
+    enabled++;
+    if (((data[byte / 4] >> ((byte % 4) * 8)) & 0xffu) != ((line->cur[byte / 4] >> ((byte % 4) * 8)) & 0xffu)) {
+      return model_error("agent %d WriteClean data for line 0x%llx differs from the current value at byte %d", agent,
+                         rec->line, byte);
+    }
+  }
+  if (enabled != 0 && held != ST_M && held != ST_O) {
+    return model_error("agent %d sends WriteClean data for line 0x%llx with byte enables set while it holds %s", agent,
+                       rec->line, state_name[held]);
+  }
+  if (enabled == 0 && (held == ST_M || held == ST_O)) {
+    return model_error("agent %d sends WriteClean data for line 0x%llx with byte enables clear while it holds %s", agent,
+                       rec->line, state_name[held]);
+  }
+  line->skip_armed = 0;
+  line->returns++;
+  if (held == ST_M) line->state[agent] = ST_E;
+  if (held == ST_O) line->state[agent] = ST_S;
+  txn_close(agent, txn);
+  return check_swmr(line, "a WriteClean");
+}
+
 int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slot) {
   txn_rec_t *rec;
   line_rec_t *line;
@@ -853,6 +921,7 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slo
       return offers_resolve();
 
     case RSP_COMP:
+      if (rec->op == REQ_WRITE_CLEAN) return write_clean_comp(agent, txn, rec, line);
       if (is_stash_once(rec->op)) {
         if (state != ST_I) return model_error("StashOnce of agent %d txn %d answered with state %s", agent, txn, state_name[state & 7]);
         if (rec->stash_idx >= 0) {
@@ -907,6 +976,7 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slo
 
     case RSP_COMP_DBID:
       if (rec->dbid) return model_error("second CompDBID to agent %d txn %d", agent, txn);
+      if (rec->op == REQ_WRITE_CLEAN) return write_clean_dbid(agent, txn, rec, line);
       if (rec->op == REQ_EVICT_DIRTY) {
         if (line->evb[agent] != EVB_DIRTY && line->evb[agent] != EVB_SNOOPED) {
           return model_error("CompDBID to agent %d line 0x%llx without a dirty eviction pending", agent, rec->line);

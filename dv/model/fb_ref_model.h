@@ -27,6 +27,7 @@ int fbm_snoop(int agent, int opcode, long long line, int fwd_agent, int fwd_txn,
 int fbm_data_out(int agent, long long line, int kind, const svBitVecVal *data, int be_all);
 int fbm_write_data(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be);
 int fbm_atomic_data(int agent, int txn, long long operand, long long swap);
+int fbm_write_clean_data(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be);
 int fbm_atomic_result(int agent, int txn, const svBitVecVal *data, const svBitVecVal *be, int err);
 
 /* STASHES */
