@@ -108,6 +108,16 @@ class fb_agent;
   longint unsigned last_offer_cycle = 0;
   longint unsigned last_stash_grant_cycle = 0;
 
+  // WRITECLEAN
+  int unsigned wclean_sent = 0;
+  int unsigned wclean_comps = 0;
+  int unsigned wclean_dbids = 0;
+  int unsigned wclean_clear = 0;  // data sent with every byte enable clear
+  int unsigned wclean_snoops = 0;  // snoops that met a pending WriteClean
+  line_state_e wclean_state_at_dbid[line_t];
+  bit wclean_be_armed = 1'b0;  // the next WriteClean data carries wclean_be instead of the rule's byte enables
+  line_be_t wclean_be;
+
   // ONE EXTRA DAT FLIT
   // The next message of extra_op carries one more flit with inverted data and every byte enable set,
   // either a repeat of flit 0 between flits 0 and 1, or a copy of flit extra_idx after both flits.
@@ -289,6 +299,18 @@ class fb_agent;
     return 1'b1;
   endfunction
 
+  // The line stays in the cache in M or O until the home answers
+  function bit write_clean(line_t line, bit stash = 1'b0, int unsigned stash_tgt = 0);
+    if (!state.exists(line) || !(state[line] inside {ST_M, ST_O})) return 1'b0;
+    if (!issue(REQ_WRITE_CLEAN, line, 0, ATOMIC_ADD, 1'b0, stash, stash_tgt)) return 1'b0;
+    wclean_sent++;
+    return 1'b1;
+  endfunction
+
+  function bit write_clean_open(line_t line);
+    return line_txn.exists(line) && pending[line_txn[line]].op == REQ_WRITE_CLEAN;
+  endfunction
+
   function bit stash_once(line_t line, bit want_unique, int unsigned target);
     return issue(want_unique ? REQ_STASH_ONCE_UNIQUE : REQ_STASH_ONCE_SHARED, line, 0, ATOMIC_ADD, 1'b0, 1'b1, target);
   endfunction
@@ -421,6 +443,7 @@ class fb_agent;
                           int'(snp.slot)));
     fabric.env_snoop_seen(snp);
     snoops_seen++;
+    if (write_clean_open(line)) wclean_snoops++;
     if (snp.opcode inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE}) begin
       recv_stash_offer(snp);
       return;
@@ -607,6 +630,10 @@ class fb_agent;
             last_grant_cycle = now;
             close(txn);
           end
+          REQ_WRITE_CLEAN: begin
+            wclean_comps++;
+            close(txn);
+          end
           REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE: begin
             if (pending[txn].stash_grant) tb_fail($sformatf("agent %0d Comp for the txn of an accepted stash", id));
             close(txn);
@@ -630,6 +657,10 @@ class fb_agent;
           send_atomic(txn, rsp.slot);
           return;
         end
+        if (pending[txn].op == REQ_WRITE_CLEAN) begin
+          send_write_clean(txn, rsp.slot);
+          return;
+        end
         if (evict_buf[line].snooped) buffer_dbids++;
         model_check(fbm_data_out(id, longint'(line), DataEvict, evict_buf[line].data, int'(!evict_buf[line].snooped)));
         send_line(DAT_EVICT_DATA, '0, txn, rsp.slot, ST_I, ST_I, evict_buf[line].data, !evict_buf[line].snooped, 1'b0);
@@ -651,6 +682,26 @@ class fb_agent;
     end
     model_check(fbm_atomic_data(id, int'(txn), longint'(operand), longint'(swap)));
     send_line_be(DAT_ATOMIC_DATA, '0, txn, slot, ST_I, ST_I, pending[txn].wdata, pending[txn].wbe, 1'b0);
+  endfunction
+
+  // The current line goes with the byte enables of the state held now, and the copy turns clean
+  function void send_write_clean(txn_t txn, slot_t slot);
+    line_t line = pending[txn].line;
+    line_state_e held = state_of(line);
+    line_data_t value = held == ST_I ? '0 : data[line];
+    line_be_t be = held inside {ST_M, ST_O} ? '1 : '0;
+    if (wclean_be_armed) begin
+      be = wclean_be;
+      wclean_be_armed = 1'b0;
+    end
+    wclean_dbids++;
+    if (be == '0) wclean_clear++;
+    wclean_state_at_dbid[line] = held;
+    model_check(fbm_write_clean_data(id, int'(txn), value, be));
+    send_line_be(DAT_EVICT_DATA, '0, txn, slot, ST_I, ST_I, value, be, 1'b0);
+    if (held == ST_M) state[line] = ST_E;
+    if (held == ST_O) state[line] = ST_S;
+    close(txn);
   endfunction
 
   function void resend(class_t qos);
@@ -822,6 +873,11 @@ class fb_agent;
       end else begin
         void'(read_unique(line));
       end
+      return;
+    end
+
+    if (state[line] inside {ST_M, ST_O} && knobs.wclean_pct != 0 && fb_rand::percent(knobs.wclean_pct)) begin
+      void'(write_clean(line));
       return;
     end
 

@@ -15,6 +15,8 @@ package fb_tb_pkg;
                                       input int stash, input int stash_tgt);
   import "DPI-C" function int fbm_write_data(input int agent, input int txn, input bit [2*DataW-1:0] data,
                                              input bit [2*BeW-1:0] be);
+  import "DPI-C" function int fbm_write_clean_data(input int agent, input int txn, input bit [2*DataW-1:0] data,
+                                                   input bit [2*BeW-1:0] be);
   import "DPI-C" function int fbm_atomic_data(input int agent, input int txn, input longint operand, input longint swap);
   import "DPI-C" function int fbm_atomic_result(input int agent, input int txn, input bit [2*DataW-1:0] data,
                                                 input bit [2*BeW-1:0] be, input int err);
@@ -150,6 +152,7 @@ package fb_tb_pkg;
     bit mixed_atomics = 1'b1;  // mixed traffic includes far atomics
     int unsigned stash_pct = 0;  // share of random requests that are write stashes or StashOnce
     int unsigned stash_accept_pct = 50;  // offers an agent accepts when no rule makes it decline
+    int unsigned wclean_pct = 5;  // random steps on an M or O line that send WriteClean
 
     function void read_plusargs();
       void'($value$plusargs("seed=%d", seed));
@@ -173,11 +176,13 @@ package fb_tb_pkg;
       void'($value$plusargs("mixed_atomics=%d", mixed_atomics));
       void'($value$plusargs("stash_pct=%d", stash_pct));
       void'($value$plusargs("stash_accept_pct=%d", stash_accept_pct));
+      void'($value$plusargs("wclean_pct=%d", wclean_pct));
       if (agents > NumAgents || agents == 0) agents = NumAgents;
       if (mem_lat_max < mem_lat_min) mem_lat_max = mem_lat_min;
       if (out_credits > OutCreditMax) out_credits = OutCreditMax;
       if (stash_pct > 100) stash_pct = 100;
       if (stash_accept_pct > 100) stash_accept_pct = 100;
+      if (wclean_pct > 100) wclean_pct = 100;
     endfunction
   endclass
 
