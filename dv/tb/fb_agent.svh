@@ -863,6 +863,7 @@ class fb_agent;
       step_stash(line);
       return;
     end
+    if (knobs.wclean_pct != 0 && fb_rand::percent(knobs.wclean_pct) && step_write_clean()) return;
 
     if (!state.exists(line)) begin
       if (state.num() >= capacity) begin
@@ -876,11 +877,6 @@ class fb_agent;
       return;
     end
 
-    if (state[line] inside {ST_M, ST_O} && knobs.wclean_pct != 0 && fb_rand::percent(knobs.wclean_pct)) begin
-      void'(write_clean(line));
-      return;
-    end
-
     case (state[line])
       ST_S, ST_O: begin
         if (fb_rand::percent(50)) void'(upgrade(line));
@@ -891,6 +887,16 @@ class fb_agent;
         else void'(evict(line));
       end
     endcase
+  endfunction
+
+  // WriteClean of a dirty line that has no request in flight, if the agent holds one
+  function bit step_write_clean();
+    line_t candidates[$];
+    foreach (state[line]) begin
+      if (state[line] inside {ST_M, ST_O} && !line_txn.exists(line)) candidates.push_back(line);
+    end
+    if (candidates.size() == 0) return 1'b0;
+    return write_clean(candidates[fb_rand::below(candidates.size())]);
   endfunction
 
   // A stash of the line to any agent of the test, itself included

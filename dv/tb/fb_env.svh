@@ -144,5 +144,23 @@ class fb_env;
              fabric.snoops[SNP_SHARED], fabric.snoops[SNP_UNIQUE], fabric.snoops[SNP_CLEAN_INVALID],
              fabric.snoops[SNP_SHARED_FWD], fabric.snoops[SNP_UNIQUE_FWD], fabric.snoops[SNP_UNIQUE_FWD_CLEAN],
              fabric.snoops[SNP_CLEAN_SHARED]);
+    report_write_clean();
+  endfunction
+
+  function void report_write_clean();
+    int unsigned sent = 0;
+    int unsigned comps = 0;
+    int unsigned dbids = 0;
+    int unsigned cleared = 0;
+    int unsigned crossed = 0;
+    foreach (agents[idx]) begin
+      sent += agents[idx].wclean_sent;
+      comps += agents[idx].wclean_comps;
+      dbids += agents[idx].wclean_dbids;
+      cleared += agents[idx].wclean_clear;
+      crossed += agents[idx].wclean_snoops;
+    end
+    $display("STATS: WriteClean sent %0d, RSP_COMP %0d, RSP_COMP_DBID %0d (byte enables clear %0d), snoops met %0d", sent,
+             comps, dbids, cleared, crossed);
   endfunction
 endclass

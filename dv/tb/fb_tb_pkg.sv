@@ -152,7 +152,7 @@ package fb_tb_pkg;
     bit mixed_atomics = 1'b1;  // mixed traffic includes far atomics
     int unsigned stash_pct = 0;  // share of random requests that are write stashes or StashOnce
     int unsigned stash_accept_pct = 50;  // offers an agent accepts when no rule makes it decline
-    int unsigned wclean_pct = 5;  // random steps on an M or O line that send WriteClean
+    int unsigned wclean_pct = 3;  // random steps that send WriteClean of a line held in M or O
 
     function void read_plusargs();
       void'($value$plusargs("seed=%d", seed));
