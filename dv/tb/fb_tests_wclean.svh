@@ -47,6 +47,7 @@ class fb_tests_wclean extends fb_tests_race;
       "top_wclean_crossing": crossing();
       "top_wclean_overtake": overtake();
       "top_wclean_offline": offline();
+      "top_wclean_kept_tag_lost": kept_tag_lost();
       "top_wclean_malformed": malformed();
       "top_wclean_retry": retry();
       "top_wclean_partial": partial();
@@ -528,6 +529,61 @@ class fb_tests_wclean extends fb_tests_race;
     mark(agent);
     write_clean(agent, line_after, "agent back online");
     expect_answer("agent back online", agent, 1'b1);
+    env.flush_and_check();
+  endtask
+
+  // AGENT KEPT IN THE SNOOP SET AFTER A TAG LOSS
+  // The lost line sits in the next to last odd set, so the sweep reaches it long after the lookup that finds the
+  // error. The agent keeps that line dirty, and its WriteClean is refused while the operation runs and after it.
+  task automatic kept_tag_lost();
+    int agent = 6;
+    line_t line_lost = make_line(8901, SfSets - 3);
+    line_t line_probe = make_line(8902, SfSets - 3);
+    line_t line_swept = make_line(8903, 750);
+    logic [ApbDataW-1:0] status;
+    longint unsigned cycles;
+    int way;
+    calibrate();
+
+    make_owner(agent, line_lost, 1'b0);
+    make_dirty(agent, line_swept);
+    find_way(line_lost, way);
+    clear_errors();
+    go_offline(agent);
+    sf_flip(line_lost, way, tag_offset + 3, tag_offset + 12);
+    request(13, REQ_READ_SHARED, line_probe);
+    expect_error(ErrEccTagUncorr, "two tag bits during the offline operation");
+
+    clear_errors();
+    mark(agent);
+    write_clean(agent, line_lost, "tag lost while the agent is taken offline");
+    reg_read(RegStatus, status);
+    expect_true(status[StBusy] && status[StAgentPending],
+                $sformatf("STATUS 0x%08h: the offline operation ended before the WriteClean was refused", status));
+    expect_refused("tag lost while the agent is taken offline", agent);
+    expect_error(ErrReqOffline, "WriteClean while the agent is taken offline after a tag loss", agent);
+    wait_commit(30000, "offline with a tag lost in flight", cycles);
+    expect_state(agent, line_swept, ST_I);
+    expect_state(agent, line_lost, ST_M);
+
+    clear_errors();
+    mark(agent);
+    write_clean(agent, line_lost, "agent kept in the snoop set");
+    expect_refused("agent kept in the snoop set", agent);
+    expect_error(ErrReqOffline, "WriteClean of an agent kept in the snoop set", agent);
+    expect_state(agent, line_lost, ST_M);
+
+    // Its EvictDirty is still served, and a reader finds the line in memory
+    mark(agent);
+    request(agent, REQ_EVICT_DIRTY, line_lost);
+    expect_true(env.agents[agent].errors == errors_mark, "EvictDirty of the agent kept in the snoop set was refused");
+    env.wait_quiet(50);
+    request(14, REQ_READ_SHARED, line_lost);
+    expect_grant(14, line_lost, ST_E, 1'b0);
+
+    reg_write(RegCfgOnline0, '1);
+    commit_and_wait(200, "agent online after a tag loss");
+    fbm_set_online(agent, 1);
     env.flush_and_check();
   endtask
 
