@@ -45,7 +45,9 @@ change at the falling edge, and outputs are sampled one time unit later.
        rules of the protocol notes. Agents answer snoops (after
        ``snoop_delay`` cycles when a test sets it), send CompAck, resend retried
        requests on a credit grant and write one 64-bit word per store. Traffic
-       modes are idle, random, streaming and mixed.
+       modes are idle, random, streaming and mixed. In random and mixed
+       traffic, 3% of the random steps (``+wclean_pct``) send a WriteClean of
+       a line the agent holds in M or O.
    * - Fabric (``fb_fabric``)
      - Carries the six channels with their credits, holds input flits back
        (``+in_bp_pct``), delays output credit returns (``+out_bp_pct``) and can
@@ -82,6 +84,9 @@ The reference model fails the test on any of these:
   wrong old value,
 * eviction data with byte enables set after a snoop took the line, or clear
   when no snoop did,
+* a WriteClean answered RSP_COMP while its writer holds M or O, or
+  RSP_COMP_DBID while the writer holds S, and WriteClean data whose enabled
+  bytes differ from the line's current value,
 * a stash offer that no admitted stash of its line, target and kind can own,
   or whose stash must be dropped (the target is the requester, is offline or
   has its stash enable bit clear at admission),
@@ -947,6 +952,109 @@ top_mig_unique_decay checks that a ReadUnique that ends a clean migratory grant
 makes the counter decay, so that the next reader gets S, with one grant and one
 decay counted.
 
+WriteClean
+~~~~~~~~~~
+
+Snoops only take M or O away from a writer whose WriteClean is open, and the
+agent models write such a line only in M. A writer that holds M or O when its
+RSP_COMP arrives was therefore the owner when the home answered, and the model
+fails the test on it. The model cannot tell a tag-lost set, so it lets
+RSP_COMP_DBID find the writer in M, O, E or I, and fails it only in S, which
+no owner pointer names. The entry itself is not modelled, so the directed
+tests below check the entry that a WriteClean leaves by the snoops and grants
+of the next request.
+
+In the crossing cases another agent's REQ flit leaves for the slice first, and
+the WriteClean is sent in the next cycle, so the other request's snoop always
+meets the pending WriteClean. A watcher on AW and W pairs each burst with its
+strobes. Every test has a ``_small`` line for the Small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_wclean_rows
+     - UX with O = R, with a store while the WriteClean is open: RSP_COMP_DBID,
+       no snoop, one AXI write, memory equal to the writer's E copy, and a
+       later ReadShared forwarded by the writer. SD with O = R and two
+       sharers: the writer keeps S, the next ReadShared is served from memory
+       with no snoop, and a ReadUnique snoops the writer and all three sharers.
+       The stale rows each get RSP_COMP and no write of their own: R named but
+       not O (a CleanShared first turns the owner into a sharer), a miss (a
+       CleanInvalid first), another owner (a ReadUnique first), and in the
+       Large build a coarse cover (six sharers, one in the owner's group, and
+       a CleanShared first).
+   * - top_wclean_tag_lost
+     - A miss in a tag-lost set, where the WriteClean's own lookup finds the
+       two flipped tag bits, and where a read of another line marked the set
+       before. Both get RSP_COMP_DBID and send no broadcast, the error is
+       logged, and the next reader's broadcast finds the line in memory. A
+       third case sends the WriteClean behind a CleanInvalid whose broadcast
+       takes the line, so the data goes with every byte enable clear and only
+       the broadcast's data is written.
+   * - top_wclean_crossing
+     - 18 rounds of another agent's request meeting the pending WriteClean of
+       an M or O writer: ReadShared and ReadExcl (SnpSharedFwd), ReadUnique
+       (SnpUniqueFwd and SnpUnique), Upgrade of the sharer, ReadOnce and
+       CleanShared (SnpCleanShared), CleanInvalid, WriteUniqueFull,
+       WriteUniquePtl, Atomic, StashOnceShared and StashOnceUnique to a third
+       agent, and a write stash whose target is the writer, which must
+       decline the offer. Each round checks RSP_COMP or RSP_COMP_DBID as the
+       entry then stands, the byte enables of the writer's state at
+       RSP_COMP_DBID (clear in E after SnpCleanShared), the writer's state
+       afterwards and memory equal to any clean copy it keeps. Two more rounds
+       cross a migratory grant (SnpUniqueFwdClean) with threshold 1.
+   * - top_wclean_overtake
+     - RSP credits are withheld and used up, a ReadOnce leaves the O writer in
+       S, its WriteClean is stale, and a ReadUnique follows it. The RSP_COMP
+       must change nothing when it arrives, and the ReadUnique must get E. The
+       test prints whether the ReadUnique's snoop reached the writer before
+       the RSP_COMP, and does not fail when it did not.
+   * - top_wclean_offline
+     - A WriteClean of an agent being taken offline (its answer to the sweep's
+       snoop of another line is 4,000 cycles late) is refused with
+       ERR_REQ_OFFLINE while STATUS shows the operation busy, and the sweep then
+       takes the line. After the operation, a WriteClean is refused with
+       ERR_REQ_OFFLINE, and one with ``stash`` set with ERR_REQ_MALFORMED.
+       Back online, a WriteClean is served.
+   * - top_wclean_kept_tag_lost
+     - A dirty line of the agent loses its tag while the agent is taken
+       offline, so the agent stays in the snoop set. Its WriteClean of that
+       line is refused with ERR_REQ_OFFLINE during the operation and after
+       it, the agent keeps M, its EvictDirty is then served and the next
+       reader gets the line from memory.
+   * - top_wclean_malformed
+     - A WriteClean with ``stash`` set is refused with ERR_REQ_MALFORMED, with
+       no snoop and no write, and the writer keeps M. The same WriteClean with
+       ``stash`` clear is then served.
+   * - top_wclean_retry
+     - Class 0 keeps six entries and six slow reads fill it. A WriteClean from
+       M and one from O are retried, resent on their credit grants and served
+       with RSP_COMP_DBID.
+   * - top_wclean_partial
+     - Four partly written lines (one to four stores, the last in O). The
+       writer sends byte enables for the changed bytes only, and W must carry
+       exactly those strobes, in one burst, with memory equal to the line.
+   * - top_all_random_wclean, top_all_random_wclean_small
+     - The traffic of top_all_random with 20% of the random steps sending
+       WriteClean.
+
+Every other random test runs with the default share of 3%. In ``make test
+ONLY='^top_(rs|all)_random' JOBS=2`` the existing random lines sent 1 to 65
+WriteCleans each, and in the run below top_all_random_wclean sent 71 (21
+answered RSP_COMP_DBID, one of them with the byte enables clear) and its
+``_small`` line 109 (88, three clear). The counts are printed in the STATS
+lines of each random test.
+
+In ``make test JOBS=2`` on the RTL of the WriteClean branch, 266 tests passed,
+none failed and the three listed stash targets failed as known issues. That
+run had every line of the table except top_wclean_kept_tag_lost and its
+``_small`` line, which passed in ``make test ONLY='^top_wclean_' JOBS=2``. In
+both rounds of top_wclean_overtake the slice held the ReadUnique until the RSP
+credits came back, so no snoop overtook the RSP_COMP.
+
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1780,6 +1888,15 @@ granted E by the home, and the memory image must be correct.
 
 Not covered yet
 ---------------
+
+* No test has a snoop overtake the RSP_COMP of a WriteClean at the ports
+  (top_wclean_overtake, above), so the agent model's handling of that
+  crossing is not exercised on the slice.
+* The reference model does not keep SF entries. It cannot tell a WriteClean
+  that missed in a tag-lost set from one served on a stale entry when both
+  find the writer in I, so a wrong RSP_COMP_DBID there passes unless a
+  directed test checks the answer.
+* No WriteClean is crossed by a victim back-invalidation or a way drain.
 
 * No test sends snoop data after both flits of its line are in.
 * The SF pipe bench runs no agent offline sweep, and no lookup in it finds an
