@@ -1026,7 +1026,12 @@ strobes. Every test has a ``_small`` line for the Small build.
        entry then stands, the byte enables of the writer's state at
        RSP_COMP_DBID (clear in E after SnpCleanShared), the writer's state
        afterwards and memory equal to any clean copy it keeps. Two more rounds
-       cross a migratory grant (SnpUniqueFwdClean) with threshold 1.
+       cross a migratory grant (SnpUniqueFwdClean) with threshold 1. In eight
+       last rounds the writer's UX line is the only UX entry of a full set, a
+       ReadShared miss in the set takes it as its victim, and the WriteClean
+       follows the miss by 0 to 7 cycles. The back-invalidation's
+       SnpCleanInvalid must meet the pending WriteClean in at least one round,
+       and the WriteClean then gets RSP_COMP (it did in all eight).
    * - top_wclean_overtake
      - RSP credits are withheld and used up, a ReadOnce leaves the O writer in
        S, its WriteClean is stale, and a ReadUnique follows it. The RSP_COMP
@@ -1934,7 +1939,7 @@ Not covered yet
   that missed in a tag-lost set from one served on a stale entry when both
   find the writer in I, so a wrong RSP_COMP_DBID there passes unless a
   directed test checks the answer.
-* No WriteClean is crossed by a victim back-invalidation or a way drain.
+* No WriteClean is crossed by a way drain or an SA broadcast.
 
 * No test sends snoop data after both flits of its line are in.
 * The SF pipe bench runs no agent offline sweep, and no lookup in it finds an

@@ -398,7 +398,52 @@ class fb_tests_wclean extends fb_tests_race;
     end
     set_control(1'b0, 2);
     commit_and_wait(100, "migratory mode off");
+    victim_crossing();
     env.flush_and_check();
+  endtask
+
+  // A full set of single-sharer SC entries (ReadExcl misses) and the writer's UX line, so a ReadShared miss in the set must take the writer's line
+  // as its victim. The WriteClean follows the miss by 0 to 7 cycles. When the back-invalidation reaches the
+  // writer first, the WriteClean waits for it and then misses. When the WriteClean holds the way first, the miss
+  // takes an SC line instead.
+  task automatic victim_crossing();
+    int holder_a = 8;
+    int unsigned crossed = 0;
+    for (int round = 0; round < 8; round++) begin
+      int unsigned set = 770 + round;
+      line_t line = make_line(9100 + round, set);
+      line_t line_miss = make_line(9120 + round, set);
+      string what = $sformatf("victim back-invalidation, WriteClean %0d cycles behind the miss", round);
+      for (int idx = 0; idx < int'(SfWays) - 1; idx++) do_request(holder_a, REQ_READ_EXCL, make_line(9200 + 32 * round + idx, set));
+      make_owner(writer, line, 1'b0);
+      env.wait_quiet(20);
+      mark(writer);
+      send_first(reader, REQ_READ_SHARED, line_miss, 1'b0, 0, what);
+      env.cycles(round);
+      write_clean(writer, line, what);
+      env.wait_agent(reader);
+      env.wait_quiet(20);
+      expect_grant(reader, line_miss, ST_E, 1'b0);
+      $display("INFO: %s: %0d SnpCleanInvalid, %0d to the writer, %0d met the WriteClean", what,
+               snoops_since(SNP_CLEAN_INVALID), snoops_to_since(writer), env.agents[writer].wclean_snoops - snoops_mark);
+      if (env.agents[writer].wclean_snoops != snoops_mark) begin
+        crossed++;
+        expect_true(snoops_to_since(writer) == 1 && snoops_since(SNP_CLEAN_INVALID) >= 1,
+                    {what, ": the writer got another snoop than SnpCleanInvalid"});
+        expect_answer(what, writer, 1'b0);
+        expect_state(writer, line, ST_I);
+      end else begin
+        expect_answer(what, writer, 1'b1);
+        expect_state(writer, line, ST_E);
+        expect_memory(writer, line, what);
+      end
+      env.agents[holder_a].flush_some();
+      env.agents[reader].flush_some();
+      env.agents[writer].flush_some();
+      env.wait_quiet(20);
+    end
+    $display("INFO: %0d of 8 rounds had the victim back-invalidation meet the pending WriteClean", crossed);
+    expect_true(crossed != 0, "no victim back-invalidation met a pending WriteClean");
   endtask
 
   task automatic crossing_round(int unsigned round, crossing_t spec);
