@@ -1629,9 +1629,14 @@ points. The three tests listed as known issues (the targets missed with stashes)
 targets and were left out. The tables below are those of the release.
 
 The four WriteClean cover points and the ``write_clean`` bin of ``request_types`` were added
-after that run, and ``make coverage`` has not been run with them. The agents of the top-level
-testbench do not send WriteClean yet, so no top-level test can reach them, and they are listed
-in ``dv/tests/known_issues.txt`` until such tests exist.
+after that run, and ``make coverage`` has not been run on the whole suite with them. ``make
+coverage ONLY='^top_wclean_(rows|tag_lost|crossing)$$' JOBS=2``, run before the victim rounds
+were added to top_wclean_crossing, merged the data of those three tests and counted 29 WriteClean
+requests, write_clean_from_unique 3, write_clean_from_shared 4, write_clean_stale 19 and
+write_clean_tag_lost 3. The target itself failed, as a run of three tests does, on the line and
+branch minimums and the points that only other tests reach. In the COVER lines of ``make
+test``, both top_all_random_wclean lines reach write_clean_from_unique, write_clean_from_shared
+and write_clean_stale, and both top_wclean_tag_lost lines reach write_clean_tag_lost.
 
 The figures below come from ``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit
 ``a9ff6d6``, whose RTL is that of the release, with an empty ``HOME`` and ``CI=true``. It merged the
