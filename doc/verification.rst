@@ -1064,6 +1064,11 @@ strobes. Every test has a ``_small`` line for the Small build.
      - Four partly written lines (one to four stores, the last in O). The
        writer sends byte enables for the changed bytes only, and W must carry
        exactly those strobes, in one burst, with memory equal to the line.
+   * - top_wclean_unexpected
+     - The WriteClean's data carries one extra flit with inverted data, a
+       repeat of flit 0 between the two flits or a copy of flit 0 or 1 after
+       both. Each extra flit is dropped with ERR_UNEXPECTED_MSG for the writer,
+       and memory holds the writer's clean copy.
    * - top_all_random_wclean, top_all_random_wclean_small
      - The traffic of top_all_random with 20% of the random steps sending
        WriteClean.
@@ -1075,12 +1080,13 @@ answered RSP_COMP_DBID, one of them with the byte enables clear) and its
 ``_small`` line 109 (88, three clear). The counts are printed in the STATS
 lines of each random test.
 
-In ``make test JOBS=2`` on the RTL of the WriteClean branch, 266 tests passed,
-none failed and the three listed stash targets failed as known issues. That
-run had every line of the table except top_wclean_kept_tag_lost and its
-``_small`` line, which passed in ``make test ONLY='^top_wclean_' JOBS=2``. In
-both rounds of top_wclean_overtake the slice held the ReadUnique until the RSP
-credits came back, so no snoop overtook the RSP_COMP.
+In ``make test JOBS=2`` on commit ``57f6aa3``, with the RTL of the WriteClean
+branch, 272 tests passed, none failed and the three listed stash targets
+failed as known issues. That run had every line of the table except
+top_wclean_unexpected and its ``_small`` line, which were added later and
+passed in ``make test ONLY='^top_wclean_unexpected' JOBS=2``. In both rounds
+of top_wclean_overtake the slice held the ReadUnique until the RSP credits
+came back, so no snoop overtook the RSP_COMP.
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

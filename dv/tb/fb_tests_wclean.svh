@@ -51,6 +51,7 @@ class fb_tests_wclean extends fb_tests_race;
       "top_wclean_malformed": malformed();
       "top_wclean_retry": retry();
       "top_wclean_partial": partial();
+      "top_wclean_unexpected": unexpected();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -690,6 +691,31 @@ class fb_tests_wclean extends fb_tests_race;
       expect_answer(what, writer, 1'b1);
       expect_state(writer, line, round == 1 ? ST_S : ST_E);
       expect_memory(writer, line, what);
+    end
+    env.flush_and_check();
+  endtask
+
+  // EXTRA EVICTION DATA
+  // The WriteClean's data carries one flit more with inverted data, a repeat of flit 0 between its two flits or a
+  // copy of one flit after both. The extra flit must be dropped as for an EvictDirty, and memory keeps the line.
+  task automatic unexpected();
+    for (int round = 0; round < 3; round++) begin
+      line_t line = make_line(9300 + round, 790 + round);
+      bit after = round != 0;
+      string what = after ? $sformatf("WriteClean data with flit %0d after both flits", round - 1) :
+                            "WriteClean data with flit 0 repeated";
+      make_owner(writer, line, round == 2);
+      clear_errors();
+      env.agents[writer].extra_sent = 0;
+      env.agents[writer].arm_extra_flit(DAT_EVICT_DATA, after, round == 2);
+      mark(writer);
+      write_clean(writer, line, what);
+      env.wait_quiet(50);
+      expect_true(env.agents[writer].extra_sent == 1, {what, ": the extra flit was not sent"});
+      expect_answer(what, writer, 1'b1);
+      expect_error(ErrUnexpectedMsg, what, writer);
+      expect_memory(writer, line, what);
+      clear_errors();
     end
     env.flush_and_check();
   endtask
