@@ -26,7 +26,6 @@ class fb_tests_wclean extends fb_tests_race;
   bit [BeW-1:0] w_pending[$];
 
   // Writer counts at the last mark
-  int unsigned sent_mark;
   int unsigned comps_mark;
   int unsigned dbids_mark;
   int unsigned clear_mark;
@@ -87,7 +86,6 @@ class fb_tests_wclean extends fb_tests_race;
   // BOOKKEEPING
   function void mark(int agent);
     fb_agent cache = env.agents[agent];
-    sent_mark = cache.wclean_sent;
     comps_mark = cache.wclean_comps;
     dbids_mark = cache.wclean_dbids;
     clear_mark = cache.wclean_clear;
