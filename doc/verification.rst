@@ -1084,7 +1084,9 @@ In ``make test JOBS=2`` on commit ``57f6aa3``, with the RTL of the WriteClean
 branch, 272 tests passed, none failed and the three listed stash targets
 failed as known issues. That run had every line of the table except
 top_wclean_unexpected and its ``_small`` line, which were added later and
-passed in ``make test ONLY='^top_wclean_unexpected' JOBS=2``. In both rounds
+passed in ``make test ONLY='^top_wclean_unexpected' JOBS=2``. On commit
+``3b46fdd``, ``make test-verilator ONLY='^top_(wclean_|all_random_wclean)'
+JOBS=2`` built both benches and passed all 22 lines of the table. In both rounds
 of top_wclean_overtake the slice held the ReadUnique until the RSP credits
 came back, so no snoop overtook the RSP_COMP.
 
