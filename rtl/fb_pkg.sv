@@ -274,11 +274,15 @@ package fb_pkg;
   localparam int unsigned GwReserveMax = 16;
   localparam int unsigned LinkSnoopEntries = 4;
   typedef logic [MapAddrW-1:0] map_addr_t;
+  typedef logic [MapAddrW:0] map_limit_t;
 
+  // The limit is base plus size, formed at the commit so that a decode compares only. The shadow
+  // copy leaves it 0.
   typedef struct packed {
     logic enable;
     map_addr_t base;
     map_addr_t size;
+    map_limit_t limit;
   } map_range_t;
 
   typedef struct packed {
