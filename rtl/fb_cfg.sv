@@ -39,6 +39,7 @@ module fb_cfg
   // Errors, counters, interrupt
   input  err_event_t [NumErrSources-1:0] err_i,
   input  perf_vec_t [NumErrSources-1:0] perf_i,
+  input  err_event_t link_err_i,  // link unit, after this block in the log order
   input  logic [NumPipes-1:0][WayW:0] ecc_corrected_i,  // corrected SF ways per pipe
   output logic irq_o
 );
@@ -75,10 +76,14 @@ module fb_cfg
   localparam reg_addr_t RegEccCorrected = 12'h090;
   localparam reg_addr_t RegIrqStatus = 12'h0A0;
   localparam reg_addr_t RegIrqEnable = 12'h0A4;
+  localparam reg_addr_t RegCfgLink = 12'h0C0;
+  localparam reg_addr_t RegActLink = 12'h0C4;
+  localparam reg_addr_t RegLinkStatus = 12'h0C8;
   localparam reg_addr_t RegPerfBase = 12'h100;
+  localparam reg_addr_t RegMapBase = 12'h200;  // CFG_MAP_BASEn at +8n, CFG_MAP_SIZEn at +8n+4
 
   localparam logic [15:0] BlockId = 16'h4642;
-  localparam logic [15:0] BlockVersion = 16'h0002;
+  localparam logic [15:0] BlockVersion = 16'h0003;
   localparam int unsigned OverflowW = 16;
   localparam int unsigned IrqW = 3;
   localparam int unsigned IrqError = 0;
@@ -87,7 +92,9 @@ module fb_cfg
   localparam int unsigned ReserveSumW = TrkCountW + 2;
   localparam int unsigned PerfSumW = $clog2(NumErrSources + 1);
   localparam int unsigned PerfIndexW = $clog2(NumPerfEvents);  // PERF base is aligned past it
-  localparam int unsigned ErrSumW = $clog2(NumErrSources * (2 ** ErrExtraW) + 2);
+  localparam int unsigned ErrSumW = $clog2(NumErrSources * (2 ** ErrExtraW) + 3);
+  localparam int unsigned MapIndexW = $clog2(NumMapRanges);
+  localparam int unsigned MapEnableBit = 31;
 
   function automatic word_t apply_strobe(word_t old_value, word_t new_value,
                                          logic [ApbDataW/8-1:0] strobe);
@@ -115,6 +122,29 @@ module fb_cfg
     value = '0;
     for (int c = 0; c < NumClasses; c++) begin
       value[c*8+:TrkCountW] = reserve[c];
+    end
+    return value;
+  endfunction
+
+  function automatic word_t link_word(link_cfg_t link);
+    word_t value;
+    value                 = '0;
+    value[0]              = link.enable;
+    value[8+:AgentW]      = link.link_agent_id;
+    value[16+:AgentW]     = link.gateway_id;
+    value[24+:GwReserveW] = link.gw_reserve;
+    return value;
+  endfunction
+
+  function automatic word_t map_word(logic enable, map_addr_t base, map_addr_t size,
+                                     logic size_register);
+    word_t value;
+    value = '0;
+    if (size_register) begin
+      value[MapAddrW-1:0] = size;
+      value[MapEnableBit] = enable;
+    end else begin
+      value[MapAddrW-1:0] = base;
     end
     return value;
   endfunction
@@ -187,6 +217,14 @@ module fb_cfg
   word_t active_control;
   word_t shadow_reserve;
   word_t active_reserve;
+  word_t shadow_link;
+  word_t active_link;
+
+  // Map registers, selected by paddr_i[5:2]
+  logic map_access;
+  logic [MapIndexW-1:0] map_index;
+  logic map_size_register;
+  word_t map_read;
 
   assign shadow_online  = 64'(shadow_q.agent_online);
   assign active_online  = 64'(active_q.agent_online);
@@ -198,6 +236,16 @@ module fb_cfg
                                        active_q.migratory_threshold, active_q.sweep_share);
   assign shadow_reserve = reserve_word(shadow_q.class_reserve);
   assign active_reserve = reserve_word(active_q.class_reserve);
+  assign shadow_link    = link_word(shadow_q.link);
+  assign active_link    = link_word(active_q.link);
+
+  assign map_access        = paddr_i >= RegMapBase &&
+                             paddr_i < RegMapBase + reg_addr_t'(8 * NumMapRanges) &&
+                             paddr_i[1:0] == 2'b00;
+  assign map_index         = paddr_i[3+:MapIndexW];
+  assign map_size_register = paddr_i[2];
+  assign map_read          = map_word(shadow_q.map[map_index].enable, shadow_q.map[map_index].base,
+                                      shadow_q.map[map_index].size, map_size_register);
 
   assign busy = (|pend_drain_q) || (|pend_init_q) || (|pend_offline_q) || sweep_active_q;
 
@@ -304,8 +352,21 @@ module fb_cfg
       RegEccCorrected: read_data = ecc_count_q;
       RegIrqStatus: read_data = ApbDataW'(irq_status_q);
       RegIrqEnable: read_data = ApbDataW'(irq_enable_q);
+      RegCfgLink: read_data = shadow_link;
+      RegActLink: begin
+        read_data = active_link;
+        read_only = 1'b1;
+      end
+      RegLinkStatus: begin
+        read_data = '0;
+        read_only = 1'b1;
+      end
       default: begin
         mapped = 1'b0;
+        if (map_access) begin
+          mapped    = 1'b1;
+          read_data = map_read;
+        end
         if (paddr_i >= RegPerfBase && paddr_i < RegPerfBase + reg_addr_t'(4 * NumPerfEvents) &&
             paddr_i[1:0] == 2'b00) begin
           // 22 counters do not fill the index, so the select is a mux over the counters alone
@@ -358,6 +419,9 @@ module fb_cfg
   word_t shadow_reserve_word;
   word_t shadow_stash0_word;
   word_t shadow_stash1_word;
+  word_t shadow_link_word;
+  word_t shadow_map_word;
+  logic map_write;
 
   assign shadow_way_word     = apply_strobe(ApbDataW'(shadow_q.way_enable), pwdata_i, pstrb_i);
   assign shadow_online0_word = apply_strobe(shadow_online[31:0], pwdata_i, pstrb_i);
@@ -366,6 +430,9 @@ module fb_cfg
   assign shadow_reserve_word = apply_strobe(shadow_reserve, pwdata_i, pstrb_i);
   assign shadow_stash0_word  = apply_strobe(shadow_stash[31:0], pwdata_i, pstrb_i);
   assign shadow_stash1_word  = apply_strobe(shadow_stash[63:32], pwdata_i, pstrb_i);
+  assign shadow_link_word    = apply_strobe(shadow_link, pwdata_i, pstrb_i);
+  assign shadow_map_word     = apply_strobe(map_read, pwdata_i, pstrb_i);
+  assign map_write           = reg_write && map_access;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -396,6 +463,24 @@ module fb_cfg
       end
       if (write_to(reg_write, paddr_i, RegCfgStashEnable1)) begin
         shadow_q.stash_enable <= agent_mask_t'({shadow_stash1_word, shadow_stash[31:0]});
+      end
+
+      // ENABLE is not written and stays 0, because the slice has no link port yet
+      if (write_to(reg_write, paddr_i, RegCfgLink)) begin
+        shadow_q.link.link_agent_id <= shadow_link_word[8+:AgentW];
+        shadow_q.link.gateway_id    <= shadow_link_word[16+:AgentW];
+        shadow_q.link.gw_reserve    <= shadow_link_word[24+:GwReserveW];
+      end
+
+      for (int n = 0; n < NumMapRanges; n++) begin
+        if (map_write && map_index == MapIndexW'(n)) begin
+          if (map_size_register) begin
+            shadow_q.map[n].size   <= shadow_map_word[MapAddrW-1:0];
+            shadow_q.map[n].enable <= shadow_map_word[MapEnableBit];
+          end else begin
+            shadow_q.map[n].base <= shadow_map_word[MapAddrW-1:0];
+          end
+        end
       end
     end
   end
@@ -439,6 +524,17 @@ module fb_cfg
 
   assign commit_accept = commit && (reject_cause == '0);
   assign commit_reject = commit && (reject_cause != '0);
+
+  // The map limits are added here, so that the ingress decode compares only
+  fb_cfg_t committed;
+
+  always_comb begin
+    committed = shadow_q;
+    for (int n = 0; n < NumMapRanges; n++) begin
+      committed.map[n].limit = map_limit_t'(shadow_q.map[n].base) +
+                               map_limit_t'(shadow_q.map[n].size);
+    end
+  end
 
   // Sweep launch: drains at once, enabled ways once powered, offline agents once idle
   way_mask_t launch_drain;
@@ -543,7 +639,7 @@ module fb_cfg
         reject_cause_q    <= reject_cause;
       end
       if (commit_accept) begin
-        active_q          <= shadow_q;
+        active_q          <= committed;
         way_alloc_q       <= way_alloc_q & ~ways_off;
         way_drained_q     <= way_drained_q & ~ways_on;
         snoopable_q       <= snoopable_q | agents_on;
@@ -614,8 +710,18 @@ module fb_cfg
     end
   end
 
-  assign event_count  = ErrSumW'(err_count) + ErrSumW'(own_err.valid) + extra_count;
-  assign log_event    = (err_count != '0) ? err_first : own_err;
+  assign event_count = ErrSumW'(err_count) + ErrSumW'(own_err.valid) + ErrSumW'(link_err_i.valid) +
+                       extra_count;
+
+  always_comb begin
+    if (err_count != '0) begin
+      log_event = err_first;
+    end else if (own_err.valid) begin
+      log_event = own_err;
+    end else begin
+      log_event = link_err_i;
+    end
+  end
 
   // ECC_CORRECTED counts corrected ways, which the pipes report apart from their error events
   logic [ApbDataW:0] ecc_count_sum;
@@ -640,7 +746,7 @@ module fb_cfg
 
   always_comb begin
     irq_set                    = '0;
-    irq_set[IrqError]          = err_irq_event || own_err.valid;
+    irq_set[IrqError]          = err_irq_event || own_err.valid || (link_err_i.valid && link_err_i.irq);
     irq_set[IrqCommitDone]     = commit_complete;
     irq_set[IrqCommitRejected] = commit_reject;
     irq_clear                  = '0;
@@ -742,7 +848,8 @@ module fb_cfg
   logic unused_inputs;
 
   assign unused_inputs = ^{pprot_i, wmask, shadow_way_word, shadow_control_word, irq_enable_word,
-                           err_log_q.valid, err_log_q.irq, err_log_q.extra};
+                           err_log_q.valid, err_log_q.irq, err_log_q.extra, link_err_i.extra,
+                           shadow_link_word, shadow_map_word};
 
   // ==========================================================================
   // ASSERTIONS
@@ -769,6 +876,15 @@ module fb_cfg
                    (offline_settle_q != '0) |-> (launch_offline == '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.way_enable != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.migratory_threshold != 2'd0);
+
+  // Link and map
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !shadow_q.link.enable && !cfg_o.link.enable);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_accept |=> $stable(cfg_o.map));
+  for (genvar n = 0; n < NumMapRanges; n++) begin : g_map_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     cfg_o.map[n].limit == map_limit_t'(cfg_o.map[n].base) + map_limit_t'(cfg_o.map[n].size));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_q.map[n].limit == '0);
+  end
 
   // Stash enable mask and counters
   assert property (@(posedge clk_i) disable iff (!rst_ni)

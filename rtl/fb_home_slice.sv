@@ -120,6 +120,7 @@ module fb_home_slice
   agent_mask_t agent_busy;
   err_event_t [NumErrSources-1:0] err;
   perf_vec_t [NumErrSources-1:0] perf;
+  err_event_t link_err;  // error source 8, driven by the ingress until the link unit is built
   logic [NumPipes-1:0][WayW:0] ecc_corrected;
 
   // SF initialization
@@ -298,6 +299,7 @@ module fb_home_slice
     .way_power_good_i (way_power_good_i),
     .err_i            (err),
     .perf_i           (perf),
+    .link_err_i       (link_err),
     .ecc_corrected_i  (ecc_corrected),
     .irq_o            (irq_o)
   );
@@ -323,6 +325,7 @@ module fb_home_slice
     .rsp_flit_o      (ing_rsp_flit),
     .rsp_ready_i     (ing_rsp_ready),
     .err_o           (err[0]),
+    .link_err_o      (link_err),
     .perf_o          (perf[0])
   );
 

@@ -29,6 +29,7 @@ module fb_req_ingress
   input  logic rsp_ready_i,
 
   output err_event_t err_o,
+  output err_event_t link_err_o,  // events of the link unit, which is not built yet
   output perf_vec_t perf_o
 );
 
@@ -205,6 +206,19 @@ module fb_req_ingress
     return result;
   endfunction
 
+  // A line is remote when an enabled range of the map holds address bits [47:20]. A range of size 0
+  // has its limit at its base and holds nothing.
+  function automatic logic map_remote(map_addr_t address, map_range_t [NumMapRanges-1:0] map);
+    logic remote;
+    remote = 1'b0;
+    for (int n = 0; n < NumMapRanges; n++) begin
+      if (map[n].enable && address >= map[n].base && map_limit_t'(address) < map[n].limit) begin
+        remote = 1'b1;
+      end
+    end
+    return remote;
+  endfunction
+
   head_t head_q;
   head_t head_decoded;
   req_info_t head;
@@ -233,6 +247,7 @@ module fb_req_ingress
   logic resend_granted;
   logic malformed;
   logic source_bad;
+  logic remote;
   logic head_error;
 
   retry_count_t [NumClasses-1:0][NumAgents-1:0] retried_q;
@@ -248,7 +263,8 @@ module fb_req_ingress
   // reclaimed
   assign malformed = head_q.fields_bad || source_bad ||
       (resend && !resend_granted && !offline);
-  assign head_error = malformed || offline;
+  // The slice has no link yet, so every request for a remote line is refused
+  assign head_error = malformed || offline || remote;
 
   // Admitted request
   // admit_req_o leaves a copy of the head that nothing else reads, so that no buffer tree of the
@@ -257,10 +273,17 @@ module fb_req_ingress
   // The stash target's enable bit is taken every cycle for the request at the head in the next
   // cycle, from the active mask of this cycle. A stash thus sees the mask one cycle behind fb_cfg,
   // like the online bits, and carries the bit of the cycle in which it is admitted.
+  // The map decode is registered the same way, so the map also acts from the second cycle after a
+  // commit. The decodes of the loaded and of the kept request go into registers of their own and are
+  // selected after them, because a select in front of the registers lets synthesis share one decode
+  // behind the late head_load.
   req_info_t admit_req_q;
   req_info_t admit_req_next;
   logic stash_enabled_load;  // request loaded into the head
   logic stash_enabled_hold;  // request kept at the head
+  logic head_loaded_q;
+  logic remote_load_q;
+  logic remote_hold_q;
 
   assign stash_enabled_load = head_decoded.info.stash &&
       cfg_i.stash_enable[head_decoded.info.stash_tgt];
@@ -274,10 +297,18 @@ module fb_req_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       admit_req_q <= '0;
+      head_loaded_q <= 1'b0;
+      remote_load_q <= 1'b0;
+      remote_hold_q <= 1'b0;
     end else begin
       admit_req_q <= admit_req_next;
+      head_loaded_q <= head_load;
+      remote_load_q <= map_remote(head_decoded.info.line[LineW-1-:MapAddrW], cfg_i.map);
+      remote_hold_q <= map_remote(head.line[LineW-1-:MapAddrW], cfg_i.map);
     end
   end
+
+  assign remote = head_loaded_q ? remote_load_q : remote_hold_q;
 
   // ==========================================================================
   // CLASS OCCUPANCY
@@ -463,6 +494,8 @@ module fb_req_ingress
   logic admit;
   logic retry_fire;
   logic error_fire;
+  logic local_error_fire;  // malformed or offline, logged by the ingress
+  logic link_error_fire;  // a remote line only, logged for the link unit
   logic error_frees_grant;
   logic rsp_open;
 
@@ -475,6 +508,8 @@ module fb_req_ingress
   assign admit = admit_offer && trk_free_i;
   assign retry_fire = fresh && !grant_candidate && !fresh_room && rsp_open;
   assign error_fire = head_valid && head_error && rsp_open;
+  assign local_error_fire = error_fire && (malformed || offline);
+  assign link_error_fire = error_fire && !malformed && !offline;
   assign grant_fire = grant_candidate && !(head_valid && head_error) && rsp_open;
   assign head_pop = admit || retry_fire || error_fire;
   assign error_frees_grant = error_fire && resend && !source_bad && resend_granted;
@@ -614,6 +649,7 @@ module fb_req_ingress
   err_event_t overrun_event;
   err_event_t overrun_q;
   err_event_t err_q;
+  err_event_t link_err_q;
 
   always_comb begin
     overrun_event = '0;
@@ -631,7 +667,7 @@ module fb_req_ingress
       err_q <= '0;
     end else begin
       err_q <= '0;
-      if (error_fire) begin
+      if (local_error_fire) begin
         err_q.valid <= 1'b1;
         err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;
         err_q.agent <= head.src;
@@ -642,19 +678,41 @@ module fb_req_ingress
       end
       if (overrun) begin
         overrun_q <= overrun_event;
-      end else if (!error_fire) begin
+      end else if (!local_error_fire) begin
         overrun_q <= '0;
       end
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_err_q <= '0;
+    end else begin
+      link_err_q <= '0;
+      if (link_error_fire) begin
+        link_err_q.valid <= 1'b1;
+        link_err_q.code <= ERR_LINK_DISABLED;
+        link_err_q.irq <= 1'b1;
+        link_err_q.agent <= head.src;
+        link_err_q.line <= head.line;
+        link_err_q.set <= line_set(head.line);
+      end
+    end
+  end
+
   assign err_o = err_q;
+  assign link_err_o = link_err_q;
 
   // Fields of the configuration that admission does not use
   logic unused_cfg;
+  map_addr_t [NumMapRanges-1:0] unused_map_size;
+
+  for (genvar n = 0; n < NumMapRanges; n++) begin : g_unused_map
+    assign unused_map_size[n] = cfg_i.map[n].size;
+  end
 
   assign unused_cfg = ^{cfg_i.way_enable, cfg_i.migratory_enable, cfg_i.migratory_threshold,
-                        cfg_i.sweep_share, cfg_i.speculation_enable, cfg_i.link, cfg_i.map};
+                        cfg_i.sweep_share, cfg_i.speculation_enable, cfg_i.link, unused_map_size};
 
   // Events leave from a register, a cycle after they happen
   perf_vec_t perf_q;
@@ -763,5 +821,20 @@ module fb_req_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       admit_offer |->
       !$isunknown({admit_req_o.stash, admit_req_o.stash_tgt, admit_req_o.stash_enabled}));
+
+  // Remote lines
+  map_range_t [NumMapRanges-1:0] map_past;  // active map of the cycle before
+
+  always_ff @(posedge clk_i) begin
+    map_past <= cfg_i.map;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cfg_i.link.enable);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid_q |-> remote == map_remote(head.line[LineW-1-:MapAddrW], map_past));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_q && remote |-> !admit_offer);
+
+  c_link_disabled :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) link_error_fire);
 
 endmodule
