@@ -30,9 +30,14 @@
 #define FB_REG_ECC_CORRECTED      0x090u
 #define FB_REG_IRQ_STATUS         0x0A0u
 #define FB_REG_IRQ_ENABLE         0x0A4u
+#define FB_REG_CFG_LINK           0x0C0u
+#define FB_REG_ACT_LINK           0x0C4u
+#define FB_REG_LINK_STATUS        0x0C8u
 #define FB_REG_PERF(n)            (0x100u + 4u * (unsigned)(n))
+#define FB_REG_CFG_MAP_BASE(n)    (0x200u + 8u * (unsigned)(n))
+#define FB_REG_CFG_MAP_SIZE(n)    (0x204u + 8u * (unsigned)(n))
 
-#define FB_ID_VALUE               0x46420002u
+#define FB_ID_VALUE               0x46420003u
 
 /* BUILD */
 #define FB_BUILD_AGENTS_SHIFT     0u
@@ -58,6 +63,25 @@
 /* CFG_RESERVE and ACT_RESERVE, class c in bits [8c+6:8c] */
 #define FB_RESERVE_SHIFT(c)       (8u * (unsigned)(c))
 #define FB_RESERVE_MASK(c)        (0x7Fu << FB_RESERVE_SHIFT(c))
+
+/* CFG_LINK and ACT_LINK. ENABLE reads 0 in this map version, and the Small build has 4-bit ids. */
+#define FB_LINK_ENABLE_SHIFT      0u
+#define FB_LINK_ENABLE_MASK       0x00000001u
+#define FB_LINK_AGENT_ID_SHIFT    8u
+#define FB_LINK_AGENT_ID_MASK     0x00003F00u
+#define FB_LINK_GATEWAY_ID_SHIFT  16u
+#define FB_LINK_GATEWAY_ID_MASK   0x003F0000u
+#define FB_LINK_GW_RESERVE_SHIFT  24u
+#define FB_LINK_GW_RESERVE_MASK   0x1F000000u
+#define FB_LINK_RESET             0x04000000u
+
+/* CFG_MAP_BASEn and CFG_MAP_SIZEn, in 1 MiB units of address bits [47:20] */
+#define FB_MAP_RANGES             8u
+#define FB_MAP_UNIT_SHIFT         20u
+#define FB_MAP_BASE_MASK          0x0FFFFFFFu
+#define FB_MAP_SIZE_MASK          0x0FFFFFFFu
+#define FB_MAP_ENABLE_SHIFT       31u
+#define FB_MAP_ENABLE_MASK        0x80000000u
 
 /* COMMIT */
 #define FB_COMMIT_GO              0x00000001u
@@ -133,6 +157,18 @@
 #define FB_ERR_AXI_READ           8u
 #define FB_ERR_AXI_WRITE          9u
 #define FB_ERR_OFFLINE_TAG_LOST   10u
+#define FB_ERR_LINK_DISABLED      11u
+
+/* Error sources, in the order in which the log takes events of one cycle */
+#define FB_ERR_SRC_INGRESS        0u
+#define FB_ERR_SRC_TRACKER        1u
+#define FB_ERR_SRC_SNOOP          2u
+#define FB_ERR_SRC_SF_PIPE0       3u
+#define FB_ERR_SRC_SF_PIPE1       4u
+#define FB_ERR_SRC_MEM_IF         5u
+#define FB_ERR_SRC_DATABUF        6u
+#define FB_ERR_SRC_CFG            7u
+#define FB_ERR_SRC_LINK           8u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define FB_IRQ_ERROR_MASK             0x00000001u
