@@ -28,8 +28,8 @@ Access types:
    * - 0x000
      - ID
      - RO
-     - 0x46420002
-     - Block id 0x4642 in [31:16], register map version 2 in [15:0].
+     - 0x46420003
+     - Block id 0x4642 in [31:16], register map version 3 in [15:0].
    * - 0x004
      - BUILD
      - RO
@@ -167,11 +167,37 @@ Access types:
      - RW
      - 0
      - Enables of the IRQ_STATUS bits, same layout.
+   * - 0x0C0
+     - CFG_LINK
+     - RW
+     - 0x04000000
+     - Shadow link enable, link agent id, gateway id and gateway reserve, see
+       below.
+   * - 0x0C4
+     - ACT_LINK
+     - RO
+     - 0x04000000
+     - Active copy of CFG_LINK.
+   * - 0x0C8
+     - LINK_STATUS
+     - RO
+     - 0
+     - Reads 0 in this register map version.
    * - 0x100 to 0x154
      - PERF0 to PERF21
      - WC
      - 0
      - Performance counters, see below.
+   * - 0x200 + 8n
+     - CFG_MAP_BASEn, n = 0 to 7
+     - RW
+     - 0
+     - Base of address range n, see below.
+   * - 0x204 + 8n
+     - CFG_MAP_SIZEn, n = 0 to 7
+     - RW
+     - 0
+     - Size and enable of address range n, see below.
 
 Configuration fields
 ~~~~~~~~~~~~~~~~~~~~
@@ -215,6 +241,28 @@ Configuration fields
      - one bit per agent
      - Agent n may be offered a stash while bit n is set (reset 1). A clear bit
        makes every stash to the agent admitted under it a drop.
+   * - CFG_LINK
+     - [0]
+     - ENABLE. Reads 0, and a write of 1 is ignored, because the slice has no
+       link port in this version.
+   * -
+     - [13:8] (Small [11:8])
+     - LINK_AGENT_ID, the agent id of this slice at the remote home.
+   * -
+     - [21:16] (Small [19:16])
+     - GATEWAY_ID, the agent whose requests come from the remote home.
+   * -
+     - [28:24]
+     - GW_RESERVE, tracker entries for the gateway's requests (reset 4).
+   * - CFG_MAP_BASEn
+     - [27:0]
+     - Base of range n, address bits [47:20] (1 MiB units).
+   * - CFG_MAP_SIZEn
+     - [27:0]
+     - Size of range n in MiB.
+   * -
+     - [31]
+     - Range n enabled.
 
 In the Small build the agent masks have 16 bits. Bits [31:16] of
 CFG_AGENT_ONLINE0, CFG_STASH_ENABLE0 and their active copies read 0 and ignore
@@ -337,19 +385,57 @@ is accepted meanwhile.
        commit, so it can be set together with any cause. Cleared by the next
        accepted commit.
 
+Address map and link
+~~~~~~~~~~~~~~~~~~~~
+
+The address map tells local lines from remote lines, whose home is the slice of
+the same index in the other socket. Range n holds a line when its enable bit is
+set and address bits [47:20] of the line are at or above CFG_MAP_BASEn and below
+CFG_MAP_BASEn plus the size. Ranges may overlap, and a line is remote when any
+range holds it. An enabled range of size 0 holds nothing. A range whose end lies
+past the top of the address space holds every line from its base up.
+
+The map registers are shadow registers like the others and are committed with
+the rest of the shadow configuration, but the map has no active copy that
+software can read. A read of CFG_MAP_BASEn or CFG_MAP_SIZEn always returns the
+value last written, before and after a commit, so software that changes the
+map after a commit must keep its own copy of the committed map. A rejected
+commit leaves the committed map as it was. The committed map acts on requests
+admitted from the second cycle after the commit on, as the agent online bits
+do, and a request already admitted keeps the decode it saw.
+
+In this register map version the link is always disabled, so every request for a
+remote line is refused, whatever its opcode, evictions included. The request
+gets RSP_COMP with ``err`` set, takes no tracker entry and changes nothing. A
+request refused for more than one reason is logged with the first of
+REQ_MALFORMED, REQ_OFFLINE and LINK_DISABLED. A resend (``allow_retry`` clear)
+for a remote line uses up its credit grant, as the resend of an offline agent
+does, and a resend without a grant is malformed. The refusal is logged as
+LINK_DISABLED from source 8, the link unit, with the agent, the line and its
+set, and it sets IRQ_STATUS.ERROR. While the link unit is not built, the ingress
+reports these events as source 8. Like an offline refusal, a LINK_DISABLED
+refusal is counted in no performance counter, neither in PERF0 (REQ_ACCEPTED)
+nor in PERF1 (RETRY), and an event that is not logged adds to the overflow
+count.
+
+The link agent id, the gateway id and GW_RESERVE are stored, committed and
+shown in ACT_LINK, and they have no effect in this version. A commit never
+checks them, and LINK_STATUS reads 0.
+
 Error log
 ~~~~~~~~~
 
 The units report error events, and several can arrive in one cycle. A unit
 reports one event a cycle. The snoop unit, the memory interface and the SF pipes
-also report the number of further events they found in that cycle. While the log is empty,
-the first event is logged. Within one cycle the source with the lowest number
-wins, in this order: 0 ingress, 1 tracker, 2 snoop unit, 3 SF pipe 0, 4 SF
-pipe 1, 5 memory interface, 6 data buffer, 7 the configuration block itself.
-Every other event, in that cycle and later, adds 1 to the overflow count, which
-saturates at 0xFFFF. The further events that a unit counted are among them.
-Writing 1 to ERR_STATUS bit 0 clears the log and the overflow count. An event
-that arrives in the cycle in which that write takes effect is logged.
+also report the number of further events they found in that cycle. While the log
+is empty, the first event is logged. Within one cycle the source with the lowest
+number wins, in this order: 0 ingress, 1 tracker, 2 snoop unit, 3 SF pipe 0, 4
+SF pipe 1, 5 memory interface, 6 data buffer, 7 the configuration block itself,
+8 the link unit. Every other event, in that cycle and later, adds 1 to the
+overflow count, which saturates at 0xFFFF. The further events that a unit
+counted are among them. Writing 1 to ERR_STATUS bit 0 clears the log and the
+overflow count. An event that arrives in the cycle in which that write takes
+effect is logged.
 
 .. list-table::
    :header-rows: 1
@@ -412,6 +498,9 @@ that arrives in the cycle in which that write takes effect is logged.
      - OFFLINE_TAG_LOST
      - An agent offline operation finished while a set was tag-lost, and the
        agent stays snoopable. Fatal, with the agent's id.
+   * - 11
+     - LINK_DISABLED
+     - Request for a remote line while the link is disabled (source 8).
 
 An event that names a line also gives the line's set in ERR_LOCATION. The way
 field is set only for the ECC events. An uncorrectable tag error gives the set
@@ -440,7 +529,7 @@ that causes the change, and one cycle after IRQ_ENABLE changes.
      - [0]
      - An error event arrives whose unit raises an interrupt for it (credit
        overrun, unexpected message, uncorrectable ECC errors, AXI write error,
-       agent offline after a tag loss).
+       agent offline after a tag loss, LINK_DISABLED).
    * - COMMIT_DONE
      - [1]
      - An accepted commit has finished.
@@ -548,12 +637,11 @@ no flit.
 Link (planned, not in this register map version)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The registers below belong to forwarding to a remote socket's home node, which
-is specified and not yet built. They are not in register map version 2, every
-offset below still completes with ``pslverr_o``, and
-``include/fb_home_slice_regs.h`` does not hold them yet. The header and the
-version in ID change with the RTL. The offsets do not collide with the map
-above.
+The parts below belong to forwarding to a remote socket's home node, which is
+specified and not yet built. They are not in register map version 3, and
+``include/fb_home_slice_regs.h`` does not hold them yet. The link and map
+registers of version 3 are described above (Address map and link). The offsets
+of PERF22 to PERF30 still complete with ``pslverr_o``.
 
 .. list-table::
    :header-rows: 1
@@ -564,32 +652,6 @@ above.
      - Access
      - Reset
      - Contents
-   * - 0x0C0
-     - CFG_LINK
-     - RW
-     - 0x04000000
-     - Shadow link enable, link agent id, gateway id and gateway reserve, see
-       below.
-   * - 0x0C4
-     - ACT_LINK
-     - RO
-     - 0x04000000
-     - Active copy of CFG_LINK.
-   * - 0x0C8
-     - LINK_STATUS
-     - RO
-     - 0
-     - Lock and ready bits, see below.
-   * - 0x200 + 8n
-     - CFG_MAP_BASEn, n = 0 to 7
-     - RW
-     - 0
-     - Base of range n, address bits [47:20] in [27:0].
-   * - 0x204 + 8n
-     - CFG_MAP_SIZEn, n = 0 to 7
-     - RW
-     - 0
-     - Size of range n in MiB in [27:0], enable in [31].
    * - 0x158 to 0x178
      - PERF22 to PERF30
      - WC
@@ -606,12 +668,6 @@ above.
    * - CFG_LINK.ENABLE
      - [0]
      - Remote lines are forwarded on the link port (reset 0).
-   * - CFG_LINK.LINK_AGENT_ID
-     - [13:8] (Small [11:8])
-     - Agent id of this slice at the remote home.
-   * - CFG_LINK.GATEWAY_ID
-     - [21:16] (Small [19:16])
-     - Agent whose requests come from the remote home.
    * - CFG_LINK.GW_RESERVE
      - [28:24]
      - Tracker entries reserved for the gateway's requests, 2 to 16 (reset
@@ -631,19 +687,18 @@ above.
        GW_RESERVE below 2 or above 16, or with an enabled map range of size 0.
        Cleared by the next accepted commit.
 
-Range n holds a line when the range is enabled and address bits [47:20] are at
-or above CFG_MAP_BASEn and below CFG_MAP_BASEn plus the size. The map is
-committed with the rest of the shadow configuration and has no separate active
-copy. It acts on requests admitted from the second cycle after the commit on,
-also while the link is disabled, so that a request for a remote line gets its
-error response. While LOCKED is set, a write to CFG_LINK or to a map register
-completes with ``pslverr_o`` and has no effect, so the link can be disabled and
-the map changed only after a reset. While the link is enabled, the four link-
-snoop entries and GW_RESERVE count with the class reservations, and a commit
-whose sum exceeds the tracker entries is rejected with REJECT_CAUSE [10].
+With the link enabled, a request for a remote line is forwarded to the remote
+home instead of refused. While LOCKED is set, a write to CFG_LINK or to a map
+register completes with ``pslverr_o`` and has no effect, so the link can be
+disabled and the map changed only after a reset. While the link is enabled, the
+four link-snoop entries and GW_RESERVE count with the class reservations, and a
+commit whose sum exceeds the tracker entries is rejected with REJECT_CAUSE
+[10]. The REJECT_LINK check and this count act only on a commit that enables
+the link, which version 3 cannot make, so they come with the link port. Until
+then STATUS [14] reads 0 and the reservation check counts the class
+reservations alone.
 
-The link adds error source 8, the link unit, after the configuration block in
-the order of the error log, and these codes. Each sets IRQ_STATUS.ERROR.
+The link unit adds these codes from source 8. Each sets IRQ_STATUS.ERROR.
 
 .. list-table::
    :header-rows: 1
@@ -652,9 +707,6 @@ the order of the error log, and these codes. Each sets IRQ_STATUS.ERROR.
    * - Code
      - Name
      - Event
-   * - 11
-     - LINK_DISABLED
-     - Request for a remote line while the link is disabled.
    * - 12
      - LINK_MAP
      - Request of the gateway for a line that the map makes remote, or a link
