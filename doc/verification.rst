@@ -666,6 +666,18 @@ Configuration, errors and credits
    * - top_credit_overrun
      - REQ, RSP and DAT flits sent with no credit during SF initialization are
        dropped and logged as ERR_CREDIT_OVERRUN with an overflow count of 2.
+   * - top_link_regs, top_link_regs_small
+     - Register behaviour of the link and map registers of register map
+       version 3, with no request sent. ID reads 0x46420003, and CFG_LINK,
+       ACT_LINK, LINK_STATUS and the 16 map registers read their reset values.
+       CFG_LINK keeps its id and reserve fields and drops ENABLE, and ACT_LINK
+       follows only at the commit. The map registers read the written value
+       (bits [27:0], and [31] of the size) before and after the commit.
+       Writes to ACT_LINK and LINK_STATUS answer PSLVERR and change nothing,
+       and every access to 0x0B0, 0x0CC, 0x0FC, 0x158 and 0x178 (PERF22 and
+       PERF30), 0x17C, 0x1FC, 0x202, 0x206 and 0x240 answers PSLVERR, the
+       misaligned writes leaving range 0 as it was. Byte strobes are not
+       exercised, because the APB driver always writes whole words.
    * - top_err_log_overrun_line
      - A REQ flit sent alone with no credit during SF initialization is logged
        as ERR_CREDIT_OVERRUN with its agent, the flit's line in ERR_LINE0 and
@@ -1415,6 +1427,12 @@ covergroup on REQ counts every request type.
      - RSP_EXCL_FAIL, and any response with ``err`` set.
    * - axi_read_error, axi_write_error
      - RRESP or BRESP other than OKAY.
+   * - link_disabled_refused
+     - A response with ``err`` set to a request whose agent was online and
+       whose line an enabled range of the map held, both in the configuration
+       that the watcher takes as committed at the REQ flit. This is looser
+       than a LINK_DISABLED refusal, because a malformed request or a resend
+       without a grant to such a line also counts.
    * - stash_accepted, stash_declined
      - RSP_STASH_ACCEPT and RSP_STASH_DECLINE on RSP in.
    * - stash_drop_requester

@@ -54,6 +54,7 @@ module fb_cover
   `FB_COVER(request_refused, CovRequestRefused)
   `FB_COVER(axi_read_error, CovAxiReadError)
   `FB_COVER(axi_write_error, CovAxiWriteError)
+  `FB_COVER(link_disabled_refused, CovLinkDisabled)
 
   // STASHING
   `FB_COVER(stash_accepted, CovStashAccept)

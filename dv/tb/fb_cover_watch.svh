@@ -35,6 +35,7 @@ typedef enum int {
   CovStashDropTagLost,
   CovStashDropNamed,
   CovStashMeetsVictim,
+  CovLinkDisabled,
   CovCount
 } cover_point_e;
 
@@ -49,6 +50,7 @@ class fb_cover_watch;
   localparam logic [ApbAddrW-1:0] AddrStash1 = 12'h028;
   localparam logic [ApbAddrW-1:0] AddrCommit = 12'h030;
   localparam logic [ApbAddrW-1:0] AddrStatus = 12'h034;
+  localparam logic [ApbAddrW-1:0] AddrMapBase = 12'h200;  // CFG_MAP_BASEn at +8n, CFG_MAP_SIZEn at +8n+4
   localparam longint unsigned RoundGap = 500;  // cycles after which a slot's snoops start a new round
   localparam int unsigned DropQuiet = 20;  // quiet cycles before a stash never offered counts as dropped
   localparam longint unsigned VictimWindow = 12;  // cycles from a stash's REQ flit to a victim snoop of its line
@@ -69,6 +71,11 @@ class fb_cover_watch;
   bit drain_busy = 1'b0;
   bit upgrade_lines[line_t];
   way_mask_t drained_before = '0;
+  logic [ApbDataW-1:0] shadow_map[2*NumMapRanges];  // base and size words, in register order
+  logic [ApbDataW-1:0] active_map[2*NumMapRanges];
+
+  // REQUESTS FOR REMOTE LINES
+  bit remote_at_req[int];  // the line was remote and the agent online at the REQ flit
 
   // SNOOP ROUNDS PER SLOT
   bit round_open[NumSlots];
@@ -156,6 +163,21 @@ class fb_cover_watch;
     sweep_busy = 1'b0;
     drain_busy = 1'b0;
     drained_before = '0;
+    remote_at_req.delete();
+    foreach (shadow_map[idx]) begin
+      shadow_map[idx] = '0;
+      active_map[idx] = '0;
+    end
+  endfunction
+
+  function bit line_remote(line_t line);
+    longint unsigned address = longint'(line) >> (MapUnitW - LineOffW);
+    for (int n = 0; n < NumMapRanges; n++) begin
+      longint unsigned base = longint'(active_map[2*n][MapAddrW-1:0]);
+      longint unsigned size = longint'(active_map[2*n+1][MapAddrW-1:0]);
+      if (active_map[2*n+1][31] && address >= base && address < base + size) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function bit line_under_transaction(line_t line);
@@ -245,7 +267,11 @@ class fb_cover_watch;
       AddrStash0: shadow_stash[31:0] = vif.pwdata;
       AddrStash1: shadow_stash[63:32] = vif.pwdata;
       AddrCommit: if (vif.pwdata[0] && !sweep_busy && shadow_ways != '0) commit();
-      default: ;
+      default: begin
+        if (vif.paddr >= AddrMapBase && vif.paddr < AddrMapBase + 8 * NumMapRanges && vif.paddr[1:0] == 2'b00) begin
+          shadow_map[(vif.paddr - AddrMapBase) / 4] = vif.pwdata;
+        end
+      end
     endcase
   endfunction
 
@@ -270,6 +296,7 @@ class fb_cover_watch;
     active_ways = shadow_ways;
     active_online = shadow_online;
     active_stash = shadow_stash;
+    active_map = shadow_map;
   endfunction
 
   // REQUESTS
@@ -277,6 +304,7 @@ class fb_cover_watch;
     fb_req_flit_t req = vif.req_flit;
     if (!vif.req_valid) return;
     op_of[key(req.src, req.txn_id)] = req.opcode;
+    remote_at_req[key(req.src, req.txn_id)] = active_online[req.src] && line_remote(paddr_line(req.addr));
     if (req.opcode == REQ_STORE_EXCL) monitor_armed[req.src] = 1'b0;
     if (req.stash && req.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
                                         REQ_STASH_ONCE_UNIQUE} && int'(req.stash_tgt) < int'(NumAgents)) begin
@@ -476,6 +504,9 @@ class fb_cover_watch;
     fb_rsp_flit_t rsp = vif.rsp_out_flit;
     if (!vif.rsp_out_valid) return;
     if (rsp.err) hit(CovRequestRefused);
+    if (rsp.err && remote_at_req.exists(key(rsp.tgt, rsp.txn_id)) && remote_at_req[key(rsp.tgt, rsp.txn_id)]) begin
+      hit(CovLinkDisabled);
+    end
     if (rsp.err) stash_refused(rsp.tgt, rsp.txn_id);
     else if (rsp.opcode inside {RSP_COMP, RSP_COMP_DBID}) stash_slot(rsp.tgt, rsp.txn_id, rsp.slot);
     case (rsp.opcode)

@@ -2,6 +2,14 @@
 `include "fb_tests_mutants2.svh"
 
 class fb_tests_cfg extends fb_tests_mutants2;
+  localparam logic [ApbAddrW-1:0] RegBlockId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegCfgLink = 12'h0C0;
+  localparam logic [ApbAddrW-1:0] RegActLink = 12'h0C4;
+  localparam logic [ApbAddrW-1:0] RegLinkStatus = 12'h0C8;
+  localparam logic [ApbAddrW-1:0] RegMapBase0 = 12'h200;  // CFG_MAP_BASEn at +8n, CFG_MAP_SIZEn at +8n+4
+  localparam logic [ApbDataW-1:0] BlockIdValue = 32'h4642_0003;
+  localparam logic [ApbDataW-1:0] LinkReset = 32'h0400_0000;
+
   // SF row layout found at run time, the tag field offset and bits that only the body codeword uses
   int tag_offset = -1;
   int body_bits[$];
@@ -22,6 +30,7 @@ class fb_tests_cfg extends fb_tests_mutants2;
       "top_ecc_uncorrectable": ecc_uncorrectable();
       "top_axi_errors": axi_errors();
       "top_credit_overrun": credit_overrun();
+      "top_link_regs": link_regs();
       default: super.run(name);
     endcase
   endtask
@@ -692,6 +701,82 @@ class fb_tests_cfg extends fb_tests_mutants2;
     request(2, REQ_READ_SHARED, line);
     expect_grant(2, line, ST_E, 1'b0);
     request(3, REQ_READ_SHARED, line);
+    env.flush_and_check();
+  endtask
+
+  // LINK AND MAP REGISTERS
+  // Register behaviour of this map version only. No request is sent, so the map is free to hold any range.
+  task automatic link_regs();
+    logic [ApbDataW-1:0] agent_bits = IsLarge ? 32'h3f : 32'h0f;
+    logic [ApbDataW-1:0] link_bits = 32'h1f00_0000 | (agent_bits << 16) | (agent_bits << 8);
+    logic [ApbDataW-1:0] link_value = 32'h1009_0501;  // ENABLE, agent 5, gateway 9, reserve 16
+    logic [ApbDataW-1:0] base[NumMapRanges];
+    logic [ApbDataW-1:0] size[NumMapRanges];
+    logic [ApbDataW-1:0] value;
+    logic [ApbAddrW-1:0] unmapped[$];
+    bit err;
+    start();
+
+    // Reset values
+    expect_reg(RegBlockId, '1, BlockIdValue, "ID");
+    expect_reg(RegCfgLink, '1, LinkReset, "CFG_LINK after reset");
+    expect_reg(RegActLink, '1, LinkReset, "ACT_LINK after reset");
+    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after reset");
+    for (int n = 0; n < NumMapRanges; n++) begin
+      expect_reg(RegMapBase0 + 8 * n, '1, '0, $sformatf("CFG_MAP_BASE%0d after reset", n));
+      expect_reg(RegMapBase0 + 8 * n + 4, '1, '0, $sformatf("CFG_MAP_SIZE%0d after reset", n));
+    end
+
+    // CFG_LINK keeps its fields and drops ENABLE, ACT_LINK follows only at the commit
+    reg_write(RegCfgLink, '1);
+    expect_reg(RegCfgLink, '1, link_bits, "CFG_LINK after writing ones");
+    reg_write(RegCfgLink, link_value);
+    expect_reg(RegCfgLink, '1, link_value & ~32'h1, "CFG_LINK after a write with ENABLE set");
+    expect_reg(RegActLink, '1, LinkReset, "ACT_LINK before the commit");
+
+    // Map registers read the written value before and after the commit
+    for (int n = 0; n < NumMapRanges; n++) begin
+      base[n] = 32'hf000_0000 | (32'(n) << 24) | 32'(16 * n + 3);
+      size[n] = ((n % 2) == 1 ? 32'hf000_0000 : 32'h7000_0000) | 32'(n);
+      reg_write(RegMapBase0 + 8 * n, base[n]);
+      reg_write(RegMapBase0 + 8 * n + 4, size[n]);
+    end
+    for (int n = 0; n < NumMapRanges; n++) begin
+      expect_reg(RegMapBase0 + 8 * n, '1, base[n] & 32'h0fff_ffff, $sformatf("CFG_MAP_BASE%0d before the commit", n));
+      expect_reg(RegMapBase0 + 8 * n + 4, '1, size[n] & 32'h8fff_ffff,
+                 $sformatf("CFG_MAP_SIZE%0d before the commit", n));
+    end
+    commit_and_wait(200, "link and map commit");
+    expect_reg(RegActLink, '1, link_value & ~32'h1, "ACT_LINK after the commit");
+    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after the commit");
+    for (int n = 0; n < NumMapRanges; n++) begin
+      expect_reg(RegMapBase0 + 8 * n, '1, base[n] & 32'h0fff_ffff, $sformatf("CFG_MAP_BASE%0d after the commit", n));
+      expect_reg(RegMapBase0 + 8 * n + 4, '1, size[n] & 32'h8fff_ffff,
+                 $sformatf("CFG_MAP_SIZE%0d after the commit", n));
+    end
+
+    // Read-only registers answer PSLVERR on a write and keep their value
+    env.apb.write(RegActLink, 32'h0, err);
+    expect_true(err, "write to ACT_LINK did not answer PSLVERR");
+    env.apb.write(RegLinkStatus, 32'h7, err);
+    expect_true(err, "write to LINK_STATUS did not answer PSLVERR");
+    expect_reg(RegActLink, '1, link_value & ~32'h1, "ACT_LINK after a write");
+    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after a write");
+
+    // Offsets outside the map, the link counters PERF22 to PERF30 among them
+    unmapped = '{12'h0B0, 12'h0CC, 12'h0FC, 12'h158, 12'h178, 12'h17C, 12'h1FC, 12'h202, 12'h206, 12'h240};
+    foreach (unmapped[idx]) begin
+      env.apb.read(unmapped[idx], value, err);
+      expect_true(err, $sformatf("read of 0x%03h did not answer PSLVERR", unmapped[idx]));
+      env.apb.write(unmapped[idx], '1, err);
+      expect_true(err, $sformatf("write to 0x%03h did not answer PSLVERR", unmapped[idx]));
+    end
+    expect_reg(RegMapBase0, '1, base[0] & 32'h0fff_ffff, "CFG_MAP_BASE0 after a misaligned write");
+    expect_reg(RegMapBase0 + 4, '1, size[0] & 32'h8fff_ffff, "CFG_MAP_SIZE0 after a misaligned write");
+
+    // Map cleared again
+    for (int n = 0; n < NumMapRanges; n++) reg_write(RegMapBase0 + 8 * n + 4, '0);
+    commit_and_wait(200, "map cleared");
     env.flush_and_check();
   endtask
 endclass
