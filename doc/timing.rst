@@ -568,6 +568,68 @@ The split of ``fb_sf_pipe.sv`` into the pipe, ``fb_sf_front.sv`` and ``fb_sf_his
 (``26c5d0b``) left the synthesized unit as it was: ``make synth-unit UNIT=fb_sf_pipe`` gave the same
 cells, registers, area and slack before and after it in both builds.
 
+Address map and link registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The link and map registers, the map limits formed at the commit, the map decode at admission and the
+link error source (``f24a971``) change ``fb_cfg`` and ``fb_req_ingress``. Both units were run by
+``make synth-unit UNIT=<unit> JOBS=2`` and ``make synth-unit UNIT=<unit> SYNTH_BUILD=small JOBS=2``
+on that commit and, for comparison, on the commit before the change (``97be513``), one run at a
+time. Every run met the clock, had no path from an input to an output and passed the check of its
+registered outputs. Slack is the synthesis estimate, and the netlist slack is given in parentheses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 12 14 12 14 24
+
+   * - Unit
+     - Build
+     - Cells, before
+     - Slack (ps), before
+     - Cells, after
+     - Slack (ps), after
+     - Worst path after (depth)
+   * - ``fb_req_ingress``
+     - Large
+     - 36,545
+     - 8 (-119)
+     - 40,864
+     - 1 (-187)
+     - ``rsp_ready_i`` to ``occupancy_q`` (14)
+   * - ``fb_req_ingress``
+     - Small
+     - 12,576
+     - 29 (75)
+     - 13,817
+     - 6 (111)
+     - ``head_q`` to ``admit_valid_o`` (13)
+   * - ``fb_cfg``
+     - Large
+     - 8,604
+     - 10 (-108)
+     - 12,440
+     - 19 (-28)
+     - ``err_i`` to ``err_overflow_q`` (25)
+   * - ``fb_cfg``
+     - Small
+     - 6,499
+     - 1 (-83)
+     - 10,238
+     - 42 (-37)
+     - ``perf_i`` to ``perf_count_q`` (21)
+
+``fb_cfg`` gained 1,178 registers in the Large build (2,880) and 1,171 in the Small build (2,346),
+the shadow map, the active map with its limits and the two link words. ``fb_req_ingress`` gained 52
+and 50. The worst paths before were ``overflow_q`` to ``granted_q`` and ``head_q`` to
+``admit_valid_o`` in the ingress, and ``perf_i`` to ``perf_count_q`` in ``fb_cfg``.
+
+A first version of the ingress, run the same way and not committed, selected the decode of the
+loaded or of the kept request in front of one register. Synthesis then shared one decoder behind
+``head_load``, which depends on ``rsp_ready_i``, and the worst path of both builds ran from
+``rsp_ready_i`` into that register (19 ps Large, 5 ps Small). Each decode now has a register of its
+own and the select follows them. None of the 12 paths that the estimate lists in either build
+starts or ends at a decode register.
+
 Failing paths
 -------------
 
@@ -597,6 +659,8 @@ The paths with the least margin are these. They are where a change will show fir
   counters, and ``fb_req_ingress`` by 4 ps in the Large build on the head register to
   ``admit_req_o``, a path of one cell.
 - ``fb_atomic`` meets by 5 ps in the Small build on the monitor update from the pipes.
+- ``fb_req_ingress`` meets by 1 ps in the Large build from ``rsp_ready_i`` into ``occupancy_q`` on
+  ``f24a971`` (see Address map and link registers).
 
 Layout
 ------
