@@ -418,6 +418,12 @@ refusal is counted in no performance counter, neither in PERF0 (REQ_ACCEPTED)
 nor in PERF1 (RETRY), and an event that is not logged adds to the overflow
 count.
 
+Note that the refusal changes nothing, also for a line that an agent cached
+before the commit that made it remote. Its SF entry stays, and the agent's
+EvictDirty of the line is refused like any other request, so the dirty data has
+no place to go. Software must therefore make a range remote only while no
+agent holds a line in it.
+
 The link agent id, the gateway id and GW_RESERVE are stored, committed and
 shown in ACT_LINK, and they have no effect in this version. A commit never
 checks them, and LINK_STATUS reads 0.
