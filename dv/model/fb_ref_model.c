@@ -102,6 +102,8 @@ typedef struct {
   uint32_t at_snoop[LINE_WORDS]; /* ReadOnce: line value at that answer */
   long long seq;                 /* order of admission at the REQ port */
   int stash_idx;                 /* stash record of a write stash or StashOnce, or -1 */
+  int remote;                    /* the line is remote under the map its admission saw */
+  int remote_unsure;             /* taken while a map commit was in progress, so either map may apply */
 } txn_rec_t;
 
 /* STASHES */
@@ -230,6 +232,78 @@ static line_rec_t *find_line(long long line) {
 
 static int agent_ok(int agent) { return agent >= 0 && agent < num_agents; }
 
+/* ADDRESS MAP */
+#define MAP_RANGES 8
+#define MAP_UNIT_SHIFT 14 /* line address bits below a 1 MiB unit */
+
+typedef struct {
+  int enable;
+  long long base;
+  long long size;
+} map_range_t;
+
+static map_range_t map_shadow[MAP_RANGES];
+static map_range_t map_active[MAP_RANGES];
+static map_range_t map_before[MAP_RANGES];
+static int map_window;
+static int map_refusals;
+
+static void map_clear(void) {
+  memset(map_shadow, 0, sizeof(map_shadow));
+  memset(map_active, 0, sizeof(map_active));
+  memset(map_before, 0, sizeof(map_before));
+  map_window = 0;
+  map_refusals = 0;
+}
+
+/* The sum of base and size is not cut to the field width, so a range may reach the top of the address space */
+static int map_holds(const map_range_t *map, long long line) {
+  long long unit = (long long)((unsigned long long)line >> MAP_UNIT_SHIFT);
+  int range;
+  for (range = 0; range < MAP_RANGES; range++) {
+    if (map[range].enable && unit >= map[range].base && unit < map[range].base + map[range].size) return 1;
+  }
+  return 0;
+}
+
+static void map_judge(txn_rec_t *rec) {
+  int now_remote = map_holds(map_active, rec->line);
+  rec->remote_unsure = map_window && now_remote != map_holds(map_before, rec->line);
+  rec->remote = now_remote && !rec->remote_unsure;
+}
+
+void fbm_map_range(int range, long long base, long long size, int enable) {
+  if (range < 0 || range >= MAP_RANGES) return;
+  map_shadow[range].base = base & 0xfffffffLL;
+  map_shadow[range].size = size & 0xfffffffLL;
+  map_shadow[range].enable = enable != 0;
+}
+
+/* From here until fbm_map_settle, a request whose line the commit moves may see the old or the new map, and so
+   may one taken earlier that has not been answered yet. A retried request is judged again at its resend. */
+void fbm_map_commit(void) {
+  int agent, txn;
+  memcpy(map_before, map_active, sizeof(map_before));
+  memcpy(map_active, map_shadow, sizeof(map_active));
+  map_window = 1;
+  for (agent = 0; agent < MAX_AGENTS; agent++) {
+    for (txn = 0; txn < NUM_TXN; txn++) {
+      txn_rec_t *rec = &txns[agent][txn];
+      if (!rec->valid || rec->retried) continue;
+      if (map_holds(map_before, rec->line) != map_holds(map_active, rec->line)) {
+        rec->remote_unsure = 1;
+        rec->remote = 0;
+      }
+    }
+  }
+}
+
+void fbm_map_settle(void) { map_window = 0; }
+
+int fbm_map_remote(long long line) { return map_holds(map_active, line); }
+
+int fbm_map_refusals(void) { return map_refusals; }
+
 /* SETUP */
 static void stash_clear(void) {
   memset(stashes, 0, sizeof(stashes));
@@ -253,6 +327,7 @@ void fbm_init(int agents, int agents_in_build, int verbose) {
   memset(retired, 0, sizeof(retired));
   memset(monitor_valid, 0, sizeof(monitor_valid));
   stash_clear();
+  map_clear();
 }
 
 /* Agents are reset with the slice, so dirty data they held is gone and memory is the truth again. The stash
@@ -270,6 +345,7 @@ void fbm_reset(void) {
   memset(grants_open, 0, sizeof(grants_open));
   memset(monitor_valid, 0, sizeof(monitor_valid));
   stash_clear();
+  map_clear();
 }
 
 /* Active stash enable mask, as the last accepted commit left it */
@@ -686,6 +762,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
     rec->allow_retry = 0;
     rec->offline = !online[agent];
     rec->retired = retired[agent];
+    map_judge(rec);
     rec->snooped = 0;
     rec->seq = ++req_seq;
     if (rec->stash_idx >= 0) {
@@ -720,6 +797,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
   if (op == REQ_ATOMIC) rec->returns_at_req = find_line(line)->returns;
   rec->malformed = op > REQ_STASH_ONCE_UNIQUE || (op == REQ_ATOMIC && atomic_misaligned(atomic_op, atomic_dword, offset)) ||
                    stash_fields_malformed(op, stash, stash_tgt);
+  map_judge(rec);
   if (is_stash_request(op, stash) && !rec->malformed && !refusal_due(rec)) {
     int idx = stash_alloc();
     stash_rec_t *entry;
@@ -762,7 +840,27 @@ static void read_once_note(line_rec_t *line, int snooped) {
 
 /* A request that must be refused may only get RSP_COMP with err */
 static int refusal_due(txn_rec_t *rec) {
-  return rec->malformed || rec->retired || (rec->offline && !is_eviction(rec->op));
+  return rec->malformed || rec->retired || (rec->offline && !is_eviction(rec->op)) || rec->remote;
+}
+
+static const char *refusal_name(const txn_rec_t *rec) {
+  if (rec->malformed) return "malformed";
+  if (rec->retired || (rec->offline && !is_eviction(rec->op))) return "agent offline";
+  return "remote line, link disabled";
+}
+
+/* A refusal for a remote line changes nothing at the home. A dirty eviction refused so loses its data, and the
+   line keeps the value memory holds. */
+static int remote_refused(int agent, txn_rec_t *rec, line_rec_t *line) {
+  if (rec->malformed || rec->retired || (rec->offline && !is_eviction(rec->op))) return 0;
+  if (!rec->remote && !rec->remote_unsure) return 0;
+  map_refusals++;
+  if (rec->op == REQ_EVICT_DIRTY && line->evb[agent] == EVB_DIRTY) {
+    if (verbose_level) printf("MODEL: EvictDirty of agent %d line 0x%llx refused as remote, its data is lost\n", agent, rec->line);
+    memcpy(line->cur, line->mem, sizeof(line->cur));
+    line->evb[agent] = EVB_NONE;
+  }
+  return 1;
 }
 
 static int nobody_holds(line_rec_t *line, const char *what, int agent) {
@@ -821,7 +919,8 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slo
   line = find_line(rec->line);
 
   if (err) {
-    if (opcode == RSP_COMP && (refusal_due(rec) || !online[agent])) {
+    if (opcode == RSP_COMP && (refusal_due(rec) || rec->remote_unsure || !online[agent])) {
+      remote_refused(agent, rec, line);
       if (is_eviction(rec->op)) {
         if (line->evb[agent] == EVB_DIRTY) {
           return model_error("EvictDirty of agent %d line 0x%llx refused while its buffer holds the only dirty copy", agent,
@@ -838,7 +937,7 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slo
   }
   if (opcode != RSP_RETRY_ACK && refusal_due(rec)) {
     return model_error("agent %d txn %d op %d line 0x%llx was served (opcode %d) but must be refused (%s)", agent, txn,
-                       rec->op, rec->line, opcode, rec->malformed ? "malformed" : "agent offline");
+                       rec->op, rec->line, opcode, refusal_name(rec));
   }
   if (opcode != RSP_RETRY_ACK && stash_finish_older(rec->line, rec->seq, offer_order + 1, "a later request was answered")) {
     return 1;
@@ -965,7 +1064,7 @@ int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, i
   if (rec->retried) return model_error("data grant to agent %d txn %d while it waits for a credit grant", agent, txn);
   if (refusal_due(rec)) {
     return model_error("agent %d txn %d op %d line 0x%llx got data but must be refused (%s)", agent, txn, rec->op, rec->line,
-                       rec->malformed ? "malformed" : "agent offline");
+                       refusal_name(rec));
   }
   line = find_line(rec->line);
   if (stash_finish_older(rec->line, rec->seq, offer_order + 1, "a later request got its data")) return 1;

@@ -14,6 +14,13 @@ void fbm_set_online(int agent, int online);
 void fbm_offline_done(int agent);
 void fbm_set_stash_enable(long long mask);
 
+/* ADDRESS MAP */
+void fbm_map_range(int range, long long base, long long size, int enable);
+void fbm_map_commit(void);
+void fbm_map_settle(void);
+int fbm_map_remote(long long line);
+int fbm_map_refusals(void);
+
 /* MEMORY IMAGE */
 void fbm_mem_read(long long line, int beat, svBitVecVal *data);
 void fbm_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb);
