@@ -76,7 +76,9 @@ The reference model fails the test on any of these:
   than the grant of an accepted write stash, or a grant that breaks single
   writer or multiple readers,
 * a forwarding snoop that names no outstanding request of a fitting type,
-* a request served that must be refused (malformed, or from an offline agent),
+* a request served that must be refused (malformed, from an offline agent,
+  or for a line of an enabled map range), or a request refused that must be
+  served,
 * a StoreExcl that succeeds after its monitor was cleared,
 * an atomic result with other byte enables than the old value's lanes, or a
   wrong old value,
@@ -946,6 +948,97 @@ only from the first pass, so the check is of the pipe's own output.
 top_mig_unique_decay checks that a ReadUnique that ends a clean migratory grant
 makes the counter decay, so that the next reader gets S, with one grant and one
 decay counted.
+
+Address map and remote lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Register map version 3 holds the link registers and the map ranges, and the
+link port is not built yet. CFG_LINK.ENABLE therefore stays 0, and every
+request for a line of an enabled range gets RSP_COMP with err set and is
+logged as LINK_DISABLED. The reference model keeps the committed map and
+refuses such requests in its checks. A test tells the model the shadow map
+with each register write and marks the commit. From just before the COMMIT
+write until four cycles after it, the model lets a request whose line the
+commit moves see either map, and the same holds for a request taken earlier
+and not answered yet. A retried request is judged again at its resend. A
+refused EvictDirty loses its data, because the agent drops its buffer on the
+error, so the model takes the memory value as the line's value from then on.
+The error source (8) cannot be seen at the ports, except in the order of two
+events logged in one cycle, and no test checks it.
+
+Each test below also runs as a ``_small`` line in the Small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_map_regs
+     - ID reads version 3. Reset values of CFG_LINK, ACT_LINK, LINK_STATUS
+       and the 16 map registers, their write masks (ENABLE stays 0, the agent
+       id fields are 4 bits wide in the Small build), byte strobes, PSLVERR on
+       writes to ACT_LINK and LINK_STATUS, on reads and writes of PERF22 to
+       PERF30, on the gaps beside the new registers and on a misaligned
+       write. Commits with ENABLE written 1 are accepted, copy the other
+       fields to ACT_LINK and leave LINK_STATUS 0, also with GW_RESERVE 0, 1,
+       17 and 31, an enabled range of size 0, and class reservations of every
+       tracker entry with GW_RESERVE 16. Every setting can be written back.
+   * - top_map_edges
+     - A range written and not committed acts on nothing. The first and last
+       line inside a range of three units are refused, and the lines just
+       before and after it are served. A range at base 0 and one on the top
+       unit hold line 0 and the top line. A range that runs past the top holds
+       the top units and nothing at address 0 (the sum of base and size is not
+       cut to 28 bits). Overlapping ranges, and then one of them disabled. An
+       enabled range of size 0 and a disabled range hold nothing, and a range
+       disabled again frees its lines.
+   * - top_map_opcodes
+     - Every opcode on a remote line: the eleven that need no copy, both write
+       stashes, Upgrade from S, StoreExcl after ReadExcl, WriteClean from M,
+       EvictClean and EvictDirty. Each gets RSP_COMP with err, and the log
+       holds LINK_DISABLED, not fatal, with the requester, the line in
+       ERR_LINE0 and ERR_LINE1, the set in ERR_LOCATION and no overflow.
+       IRQ_STATUS.ERROR and ``irq_o`` are set, no snoop, stash offer or AXI
+       transfer of the line follows, and the holders keep their states.
+       ``irq_o`` follows IRQ_STATUS and IRQ_ENABLE.
+   * - top_map_unchanged
+     - A dirty owner and two sharers hold lines of a unit that then turns
+       remote. Eight request types of another agent are refused, each sent
+       together with a request of a local line next to the unit or in the same
+       SF set, which is served. No holder is snooped, memory is neither read
+       nor written for the two lines, and the owner keeps its data. Once the
+       unit is local again, a reader gets the owner's data forwarded and a
+       ReadUnique invalidates the sharers.
+   * - top_map_commit_timing
+     - Eight commits, alternately making a unit remote and local, each with
+       ten ReadShared requests sent one a cycle around it. A request whose REQ
+       flit is taken after the completion cycle of the COMMIT write must see
+       the new map, and the test prints which map each earlier one saw.
+   * - top_map_order
+     - On remote lines, malformed requests (a misaligned atomic, a StashOnce
+       without the stash flag, the flag on a ReadShared) are logged as
+       REQ_MALFORMED. While an agent's offline operation waits for its slow
+       ReadShared, its ReadShared is logged as REQ_OFFLINE, its EvictClean as
+       LINK_DISABLED and its misaligned atomic as REQ_MALFORMED. After the
+       operation, a ReadUnique of a remote line is REQ_OFFLINE and a CleanShared
+       with the stash flag REQ_MALFORMED.
+   * - top_map_retry
+     - Class 0 is left six entries, filled by slow ReadOnce misses. A
+       ReadShared is retried, its line turns remote, and its resend on the
+       credit grant is refused as LINK_DISABLED. A remote ReadShared sent
+       while the class is full may be retried or refused at once, and must be
+       refused in the end. Afterwards six class-0 requests are taken with no
+       retry.
+   * - top_map_random
+     - Mixed traffic with 10% stashes over 32 lines in eight units and four
+       sets. Two units (a quarter of the lines) are remote through
+       overlapping ranges, beside an enabled range of size 0 and a disabled
+       range. Halfway through, with REQ held, two other units take their
+       place while agents may hold their lines. The model checks every
+       request, and after the traffic and again after the flush the error log
+       must hold LINK_DISABLED and count exactly the model's refusals (one
+       logged plus the overflow count).
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -7,6 +7,11 @@ package fb_tb_pkg;
   import "DPI-C" function void fbm_set_online(input int agent, input int online);
   import "DPI-C" function void fbm_offline_done(input int agent);
   import "DPI-C" function void fbm_set_stash_enable(input longint mask);
+  import "DPI-C" function void fbm_map_range(input int range, input longint base, input longint size, input int enable);
+  import "DPI-C" function void fbm_map_commit();
+  import "DPI-C" function void fbm_map_settle();
+  import "DPI-C" function int fbm_map_remote(input longint line);
+  import "DPI-C" function int fbm_map_refusals();
   import "DPI-C" function void fbm_mem_read(input longint line, input int beat, output bit [DataW-1:0] data);
   import "DPI-C" function void fbm_mem_write(input longint line, input int beat, input bit [DataW-1:0] data,
                                              input int unsigned strb);
@@ -204,5 +209,6 @@ package fb_tb_pkg;
   `include "fb_tests_stash_mix.svh"
   `include "fb_tests_stash_close.svh"
   `include "fb_tests_offline_sa.svh"
+  `include "fb_tests_map.svh"
 
 endpackage

@@ -6,6 +6,7 @@ typedef class fb_tests_stash;
 typedef class fb_tests_stash_mix;
 typedef class fb_tests_stash_close;
 typedef class fb_tests_offline_sa;
+typedef class fb_tests_map;
 
 class fb_tests;
   fb_env env;
@@ -96,6 +97,7 @@ class fb_tests;
       end
       default: begin
         if (name.len() > 15 && name.substr(0, 14) == "top_offline_sa_") run_offline_sa(name);
+        else if (name.len() > 8 && name.substr(0, 7) == "top_map_") run_map(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_stash_mix_") run_stash_mix(name);
         else if (name.len() > 16 && name.substr(0, 15) == "top_stash_close_") run_stash_close(name);
@@ -144,6 +146,11 @@ class fb_tests;
   task automatic run_offline_sa(string name);
     fb_tests_offline_sa offline_sa = new(env);
     offline_sa.run_offline_sa(name);
+  endtask
+
+  task automatic run_map(string name);
+    fb_tests_map map = new(env);
+    map.run_map(name);
   endtask
 
   virtual task automatic race_test(string name);
