@@ -210,8 +210,8 @@ class fb_tests_map extends fb_tests_closure;
       REQ_EVICT_CLEAN, REQ_EVICT_DIRTY: return cache.evict(line);
       REQ_READ_ONCE: return cache.read_once(line);
       REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
-        if (stash_tgt >= 0) return cache.write_stash(line, op == REQ_WRITE_UNIQUE_FULL, value, {4{32'h0F0F_3C3C}}, stash_tgt);
-        return cache.write_unique(line, op == REQ_WRITE_UNIQUE_FULL, value, {4{32'h0F0F_3C3C}});
+        if (stash_tgt >= 0) return cache.write_stash(line, op == REQ_WRITE_UNIQUE_FULL, value, {2{32'h0F0F_3C3C}}, stash_tgt);
+        return cache.write_unique(line, op == REQ_WRITE_UNIQUE_FULL, value, {2{32'h0F0F_3C3C}});
       end
       REQ_CLEAN_SHARED: return cache.clean_shared(line);
       REQ_CLEAN_INVALID: return cache.clean_invalid(line);
