@@ -484,11 +484,9 @@ class fb_tests_map extends fb_tests_closure;
     expect_state(2, line_shared, ST_S);
     expect_refused(6, REQ_STORE_EXCL, line_excl, "StoreExcl of a remote line");
     expect_state(6, line_excl, excl_state);
-    expect_refused(5, REQ_WRITE_CLEAN, line_write_clean, "WriteClean of a remote line");
-    expect_state(5, line_write_clean, ST_M);
     expect_refused(3, REQ_EVICT_CLEAN, line_clean, "EvictClean of a remote line");
     expect_refused(4, REQ_EVICT_DIRTY, line_dirty, "EvictDirty of a remote line");
-    $display("INFO: %0d requests of 16 opcodes refused on remote lines, each logged alone", refusals_seen);
+    $display("INFO: %0d requests of 15 opcodes refused on remote lines, each logged alone", refusals_seen);
 
     // The interrupt follows IRQ_STATUS
     reg_write(RegIrqStatus, 32'h1);
@@ -501,6 +499,10 @@ class fb_tests_map extends fb_tests_closure;
     reg_write(RegIrqEnable, 32'h1);
     env.cycles(2);
     expect_true(vif.irq, "irq_o low after IRQ_ENABLE.ERROR was set again");
+
+    // WriteClean last, so that a failure here leaves every other opcode checked
+    expect_refused(5, REQ_WRITE_CLEAN, line_write_clean, "WriteClean of a remote line");
+    expect_state(5, line_write_clean, ST_M);
     clear_errors();
     env.flush_and_check();
   endtask
