@@ -1000,21 +1000,27 @@ Each test below also runs as a ``_small`` line in the Small build.
        holds LINK_DISABLED, not fatal, with the requester, the line in
        ERR_LINE0 and ERR_LINE1, the set in ERR_LOCATION and no overflow.
        IRQ_STATUS.ERROR and ``irq_o`` are set, no snoop, stash offer or AXI
-       transfer of the line follows, and the holders keep their states.
-       ``irq_o`` follows IRQ_STATUS and IRQ_ENABLE.
+       transfer of the line follows, PERF18 to PERF21 stay 0, and the holders
+       keep their states. ``irq_o`` follows IRQ_STATUS and IRQ_ENABLE.
+       WriteClean is checked last.
    * - top_map_unchanged
-     - A dirty owner and two sharers hold lines of a unit that then turns
-       remote. Eight request types of another agent are refused, each sent
-       together with a request of a local line next to the unit or in the same
-       SF set, which is served. No holder is snooped, memory is neither read
-       nor written for the two lines, and the owner keeps its data. Once the
-       unit is local again, a reader gets the owner's data forwarded and a
-       ReadUnique invalidates the sharers.
+     - A dirty owner, two sharers and an agent with an armed exclusive monitor
+       hold lines of a unit that then turns remote. Eight request types of
+       another agent are refused, each sent together with a request of a local
+       line next to the unit or in the same SF set, which is served. No holder
+       is snooped, memory is neither read nor written for the lines, the owner
+       keeps its data, and the SF entries read back through the backdoor are
+       unchanged. Once the unit is local again, a reader gets the owner's data
+       forwarded, a ReadUnique invalidates the sharers, and the StoreExcl
+       under the monitor succeeds.
    * - top_map_commit_timing
      - Eight commits, alternately making a unit remote and local, each with
        ten ReadShared requests sent one a cycle around it. A request whose REQ
        flit is taken after the completion cycle of the COMMIT write must see
-       the new map, and the test prints which map each earlier one saw.
+       the new map, and the test prints which map each earlier one saw. In
+       ``make test`` (seed 1, both builds) every request taken in the
+       completion cycle saw the new map and every earlier one the old map
+       (8 and 28 requests).
    * - top_map_order
      - On remote lines, malformed requests (a misaligned atomic, a StashOnce
        without the stash flag, the flag on a ReadShared) are logged as

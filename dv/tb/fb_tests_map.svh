@@ -266,6 +266,22 @@ class fb_tests_map extends fb_tests_closure;
     else expect_served(agent, line, full);
   endtask
 
+  // The tag codeword sits in the low bits of the row, the state below the tag
+  task automatic entry_way(line_t line, output int way, output logic [SfRowW-1:0] found);
+    logic [SfRowW-1:0] row;
+    dir_tag_t tag;
+    way = -1;
+    found = '0;
+    for (int idx = 0; idx < int'(SfWays); idx++) begin
+      sf_read(line, idx, row);
+      tag = dir_tag_t'(row[DirTagDataW-1:0]);
+      if (tag.tag === line_tag(line) && tag.state !== DIR_I) begin
+        way = idx;
+        found = row;
+      end
+    end
+  endtask
+
   // REGISTERS
   task automatic map_regs();
     logic [ApbDataW-1:0] value;
@@ -478,6 +494,10 @@ class fb_tests_map extends fb_tests_closure;
     expect_refused(7, REQ_WRITE_UNIQUE_FULL, unit_line(unit, 64'h200), "WriteUniqueFull stash of a remote line", 8);
     expect_refused(7, REQ_WRITE_UNIQUE_PTL, unit_line(unit, 64'h201), "WriteUniquePtl stash of a remote line", 8);
     expect_true(env.agents[8].stash_offers == 0, "the stash target was offered a remote line");
+    for (int idx = 0; idx < 4; idx++) begin
+      expect_reg(RegPerf0 + ApbAddrW'(4 * (18 + idx)), '1, '0,
+                 $sformatf("PERF%0d after refused stash requests", 18 + idx));
+    end
 
     expect_refused(1, REQ_UPGRADE, line_shared, "Upgrade of a remote line");
     expect_state(1, line_shared, ST_S);
@@ -512,6 +532,12 @@ class fb_tests_map extends fb_tests_closure;
     longint unsigned unit = 64'h3C1;
     line_t line = unit_line(unit, 64'h0A1);
     line_t shared = unit_line(unit, 64'h0A2);
+    line_t monitored = unit_line(unit, 64'h0A3);
+    int way_line;
+    int way_shared;
+    logic [SfRowW-1:0] row_line;
+    logic [SfRowW-1:0] row_shared;
+    logic [SfRowW-1:0] row;
     line_t neighbours[4];
     req_op_e ops[8] = '{REQ_READ_UNIQUE, REQ_READ_SHARED, REQ_CLEAN_INVALID, REQ_CLEAN_SHARED, REQ_READ_ONCE,
                         REQ_WRITE_UNIQUE_FULL, REQ_ATOMIC, REQ_STASH_ONCE_UNIQUE};
@@ -536,6 +562,7 @@ class fb_tests_map extends fb_tests_closure;
     held = env.agents[1].data[line];
     request(2, REQ_READ_SHARED, shared);
     request(3, REQ_READ_SHARED, shared);
+    do_request(8, REQ_READ_EXCL, monitored);
     env.wait_quiet(20);
     memory = memory_of(line);
     set_range(0, unit, 1, 1'b1);
@@ -544,6 +571,9 @@ class fb_tests_map extends fb_tests_closure;
     snoops_shared = snoops_on(shared);
     axi_line = axi_on(line);
     axi_shared = axi_on(shared);
+    entry_way(line, way_line, row_line);
+    entry_way(shared, way_shared, row_shared);
+    expect_true(way_line >= 0 && way_shared >= 0, "no SF entry for the held lines");
 
     // Each refusal is followed at once by a request of a local neighbour
     foreach (ops[idx]) begin
@@ -568,6 +598,12 @@ class fb_tests_map extends fb_tests_closure;
       expect_state(3, shared, ST_S);
     end
     expect_refused(5, REQ_READ_UNIQUE, shared, "ReadUnique of a shared remote line");
+    expect_refused(5, REQ_READ_UNIQUE, monitored, "ReadUnique of a remote line under an armed monitor");
+    expect_refused(9, REQ_WRITE_UNIQUE_FULL, monitored, "WriteUniqueFull of a remote line under an armed monitor");
+    sf_read(line, way_line, row);
+    expect_true(row === row_line, $sformatf("SF entry of the held line changed from 0x%032h to 0x%032h", row_line, row));
+    sf_read(shared, way_shared, row);
+    expect_true(row === row_shared, $sformatf("SF entry of the shared line changed from 0x%032h to 0x%032h", row_shared, row));
     env.wait_quiet(20);
     expect_true(axi_on(line) == axi_line && axi_on(shared) == axi_shared, "memory was read or written for a remote line");
     expect_true(memory_of(line) == memory, "memory of the held remote line changed");
@@ -581,6 +617,8 @@ class fb_tests_map extends fb_tests_closure;
     request(7, REQ_READ_UNIQUE, shared);
     expect_state(2, shared, ST_I);
     expect_state(3, shared, ST_I);
+    do_request(8, REQ_STORE_EXCL, monitored);
+    expect_true(env.agents[8].excl_ok == 1, "the monitor armed before the refusals did not hold");
     env.flush_and_check();
   endtask
 
