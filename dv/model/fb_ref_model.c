@@ -247,6 +247,7 @@ static map_range_t map_active[MAP_RANGES];
 static map_range_t map_before[MAP_RANGES];
 static int map_window;
 static int map_refusals;
+static int map_resend_refusals; /* of those, resends on a credit grant */
 
 static void map_clear(void) {
   memset(map_shadow, 0, sizeof(map_shadow));
@@ -254,6 +255,7 @@ static void map_clear(void) {
   memset(map_before, 0, sizeof(map_before));
   map_window = 0;
   map_refusals = 0;
+  map_resend_refusals = 0;
 }
 
 /* The sum of base and size is not cut to the field width, so a range may reach the top of the address space */
@@ -303,6 +305,8 @@ void fbm_map_settle(void) { map_window = 0; }
 int fbm_map_remote(long long line) { return map_holds(map_active, line); }
 
 int fbm_map_refusals(void) { return map_refusals; }
+
+int fbm_map_resend_refusals(void) { return map_resend_refusals; }
 
 /* SETUP */
 static void stash_clear(void) {
@@ -855,6 +859,7 @@ static int remote_refused(int agent, txn_rec_t *rec, line_rec_t *line) {
   if (rec->malformed || rec->retired || (rec->offline && !is_eviction(rec->op))) return 0;
   if (!rec->remote && !rec->remote_unsure) return 0;
   map_refusals++;
+  if (!rec->allow_retry) map_resend_refusals++;
   if (rec->op == REQ_EVICT_DIRTY && line->evb[agent] == EVB_DIRTY) {
     if (verbose_level) printf("MODEL: EvictDirty of agent %d line 0x%llx refused as remote, its data is lost\n", agent, rec->line);
     memcpy(line->cur, line->mem, sizeof(line->cur));

@@ -20,6 +20,7 @@ void fbm_map_commit(void);
 void fbm_map_settle(void);
 int fbm_map_remote(long long line);
 int fbm_map_refusals(void);
+int fbm_map_resend_refusals(void);
 
 /* MEMORY IMAGE */
 void fbm_mem_read(long long line, int beat, svBitVecVal *data);
