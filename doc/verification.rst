@@ -1045,6 +1045,12 @@ Each test below also runs as a ``_small`` line in the Small build.
        request, and after the traffic and again after the flush the error log
        must hold LINK_DISABLED and count exactly the model's refusals (one
        logged plus the overflow count).
+   * - top_map_random_retry
+     - The same with every request in class 0, which is left six entries, at
+       a higher rate, so that requests are retried and resent on credit
+       grants. It fails unless some resends were refused as remote (87 in the
+       Large build and 18 in the Small build under ``make test``, of 2,101 and
+       2,056 retried requests).
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

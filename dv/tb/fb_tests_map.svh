@@ -41,7 +41,8 @@ class fb_tests_map extends fb_tests_closure;
       "top_map_commit_timing": map_commit_timing();
       "top_map_order": map_order();
       "top_map_retry": map_retry();
-      "top_map_random": map_random();
+      "top_map_random": map_random(1'b0);
+      "top_map_random_retry": map_random(1'b1);
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -840,7 +841,8 @@ class fb_tests_map extends fb_tests_closure;
   // RANDOM TRAFFIC OVER A QUARTER OF REMOTE LINES
   // 32 lines in eight units and four SF sets. Units 0x40 and 0x41 are remote through overlapping ranges beside an
   // empty and a disabled range, and halfway through the ops units 0x46 and 0x47 take their place, while agents may
-  // hold lines there. Every request is judged by the model, and the log must count every refusal.
+  // hold lines there. Every request is judged by the model, and the log must count every refusal. With retries,
+  // class 0 is left six entries and takes every request, so that many requests are resent on credit grants.
   task automatic expect_refusal_count(int unsigned model_base, string what);
     logic [ApbDataW-1:0] value;
     int unsigned logged;
@@ -852,12 +854,17 @@ class fb_tests_map extends fb_tests_closure;
     if (counted != 0) expect_true(value[7:4] == 4'(ErrLinkDisabled), $sformatf("%s: code %0d logged", what, value[7:4]));
   endtask
 
-  task automatic map_random();
+  task automatic map_random(bit retries);
     line_t lines[$];
     int unsigned model_base;
     int unsigned first_phase;
     int unsigned remote_lines = 0;
+    int unsigned retried = 0;
     start();
+    if (retries) begin
+      reg_write(RegCfgReserve, {8'((TrkEntries - 6) / 3), 8'((TrkEntries - 6) / 3), 8'((TrkEntries - 6) / 3), 8'(0)});
+      commit_and_wait(200, "class reservations");
+    end
     for (int idx = 0; idx < 32; idx++) begin
       lines.push_back(unit_line(64'h40 + 64'(idx % 8), 64'((idx / 8) << SetW) + 64'(600 + idx % 4)));
     end
@@ -876,6 +883,11 @@ class fb_tests_map extends fb_tests_closure;
     for (int agent = 0; agent < int'(knobs.agents); agent++) begin
       env.agents[agent].lines = lines;
       env.agents[agent].mode = fb_agent::MODE_MIXED;
+      if (retries) begin
+        env.agents[agent].random_qos = 1'b0;
+        env.agents[agent].rate_permille = 400;
+        env.agents[agent].max_outstanding = 4;
+      end
     end
     while (!half_done()) env.cycles(50);
     first_phase = int'(fbm_map_refusals()) - model_base;
@@ -894,6 +906,12 @@ class fb_tests_map extends fb_tests_closure;
     expect_refusal_count(model_base, "after the traffic");
     env.flush_and_check();
     expect_refusal_count(model_base, "after the flush");
+    foreach (env.agents[agent]) retried += env.agents[agent].retries;
+    $display("INFO: %0d requests retried, %0d resends refused as remote", retried, fbm_map_resend_refusals());
+    if (retries) begin
+      expect_true(retried != 0, "no request was retried, so the test did not reach the class limit");
+      expect_true(fbm_map_resend_refusals() != 0, "no resend was refused as remote");
+    end
     env.report();
   endtask
 
