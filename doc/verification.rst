@@ -1012,9 +1012,9 @@ Each test below also runs as a ``_small`` line in the Small build.
        holds LINK_DISABLED, not fatal, with the requester, the line in
        ERR_LINE0 and ERR_LINE1, the set in ERR_LOCATION and no overflow.
        IRQ_STATUS.ERROR and ``irq_o`` are set, no snoop, stash offer or AXI
-       transfer of the line follows, PERF18 to PERF21 stay 0, and the holders
-       keep their states. ``irq_o`` follows IRQ_STATUS and IRQ_ENABLE.
-       WriteClean is checked last.
+       transfer of the line follows, PERF0, PERF1 and PERF18 to PERF21 stay 0,
+       and the holders keep their states. ``irq_o`` follows IRQ_STATUS and
+       IRQ_ENABLE. WriteClean is checked last.
    * - top_map_unchanged
      - A dirty owner, two sharers and an agent with an armed exclusive monitor
        hold lines of a unit that then turns remote. Eight request types of

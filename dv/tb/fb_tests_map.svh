@@ -485,6 +485,8 @@ class fb_tests_map extends fb_tests_closure;
     commit_map("remote unit");
     clear_errors();
     expect_true(!vif.irq, "irq_o high before any refusal");
+    reg_write(RegPerf0, '0);
+    reg_write(RegPerf0 + 4, '0);
 
     foreach (plain[idx]) begin
       line = unit_line(unit, 64'h100 + idx);
@@ -508,6 +510,8 @@ class fb_tests_map extends fb_tests_closure;
     expect_refused(3, REQ_EVICT_CLEAN, line_clean, "EvictClean of a remote line");
     expect_refused(4, REQ_EVICT_DIRTY, line_dirty, "EvictDirty of a remote line");
     $display("INFO: %0d requests of 15 opcodes refused on remote lines, each logged alone", refusals_seen);
+    expect_reg(RegPerf0, '1, '0, "PERF0 (REQ_ACCEPTED) after refusals only");
+    expect_reg(RegPerf0 + 4, '1, '0, "PERF1 (RETRY) after refusals only");
 
     // The interrupt follows IRQ_STATUS
     reg_write(RegIrqStatus, 32'h1);
