@@ -180,7 +180,9 @@ class fb_tests_map extends fb_tests_closure;
       tb_fail($sformatf("%s: error code %0d logged, expected LINK_DISABLED (%0d)", what, value[7:4], ErrLinkDisabled));
     end
     if (value[1]) tb_fail($sformatf("%s: LINK_DISABLED logged as fatal", what));
-    if (value[15:8] != 8'(agent)) tb_fail($sformatf("%s: error logged for agent %0d, expected %0d", what, value[15:8], agent));
+    if (value[15:8] != 8'(agent)) begin
+      tb_fail($sformatf("%s: error logged for agent %0d, expected %0d", what, value[15:8], agent));
+    end
     if (value[31:16] != 0) tb_fail($sformatf("%s: overflow count %0d after one refusal", what, value[31:16]));
     expect_reg(RegErrLine0, '1, line[31:0], {what, ": ERR_LINE0"});
     expect_reg(RegErrLine1, '1, {22'h0, line[41:32]}, {what, ": ERR_LINE1"});
@@ -211,7 +213,9 @@ class fb_tests_map extends fb_tests_closure;
       REQ_EVICT_CLEAN, REQ_EVICT_DIRTY: return cache.evict(line);
       REQ_READ_ONCE: return cache.read_once(line);
       REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
-        if (stash_tgt >= 0) return cache.write_stash(line, op == REQ_WRITE_UNIQUE_FULL, value, {2{32'h0F0F_3C3C}}, stash_tgt);
+        if (stash_tgt >= 0) begin
+          return cache.write_stash(line, op == REQ_WRITE_UNIQUE_FULL, value, {2{32'h0F0F_3C3C}}, stash_tgt);
+        end
         return cache.write_unique(line, op == REQ_WRITE_UNIQUE_FULL, value, {2{32'h0F0F_3C3C}});
       end
       REQ_CLEAN_SHARED: return cache.clean_shared(line);
@@ -592,8 +596,10 @@ class fb_tests_map extends fb_tests_closure;
       else void'(env.agents[neighbour_agent].evict(local_line));
       env.wait_agent(4);
       env.wait_agent(neighbour_agent);
-      expect_true(env.agents[4].errors == errors + 1, $sformatf("%s of the held remote line was not refused", ops[idx].name()));
-      expect_true(env.agents[neighbour_agent].errors == 0, $sformatf("neighbour 0x%0h refused beside a remote line", local_line));
+      expect_true(env.agents[4].errors == errors + 1,
+                  $sformatf("%s of the held remote line was not refused", ops[idx].name()));
+      expect_true(env.agents[neighbour_agent].errors == 0,
+                  $sformatf("neighbour 0x%0h refused beside a remote line", local_line));
       expect_link_error(4, line, $sformatf("%s beside a local request", ops[idx].name()));
       expect_true(snoops_on(line) == snoops_line && snoops_on(shared) == snoops_shared,
                   $sformatf("%s: a holder was snooped", ops[idx].name()));
@@ -608,7 +614,8 @@ class fb_tests_map extends fb_tests_closure;
     sf_read(line, way_line, row);
     expect_true(row === row_line, $sformatf("SF entry of the held line changed from 0x%032h to 0x%032h", row_line, row));
     sf_read(shared, way_shared, row);
-    expect_true(row === row_shared, $sformatf("SF entry of the shared line changed from 0x%032h to 0x%032h", row_shared, row));
+    expect_true(row === row_shared,
+                $sformatf("SF entry of the shared line changed from 0x%032h to 0x%032h", row_shared, row));
     env.wait_quiet(20);
     expect_true(axi_on(line) == axi_line && axi_on(shared) == axi_shared, "memory was read or written for a remote line");
     expect_true(memory_of(line) == memory, "memory of the held remote line changed");
