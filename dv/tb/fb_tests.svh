@@ -7,6 +7,7 @@ typedef class fb_tests_stash_mix;
 typedef class fb_tests_stash_close;
 typedef class fb_tests_offline_sa;
 typedef class fb_tests_wclean;
+typedef class fb_tests_map;
 
 class fb_tests;
   fb_env env;
@@ -98,6 +99,7 @@ class fb_tests;
       default: begin
         if (name.len() > 15 && name.substr(0, 14) == "top_offline_sa_") run_offline_sa(name);
         else if (name.len() > 11 && name.substr(0, 10) == "top_wclean_") run_wclean(name);
+        else if (name.len() > 8 && name.substr(0, 7) == "top_map_") run_map(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_stash_mix_") run_stash_mix(name);
         else if (name.len() > 16 && name.substr(0, 15) == "top_stash_close_") run_stash_close(name);
@@ -151,6 +153,11 @@ class fb_tests;
   task automatic run_wclean(string name);
     fb_tests_wclean wclean = new(env);
     wclean.run_wclean(name);
+  endtask
+
+  task automatic run_map(string name);
+    fb_tests_map map = new(env);
+    map.run_map(name);
   endtask
 
   virtual task automatic race_test(string name);
