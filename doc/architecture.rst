@@ -354,6 +354,20 @@ both pipes.
   speculatively.
 * A line that matches a back-invalidation entry or a P5 victim waits for the
   release of that back-invalidation.
+* Every entry keeps the slot of the head of its line's chain and a flag that
+  follows the head's results. The flag is set while the head's last first
+  pass missed outside a tag-lost set and replayed for want of a way or a
+  back-invalidation entry, and the head waits for no back-invalidation and no
+  snoop. An entry takes both from the entry it was chained to in the cycle
+  after admission, and when a head frees, the entry behind it becomes the head
+  of the others. An EvictClean, EvictDirty or WriteClean behind a flagged head
+  is answered RSP_COMP from the normal response port and frees without a pass
+  (protocol notes, Progress). The flag is read from its register, so the
+  answer is decided before any later pass of the head can allocate. An entry
+  freed from the middle of its chain points its successor at its own
+  predecessor. A freed tail gives the tail back to the entry ahead, unless a
+  request of the line is admitted in that cycle, which is then chained to the
+  entry ahead.
 * A line that matches nothing has its lookup chosen by its pipe in the
   admission cycle when the pipe has nothing else to do (see SF pipe), and
   otherwise issues from the tracker's issue port. If it reads data and
@@ -743,8 +757,11 @@ cycles (README, Measured results).
 Forwarding to a remote socket's home node
 -----------------------------------------
 
-This section describes a design that is specified and not yet built. No RTL
-of it exists, and the unit descriptions above do not include it.
+Most of this section is specified and not yet built. The address map with
+the refusal of remote lines, WriteClean at the home, the early answer to
+evictions behind a waiting miss (Per-line serialization) and the link unit on
+its own bench (Link unit, below) are built. The link unit is not yet in the
+slice, and the unit descriptions above hold nothing else of forwarding.
 
 In a two-socket server each socket is the home of its own part of the address
 space, and agents still send every request to the slice that the line hashes

@@ -187,7 +187,7 @@ REQ and SNP tables give the bit positions in the flit.
    * - ``opcode``
      - 4
      - [79:76] ([77:74])
-     - ``req_op_e``, values 0 to 14. 15 is malformed.
+     - ``req_op_e``, values 0 to 15.
    * - ``src``
      - 6 (4)
      - [75:70] ([73:70])
@@ -619,8 +619,10 @@ Its sources and their clearing are given in the register map.
 Link port
 ---------
 
-The link port, the address map and the link configuration are specified and
-not yet in the RTL. The ports below are not on ``fb_home_slice`` yet.
+The link port is specified and not yet on ``fb_home_slice``. The address map
+and the link configuration registers are built (register map version 3), with
+the link enable held at 0, so a request for a remote line is refused. The link
+unit is built and tested on its own bench (architecture notes, Link unit).
 
 The link port connects the slice to the home node slice of the same index in
 the other socket, the remote home, for lines that the address map makes
@@ -770,7 +772,7 @@ commit on, as the other admission settings do. The link-snoop entries (four)
 and the gateway reserve are taken from the tracker while the link is enabled,
 and a commit whose class reservations, gateway reserve and link-snoop entries
 add up to more than the tracker entries is rejected. The registers are in the
-register map under Link (planned, not in this register map version).
+register map under Address map and link.
 
 Link errors
 ~~~~~~~~~~~

@@ -694,8 +694,8 @@ allocate and send no CompAck.
 WriteClean
 ~~~~~~~~~~
 
-WriteClean is specified and not yet built (Forwarding to a remote socket's
-home node). The home serves it for every agent.
+The home serves WriteClean for every agent. The request and its agent rules
+are under Forwarding to a remote socket's home node, The WriteClean request.
 
 .. list-table::
    :header-rows: 1
@@ -1010,7 +1010,7 @@ set is marked tag-lost until reset, and agents may still hold lines of that set
 that no entry covers.
 
 * Every request that misses in a tag-lost set, apart from EvictClean,
-  EvictDirty, StashOnceShared and StashOnceUnique, first broadcasts
+  EvictDirty, WriteClean, StashOnceShared and StashOnceUnique, first broadcasts
   SNP_CLEAN_INVALID for its own line (the requester included). Dirty data is
   written to memory. The request is then served as a miss, with the snoop
   data, else memory, as its data. A stash in a tag-lost set is dropped, so a
@@ -1480,10 +1480,14 @@ Errors and reconfiguration during a stash
 Forwarding to a remote socket's home node
 -----------------------------------------
 
-This section is specified and not yet built. No RTL, reference model or test
-implements it so far. The link model (Model checking, Link model) checks the
-proxy with two local agents and a one-way SF against a remote home with one
-remote agent, on one line, before the RTL is written.
+Most of this section is specified and not yet built. The RTL holds the
+address map with the refusal of remote lines while the link is disabled
+(Errors and reset of the link), WriteClean at the home, the early answer to
+evictions behind a waiting miss (Progress) and the link unit on its own bench.
+The link enable cannot be set yet, because the link unit is not in the slice.
+The link model (Model checking, Link model) checks the proxy with two local
+agents and a one-way SF against a remote home with one remote agent, on one
+line.
 
 In a two-socket server each socket is the home of its own part of the physical
 address space. Agents still send every request to the slice that the line
@@ -1947,7 +1951,10 @@ Errors and reset of the link
    * - Event
      - Action
    * - Request for a remote line while the link is disabled
-     - RSP_COMP with err set, nothing changed, logged (LINK_DISABLED).
+     - RSP_COMP with err set, nothing changed, logged (LINK_DISABLED). The
+       request takes no tracker entry and is not retried. A malformed request
+       is refused as malformed, and one of an offline agent as offline, before
+       this check.
    * - Request of the gateway agent for a line that the map makes remote, or
        a link snoop for a local line
      - The request gets RSP_COMP with err set. The snoop is answered
@@ -2055,7 +2062,7 @@ Retry and errors
 * A malformed request gets RSP_COMP with err set and is logged
   (ERR_REQ_MALFORMED). A request is malformed when
 
-  - its opcode is out of range (15) or its atomic operation is out of range,
+  - its atomic operation is out of range,
   - it is a misaligned atomic,
   - it has an unexpected ``allow_retry`` clear,
   - it has ``stash`` set and is not a WriteUniqueFull, WriteUniquePtl,
@@ -2068,7 +2075,7 @@ Retry and errors
   ``stash`` is clear, and a target that is the requester, offline or not
   enabled for stashing drops the stash (Stash drops). A stash request that is
   malformed by its stash fields is refused as malformed also when its agent is
-  offline, as a request with an opcode out of range is.
+  offline.
 * A memory read error sets ``err`` on the DAT_COMP_DATA or DAT_ATOMIC_RESULT of
   that transaction when the data sent, or the old line of an atomic, came from
   that read. Snoop data that replaced it clears the error. The state change
