@@ -204,5 +204,6 @@ package fb_tb_pkg;
   `include "fb_tests_stash_mix.svh"
   `include "fb_tests_stash_close.svh"
   `include "fb_tests_offline_sa.svh"
+  `include "fb_tests_chain.svh"
 
 endpackage

@@ -6,6 +6,7 @@ typedef class fb_tests_stash;
 typedef class fb_tests_stash_mix;
 typedef class fb_tests_stash_close;
 typedef class fb_tests_offline_sa;
+typedef class fb_tests_chain;
 
 class fb_tests;
   fb_env env;
@@ -100,6 +101,7 @@ class fb_tests;
         else if (name.len() > 14 && name.substr(0, 13) == "top_stash_mix_") run_stash_mix(name);
         else if (name.len() > 16 && name.substr(0, 15) == "top_stash_close_") run_stash_close(name);
         else if (name.len() > 10 && name.substr(0, 9) == "top_stash_") run_stash(name);
+        else if (name.len() > 10 && name.substr(0, 9) == "top_chain_") run_chain(name);
         else if (name.substr(0, 12) == "top_rs_random") random_traffic();
         else tb_fail($sformatf("no test named %s", name));
       end
@@ -139,6 +141,11 @@ class fb_tests;
   task automatic run_stash_close(string name);
     fb_tests_stash_close close = new(env);
     close.run_stash_close(name);
+  endtask
+
+  task automatic run_chain(string name);
+    fb_tests_chain chain = new(env);
+    chain.run_chain(name);
   endtask
 
   task automatic run_offline_sa(string name);
