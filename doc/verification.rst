@@ -947,6 +947,89 @@ top_mig_unique_decay checks that a ReadUnique that ends a clean migratory grant
 makes the counter decay, so that the next reader gets S, with one grant and one
 decay counted.
 
+Evictions behind a waiting miss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check the first rule of Progress in the protocol notes (Forwarding
+to a remote socket's home node): while the head of a line's chain has missed
+outside a tag-lost set and replays for want of a way or a back-invalidation
+entry, every EvictClean, EvictDirty and WriteClean behind it gets RSP_COMP at
+once and frees its entry. Every test has a ``_small`` line.
+
+A miss can only head a chain of stale evictions when the line has no entry and
+the evictions are still on their way, so the tests keep the eviction flits back
+in the fabric. In the contended line's set every other way holds a clean line
+shared by two agents. Agent 2 takes the line in E and evicts it, and a
+ReadUnique of agent 3 takes it from the eviction buffer. Agent 3 then stores,
+evicts, and loses the line to a ReadUnique of agent 4 the same way. A miss of a
+new line in the set must take the line, now the only UX entry, as its victim.
+The line then has no entry, the set is full and nobody holds the line, which
+the test checks through the SF backdoor, and the EvictClean and EvictDirty have
+not reached the slice yet.
+
+We count an answer as early when it comes within 200 cycles of its REQ flit
+while the head still waits. The protocol notes ask for the answer at once and
+give no figure, so the bound is the test's own, far below the 2,500 cycles
+for which the held snoop answers keep the head waiting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_chain_backinv_full
+     - Sixteen victims whose owners answer 2,500 cycles late hold every
+       back-invalidation entry (the Small build fills two sets of pipe 0).
+       A ReadShared of the contended line then misses in its full set, and
+       behind it come the EvictClean, a ReadShared, the EvictDirty and a
+       ReadUnique of the line, 40 cycles behind the head in round 0 and at
+       once in round 1. Both evictions must get RSP_COMP without data (no
+       RSP_COMP_DBID for the EvictDirty) while the head and both later
+       requests still wait, PERF13 must rise, the head must get E from the
+       home, and the head, the ReadShared (forwarded S) and the ReadUnique
+       must be granted in that order.
+   * - top_chain_ways_busy
+     - The same, with every way of the set held by a ReadUnique whose snoop
+       answers come 2,500 cycles late instead of a full back-invalidation
+       table.
+   * - top_chain_entries_free
+     - top_chain_backinv_full with class 0 left six tracker entries by the
+       reservations of the other classes. The room is first measured in the
+       quiet slice (six of seven long ReadOnce misses admitted). After the
+       early answers, six long ReadOnce misses must see exactly three retries,
+       because only the head and the two later requests still hold entries.
+       In a probe run on the RTL without the rule (a local edit, not kept),
+       five of six were retried while the evictions waited.
+   * - top_chain_waits
+     - Negative cases. A ReadUnique that hits the owner's M copy waits 600
+       cycles for the owner's answer, and the owner's EvictDirty crosses the
+       snoop. A ReadShared that misses and takes a free way waits 1,500 cycles
+       for memory, behind it the stale EvictClean of a copy that a CleanInvalid
+       took from the eviction buffer. Neither head may replay, and each
+       eviction must stay open until its head is served and then get RSP_COMP.
+   * - top_chain_tag_lost
+     - Negative cases in a tag-lost set. A ReadOnce of the lost line
+       broadcasts, the owner answers 600 cycles late, and the owner's
+       EvictDirty crosses the broadcast. It must wait for the ReadOnce and get
+       RSP_COMP_DBID, with clear byte enables. Then the set is refilled, every
+       back-invalidation entry is held, and a ReadShared of a lost line misses
+       and replays (PERF13 rises). The owner's EvictDirty behind it must stay
+       open until the ReadShared is served.
+
+WriteClean is not built in the RTL, the agent model or the reference model, so
+no test sends one yet, and the WriteClean of the line behind the head is still
+to be added to top_chain_backinv_full and top_chain_ways_busy.
+
+We ran ``make test ONLY='^top_chain_' JOBS=2`` on the RTL of main, which does
+not have the rule. top_chain_waits and top_chain_tag_lost passed in both
+builds, and the other six lines failed at their first early answer, as they
+should. In a probe run with the early-answer and entry checks turned into
+messages (a local edit, not kept), those six lines passed everything else:
+the 24 evictions were answered 2,342 to 2,497 cycles after their flits, the heads
+replayed (PERF13 rose by 147 to 152), the grants came in order, and the
+reference model and the memory image held.
+
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
