@@ -982,11 +982,12 @@ the evictions are still on their way, so the tests keep the eviction flits back
 in the fabric. In the contended line's set every other way holds a clean line
 shared by two agents. Agent 2 takes the line in E and evicts it, and a
 ReadUnique of agent 3 takes it from the eviction buffer. Agent 3 then stores,
-evicts, and loses the line to a ReadUnique of agent 4 the same way. A miss of a
-new line in the set must take the line, now the only UX entry, as its victim.
-The line then has no entry, the set is full and nobody holds the line, which
-the test checks through the SF backdoor, and the EvictClean and EvictDirty have
-not reached the slice yet.
+evicts, and loses the line to a ReadUnique of agent 4 the same way. Agent 4
+stores and sends WriteClean. A miss of a new line in the set must then take the
+line, now the only UX entry, as its victim, and the victim's snoop takes the M
+copy while the WriteClean is open. The line then has no entry, the set is full
+and nobody holds the line, which the test checks through the SF backdoor, and
+the EvictClean, EvictDirty and WriteClean have not reached the slice yet.
 
 We count an answer as early when it comes within 200 cycles of its REQ flit
 while the head still waits. The protocol notes ask for the answer at once and
@@ -1003,11 +1004,12 @@ for which the held snoop answers keep the head waiting.
      - Sixteen victims whose owners answer 2,500 cycles late hold every
        back-invalidation entry (the Small build fills two sets of pipe 0).
        A ReadShared of the contended line then misses in its full set, and
-       behind it come the EvictClean, a ReadShared, the EvictDirty and a
-       ReadUnique of the line, 40 cycles behind the head in round 0 and at
-       once in round 1. Both evictions must get RSP_COMP without data (no
-       RSP_COMP_DBID for the EvictDirty) while the head and both later
-       requests still wait, PERF13 must rise, the head must get E from the
+       behind it come the EvictClean, a ReadShared, the EvictDirty, the
+       WriteClean and a ReadUnique of the line, 40 cycles behind the head in
+       round 0 and at once in round 1. All three must get RSP_COMP without
+       data (no RSP_COMP_DBID for the EvictDirty or the WriteClean) while the
+       head and both later requests still wait, PERF13 must rise, the head
+       must get E from the
        home, and the head, the ReadShared (forwarded S) and the ReadUnique
        must be granted in that order.
    * - top_chain_ways_busy
@@ -1021,7 +1023,7 @@ for which the held snoop answers keep the head waiting.
        early answers, six long ReadOnce misses must see exactly three retries,
        because only the head and the two later requests still hold entries.
        In a probe run on the RTL without the rule (a local edit, not kept),
-       five of six were retried while the evictions waited.
+       all six were retried while the three stale requests waited.
    * - top_chain_waits
      - Negative cases. A ReadUnique that hits the owner's M copy waits 600
        cycles for the owner's answer, and the owner's EvictDirty crosses the
@@ -1038,18 +1040,14 @@ for which the held snoop answers keep the head waiting.
        and replays (PERF13 rises). The owner's EvictDirty behind it must stay
        open until the ReadShared is served.
 
-WriteClean is not built in the RTL, the agent model or the reference model, so
-no test sends one yet, and the WriteClean of the line behind the head is still
-to be added to top_chain_backinv_full and top_chain_ways_busy.
-
-We ran ``make test ONLY='^top_chain_' JOBS=2`` on the RTL of main, which does
-not have the rule. top_chain_waits and top_chain_tag_lost passed in both
-builds, and the other six lines failed at their first early answer, as they
-should. In a probe run with the early-answer and entry checks turned into
-messages (a local edit, not kept), those six lines passed everything else:
-the 24 evictions were answered 2,342 to 2,497 cycles after their flits, the heads
-replayed (PERF13 rose by 147 to 152), the grants came in order, and the
-reference model and the memory image held.
+We ran ``make test ONLY='^top_chain_' JOBS=2`` on the RTL with WriteClean and
+without the rule of early answers. top_chain_waits and top_chain_tag_lost
+passed in both builds, and the other six lines failed at their first early
+answer, as they should. In a probe run with the early-answer and entry checks
+turned into messages (a local edit, not kept), those six lines passed
+everything else. The 36 stale requests were answered RSP_COMP 2,342 to 2,509
+cycles after their flits, the heads replayed (PERF13 rose by 147 to 152), the
+grants came in order, and the reference model and the memory image held.
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -38,7 +38,9 @@ class fb_tests_chain extends fb_tests_race;
 
   task automatic run_chain(string name);
     foreach (env.agents[agent]) env.agents[agent].random_qos = 1'b0;
-    if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_small") name = name.substr(0, name.len() - 7);
+    if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_small") begin
+      name = name.substr(0, name.len() - 7);
+    end
     case (name)
       "top_chain_backinv_full": early_answers(WAIT_BACKINV, 1'b0);
       "top_chain_ways_busy": early_answers(WAIT_WAYS, 1'b0);
@@ -72,8 +74,12 @@ class fb_tests_chain extends fb_tests_race;
     while (calm < calm_needed) begin
       env.cycles(1);
       #2;
-      if (env.fabric.idle() && env.mem.idle() && now - env.fabric.last_activity > 1 && now - env.mem.last_activity > 1) calm++;
-      else calm = 0;
+      if (env.fabric.idle() && env.mem.idle() && now - env.fabric.last_activity > 1 &&
+          now - env.mem.last_activity > 1) begin
+        calm++;
+      end else begin
+        calm = 0;
+      end
     end
   endtask
 
@@ -103,7 +109,8 @@ class fb_tests_chain extends fb_tests_race;
     knobs.mem_lat_min = LongRead;
     knobs.mem_lat_max = LongRead;
     for (int idx = 0; idx < count; idx++) begin
-      if (!env.agents[BusyReader + idx % 3].read_once(make_line(tag + idx, set_base + idx))) tb_fail("long read not issued");
+      line_t line = make_line(tag + idx, set_base + idx);
+      if (!env.agents[BusyReader + idx % 3].read_once(line)) tb_fail("long read not issued");
     end
     env.cycles(150);
     knobs.mem_lat_min = 100;
@@ -115,8 +122,9 @@ class fb_tests_chain extends fb_tests_race;
   // STALE REQUESTS OF A LINE WITHOUT AN ENTRY
   // The other ways of the set hold clean shared lines, so the contended line is the only UX entry there. Its E copy
   // is evicted and a ReadUnique takes it from the eviction buffer, the new M copy is evicted and taken the same way,
-  // and a miss of a new line then takes the contended line as its victim. Both evictions stay in the fabric, so the
-  // line ends with no entry, a full set and no holder, and two stale evictions on their way.
+  // the third owner sends WriteClean, and a miss of a new line then takes the contended line as its victim. The
+  // three requests stay in the fabric, so the line ends with no entry, a full set and no holder, and an EvictClean,
+  // an EvictDirty and a WriteClean, all stale, on their way.
   task automatic prepare_stale(int unsigned tag_base, int unsigned set);
     line_t newcomer = make_line(tag_base + SfWays, set);
     contended = make_line(tag_base, set);
@@ -149,13 +157,17 @@ class fb_tests_chain extends fb_tests_race;
     expect_buffer_snooped(DirtyEvictor, "EvictDirty");
     expect_state(LastOwner, contended, ST_M);
 
-    // Victim, once the ReadUnique has completed and left the way idle
+    // WriteClean of the last M copy, which the victim's snoop takes while the WriteClean is open
     settle();
+    if (!env.agents[LastOwner].write_clean(contended)) tb_fail("the M copy could not be written clean");
+    keep_back(LastOwner, "WriteClean");
+
+    // Victim, once the ReadUnique has completed and left the way idle
     snoop_mark();
     request(VictimMiss, REQ_READ_SHARED, newcomer);
     settle();
     expect_true(snoops_since(SNP_CLEAN_INVALID) == 1 && snoops_to_since(LastOwner) == 1,
-                $sformatf("the miss of the newcomer sent %0d SnpCleanInvalid, %0d of them to the owner of the contended line",
+                $sformatf("the miss of the newcomer sent %0d SnpCleanInvalid, %0d of them to the line's owner",
                           snoops_since(SNP_CLEAN_INVALID), snoops_to_since(LastOwner)));
     expect_state(LastOwner, contended, ST_I);
     set_lines.push_back(newcomer);
@@ -201,7 +213,7 @@ class fb_tests_chain extends fb_tests_race;
     env.agents[Sharer1].snoop_delay = HoldCycles;
     env.agents[VictimMiss].snoop_delay = HoldCycles;
     foreach (set_lines[idx]) begin
-      if (!env.agents[BusyReader + idx % 2].read_unique(set_lines[idx])) tb_fail("a ReadUnique of the full set could not issue");
+      if (!env.agents[BusyReader + idx % 2].read_unique(set_lines[idx])) tb_fail("a ReadUnique could not issue");
     end
     env.cycles(100);
     expect_true(env.agents[BusyReader].busy() && env.agents[BusyReader + 1].busy(),
@@ -210,11 +222,12 @@ class fb_tests_chain extends fb_tests_race;
 
   // EARLY ANSWERS BEHIND A WAITING MISS
   // The head misses in the full set and replays, for want of a back-invalidation entry or because every way is
-  // busy. Behind it come the EvictClean, a ReadShared, the EvictDirty and a ReadUnique of the line, so one eviction
-  // sits directly behind the head and one behind a later request. They follow the head by 40 cycles in round 0, when
-  // it already replays, and at once in round 1, before its first pass. Both evictions must get RSP_COMP within
-  // EarlyLimit cycles of their REQ flit while the head still waits, and the later requests must then be served after
-  // the head in their order. The spec asks for the answer at once and gives no figure, so the limit is the test's.
+  // busy. Behind it come the EvictClean, a ReadShared, the EvictDirty, the WriteClean and a ReadUnique of the line,
+  // so one request sits directly behind the head and two behind a later request. They follow the head by 40 cycles
+  // in round 0, when it already replays, and at once in round 1, before its first pass. All three must get RSP_COMP
+  // within EarlyLimit cycles of their REQ flit while the head still waits, and the later requests must then be
+  // served after the head in their order. The spec asks for the answer at once and gives no figure, so the limit is
+  // the test's.
   task automatic early_answers(head_wait_e mode, bit check_entries);
     int unsigned room = Class0Room;
     int unsigned retried;
@@ -253,6 +266,7 @@ class fb_tests_chain extends fb_tests_race;
     int unsigned replays_before;
     int unsigned replays_after;
     int unsigned dbids_before;
+    int unsigned wclean_comps_before;
     longint unsigned head_sent;
     longint unsigned sent_cycle;
     longint unsigned answered[$];
@@ -278,7 +292,10 @@ class fb_tests_chain extends fb_tests_race;
     if (!env.agents[LaterReader].read_shared(contended)) tb_fail("the later ReadShared could not issue");
     req_sent(sent_cycle);
     dbids_before = env.agents[DirtyEvictor].buffer_dbids;
+    wclean_comps_before = env.agents[LastOwner].wclean_comps;
     send_kept(1, sent_cycle);
+    answered.push_back(sent_cycle);
+    send_kept(2, sent_cycle);
     answered.push_back(sent_cycle);
     if (!env.agents[LaterWriter].read_unique(contended)) tb_fail("the later ReadUnique could not issue");
     req_sent(sent_cycle);
@@ -300,6 +317,8 @@ class fb_tests_chain extends fb_tests_race;
     end
     expect_true(env.agents[DirtyEvictor].buffer_dbids == dbids_before,
                 $sformatf("%s: the stale EvictDirty got RSP_COMP_DBID instead of RSP_COMP", what));
+    expect_true(env.agents[LastOwner].wclean_comps == wclean_comps_before + 1,
+                $sformatf("%s: the stale WriteClean got RSP_COMP_DBID instead of RSP_COMP", what));
 
     // Freed entries take new requests. The head and the two later requests hold three entries of class 0.
     if (check_entries) begin
@@ -308,7 +327,7 @@ class fb_tests_chain extends fb_tests_race;
                room);
       expect_true(retried == 3, $sformatf("%s: %0d of %0d long reads retried, expected 3 (head and two later requests)",
                                           what, retried, room));
-      expect_true(env.agents[Head].busy(), $sformatf("%s: the head finished before the long reads were admitted", what));
+      expect_true(env.agents[Head].busy(), $sformatf("%s: the head finished before the long reads", what));
     end
 
     // Order of the head and the later requests
@@ -323,8 +342,8 @@ class fb_tests_chain extends fb_tests_race;
     expect_grant(LaterReader, contended, ST_S, 1'b1);
     expect_true(env.agents[Head].last_grant_cycle < env.agents[LaterReader].last_grant_cycle &&
                     env.agents[LaterReader].last_grant_cycle < env.agents[LaterWriter].last_grant_cycle,
-                $sformatf("%s: grants at cycles %0d (head), %0d (ReadShared) and %0d (ReadUnique) are out of order", what,
-                          env.agents[Head].last_grant_cycle, env.agents[LaterReader].last_grant_cycle,
+                $sformatf("%s: grants at cycles %0d (head), %0d (ReadShared) and %0d (ReadUnique) out of order",
+                          what, env.agents[Head].last_grant_cycle, env.agents[LaterReader].last_grant_cycle,
                           env.agents[LaterWriter].last_grant_cycle));
 
     for (int agent = BusyReader; agent < BusyReader + 3; agent++) env.wait_agent(agent);
@@ -491,11 +510,11 @@ class fb_tests_chain extends fb_tests_race;
 
     while (env.agents[requester].busy() && env.agents[owner].busy()) env.cycles(1);
     expect_true(!env.agents[requester].busy() && env.agents[owner].busy(),
-                $sformatf("the EvictDirty was answered %0d cycles after its REQ flit, before the ReadShared it queued behind",
+                $sformatf("the EvictDirty was answered %0d cycles after its REQ flit, before the ReadShared ahead",
                           now - sent_cycle));
     env.wait_agent(owner);
     read_replays(replays_after);
-    $display("INFO: replay: ReadShared served %0d cycles and EvictDirty answered %0d cycles after the REQ flit, PERF13 rose by %0d",
+    $display("INFO: replay: ReadShared served %0d, EvictDirty answered %0d cycles after the flit, PERF13 up %0d",
              env.agents[requester].last_grant_cycle - sent_cycle, now - sent_cycle, replays_after - replays_before);
     expect_true(replays_after > replays_before, "PERF13 shows no replay of the ReadShared in the tag-lost set");
     env.agents[SlowOwner].snoop_delay = 0;
