@@ -1006,7 +1006,8 @@ for which the held snoop answers keep the head waiting.
        A ReadShared of the contended line then misses in its full set, and
        behind it come the EvictClean, a ReadShared, the EvictDirty, the
        WriteClean and a ReadUnique of the line, 40 cycles behind the head in
-       round 0 and at once in round 1. All three must get RSP_COMP without
+       round 0 and at once in round 1. Round 2 repeats round 0 with a
+       ReadUnique head on a set of pipe 1. All three must get RSP_COMP without
        data (no RSP_COMP_DBID for the EvictDirty or the WriteClean) while the
        head and both later requests still wait, PERF13 must rise, the head
        must get E from the
@@ -1045,7 +1046,7 @@ without the rule of early answers. top_chain_waits and top_chain_tag_lost
 passed in both builds, and the other six lines failed at their first early
 answer, as they should. In a probe run with the early-answer and entry checks
 turned into messages (a local edit, not kept), those six lines passed
-everything else. The 36 stale requests were answered RSP_COMP 2,342 to 2,509
+everything else. The 54 stale requests were answered RSP_COMP 2,342 to 2,509
 cycles after their flits, the heads replayed (PERF13 rose by 147 to 152), the
 grants came in order, and the reference model and the memory image held.
 

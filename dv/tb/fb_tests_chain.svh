@@ -224,7 +224,8 @@ class fb_tests_chain extends fb_tests_race;
   // The head misses in the full set and replays, for want of a back-invalidation entry or because every way is
   // busy. Behind it come the EvictClean, a ReadShared, the EvictDirty, the WriteClean and a ReadUnique of the line,
   // so one request sits directly behind the head and two behind a later request. They follow the head by 40 cycles
-  // in round 0, when it already replays, and at once in round 1, before its first pass. All three must get RSP_COMP
+  // in round 0, when it already replays, and at once in round 1, before its first pass. Round 2 is round 0 with a
+  // ReadUnique head on a set of pipe 1, and its victims still fill from pipe 0. All three must get RSP_COMP
   // within EarlyLimit cycles of their REQ flit while the head still waits, and the later requests must then be
   // served after the head in their order. The spec asks for the answer at once and gives no figure, so the limit is
   // the test's.
@@ -248,7 +249,7 @@ class fb_tests_chain extends fb_tests_race;
       commit_and_wait(200, "reservations restored");
     end
 
-    for (int round = 0; round < 2; round++) begin
+    for (int round = 0; round < 3; round++) begin
       early_round(mode, round, check_entries, room);
       if (check_entries) begin
         reg_write(RegCfgReserve, reserve_saved);
@@ -261,27 +262,30 @@ class fb_tests_chain extends fb_tests_race;
   task automatic early_round(head_wait_e mode, int round, bit check_entries, int unsigned room);
     string what = $sformatf("%s, round %0d", mode == WAIT_BACKINV ? "back-invalidation table full" : "every way busy",
                             round);
-    int unsigned set = 1200 + 32 * round;
+    int unsigned set = 1200 + 32 * round + (round == 2 ? 1 : 0);
     int unsigned retried;
     int unsigned replays_before;
     int unsigned replays_after;
     int unsigned dbids_before;
     int unsigned wclean_comps_before;
+    bit sent_ok;
     longint unsigned head_sent;
     longint unsigned sent_cycle;
     longint unsigned answered[$];
     longint unsigned limit;
 
     prepare_stale(5000 + 200 * round, set);
-    if (mode == WAIT_BACKINV) fill_backinv(5100 + 200 * round, set + 8);
+    if (mode == WAIT_BACKINV) fill_backinv(5100 + 200 * round, 1208 + 32 * round);
     else hold_ways();
     if (check_entries) limit_class0();
     read_replays(replays_before);
 
     // Head
-    if (!env.agents[Head].read_shared(contended)) tb_fail("the head could not issue");
+    if (round == 2) sent_ok = env.agents[Head].read_unique(contended);
+    else sent_ok = env.agents[Head].read_shared(contended);
+    if (!sent_ok) tb_fail("the head could not issue");
     req_sent(head_sent);
-    if (round == 0) begin
+    if (round != 1) begin
       env.cycles(40);
       expect_true(env.agents[Head].busy(), $sformatf("%s: the head was served without waiting", what));
     end
