@@ -1010,9 +1010,8 @@ for which the held snoop answers keep the head waiting.
        ReadUnique head on a set of pipe 1. All three must get RSP_COMP without
        data (no RSP_COMP_DBID for the EvictDirty or the WriteClean) while the
        head and both later requests still wait, PERF13 must rise, the head
-       must get E from the
-       home, and the head, the ReadShared (forwarded S) and the ReadUnique
-       must be granted in that order.
+       must get E from the home, and the head, the ReadShared (forwarded S)
+       and the ReadUnique must be granted in that order.
    * - top_chain_ways_busy
      - The same, with every way of the set held by a ReadUnique whose snoop
        answers come 2,500 cycles late instead of a full back-invalidation
@@ -1023,8 +1022,6 @@ for which the held snoop answers keep the head waiting.
        quiet slice (six of seven long ReadOnce misses admitted). After the
        early answers, six long ReadOnce misses must see exactly three retries,
        because only the head and the two later requests still hold entries.
-       In a probe run on the RTL without the rule (a local edit, not kept),
-       all six were retried while the three stale requests waited.
    * - top_chain_waits
      - Negative cases. A ReadUnique that hits the owner's M copy waits 600
        cycles for the owner's answer, and the owner's EvictDirty crosses the
@@ -1042,13 +1039,24 @@ for which the held snoop answers keep the head waiting.
        open until the ReadShared is served.
 
 We ran ``make test ONLY='^top_chain_' JOBS=2`` on the RTL with WriteClean and
-without the rule of early answers. top_chain_waits and top_chain_tag_lost
-passed in both builds, and the other six lines failed at their first early
-answer, as they should. In a probe run with the early-answer and entry checks
-turned into messages (a local edit, not kept), those six lines passed
-everything else. The 54 stale requests were answered RSP_COMP 2,342 to 2,509
-cycles after their flits, the heads replayed (PERF13 rose by 147 to 152), the
-grants came in order, and the reference model and the memory image held.
+the early answers, and all ten lines passed. Each of the 54 stale requests of
+top_chain_backinv_full, top_chain_ways_busy and top_chain_entries_free (both
+builds, three rounds each) got RSP_COMP 6 to 8 cycles after its REQ flit. The
+heads were served 2,361 to 2,445 cycles after their flits, and PERF13 rose by
+147 to 152. Every round of top_chain_entries_free saw three of six long reads
+retried. In the negative cases the eviction behind the hit was answered 625
+cycles after the head's grant, the one behind the miss that took its way 16
+cycles after it, and the EvictDirty behind the broadcast 638 cycles after its
+flit. The EvictDirty behind the replaying ReadShared in the tag-lost set was
+answered after the ReadShared, about 4,900 cycles after its flit.
+
+On the RTL before the early answers, top_chain_waits and top_chain_tag_lost
+passed and the other six lines failed at their first early answer. In a probe
+run of those six with the early-answer and entry checks turned into messages
+(a local edit, not kept), everything else passed. The stale requests got
+RSP_COMP 2,342 to 2,509 cycles after their flits, only once the held snoop
+answers had let the head go on, and in top_chain_entries_free all six long
+reads were retried while the three stale requests still held their entries.
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
