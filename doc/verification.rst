@@ -1029,6 +1029,11 @@ for which the held snoop answers keep the head waiting.
        for memory, behind it the stale EvictClean of a copy that a CleanInvalid
        took from the eviction buffer. Neither head may replay, and each
        eviction must stay open until its head is served and then get RSP_COMP.
+       Last, SNP credits are withheld while a miss takes the owner's M line as
+       its victim, a ReadShared of that line replays for the line's own
+       back-invalidation, and the owner's EvictDirty follows. For 300 cycles,
+       while the victim snoop waits at the port and the dirty line sits
+       unsnooped in the eviction buffer, neither may be answered.
    * - top_chain_tag_lost
      - Negative cases in a tag-lost set. A ReadOnce of the lost line
        broadcasts, the owner answers 600 cycles late, and the owner's
@@ -1047,8 +1052,10 @@ heads were served 2,361 to 2,445 cycles after their flits, and PERF13 rose by
 retried. In the negative cases the eviction behind the hit was answered 625
 cycles after the head's grant, the one behind the miss that took its way 16
 cycles after it, and the EvictDirty behind the broadcast 638 cycles after its
-flit. The EvictDirty behind the replaying ReadShared in the tag-lost set was
-answered after the ReadShared, about 4,900 cycles after its flit.
+flit. With the victim snoop held, the EvictDirty was answered 16 cycles after
+the head, 545 cycles after its flit. The EvictDirty behind the replaying
+ReadShared in the tag-lost set was answered after the ReadShared, about 4,900
+cycles after its flit.
 
 On the RTL before the early answers, top_chain_waits and top_chain_tag_lost
 passed and the other six lines failed at their first early answer. In a probe

@@ -359,7 +359,7 @@ class fb_tests_chain extends fb_tests_race;
   // Round 0: the head hits the owner's M copy and waits for its late answer, and the owner's EvictDirty crosses the
   // snoop. Round 1: the head misses, takes the free way and waits for a slow memory read, behind it the stale
   // EvictClean of a copy that a CleanInvalid took from the eviction buffer. Neither head replays, so each eviction
-  // must wait until its head is served.
+  // must wait until its head is served. Round 2 follows below.
   task automatic chain_waits();
     int unsigned replays_before;
     int unsigned replays_after;
@@ -419,7 +419,80 @@ class fb_tests_chain extends fb_tests_race;
       env.agents[owner].snoop_delay = 0;
       env.wait_quiet(50);
     end
+    victim_line_wait();
     env.flush_and_check();
+  endtask
+
+  // Withhold SNP credits and spend the ones the slice holds on a ReadUnique of a line with up to 16 sharers
+  task automatic hold_snoop_port(int blocker, line_t line);
+    int sharers[$];
+    int unsigned quiet_cycles = 0;
+    int unsigned seen;
+    for (int agent = int'(knobs.agents) - 1; agent >= 0 && sharers.size() < 16; agent--) begin
+      if (agent != blocker) sharers.push_back(agent);
+    end
+    foreach (sharers[idx]) request(sharers[idx], REQ_READ_SHARED, line);
+    env.wait_quiet(20);
+    env.fabric.hold_channel[fb_fabric::ChSnp] = 1'b1;
+    env.idle_exempt = 20000;
+    if (!env.agents[blocker].read_unique(line)) tb_fail("the blocking ReadUnique could not issue");
+    seen = env.fabric.snoops.sum();
+    while (quiet_cycles < 100) begin
+      env.cycles(1);
+      if (env.fabric.snoops.sum() != seen) quiet_cycles = 0;
+      else quiet_cycles++;
+      seen = env.fabric.snoops.sum();
+    end
+    expect_true(env.fabric.out_held[fb_fabric::ChSnp] == 0,
+                $sformatf("the slice still holds %0d SNP credits", env.fabric.out_held[fb_fabric::ChSnp]));
+  endtask
+
+  // Round 2: the head's own line is under back-invalidation. SNP credits are withheld, so the victim's
+  // SnpCleanInvalid waits at the port while the owner's dirty line sits unsnooped in its eviction buffer. The head
+  // replays for its line's back-invalidation, not for want of a way or an entry, so the owner's EvictDirty behind it
+  // must wait, and an early RSP_COMP would drop the only dirty copy.
+  task automatic victim_line_wait();
+    string what = "line under back-invalidation";
+    int owner = 7;
+    int newcomer = 8;
+    int requester = 9;
+    int blocker = 10;
+    int unsigned set = 1330;
+    int unsigned snoops_before;
+    longint unsigned sent_cycle;
+    contended = make_line(5450, set);
+    for (int idx = 1; idx < int'(SfWays); idx++) begin
+      request(Sharer0, REQ_READ_SHARED, make_line(5450 + idx, set));
+      request(Sharer1, REQ_READ_SHARED, make_line(5450 + idx, set));
+    end
+    make_dirty(owner, contended);
+    env.wait_quiet(50);
+    hold_snoop_port(blocker, make_line(5470, set + 1));
+
+    snoop_mark();
+    snoops_before = env.fabric.snoops.sum();
+    if (!env.agents[newcomer].read_shared(make_line(5450 + SfWays, set))) tb_fail("the miss could not issue");
+    if (!env.agents[requester].read_shared(contended)) tb_fail("the head could not issue");
+    if (!env.agents[owner].evict(contended)) tb_fail("the owner could not evict");
+    req_sent(sent_cycle);
+    env.cycles(300);
+    expect_true(env.fabric.snoops.sum() == snoops_before, "a snoop left while SNP credits were withheld");
+    expect_true(env.agents[owner].busy() && env.agents[requester].busy(),
+                $sformatf("%s: the EvictDirty or the head was answered while the victim snoop waited", what));
+
+    env.fabric.hold_channel[fb_fabric::ChSnp] = 1'b0;
+    env.idle_exempt = 0;
+    env.wait_agent(owner);
+    env.wait_agent(requester);
+    env.wait_agent(blocker);
+    $display("INFO: %s: EvictDirty answered %0d cycles after its REQ flit, head served %0d cycles after it", what,
+             now - sent_cycle, env.agents[requester].last_grant_cycle - sent_cycle);
+    expect_true(env.agents[owner].buffer_snoops != 0, {what, ": the victim snoop did not meet the eviction buffer"});
+    expect_true(snoops_to_since(owner) == 1 && snoops_since(SNP_SHARED_FWD) == 0,
+                $sformatf("%s: the owner got %0d snoops and %0d SnpSharedFwd left, so the head did not wait",
+                          what, snoops_to_since(owner), snoops_since(SNP_SHARED_FWD)));
+    expect_grant(requester, contended, ST_E, 1'b0);
+    env.wait_quiet(50);
   endtask
 
   // EVICTDIRTY IN A TAG-LOST SET
