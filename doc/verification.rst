@@ -1022,6 +1022,15 @@ for which the held snoop answers keep the head waiting.
        quiet slice (six of seven long ReadOnce misses admitted). After the
        early answers, six long ReadOnce misses must see exactly three retries,
        because only the head and the two later requests still hold entries.
+   * - top_chain_release_race
+     - Four rounds of top_chain_backinv_full with six stale requests (the
+       EvictClean, four EvictDirty and the WriteClean) and the two later
+       requests sent three cycles apart, in a window that starts 15 cycles
+       before the first held snoop answer is due, 3 cycles later in each
+       round. A stale request sent before that answer, while no entry can
+       free, must be answered early. Later ones may be answered early or
+       after the head's grant, but always with RSP_COMP, and the rounds
+       together must see both.
    * - top_chain_waits
      - Negative cases. A ReadUnique that hits the owner's M copy waits 600
        cycles for the owner's answer, and the owner's EvictDirty crosses the
@@ -1044,7 +1053,7 @@ for which the held snoop answers keep the head waiting.
        open until the ReadShared is served.
 
 We ran ``make test ONLY='^top_chain_' JOBS=2`` on the RTL with WriteClean and
-the early answers, and all ten lines passed. Each of the 54 stale requests of
+the early answers, and all twelve lines passed. Each of the 54 stale requests of
 top_chain_backinv_full, top_chain_ways_busy and top_chain_entries_free (both
 builds, three rounds each) got RSP_COMP 6 to 8 cycles after its REQ flit. The
 heads were served 2,361 to 2,445 cycles after their flits, and PERF13 rose by
@@ -1053,17 +1062,24 @@ retried. In the negative cases the eviction behind the hit was answered 625
 cycles after the head's grant, the one behind the miss that took its way 16
 cycles after it, and the EvictDirty behind the broadcast 638 cycles after its
 flit. With the victim snoop held, the EvictDirty was answered 16 cycles after
-the head, 545 cycles after its flit. The EvictDirty behind the replaying
+the head, 544 cycles (Small) and 545 cycles (Large) after its flit. In
+top_chain_release_race, of the 48 stale requests of both builds, every one sent
+up to the cycle of the first held answer was answered early, those sent 3 to 9
+cycles after it went either way, and those sent 12 or more cycles after it
+were answered after the head's grant (38 early, 10 after). The EvictDirty behind the replaying
 ReadShared in the tag-lost set was answered after the ReadShared, about 4,900
 cycles after its flit.
 
 On the RTL before the early answers, top_chain_waits and top_chain_tag_lost
-passed and the other six lines failed at their first early answer. In a probe
-run of those six with the early-answer and entry checks turned into messages
-(a local edit, not kept), everything else passed. The stale requests got
-RSP_COMP 2,342 to 2,509 cycles after their flits, only once the held snoop
-answers had let the head go on, and in top_chain_entries_free all six long
-reads were retried while the three stale requests still held their entries.
+passed, and top_chain_backinv_full, top_chain_ways_busy and
+top_chain_entries_free failed at their first early answer in both builds.
+top_chain_release_race and the last case of top_chain_waits were written later
+and have not been run on that RTL. In a probe run of those six failing lines
+with the early-answer and entry checks turned into messages (a local edit, not
+kept), everything else passed. The stale requests got RSP_COMP 2,342 to 2,509
+cycles after their flits, only once the held snoop answers had let the head go
+on, and in top_chain_entries_free all six long reads were retried while the
+three stale requests still held their entries.
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -47,6 +47,7 @@ class fb_tests_chain extends fb_tests_race;
       "top_chain_entries_free": early_answers(WAIT_BACKINV, 1'b1);
       "top_chain_waits": chain_waits();
       "top_chain_tag_lost": chain_tag_lost();
+      "top_chain_release_race": release_race();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -125,8 +126,9 @@ class fb_tests_chain extends fb_tests_race;
   // the third owner sends WriteClean, and a miss of a new line then takes the contended line as its victim. The
   // three requests stay in the fabric, so the line ends with no entry, a full set and no holder, and an EvictClean,
   // an EvictDirty and a WriteClean, all stale, on their way.
-  task automatic prepare_stale(int unsigned tag_base, int unsigned set);
+  task automatic prepare_stale(int unsigned tag_base, int unsigned set, int more_evictors[$] = {});
     line_t newcomer = make_line(tag_base + SfWays, set);
+    int evictors[$];
     contended = make_line(tag_base, set);
     set_lines.delete();
     kept_flits.delete();
@@ -149,16 +151,21 @@ class fb_tests_chain extends fb_tests_race;
     expect_buffer_snooped(CleanEvictor, "EvictClean");
     settle();
 
-    // Dirty copy
-    expect_state(DirtyEvictor, contended, ST_M);
-    if (!env.agents[DirtyEvictor].evict(contended)) tb_fail("the M copy could not be evicted");
-    keep_back(DirtyEvictor, "EvictDirty");
-    request(LastOwner, REQ_READ_UNIQUE, contended);
-    expect_buffer_snooped(DirtyEvictor, "EvictDirty");
+    // Dirty copies
+    evictors.push_back(DirtyEvictor);
+    foreach (more_evictors[idx]) evictors.push_back(more_evictors[idx]);
+    evictors.push_back(LastOwner);
+    for (int idx = 0; idx + 1 < evictors.size(); idx++) begin
+      expect_state(evictors[idx], contended, ST_M);
+      if (!env.agents[evictors[idx]].evict(contended)) tb_fail("the M copy could not be evicted");
+      keep_back(evictors[idx], "EvictDirty");
+      request(evictors[idx + 1], REQ_READ_UNIQUE, contended);
+      expect_buffer_snooped(evictors[idx], "EvictDirty");
+      settle();
+    end
     expect_state(LastOwner, contended, ST_M);
 
     // WriteClean of the last M copy, which the victim's snoop takes while the WriteClean is open
-    settle();
     if (!env.agents[LastOwner].write_clean(contended)) tb_fail("the M copy could not be written clean");
     keep_back(LastOwner, "WriteClean");
 
@@ -353,6 +360,101 @@ class fb_tests_chain extends fb_tests_race;
     for (int agent = BusyReader; agent < BusyReader + 3; agent++) env.wait_agent(agent);
     for (int agent = 0; agent < int'(knobs.agents); agent++) env.agents[agent].snoop_delay = 0;
     env.wait_quiet(50);
+  endtask
+
+  // EARLY ANSWERS AROUND THE HEAD'S RELEASE
+  // Six stale requests (the EvictClean, four EvictDirty and the WriteClean) and the two later requests reach the
+  // slice three cycles apart, in a window that starts 15 cycles before the first late snoop answer is due and 3
+  // cycles later in each of four rounds. No back-invalidation entry can free before that answer, so every stale
+  // request sent before it must be answered early. Those sent later may be answered early or after the head's grant,
+  // and the rounds together must see both.
+  task automatic release_race();
+    int more_evictors[$] = '{BusyReader, BusyReader + 1, BusyReader + 2};
+    int unsigned early_count = 0;
+    int unsigned late_count = 0;
+    start();
+    calibrate();
+
+    for (int round = 0; round < 4; round++) begin
+      string what = $sformatf("round %0d", round);
+      int unsigned set = 1700 + 32 * round;
+      int items[$];  // kept flit index, or -1 for the ReadShared and -2 for the ReadUnique
+      int next = 0;
+      longint unsigned due;
+      longint unsigned start_cycle;
+      longint unsigned sent_at[$];
+      longint unsigned answered_at[$];
+      longint unsigned limit;
+      bit pending;
+
+      prepare_stale(6000 + 200 * round, set, more_evictors);
+      fill_backinv(6100 + 200 * round, set + 8);
+      if (!env.agents[Head].read_shared(contended)) tb_fail("the head could not issue");
+      env.cycles(40);
+      expect_true(env.agents[Head].busy(), $sformatf("%s: the head was served without waiting", what));
+
+      due = env.fabric.late_rsp.size() != 0 ? env.fabric.late_rsp[0].due : now;
+      foreach (env.fabric.late_rsp[idx]) if (env.fabric.late_rsp[idx].due < due) due = env.fabric.late_rsp[idx].due;
+      expect_true(due > now + 100, $sformatf("%s: the first late answer is due in %0d cycles", what, due - now));
+      start_cycle = due - 15 + 3 * round;
+      items = '{0, 1, -1, 2, 3, -2, 4, 5};
+      foreach (items[idx]) begin
+        sent_at.push_back(0);
+        answered_at.push_back(0);
+      end
+
+      // Send on schedule and note each answer
+      limit = due + 2 * HoldCycles;
+      do begin
+        env.cycles(1);
+        if (next < items.size() && now >= start_cycle + 3 * next) begin
+          if (items[next] >= 0) env.fabric.send_req(kept_flits[items[next]]);
+          else if (items[next] == -1) void'(env.agents[LaterReader].read_shared(contended));
+          else void'(env.agents[LaterWriter].read_unique(contended));
+          sent_at[next] = now;
+          next++;
+        end
+        pending = next < items.size();
+        foreach (items[idx]) begin
+          if (items[idx] < 0 || sent_at[idx] == 0 || answered_at[idx] != 0) continue;
+          if (env.agents[kept_agents[items[idx]]].busy()) pending = 1'b1;
+          else answered_at[idx] = now;
+        end
+      end while (pending && now < limit);
+      expect_true(!pending, $sformatf("%s: stale requests still open %0d cycles after the first late answer", what,
+                                      2 * HoldCycles));
+
+      env.wait_agent(Head);
+      env.wait_agent(LaterReader);
+      env.wait_agent(LaterWriter);
+      foreach (items[idx]) begin
+        int kept = items[idx];
+        bit early;
+        if (kept < 0) continue;
+        early = answered_at[idx] < env.agents[Head].last_grant_cycle;
+        if (early) early_count++;
+        else late_count++;
+        $display("INFO: %s: %s of agent %0d sent %0d cycles from the first late answer, answered %0d cycles later, %s",
+                 what, kept_names[kept], kept_agents[kept], longint'(sent_at[idx]) - longint'(due),
+                 answered_at[idx] - sent_at[idx], early ? "before the head's grant" : "after the head's grant");
+        if (sent_at[idx] < due) begin
+          expect_true(early && answered_at[idx] - sent_at[idx] <= EarlyLimit,
+                      $sformatf("%s: the %s of agent %0d sent before any entry could free was not answered early",
+                                what, kept_names[kept], kept_agents[kept]));
+        end
+      end
+      expect_grant(Head, contended, ST_E, 1'b0);
+      expect_true(env.agents[Head].last_grant_cycle < env.agents[LaterReader].last_grant_cycle &&
+                      env.agents[LaterReader].last_grant_cycle < env.agents[LaterWriter].last_grant_cycle,
+                  $sformatf("%s: the head and the later requests were granted out of order", what));
+      env.agents[SlowOwner].snoop_delay = 0;
+      env.agents[SlowOwner + 1].snoop_delay = 0;
+      env.wait_quiet(50);
+    end
+
+    $display("INFO: %0d stale requests answered before the head's grant, %0d after it", early_count, late_count);
+    expect_true(early_count != 0 && late_count != 0, "the windows did not straddle the head's release");
+    env.flush_and_check();
   endtask
 
   // EVICTIONS THAT WAIT
