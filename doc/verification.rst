@@ -1031,6 +1031,14 @@ for which the held snoop answers keep the head waiting.
        free, must be answered early. Later ones may be answered early or
        after the head's grant, but always with RSP_COMP, and the rounds
        together must see both.
+   * - top_chain_random
+     - Random traffic of 3,000 requests on 40 lines of one set (24 in the
+       Small build), WriteClean included, with a quarter of the agents
+       answering snoops 100 to 400 cycles late. A monitor of the ports counts
+       the evictions and WriteCleans answered RSP_COMP while an older
+       admitted request of their line has not yet sent its CompAck, which the
+       chain order allows only through the early answer. The count must not
+       be 0.
    * - top_chain_waits
      - Negative cases. A ReadUnique that hits the owner's M copy waits 600
        cycles for the owner's answer, and the owner's EvictDirty crosses the
@@ -1053,7 +1061,7 @@ for which the held snoop answers keep the head waiting.
        open until the ReadShared is served.
 
 We ran ``make test ONLY='^top_chain_' JOBS=2`` on the RTL with WriteClean and
-the early answers, and all twelve lines passed. Each of the 54 stale requests of
+the early answers, and all fourteen lines passed. Each of the 54 stale requests of
 top_chain_backinv_full, top_chain_ways_busy and top_chain_entries_free (both
 builds, three rounds each) got RSP_COMP 6 to 8 cycles after its REQ flit. The
 heads were served 2,361 to 2,445 cycles after their flits, and PERF13 rose by
@@ -1066,20 +1074,24 @@ the head, 544 cycles (Small) and 545 cycles (Large) after its flit. In
 top_chain_release_race, of the 48 stale requests of both builds, every one sent
 up to the cycle of the first held answer was answered early, those sent 3 to 9
 cycles after it went either way, and those sent 12 or more cycles after it
-were answered after the head's grant (38 early, 10 after). The EvictDirty behind the replaying
+were answered after the head's grant (38 early, 10 after). top_chain_random
+counted 9 answers ahead of an older request (14 in the Small build). The EvictDirty behind the replaying
 ReadShared in the tag-lost set was answered after the ReadShared, about 4,900
 cycles after its flit.
 
 On the RTL before the early answers, top_chain_waits and top_chain_tag_lost
 passed, and top_chain_backinv_full, top_chain_ways_busy and
-top_chain_entries_free failed at their first early answer in both builds.
-top_chain_release_race and the last case of top_chain_waits were written later
-and have not been run on that RTL. In a probe run of those six failing lines
-with the early-answer and entry checks turned into messages (a local edit, not
-kept), everything else passed. The stale requests got RSP_COMP 2,342 to 2,509
-cycles after their flits, only once the held snoop answers had let the head go
-on, and in top_chain_entries_free all six long reads were retried while the
-three stale requests still held their entries.
+top_chain_entries_free failed at their first early answer in both builds. The
+tests written later were run on that RTL from a copy of the tree outside the
+repository. top_chain_waits, its last case included, passed,
+top_chain_release_race failed at its first early answer, and top_chain_random
+counted no answer ahead of an older request and failed, in both builds. In a
+probe run of the first six failing lines with the early-answer and entry checks
+turned into messages (a local edit, not kept), everything else passed. The
+stale requests got RSP_COMP 2,342 to 2,509 cycles after their flits, only once
+the held snoop answers had let the head go on, and in top_chain_entries_free
+all six long reads were retried while the three stale requests still held their
+entries.
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

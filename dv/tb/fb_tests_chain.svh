@@ -27,6 +27,16 @@ class fb_tests_chain extends fb_tests_race;
   line_t contended;
   line_t set_lines[$];  // every other line of the contended line's set
 
+  // Requests seen at the ports and not yet closed, by agent and transaction
+  typedef struct {
+    req_op_e op;
+    line_t line;
+    longint unsigned sent;
+    bit retried;
+  } port_req_t;
+  port_req_t port_open[int];
+  int unsigned answered_ahead = 0;
+
   // REQ flits kept back in the fabric, with their senders
   fb_req_flit_t kept_flits[$];
   int kept_agents[$];
@@ -48,6 +58,7 @@ class fb_tests_chain extends fb_tests_race;
       "top_chain_waits": chain_waits();
       "top_chain_tag_lost": chain_tag_lost();
       "top_chain_release_race": release_race();
+      "top_chain_random": chain_random();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -455,6 +466,85 @@ class fb_tests_chain extends fb_tests_race;
     $display("INFO: %0d stale requests answered before the head's grant, %0d after it", early_count, late_count);
     expect_true(early_count != 0 && late_count != 0, "the windows did not straddle the head's release");
     env.flush_and_check();
+  endtask
+
+  // CHAIN ORDER AT THE PORTS
+  // An eviction or WriteClean answered RSP_COMP while an older admitted request of its line has not sent its CompAck
+  // has left the chain ahead of that request, which only the early answer allows.
+  function int port_key(agent_t agent, txn_t txn);
+    return int'(agent) * 256 + int'(txn);
+  endfunction
+
+  function bit is_write_back(req_op_e op);
+    return op inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_WRITE_CLEAN};
+  endfunction
+
+  function void note_request(fb_req_flit_t flit);
+    int key = port_key(flit.src, flit.txn_id);
+    if (!flit.allow_retry && port_open.exists(key)) begin
+      port_open[key].retried = 1'b0;
+      port_open[key].sent = now;
+      return;
+    end
+    port_open[key] = '{op: flit.opcode, line: paddr_line(flit.addr), sent: now, retried: 1'b0};
+  endfunction
+
+  function void note_response(fb_rsp_flit_t rsp);
+    int key = port_key(rsp.tgt, rsp.txn_id);
+    if (rsp.opcode == RSP_CREDIT_GRANT || !port_open.exists(key)) return;
+    if (rsp.opcode == RSP_RETRY_ACK) begin
+      port_open[key].retried = 1'b1;
+      return;
+    end
+    if (rsp.err) begin
+      port_open.delete(key);
+      return;
+    end
+    if (!is_write_back(port_open[key].op)) return;
+    if (rsp.opcode == RSP_COMP) begin
+      foreach (port_open[other]) begin
+        if (other != key && port_open[other].line == port_open[key].line && !is_write_back(port_open[other].op) &&
+            !port_open[other].retried && port_open[other].sent < port_open[key].sent) begin
+          answered_ahead++;
+          break;
+        end
+      end
+    end
+    port_open.delete(key);
+  endfunction
+
+  task automatic watch_chain_order();
+    fork
+      forever begin
+        @(negedge vif.clk);
+        #2;
+        if (vif.req_valid) note_request(vif.req_flit);
+        if (vif.rsp_in_valid && vif.rsp_in_flit.opcode == RSP_COMP_ACK) begin
+          port_open.delete(port_key(vif.rsp_in_flit.src, vif.rsp_in_flit.txn_id));
+        end
+        if (vif.rsp_out_valid) note_response(vif.rsp_out_flit);
+      end
+    join_none
+  endtask
+
+  // RANDOM TRAFFIC ON ONE SET
+  // Random requests, evictions and WriteClean on more lines than one set has ways, with a quarter of the agents
+  // answering snoops 100 to 400 cycles late, so that ways stay busy, victims crowd the back-invalidation table and
+  // evictions cross their snoops. The model checks every answer, and the run must show evictions answered ahead of
+  // an older request of their line.
+  task automatic chain_random();
+    start();
+    watch_chain_order();
+    start_random(knobs.ops);
+    for (int agent = 0; agent < int'(knobs.agents); agent++) begin
+      env.agents[agent].snoop_delay = fb_rand::below(4) == 0 ? fb_rand::range(100, 400) : 0;
+    end
+    while (!random_done()) env.cycles(100);
+    foreach (env.agents[agent]) env.agents[agent].snoop_delay = 0;
+    env.flush_and_check();
+    env.report();
+    $display("INFO: %0d evictions and WriteCleans answered ahead of an older request of their line", answered_ahead);
+    expect_true(answered_ahead != 0, "no eviction or WriteClean was answered ahead of an older request of its line");
   endtask
 
   // EVICTIONS THAT WAIT
