@@ -67,6 +67,8 @@ module fb_cover
   `FB_COVER(stash_drop_target_named, CovStashDropNamed)
   `FB_COVER(stash_meets_victim, CovStashMeetsVictim)
 
+  // CHAINS
+  `FB_COVER(eviction_answered_early, CovEvictionEarly)
   // WRITECLEAN
   `FB_COVER(write_clean_from_unique, CovWriteCleanUnique)
   `FB_COVER(write_clean_from_shared, CovWriteCleanShared)

@@ -3977,9 +3977,9 @@ module tb_tracker;
       "tracker_stash": test_stash();
       "tracker_old_line": test_old_line();
       "tracker_dropped_read": test_dropped_read();
-      "tracker_write_clean": test_write_clean();
       "tracker_early": test_early();
       "tracker_early_unlink": test_early_unlink();
+      "tracker_write_clean": test_write_clean();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
