@@ -908,7 +908,10 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slo
     return model_error("agent %d txn %d op %d line 0x%llx was served (opcode %d) but must be refused (%s)", agent, txn,
                        rec->op, rec->line, opcode, rec->malformed ? "malformed" : "agent offline");
   }
-  if (opcode != RSP_RETRY_ACK && stash_finish_older(rec->line, rec->seq, offer_order + 1, "a later request was answered")) {
+  /* An EvictClean, EvictDirty or WriteClean behind a miss that waits for a way or a back-invalidation entry gets
+     RSP_COMP ahead of that miss, so such an answer says nothing about the order of older stashes */
+  if (opcode != RSP_RETRY_ACK && !(opcode == RSP_COMP && (is_eviction(rec->op) || rec->op == REQ_WRITE_CLEAN)) &&
+      stash_finish_older(rec->line, rec->seq, offer_order + 1, "a later request was answered")) {
     return 1;
   }
 
