@@ -129,6 +129,17 @@ These events leave stashes out:
   that stash's write data,
 * a later request served on the line, which shows that the owner is older.
 
+An EvictClean, EvictDirty or WriteClean answered RSP_COMP does not count as a
+later request served, because it may be answered ahead of a miss that waits
+for a way or a back-invalidation entry, a stash among them (Evictions behind a
+waiting miss). The model counted it before, and on the RTL with the early
+answers and WriteClean in the random traffic, top_stash_random_s9 and
+top_stash_mix_random_s14_small failed with an offer that fit no open stash. In
+the first, a StashOnceShared of agent 5 (sent at cycle 5,151) was still open
+when a stale WriteClean of agent 42 for the same line (sent at cycle 5,850)
+got RSP_COMP at cycle 5,946. The model dropped the stash, and its offer came at
+cycle 5,967. Both tests pass with the change.
+
 As for every request, the model takes a stash's response to leave while the
 stash is served, so the first response that names the slot of a held offer is
 its owner's. Once one stash is left, the model checks its drop rules and
@@ -1962,6 +1973,11 @@ granted E by the home, and the memory image must be correct.
 Not covered yet
 ---------------
 
+* The reference model does not check when an EvictClean, EvictDirty or
+  WriteClean gets RSP_COMP, because the early answers make that order free
+  behind a waiting miss. A slice that answered one out of chain order behind
+  any other head would be caught only where the data or a grant goes wrong,
+  and by the cases of top_chain_waits and top_chain_tag_lost.
 * No test sends snoop data after both flits of its line are in.
 * The SF pipe bench runs no agent offline sweep, and no lookup in it finds an
   uncorrectable body or an SA entry. These are reached only at the top level.
