@@ -1056,7 +1056,7 @@ for which the held snoop answers keep the head waiting.
        after the head's grant, but always with RSP_COMP, and the rounds
        together must see both.
    * - top_chain_random
-     - Random traffic of 3,000 requests on 40 lines of one set (24 in the
+     - Random traffic of 3,000 operations on 40 lines of one set (24 in the
        Small build), WriteClean included, with a quarter of the agents
        answering snoops 100 to 400 cycles late. A monitor of the ports counts
        the evictions and WriteCleans answered RSP_COMP while an older
