@@ -1099,7 +1099,10 @@ top_chain_release_race, of the 48 stale requests of both builds, every one sent
 up to the cycle of the first held answer was answered early, those sent 3 to 9
 cycles after it went either way, and those sent 12 or more cycles after it
 were answered after the head's grant (38 early, 10 after). top_chain_random
-counted 9 answers ahead of an older request (14 in the Small build). The EvictDirty behind the replaying
+counted 9 answers ahead of an older request (14 in the Small build). A whole
+``make test JOBS=2`` on the same tree, with the reference model change under
+Stash offers, passed 291 tests, with the three stash target tests failing as
+listed in the known issues. The EvictDirty behind the replaying
 ReadShared in the tag-lost set was answered after the ReadShared, about 4,900
 cycles after its flit.
 
