@@ -136,6 +136,17 @@ These events leave stashes out:
   that stash's write data,
 * a later request served on the line, which shows that the owner is older.
 
+An EvictClean, EvictDirty or WriteClean answered RSP_COMP does not count as a
+later request served, because it may be answered ahead of a miss that waits
+for a way or a back-invalidation entry, a stash among them (Evictions behind a
+waiting miss). The model counted it before, and on the RTL with the early
+answers and WriteClean in the random traffic, top_stash_random_s9 and
+top_stash_mix_random_s14_small failed with an offer that fit no open stash. In
+the first, a StashOnceShared of agent 5 (sent at cycle 5,151) was still open
+when a stale WriteClean of agent 42 for the same line (sent at cycle 5,850)
+got RSP_COMP at cycle 5,946. The model dropped the stash, and its offer came at
+cycle 5,967. Both tests pass with the change.
+
 As for every request, the model takes a stash's response to leave while the
 stash is served, so the first response that names the slot of a held offer is
 its owner's. Once one stash is left, the model checks its drop rules and
@@ -1218,6 +1229,134 @@ Each test below also runs as a ``_small`` line in the Small build.
        grants. It fails unless some resends were refused as remote (87 in the
        Large build and 18 in the Small build under ``make test``, of 2,101 and
        2,056 retried requests).
+
+Evictions behind a waiting miss
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests check the first rule of Progress in the protocol notes (Forwarding
+to a remote socket's home node): while the head of a line's chain has missed
+outside a tag-lost set and replays for want of a way or a back-invalidation
+entry, every EvictClean, EvictDirty and WriteClean behind it gets RSP_COMP at
+once and frees its entry. Every test has a ``_small`` line.
+
+A miss can only head a chain of stale evictions when the line has no entry and
+the evictions are still on their way, so the tests keep the eviction flits back
+in the fabric. In the contended line's set every other way holds a clean line
+shared by two agents. Agent 2 takes the line in E and evicts it, and a
+ReadUnique of agent 3 takes it from the eviction buffer. Agent 3 then stores,
+evicts, and loses the line to a ReadUnique of agent 4 the same way. Agent 4
+stores and sends WriteClean. A miss of a new line in the set must then take the
+line, now the only UX entry, as its victim, and the victim's snoop takes the M
+copy while the WriteClean is open. The line then has no entry, the set is full
+and nobody holds the line, which the test checks through the SF backdoor, and
+the EvictClean, EvictDirty and WriteClean have not reached the slice yet.
+
+We count an answer as early when it comes within 200 cycles of its REQ flit
+while the head still waits. The protocol notes ask for the answer at once and
+give no figure, so the bound is the test's own, far below the 2,500 cycles
+for which the held snoop answers keep the head waiting.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - top_chain_backinv_full
+     - Sixteen victims whose owners answer 2,500 cycles late hold every
+       back-invalidation entry (the Small build fills two sets of pipe 0).
+       A ReadShared of the contended line then misses in its full set, and
+       behind it come the EvictClean, a ReadShared, the EvictDirty, the
+       WriteClean and a ReadUnique of the line, 40 cycles behind the head in
+       round 0 and at once in round 1. Round 2 repeats round 0 with a
+       ReadUnique head on a set of pipe 1. All three must get RSP_COMP without
+       data (no RSP_COMP_DBID for the EvictDirty or the WriteClean) while the
+       head and both later requests still wait, PERF13 must rise, the head
+       must get E from the home, and the head, the ReadShared (forwarded S)
+       and the ReadUnique must be granted in that order.
+   * - top_chain_ways_busy
+     - The same, with every way of the set held by a ReadUnique whose snoop
+       answers come 2,500 cycles late instead of a full back-invalidation
+       table.
+   * - top_chain_entries_free
+     - top_chain_backinv_full with class 0 left six tracker entries by the
+       reservations of the other classes. The room is first measured in the
+       quiet slice (six of seven long ReadOnce misses admitted). After the
+       early answers, six long ReadOnce misses must see exactly three retries,
+       because only the head and the two later requests still hold entries.
+   * - top_chain_release_race
+     - Four rounds of top_chain_backinv_full with six stale requests (the
+       EvictClean, four EvictDirty and the WriteClean) and the two later
+       requests sent three cycles apart, in a window that starts 15 cycles
+       before the first held snoop answer is due, 3 cycles later in each
+       round. A stale request sent before that answer, while no entry can
+       free, must be answered early. Later ones may be answered early or
+       after the head's grant, but always with RSP_COMP, and the rounds
+       together must see both.
+   * - top_chain_random
+     - Random traffic of 3,000 operations on 40 lines of one set (24 in the
+       Small build), WriteClean included, with a quarter of the agents
+       answering snoops 100 to 400 cycles late. A monitor of the ports counts
+       the evictions and WriteCleans answered RSP_COMP while an older
+       admitted request of their line has not yet sent its CompAck, which the
+       chain order allows only through the early answer. The count must not
+       be 0.
+   * - top_chain_waits
+     - Negative cases. A ReadUnique that hits the owner's M copy waits 600
+       cycles for the owner's answer, and the owner's EvictDirty crosses the
+       snoop. A ReadShared that misses and takes a free way waits 1,500 cycles
+       for memory, behind it the stale EvictClean of a copy that a CleanInvalid
+       took from the eviction buffer. Neither head may replay, and each
+       eviction must stay open until its head is served and then get RSP_COMP.
+       Last, SNP credits are withheld while a miss takes the owner's M line as
+       its victim, a ReadShared of that line replays for the line's own
+       back-invalidation, and the owner's EvictDirty follows. For 300 cycles,
+       while the victim snoop waits at the port and the dirty line sits
+       unsnooped in the eviction buffer, neither may be answered.
+   * - top_chain_tag_lost
+     - Negative cases in a tag-lost set. A ReadOnce of the lost line
+       broadcasts, the owner answers 600 cycles late, and the owner's
+       EvictDirty crosses the broadcast. It must wait for the ReadOnce and get
+       RSP_COMP_DBID, with clear byte enables. Then the set is refilled, every
+       back-invalidation entry is held, and a ReadShared of a lost line misses
+       and replays (PERF13 rises). The owner's EvictDirty behind it must stay
+       open until the ReadShared is served.
+
+We ran ``make test ONLY='^top_chain_' JOBS=2`` on the RTL with WriteClean and
+the early answers, and all fourteen lines passed. Each of the 54 stale requests of
+top_chain_backinv_full, top_chain_ways_busy and top_chain_entries_free (both
+builds, three rounds each) got RSP_COMP 6 to 8 cycles after its REQ flit. The
+heads were served 2,361 to 2,445 cycles after their flits, and PERF13 rose by
+147 to 152. Every round of top_chain_entries_free saw three of six long reads
+retried. In the negative cases the eviction behind the hit was answered 625
+cycles after the head's grant, the one behind the miss that took its way 16
+cycles after it, and the EvictDirty behind the broadcast 638 cycles after its
+flit. With the victim snoop held, the EvictDirty was answered 16 cycles after
+the head, 544 cycles (Small) and 545 cycles (Large) after its flit. In
+top_chain_release_race, of the 48 stale requests of both builds, every one sent
+up to the cycle of the first held answer was answered early, those sent 3 to 9
+cycles after it went either way, and those sent 12 or more cycles after it
+were answered after the head's grant (38 early, 10 after). top_chain_random
+counted 9 answers ahead of an older request (14 in the Small build). A whole
+``make test JOBS=2`` on the same tree, with the reference model change under
+Stash offers, passed 291 tests, with the three stash target tests failing as
+listed in the known issues. The EvictDirty behind the replaying
+ReadShared in the tag-lost set was answered after the ReadShared, about 4,900
+cycles after its flit.
+
+On the RTL before the early answers, top_chain_waits and top_chain_tag_lost
+passed, and top_chain_backinv_full, top_chain_ways_busy and
+top_chain_entries_free failed at their first early answer in both builds. The
+tests written later were run on that RTL from a copy of the tree outside the
+repository. top_chain_waits, its last case included, passed,
+top_chain_release_race failed at its first early answer, and top_chain_random
+counted no answer ahead of an older request and failed, in both builds. In a
+probe run of the first six failing lines with the early-answer and entry checks
+turned into messages (a local edit, not kept), everything else passed. The
+stale requests got RSP_COMP 2,342 to 2,509 cycles after their flits, only once
+the held snoop answers had let the head go on, and in top_chain_entries_free
+all six long reads were retried while the three stale requests still held their
+entries.
 
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

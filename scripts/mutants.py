@@ -33,6 +33,7 @@ UNIT_PREFIXES = [
     ("fb_atomic_alu", "atomic_alu"),
     ("fb_mem_", "mem_if"),
     ("fb_databuf", "databuf"),
+    ("fb_link", "link"),
 ]
 UNIT_TESTS = {
     "sf_pipe": "sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc",
@@ -42,6 +43,8 @@ UNIT_TESTS = {
     "atomic_alu": "atomic_alu",
     "mem_if": "mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random",
     "databuf": "top_err_dat_repeat,top_err_dat_after,top_write_unique,top_write_ptl_one_flit,top_atomic,top_rs_random",
+    "link": "link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,"
+            "link_retry_grant,link_requests,link_out_backpressure",
 }
 DEFAULT_TEST = "top_rs_random"
 SKIP_FILES = {"fb_pkg.sv"}

@@ -217,5 +217,6 @@ package fb_tb_pkg;
   `include "fb_tests_offline_sa.svh"
   `include "fb_tests_wclean.svh"
   `include "fb_tests_map.svh"
+  `include "fb_tests_chain.svh"
 
 endpackage

@@ -61,3 +61,15 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M59 | rtl/fb_sf_decide.sv | 787 | `stash_strobed_write = home_write && stash_drop && op_i.stash_read_err;` | `stash_strobed_write = type(stash_strobed_write)'(0);` | sf_pipe | sf_pipe_stash,top_stash_ptl_read_error,top_stash_close_ptl_stash_read_error,top_stash_write_ptl_states |  | killed by sf_pipe_stash |
 | M60 | rtl/fb_sf_decide.sv | 494 | `base_need_comp_pass = grant_pending;` | `base_need_comp_pass = type(base_need_comp_pass)'(0);` | sf_pipe | top_mig_unique_decay,top_mig_grant,top_mig_lock_handoff,top_mig_read_mostly,top_stash_mix_mig_lock_handoff,sf_pipe_random |  | killed by top_mig_unique_decay |
 | M61 | rtl/fb_sf_decide.sv | 683 | `base_mon_update.kind  = MON_ARM;` | `base_mon_update.kind  = type(base_mon_update.kind)'(0);` | sf_pipe | sf_pipe_stash,top_excl,top_atomic,sf_pipe_random |  | killed by sf_pipe_stash |
+| M62 | rtl/fb_trk_entry.sv | 336 | `if (pred_free_mid_i) begin` | `if (!(pred_free_mid_i)) begin` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
+| M63 | rtl/fb_tracker.sv | 326 | `slot_bit(entry_sweep_flag \| entry_sweep_hold, release_slot) && !admit_sweep_passed &&` | `slot_bit(entry_sweep_flag \| entry_sweep_hold, release_slot) \|\| !admit_sweep_passed &&` | tracker | tracker_sweep_hold,tracker_early_unlink,tracker_basic,top_way_drain_full |  | killed by tracker_sweep_hold |
+| M64 | rtl/fb_trk_entry.sv | 238 | `assign early_now = entry_q.valid && entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | `assign early_now = entry_q.valid \|\| entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
+| M65 | rtl/fb_req_ingress.sv | 691 | `if (link_error_fire) begin` | `if (!(link_error_fire)) begin` | req_ingress | top_map_opcodes,top_map_edges,top_map_random |  | killed by top_map_opcodes |
+| M66 | rtl/fb_req_ingress.sv | 214 | `if (map[n].enable && address >= map[n].base && map_limit_t'(address) < map[n].limit) begin` | `if (!(map[n].enable && address >= map[n].base && map_limit_t'(address) < map[n].limit)) begin` | req_ingress | top_map_opcodes,top_map_edges,top_map_random |  | killed by top_map_opcodes |
+| M67 | rtl/fb_cfg.sv | 476 | `if (map_write && map_index == MapIndexW'(n)) begin` | `if (!(map_write && map_index == MapIndexW'(n))) begin` | cfg | top_map_regs,top_link_regs,top_map_edges,top_map_opcodes |  | killed by top_map_regs |
+| M68 | rtl/fb_cfg.sv | 749 | `irq_set[IrqError]          = err_irq_event \|\| own_err.valid \|\| (link_err_i.valid && link_err_i.irq);` | `irq_set[IrqError]          = type(irq_set[IrqError])'(0);` | cfg | top_map_opcodes,top_map_regs,top_link_regs |  | killed by top_map_opcodes |
+| M69 | rtl/fb_sf_decide.sv | 317 | `else if (owner_is_requester \|\| (!hit_i && tag_lost_i)) row = ROW_TAKE_DATA;` | `else if (!(owner_is_requester \|\| (!hit_i && tag_lost_i))) row = ROW_TAKE_DATA;` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_tag_lost |  | killed by sf_pipe_write_clean |
+| M70 | rtl/fb_sf_decide.sv | 542 | `base_write_memory = 1'b1;` | `base_write_memory = type(base_write_memory)'(0);` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_partial |  | killed by sf_pipe_write_clean |
+| M71 | rtl/fb_link_snq.sv | 73 | `count_q <= count_q + CountW'(push_i) - CountW'(out_pop);` | `count_q <= count_q - CountW'(push_i) - CountW'(out_pop);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_random |
+| M72 | rtl/fb_link.sv | 619 | `err_q.line <= snp_in_q.line;` | `err_q.line <= type(err_q.line)'(0);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | survived |
+| M73 | rtl/fb_link.sv | 91 | `localparam int unsigned LinkPerfSnoop = 6;` | `localparam int unsigned LinkPerfSnoop = 7;` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_snoop_flood |
