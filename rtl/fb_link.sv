@@ -265,10 +265,11 @@ module fb_link
 
   assign snq_pop = snp_valid_o && snp_ready_i;
 
-  // Every snoop in the link can be one of ours, so the own answers have room for all of them
+  // Every snoop in the link can be one of ours, so the own answers have room for all of them. The
+  // depth is rounded up to a power of two, so no read index passes the end of the array.
   fb_fifo #(
     .T    (own_answer_t),
-    .Depth(SnoopQueueEntries)
+    .Depth(2 ** $clog2(SnoopQueueEntries))
   ) u_own (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),

@@ -24,7 +24,9 @@ module fb_link_snq #(
   localparam int unsigned RamWidth = UseMacro ? 128 : Width;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned PtrW = $clog2(Entries);
-  localparam int unsigned OutDepth = 3;  // covers the read latency at one pop per cycle
+  // Three entries cover the read latency at one pop per cycle. The fourth keeps the read index of
+  // the buffer inside its array, so no read of the buffer is undefined.
+  localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam logic [PtrW-1:0] LastPtr = PtrW'(Entries - 1);
 
