@@ -652,6 +652,13 @@ module tb_link;
             "malformed snoop not answered");
     end
     expect_errors(ERR_LINK_UNEXPECTED, 4);
+    begin
+      line_t logged[$];
+      foreach (errs[k]) if (errs[k].code == ERR_LINK_UNEXPECTED) logged.push_back(errs[k].line);
+      check(logged.size() == 4 && logged[0] == line_t'('h300) && logged[1] == line_t'('h302) &&
+            logged[2] == line_t'('h303) && logged[3] == line_t'('h304),
+            "own answers not logged with the lines of their snoops");
+    end
     check(lsnp_credits == SnoopDepth, $sformatf("%0d LSNP credits after the answers", lsnp_credits));
     clear_seen();
 

@@ -70,6 +70,6 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M68 | rtl/fb_cfg.sv | 749 | `irq_set[IrqError]          = err_irq_event \|\| own_err.valid \|\| (link_err_i.valid && link_err_i.irq);` | `irq_set[IrqError]          = type(irq_set[IrqError])'(0);` | cfg | top_map_opcodes,top_map_regs,top_link_regs |  | killed by top_map_opcodes |
 | M69 | rtl/fb_sf_decide.sv | 317 | `else if (owner_is_requester \|\| (!hit_i && tag_lost_i)) row = ROW_TAKE_DATA;` | `else if (!(owner_is_requester \|\| (!hit_i && tag_lost_i))) row = ROW_TAKE_DATA;` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_tag_lost |  | killed by sf_pipe_write_clean |
 | M70 | rtl/fb_sf_decide.sv | 542 | `base_write_memory = 1'b1;` | `base_write_memory = type(base_write_memory)'(0);` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_partial |  | killed by sf_pipe_write_clean |
-| M71 | rtl/fb_link_snq.sv | 73 | `count_q <= count_q + CountW'(push_i) - CountW'(out_pop);` | `count_q <= count_q - CountW'(push_i) - CountW'(out_pop);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_random |
-| M72 | rtl/fb_link.sv | 619 | `err_q.line <= snp_in_q.line;` | `err_q.line <= type(err_q.line)'(0);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | survived |
+| M71 | rtl/fb_link_snq.sv | 75 | `count_q <= count_q + CountW'(push_i) - CountW'(out_pop);` | `count_q <= count_q - CountW'(push_i) - CountW'(out_pop);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_random |
+| M72 | rtl/fb_link.sv | 620 | `err_q.line <= snp_in_q.line;` | `err_q.line <= type(err_q.line)'(0);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_stash_decline |
 | M73 | rtl/fb_link.sv | 91 | `localparam int unsigned LinkPerfSnoop = 6;` | `localparam int unsigned LinkPerfSnoop = 7;` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_snoop_flood |
