@@ -868,10 +868,17 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
        once (RSP_COMP, no change, entry freed). A link-first transaction gives
        up its way when a passing link snoop writes the entry I. Excluded
        outside tag-lost sets only.
-     - planned: an eviction queued behind a miss that waits for a
-       back-invalidation entry (one slice), top_link_fill (two slices)
-     - Argued in the protocol notes (Progress) by reading, not modelled: the
-       link model has one line and one slice pair
+     - top_chain_backinv_full, top_chain_ways_busy, top_chain_entries_free,
+       top_chain_release_race, top_chain_random, top_chain_waits and
+       top_chain_tag_lost with their Small lines (the early answer at one
+       home), tracker_early, tracker_early_unlink; planned: top_link_fill (two
+       slices) and a test of the emptied way with the proxy
+     - Early answer: all passed in make test, and the first four failed on
+       the RTL before the rule. The rule adds no state to the message model
+       (565,506 states with and without it) and its bite copy
+       early_answer_own_back_inv fails. The cycle itself is argued in the
+       protocol notes (Progress) by reading and not modelled, because the link
+       model has one line and one slice pair. The way release is not built
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.

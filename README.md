@@ -45,6 +45,15 @@ private caches of its agents, and is the only AXI4 master to memory for those li
   in the register block, and a stash whose target is the requester, offline, masked
   or already named, or whose entry is shared by all or whose set lost a tag, is
   dropped and served as its base request (protocol notes, Cache stashing).
+- WriteClean (opcode 15) for every agent: an owner in M or O writes its dirty line to
+  memory and keeps a clean copy (M to E, O to S), with the crossings of the protocol
+  notes.
+- An EvictClean, EvictDirty or WriteClean queued behind a miss that waits for a way or
+  a back-invalidation entry is answered RSP_COMP at once and frees its tracker entry,
+  because a line without an entry names no agent.
+- An address map of eight ranges in the register block marks the lines whose home is
+  the other socket. Forwarding is not built yet, so a request for such a line is
+  refused with an error (LINK_DISABLED) and changes nothing. Register map version 3.
 
 The agent protocol, the ports, the microarchitecture, the test plan and the review
 table are in `doc/` (`doc/index.rst` lists them). The tools, their versions and the
@@ -70,9 +79,16 @@ Every unit of both builds meets every layout check under the unit-border clock
 decided at P3.
 
 Forwarding to a remote socket's home node, the second item of the later work, is
-specified in the architecture, protocol, interface and register notes and is not
-built. Nothing of it is in the RTL, the register map or the tests, and the register
-header does not list its registers.
+specified in the architecture, protocol, interface and register notes and is built in
+part. The slice holds the address map and the link configuration registers, with the
+link enable held at 0, and refuses requests for remote lines. WriteClean and the early
+answer to evictions behind a waiting miss, both home rules that forwarding needs, are
+built and tested for every agent. The link unit `fb_link` (link channels, credits, the
+LSNP queue, its own answers) is built and tested on its own bench, laid out, and not
+yet in the slice. The proxy itself (link first, link snoops, the passing rule, socket
+evictions and forwarded requests in the tracker, SF pipe, snoop unit, data buffer,
+back-invalidation and atomics), the link port on `fb_home_slice`, the gateway reserve,
+the two-slice tests and the forwarding figures are not built.
 
 ## Build and test
 
@@ -187,17 +203,38 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   owner, and its data buffer id waits for that read, although a write with no snoop
   data goes to memory with its byte enables as strobes and does not need it. This
   costs latency, not data.
-- Forwarding to a remote socket's home node is specified and model-checked and not
-  built. Its specification leaves one wait open that must be settled before the RTL:
-  a socket eviction made stale by a link snoop and admitted late after a retry can wait
-  behind a remote miss that waits for a back-invalidation entry, while such evictions
-  hold the entries of both slices (protocol notes, Forwarding to a remote socket's home
-  node, Progress). The link model leaves out a second line, forwarding snoops on the
-  link, the forwarded requests, stashes, retry, errors other than the disabled link,
-  SA and tag-lost entries, sweeps, the gateway direction with its reserved entries and
-  the joint reset (protocol notes, Model checking, Link model). Its counterexample of
-  a link snoop waiting behind the line's own EvictClean is fixed in the specification
-  and has no test, because nothing of the link is built.
+- Forwarding to a remote socket's home node is built only in part (Status). The wait
+  that its specification had left open, a stale socket eviction behind a remote miss
+  that waits for a back-invalidation entry, is settled by two rules (protocol notes,
+  Progress, and FW-6 in `doc/design_review.rst`), argued by reading and not
+  model-checked. Of the two, the early answer at the home is built, and the proxy's
+  release of an emptied way comes with the proxy. The argument does not cover a slice
+  with a tag-lost set, where an EvictDirty or WriteClean that misses takes data, so a
+  cycle through a broadcast that waits for a back-invalidation entry is not excluded
+  there. The link model leaves out a second line, forwarding snoops on the link, the
+  forwarded requests, stashes, retry, errors other than the disabled link, SA and
+  tag-lost entries, sweeps, the gateway direction with its reserved entries and the
+  joint reset (protocol notes, Model checking, Link model). Its counterexample of a
+  link snoop waiting behind the line's own EvictClean is fixed in the specification
+  and has no test, because the proxy is not built.
+- A commit that makes a line remote while an agent holds it dirty leaves the line's
+  entry in place, and every later request for the line is refused, the agent's
+  EvictDirty included, so that data has nowhere to go. Software must make a range
+  remote only while no agent holds a line in it (register notes, Address map and link).
+- `fb_link` passes a repeated LDAT in flit, or a second flit without its first, on to
+  the slice instead of logging it as unexpected. The check belongs to the data buffer's
+  side of LDAT in, which is not built (found by reading).
+- The reference model no longer checks when an EvictClean, EvictDirty or WriteClean
+  gets RSP_COMP, because an early answer may come before older requests of its line
+  are served, and the message model does not reach an early answer that is not first
+  behind its head (protocol notes, Model checking).
+- In a probe of the Small build with victims on both pipes, pipe 1 left two misses
+  replaying for 2,300 cycles while 14 of 16 back-invalidation entries were held and
+  pipe 0 was idle, from the extra free entries that pipe 1 needs before it sends
+  (architecture notes, SF pipe). The kept tests fill the table from pipe 0 only.
+- In top_wclean_overtake the slice held the later ReadUnique until its RSP credits came
+  back, so no snoop overtook the RSP_COMP of a WriteClean at the slice ports. A
+  WriteClean crossed by a way drain or an SA broadcast is not tested.
 - The message model leaves out WriteUniquePtl stashes, the stash enable mask, SA and
   tag-lost drops, monitors, migratory fields, read errors and coarse entries, and
   runs with one stash per run (protocol notes, Model checking).
