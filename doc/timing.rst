@@ -833,6 +833,155 @@ The global router now keeps 45 percent of M4 free instead of the platform's 25 p
 (``syn/fastroute.tcl``), and the macros get a 5 um halo instead of 2 um, so that the wires reach
 the macro pins with room for the end-of-line spacing. Both settings apply to ``fb_databuf`` alone.
 
+Layout with WriteClean, the early answers, the map and the link unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+WriteClean changed ``fb_req_ingress``, ``fb_sf_decide`` and ``fb_tracker``, the early answers
+changed ``fb_tracker``, ``fb_trk_entry`` and ``fb_trk_pkg``, the address map changed ``fb_cfg`` and
+``fb_req_ingress``, and ``fb_link`` is new. These five units were laid out again by ``make
+pnr-unit-<unit> PNR_CORES=2 SYNTH_THREADS=2``, with ``SYNTH_BUILD=small`` for the Small build, the
+two builds side by side, and all ten runs met every check: every net routed, no DRC, no negative
+setup, hold, recovery or removal slack at either corner, and the routed netlist equal to its RTL.
+``fb_sf_pipe``, ``fb_tracker`` and ``fb_link`` come from ``cb523c9``, and ``fb_req_ingress`` and
+``fb_cfg`` from ``946868f``, whose sources of those two units are those of ``cb523c9`` (``git diff``
+of ``rtl/``, ``syn/`` and ``tools/`` holds only ``fb_link``). Later commits change no RTL.
+
+The first layout of ``fb_link`` (``946868f``, Small) met timing but its equivalence step ended
+undecided, with the differences at the snoop output. Its snoop output buffer had three entries and
+its own-answer FIFO 112 in the Large build, so a FIFO read index could pass the end of its array,
+which the RTL leaves undefined. The buffer now has four entries and the FIFO a power-of-two depth
+(``ffb9271``), and both builds then came out equal. ``fb_link`` keeps the default budget of 55
+percent on every port, because its neighbours in the slice are not built yet, and it is not in
+``make synth-units``.
+
+The other five units (``fb_backinv``, ``fb_atomic``, ``fb_mem_if``, ``fb_databuf`` and
+``fb_snoop``) were not laid out again. Their last layout is that of Results of make pnr below
+(``eca1b0e``). Since then only ``fb_pkg`` changed for them: a new opcode value, new error codes and
+the map and link fields of the configuration, which ``fb_atomic`` and ``fb_backinv`` take on their
+configuration input and do not read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Commit
+     - Synthesis cells
+     - Hold buffers
+     - Routed cells
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+   * - ``fb_sf_pipe``
+     - Large
+     - ``cb523c9``
+     - 68,010
+     - 47,853
+     - 132,522
+     - +56.2
+     - +601.6
+     - +93.2
+     - +8.3
+   * - ``fb_sf_pipe``
+     - Small
+     - ``cb523c9``
+     - 27,435
+     - 23,221
+     - 58,113
+     - +51.5
+     - +602.1
+     - +107.3
+     - +35.6
+   * - ``fb_tracker``
+     - Large
+     - ``cb523c9``
+     - 192,585
+     - 17,656
+     - 253,584
+     - +97.4
+     - +315.4
+     - +71.2
+     - +17.8
+   * - ``fb_tracker``
+     - Small
+     - ``cb523c9``
+     - 88,976
+     - 7,448
+     - 113,576
+     - +82.3
+     - +308.7
+     - +81.9
+     - +17.9
+   * - ``fb_req_ingress``
+     - Large
+     - ``946868f``
+     - 40,222
+     - 7,619
+     - 52,820
+     - +116.7
+     - +317.7
+     - +77.1
+     - +17.3
+   * - ``fb_req_ingress``
+     - Small
+     - ``946868f``
+     - 13,765
+     - 4,014
+     - 19,527
+     - +134.1
+     - +323.0
+     - +79.4
+     - +18.1
+   * - ``fb_cfg``
+     - Large
+     - ``946868f``
+     - 12,440
+     - 6,643
+     - 22,137
+     - +100.5
+     - +342.8
+     - +63.9
+     - +15.7
+   * - ``fb_cfg``
+     - Small
+     - ``946868f``
+     - 10,238
+     - 5,307
+     - 18,098
+     - +79.0
+     - +333.4
+     - +78.2
+     - +10.9
+   * - ``fb_link``
+     - Large
+     - ``cb523c9``
+     - 9,606
+     - 14,166
+     - 26,394
+     - +297.1
+     - +723.3
+     - +84.0
+     - +10.6
+   * - ``fb_link``
+     - Small
+     - ``cb523c9``
+     - 7,236
+     - 12,350
+     - 22,010
+     - +273.3
+     - +711.3
+     - +81.7
+     - +11.3
+
+``make synth`` on ``cb523c9`` met the clock in both builds, Large +54 ps (606,212 cells) and Small
++99 ps (316,858 cells), and ``make gate-test`` passed in both builds (top_rs_basic, 892 cycles, and
+top_latency_small, 886 cycles, every listed control output known in every cycle after reset) once
+the gate-level file list held the SECDED package that a later test reads (``359e592``). ``make
+synth-units`` on ``cb523c9`` met the clock in every unit of both builds with no path from an input
+to an output, from +1 ps (``fb_snoop`` Small) and +4 ps (``fb_req_ingress`` Large) to +194 ps
+(``fb_backinv`` Small).
+
 Results of make pnr
 ~~~~~~~~~~~~~~~~~~~
 
