@@ -74,9 +74,12 @@ corruption is open. An offline sweep under traffic that stays on one set has no
 proven bound, although every one of the random tests completed while its traffic
 ran (Known issues).
 
-Every unit of both builds meets every layout check under the unit-border clock
-(`doc/timing.rst`, Results of make pnr), `fb_sf_pipe` again since its stash case is
-decided at P3.
+Every unit of both builds, `fb_link` included, met every layout check under the
+unit-border clock at its last layout. The five units that WriteClean, the early
+answers, the map and the link unit changed were laid out again on the merged sources
+(`doc/timing.rst`, Layout with WriteClean, the early answers, the map and the link
+unit). The other five were last laid out before the package gained the new opcode,
+error codes and map fields, which they do not read.
 
 Forwarding to a remote socket's home node, the second item of the later work, is
 specified in the architecture, protocol, interface and register notes and is built in
@@ -147,15 +150,15 @@ test and coverage results.
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer (both builds), 41.0% fewer with stashes in the traffic (both builds) | `make test` (top_mig_lock_handoff, top_stash_mix_mig_lock_handoff and their Small lines) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer, 0.00% with stashes in the traffic | `make test` (top_mig_read_mostly, top_stash_mix_mig_read_mostly) |
 | Tests | every test passes | 248 passed, 0 failed, and the 3 tests listed as known issues failed as listed | `make test` |
-| Protocol model, 3 agents, 2 lines, 1-way SF, one stash per run, offer from its own pass | no error | 535,992 states in 178 s on a loaded machine (85 s at a lighter load), no error | `make model` |
-| Protocol model copies without a stash rule (offer before the other answers, drop after the offline commit, E grant recorded as a sharer) | each fails | each failed | `make model-bites` |
+| Protocol model, 3 agents, 2 lines, 1-way SF, one stash per run, offer from its own pass, WriteClean and the early answer | no error | 565,506 states in 120 s on a loaded machine, no error | `make model` |
+| Protocol model copies without a rule (offer before the other answers, drop after the offline commit, E grant recorded as a sharer, a WriteClean writer that keeps its dirty state or goes from O to E, an early answer behind a miss that waits for its own line) | each fails | each failed | `make model-bites` |
 | SF pipe model, P0 to P7 with PA, at most 2 open transactions, a way drain by sweep, stale lookups and a stash on one line | no error | 1,477,027 states in 162 s on a loaded machine (104 s at a lighter load), no error | `make model` |
 | SF pipe model copy that offers from the first pass | fails | failed (a stale pass carried an offer) | `make model-bites` |
 | Link model (not built in RTL): proxy with 2 agents and a 1-way SF, remote home with 1 agent, 1 line, at most 7 requests | no error | 1,572,846 states in 49 s, no error | `make model` |
 | Link model copies without a rule (link first, grant cap, link-snoop pool, monitor clear, passing of an EvictClean, StoreExcl re-check) | each fails | each failed | `make model-bites` |
-| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +99 ps (591,737 cells), Small +52 ps (307,114 cells) | `make synth` |
-| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from 0 ps (`fb_sf_pipe` Large) to +181 ps (`fb_backinv` Small), no such path | `make synth-units` |
-| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 9 of 9 units met every check in each build, `fb_sf_pipe` at +66.1 ps (Large) and +91.9 ps (Small) setup at WC | `make pnr` (unit by unit) |
+| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +54 ps (606,212 cells), Small +99 ps (316,858 cells) | `make synth` |
+| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +1 ps (`fb_snoop` Small) to +194 ps (`fb_backinv` Small), no such path | `make synth-units` |
+| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 9 of 9 units of the slice and `fb_link` met every check in each build at their last layout, `fb_sf_pipe` at +56.2 ps (Large) and +51.5 ps (Small) setup at WC | `make pnr` (unit by unit), `make pnr-unit-fb_link` |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output known in every cycle after reset | `make gate-test` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.0% lines, 98.1% branches, 67 of 67 cover points, 248 tests merged (the 3 tests listed as known issues are left out) | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
