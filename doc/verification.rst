@@ -1910,21 +1910,14 @@ test reached in one ``COVER:`` line of the log.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit ``1888fd6``, the sources
-of the stashing closure, with an empty ``HOME`` and ``CI=true``, merged the data of 248 tests and
-reached 1,874 of 1,892 RTL lines (99.0%), 1,341 of 1,367 branches (98.1%) and 67 of 67 cover
-points. The three tests listed as known issues (the targets missed with stashes) failed their
-targets and were left out. The tables below are those of the release.
-
-The four WriteClean cover points and the ``write_clean`` bin of ``request_types`` were added
-after that run, and ``make coverage`` has not been run on the whole suite with them. ``make
-coverage ONLY='^top_wclean_(rows|tag_lost|crossing)$$' JOBS=2``, run before the victim rounds
-were added to top_wclean_crossing, merged the data of those three tests and counted 29 WriteClean
-requests, write_clean_from_unique 3, write_clean_from_shared 4, write_clean_stale 19 and
-write_clean_tag_lost 3. The target itself failed, as a run of three tests does, on the line and
-branch minimums and the points that only other tests reach. In the COVER lines of ``make
-test``, both top_all_random_wclean lines reach write_clean_from_unique, write_clean_from_shared
-and write_clean_stale, and both top_wclean_tag_lost lines reach write_clean_tag_lost.
+``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit ``359e592``, the merged
+sources of WriteClean, the early answers, the address map and the link unit, with an empty
+``HOME`` and ``CI=true``, merged the data of 333 tests and reached 2,029 of 2,048 RTL lines
+(99.1%), 1,427 of 1,452 branches (98.3%) and 79 of 79 cover points, the four WriteClean points,
+``eviction_answered_early``, ``link_disabled_refused`` and the tracker's unlink covers among
+them. The three tests listed as known issues (the targets missed with stashes) failed their
+targets and were left out. ``fb_link.sv`` and ``fb_link_snq.sv`` are covered by the link unit
+bench alone, because the unit is not in the slice. The tables below are those of the release.
 
 The figures below come from ``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit
 ``a9ff6d6``, whose RTL is that of the release, with an empty ``HOME`` and ``CI=true``. It merged the

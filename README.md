@@ -127,15 +127,14 @@ without failing its target.
 
 ## Measured results
 
-Figures from the sources of the stashing closure: `make test` in the simulator (seed 1,
-Large build unless named), `make coverage`, `make mutants` and `make formal` as `bash
-.ci/run` ran them on a clean clone of commit `1888fd6` (1,532 s on 8 cores, every target
-passed), `make
-model` and `make model-bites` on `c482825`, whose models differ from the later
-commits only in two comments, and `make synth`, `make synth-units`, `make gate-test` and the unit layouts of
-`make pnr` on the commits that `doc/timing.rst` names (Results of make pnr), whose
-sources of each unit are those of the later commits. `doc/verification.rst` gives the
-test and coverage results.
+Figures from the merged sources of WriteClean, the early answers, the address map and
+the link unit: `make test` in the simulator (seed 1, Large build unless named), `make
+coverage`, `make mutants` and `make formal` as `bash .ci/run` ran them on a clean clone
+of commit `359e592` (1,919 s on 8 cores, every target passed), `make model` and `make
+model-bites` on the message model of `4aa6e37` and `28a55a2` (the pipe and link models
+are unchanged since the stashing closure), and `make synth`, `make synth-units`, `make
+gate-test` and the unit layouts on the commits that `doc/timing.rst` names, whose RTL is
+that of `359e592`. `doc/verification.rst` gives the test and coverage results.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
@@ -149,7 +148,7 @@ test and coverage results.
 | Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,800 cycles at 95.6% | `make test` (top_way_disable) |
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer (both builds), 41.0% fewer with stashes in the traffic (both builds) | `make test` (top_mig_lock_handoff, top_stash_mix_mig_lock_handoff and their Small lines) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer, 0.00% with stashes in the traffic | `make test` (top_mig_read_mostly, top_stash_mix_mig_read_mostly) |
-| Tests | every test passes | 248 passed, 0 failed, and the 3 tests listed as known issues failed as listed | `make test` |
+| Tests | every test passes | 333 passed, 0 failed, and the 3 tests listed as known issues failed as listed | `make test` |
 | Protocol model, 3 agents, 2 lines, 1-way SF, one stash per run, offer from its own pass, WriteClean and the early answer | no error | 565,506 states in 120 s on a loaded machine, no error | `make model` |
 | Protocol model copies without a rule (offer before the other answers, drop after the offline commit, E grant recorded as a sharer, a WriteClean writer that keeps its dirty state or goes from O to E, an early answer behind a miss that waits for its own line) | each fails | each failed | `make model-bites` |
 | SF pipe model, P0 to P7 with PA, at most 2 open transactions, a way drain by sweep, stale lookups and a stash on one line | no error | 1,477,027 states in 162 s on a loaded machine (104 s at a lighter load), no error | `make model` |
@@ -160,9 +159,9 @@ test and coverage results.
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +1 ps (`fb_snoop` Small) to +194 ps (`fb_backinv` Small), no such path | `make synth-units` |
 | Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 9 of 9 units of the slice and `fb_link` met every check in each build at their last layout, `fb_sf_pipe` at +56.2 ps (Large) and +51.5 ps (Small) setup at WC | `make pnr` (unit by unit), `make pnr-unit-fb_link` |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output known in every cycle after reset | `make gate-test` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.0% lines, 98.1% branches, 67 of 67 cover points, 248 tests merged (the 3 tests listed as known issues are left out) | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.1% lines, 98.3% branches, 79 of 79 cover points, 333 tests merged (the 3 tests listed as known issues are left out) | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
-| Mutants | every row killed, at most two waived | 51 rows: 48 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading; the six rows drawn over the lines changed in the stashing closure (M56 to M61) are killed but M58 | `make mutants` |
+| Mutants | every row killed, at most two waived | 63 rows: 60 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading; the twelve rows drawn over the lines of WriteClean, the early answers, the map and the link unit (M62 to M73, seven in control logic) are all killed | `make mutants` |
 
 Stashing figures (no targets), `make test` (top_stash_stream), one I/O agent stashing
 to eight targets:
