@@ -103,7 +103,8 @@ package fb_pkg;
     DIR_SC = 3'd1,  // clean sharers, memory current
     DIR_SD = 3'd2,  // owner that may be dirty, plus sharers
     DIR_UX = 3'd3,  // one unique owner, E or M
-    DIR_SA = 3'd4   // shared by all after an uncorrectable body error
+    DIR_SA = 3'd4,  // shared by all after an uncorrectable body error
+    DIR_SCU = 3'd5  // SC entry of a remote line whose socket holds it unique
   } dir_state_e;
 
   // Migratory fields of an entry
@@ -409,6 +410,10 @@ package fb_pkg;
     logic stash;  // write stash or StashOnce
     agent_t stash_tgt;  // checked against the build's agents at ingress
     logic stash_enabled;  // the target's stash enable bit at admission
+    logic remote;  // the address map made the line remote at admission
+    // A link snoop carries fwd_agent and fwd_txn_id of its flit in src and txn_id
+    logic link_snoop;
+    snp_op_e lsnp_op;
   } req_info_t;
 
   // Pipe operation kinds
@@ -441,6 +446,8 @@ package fb_pkg;
     sweep_cmd_t sweep;  // sweep operation: work for this set
     way_mask_t sweep_done_ways;  // sweep operation: ways already handled in this set
     logic stash_read_err;  // offer pass: a WriteUniquePtl stash got its old line from memory with an error
+    logic link_answered;  // lookup after link first: the link data is in the slot
+    line_state_e link_grant;  // socket state granted by that answer, I for ReadOnce data
   } pipe_op_t;
 
   typedef enum logic [1:0] {
@@ -483,6 +490,14 @@ package fb_pkg;
     logic stash_after_snoops;  // the offer follows from a completion pass once the snoops are in
     logic stash_drop;  // stash dropped at this pass, the base request goes on alone
     line_state_e stash_grant;  // state the stash target gets if it accepts
+    // Remote lines. write_memory of a remote line is a link WriteClean, or rides on the socket's
+    // EvictDirty when socket_evict is set.
+    logic link_req;  // link first: send link_op, nothing else decided or written
+    req_op_e link_op;  // ReadShared, ReadUnique, Upgrade or ReadOnce
+    logic socket_evict;  // no local holder left: EvictDirty with dirty data in the slot, else EvictClean
+    logic link_forward;  // once the local part and the socket eviction are done, forward the request
+    logic lsnp_answer;  // link snoop: answer once the local snoops are in
+    line_state_e lsnp_kept;  // state the socket keeps after the link snoop (I, S or E)
   } pipe_result_t;
 
   // Snoop job for fb_snoop, one per slot at a time
@@ -556,6 +571,10 @@ package fb_pkg;
     txn_t txn_id;
     line_state_e state;
     logic err;
+    logic link;  // to LDAT out instead of DAT out
+    slot_t link_slot;  // slot field of a link flit, the remote home's slot
+    line_state_e fwd_state;
+    logic no_be;  // every byte enable clear, for write-back data given to a link snoop
   } dat_send_t;
 
   // Arrival notice of data-in flits, data buffer to tracker, fb_snoop and fb_backinv
@@ -569,6 +588,7 @@ package fb_pkg;
     line_state_e fwd_state;
     logic be_any;  // any byte enable set in the line so far
     logic err;
+    slot_t remote_slot;  // LDAT in: slot field of the flit, the remote home's slot
   } dat_arrival_t;
 
   // SECDED check bits for a data width: Hamming bits plus overall parity
