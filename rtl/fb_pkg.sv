@@ -366,7 +366,7 @@ package fb_pkg;
   localparam int unsigned NumErrSources = 7;  // ingress, tracker, snoop, pipe 0, pipe 1, mem_if, databuf
 
   // PERFORMANCE EVENTS
-  localparam int unsigned NumPerfEvents = 22;
+  localparam int unsigned NumPerfEvents = 31;
   typedef enum int unsigned {
     PERF_REQ_ACCEPTED   = 0,
     PERF_RETRY          = 1,
@@ -389,7 +389,16 @@ package fb_pkg;
     PERF_STASH_OFFER    = 18,
     PERF_STASH_ACCEPT   = 19,
     PERF_STASH_DECLINE  = 20,
-    PERF_STASH_DROP     = 21
+    PERF_STASH_DROP     = 21,
+    PERF_LINK_READ      = 22,
+    PERF_LINK_UPGRADE   = 23,
+    PERF_LINK_WRITEBACK = 24,
+    PERF_LINK_EVICT_CLEAN = 25,
+    PERF_LINK_FORWARD   = 26,
+    PERF_LINK_RETRY     = 27,
+    PERF_LINK_SNOOP     = 28,
+    PERF_LINK_READ_CYCLES = 29,
+    PERF_STASH_DROP_REMOTE = 30
   } perf_event_e;
   typedef logic [NumPerfEvents-1:0] perf_vec_t;
 
@@ -602,6 +611,21 @@ package fb_pkg;
   // Slot helpers
   function automatic logic slot_is_backinv(slot_t slot);
     return slot >= slot_t'(TrkEntries);
+  endfunction
+
+  // A line is remote when an enabled range of the map holds address bits [47:20]. A range of size 0
+  // has its limit at its base and holds nothing.
+  function automatic logic map_remote(line_t line, map_range_t [NumMapRanges-1:0] map);
+    logic remote;
+    map_addr_t address;
+    address = line[LineW-1-:MapAddrW];
+    remote = 1'b0;
+    for (int n = 0; n < NumMapRanges; n++) begin
+      if (map[n].enable && address >= map[n].base && map_limit_t'(address) < map[n].limit) begin
+        remote = 1'b1;
+      end
+    end
+    return remote;
   endfunction
 
   function automatic line_t paddr_line(paddr_t addr);
