@@ -76,6 +76,26 @@ module fb_cover
   `FB_COVER(write_clean_stale, CovWriteCleanStale)
   `FB_COVER(write_clean_tag_lost, CovWriteCleanTagLost)
 
+  // LINK
+  // Counted by the link tests once the scenario's checks have passed
+  `FB_COVER(link_first_waits, CovLinkFirst)
+  `FB_COVER(link_snoop_passes_link_first, CovLinkPassLinkFirst)
+  `FB_COVER(link_snoop_passes_evict_clean, CovLinkPassEvictClean)
+  `FB_COVER(link_snoop_passes_evict_dirty, CovLinkPassEvictDirty)
+  `FB_COVER(link_snoop_crosses_write_clean, CovLinkWriteCleanCrossed)
+  `FB_COVER(link_snoop_waits_local_work, CovLinkSnoopWaited)
+  `FB_COVER(link_snoop_kept_i, CovLinkSnoopKeptI)
+  `FB_COVER(link_snoop_kept_s, CovLinkSnoopKeptS)
+  `FB_COVER(link_snoop_kept_e, CovLinkSnoopKeptE)
+  `FB_COVER(link_snoop_with_data, CovLinkSnoopData)
+  `FB_COVER(link_snoop_forward, CovLinkSnoopForward)
+  `FB_COVER(link_stash_offer_declined, CovLinkSnoopStash)
+  `FB_COVER(link_snoop_clears_monitor, CovLinkMonitorCleared)
+  `FB_COVER(link_map_gateway_request, CovLinkMapRequest)
+  `FB_COVER(link_map_local_snoop, CovLinkMapSnoop)
+  `FB_COVER(link_uncorrectable_waiting, CovLinkEccWaiting)
+  `FB_COVER(gateway_reserve_write_back, CovLinkGatewayReserve)
+
 `undef FB_COVER
 
   // REQUEST TYPES

@@ -41,6 +41,23 @@ typedef enum int {
   CovWriteCleanStale,
   CovWriteCleanTagLost,
   CovLinkDisabled,
+  CovLinkFirst,
+  CovLinkPassLinkFirst,
+  CovLinkPassEvictClean,
+  CovLinkPassEvictDirty,
+  CovLinkWriteCleanCrossed,
+  CovLinkSnoopWaited,
+  CovLinkSnoopKeptI,
+  CovLinkSnoopKeptS,
+  CovLinkSnoopKeptE,
+  CovLinkSnoopData,
+  CovLinkSnoopForward,
+  CovLinkSnoopStash,
+  CovLinkMonitorCleared,
+  CovLinkMapRequest,
+  CovLinkMapSnoop,
+  CovLinkEccWaiting,
+  CovLinkGatewayReserve,
   CovCount
 } cover_point_e;
 

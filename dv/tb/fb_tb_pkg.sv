@@ -218,5 +218,6 @@ package fb_tb_pkg;
   `include "fb_tests_wclean.svh"
   `include "fb_tests_map.svh"
   `include "fb_tests_chain.svh"
+  `include "fb_tests_lsnp.svh"
 
 endpackage

@@ -9,6 +9,7 @@ typedef class fb_tests_offline_sa;
 typedef class fb_tests_wclean;
 typedef class fb_tests_map;
 typedef class fb_tests_chain;
+typedef class fb_tests_lsnp;
 
 class fb_tests;
   fb_env env;
@@ -101,6 +102,7 @@ class fb_tests;
         if (name.len() > 15 && name.substr(0, 14) == "top_offline_sa_") run_offline_sa(name);
         else if (name.len() > 11 && name.substr(0, 10) == "top_wclean_") run_wclean(name);
         else if (name.len() > 8 && name.substr(0, 7) == "top_map_") run_map(name);
+        else if (name.len() > 9 && name.substr(0, 8) == "top_lsnp_") run_lsnp(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_stash_mix_") run_stash_mix(name);
         else if (name.len() > 16 && name.substr(0, 15) == "top_stash_close_") run_stash_close(name);
@@ -165,6 +167,11 @@ class fb_tests;
   task automatic run_map(string name);
     fb_tests_map map = new(env);
     map.run_map(name);
+  endtask
+
+  task automatic run_lsnp(string name);
+    fb_tests_lsnp lsnp = new(env);
+    lsnp.run_lsnp(name);
   endtask
 
   virtual task automatic race_test(string name);
