@@ -29,6 +29,7 @@ typedef struct {
 class fb_lsnp_port;
   fb_env env;
   link_req_t requests[$];  // every LREQ flit, resends included
+  int unsigned snoops_sent = 0;  // LSNP flits taken by the slice
 
   function new(fb_env env);
     this.env = env;
@@ -1119,6 +1120,7 @@ class fb_tests_lsnp extends fb_tests_map;
     logic [ApbDataW-1:0] value;
     int unsigned expected[LinkCounters];
     int unsigned resends = 0;
+    int unsigned snoops_before;
     slot_t slot;
     lsnp_answer_t found;
     start();
@@ -1126,6 +1128,7 @@ class fb_tests_lsnp extends fb_tests_map;
     for (int n = 0; n < int'(LinkCounters); n++) reg_write(RegPerfLink + ApbAddrW'(4 * n), '0);
     reg_write(RegPerf0 + 4 * 21, '0);
     link.requests.delete();
+    snoops_before = link.snoops_sent;
 
     request(prober, REQ_READ_SHARED, read_line);
     link.read_grant(shared_line, ST_S);
@@ -1160,7 +1163,7 @@ class fb_tests_lsnp extends fb_tests_map;
       endcase
     end
     expected[5] = resends;
-    expected[6] = 1;
+    expected[6] = link.snoops_sent - snoops_before;
     expected[8] = 1;
     expect_true(expected[0] >= 4 && expected[1] == 1 && expected[2] == 1 && expected[3] == 1 && expected[4] == 1,
                 $sformatf("link requests seen: %0d reads, %0d upgrades, %0d write-backs, %0d EvictClean, %0d forwarded",
