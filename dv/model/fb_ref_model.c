@@ -75,6 +75,11 @@ typedef struct line_rec {
   int returns; /* snoop and eviction data sent to the home */
   uint32_t skip_old[LINE_WORDS];
   uint32_t skip_new[LINE_WORDS];
+  /* Remote lines: the remote home's memory image and its own agents' copy */
+  uint32_t rmem[LINE_WORDS];
+  int ra_state;
+  int err_allowed; /* link error responses that a local request of the line may pass on */
+  int axi_touched;
   struct line_rec *next;
   struct line_rec *all_next;
 } line_rec_t;
@@ -105,6 +110,7 @@ typedef struct {
   int stash_idx;                 /* stash record of a write stash or StashOnce, or -1 */
   int remote;                    /* the line is remote under the map its admission saw */
   int remote_unsure;             /* taken while a map commit was in progress, so either map may apply */
+  int linked;                    /* remote line served over the link */
 } txn_rec_t;
 
 /* STASHES */
@@ -224,6 +230,7 @@ static line_rec_t *find_line(long long line) {
     rec->mem[word + 1] = (uint32_t)(value >> 32);
   }
   memcpy(rec->cur, rec->mem, sizeof(rec->cur));
+  memcpy(rec->rmem, rec->mem, sizeof(rec->rmem));
   rec->next = table[idx];
   table[idx] = rec;
   rec->all_next = all_lines;
@@ -243,6 +250,7 @@ typedef struct {
   long long size;
 } map_range_t;
 
+static int link_enabled;
 static map_range_t map_shadow[MAP_RANGES];
 static map_range_t map_active[MAP_RANGES];
 static map_range_t map_before[MAP_RANGES];
@@ -271,6 +279,12 @@ static int map_holds(const map_range_t *map, long long line) {
 
 static void map_judge(txn_rec_t *rec) {
   int now_remote = map_holds(map_active, rec->line);
+  if (link_enabled) {
+    rec->remote = 0;
+    rec->remote_unsure = 0;
+    rec->linked = now_remote;
+    return;
+  }
   rec->remote_unsure = map_window && now_remote != map_holds(map_before, rec->line);
   rec->remote = now_remote && !rec->remote_unsure;
 }
@@ -305,6 +319,15 @@ void fbm_map_settle(void) { map_window = 0; }
 
 int fbm_map_remote(long long line) { return map_holds(map_active, line); }
 
+/* LINK
+   With the link enabled the map cannot change any more, and the remote home's memory image holds the remote
+   lines. A line's current value is still one per line, whichever socket changed it last. */
+static int line_linked(long long line) { return link_enabled && map_holds(map_active, line); }
+
+void fbm_link_enable(int enable) { link_enabled = enable != 0; }
+
+int fbm_link_remote(long long line) { return line_linked(line); }
+
 int fbm_map_refusals(void) { return map_refusals; }
 
 int fbm_map_resend_refusals(void) { return map_resend_refusals; }
@@ -320,6 +343,74 @@ static void stash_clear(void) {
   memset(monitor_unsure, 0, sizeof(monitor_unsure));
 }
 
+static line_rec_t *find_line(long long line);
+static int check_swmr(line_rec_t *rec, const char *when);
+static void read_once_note(line_rec_t *line, int snooped);
+
+void fbm_remote_mem_read(long long line, int beat, svBitVecVal *data) {
+  line_rec_t *rec = find_line(line);
+  int word;
+  for (word = 0; word < 8; word++) data[word] = rec->rmem[beat * 8 + word];
+}
+
+void fbm_remote_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb) {
+  line_rec_t *rec = find_line(line);
+  int byte;
+  for (byte = 0; byte < 32; byte++) {
+    if ((strb >> byte) & 1u) {
+      int word = beat * 8 + byte / 4;
+      uint32_t mask = 0xffu << ((byte % 4) * 8);
+      rec->rmem[word] = (rec->rmem[word] & ~mask) | (data[byte / 4] & mask);
+    }
+  }
+}
+
+/* Data that reaches the remote home from the link must be the line's current value */
+int fbm_remote_check(long long line_addr, const svBitVecVal *data, const char *what) {
+  line_rec_t *line = find_line(line_addr);
+  int word;
+  for (word = 0; word < LINE_WORDS; word++) {
+    if (line->cur[word] != (uint32_t)data[word]) {
+      return model_error("%s of line 0x%llx at the remote home: word %d is 0x%08x, current value 0x%08x", what, line_addr,
+                         word, (unsigned)data[word], line->cur[word]);
+    }
+  }
+  return 0;
+}
+
+/* The remote home's own agents, taken together as one holder */
+int fbm_remote_agent(long long line_addr, int state) {
+  line_rec_t *line = find_line(line_addr);
+  int agent;
+  line->ra_state = state;
+  for (agent = 0; agent < num_agents; agent++) {
+    int st = line->state[agent];
+    if (st == ST_I) continue;
+    if (state == ST_E || state == ST_M || st == ST_E || st == ST_M || st == ST_O) {
+      return model_error("line 0x%llx: a remote agent takes %s while agent %d holds %s", line_addr, state_name[state & 7],
+                         agent, state_name[st]);
+    }
+  }
+  return 0;
+}
+
+int fbm_remote_store(long long line_addr, int word, long long value) {
+  line_rec_t *line = find_line(line_addr);
+  if (word < 0 || word > 7) return model_error("bad remote store to line 0x%llx", line_addr);
+  if (line->ra_state != ST_E && line->ra_state != ST_M) {
+    return model_error("remote agent stores to line 0x%llx in %s", line_addr, state_name[line->ra_state & 7]);
+  }
+  if (fbm_remote_agent(line_addr, ST_M)) return 1;
+  line->cur[word * 2] = (uint32_t)(unsigned long long)value;
+  line->cur[word * 2 + 1] = (uint32_t)((unsigned long long)value >> 32);
+  return 0;
+}
+
+/* The remote home answered a link ReadOnce, so a local ReadOnce of the line may get the value of that moment */
+void fbm_remote_read_once(long long line_addr) { read_once_note(find_line(line_addr), 1); }
+
+void fbm_link_err_allow(long long line_addr) { find_line(line_addr)->err_allowed++; }
+
 void fbm_init(int agents, int agents_in_build, int verbose) {
   int agent;
   num_agents = agents > MAX_AGENTS ? MAX_AGENTS : agents;
@@ -333,6 +424,7 @@ void fbm_init(int agents, int agents_in_build, int verbose) {
   memset(monitor_valid, 0, sizeof(monitor_valid));
   stash_clear();
   map_clear();
+  link_enabled = 0;
 }
 
 /* Agents are reset with the slice, so dirty data they held is gone and memory is the truth again. The stash
@@ -342,9 +434,12 @@ void fbm_reset(void) {
   for (rec = all_lines; rec; rec = rec->all_next) {
     memset(rec->state, 0, sizeof(rec->state));
     memset(rec->evb, 0, sizeof(rec->evb));
-    memcpy(rec->cur, rec->mem, sizeof(rec->cur));
+    memcpy(rec->cur, line_linked(rec->line) ? rec->rmem : rec->mem, sizeof(rec->cur));
     rec->skip_armed = 0;
+    rec->ra_state = ST_I;
+    rec->err_allowed = 0;
   }
+  link_enabled = 0;
   memset(txns, 0, sizeof(txns));
   memset(credit_wait, 0, sizeof(credit_wait));
   memset(grants_open, 0, sizeof(grants_open));
@@ -424,6 +519,10 @@ static void skip_arm(line_rec_t *rec, const stash_rec_t *stash);
 void fbm_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb) {
   line_rec_t *rec = find_line(line);
   int byte;
+  if (line_linked(line) && !rec->axi_touched) {
+    rec->axi_touched = 1;
+    model_error("line 0x%llx is remote and was written to AXI memory", line);
+  }
   skip_check(rec, beat, data, strb);
   for (byte = 0; byte < 32; byte++) {
     if ((strb >> byte) & 1u) {
@@ -450,6 +549,10 @@ static int check_swmr(line_rec_t *rec, const char *when) {
   if (unique >= 0 && holders > 1) {
     return model_error("line 0x%llx: agent %d holds %s while %d agents hold copies, after %s", rec->line,
                        unique, state_name[rec->state[unique]], holders, when);
+  }
+  if (holders != 0 && (rec->ra_state == ST_E || rec->ra_state == ST_M || (rec->ra_state == ST_S && (unique >= 0 || owners)))) {
+    return model_error("line 0x%llx: %d local agents hold copies while a remote agent holds %s, after %s", rec->line,
+                       holders, state_name[rec->ra_state & 7], when);
   }
   return 0;
 }
@@ -992,6 +1095,12 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slo
   line = find_line(rec->line);
 
   if (err) {
+    if (opcode == RSP_COMP && rec->linked && line->err_allowed > 0 && !refusal_due(rec)) {
+      line->err_allowed--;
+      if (rec->stash_idx >= 0) stashes[rec->stash_idx].phase = STASH_FREE;
+      txn_close(agent, txn);
+      return offers_resolve();
+    }
     if (opcode == RSP_COMP && (refusal_due(rec) || rec->remote_unsure || !online[agent])) {
       remote_refused(agent, rec, line);
       if (is_eviction(rec->op)) {
@@ -1164,7 +1273,7 @@ int fbm_grant(int agent, int txn, int state, const svBitVecVal *data, int err, i
     return model_error("StoreExcl of agent %d line 0x%llx succeeded with data, but its monitor was cleared", agent, rec->line);
   }
   if (rec->op == REQ_STORE_EXCL) monitor_unsure[agent] = 0;
-  if (state == ST_M && !forwarded) {
+  if (state == ST_M && !forwarded && !rec->linked) {
     return model_error("agent %d op %d line 0x%llx granted M with data from the home", agent, rec->op, rec->line);
   }
   if (err) {
@@ -1677,7 +1786,7 @@ int fbm_holders(long long line_addr) {
 /* RESULTS */
 int fbm_final(void) {
   line_rec_t *rec;
-  int bad = 0, lines = 0, agent, word, idx;
+  int bad = 0, lines = 0, remote = 0, agent, word, idx;
   for (rec = all_lines; rec; rec = rec->all_next) {
     lines++;
     for (agent = 0; agent < num_agents; agent++) {
@@ -1687,11 +1796,34 @@ int fbm_final(void) {
                     state_name[rec->state[agent]], rec->evb[agent]);
       }
     }
+    if (line_linked(rec->line)) {
+      remote++;
+      if (rec->ra_state != ST_I) {
+        bad++;
+        model_error("final: a remote agent still holds line 0x%llx (%s)", rec->line, state_name[rec->ra_state & 7]);
+      }
+      for (word = 0; word < LINE_WORDS; word++) {
+        if (rec->rmem[word] != rec->cur[word]) {
+          bad++;
+          model_error("final: remote home memory line 0x%llx word %d is 0x%08x, expected 0x%08x", rec->line, word,
+                      rec->rmem[word], rec->cur[word]);
+          break;
+        }
+      }
+      continue;
+    }
     for (word = 0; word < LINE_WORDS; word++) {
       if (rec->mem[word] != rec->cur[word]) {
         bad++;
         model_error("final: memory line 0x%llx word %d is 0x%08x, expected 0x%08x", rec->line, word, rec->mem[word],
                     rec->cur[word]);
+        break;
+      }
+    }
+    for (word = 0; word < LINE_WORDS; word++) {
+      if (rec->rmem[word] != rec->mem[word] && rec->rmem[word] != rec->cur[word]) {
+        bad++;
+        model_error("final: remote home memory holds local line 0x%llx with a changed word %d", rec->line, word);
         break;
       }
     }
@@ -1712,7 +1844,8 @@ int fbm_final(void) {
                   stashes[idx].tgt, stashes[idx].phase == STASH_OFFERED ? "unanswered" : "waiting for its data");
     }
   }
-  printf("MODEL: final image of %d lines checked, %d mismatches\n", lines, bad);
+  printf("MODEL: final image of %d lines checked (%d of them in the remote home's memory), %d mismatches\n", lines, remote,
+         bad);
   if (stash_offers + stash_drops != 0) {
     printf("MODEL: stashes offered %d, accepted %d, declined %d, granted %d, dropped %d\n", stash_offers, stash_accepts,
            stash_declines, stash_grants, stash_drops);

@@ -22,6 +22,17 @@ int fbm_map_remote(long long line);
 int fbm_map_refusals(void);
 int fbm_map_resend_refusals(void);
 
+/* LINK AND REMOTE HOME */
+void fbm_link_enable(int enable);
+int fbm_link_remote(long long line);
+void fbm_remote_mem_read(long long line, int beat, svBitVecVal *data);
+void fbm_remote_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb);
+int fbm_remote_check(long long line, const svBitVecVal *data, const char *what);
+int fbm_remote_agent(long long line, int state);
+int fbm_remote_store(long long line, int word, long long value);
+void fbm_remote_read_once(long long line);
+void fbm_link_err_allow(long long line);
+
 /* MEMORY IMAGE */
 void fbm_mem_read(long long line, int beat, svBitVecVal *data);
 void fbm_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb);

@@ -219,6 +219,7 @@ class fb_axi_mem;
     if (vif.arvalid && vif.arready) begin
       check_burst("read", vif.araddr, vif.arlen, vif.arsize, vif.arburst);
       line = paddr_line(vif.araddr);
+      if (fbm_link_remote(longint'(line)) != 0) tb_error($sformatf("AXI read of remote line 0x%0h", line));
       if (line_writes.exists(line)) tb_fail($sformatf("AXI read of line 0x%0h while a write to it is outstanding", line));
       rd.id = vif.arid;
       rd.line = line;

@@ -4,6 +4,7 @@ class fb_env;
   fb_fabric fabric;
   fb_axi_mem mem;
   fb_apb apb;
+  fb_remote_home remote;
   fb_agent agents[NumAgents];
 
   bit in_reset = 1'b1;
@@ -17,6 +18,7 @@ class fb_env;
     fabric = new(vif, knobs);
     mem = new(vif, knobs);
     apb = new(vif);
+    remote = new(vif, knobs);
     for (int idx = 0; idx < NumAgents; idx++) begin
       agents[idx] = new(idx, fabric, knobs);
       fabric.agents[idx] = agents[idx];
@@ -31,7 +33,7 @@ class fb_env;
   endfunction
 
   function bit quiet();
-    return !agents_busy() && fabric.idle() && mem.idle();
+    return !agents_busy() && fabric.idle() && mem.idle() && remote.idle();
   endfunction
 
   // MAIN LOOP
@@ -40,6 +42,7 @@ class fb_env;
     fabric.drive_idle();
     mem.drive_idle();
     apb.drive_idle();
+    remote.drive_idle();
     forever begin
       @(negedge vif.clk);
       now++;
@@ -47,15 +50,18 @@ class fb_env;
         if (!in_reset) enter_reset();
         fabric.drive_idle();
         mem.drive_idle();
+        remote.drive(1'b1);
         continue;
       end
       if (in_reset) leave_reset();
 
       fabric.drive();
       mem.drive();
+      remote.drive(1'b0);
       #1;
       fabric.sample();
       mem.sample();
+      remote.sample(1'b0);
       foreach (agents[idx]) begin
         if (idx < int'(knobs.agents)) agents[idx].step();
       end
@@ -68,6 +74,7 @@ class fb_env;
     foreach (agents[idx]) agents[idx].clear();
     fabric.clear();
     mem.reset();
+    remote.clear();
     fbm_reset();
   endfunction
 
@@ -77,11 +84,13 @@ class fb_env;
     last_progress = now;
     fabric.first_credit_cycle = 0;
     fabric.start_credits();
+    remote.start(now);
   endfunction
 
   function void watchdog();
     longint unsigned last;
     last = fabric.last_activity > mem.last_activity ? fabric.last_activity : mem.last_activity;
+    if (remote.last_activity > last) last = remote.last_activity;
     if (last > last_progress) last_progress = last;
     if (now > knobs.max_cycles) tb_fail($sformatf("watchdog: cycle bound %0d reached", knobs.max_cycles));
     if (!quiet() && now - last_progress > longint'(knobs.idle_limit + idle_exempt)) begin
@@ -117,6 +126,7 @@ class fb_env;
   // Every agent gives up its lines, then memory must hold every line's current value
   task automatic flush_and_check();
     int rounds = 0;
+    remote.stop_agents = 1'b1;
     foreach (agents[idx]) begin
       agents[idx].mode = fb_agent::MODE_IDLE;
       agents[idx].ops_left = 0;
@@ -127,6 +137,10 @@ class fb_env;
       rounds++;
     end while (any_lines_held() && rounds < 200000);
     wait_quiet();
+    if (remote.enabled) begin
+      remote.finish_test();
+      remote.report();
+    end
     if (fbm_final() != 0) tb_fail({"final memory image: ", fbm_first_error()});
   endtask
 

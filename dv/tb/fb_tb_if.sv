@@ -30,6 +30,34 @@ interface fb_tb_if (
   fb_dat_flit_t dat_out_flit;
   logic dat_out_credit;
 
+  // LINK PORT
+  logic lreq_valid;
+  fb_req_flit_t lreq_flit;
+  logic lreq_credit;
+
+  logic lsnp_valid;
+  fb_snp_flit_t lsnp_flit;
+  logic lsnp_credit;
+
+  logic lrsp_out_valid;
+  fb_rsp_flit_t lrsp_out_flit;
+  logic lrsp_out_credit;
+
+  logic lrsp_in_valid;
+  fb_rsp_flit_t lrsp_in_flit;
+  logic lrsp_in_credit;
+
+  logic ldat_out_valid;
+  fb_dat_flit_t ldat_out_flit;
+  logic ldat_out_credit;
+
+  logic ldat_in_valid;
+  fb_dat_flit_t ldat_in_flit;
+  logic ldat_in_credit;
+
+  logic link_ready_out;  // this slice initialized
+  logic link_ready_in;  // remote home initialized
+
   // AXI4
   logic [AxiIdW-1:0] awid;
   logic [AxiAddrW-1:0] awaddr;

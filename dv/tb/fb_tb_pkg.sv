@@ -13,6 +13,16 @@ package fb_tb_pkg;
   import "DPI-C" function int fbm_map_remote(input longint line);
   import "DPI-C" function int fbm_map_refusals();
   import "DPI-C" function int fbm_map_resend_refusals();
+  import "DPI-C" function void fbm_link_enable(input int enable);
+  import "DPI-C" function int fbm_link_remote(input longint line);
+  import "DPI-C" function void fbm_remote_mem_read(input longint line, input int beat, output bit [DataW-1:0] data);
+  import "DPI-C" function void fbm_remote_mem_write(input longint line, input int beat, input bit [DataW-1:0] data,
+                                                    input int unsigned strb);
+  import "DPI-C" function int fbm_remote_check(input longint line, input bit [2*DataW-1:0] data, input string what);
+  import "DPI-C" function int fbm_remote_agent(input longint line, input int state);
+  import "DPI-C" function int fbm_remote_store(input longint line, input int word, input longint value);
+  import "DPI-C" function void fbm_remote_read_once(input longint line);
+  import "DPI-C" function void fbm_link_err_allow(input longint line);
   import "DPI-C" function void fbm_mem_read(input longint line, input int beat, output bit [DataW-1:0] data);
   import "DPI-C" function void fbm_mem_write(input longint line, input int beat, input bit [DataW-1:0] data,
                                              input int unsigned strb);
@@ -160,6 +170,26 @@ package fb_tb_pkg;
     int unsigned stash_accept_pct = 50;  // offers an agent accepts when no rule makes it decline
     int unsigned wclean_pct = 3;  // random steps that send WriteClean of a line held in M or O
 
+    // REMOTE HOME
+    int unsigned link_lat_min = 10;  // cycles from a link request's arrival to its answer
+    int unsigned link_lat_max = 30;
+    int unsigned link_bp_pct = 0;  // cycles a ready LSNP, LRSP in or LDAT in flit is held back
+    int unsigned link_out_bp_pct = 0;  // LREQ, LRSP out and LDAT out credit returns given a long delay
+    int unsigned link_credit_delay = 2;
+    int unsigned link_req_credits = 8;  // LREQ buffers of the remote home
+    int unsigned link_retry_pct = 0;  // first sends answered RSP_RETRY_ACK
+    int unsigned link_grant_delay = 40;  // cycles from a retry to its credit grant, at most
+    int unsigned link_err_pct = 0;  // reads and upgrades answered RSP_COMP with err
+    int unsigned link_data_err_pct = 0;  // grants whose data is flagged with err
+    int unsigned link_grant_e_pct = 70;  // ReadShared granted E when no remote agent holds the line
+    int unsigned link_dirty_pct = 50;  // ReadUnique granted M with a remote agent's dirty line
+    int unsigned link_ready_delay = 300;  // cycles from reset to link_ready_i
+    int unsigned ra_rate = 0;  // remote agent operations started per 1000 cycles
+    int unsigned ra_stash_pct = 5;  // of those, stash offers to the link agent
+    int unsigned ra_odd_pct = 0;  // snoops that the home rules would not send, as after a broadcast
+    int unsigned ra_fwd_pct = 60;  // forwarding snoops where the owner is the link agent
+    int unsigned remote_pct = 25;  // random lines that are remote
+
     function void read_plusargs();
       void'($value$plusargs("seed=%d", seed));
       void'($value$plusargs("agents=%d", agents));
@@ -183,6 +213,27 @@ package fb_tb_pkg;
       void'($value$plusargs("stash_pct=%d", stash_pct));
       void'($value$plusargs("stash_accept_pct=%d", stash_accept_pct));
       void'($value$plusargs("wclean_pct=%d", wclean_pct));
+      void'($value$plusargs("link_lat_min=%d", link_lat_min));
+      void'($value$plusargs("link_lat_max=%d", link_lat_max));
+      if ($value$plusargs("link_lat=%d", link_lat_min)) link_lat_max = link_lat_min;
+      void'($value$plusargs("link_bp_pct=%d", link_bp_pct));
+      void'($value$plusargs("link_out_bp_pct=%d", link_out_bp_pct));
+      void'($value$plusargs("link_credit_delay=%d", link_credit_delay));
+      void'($value$plusargs("link_req_credits=%d", link_req_credits));
+      void'($value$plusargs("link_retry_pct=%d", link_retry_pct));
+      void'($value$plusargs("link_grant_delay=%d", link_grant_delay));
+      void'($value$plusargs("link_err_pct=%d", link_err_pct));
+      void'($value$plusargs("link_data_err_pct=%d", link_data_err_pct));
+      void'($value$plusargs("link_grant_e_pct=%d", link_grant_e_pct));
+      void'($value$plusargs("link_dirty_pct=%d", link_dirty_pct));
+      void'($value$plusargs("link_ready_delay=%d", link_ready_delay));
+      void'($value$plusargs("ra_rate=%d", ra_rate));
+      void'($value$plusargs("ra_stash_pct=%d", ra_stash_pct));
+      void'($value$plusargs("ra_odd_pct=%d", ra_odd_pct));
+      void'($value$plusargs("ra_fwd_pct=%d", ra_fwd_pct));
+      void'($value$plusargs("remote_pct=%d", remote_pct));
+      if (link_lat_max < link_lat_min) link_lat_max = link_lat_min;
+      if (link_req_credits > OutCreditMax || link_req_credits == 0) link_req_credits = OutCreditMax;
       if (agents > NumAgents || agents == 0) agents = NumAgents;
       if (mem_lat_max < mem_lat_min) mem_lat_max = mem_lat_min;
       if (out_credits > OutCreditMax) out_credits = OutCreditMax;
@@ -198,6 +249,7 @@ package fb_tb_pkg;
   `include "fb_agent.svh"
   `include "fb_fabric.svh"
   `include "fb_axi_mem.svh"
+  `include "fb_remote_home.svh"
   `include "fb_apb.svh"
   `include "fb_env.svh"
   `include "fb_cover_watch.svh"
@@ -218,5 +270,6 @@ package fb_tb_pkg;
   `include "fb_tests_wclean.svh"
   `include "fb_tests_map.svh"
   `include "fb_tests_chain.svh"
+  `include "fb_tests_link.svh"
 
 endpackage

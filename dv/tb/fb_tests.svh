@@ -9,6 +9,7 @@ typedef class fb_tests_offline_sa;
 typedef class fb_tests_wclean;
 typedef class fb_tests_map;
 typedef class fb_tests_chain;
+typedef class fb_tests_link;
 
 class fb_tests;
   fb_env env;
@@ -99,6 +100,7 @@ class fb_tests;
       end
       default: begin
         if (name.len() > 15 && name.substr(0, 14) == "top_offline_sa_") run_offline_sa(name);
+        else if (name.len() > 9 && name.substr(0, 8) == "top_link_") run_link(name);
         else if (name.len() > 11 && name.substr(0, 10) == "top_wclean_") run_wclean(name);
         else if (name.len() > 8 && name.substr(0, 7) == "top_map_") run_map(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
@@ -160,6 +162,11 @@ class fb_tests;
   task automatic run_wclean(string name);
     fb_tests_wclean wclean = new(env);
     wclean.run_wclean(name);
+  endtask
+
+  task automatic run_link(string name);
+    fb_tests_link link = new(env);
+    link.run_link(name);
   endtask
 
   task automatic run_map(string name);

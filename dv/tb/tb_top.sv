@@ -29,6 +29,28 @@ module tb_top;
     .dat_out_valid_o(bus.dat_out_valid),
     .dat_out_flit_o(bus.dat_out_flit),
     .dat_out_credit_i(bus.dat_out_credit),
+`ifdef FB_TB_LINK_PORT
+    .lreq_valid_o(bus.lreq_valid),
+    .lreq_flit_o(bus.lreq_flit),
+    .lreq_credit_i(bus.lreq_credit),
+    .lsnp_valid_i(bus.lsnp_valid),
+    .lsnp_flit_i(bus.lsnp_flit),
+    .lsnp_credit_o(bus.lsnp_credit),
+    .lrsp_out_valid_o(bus.lrsp_out_valid),
+    .lrsp_out_flit_o(bus.lrsp_out_flit),
+    .lrsp_out_credit_i(bus.lrsp_out_credit),
+    .lrsp_in_valid_i(bus.lrsp_in_valid),
+    .lrsp_in_flit_i(bus.lrsp_in_flit),
+    .lrsp_in_credit_o(bus.lrsp_in_credit),
+    .ldat_out_valid_o(bus.ldat_out_valid),
+    .ldat_out_flit_o(bus.ldat_out_flit),
+    .ldat_out_credit_i(bus.ldat_out_credit),
+    .ldat_in_valid_i(bus.ldat_in_valid),
+    .ldat_in_flit_i(bus.ldat_in_flit),
+    .ldat_in_credit_o(bus.ldat_in_credit),
+    .link_ready_o(bus.link_ready_out),
+    .link_ready_i(bus.link_ready_in),
+`endif
     .m_axi_awid_o(bus.awid),
     .m_axi_awaddr_o(bus.awaddr),
     .m_axi_awlen_o(bus.awlen),
@@ -129,6 +151,16 @@ module tb_top;
     bus.rsp_in_flit = '0;
     bus.dat_in_valid = 1'b0;
     bus.dat_in_flit = '0;
+    bus.lsnp_valid = 1'b0;
+    bus.lsnp_flit = '0;
+    bus.lrsp_in_valid = 1'b0;
+    bus.lrsp_in_flit = '0;
+    bus.ldat_in_valid = 1'b0;
+    bus.ldat_in_flit = '0;
+    bus.lreq_credit = 1'b0;
+    bus.lrsp_out_credit = 1'b0;
+    bus.ldat_out_credit = 1'b0;
+    bus.link_ready_in = 1'b0;
 
     knobs = new();
     knobs.read_plusargs();
