@@ -626,6 +626,7 @@ module fb_databuf
       arrival_q.fwd_state <= head.fwd_state;
       arrival_q.be_any <= head_be_any;
       arrival_q.err <= head.err;
+      arrival_q.remote_slot <= '0;
     end
   end
 

@@ -40,6 +40,28 @@ module fb_home_slice
   output dat_flit_t dat_out_flit_o,
   input  logic dat_out_credit_i,
 
+  // Link port
+  output logic lreq_valid_o,
+  output req_flit_t lreq_flit_o,
+  input  logic lreq_credit_i,
+  input  logic lsnp_valid_i,
+  input  snp_flit_t lsnp_flit_i,
+  output logic lsnp_credit_o,
+  output logic lrsp_out_valid_o,
+  output rsp_flit_t lrsp_out_flit_o,
+  input  logic lrsp_out_credit_i,
+  input  logic lrsp_in_valid_i,
+  input  rsp_flit_t lrsp_in_flit_i,
+  output logic lrsp_in_credit_o,
+  output logic ldat_out_valid_o,
+  output dat_flit_t ldat_out_flit_o,
+  input  logic ldat_out_credit_i,
+  input  logic ldat_in_valid_i,
+  input  dat_flit_t ldat_in_flit_i,
+  output logic ldat_in_credit_o,
+  output logic link_ready_o,
+  input  logic link_ready_i,
+
   // AXI4 master
   output logic [AxiIdW-1:0] m_axi_awid_o,
   output logic [AxiAddrW-1:0] m_axi_awaddr_o,
@@ -262,10 +284,84 @@ module fb_home_slice
   data_t atom_result_data;
   be_t atom_result_be;
 
+  // LINK UNIT
+  localparam int unsigned LinkPerfW = 7;
+  localparam int unsigned LinkReadsW = $clog2(NumSlots + 1);
+  logic link_req_valid;
+  req_flit_t link_req;
+  slot_t link_req_slot;
+  logic link_req_ready;
+  logic [NumSlots-1:0] link_expect;
+  logic link_rsp_valid;
+  slot_t link_rsp_slot;
+  rsp_flit_t link_rsp;
+  logic link_dat_valid;
+  slot_t link_dat_slot;
+  dat_flit_t link_dat;
+  logic link_retry_valid;
+  slot_t link_retry_slot;
+  class_t link_retry_class;
+  logic link_grant_valid;
+  class_t link_grant_class;
+  logic link_snp_valid;
+  snp_flit_t link_snp;
+  logic link_snp_ready;
+  logic link_answer_valid;
+  rsp_flit_t link_answer;
+  logic link_answer_ready;
+  logic link_data_valid;
+  dat_flit_t link_data;
+  logic link_data_ready;
+  err_event_t link_unit_err;
+  logic [LinkPerfW-1:0] link_perf;
+  logic [LinkReadsW-1:0] link_reads_open;
+
   // Status
   logic trk_idle;
   logic mem_idle;
   logic bi_idle;
+
+  // ==========================================================================
+  // LINK CONNECTIONS OF THE TRACKER AND THE CONFIGURATION BLOCK
+  // ==========================================================================
+
+  // The tracker's and the configuration block's ends of the link. Those that have no port on their
+  // unit yet are held idle here.
+  logic trk_link_req_valid;
+  req_flit_t trk_link_req;
+  slot_t trk_link_req_slot;
+  logic [TrkEntries-1:0] trk_link_expect;
+  logic trk_lsnp_ready;
+  logic trk_answer_valid;
+  rsp_flit_t trk_answer;
+  err_event_t trk_link_err;
+
+  assign trk_link_req_valid = 1'b0;
+  assign trk_link_req = '0;
+  assign trk_link_req_slot = '0;
+  assign trk_link_expect = '0;
+  assign trk_lsnp_ready = 1'b0;
+  assign trk_answer_valid = 1'b0;
+  assign trk_answer = '0;
+  assign trk_link_err = '0;
+
+  // LINK PORTS STILL HELD IDLE
+  assign link_req_valid = trk_link_req_valid;
+  assign link_req = trk_link_req;
+  assign link_req_slot = trk_link_req_slot;
+  assign link_expect = {{BiEntries{1'b0}}, trk_link_expect};
+  assign link_snp_ready = trk_lsnp_ready;
+  assign link_answer_valid = trk_answer_valid;
+  assign link_answer = trk_answer;
+  assign link_data_valid = 1'b0;
+  assign link_data = '0;
+
+  logic unused_link;
+  assign unused_link = ^{link_req_ready, link_rsp_valid, link_rsp_slot, link_rsp, link_dat_valid,
+                         link_dat_slot, link_dat, link_retry_valid, link_retry_slot,
+                         link_retry_class, link_grant_valid, link_grant_class, link_snp_valid,
+                         link_snp, link_answer_ready, link_data_ready, link_unit_err, link_perf,
+                         link_reads_open, trk_link_err};
 
   // ==========================================================================
   // UNITS
@@ -719,6 +815,66 @@ module fb_home_slice
     .buf_wr_flit_o       (atom_buf_wr_flit),
     .buf_wr_data_o       (atom_buf_wr_data),
     .buf_wr_ready_i      (atom_buf_wr_ready)
+  );
+
+  fb_link #(
+    .req_flit_t(req_flit_t),
+    .snp_flit_t(snp_flit_t),
+    .rsp_flit_t(rsp_flit_t),
+    .dat_flit_t(dat_flit_t)
+  ) u_link (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .link_cfg_i       (cfg.link),
+    .init_done_i      (init_done),
+    .lreq_valid_o     (lreq_valid_o),
+    .lreq_flit_o      (lreq_flit_o),
+    .lreq_credit_i    (lreq_credit_i),
+    .lsnp_valid_i     (lsnp_valid_i),
+    .lsnp_flit_i      (lsnp_flit_i),
+    .lsnp_credit_o    (lsnp_credit_o),
+    .lrsp_out_valid_o (lrsp_out_valid_o),
+    .lrsp_out_flit_o  (lrsp_out_flit_o),
+    .lrsp_out_credit_i(lrsp_out_credit_i),
+    .lrsp_in_valid_i  (lrsp_in_valid_i),
+    .lrsp_in_flit_i   (lrsp_in_flit_i),
+    .lrsp_in_credit_o (lrsp_in_credit_o),
+    .ldat_out_valid_o (ldat_out_valid_o),
+    .ldat_out_flit_o  (ldat_out_flit_o),
+    .ldat_out_credit_i(ldat_out_credit_i),
+    .ldat_in_valid_i  (ldat_in_valid_i),
+    .ldat_in_flit_i   (ldat_in_flit_i),
+    .ldat_in_credit_o (ldat_in_credit_o),
+    .link_ready_o     (link_ready_o),
+    .link_ready_i     (link_ready_i),
+    .req_valid_i      (link_req_valid),
+    .req_ready_o      (link_req_ready),
+    .req_i            (link_req),
+    .req_slot_i       (link_req_slot),
+    .expect_i         (link_expect),
+    .rsp_valid_o      (link_rsp_valid),
+    .rsp_slot_o       (link_rsp_slot),
+    .rsp_o            (link_rsp),
+    .dat_valid_o      (link_dat_valid),
+    .dat_slot_o       (link_dat_slot),
+    .dat_o            (link_dat),
+    .retry_valid_o    (link_retry_valid),
+    .retry_slot_o     (link_retry_slot),
+    .retry_class_o    (link_retry_class),
+    .grant_valid_o    (link_grant_valid),
+    .grant_class_o    (link_grant_class),
+    .snp_valid_o      (link_snp_valid),
+    .snp_ready_i      (link_snp_ready),
+    .snp_o            (link_snp),
+    .answer_valid_i   (link_answer_valid),
+    .answer_ready_o   (link_answer_ready),
+    .answer_i         (link_answer),
+    .data_valid_i     (link_data_valid),
+    .data_ready_o     (link_data_ready),
+    .data_i           (link_data),
+    .err_o            (link_unit_err),
+    .perf_o           (link_perf),
+    .reads_open_o     (link_reads_open)
   );
 
   // ASSERTIONS
