@@ -292,6 +292,11 @@ module fb_home_slice
   slot_t link_req_slot;
   logic link_req_ready;
   logic [NumSlots-1:0] link_expect;
+  logic bi_link_req_valid;
+  req_flit_t bi_link_req;
+  slot_t bi_link_req_slot;
+  logic bi_link_req_ready;
+  logic link_dat_free;
   logic link_rsp_valid;
   slot_t link_rsp_slot;
   rsp_flit_t link_rsp;
@@ -355,13 +360,17 @@ module fb_home_slice
   assign link_answer = trk_answer;
   assign link_data_valid = 1'b0;
   assign link_data = '0;
+  assign bi_link_req_valid = 1'b0;
+  assign bi_link_req = '0;
+  assign bi_link_req_slot = '0;
+  assign link_dat_free = link_dat_valid;
 
   logic unused_link;
   assign unused_link = ^{link_req_ready, link_rsp_valid, link_rsp_slot, link_rsp, link_dat_valid,
                          link_dat_slot, link_dat, link_retry_valid, link_retry_slot,
                          link_retry_class, link_grant_valid, link_grant_class, link_snp_valid,
                          link_snp, link_answer_ready, link_data_ready, link_unit_err, link_perf,
-                         link_reads_open, trk_link_err};
+                         link_reads_open, trk_link_err, bi_link_req_ready};
 
   // ==========================================================================
   // UNITS
@@ -851,6 +860,10 @@ module fb_home_slice
     .req_ready_o      (link_req_ready),
     .req_i            (link_req),
     .req_slot_i       (link_req_slot),
+    .bi_req_valid_i   (bi_link_req_valid),
+    .bi_req_ready_o   (bi_link_req_ready),
+    .bi_req_i         (bi_link_req),
+    .bi_req_slot_i    (bi_link_req_slot),
     .expect_i         (link_expect),
     .rsp_valid_o      (link_rsp_valid),
     .rsp_slot_o       (link_rsp_slot),
@@ -858,6 +871,7 @@ module fb_home_slice
     .dat_valid_o      (link_dat_valid),
     .dat_slot_o       (link_dat_slot),
     .dat_o            (link_dat),
+    .dat_free_i       (link_dat_free),
     .retry_valid_o    (link_retry_valid),
     .retry_slot_o     (link_retry_slot),
     .retry_class_o    (link_retry_class),

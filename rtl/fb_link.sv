@@ -38,11 +38,16 @@ module fb_link
   output logic link_ready_o,
   input  logic link_ready_i,
 
-  // Link requests from the slice, src and txn_id filled here
+  // Link requests from the tracker and from the back-invalidation entries, src and txn_id filled
+  // here
   input  logic req_valid_i,
   output logic req_ready_o,
   input  req_flit_t req_i,
   input  slot_t req_slot_i,
+  input  logic bi_req_valid_i,
+  output logic bi_req_ready_o,
+  input  req_flit_t bi_req_i,
+  input  slot_t bi_req_slot_i,
 
   // Answers of the remote home, by slot
   input  logic [NumSlots-1:0] expect_i,  // slots that wait for a link answer
@@ -52,6 +57,7 @@ module fb_link
   output logic dat_valid_o,
   output slot_t dat_slot_o,
   output dat_flit_t dat_o,
+  input  logic dat_free_i,  // a flit passed on has left the data buffer's queue
   output logic retry_valid_o,
   output slot_t retry_slot_o,
   output class_t retry_class_o,
@@ -156,6 +162,7 @@ module fb_link
   logic rsp_overrun;
   logic dat_take;
   logic dat_overrun;
+  logic dat_dropped;
   logic snp_issue;
   logic rsp_issue;
   logic dat_issue;
@@ -192,7 +199,8 @@ module fb_link
       rsp_owed_q <= rsp_owed_q - InCreditW'(rsp_issue) + InCreditW'(rsp_take);
       rsp_credit_q <= rsp_issue;
       dat_held_q <= dat_held_q + InCreditW'(dat_credit_q) - InCreditW'(dat_take);
-      dat_owed_q <= dat_owed_q - InCreditW'(dat_issue) + InCreditW'(dat_take);
+      dat_owed_q <= dat_owed_q - InCreditW'(dat_issue) + InCreditW'(dat_dropped)
+                    + InCreditW'(dat_free_i);
       dat_credit_q <= dat_issue;
     end
   end
@@ -349,6 +357,10 @@ module fb_link
   assign dat_pass = dat_in_valid_q && (dat_in_q.opcode inside {DAT_COMP_DATA, DAT_ATOMIC_RESULT}) &&
                     (dat_in_q.tgt == link_id_q) && dat_slot_ok;
   assign dat_unexpected = dat_in_valid_q && !dat_pass;
+
+  // A dropped flit gives its credit back at once. A passed flit gives it back once the data buffer
+  // has written it, because the buffer's queue holds as many flits as there are credits.
+  assign dat_dropped = dat_unexpected;
   assign dat_error = dat_pass && dat_in_q.err;
 
   // The flits are loaded every cycle and qualified by the valid bits alone
@@ -393,17 +405,32 @@ module fb_link
   // LREQ OUT
   // ==========================================================================
 
-  // The output registers load whenever a credit is held, valid or not, for the same reason
+  // The output registers load whenever a credit is held, valid or not, for the same reason. The
+  // tracker and the back-invalidation entries take turns while both wait.
   logic [CreditW-1:0] lreq_credit_q;
   logic lreq_valid_q;
   logic lreq_read_q;
   req_flit_t lreq_q;
+  logic lreq_credit_held;
+  logic bi_first_q;
+  logic bi_pick;
+  logic trk_send;
+  logic bi_send;
   logic req_send;
   logic req_read;
+  req_flit_t req_pick;
+  slot_t req_pick_slot;
 
-  assign req_ready_o = (lreq_credit_q != '0);
-  assign req_send = req_valid_i && req_ready_o;
-  assign req_read = req_i.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE};
+  assign lreq_credit_held = (lreq_credit_q != '0);
+  assign req_ready_o = lreq_credit_held && (!bi_req_valid_i || !bi_first_q);
+  assign bi_req_ready_o = lreq_credit_held && (!req_valid_i || bi_first_q);
+  assign trk_send = req_valid_i && req_ready_o;
+  assign bi_send = bi_req_valid_i && bi_req_ready_o;
+  assign req_send = trk_send || bi_send;
+  assign bi_pick = bi_req_valid_i && (bi_first_q || !req_valid_i);
+  assign req_pick = bi_pick ? bi_req_i : req_i;
+  assign req_pick_slot = bi_pick ? bi_req_slot_i : req_slot_i;
+  assign req_read = req_pick.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,14 +438,20 @@ module fb_link
       lreq_valid_q <= 1'b0;
       lreq_read_q <= 1'b0;
       lreq_q <= '0;
+      bi_first_q <= 1'b0;
     end else begin
       lreq_credit_q <= lreq_credit_q + CreditW'(lreq_credit_i) - CreditW'(req_send);
       lreq_valid_q <= req_send;
       lreq_read_q <= req_send && req_read;
-      if (req_ready_o) begin
-        lreq_q <= req_i;
+      if (trk_send) begin
+        bi_first_q <= 1'b1;
+      end else if (bi_send) begin
+        bi_first_q <= 1'b0;
+      end
+      if (lreq_credit_held) begin
+        lreq_q <= req_pick;
         lreq_q.src <= link_id_q;
-        lreq_q.txn_id <= txn_t'(req_slot_i);
+        lreq_q.txn_id <= txn_t'(req_pick_slot);
         lreq_q.stash <= 1'b0;
         lreq_q.stash_tgt <= '0;
       end
@@ -641,14 +674,15 @@ module fb_link
 
       // Type counters take first sends only, a resend shows as the retry before it
       perf_q <= '0;
-      perf_q[LinkPerfRead] <= req_send && req_i.allow_retry && req_read;
-      perf_q[LinkPerfUpgrade] <= req_send && req_i.allow_retry && (req_i.opcode == REQ_UPGRADE);
-      perf_q[LinkPerfWriteback] <= req_send && req_i.allow_retry &&
-                                   (req_i.opcode inside {REQ_WRITE_CLEAN, REQ_EVICT_DIRTY});
-      perf_q[LinkPerfEvictClean] <= req_send && req_i.allow_retry &&
-                                    (req_i.opcode == REQ_EVICT_CLEAN);
-      perf_q[LinkPerfForward] <= req_send && req_i.allow_retry &&
-                                 (req_i.opcode inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
+      perf_q[LinkPerfRead] <= req_send && req_pick.allow_retry && req_read;
+      perf_q[LinkPerfUpgrade] <= req_send && req_pick.allow_retry &&
+                                 (req_pick.opcode == REQ_UPGRADE);
+      perf_q[LinkPerfWriteback] <= req_send && req_pick.allow_retry &&
+                                   (req_pick.opcode inside {REQ_WRITE_CLEAN, REQ_EVICT_DIRTY});
+      perf_q[LinkPerfEvictClean] <= req_send && req_pick.allow_retry &&
+                                    (req_pick.opcode == REQ_EVICT_CLEAN);
+      perf_q[LinkPerfForward] <= req_send && req_pick.allow_retry &&
+                                 (req_pick.opcode inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID,
                                   REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_ATOMIC});
       perf_q[LinkPerfRetry] <= rsp_retry;
       perf_q[LinkPerfSnoop] <= snp_take;
@@ -687,9 +721,25 @@ module fb_link
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rsp_held_q + rsp_owed_q + InCreditW'(rsp_credit_q)) == InCreditW'(RspInCredits));
 
+  // LDAT in credits are also held by flits in the unit and in the data buffer's queue
+  logic [InCreditW-1:0] dat_away_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_away_q <= '0;
+    end else begin
+      dat_away_q <= dat_away_q + InCreditW'(dat_valid_q) - InCreditW'(dat_free_i);
+    end
+  end
+
   a_dat_credit_sum :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (dat_held_q + dat_owed_q + InCreditW'(dat_credit_q)) == InCreditW'(DatInCredits));
+    32'(dat_held_q) + 32'(dat_owed_q) + 32'(dat_credit_q) + 32'(dat_in_valid_q) + 32'(dat_valid_q)
+    + 32'(dat_away_q) == DatInCredits);
+
+  a_dat_free_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dat_free_i |-> (dat_away_q != '0) || dat_valid_q);
 
   a_nothing_before_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -713,12 +763,19 @@ module fb_link
 
   a_req_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_i |-> req_slot_i < slot_t'(NumSlots));
+    req_valid_i |-> req_slot_i < slot_t'(TrkEntries));
+
+  a_bi_req_slot_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bi_req_valid_i |-> (bi_req_slot_i >= slot_t'(TrkEntries)) && (bi_req_slot_i < slot_t'(NumSlots)));
+
+  a_lreq_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(trk_send && bi_send));
 
   a_known_controls :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({lsnp_valid_i, lrsp_in_valid_i, ldat_in_valid_i, lreq_credit_i, lrsp_out_credit_i,
-                 ldat_out_credit_i, link_ready_i, req_valid_i, snp_ready_i, answer_valid_i,
-                 data_valid_i}));
+                 ldat_out_credit_i, link_ready_i, req_valid_i, bi_req_valid_i, snp_ready_i,
+                 answer_valid_i, data_valid_i, dat_free_i}));
 
 endmodule

@@ -41,6 +41,10 @@ module tb_link;
   logic req_ready_o;
   fb_req_flit_t req_i;
   slot_t req_slot_i;
+  logic bi_req_valid_i;
+  logic bi_req_ready_o;
+  fb_req_flit_t bi_req_i;
+  slot_t bi_req_slot_i;
   logic [NumSlots-1:0] expect_i;
   logic rsp_valid_o;
   slot_t rsp_slot_o;
@@ -48,6 +52,7 @@ module tb_link;
   logic dat_valid_o;
   slot_t dat_slot_o;
   fb_dat_flit_t dat_o;
+  logic dat_free_i;
   logic retry_valid_o;
   slot_t retry_slot_o;
   class_t retry_class_o;
@@ -100,6 +105,10 @@ module tb_link;
     .req_ready_o      (req_ready_o),
     .req_i            (req_i),
     .req_slot_i       (req_slot_i),
+    .bi_req_valid_i   (bi_req_valid_i),
+    .bi_req_ready_o   (bi_req_ready_o),
+    .bi_req_i         (bi_req_i),
+    .bi_req_slot_i    (bi_req_slot_i),
     .expect_i         (expect_i),
     .rsp_valid_o      (rsp_valid_o),
     .rsp_slot_o       (rsp_slot_o),
@@ -107,6 +116,7 @@ module tb_link;
     .dat_valid_o      (dat_valid_o),
     .dat_slot_o       (dat_slot_o),
     .dat_o            (dat_o),
+    .dat_free_i       (dat_free_i),
     .retry_valid_o    (retry_valid_o),
     .retry_slot_o     (retry_slot_o),
     .retry_class_o    (retry_class_o),
@@ -199,6 +209,11 @@ module tb_link;
   fb_rsp_flit_t lrsp_in_send[$];
   fb_dat_flit_t ldat_in_send[$];
   fb_req_flit_t req_send[$];
+  fb_req_flit_t bi_req_send[$];
+  bit lreq_from_bi[$];  // source of each LREQ flit, by the handshake order
+  bit req_source_seen[$];
+  bit hold_dat_free = 1'b0;  // the data buffer keeps every flit passed on
+  int dat_kept = 0;  // flits passed on and not yet freed
   fb_rsp_flit_t answer_send[$];
   fb_dat_flit_t data_send[$];
   bit ignore_credit = 1'b0;  // send link input flits without credits
@@ -289,7 +304,18 @@ module tb_link;
       if (lsnp_valid_i) void'(lsnp_send.pop_front());
       if (lrsp_in_valid_i) void'(lrsp_in_send.pop_front());
       if (ldat_in_valid_i) void'(ldat_in_send.pop_front());
-      if (req_valid_i && req_ready_o) void'(req_send.pop_front());
+      if (req_valid_i && req_ready_o) begin
+        void'(req_send.pop_front());
+        req_source_seen.push_back(1'b0);
+      end
+      if (bi_req_valid_i && bi_req_ready_o) begin
+        void'(bi_req_send.pop_front());
+        req_source_seen.push_back(1'b1);
+      end
+      check(!(req_valid_i && req_ready_o && bi_req_valid_i && bi_req_ready_o),
+            "both request ports taken in one cycle");
+      if (dat_valid_o) dat_kept++;
+      if (dat_free_i) dat_kept--;
       if (answer_valid_i && answer_ready_o) void'(answer_send.pop_front());
       if (data_valid_i && data_ready_o) void'(data_send.pop_front());
     end
@@ -337,6 +363,11 @@ module tb_link;
     req_valid_i = (req_send.size() > 0);
     req_i = req_valid_i ? req_send[0] : '0;
     req_slot_i = req_valid_i ? slot_t'(req_send[0].txn_id) : '0;
+    bi_req_valid_i = (bi_req_send.size() > 0);
+    bi_req_i = bi_req_valid_i ? bi_req_send[0] : '0;
+    bi_req_slot_i = bi_req_valid_i ? slot_t'(bi_req_send[0].txn_id) : '0;
+    // The data buffer frees one flit a cycle, a cycle after it arrives
+    dat_free_i = !hold_dat_free && (dat_kept > 0);
     answer_valid_i = (answer_send.size() > 0);
     answer_i = answer_valid_i ? answer_send[0] : '0;
     data_valid_i = (data_send.size() > 0);
@@ -352,7 +383,7 @@ module tb_link;
   task automatic settle(int unsigned extra = 12);
     int unsigned guard = 0;
     while ((lsnp_send.size() + lrsp_in_send.size() + ldat_in_send.size() + req_send.size() +
-            answer_send.size() + data_send.size()) != 0) begin
+            bi_req_send.size() + answer_send.size() + data_send.size()) != 0) begin
       cycles(1);
       guard++;
       if (guard > 3000) begin
@@ -385,6 +416,7 @@ module tb_link;
     lrsp_in_at = {};
     lrsp_out_at = {};
     rsp_at = {};
+    req_source_seen = {};
   endfunction
 
   // FLITS
@@ -812,7 +844,7 @@ module tb_link;
     // Four credits for twelve requests, each back 6 cycles after its flit
     out_credit_delay = 6;
     for (int k = 0; k < 4; k++) lreq_return_at.push_back(now);
-    foreach (ops[k]) req_send.push_back(request(ops[k], 40 + k, 'h800 + k, 1'b1));
+    foreach (ops[k]) req_send.push_back(request(ops[k], 30 + k, 'h800 + k, 1'b1));
     cycles(12);
     check(lreqs.size() < ops.size(), "requests did not wait for credits");
     settle(6);
@@ -820,7 +852,7 @@ module tb_link;
     check(lreqs.size() == ops.size(), $sformatf("%0d LREQ flits, expected %0d", lreqs.size(),
                                                 ops.size()));
     foreach (lreqs[k]) begin
-      fb_req_flit_t want = request(ops[k], 40 + k, 'h800 + k, 1'b1);
+      fb_req_flit_t want = request(ops[k], 30 + k, 'h800 + k, 1'b1);
       want.src = LinkId;
       want.stash = 1'b0;
       want.stash_tgt = '0;
@@ -833,20 +865,20 @@ module tb_link;
     // Close the three reads, 30, 50 and 70 cycles after the last LREQ flit, with a completion
     // for the third
     expect_i = '0;
-    expect_i[40] = 1'b1;
-    expect_i[41] = 1'b1;
-    expect_i[42] = 1'b1;
+    expect_i[30] = 1'b1;
+    expect_i[31] = 1'b1;
+    expect_i[32] = 1'b1;
     cycles(28);
-    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 40, 1, 1'b0));
-    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 40, 1, 1'b1));
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 30, 1, 1'b0));
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 30, 1, 1'b1));
     cycles(19);
-    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 41, 2, 1'b0));
-    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 41, 2, 1'b1));
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 31, 2, 1'b0));
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 31, 2, 1'b1));
     cycles(20);
-    lrsp_in_send.push_back(home_rsp(RSP_COMP, 42, 3));
+    lrsp_in_send.push_back(home_rsp(RSP_COMP, 32, 3));
     settle(10);
     check(reads_open_o == '0, "a read still counted after its answer");
-    for (int k = 40; k <= 42; k++) want += read_end_at[k] - lreq_port_at[k];
+    for (int k = 30; k <= 32; k++) want += read_end_at[k] - lreq_port_at[k];
     check(reads_sum == want && want > 150, $sformatf("PERF29 summed %0d read cycles, expected %0d",
                                                      reads_sum, want));
     expect_i = '0;
@@ -1046,8 +1078,13 @@ module tb_link;
       end
       if ($urandom_range(99) < 30) data_send.push_back(home_dat(DAT_SNP_RESP_DATA, round % 100, 0, 0));
       if ($urandom_range(99) < 20) begin
-        req_send.push_back(request(req_op_e'($urandom_range(15)), $urandom_range(NumSlots - 1),
+        req_send.push_back(request(req_op_e'($urandom_range(15)), $urandom_range(TrkEntries - 1),
                                    $urandom, $urandom_range(1)));
+      end
+      if ($urandom_range(99) < 10) begin
+        bi_req_send.push_back(request(($urandom_range(1) == 1) ? REQ_EVICT_CLEAN : REQ_EVICT_DIRTY,
+                                      $urandom_range(NumSlots - 1, TrkEntries), $urandom,
+                                      $urandom_range(1)));
       end
       cycles(1);
     end
@@ -1101,6 +1138,103 @@ module tb_link;
     clear_seen();
   endtask
 
+  // The back-invalidation port and the tracker port take turns while both wait, with one credit or
+  // with many. A back-invalidation slot gets its answers and retries like a tracker slot.
+  task automatic case_bi_requests();
+    int bad = 0;
+    int bi_seen = 0;
+    case_name = "back-invalidation requests";
+    open_link();
+
+    // One credit at a time: the two sources alternate
+    out_credit_delay = 3;
+    lreq_return_at.push_back(now);
+    for (int k = 0; k < 6; k++) begin
+      req_send.push_back(request(REQ_READ_SHARED, 10 + k, 'h1000 + k, 1'b1));
+      bi_req_send.push_back(request((k % 2) ? REQ_EVICT_CLEAN : REQ_EVICT_DIRTY, TrkEntries + k,
+                                    'h2000 + k, 1'b1));
+      bi_req_send[$].qos = '0;
+    end
+    settle(8);
+    check(lreqs.size() == 12, $sformatf("%0d LREQ flits, expected 12", lreqs.size()));
+    for (int k = 0; k + 1 < req_source_seen.size(); k++) begin
+      if (req_source_seen[k] == req_source_seen[k+1] && bad++ == 0) begin
+        fail($sformatf("requests %0d and %0d came from the same port while the other waited", k,
+                       k + 1));
+      end
+    end
+    foreach (lreqs[k]) begin
+      int slot = int'(lreqs[k].txn_id);
+      check(lreqs[k].src == LinkId && !lreqs[k].stash, "LREQ src or stash not set by the unit");
+      if (slot >= TrkEntries) begin
+        bi_seen++;
+        check(lreqs[k].addr == paddr_t'({line_t'('h2000 + slot - TrkEntries), 6'h00}) &&
+              lreqs[k].qos == '0, $sformatf("back-invalidation request of slot %0d changed", slot));
+      end else begin
+        check(lreqs[k].opcode == REQ_READ_SHARED, "tracker request changed");
+      end
+    end
+    check(bi_seen == 6, $sformatf("%0d back-invalidation requests, expected 6", bi_seen));
+    check(perf_count[0] == 6 && perf_count[2] == 3 && perf_count[3] == 3,
+          $sformatf("PERF22 %0d, PERF24 %0d, PERF25 %0d, expected 6, 3 and 3", perf_count[0],
+                    perf_count[2], perf_count[3]));
+    clear_seen();
+
+    // Many credits: the back-invalidation port alone streams one request a cycle
+    for (int k = 0; k < 8; k++) lreq_return_at.push_back(now);
+    for (int k = 0; k < 8; k++) begin
+      bi_req_send.push_back(request(REQ_WRITE_CLEAN, TrkEntries + k, 'h3000 + k, 1'b1));
+    end
+    settle(8);
+    check(lreqs.size() == 8, $sformatf("%0d LREQ flits, expected 8", lreqs.size()));
+
+    // Answers and a retry of back-invalidation slots
+    expect_i = '0;
+    expect_i[TrkEntries + 2] = 1'b1;
+    expect_i[TrkEntries + 3] = 1'b1;
+    lrsp_in_send.push_back(home_rsp(RSP_COMP_DBID, TrkEntries + 2, 17));
+    lrsp_in_send.push_back(home_rsp(RSP_RETRY_ACK, TrkEntries + 3, 0));
+    lrsp_in_send.push_back(home_rsp(RSP_COMP, TrkEntries + 4, 0));
+    settle(6);
+    check(rsps.size() == 1 && rsp_slots[0] == slot_t'(TrkEntries + 2) && rsps[0].slot == slot_t'(17),
+          "RSP_COMP_DBID of a back-invalidation slot not passed on");
+    check(retry_slots.size() == 1 && retry_slots[0] == slot_t'(TrkEntries + 3),
+          "retry of a back-invalidation slot not reported");
+    expect_errors(ERR_LINK_UNEXPECTED, 1);
+    expect_i = '0;
+    out_credit_delay = 2;
+    clear_seen();
+  endtask
+
+  // An LDAT in credit comes back only once the data buffer has taken the flit out of its queue
+  task automatic case_ldat_free();
+    case_name = "LDAT in credits freed by the data buffer";
+    open_link();
+    hold_dat_free = 1'b1;
+    expect_i = '0;
+    expect_i[5] = 1'b1;
+    for (int k = 0; k < DatInCredits; k++) ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 5, 3, k[0]));
+    settle(10);
+    check(dats.size() == DatInCredits, $sformatf("%0d data flits passed, expected %0d", dats.size(),
+                                                 DatInCredits));
+    check(ldat_in_credits == 0, $sformatf("%0d LDAT in credits back while the buffer held the flits",
+                                          ldat_in_credits));
+    // A dropped flit still gives its credit back at once
+    hold_dat_free = 1'b0;
+    settle(20);
+    check(ldat_in_credits == DatInCredits, $sformatf("%0d LDAT in credits back, expected %0d",
+                                                     ldat_in_credits, DatInCredits));
+    hold_dat_free = 1'b1;
+    ldat_in_send.push_back(home_dat(DAT_COMP_DATA, 6, 3, 1'b0));
+    settle(10);
+    check(ldat_in_credits == DatInCredits, "credit of a dropped flit not back");
+    expect_errors(ERR_LINK_UNEXPECTED, 1);
+    hold_dat_free = 1'b0;
+    settle(4);
+    expect_i = '0;
+    clear_seen();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_credits";
@@ -1127,6 +1261,10 @@ module tb_link;
     req_valid_i = 1'b0;
     req_i = '0;
     req_slot_i = '0;
+    bi_req_valid_i = 1'b0;
+    bi_req_i = '0;
+    bi_req_slot_i = '0;
+    dat_free_i = 1'b0;
     answer_valid_i = 1'b0;
     answer_i = '0;
     data_valid_i = 1'b0;
@@ -1148,6 +1286,8 @@ module tb_link;
       "link_requests": case_requests();
       "link_out_backpressure": case_out_backpressure();
       "link_random": case_random();
+      "link_bi_requests": case_bi_requests();
+      "link_ldat_free": case_ldat_free();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
