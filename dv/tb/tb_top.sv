@@ -29,7 +29,6 @@ module tb_top;
     .dat_out_valid_o(bus.dat_out_valid),
     .dat_out_flit_o(bus.dat_out_flit),
     .dat_out_credit_i(bus.dat_out_credit),
-`ifdef FB_TB_LINK_PORT
     .lreq_valid_o(bus.lreq_valid),
     .lreq_flit_o(bus.lreq_flit),
     .lreq_credit_i(bus.lreq_credit),
@@ -50,7 +49,6 @@ module tb_top;
     .ldat_in_credit_o(bus.ldat_in_credit),
     .link_ready_o(bus.link_ready_out),
     .link_ready_i(bus.link_ready_in),
-`endif
     .m_axi_awid_o(bus.awid),
     .m_axi_awaddr_o(bus.awaddr),
     .m_axi_awlen_o(bus.awlen),
