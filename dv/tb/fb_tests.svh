@@ -9,6 +9,7 @@ typedef class fb_tests_offline_sa;
 typedef class fb_tests_wclean;
 typedef class fb_tests_map;
 typedef class fb_tests_chain;
+typedef class fb_tests_link;
 typedef class fb_tests_lsnp;
 
 class fb_tests;
@@ -100,6 +101,7 @@ class fb_tests;
       end
       default: begin
         if (name.len() > 15 && name.substr(0, 14) == "top_offline_sa_") run_offline_sa(name);
+        else if (name.len() > 9 && name.substr(0, 8) == "top_link_") run_link(name);
         else if (name.len() > 11 && name.substr(0, 10) == "top_wclean_") run_wclean(name);
         else if (name.len() > 8 && name.substr(0, 7) == "top_map_") run_map(name);
         else if (name.len() > 9 && name.substr(0, 8) == "top_lsnp_") run_lsnp(name);
@@ -162,6 +164,11 @@ class fb_tests;
   task automatic run_wclean(string name);
     fb_tests_wclean wclean = new(env);
     wclean.run_wclean(name);
+  endtask
+
+  task automatic run_link(string name);
+    fb_tests_link link = new(env);
+    link.run_link(name);
   endtask
 
   task automatic run_map(string name);
