@@ -708,33 +708,36 @@ class fb_tests_cfg extends fb_tests_mutants2;
   // Register behaviour of this map version only. No request is sent, so the map is free to hold any range.
   task automatic link_regs();
     logic [ApbDataW-1:0] agent_bits = IsLarge ? 32'h3f : 32'h0f;
-    logic [ApbDataW-1:0] link_bits = 32'h1f00_0000 | (agent_bits << 16) | (agent_bits << 8);
-    logic [ApbDataW-1:0] link_value = 32'h1009_0501;  // ENABLE, agent 5, gateway 9, reserve 16
+    logic [ApbDataW-1:0] link_bits = 32'h1f00_0001 | (agent_bits << 16) | (agent_bits << 8);
+    logic [ApbDataW-1:0] link_value = 32'h1009_0500;  // agent 5, gateway 9, reserve 16
+    logic [ApbDataW-1:0] version_id = 32'h4642_0004;
     logic [ApbDataW-1:0] base[NumMapRanges];
     logic [ApbDataW-1:0] size[NumMapRanges];
     logic [ApbDataW-1:0] value;
     logic [ApbAddrW-1:0] unmapped[$];
     bit err;
     start();
+    while (!env.remote.ready) env.cycles(1);
+    env.cycles(2);
 
-    // Reset values
-    expect_reg(RegBlockId, '1, BlockIdValue, "ID");
+    // Reset values, with both link sides ready
+    expect_reg(RegBlockId, '1, version_id, "ID of register map version 4");
     expect_reg(RegCfgLink, '1, LinkReset, "CFG_LINK after reset");
     expect_reg(RegActLink, '1, LinkReset, "ACT_LINK after reset");
-    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after reset");
+    expect_reg(RegLinkStatus, '1, 32'h6, "LINK_STATUS after reset (READY and REMOTE_READY, not LOCKED)");
     for (int n = 0; n < NumMapRanges; n++) begin
       expect_reg(RegMapBase0 + 8 * n, '1, '0, $sformatf("CFG_MAP_BASE%0d after reset", n));
       expect_reg(RegMapBase0 + 8 * n + 4, '1, '0, $sformatf("CFG_MAP_SIZE%0d after reset", n));
     end
 
-    // CFG_LINK keeps its fields and drops ENABLE, ACT_LINK follows only at the commit
+    // CFG_LINK keeps every field, ENABLE included, and ACT_LINK follows only at the commit
     reg_write(RegCfgLink, '1);
     expect_reg(RegCfgLink, '1, link_bits, "CFG_LINK after writing ones");
     reg_write(RegCfgLink, link_value);
-    expect_reg(RegCfgLink, '1, link_value & ~32'h1, "CFG_LINK after a write with ENABLE set");
+    expect_reg(RegCfgLink, '1, link_value, "CFG_LINK after a write");
     expect_reg(RegActLink, '1, LinkReset, "ACT_LINK before the commit");
 
-    // Map registers read the written value before and after the commit
+    // Map registers read the written value before and after a commit that leaves the link disabled
     for (int n = 0; n < NumMapRanges; n++) begin
       base[n] = 32'hf000_0000 | (32'(n) << 24) | 32'(16 * n + 3);
       size[n] = ((n % 2) == 1 ? 32'hf000_0000 : 32'h7000_0000) | 32'(n);
@@ -746,9 +749,9 @@ class fb_tests_cfg extends fb_tests_mutants2;
       expect_reg(RegMapBase0 + 8 * n + 4, '1, size[n] & 32'h8fff_ffff,
                  $sformatf("CFG_MAP_SIZE%0d before the commit", n));
     end
-    commit_and_wait(200, "link and map commit");
-    expect_reg(RegActLink, '1, link_value & ~32'h1, "ACT_LINK after the commit");
-    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after the commit");
+    commit_and_wait(200, "link and map commit, link disabled");
+    expect_reg(RegActLink, '1, link_value, "ACT_LINK after the commit");
+    expect_reg(RegLinkStatus, '1, 32'h6, "LINK_STATUS after a commit that leaves the link disabled");
     for (int n = 0; n < NumMapRanges; n++) begin
       expect_reg(RegMapBase0 + 8 * n, '1, base[n] & 32'h0fff_ffff, $sformatf("CFG_MAP_BASE%0d after the commit", n));
       expect_reg(RegMapBase0 + 8 * n + 4, '1, size[n] & 32'h8fff_ffff,
@@ -760,23 +763,73 @@ class fb_tests_cfg extends fb_tests_mutants2;
     expect_true(err, "write to ACT_LINK did not answer PSLVERR");
     env.apb.write(RegLinkStatus, 32'h7, err);
     expect_true(err, "write to LINK_STATUS did not answer PSLVERR");
-    expect_reg(RegActLink, '1, link_value & ~32'h1, "ACT_LINK after a write");
-    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after a write");
+    expect_reg(RegActLink, '1, link_value, "ACT_LINK after a write");
+    expect_reg(RegLinkStatus, '1, 32'h6, "LINK_STATUS after a write");
 
-    // Offsets outside the map, the link counters PERF22 to PERF30 among them
-    unmapped = '{12'h0B0, 12'h0CC, 12'h0FC, 12'h158, 12'h178, 12'h17C, 12'h1FC, 12'h202, 12'h206, 12'h240};
+    // Offsets outside the map. PERF22 to PERF30 are registers now.
+    unmapped = '{12'h0B0, 12'h0CC, 12'h0FC, 12'h17C, 12'h1FC, 12'h202, 12'h206, 12'h240};
     foreach (unmapped[idx]) begin
       env.apb.read(unmapped[idx], value, err);
       expect_true(err, $sformatf("read of 0x%03h did not answer PSLVERR", unmapped[idx]));
       env.apb.write(unmapped[idx], '1, err);
       expect_true(err, $sformatf("write to 0x%03h did not answer PSLVERR", unmapped[idx]));
     end
+    for (int n = 22; n <= 30; n++) begin
+      env.apb.read(12'h100 + 12'(4 * n), value, err);
+      expect_true(!err, $sformatf("read of PERF%0d answered PSLVERR", n));
+    end
     expect_reg(RegMapBase0, '1, base[0] & 32'h0fff_ffff, "CFG_MAP_BASE0 after a misaligned write");
     expect_reg(RegMapBase0 + 4, '1, size[0] & 32'h8fff_ffff, "CFG_MAP_SIZE0 after a misaligned write");
 
-    // Map cleared again
-    for (int n = 0; n < NumMapRanges; n++) reg_write(RegMapBase0 + 8 * n + 4, '0);
-    commit_and_wait(200, "map cleared");
+    // Commits that enable the link with a bad gateway reserve or an empty enabled range are rejected
+    reg_write(RegCfgLink, (link_value & ~32'h1f00_0000) | 32'h0100_0001);
+    link_reject(1'b1, 1'b0, "gateway reserve 1");
+    reg_write(RegCfgLink, (link_value & ~32'h1f00_0000) | 32'h1100_0001);
+    link_reject(1'b1, 1'b0, "gateway reserve 17");
+    reg_write(RegCfgLink, link_value | 32'h1);
+    reg_write(RegMapBase0 + 4, 32'h8000_0000);
+    link_reject(1'b1, 1'b0, "enabled map range of size 0");
+    reg_write(RegMapBase0 + 4, size[0]);
+
+    // The reservations count the four link-snoop entries and the gateway reserve once the link is enabled
+    reg_write(RegCfgReserve, 32'(TrkEntries - 4 - 16 + 1));
+    link_reject(1'b0, 1'b1, "class reservations, link-snoop entries and gateway reserve above the tracker");
+    reg_write(RegCfgReserve, 32'(TrkEntries - 4 - 16));
+    expect_reg(RegActLink, '1, link_value, "ACT_LINK after rejected commits");
+    expect_reg(RegLinkStatus, '1, 32'h6, "LINK_STATUS after rejected commits");
+
+    // The commit that enables the link locks CFG_LINK and the map
+    commit_and_wait(200, "link enable");
+    expect_reg(RegStatus, 32'h0000_4000, 32'h0, "STATUS.REJECT_LINK after an accepted commit");
+    expect_reg(RegActLink, '1, link_value | 32'h1, "ACT_LINK after the link enable");
+    expect_reg(RegLinkStatus, '1, 32'h7, "LINK_STATUS after the link enable");
+    env.apb.write(RegCfgLink, 32'h0, err);
+    expect_true(err, "write to CFG_LINK while LOCKED did not answer PSLVERR");
+    expect_reg(RegCfgLink, '1, link_value | 32'h1, "CFG_LINK after a write while LOCKED");
+    for (int n = 0; n < NumMapRanges; n++) begin
+      env.apb.write(RegMapBase0 + 8 * n, 32'h0, err);
+      expect_true(err, $sformatf("write to CFG_MAP_BASE%0d while LOCKED did not answer PSLVERR", n));
+      env.apb.write(RegMapBase0 + 8 * n + 4, 32'h0, err);
+      expect_true(err, $sformatf("write to CFG_MAP_SIZE%0d while LOCKED did not answer PSLVERR", n));
+      expect_reg(RegMapBase0 + 8 * n, '1, base[n] & 32'h0fff_ffff, $sformatf("CFG_MAP_BASE%0d while LOCKED", n));
+      expect_reg(RegMapBase0 + 8 * n + 4, '1, size[n] & 32'h8fff_ffff, $sformatf("CFG_MAP_SIZE%0d while LOCKED", n));
+    end
+    commit_and_wait(200, "commit while LOCKED");
+    expect_reg(RegActLink, '1, link_value | 32'h1, "ACT_LINK after a commit while LOCKED");
+    expect_reg(RegLinkStatus, '1, 32'h7, "LINK_STATUS after a commit while LOCKED");
     env.flush_and_check();
+  endtask
+
+  // A commit that must be rejected, for REJECT_LINK or for the reservation sum
+  task automatic link_reject(bit link_cause, bit reserve_cause, string what);
+    logic [ApbDataW-1:0] status;
+    bit accepted;
+    commit(accepted);
+    if (accepted) tb_fail($sformatf("%s: commit that enables the link accepted", what));
+    reg_read(RegStatus, status);
+    if (status[14] != link_cause || status[10] != reserve_cause) begin
+      tb_fail($sformatf("%s: STATUS 0x%08h, expected REJECT_LINK %0d and REJECT_CAUSE[10] %0d", what, status, link_cause,
+                        reserve_cause));
+    end
   endtask
 endclass

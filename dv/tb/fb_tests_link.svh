@@ -32,7 +32,7 @@ class fb_tests_link extends fb_tests_map;
       "top_link_victim": victim_remote();
       "top_link_way_disable": way_disable_remote();
       "top_link_latency": link_latency();
-      "top_link_random": link_random();
+      "top_link_random", "top_link_random_retry": link_random();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -70,6 +70,7 @@ class fb_tests_link extends fb_tests_map;
     env.remote.link_id = agent_t'(link_id);
     fbm_link_enable(1);
     commit_map("link enable");
+    expect_reg(RegActLink, 32'h1, 32'h1, "ACT_LINK.ENABLE after the commit that enables the link");
     env.remote.enabled = 1'b1;
     limit = now + 2000;
     while (env.remote.snp_credits < int'(NumSlots) || env.remote.rsp_credits < int'(RspInCredits) ||
