@@ -79,6 +79,7 @@ typedef struct line_rec {
   uint32_t rmem[LINE_WORDS];
   int ra_state;
   int err_allowed; /* link error responses that a local request of the line may pass on */
+  uint32_t sent[LINE_WORDS]; /* last whole line a local agent sent to the home */
   int axi_touched;
   struct line_rec *next;
   struct line_rec *all_next;
@@ -345,6 +346,7 @@ static void stash_clear(void) {
 
 static line_rec_t *find_line(long long line);
 static int check_swmr(line_rec_t *rec, const char *when);
+static int data_equal(const uint32_t *a, const svBitVecVal *b);
 static void read_once_note(line_rec_t *line, int snooped);
 
 void fbm_remote_mem_read(long long line, int beat, svBitVecVal *data) {
@@ -365,10 +367,13 @@ void fbm_remote_mem_write(long long line, int beat, const svBitVecVal *data, uns
   }
 }
 
-/* Data that reaches the remote home from the link must be the line's current value */
-int fbm_remote_check(long long line_addr, const svBitVecVal *data, const char *what) {
+/* Data that reaches the remote home from the link must be the line's current value. A socket that keeps the line
+   unique may write it again after a local agent gave it to the home, so with older set the line that a local agent
+   last sent to the home stands too. */
+int fbm_remote_check(long long line_addr, const svBitVecVal *data, const char *what, int older) {
   line_rec_t *line = find_line(line_addr);
   int word;
+  if (older && data_equal(line->sent, data)) return 0;
   for (word = 0; word < LINE_WORDS; word++) {
     if (line->cur[word] != (uint32_t)data[word]) {
       return model_error("%s of line 0x%llx at the remote home: word %d is 0x%08x, current value 0x%08x", what, line_addr,
@@ -1067,6 +1072,7 @@ int fbm_write_clean_data(int agent, int txn, const svBitVecVal *data, const svBi
   }
   line->skip_armed = 0;
   line->returns++;
+  if (enabled == 64) memcpy(line->sent, line->cur, sizeof(line->sent));
   if (held == ST_M) line->state[agent] = ST_E;
   if (held == ST_O) line->state[agent] = ST_S;
   txn_close(agent, txn);
@@ -1710,6 +1716,7 @@ int fbm_data_out(int agent, long long line_addr, int kind, const svBitVecVal *da
     if (be_all && !data_equal(line->cur, data)) {
       return model_error("agent %d eviction data for line 0x%llx differs from the current value", agent, line_addr);
     }
+    if (be_all) memcpy(line->sent, line->cur, sizeof(line->sent));
     evict_data_sent(agent, line);
     return 0;
   }
@@ -1717,6 +1724,7 @@ int fbm_data_out(int agent, long long line_addr, int kind, const svBitVecVal *da
     return model_error("agent %d %s data for line 0x%llx differs from the current value", agent,
                        kind == DATA_FORWARD ? "forwarded" : "snoop response", line_addr);
   }
+  if (kind == DATA_SNOOP) memcpy(line->sent, line->cur, sizeof(line->sent));
   if (kind == DATA_SNOOP && line->evb[agent] == EVB_DIRTY) line->evb[agent] = EVB_SNOOPED;
   return 0;
 }

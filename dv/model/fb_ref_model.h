@@ -27,7 +27,7 @@ void fbm_link_enable(int enable);
 int fbm_link_remote(long long line);
 void fbm_remote_mem_read(long long line, int beat, svBitVecVal *data);
 void fbm_remote_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb);
-int fbm_remote_check(long long line, const svBitVecVal *data, const char *what);
+int fbm_remote_check(long long line, const svBitVecVal *data, const char *what, int older);
 int fbm_remote_agent(long long line, int state);
 int fbm_remote_store(long long line, int word, long long value);
 void fbm_remote_read_once(long long line);

@@ -212,8 +212,8 @@ class fb_remote_home;
     fbm_remote_mem_write(longint'(line), 1, value[2*DataW-1:DataW], be[2*BeW-1:BeW]);
   endfunction
 
-  function void check_value(line_t line, line_data_t value, string what);
-    if (fbm_remote_check(longint'(line), value, what) != 0) tb_error({"remote home: ", fbm_first_error()});
+  function void check_value(line_t line, line_data_t value, string what, bit older = 1'b0);
+    if (fbm_remote_check(longint'(line), value, what, int'(older)) != 0) tb_error({"remote home: ", fbm_first_error()});
   endfunction
 
   function void set_ra(line_t line, line_state_e next);
@@ -528,7 +528,7 @@ class fb_remote_home;
     case (op.req.opcode)
       REQ_EVICT_DIRTY, REQ_WRITE_CLEAN: begin
         if (op.wbe == '1) begin
-          check_value(line, op.wdata, $sformatf("%s data", op.req.opcode.name()));
+          check_value(line, op.wdata, $sformatf("%s data", op.req.opcode.name()), 1'b1);
           mem_write(line, op.wdata, '1);
           writebacks++;
         end else begin
@@ -680,7 +680,8 @@ class fb_remote_home;
     bit [63:0] value;
     case (op.ra_op)
       RaReadShared: begin
-        if (op.answered_fwd) begin
+        if (sock_of(line) == SockU) begin
+        end else if (op.answered_fwd) begin
           ra_data[line] = op.fwd_data;
           set_ra(line, op.fwd_state);
         end else begin
@@ -690,7 +691,8 @@ class fb_remote_home;
         end
       end
       RaReadUnique: begin
-        if (op.answered_fwd && op.fwd_state == ST_M) begin
+        if (sock_of(line) != SockI) begin
+        end else if (op.answered_fwd && op.fwd_state == ST_M) begin
           ra_data[line] = op.fwd_data;
           set_ra(line, ST_M);
         end else begin
@@ -767,7 +769,7 @@ class fb_remote_home;
     if (data) begin
       snoop_data_seen++;
       if (op.snoop_sock == SockS) tb_error({what, ": snoop data from a socket that holds the line shared"});
-      check_value(line, op.dat_data, "link snoop data");
+      check_value(line, op.dat_data, "link snoop data", 1'b1);
       mem_write(line, op.dat_data, '1);
     end
     if (passed != ST_I || fwd) begin
@@ -787,13 +789,14 @@ class fb_remote_home;
       endcase
       if (op.fwd_state != passed) tb_error($sformatf("%s: forward carries %s, answer says %s", what, op.fwd_state.name(),
                                                      passed.name()));
-      check_value(line, op.fwd_data, "link forward");
+      check_value(line, op.fwd_data, "link forward", 1'b1);
       op.answered_fwd = 1'b1;
     end
     op.answered_data = data;
 
-    // Memory is current unless the line went on dirty to the remote agent
-    if (!(op.answered_fwd && passed == ST_M)) check_value(line, mem_line(line), "remote memory after a link snoop");
+    // Memory is current unless the line went on dirty to the remote agent or the socket keeps it unique
+    if (!(op.answered_fwd && passed == ST_M) && kept != ST_E) check_value(line, mem_line(line),
+                                                                          "remote memory after a link snoop");
 
     // Socket state after the answer
     if (kept == ST_I) sock.delete(line);

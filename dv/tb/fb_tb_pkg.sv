@@ -18,7 +18,8 @@ package fb_tb_pkg;
   import "DPI-C" function void fbm_remote_mem_read(input longint line, input int beat, output bit [DataW-1:0] data);
   import "DPI-C" function void fbm_remote_mem_write(input longint line, input int beat, input bit [DataW-1:0] data,
                                                     input int unsigned strb);
-  import "DPI-C" function int fbm_remote_check(input longint line, input bit [2*DataW-1:0] data, input string what);
+  import "DPI-C" function int fbm_remote_check(input longint line, input bit [2*DataW-1:0] data, input string what,
+                                               input int older);
   import "DPI-C" function int fbm_remote_agent(input longint line, input int state);
   import "DPI-C" function int fbm_remote_store(input longint line, input int word, input longint value);
   import "DPI-C" function void fbm_remote_read_once(input longint line);

@@ -32,6 +32,7 @@ class fb_tests_link extends fb_tests_map;
       "top_link_victim": victim_remote();
       "top_link_way_disable": way_disable_remote();
       "top_link_latency": link_latency();
+      "top_link_forward": forward_requests();
       "top_link_random", "top_link_random_retry": link_random();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
@@ -454,6 +455,73 @@ class fb_tests_link extends fb_tests_map;
     expect_true(evictions == 1, $sformatf("%0d socket evictions after a way drain of a full set, expected 1", evictions));
     expect_state(0, lines[0], ST_I);
     expect_sock(lines[0], fb_remote_home::SockI, "way drain");
+    env.flush_and_check();
+  endtask
+
+  // FORWARDED REQUESTS
+  // From socket I the request goes to the remote home at once, from a unique socket after the socket's eviction
+  task automatic forward_requests();
+    line_t line;
+    int unsigned mark;
+    link_setup();
+
+    line = remote_line(130, 110);
+    mark = link_mark();
+    do_write(0, line, 1'b1, pattern(1), '1);
+    expect_link(line, REQ_WRITE_UNIQUE_FULL, mark, "WriteUniqueFull from socket I");
+    mark = link_mark();
+    do_write(1, line, 1'b0, pattern(2), {32'h0, 32'hffff_0000});
+    expect_link(line, REQ_WRITE_UNIQUE_PTL, mark, "WriteUniquePtl from socket I");
+    mark = link_mark();
+    do_atomic(2, line, ATOMIC_ADD, 1'b1, 8, 64'h10);
+    expect_link(line, REQ_ATOMIC, mark, "Atomic from socket I");
+    mark = link_mark();
+    link_req(3, REQ_CLEAN_INVALID, line);
+    expect_link(line, REQ_CLEAN_INVALID, mark, "CleanInvalid from socket I");
+    mark = link_mark();
+    link_req(3, REQ_CLEAN_SHARED, line);
+    expect_link(line, REQ_CLEAN_SHARED, mark, "CleanShared from socket I");
+
+    // From a unique socket with a dirty owner: the socket eviction first, then the forwarded request
+    line = remote_line(131, 110);
+    make_dirty(0, line);
+    mark = link_mark();
+    do_write(1, line, 1'b0, pattern(3), {32'h0000_ffff, 32'h0});
+    expect_true(link_count(line, REQ_EVICT_DIRTY, mark) == 1 && link_count(line, REQ_WRITE_UNIQUE_PTL, mark) == 1,
+                "WriteUniquePtl in a unique socket did not send EvictDirty and then the write");
+    expect_state(0, line, ST_I);
+    expect_sock(line, fb_remote_home::SockI, "forwarded write");
+
+    line = remote_line(132, 110);
+    make_dirty(0, line);
+    mark = link_mark();
+    do_atomic(1, line, ATOMIC_SWAP, 1'b0, 4, 64'h1234);
+    expect_true(link_count(line, REQ_EVICT_DIRTY, mark) == 1 && link_count(line, REQ_ATOMIC, mark) == 1,
+                "Atomic in a unique socket did not send EvictDirty and then the atomic");
+
+    line = remote_line(133, 110);
+    make_dirty(0, line);
+    mark = link_mark();
+    link_req(1, REQ_CLEAN_INVALID, line);
+    expect_true(link_count(line, REQ_EVICT_DIRTY, mark) == 1 && link_count(line, REQ_CLEAN_INVALID, mark) == 1,
+                "CleanInvalid in a unique socket did not send EvictDirty and then the CleanInvalid");
+
+    // CleanShared keeps the socket: its dirty data goes by WriteClean first
+    line = remote_line(134, 110);
+    make_dirty(0, line);
+    mark = link_mark();
+    link_req(1, REQ_CLEAN_SHARED, line);
+    expect_true(link_count(line, REQ_WRITE_CLEAN, mark) == 1 && link_count(line, REQ_CLEAN_SHARED, mark) == 1,
+                "CleanShared in a unique socket did not send WriteClean and then the CleanShared");
+    expect_state(0, line, ST_E);
+    expect_sock(line, fb_remote_home::SockU, "CleanShared");
+
+    // A stash of a remote line is dropped and sends nothing on the link
+    line = remote_line(135, 110);
+    mark = link_mark();
+    if (!env.agents[2].stash_once(line, 1'b0, 3)) tb_fail("agent 2 could not send StashOnceShared");
+    env.wait_agent(2);
+    expect_no_link(line, mark, "StashOnceShared of a remote line");
     env.flush_and_check();
   endtask
 
