@@ -77,7 +77,7 @@ module fb_cover
   `FB_COVER(write_clean_tag_lost, CovWriteCleanTagLost)
 
   // LINK
-  // Counted by the link tests once the scenario's checks have passed
+  // The snoop outcomes are counted at the link pins, the scenarios by the link tests once their checks have passed
   `FB_COVER(link_first_waits, CovLinkFirst)
   `FB_COVER(link_snoop_passes_link_first, CovLinkPassLinkFirst)
   `FB_COVER(link_snoop_passes_evict_clean, CovLinkPassEvictClean)

@@ -266,6 +266,7 @@ class fb_cover_watch;
     watch_dat();
     watch_axi();
     watch_ways();
+    watch_link_answers();
     for (int slot = 0; slot < int'(NumSlots); slot++) begin
       if (round_open[slot] && now - round_last[slot] > RoundGap) close_round(slot);
     end
@@ -616,6 +617,29 @@ class fb_cover_watch;
   function void watch_ways();
     if ((vif.way_drained & ~drained_before) != '0) hit(CovWayDrained);
     drained_before = vif.way_drained;
+  endfunction
+
+  // Answers of link snoops on LRSP out and LDAT out, by the outcome columns of the link snoop table
+  function void watch_link_answers();
+    if (vif.lrsp_out_valid) begin
+      case (vif.lrsp_out_flit.opcode)
+        RSP_SNP_RESP: begin
+          case (vif.lrsp_out_flit.state)
+            ST_I: hit(CovLinkSnoopKeptI);
+            ST_S: hit(CovLinkSnoopKeptS);
+            ST_E: hit(CovLinkSnoopKeptE);
+            default: ;
+          endcase
+        end
+        RSP_SNP_RESP_FWDED: hit(CovLinkSnoopForward);
+        RSP_STASH_DECLINE: hit(CovLinkSnoopStash);
+        default: ;
+      endcase
+    end
+    if (vif.ldat_out_valid && vif.ldat_out_flit.flit_idx) begin
+      if (vif.ldat_out_flit.opcode == DAT_SNP_RESP_DATA) hit(CovLinkSnoopData);
+      if (vif.ldat_out_flit.opcode == DAT_COMP_DATA) hit(CovLinkSnoopForward);
+    end
   endfunction
 endclass
 

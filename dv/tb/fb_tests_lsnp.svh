@@ -803,20 +803,11 @@ class fb_tests_lsnp extends fb_tests_map;
       check_snoop(ops[idx], line, row, dirty_value, what);
       expect_state(holder, line, row.holder_after);
       expect_state(sharer, line, row.sharer_after);
-      count_outcome(ops[idx], row);
       probe_socket(line, row.socket_after, what);
     end
     env.flush_and_check();
   endtask
 
-  function void count_outcome(snp_op_e op, lsnp_row_t row);
-    if (row.logged) cover_hits[CovLinkSnoopStash]++;
-    else if (row.forward) cover_hits[CovLinkSnoopForward]++;
-    else if (row.with_data) cover_hits[CovLinkSnoopData]++;
-    else if (row.kept == ST_I) cover_hits[CovLinkSnoopKeptI]++;
-    else if (row.kept == ST_S) cover_hits[CovLinkSnoopKeptS]++;
-    else cover_hits[CovLinkSnoopKeptE]++;
-  endfunction
 
   // LINK REQUESTS
   task automatic wait_request(int mark, line_t line, req_op_e op, string what);
