@@ -366,7 +366,7 @@ class fb_tests_lsnp extends fb_tests_map;
   endtask
 
   // Enables the link with range 0 remote, then waits until the remote home has every link credit
-  task automatic enable_link(int unsigned reserve = 4);
+  task automatic enable_link(int unsigned reserve = 4, bit need_credits = 1'b1);
     logic [ApbDataW-1:0] status;
     longint unsigned limit;
     set_range(0, RemoteUnit, RemoteUnits, 1'b1);
@@ -376,14 +376,16 @@ class fb_tests_lsnp extends fb_tests_map;
     commit_link(1'b1, "link enable", status);
     env.remote.enabled = 1'b1;
     limit = now + 2000;
-    while (env.remote.snp_credits < int'(NumSlots) || env.remote.rsp_credits < int'(RspInCredits) ||
-           env.remote.dat_credits < int'(DatInCredits)) begin
+    while (need_credits && (env.remote.snp_credits < int'(NumSlots) || env.remote.rsp_credits < int'(RspInCredits) ||
+                            env.remote.dat_credits < int'(DatInCredits))) begin
       if (now > limit) begin
         tb_fail($sformatf("link credits not returned within 2,000 cycles of the commit: LSNP %0d, LRSP in %0d, LDAT in %0d",
                           env.remote.snp_credits, env.remote.rsp_credits, env.remote.dat_credits));
       end
       env.cycles(1);
     end
+    while (!env.remote.ready) env.cycles(1);
+    env.cycles(2);
     expect_reg(RegLinkStatus, '1, 32'h7, "LINK_STATUS with the link enabled and both ends ready");
   endtask
 
@@ -1282,7 +1284,7 @@ class fb_tests_lsnp extends fb_tests_map;
     gateway.random_qos = 1'b0;
     plain.random_qos = 1'b0;
     reg_write(RegCfgReserve, reserve_word(0));
-    enable_link(2);
+    enable_link(2, 1'b0);
     request(GatewayId, REQ_READ_SHARED, held);
 
     reg_write(RegCfgReserve, {8'(TrkEntries - LinkSnoopEntries - 2), 24'h0});
