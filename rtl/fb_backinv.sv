@@ -1,7 +1,10 @@
 // Back-invalidation entries and the reconfiguration sweep engine.
 module fb_backinv
   import fb_pkg::*;
-(
+#(
+  parameter type req_flit_t = fb_req_flit_t,
+  parameter type rsp_flit_t = fb_rsp_flit_t
+) (
   input  logic clk_i,
   input  logic rst_ni,
   input  fb_cfg_t cfg_i,
@@ -33,6 +36,28 @@ module fb_backinv
   input  logic mem_wr_done_valid_i,
   input  slot_t mem_wr_done_slot_i,
 
+  // Socket evictions and WriteClean of remote lines, on the link
+  output logic link_req_valid_o,
+  input  logic link_req_ready_i,
+  output req_flit_t link_req_o,
+  output slot_t link_req_slot_o,
+  output logic [BiEntries-1:0] link_expect_o,  // entries waiting for a link answer
+  input  logic link_rsp_valid_i,  // RSP_COMP or RSP_COMP_DBID of a back-invalidation slot
+  input  slot_t link_rsp_slot_i,
+  input  rsp_flit_t link_rsp_i,
+  input  logic link_retry_valid_i,
+  input  slot_t link_retry_slot_i,
+  input  logic link_grant_valid_i,
+  input  class_t link_grant_class_i,
+  output logic link_retried_o,  // an entry waits for a class-0 grant
+
+  // DAT_EVICT_DATA to the link through the data buffer
+  output logic dat_send_valid_o,
+  output dat_send_t dat_send_o,
+  input  logic dat_send_ready_i,
+  input  logic dat_sent_valid_i,
+  input  slot_t dat_sent_slot_i,
+
   // Sweep
   input  logic sweep_cmd_valid_i,
   input  sweep_cmd_t sweep_cmd_i,
@@ -52,13 +77,18 @@ module fb_backinv
   typedef logic [BiEntries-1:0] entry_mask_t;
   typedef logic [BiW-1:0] entry_t;
 
-  typedef enum logic [2:0] {
-    STAGE_FREE       = 3'd0,
-    STAGE_ISSUE      = 3'd1,  // snoop job not yet sent to fb_snoop
-    STAGE_SNOOP      = 3'd2,
-    STAGE_WRITE      = 3'd3,  // snoop data to be written to memory
-    STAGE_WRITE_WAIT = 3'd4,  // both W beats not yet accepted
-    STAGE_RELEASE    = 3'd5
+  typedef enum logic [3:0] {
+    STAGE_FREE       = 4'd0,
+    STAGE_ISSUE      = 4'd1,  // snoop job not yet sent to fb_snoop
+    STAGE_SNOOP      = 4'd2,
+    STAGE_WRITE      = 4'd3,  // snoop data to be written to memory
+    STAGE_WRITE_WAIT = 4'd4,  // both W beats not yet accepted
+    STAGE_RELEASE    = 4'd5,
+    STAGE_LINK       = 4'd6,  // link request not yet sent
+    STAGE_LINK_WAIT  = 4'd7,  // link answer awaited
+    STAGE_LINK_RETRY = 4'd8,  // refused, waits for a class-0 grant
+    STAGE_LINK_DATA  = 4'd9,  // DAT_EVICT_DATA not yet queued in the data buffer
+    STAGE_LINK_SENT  = 4'd10  // both flits not yet sent
   } stage_e;
 
   typedef struct packed {
@@ -68,6 +98,8 @@ module fb_backinv
     logic include_sharers;
     agent_t owner;
     sharer_t sharers;
+    logic remote;  // the map made the line remote while the link was enabled
+    logic others_left;  // offline removal of one agent that leaves other holders
   } entry_info_t;
 
   function automatic entry_t mask_index(entry_mask_t mask);
@@ -102,9 +134,24 @@ module fb_backinv
       info.owner = req.single;
     end else begin
       info.include_owner   = (req.state == DIR_SD) || (req.state == DIR_UX);
-      info.include_sharers = (req.state == DIR_SC) || (req.state == DIR_SD);
+      info.include_sharers = (req.state == DIR_SC) || (req.state == DIR_SD) || (req.state == DIR_SCU);
     end
     return info;
+  endfunction
+
+  // The entry keeps holders after an offline removal of one agent as the sweep writes it: an SD
+  // owner leaves its sharers, a sharer leaves the owner or the other sharers
+  function automatic logic holders_left(dir_state_e state, agent_t owner, agent_t single,
+                                        logic single_valid, logic broadcast, logic removed_empty);
+    logic has_owner;
+    has_owner = (state == DIR_SD) || (state == DIR_UX);
+    if (!single_valid || broadcast) begin
+      return 1'b0;
+    end
+    if (has_owner && (owner == single)) begin
+      return (state == DIR_SD) && !removed_empty;
+    end
+    return has_owner || !removed_empty;
   endfunction
 
   stage_e [BiEntries-1:0] stage_q;
@@ -136,8 +183,47 @@ module fb_backinv
   entry_info_t [NumPipes-1:0] req_info;
   entry_info_t first_info;
 
-  assign req_info[0] = request_info(req_i[0]);
-  assign req_info[1] = request_info(req_i[1]);
+  logic [NumPipes-1:0] req_remote;
+  logic [NumPipes-1:0] req_removed_empty;
+
+  for (genvar p = 0; p < NumPipes; p++) begin : g_req_decode
+    sharer_t removed;
+
+    /* verilator lint_off PINCONNECTEMPTY */
+    fb_sharer_enc u_remove (
+      .sharers_i(req_i[p].sharers),
+      .agent_i  (req_i[p].single),
+      .add_o    (),
+      .remove_o (removed),
+      .named_o  (),
+      .covered_o(),
+      .empty_o  (),
+      .expand_o ()
+    );
+
+    fb_sharer_enc u_empty (
+      .sharers_i(removed),
+      .agent_i  (req_i[p].single),
+      .add_o    (),
+      .remove_o (),
+      .named_o  (),
+      .covered_o(),
+      .empty_o  (req_removed_empty[p]),
+      .expand_o ()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign req_remote[p] = cfg_i.link.enable && map_remote(req_i[p].line, cfg_i.map);
+
+    always_comb begin
+      req_info[p] = request_info(req_i[p]);
+      req_info[p].remote = req_remote[p];
+      req_info[p].others_left = holders_left(req_i[p].state, req_i[p].owner, req_i[p].single,
+                                             req_i[p].single_valid, req_info[p].broadcast,
+                                             req_removed_empty[p]);
+    end
+  end
+
   assign first_info  = req_valid_i[0] ? req_info[0] : req_info[1];
 
   // ==========================================================================
@@ -254,6 +340,149 @@ module fb_backinv
   assign mem_wr_o = mem_wr_q;
 
   // ==========================================================================
+  // LINK REQUESTS OF REMOTE LINES
+  // ==========================================================================
+
+  // Once its snoops are in, an entry of a remote line sends the socket eviction, or WriteClean
+  // when an offline removal leaves other holders. The request leaves in class 0, is resent after a
+  // retry and a class-0 grant, and the entry waits for the answer and the data it asks for.
+  req_op_e [BiEntries-1:0] link_op_q;
+  logic [BiEntries-1:0] link_resend_q;  // the next send uses a granted credit
+  slot_t [BiEntries-1:0] remote_slot_q;  // remote home's slot from RSP_COMP_DBID
+
+  entry_mask_t link_ready;
+  entry_mask_t link_grant;
+  entry_t link_index;
+  logic link_load;
+  logic link_req_valid_q;
+  req_flit_t link_req_q;
+  slot_t link_req_slot_q;
+
+  always_comb begin
+    for (int e = 0; e < BiEntries; e++) begin
+      link_ready[e] = stage_q[e] == STAGE_LINK;
+    end
+  end
+
+  assign link_load = !link_req_valid_q || link_req_ready_i;
+
+  fb_rr_arb #(
+      .N(BiEntries)
+  ) u_link_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (link_ready),
+      .gnt_o    (link_grant),
+      .advance_i(link_load && (|link_ready))
+  );
+
+  assign link_index = mask_index(link_grant);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_req_valid_q <= 1'b0;
+      link_req_q <= '0;
+      link_req_slot_q <= '0;
+    end else if (link_load) begin
+      link_req_valid_q <= |link_grant;
+      if (|link_grant) begin
+        link_req_q <= '0;
+        link_req_q.opcode <= link_op_q[link_index];
+        link_req_q.addr <= {info_q[link_index].line, LineOffW'(0)};
+        link_req_q.qos <= '0;
+        link_req_q.allow_retry <= !link_resend_q[link_index];
+        link_req_slot_q <= entry_slot(link_index);
+      end
+    end
+  end
+
+  assign link_req_valid_o = link_req_valid_q;
+  assign link_req_o = link_req_q;
+  assign link_req_slot_o = link_req_slot_q;
+
+  // Answers, retries and grants
+  logic   answer_hit;
+  entry_t answer_index;
+  logic   answer_dbid;
+  logic   retry_hit;
+  entry_t retry_index;
+  entry_mask_t retry_waiting;
+  entry_mask_t retry_granted;
+
+  assign answer_hit = link_rsp_valid_i && slot_is_backinv(link_rsp_slot_i);
+  assign answer_index = entry_t'(link_rsp_slot_i - slot_t'(TrkEntries));
+  assign answer_dbid = link_rsp_i.opcode == RSP_COMP_DBID;
+  assign retry_hit = link_retry_valid_i && slot_is_backinv(link_retry_slot_i);
+  assign retry_index = entry_t'(link_retry_slot_i - slot_t'(TrkEntries));
+
+  // One grant of class 0 lets the lowest waiting entry send again
+  always_comb begin
+    for (int e = 0; e < BiEntries; e++) begin
+      retry_waiting[e] = stage_q[e] == STAGE_LINK_RETRY;
+      link_expect_o[e] = stage_q[e] == STAGE_LINK_WAIT;
+    end
+  end
+
+  assign retry_granted = (link_grant_valid_i && (link_grant_class_i == '0)) ? lowest(retry_waiting)
+                                                                             : '0;
+  assign link_retried_o = |retry_waiting;
+
+  // Data of an answer RSP_COMP_DBID
+  entry_mask_t data_ready;
+  entry_mask_t data_grant;
+  entry_t data_index;
+  logic data_load;
+  logic dat_send_valid_q;
+  dat_send_t dat_send_q;
+  logic sent_hit;
+  entry_t sent_index;
+
+  always_comb begin
+    for (int e = 0; e < BiEntries; e++) begin
+      data_ready[e] = stage_q[e] == STAGE_LINK_DATA;
+    end
+  end
+
+  assign data_load = !dat_send_valid_q || dat_send_ready_i;
+
+  fb_rr_arb #(
+      .N(BiEntries)
+  ) u_data_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (data_ready),
+      .gnt_o    (data_grant),
+      .advance_i(data_load && (|data_ready))
+  );
+
+  assign data_index = mask_index(data_grant);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_send_valid_q <= 1'b0;
+      dat_send_q <= '0;
+    end else if (data_load) begin
+      dat_send_valid_q <= |data_grant;
+      if (|data_grant) begin
+        dat_send_q <= '0;
+        dat_send_q.slot <= entry_slot(data_index);
+        dat_send_q.opcode <= DAT_EVICT_DATA;
+        dat_send_q.txn_id <= txn_t'(entry_slot(data_index));
+        dat_send_q.state <= ST_I;
+        dat_send_q.link <= 1'b1;
+        dat_send_q.link_slot <= remote_slot_q[data_index];
+        dat_send_q.fwd_state <= ST_I;
+      end
+    end
+  end
+
+  assign dat_send_valid_o = dat_send_valid_q;
+  assign dat_send_o = dat_send_q;
+
+  assign sent_hit = dat_sent_valid_i && slot_is_backinv(dat_sent_slot_i);
+  assign sent_index = entry_t'(dat_sent_slot_i - slot_t'(TrkEntries));
+
+  // ==========================================================================
   // RELEASE
   // ==========================================================================
 
@@ -347,7 +576,40 @@ module fb_backinv
           end
           STAGE_SNOOP: begin
             if (done_hit && (done_index == entry_t'(e))) begin
-              stage_q[e] <= snp_done_summary_i.data_to_home ? STAGE_WRITE : STAGE_RELEASE;
+              if (!info_q[e].remote) begin
+                stage_q[e] <= snp_done_summary_i.data_to_home ? STAGE_WRITE : STAGE_RELEASE;
+              end else if (!info_q[e].others_left || snp_done_summary_i.dirty) begin
+                stage_q[e] <= STAGE_LINK;
+              end else begin
+                stage_q[e] <= STAGE_RELEASE;
+              end
+            end
+          end
+          STAGE_LINK: begin
+            if (link_load && link_grant[e]) begin
+              stage_q[e] <= STAGE_LINK_WAIT;
+            end
+          end
+          STAGE_LINK_WAIT: begin
+            if (answer_hit && (answer_index == entry_t'(e))) begin
+              stage_q[e] <= answer_dbid ? STAGE_LINK_DATA : STAGE_RELEASE;
+            end else if (retry_hit && (retry_index == entry_t'(e))) begin
+              stage_q[e] <= STAGE_LINK_RETRY;
+            end
+          end
+          STAGE_LINK_RETRY: begin
+            if (retry_granted[e]) begin
+              stage_q[e] <= STAGE_LINK;
+            end
+          end
+          STAGE_LINK_DATA: begin
+            if (data_load && data_grant[e]) begin
+              stage_q[e] <= STAGE_LINK_SENT;
+            end
+          end
+          STAGE_LINK_SENT: begin
+            if (sent_hit && (sent_index == entry_t'(e))) begin
+              stage_q[e] <= STAGE_RELEASE;
             end
           end
           STAGE_WRITE: begin
@@ -367,6 +629,35 @@ module fb_backinv
           end
           default: stage_q[e] <= STAGE_FREE;
         endcase
+      end
+    end
+  end
+
+  // Link fields of each entry: the request chosen when the snoops are in, the resend after a grant
+  // and the remote slot of RSP_COMP_DBID
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_op_q <= '{default: REQ_EVICT_CLEAN};
+      link_resend_q <= '0;
+      remote_slot_q <= '0;
+    end else begin
+      for (int e = 0; e < BiEntries; e++) begin
+        if (stage_q[e] == STAGE_FREE) begin
+          link_resend_q[e] <= 1'b0;
+        end
+        if ((stage_q[e] == STAGE_SNOOP) && done_hit && (done_index == entry_t'(e))) begin
+          if (info_q[e].others_left) begin
+            link_op_q[e] <= REQ_WRITE_CLEAN;
+          end else begin
+            link_op_q[e] <= snp_done_summary_i.dirty ? REQ_EVICT_DIRTY : REQ_EVICT_CLEAN;
+          end
+        end
+        if ((stage_q[e] == STAGE_LINK_WAIT) && retry_hit && (retry_index == entry_t'(e))) begin
+          link_resend_q[e] <= 1'b1;
+        end
+        if ((stage_q[e] == STAGE_LINK_WAIT) && answer_hit && (answer_index == entry_t'(e))) begin
+          remote_slot_q[e] <= link_rsp_i.slot;
+        end
       end
     end
   end
@@ -406,9 +697,9 @@ module fb_backinv
 
   assign idle_o = !(|line_valid_o) && !sweep_busy_o;
 
-  // The configuration reaches this unit through the sweep command
+  // Only the map and the link enable of the configuration are read here
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i, snp_done_summary_i.dirty, snp_done_summary_i.forwarded,
+  assign unused_cfg = ^{cfg_i, link_rsp_i, snp_done_summary_i.forwarded,
                         snp_done_summary_i.owner_kept, snp_done_summary_i.count,
                         snp_done_summary_i.stash_answered, snp_done_summary_i.stash_accept};
 
@@ -480,5 +771,35 @@ module fb_backinv
 
   c_table_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) free_mask == '0);
+
+  // Link requests, answers and data
+  a_remote_no_memory :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    |write_grant |-> !info_q[write_index].remote);
+
+  a_link_req_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    link_req_valid_o && !link_req_ready_i |=> link_req_valid_o && $stable(link_req_o));
+
+  a_dat_send_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    dat_send_valid_o && !dat_send_ready_i |=> dat_send_valid_o && $stable(dat_send_o));
+
+  a_answer_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    answer_hit |-> (link_rsp_slot_i < slot_t'(NumSlots)) && (stage_q[answer_index] == STAGE_LINK_WAIT)
+                   && (link_rsp_i.opcode inside {RSP_COMP, RSP_COMP_DBID}));
+
+  a_retry_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    retry_hit |-> (link_retry_slot_i < slot_t'(NumSlots))
+                  && (stage_q[retry_index] == STAGE_LINK_WAIT));
+
+  a_sent_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sent_hit |-> (dat_sent_slot_i < slot_t'(NumSlots)) && (stage_q[sent_index] == STAGE_LINK_SENT));
+
+  a_link_one_hot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(link_grant) && $onehot0(data_grant));
 
 endmodule

@@ -24,6 +24,14 @@ module fb_databuf
   output logic arrival_valid_o,
   output dat_arrival_t arrival_o,
 
+  // LDAT in from the link unit, taken without condition, and its arrivals for the tracker
+  input  logic link_dat_valid_i,
+  input  slot_t link_dat_slot_i,
+  input  dat_flit_t link_dat_i,
+  output logic link_dat_free_o,  // a flit left the LDAT in queue, written or dropped
+  output logic link_arrival_valid_o,
+  output dat_arrival_t link_arrival_o,
+
   // Slot allocation from the tracker (0) and the back-invalidation unit (1)
   input logic  [1:0] clear_valid_i,
   input slot_t [1:0] clear_slot_i,
@@ -34,6 +42,20 @@ module fb_databuf
   output logic send_ready_o,
   output logic sent_valid_o,
   output slot_t sent_slot_o,
+
+  // Data egress commands from the back-invalidation entries, link only
+  input  logic bi_send_valid_i,
+  input  dat_send_t bi_send_i,
+  output logic bi_send_ready_o,
+  output logic bi_sent_valid_o,
+  output slot_t bi_sent_slot_o,
+
+  // LDAT out, to the link unit's data port. The LDAT out credits at the link port are counted
+  // here too, so a flit never waits in the link unit.
+  input  logic link_out_credit_i,
+  output logic link_out_valid_o,
+  output dat_flit_t link_out_flit_o,
+  input  logic link_out_ready_i,
 
   // Memory read data, always accepted
   input logic  mem_wr_valid_i,
@@ -68,7 +90,8 @@ module fb_databuf
   input  data_t atom_result_data_i,  // a cycle after the request
   input  be_t   atom_result_be_i,
 
-  output err_event_t err_o
+  output err_event_t err_o,
+  output err_event_t link_err_o  // LDAT in flits out of order, error source 8
 );
 
   localparam int unsigned InCountW = $clog2(DatInCredits + 1);
@@ -280,6 +303,165 @@ module fb_databuf
   );
 
   // ==========================================================================
+  // LDAT IN
+  // ==========================================================================
+
+  // The queue holds as many flits as the link has LDAT in credits, because the link unit returns a
+  // credit only when a flit leaves it. The narrow copy serves the bank arbitration, as for DAT in.
+  typedef struct packed {
+    slot_t slot;
+    logic  flit;
+  } link_info_t;
+
+  logic link_head_valid;
+  logic link_info_valid;
+  logic link_queue_ready;
+  logic link_info_ready;
+  logic link_pop;
+  link_info_t link_in_info;
+  link_info_t link_head_info;
+  // The target and transaction id were checked by the link unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  dat_flit_t link_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic link_gnt;
+  logic [NumSlots-1:0][FlitsPerLine-1:0] link_seen_q;  // flits of the current line written
+  logic [NumSlots-1:0] link_be_any_q;
+  logic [NumSlots-1:0] link_result_q;  // slot holds an atomic result from the link
+  logic [NumSlots-1:0] link_select;
+  logic [FlitsPerLine-1:0] link_head_seen;
+  logic link_head_be_any;
+  logic link_head_order;
+  logic link_head_last;
+  logic link_write;
+  logic link_drop;
+  slot_index_t link_index;
+
+  assign link_in_info.slot = link_dat_slot_i;
+  assign link_in_info.flit = link_dat_i.flit_idx;
+
+  fb_fifo #(
+    .T    (dat_flit_t),
+    .Depth(DatInCredits)
+  ) u_link_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (link_dat_valid_i),
+    .in_ready_o (link_queue_ready),
+    .in_data_i  (link_dat_i),
+    .out_valid_o(link_head_valid),
+    .out_ready_i(link_pop),
+    .out_data_o (link_head)
+  );
+
+  fb_fifo #(
+    .T    (link_info_t),
+    .Depth(DatInCredits)
+  ) u_link_info (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (link_dat_valid_i),
+    .in_ready_o (link_info_ready),
+    .in_data_i  (link_in_info),
+    .out_valid_o(link_info_valid),
+    .out_ready_i(link_pop),
+    .out_data_o (link_head_info)
+  );
+
+  always_comb begin
+    link_head_seen = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      link_select[slot] = 32'(link_head_info.slot) == slot;
+      link_head_seen |= link_seen_q[slot] & {FlitsPerLine{link_select[slot]}};
+    end
+    link_head_be_any = |(link_be_any_q & link_select);
+  end
+
+  // The remote home sends the two flits of a line in order. A repeated flit, or a second flit
+  // without its first, is dropped before it can overwrite the slot, and logged.
+  assign link_index = slot_index_t'(link_head_info.slot);
+  assign link_head_order = link_head_info.flit ? (link_head_seen[0] && !link_head_seen[1])
+                                               : !link_head_seen[0];
+  assign link_head_last = link_head_info.flit;
+  assign link_write = link_head_valid && link_head_order;
+  assign link_drop = link_head_valid && !link_head_order;
+  assign link_pop = link_drop || (link_write && link_gnt);
+  assign link_dat_free_o = link_pop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_seen_q <= '0;
+      link_be_any_q <= '0;
+      link_result_q <= '0;
+    end else begin
+      if (link_write && link_gnt) begin
+        if (link_head_last) begin
+          link_seen_q[link_index] <= '0;
+          link_be_any_q[link_index] <= 1'b0;
+        end else begin
+          link_seen_q[link_index][0] <= 1'b1;
+          link_be_any_q[link_index] <= |link_head.be;
+        end
+        link_result_q[link_index] <= (link_head.opcode == DAT_ATOMIC_RESULT);
+      end
+      for (int unsigned port = 0; port < 2; port++) begin
+        if (clear_valid_i[port]) begin
+          link_seen_q[slot_index_t'(clear_slot_i[port])] <= '0;
+          link_be_any_q[slot_index_t'(clear_slot_i[port])] <= 1'b0;
+          link_result_q[slot_index_t'(clear_slot_i[port])] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  logic link_arrival_valid_q;
+  dat_arrival_t link_arrival_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_arrival_valid_q <= 1'b0;
+    end else begin
+      link_arrival_valid_q <= link_write && link_gnt;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (link_write && link_gnt) begin
+      link_arrival_q.slot <= link_head_info.slot;
+      link_arrival_q.opcode <= link_head.opcode;
+      link_arrival_q.src <= link_head.src;
+      link_arrival_q.flit_idx <= link_head_info.flit;
+      link_arrival_q.last <= link_head_last;
+      link_arrival_q.state <= link_head.state;
+      link_arrival_q.fwd_state <= link_head.fwd_state;
+      link_arrival_q.be_any <= link_head_be_any || (|link_head.be);
+      link_arrival_q.err <= link_head.err;
+      link_arrival_q.remote_slot <= link_head.slot;
+    end
+  end
+
+  assign link_arrival_valid_o = link_arrival_valid_q;
+  assign link_arrival_o = link_arrival_q;
+
+  err_event_t link_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_err_q <= '0;
+    end else begin
+      link_err_q <= '0;
+      if (link_drop) begin
+        link_err_q.valid <= 1'b1;
+        link_err_q.code <= ERR_LINK_UNEXPECTED;
+        link_err_q.irq <= 1'b1;
+        link_err_q.agent <= link_head.src;
+      end
+    end
+  end
+
+  assign link_err_o = link_err_q;
+
+  // ==========================================================================
   // DAT IN WRITE AND MERGE
   // ==========================================================================
 
@@ -368,11 +550,22 @@ module fb_databuf
   // DAT OUT COMMANDS AND CREDITS
   // ==========================================================================
 
+  logic trk_cmd_valid;
+  logic trk_cmd_pop;
+  dat_send_t trk_cmd;
+  logic bi_cmd_valid;
+  logic bi_cmd_pop;
+  dat_send_t bi_cmd;
   logic cmd_valid;
-  logic cmd_pop;
+  logic cmd_bi;  // the command comes from the back-invalidation queue
+  logic cmd_link_result;
   dat_send_t cmd;
   logic out_flit_q;  // next flit of the head command
+  logic out_bi_q;  // source of the command whose second flit is next
+  logic bi_turn_q;
   logic [CreditW-1:0] out_credits_q;
+  logic [CreditW-1:0] link_credits_q;
+  logic out_credit_ok;
   logic out_req;
   logic out_gnt;
 
@@ -385,30 +578,69 @@ module fb_databuf
     .in_valid_i (send_valid_i),
     .in_ready_o (send_ready_o),
     .in_data_i  (send_i),
-    .out_valid_o(cmd_valid),
-    .out_ready_i(cmd_pop),
-    .out_data_o (cmd)
+    .out_valid_o(trk_cmd_valid),
+    .out_ready_i(trk_cmd_pop),
+    .out_data_o (trk_cmd)
   );
 
-  assign out_req = cmd_valid && (out_credits_q != '0);
-  assign cmd_pop = out_gnt && out_flit_q;
+  fb_fifo #(
+    .T    (dat_send_t),
+    .Depth(SendDepth)
+  ) u_bi_send_fifo (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .in_valid_i (bi_send_valid_i),
+    .in_ready_o (bi_send_ready_o),
+    .in_data_i  (bi_send_i),
+    .out_valid_o(bi_cmd_valid),
+    .out_ready_i(bi_cmd_pop),
+    .out_data_o (bi_cmd)
+  );
+
+  // The two queues take turns by line while both wait, and a line's two flits leave together
+  assign cmd_bi = out_flit_q ? out_bi_q : (bi_cmd_valid && (bi_turn_q || !trk_cmd_valid));
+  assign cmd_valid = cmd_bi ? bi_cmd_valid : trk_cmd_valid;
+  assign cmd = cmd_bi ? bi_cmd : trk_cmd;
+
+  assign out_credit_ok = cmd.link ? (link_credits_q != '0) : (out_credits_q != '0);
+  assign out_req = cmd_valid && out_credit_ok;
+  assign trk_cmd_pop = out_gnt && out_flit_q && !cmd_bi;
+  assign bi_cmd_pop = out_gnt && out_flit_q && cmd_bi;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_flit_q <= 1'b0;
+      out_bi_q <= 1'b0;
+      bi_turn_q <= 1'b0;
       out_credits_q <= '0;
+      link_credits_q <= '0;
     end else begin
       if (out_gnt) begin
         out_flit_q <= !out_flit_q;
       end
-      out_credits_q <= out_credits_q + CreditW'(dat_out_credit_i) - CreditW'(out_gnt);
+      if (out_gnt && !out_flit_q) begin
+        out_bi_q <= cmd_bi;
+        bi_turn_q <= !cmd_bi;
+      end
+      out_credits_q <= out_credits_q + CreditW'(dat_out_credit_i)
+          - CreditW'(out_gnt && !cmd.link);
+      link_credits_q <= link_credits_q + CreditW'(link_out_credit_i)
+          - CreditW'(out_gnt && cmd.link);
     end
   end
 
   // The slot holds the new line by now, so an atomic result takes its old value from the atomic unit.
   // The request does not wait for the bank grant, which keeps the arbitration off this port, and the
-  // atomic unit registers an answer every cycle the request is up.
-  assign atom_result_valid_o = cmd_valid && (cmd.opcode == DAT_ATOMIC_RESULT);
+  // atomic unit registers an answer every cycle the request is up. A forwarded atomic has its
+  // result from the link in the slot instead.
+  always_comb begin
+    cmd_link_result = 1'b0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      cmd_link_result |= link_result_q[slot] && (32'(cmd.slot) == slot);
+    end
+  end
+
+  assign atom_result_valid_o = cmd_valid && (cmd.opcode == DAT_ATOMIC_RESULT) && !cmd_link_result;
   assign atom_result_slot_o  = cmd.slot;
   assign atom_result_flit_o  = out_flit_q;
 
@@ -428,6 +660,11 @@ module fb_databuf
     .r_slot_i            (r_slot_q),
     .r_beat_i            (r_beat_q),
     .r_data_i            (r_data_q),
+    .link_req_i          (link_write),
+    .link_slot_i         (link_head_info.slot),
+    .link_flit_i         (link_head_info.flit),
+    .link_wdata_i        (link_head.data),
+    .link_gnt_o          (link_gnt),
     .in_req_i            (in_req),
     .in_write_i          (in_write),
     .head_slot_i         (head_info.slot),
@@ -468,24 +705,43 @@ module fb_databuf
 
   logic [NumSlots-1:0][FlitsPerLine-1:0][BeW-1:0] be_mask_q;
   be_t w_strb;
+  be_t out_be;
   logic out_stage_valid_q;
   dat_send_t out_stage_cmd_q;
   logic out_stage_flit_q;
+  logic out_stage_bi_q;
+  logic out_stage_result_q;  // atomic result from the slot
+  be_t out_stage_be_q;
   be_t w_stage_strb_q;
   logic dat_out_valid_q;
-  dat_flit_t dat_out_flit_q;
+  logic link_out_valid_q;
+  dat_flit_t out_data_flit_q;
   logic sent_valid_q;
   slot_t sent_slot_q;
+  logic bi_sent_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_stage_valid_q <= 1'b0;
       dat_out_valid_q <= 1'b0;
+      link_out_valid_q <= 1'b0;
       sent_valid_q <= 1'b0;
+      bi_sent_valid_q <= 1'b0;
     end else begin
       out_stage_valid_q <= out_gnt;
-      dat_out_valid_q <= out_stage_valid_q;
-      sent_valid_q <= out_stage_valid_q && out_stage_flit_q;
+      dat_out_valid_q <= out_stage_valid_q && !out_stage_cmd_q.link;
+      link_out_valid_q <= out_stage_valid_q && out_stage_cmd_q.link;
+      sent_valid_q <= out_stage_valid_q && out_stage_flit_q && !out_stage_bi_q;
+      bi_sent_valid_q <= out_stage_valid_q && out_stage_flit_q && out_stage_bi_q;
+    end
+  end
+
+  // Byte enables of the flit granted, for write and operand data forwarded on the link and for
+  // an atomic result from the link
+  always_comb begin
+    out_be = '0;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      out_be |= be_mask_q[slot][out_flit_q] & {BeW{32'(cmd.slot) == slot}};
     end
   end
 
@@ -501,35 +757,53 @@ module fb_databuf
     if (out_gnt) begin
       out_stage_cmd_q  <= cmd;
       out_stage_flit_q <= out_flit_q;
+      out_stage_bi_q <= cmd_bi;
+      out_stage_result_q <= cmd_link_result;
+      out_stage_be_q <= out_be;
     end
     if (w_gnt) begin
       w_stage_strb_q <= w_strb;
     end
+
+    // DAT out and LDAT out share the flit register, and each has its own valid
     if (out_stage_valid_q) begin
-      dat_out_flit_q <= '0;
-      dat_out_flit_q.opcode <= out_stage_cmd_q.opcode;
-      dat_out_flit_q.tgt <= out_stage_cmd_q.tgt;
-      dat_out_flit_q.txn_id <= out_stage_cmd_q.txn_id;
-      dat_out_flit_q.slot <= out_stage_cmd_q.slot;
-      dat_out_flit_q.flit_idx <= out_stage_flit_q;
-      dat_out_flit_q.state <= out_stage_cmd_q.state;
-      dat_out_flit_q.fwd_state <= ST_I;
-      dat_out_flit_q.err <= out_stage_cmd_q.err;
-      if (out_stage_cmd_q.opcode == DAT_ATOMIC_RESULT) begin
-        dat_out_flit_q.be <= atom_result_be_i;
-        dat_out_flit_q.data <= atom_result_data_i;
+      out_data_flit_q <= '0;
+      out_data_flit_q.opcode <= out_stage_cmd_q.opcode;
+      out_data_flit_q.tgt <= out_stage_cmd_q.tgt;
+      out_data_flit_q.txn_id <= out_stage_cmd_q.txn_id;
+      out_data_flit_q.slot <= out_stage_cmd_q.link ? out_stage_cmd_q.link_slot
+                                                   : out_stage_cmd_q.slot;
+      out_data_flit_q.flit_idx <= out_stage_flit_q;
+      out_data_flit_q.state <= out_stage_cmd_q.state;
+      out_data_flit_q.fwd_state <= out_stage_cmd_q.link ? out_stage_cmd_q.fwd_state : ST_I;
+      out_data_flit_q.err <= out_stage_cmd_q.err;
+      if ((out_stage_cmd_q.opcode == DAT_ATOMIC_RESULT) && !out_stage_result_q) begin
+        out_data_flit_q.be <= atom_result_be_i;
+        out_data_flit_q.data <= atom_result_data_i;
       end else begin
-        dat_out_flit_q.be <= '1;
-        dat_out_flit_q.data <= out_rdata;
+        out_data_flit_q.data <= out_rdata;
+        if (out_stage_cmd_q.link && out_stage_cmd_q.no_be) begin
+          out_data_flit_q.be <= '0;
+        end else if (out_stage_result_q ||
+                     (out_stage_cmd_q.link &&
+                      (out_stage_cmd_q.opcode inside {DAT_WRITE_DATA, DAT_ATOMIC_DATA}))) begin
+          out_data_flit_q.be <= out_stage_be_q;
+        end else begin
+          out_data_flit_q.be <= '1;
+        end
       end
       sent_slot_q <= out_stage_cmd_q.slot;
     end
   end
 
   assign dat_out_valid_o = dat_out_valid_q;
-  assign dat_out_flit_o = dat_out_flit_q;
+  assign dat_out_flit_o = out_data_flit_q;
+  assign link_out_valid_o = link_out_valid_q;
+  assign link_out_flit_o = out_data_flit_q;
   assign sent_valid_o = sent_valid_q;
   assign sent_slot_o = sent_slot_q;
+  assign bi_sent_valid_o = bi_sent_valid_q;
+  assign bi_sent_slot_o = sent_slot_q;
 
   assign mem_rd_strb_o = w_stage_strb_q;
 
@@ -595,10 +869,14 @@ module fb_databuf
     end
   end
 
-  // Byte enables are data: every slot is cleared at allocation before use
+  // Byte enables are data: every slot is cleared at allocation before use. A link flit replaces
+  // the enables of its flit.
   always_ff @(posedge clk_i) begin
     if (head_pop) begin
       be_mask_q[head_index][head_info.flit] <= head_be_mask | head.be;
+    end
+    if (link_write && link_gnt) begin
+      be_mask_q[link_index][link_head_info.flit] <= link_head.be;
     end
     for (int unsigned port = 0; port < 2; port++) begin
       if (clear_valid_i[port]) begin
@@ -680,5 +958,20 @@ module fb_databuf
       head_valid |-> head_info.slot == head.slot && head_info.flit == head.flit_idx
                      && head_info.full == (&head.be) && head_info.empty == !(|head.be));
   assert property (@(posedge clk_i) disable iff (!rst_ni) in_state_q != IN_IDLE |-> head_valid);
+
+  // LDAT in queue and LDAT out
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_dat_valid_i |-> link_queue_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_dat_valid_i |-> link_info_ready);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_info_valid == link_head_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_dat_valid_i |-> 32'(link_dat_slot_i) < NumSlots);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_head_valid |-> link_head_info.flit == link_head.flit_idx);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_out_valid_o |-> link_out_ready_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(link_credits_q) <= OutCreditMax);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      bi_send_valid_i |-> bi_send_i.link && slot_is_backinv(bi_send_i.slot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_gnt && out_flit_q |-> cmd_bi == out_bi_q);
 
 endmodule

@@ -11,6 +11,13 @@ module fb_databuf_banks
   input logic  r_beat_i,
   input data_t r_data_i,
 
+  // LDAT in write, whole flits
+  input  logic  link_req_i,
+  input  slot_t link_slot_i,
+  input  logic  link_flit_i,
+  input  data_t link_wdata_i,
+  output logic  link_gnt_o,
+
   // DAT in write, or the read of a partial write
   input  logic  in_req_i,
   input  logic  in_write_i,
@@ -71,6 +78,7 @@ module fb_databuf_banks
 
   // Bank by slot bit 0 and flit index, row by the other slot bits
   bank_t r_bank;
+  bank_t link_bank;
   bank_t head_bank;
   row_t head_row;
   bank_t out_bank;
@@ -78,6 +86,7 @@ module fb_databuf_banks
   data_t [NumBanks-1:0] bank_rdata;
 
   assign r_bank    = {r_slot_i[0], r_beat_i};
+  assign link_bank = {link_slot_i[0], link_flit_i};
   assign head_bank = {head_slot_i[0], head_flit_i};
   assign head_row  = head_slot_i[SlotW-1:1];
   assign out_bank  = {out_slot_i[0], out_flit_i};
@@ -138,18 +147,21 @@ module fb_databuf_banks
   // BANK ARBITRATION
   // ==========================================================================
 
-  // Order: AXI R, DAT in, atomic write, atomic read, then DAT out and AXI W, which take
-  // turns when they meet on one bank so that neither stream stalls for long.
+  // Order: AXI R, LDAT in, DAT in, atomic write, atomic read, then DAT out and AXI W, which take
+  // turns when they meet on one bank so that neither stream stalls for long. AXI R and LDAT in
+  // never hold the same line, because remote lines are never read from memory.
   bank_t atom_wr_bank;
   bank_t atom_rd_bank;
   bank_t w_bank;
   logic [NumBanks-1:0] r_use;
+  logic [NumBanks-1:0] link_use;
   logic [NumBanks-1:0] in_use;
   logic [NumBanks-1:0] atom_wr_use;
   logic [NumBanks-1:0] atom_rd_use;
   logic [NumBanks-1:0] out_use;
   logic [NumBanks-1:0] w_use;
   logic [NumBanks-1:0] taken;
+  logic link_gnt;
   logic in_gnt;
   logic atom_wr_gnt;
   logic atom_rd_gnt;
@@ -164,11 +176,14 @@ module fb_databuf_banks
   assign atom_rd_bank = {atom_rd_req.slot[0], atom_rd_req.flit};
   assign w_bank = {w_req.slot[0], w_req.flit};
 
-  // DAT in yields to AXI R alone
-  assign in_gnt = in_req_i && !(r_valid_i && (r_bank == head_bank));
+  // LDAT in yields to AXI R alone, and DAT in to both
+  assign link_gnt = link_req_i && !(r_valid_i && (r_bank == link_bank));
+  assign in_gnt = in_req_i && !(r_valid_i && (r_bank == head_bank))
+                  && !(link_gnt && (link_bank == head_bank));
 
   always_comb begin
     r_use = '0;
+    link_use = '0;
     in_use = '0;
     atom_wr_use = '0;
     atom_rd_use = '0;
@@ -176,8 +191,9 @@ module fb_databuf_banks
     w_use = '0;
 
     r_use[r_bank] = r_valid_i;
+    link_use[link_bank] = link_gnt;
     in_use[head_bank] = in_gnt;
-    taken = r_use | in_use;
+    taken = r_use | link_use | in_use;
 
     atom_wr_gnt = atom_wr_valid && !taken[atom_wr_bank];
     atom_wr_use[atom_wr_bank] = atom_wr_gnt;
@@ -204,6 +220,7 @@ module fb_databuf_banks
     end
   end
 
+  assign link_gnt_o = link_gnt;
   assign in_gnt_o  = in_gnt;
   assign out_gnt_o = out_gnt;
   assign w_gnt_o   = w_gnt;
@@ -245,12 +262,15 @@ module fb_databuf_banks
     data_t wdata;
 
     always_comb begin
-      ce = r_use[bank] || in_use[bank] || atom_wr_use[bank] || atom_rd_use[bank] || out_use[bank]
-          || w_use[bank];
-      we = r_use[bank] || (in_use[bank] && in_write_i) || atom_wr_use[bank];
+      ce = r_use[bank] || link_use[bank] || in_use[bank] || atom_wr_use[bank] || atom_rd_use[bank]
+          || out_use[bank] || w_use[bank];
+      we = r_use[bank] || link_use[bank] || (in_use[bank] && in_write_i) || atom_wr_use[bank];
       if (r_use[bank]) begin
         addr  = r_slot_i[SlotW-1:1];
         wdata = r_data_i;
+      end else if (link_use[bank]) begin
+        addr  = link_slot_i[SlotW-1:1];
+        wdata = link_wdata_i;
       end else if (in_use[bank]) begin
         addr  = head_row;
         wdata = in_wdata_i;
@@ -333,6 +353,7 @@ module fb_databuf_banks
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
         {
           r_use[bank],
+          link_use[bank],
           in_use[bank],
           atom_wr_use[bank],
           atom_rd_use[bank],

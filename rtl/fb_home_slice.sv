@@ -296,7 +296,19 @@ module fb_home_slice
   req_flit_t bi_link_req;
   slot_t bi_link_req_slot;
   logic bi_link_req_ready;
+  logic [BiEntries-1:0] bi_link_expect;
+  logic bi_link_retried;
+  logic bi_link_rsp_valid;
+  logic bi_link_retry_valid;
   logic link_dat_free;
+  logic link_arrival_valid;
+  dat_arrival_t link_arrival;
+  logic bi_dat_send_valid;
+  dat_send_t bi_dat_send;
+  logic bi_dat_send_ready;
+  logic bi_dat_sent_valid;
+  slot_t bi_dat_sent_slot;
+  err_event_t buf_link_err;
   logic link_rsp_valid;
   slot_t link_rsp_slot;
   rsp_flit_t link_rsp;
@@ -330,16 +342,20 @@ module fb_home_slice
   // LINK CONNECTIONS OF THE TRACKER AND THE CONFIGURATION BLOCK
   // ==========================================================================
 
-  // The tracker's and the configuration block's ends of the link. Those that have no port on their
-  // unit yet are held idle here.
-  logic trk_link_req_valid;
-  req_flit_t trk_link_req;
-  slot_t trk_link_req_slot;
-  logic [TrkEntries-1:0] trk_link_expect;
-  logic trk_lsnp_ready;
-  logic trk_answer_valid;
-  rsp_flit_t trk_answer;
-  err_event_t trk_link_err;
+  // Every connection of the tracker and the configuration block to the link is a named wire here.
+  // The tracker outputs below are held idle until the tracker drives them, and the wires into the
+  // tracker and the configuration block are read only by the sink at the end of this block until
+  // their ports are connected.
+
+  // Tracker outputs
+  logic trk_link_req_valid;  // tracker link_req_valid_o
+  req_flit_t trk_link_req;  // tracker link_req_o
+  slot_t trk_link_req_slot;  // tracker link_req_slot_o
+  logic [TrkEntries-1:0] trk_link_expect;  // tracker link_expect_o
+  logic trk_lsnp_ready;  // tracker lsnp_ready_o
+  logic trk_answer_valid;  // tracker link_answer_valid_o
+  rsp_flit_t trk_answer;  // tracker link_answer_o
+  err_event_t trk_link_err;  // tracker link_err_o
 
   assign trk_link_req_valid = 1'b0;
   assign trk_link_req = '0;
@@ -350,27 +366,56 @@ module fb_home_slice
   assign trk_answer = '0;
   assign trk_link_err = '0;
 
-  // LINK PORTS STILL HELD IDLE
+  // Tracker inputs: link_req_ready (link_req_ready_i), trk_link_rsp_valid, link_rsp_slot and
+  // link_rsp (link_rsp_*), trk_link_retry_valid, link_retry_slot and link_retry_class
+  // (link_retry_*), link_grant_valid and link_grant_class (link_grant_*), bi_link_retried
+  // (bi_link_retried_i), link_arrival_valid and link_arrival (link_arrival_*), link_snp_valid and
+  // link_snp (lsnp_valid_i, lsnp_i), link_answer_ready (link_answer_ready_i)
+  logic trk_link_rsp_valid;
+  logic trk_link_retry_valid;
+
   assign link_req_valid = trk_link_req_valid;
   assign link_req = trk_link_req;
   assign link_req_slot = trk_link_req_slot;
-  assign link_expect = {{BiEntries{1'b0}}, trk_link_expect};
+  assign link_expect = {bi_link_expect, trk_link_expect};
   assign link_snp_ready = trk_lsnp_ready;
   assign link_answer_valid = trk_answer_valid;
   assign link_answer = trk_answer;
-  assign link_data_valid = 1'b0;
-  assign link_data = '0;
-  assign bi_link_req_valid = 1'b0;
-  assign bi_link_req = '0;
-  assign bi_link_req_slot = '0;
-  assign link_dat_free = link_dat_valid;
+
+  // Answers and retries go to the tracker or the back-invalidation entries by slot, and a grant
+  // goes to both
+  assign trk_link_rsp_valid = link_rsp_valid && !slot_is_backinv(link_rsp_slot);
+  assign bi_link_rsp_valid = link_rsp_valid && slot_is_backinv(link_rsp_slot);
+  assign trk_link_retry_valid = link_retry_valid && !slot_is_backinv(link_retry_slot);
+  assign bi_link_retry_valid = link_retry_valid && slot_is_backinv(link_retry_slot);
+
+  // Configuration inputs: link_err_all (link_err_i, 0 ingress, 1 link unit, 2 tracker), link_perf
+  // (link_perf_i) and link_reads_open (link_reads_open_i). The data buffer's LDAT in events join
+  // those of the link unit, the unit's own first.
+  err_event_t link_unit_events;
+  err_event_t [2:0] link_err_all;
+
+  always_comb begin
+    link_unit_events = link_unit_err;
+    link_unit_events.irq = link_unit_err.irq || buf_link_err.irq;
+    if (!link_unit_err.valid) begin
+      link_unit_events.valid = buf_link_err.valid;
+      link_unit_events.code = buf_link_err.code;
+      link_unit_events.agent = buf_link_err.agent;
+    end else if (buf_link_err.valid && (link_unit_err.extra != '1)) begin
+      link_unit_events.extra = link_unit_err.extra + 1'b1;
+    end
+  end
+
+  assign link_err_all[0] = link_err;
+  assign link_err_all[1] = link_unit_events;
+  assign link_err_all[2] = trk_link_err;
 
   logic unused_link;
-  assign unused_link = ^{link_req_ready, link_rsp_valid, link_rsp_slot, link_rsp, link_dat_valid,
-                         link_dat_slot, link_dat, link_retry_valid, link_retry_slot,
-                         link_retry_class, link_grant_valid, link_grant_class, link_snp_valid,
-                         link_snp, link_answer_ready, link_data_ready, link_unit_err, link_perf,
-                         link_reads_open, trk_link_err, bi_link_req_ready};
+  assign unused_link = ^{link_req_ready, trk_link_rsp_valid, trk_link_retry_valid, link_retry_class,
+                         link_snp_valid, link_snp, link_answer_ready, link_perf, link_reads_open,
+                         link_err_all, link_arrival_valid, link_arrival, bi_link_retried,
+                         buf_link_err};
 
   // ==========================================================================
   // UNITS
@@ -595,7 +640,10 @@ module fb_home_slice
   assign perf[3] = pipe_perf[0];
   assign perf[4] = pipe_perf[1];
 
-  fb_backinv u_backinv (
+  fb_backinv #(
+    .req_flit_t(req_flit_t),
+    .rsp_flit_t(rsp_flit_t)
+  ) u_backinv (
     .clk_i                   (clk_i),
     .rst_ni                  (rst_n),
     .cfg_i                   (cfg),
@@ -618,6 +666,24 @@ module fb_home_slice
     .mem_wr_ready_i          (mem_wr_ready[1]),
     .mem_wr_done_valid_i     (mem_wr_done_valid),
     .mem_wr_done_slot_i      (mem_wr_done_slot),
+    .link_req_valid_o        (bi_link_req_valid),
+    .link_req_ready_i        (bi_link_req_ready),
+    .link_req_o              (bi_link_req),
+    .link_req_slot_o         (bi_link_req_slot),
+    .link_expect_o           (bi_link_expect),
+    .link_rsp_valid_i        (bi_link_rsp_valid),
+    .link_rsp_slot_i         (link_rsp_slot),
+    .link_rsp_i              (link_rsp),
+    .link_retry_valid_i      (bi_link_retry_valid),
+    .link_retry_slot_i       (link_retry_slot),
+    .link_grant_valid_i      (link_grant_valid),
+    .link_grant_class_i      (link_grant_class),
+    .link_retried_o          (bi_link_retried),
+    .dat_send_valid_o        (bi_dat_send_valid),
+    .dat_send_o              (bi_dat_send),
+    .dat_send_ready_i        (bi_dat_send_ready),
+    .dat_sent_valid_i        (bi_dat_sent_valid),
+    .dat_sent_slot_i         (bi_dat_sent_slot),
     .sweep_cmd_valid_i       (sweep_cmd_valid),
     .sweep_cmd_i             (sweep_cmd),
     .sweep_busy_o            (sweep_busy),
@@ -750,6 +816,12 @@ module fb_home_slice
     .dat_out_credit_i    (dat_out_credit_i),
     .arrival_valid_o     (dat_arrival_valid),
     .arrival_o           (dat_arrival),
+    .link_dat_valid_i    (link_dat_valid),
+    .link_dat_slot_i     (link_dat_slot),
+    .link_dat_i          (link_dat),
+    .link_dat_free_o     (link_dat_free),
+    .link_arrival_valid_o(link_arrival_valid),
+    .link_arrival_o      (link_arrival),
     .clear_valid_i       (buf_clear_valid),
     .clear_slot_i        (buf_clear_slot),
     .send_valid_i        (dat_send_valid),
@@ -757,6 +829,15 @@ module fb_home_slice
     .send_ready_o        (dat_send_ready),
     .sent_valid_o        (dat_sent_valid),
     .sent_slot_o         (dat_sent_slot),
+    .bi_send_valid_i     (bi_dat_send_valid),
+    .bi_send_i           (bi_dat_send),
+    .bi_send_ready_o     (bi_dat_send_ready),
+    .bi_sent_valid_o     (bi_dat_sent_valid),
+    .bi_sent_slot_o      (bi_dat_sent_slot),
+    .link_out_credit_i   (ldat_out_credit_i),
+    .link_out_valid_o    (link_data_valid),
+    .link_out_flit_o     (link_data),
+    .link_out_ready_i    (link_data_ready),
     .mem_wr_valid_i      (mem_buf_wr_valid),
     .mem_wr_slot_i       (mem_buf_wr_slot),
     .mem_wr_beat_i       (mem_buf_wr_beat),
@@ -784,7 +865,8 @@ module fb_home_slice
     .atom_result_flit_o  (atom_result_flit),
     .atom_result_data_i  (atom_result_data),
     .atom_result_be_i    (atom_result_be),
-    .err_o               (err[6])
+    .err_o               (err[6]),
+    .link_err_o          (buf_link_err)
   );
 
   fb_atomic u_atomic (

@@ -358,6 +358,9 @@ module fb_snoop
   line_state_e rsp_in_state_q;
   logic dat_in_valid_q;
   dat_arrival_t dat_in_q;
+  logic unused_remote_slot;  // set on LDAT in arrivals only, which do not come here
+
+  assign unused_remote_slot = ^dat_in_q.remote_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -136,6 +136,285 @@ module tb_link;
     .reads_open_o     (reads_open_o)
   );
 
+  // DATAPATH BENCH
+
+  // A second link unit with the data buffer and the back-invalidation entries, wired as in the
+  // slice. The bench stands for the remote home, the tracker, the pipes and the snoop unit.
+  fb_cfg_t path_cfg;
+  logic p_lreq_valid;
+  fb_req_flit_t p_lreq_flit;
+  logic p_lreq_credit;
+  logic p_lrsp_out_valid;
+  fb_rsp_flit_t p_lrsp_out_flit;
+  logic p_lrsp_in_valid;
+  fb_rsp_flit_t p_lrsp_in_flit;
+  logic p_lrsp_in_credit;
+  logic p_ldat_out_valid;
+  fb_dat_flit_t p_ldat_out_flit;
+  logic p_ldat_out_credit;
+  logic p_ldat_in_valid;
+  fb_dat_flit_t p_ldat_in_flit;
+  logic p_ldat_in_credit;
+  logic p_link_ready;
+  logic [TrkEntries-1:0] p_trk_expect;
+  logic p_bi_req_valid;
+  logic p_bi_req_ready;
+  fb_req_flit_t p_bi_req;
+  slot_t p_bi_req_slot;
+  logic [BiEntries-1:0] p_bi_expect;
+  logic p_rsp_valid;
+  slot_t p_rsp_slot;
+  fb_rsp_flit_t p_rsp;
+  logic p_dat_valid;
+  slot_t p_dat_slot;
+  fb_dat_flit_t p_dat;
+  logic p_dat_free;
+  logic p_retry_valid;
+  slot_t p_retry_slot;
+  class_t p_retry_class;
+  logic p_grant_valid;
+  class_t p_grant_class;
+  logic p_data_valid;
+  logic p_data_ready;
+  fb_dat_flit_t p_data;
+  err_event_t p_link_err;
+
+  logic p_dat_in_valid;
+  fb_dat_flit_t p_dat_in_flit;
+  logic p_dat_in_credit;
+  logic p_dat_out_valid;
+  fb_dat_flit_t p_dat_out_flit;
+  logic p_dat_out_credit;
+  logic p_arrival_valid;
+  dat_arrival_t p_arrival;
+  logic p_link_arrival_valid;
+  dat_arrival_t p_link_arrival;
+  logic [NumSlots-1:0] p_snoop_expect;
+  logic p_trk_clear_valid;
+  slot_t p_trk_clear_slot;
+  logic p_bi_clear_valid;
+  slot_t p_bi_clear_slot;
+  logic p_send_valid;
+  dat_send_t p_send;
+  logic p_send_ready;
+  logic p_sent_valid;
+  slot_t p_sent_slot;
+  logic p_bi_send_valid;
+  dat_send_t p_bi_send;
+  logic p_bi_send_ready;
+  logic p_bi_sent_valid;
+  slot_t p_bi_sent_slot;
+  logic p_atom_result_valid;
+  err_event_t p_buf_err;
+  err_event_t p_buf_link_err;
+
+  logic [NumPipes-1:0] p_bi_in_valid;
+  backinv_req_t [NumPipes-1:0] p_bi_in;
+  logic [BiW:0] p_bi_free;
+  logic p_bi_release_valid;
+  line_t p_bi_release_line;
+  logic p_job_valid;
+  snoop_job_t p_job;
+  logic p_snp_done_valid;
+  slot_t p_snp_done_slot;
+  snp_summary_t p_snp_done_summary;
+  logic p_mem_wr_valid;
+  logic p_bi_retried;
+
+  fb_link #(
+    .req_flit_t(fb_req_flit_t),
+    .snp_flit_t(fb_snp_flit_t),
+    .rsp_flit_t(fb_rsp_flit_t),
+    .dat_flit_t(fb_dat_flit_t)
+  ) u_path_link (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .link_cfg_i       (path_cfg.link),
+    .init_done_i      (1'b1),
+    .lreq_valid_o     (p_lreq_valid),
+    .lreq_flit_o      (p_lreq_flit),
+    .lreq_credit_i    (p_lreq_credit),
+    .lsnp_valid_i     (1'b0),
+    .lsnp_flit_i      ('0),
+    .lsnp_credit_o    (),
+    .lrsp_out_valid_o (p_lrsp_out_valid),
+    .lrsp_out_flit_o  (p_lrsp_out_flit),
+    .lrsp_out_credit_i(1'b0),
+    .lrsp_in_valid_i  (p_lrsp_in_valid),
+    .lrsp_in_flit_i   (p_lrsp_in_flit),
+    .lrsp_in_credit_o (p_lrsp_in_credit),
+    .ldat_out_valid_o (p_ldat_out_valid),
+    .ldat_out_flit_o  (p_ldat_out_flit),
+    .ldat_out_credit_i(p_ldat_out_credit),
+    .ldat_in_valid_i  (p_ldat_in_valid),
+    .ldat_in_flit_i   (p_ldat_in_flit),
+    .ldat_in_credit_o (p_ldat_in_credit),
+    .link_ready_o     (p_link_ready),
+    .link_ready_i     (1'b1),
+    .req_valid_i      (1'b0),
+    .req_ready_o      (),
+    .req_i            ('0),
+    .req_slot_i       ('0),
+    .bi_req_valid_i   (p_bi_req_valid),
+    .bi_req_ready_o   (p_bi_req_ready),
+    .bi_req_i         (p_bi_req),
+    .bi_req_slot_i    (p_bi_req_slot),
+    .expect_i         ({p_bi_expect, p_trk_expect}),
+    .rsp_valid_o      (p_rsp_valid),
+    .rsp_slot_o       (p_rsp_slot),
+    .rsp_o            (p_rsp),
+    .dat_valid_o      (p_dat_valid),
+    .dat_slot_o       (p_dat_slot),
+    .dat_o            (p_dat),
+    .dat_free_i       (p_dat_free),
+    .retry_valid_o    (p_retry_valid),
+    .retry_slot_o     (p_retry_slot),
+    .retry_class_o    (p_retry_class),
+    .grant_valid_o    (p_grant_valid),
+    .grant_class_o    (p_grant_class),
+    .snp_valid_o      (),
+    .snp_ready_i      (1'b0),
+    .snp_o            (),
+    .answer_valid_i   (1'b0),
+    .answer_ready_o   (),
+    .answer_i         ('0),
+    .data_valid_i     (p_data_valid),
+    .data_ready_o     (p_data_ready),
+    .data_i           (p_data),
+    .err_o            (p_link_err),
+    .perf_o           (),
+    .reads_open_o     ()
+  );
+
+  fb_databuf #(
+    .dat_flit_t(fb_dat_flit_t)
+  ) u_path_buf (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .init_done_i         (1'b1),
+    .snoop_expect_i      (p_snoop_expect),
+    .write_expect_i      ('0),
+    .evict_expect_i      ('0),
+    .atomic_expect_i     ('0),
+    .dat_in_valid_i      (p_dat_in_valid),
+    .dat_in_flit_i       (p_dat_in_flit),
+    .dat_in_credit_o     (p_dat_in_credit),
+    .dat_out_valid_o     (p_dat_out_valid),
+    .dat_out_flit_o      (p_dat_out_flit),
+    .dat_out_credit_i    (p_dat_out_credit),
+    .arrival_valid_o     (p_arrival_valid),
+    .arrival_o           (p_arrival),
+    .link_dat_valid_i    (p_dat_valid),
+    .link_dat_slot_i     (p_dat_slot),
+    .link_dat_i          (p_dat),
+    .link_dat_free_o     (p_dat_free),
+    .link_arrival_valid_o(p_link_arrival_valid),
+    .link_arrival_o      (p_link_arrival),
+    .clear_valid_i       ({p_bi_clear_valid, p_trk_clear_valid}),
+    .clear_slot_i        ({p_bi_clear_slot, p_trk_clear_slot}),
+    .send_valid_i        (p_send_valid),
+    .send_i              (p_send),
+    .send_ready_o        (p_send_ready),
+    .sent_valid_o        (p_sent_valid),
+    .sent_slot_o         (p_sent_slot),
+    .bi_send_valid_i     (p_bi_send_valid),
+    .bi_send_i           (p_bi_send),
+    .bi_send_ready_o     (p_bi_send_ready),
+    .bi_sent_valid_o     (p_bi_sent_valid),
+    .bi_sent_slot_o      (p_bi_sent_slot),
+    .link_out_credit_i   (p_ldat_out_credit),
+    .link_out_valid_o    (p_data_valid),
+    .link_out_flit_o     (p_data),
+    .link_out_ready_i    (p_data_ready),
+    .mem_wr_valid_i      (1'b0),
+    .mem_wr_slot_i       ('0),
+    .mem_wr_beat_i       (1'b0),
+    .mem_wr_data_i       ('0),
+    .mem_rd_valid_i      (1'b0),
+    .mem_rd_slot_i       ('0),
+    .mem_rd_beat_i       (1'b0),
+    .mem_rd_ready_o      (),
+    .mem_rd_data_valid_o (),
+    .mem_rd_data_o       (),
+    .mem_rd_strb_o       (),
+    .atom_rd_valid_i     (1'b0),
+    .atom_rd_slot_i      ('0),
+    .atom_rd_flit_i      (1'b0),
+    .atom_rd_ready_o     (),
+    .atom_rd_data_valid_o(),
+    .atom_rd_data_o      (),
+    .atom_wr_valid_i     (1'b0),
+    .atom_wr_slot_i      ('0),
+    .atom_wr_flit_i      (1'b0),
+    .atom_wr_data_i      ('0),
+    .atom_wr_ready_o     (),
+    .atom_result_valid_o (p_atom_result_valid),
+    .atom_result_slot_o  (),
+    .atom_result_flit_o  (),
+    .atom_result_data_i  ('0),
+    .atom_result_be_i    ('0),
+    .err_o               (p_buf_err),
+    .link_err_o          (p_buf_link_err)
+  );
+
+  fb_backinv #(
+    .req_flit_t(fb_req_flit_t),
+    .rsp_flit_t(fb_rsp_flit_t)
+  ) u_path_backinv (
+    .clk_i                   (clk_i),
+    .rst_ni                  (rst_ni),
+    .cfg_i                   (path_cfg),
+    .free_count_o            (p_bi_free),
+    .req_valid_i             (p_bi_in_valid),
+    .req_i                   (p_bi_in),
+    .line_valid_o            (),
+    .line_o                  (),
+    .release_valid_o         (p_bi_release_valid),
+    .release_line_o          (p_bi_release_line),
+    .job_valid_o             (p_job_valid),
+    .job_o                   (p_job),
+    .snp_done_valid_i        (p_snp_done_valid),
+    .snp_done_slot_i         (p_snp_done_slot),
+    .snp_done_summary_i      (p_snp_done_summary),
+    .buf_clear_valid_o       (p_bi_clear_valid),
+    .buf_clear_slot_o        (p_bi_clear_slot),
+    .mem_wr_valid_o          (p_mem_wr_valid),
+    .mem_wr_o                (),
+    .mem_wr_ready_i          (1'b1),
+    .mem_wr_done_valid_i     (1'b0),
+    .mem_wr_done_slot_i      ('0),
+    .link_req_valid_o        (p_bi_req_valid),
+    .link_req_ready_i        (p_bi_req_ready),
+    .link_req_o              (p_bi_req),
+    .link_req_slot_o         (p_bi_req_slot),
+    .link_expect_o           (p_bi_expect),
+    .link_rsp_valid_i        (p_rsp_valid && slot_is_backinv(p_rsp_slot)),
+    .link_rsp_slot_i         (p_rsp_slot),
+    .link_rsp_i              (p_rsp),
+    .link_retry_valid_i      (p_retry_valid && slot_is_backinv(p_retry_slot)),
+    .link_retry_slot_i       (p_retry_slot),
+    .link_grant_valid_i      (p_grant_valid),
+    .link_grant_class_i      (p_grant_class),
+    .link_retried_o          (p_bi_retried),
+    .dat_send_valid_o        (p_bi_send_valid),
+    .dat_send_o              (p_bi_send),
+    .dat_send_ready_i        (p_bi_send_ready),
+    .dat_sent_valid_i        (p_bi_sent_valid),
+    .dat_sent_slot_i         (p_bi_sent_slot),
+    .sweep_cmd_valid_i       (1'b0),
+    .sweep_cmd_i             ('0),
+    .sweep_busy_o            (),
+    .sweep_done_o            (),
+    .sweep_valid_o           (),
+    .sweep_op_o              (),
+    .sweep_ready_i           ('0),
+    .sweep_result_valid_i    ('0),
+    .sweep_result_set_i      ('0),
+    .sweep_result_done_ways_i('0),
+    .sweep_result_complete_i ('0),
+    .idle_o                  ()
+  );
+
   // TEST CONTROL
   string test_name;
   string label;
@@ -1235,6 +1514,465 @@ module tb_link;
     clear_seen();
   endtask
 
+  // Remote home and unit sides of the datapath bench
+  localparam int unsigned RemoteBase = 'h100;  // map range 0, in 1 MiB units
+  fb_rsp_flit_t p_lrsp_in_send[$];
+  fb_dat_flit_t p_ldat_in_send[$];
+  fb_dat_flit_t p_dat_in_send[$];
+  dat_send_t p_send_queue[$];
+  int p_lrsp_in_credits = 0;
+  int p_ldat_in_credits = 0;
+  int p_dat_in_credits = 0;
+  int p_lreq_owed = OutCreditMax;
+  int p_ldat_out_owed = OutCreditMax;
+  int p_dat_out_owed = OutCreditMax;
+  fb_req_flit_t p_lreqs[$];
+  fb_dat_flit_t p_ldat_outs[$];
+  fb_dat_flit_t p_dat_outs[$];
+  dat_arrival_t p_link_arrivals[$];
+  int p_arrivals = 0;
+  snoop_job_t p_jobs[$];
+  line_t p_releases[$];
+  err_event_t p_buf_link_errs[$];
+  int p_mem_writes = 0;
+  int p_atom_results = 0;
+  int p_bi_sents = 0;
+  bit p_retried_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (p_lreq_valid) begin
+        p_lreqs.push_back(p_lreq_flit);
+        p_lreq_owed++;
+      end
+      if (p_ldat_out_valid) begin
+        p_ldat_outs.push_back(p_ldat_out_flit);
+        p_ldat_out_owed++;
+      end
+      if (p_dat_out_valid) begin
+        p_dat_outs.push_back(p_dat_out_flit);
+        p_dat_out_owed++;
+      end
+      if (p_link_arrival_valid) p_link_arrivals.push_back(p_link_arrival);
+      if (p_arrival_valid) p_arrivals++;
+      if (p_job_valid) p_jobs.push_back(p_job);
+      if (p_bi_release_valid) p_releases.push_back(p_bi_release_line);
+      if (p_buf_link_err.valid) p_buf_link_errs.push_back(p_buf_link_err);
+      if (p_mem_wr_valid) p_mem_writes++;
+      if (p_atom_result_valid) p_atom_results++;
+      if (p_bi_sent_valid) p_bi_sents++;
+      if (p_bi_retried) p_retried_seen = 1'b1;
+      if (p_lrsp_in_credit) p_lrsp_in_credits++;
+      if (p_ldat_in_credit) p_ldat_in_credits++;
+      if (p_dat_in_credit) p_dat_in_credits++;
+      if (p_lrsp_in_valid) begin
+        p_lrsp_in_credits--;
+        void'(p_lrsp_in_send.pop_front());
+      end
+      if (p_ldat_in_valid) begin
+        p_ldat_in_credits--;
+        void'(p_ldat_in_send.pop_front());
+      end
+      if (p_dat_in_valid) begin
+        p_dat_in_credits--;
+        void'(p_dat_in_send.pop_front());
+      end
+      if (p_send_valid && p_send_ready) void'(p_send_queue.pop_front());
+      check(!(p_data_valid && !p_data_ready), "datapath: LDAT out flit offered without a credit");
+      check(!p_buf_err.valid, "datapath: DAT in event of the data buffer");
+    end
+  end
+
+  always @(negedge clk_i) begin
+    p_lreq_credit = 1'b0;
+    p_ldat_out_credit = 1'b0;
+    p_dat_out_credit = 1'b0;
+    if (rst_ni && p_dat_out_owed > 0) begin
+      p_dat_out_credit = 1'b1;
+      p_dat_out_owed--;
+    end
+    if (rst_ni && p_lreq_owed > 0) begin
+      p_lreq_credit = 1'b1;
+      p_lreq_owed--;
+    end
+    if (rst_ni && p_ldat_out_owed > 0) begin
+      p_ldat_out_credit = 1'b1;
+      p_ldat_out_owed--;
+    end
+    p_lrsp_in_valid = (p_lrsp_in_send.size() > 0) && (p_lrsp_in_credits > 0);
+    p_lrsp_in_flit = p_lrsp_in_valid ? p_lrsp_in_send[0] : '0;
+    p_ldat_in_valid = (p_ldat_in_send.size() > 0) && (p_ldat_in_credits > 0);
+    p_ldat_in_flit = p_ldat_in_valid ? p_ldat_in_send[0] : '0;
+    p_dat_in_valid = (p_dat_in_send.size() > 0) && (p_dat_in_credits > 0);
+    p_dat_in_flit = p_dat_in_valid ? p_dat_in_send[0] : '0;
+    p_send_valid = (p_send_queue.size() > 0);
+    p_send = p_send_valid ? p_send_queue[0] : '0;
+  end
+
+  function automatic void path_clear_seen();
+    p_lreqs = {};
+    p_ldat_outs = {};
+    p_dat_outs = {};
+    p_link_arrivals = {};
+    p_arrivals = 0;
+    p_jobs = {};
+    p_releases = {};
+    p_buf_link_errs = {};
+    p_mem_writes = 0;
+    p_atom_results = 0;
+    p_bi_sents = 0;
+    p_retried_seen = 1'b0;
+  endfunction
+
+  function automatic line_t remote_line(int index);
+    return line_t'({MapAddrW'(RemoteBase + 2), 14'(index)});
+  endfunction
+
+  function automatic line_t local_line(int index);
+    return line_t'({MapAddrW'(3), 14'(index)});
+  endfunction
+
+  // One precise sharer in either build's sharer field
+  function automatic sharer_t one_sharer(agent_t agent);
+    sharer_large_t pointers;
+    if (!IsLarge) return sharer_t'(1) << agent;
+    pointers = '0;
+    pointers.ptr_valid[0] = 1'b1;
+    pointers.payload[5:0] = 6'(agent);
+    return sharer_t'(pointers);
+  endfunction
+
+  function automatic fb_rsp_flit_t path_rsp(rsp_op_e opcode, slot_t proxy_slot, int home_slot,
+                                            class_t qos);
+    fb_rsp_flit_t flit = '0;
+    flit.opcode = opcode;
+    flit.tgt = LinkId;
+    flit.txn_id = txn_t'(proxy_slot);
+    flit.slot = slot_t'(home_slot);
+    flit.qos = qos;
+    return flit;
+  endfunction
+
+  function automatic data_t line_data(int seed_value, bit index);
+    return {8{32'(seed_value * 2 + int'(index))}};
+  endfunction
+
+  task automatic path_wait(string what, int unsigned limit, ref int count, input int want);
+    int unsigned guard = 0;
+    while (count < want) begin
+      cycles(1);
+      guard++;
+      if (guard > limit) begin
+        fail($sformatf("datapath: %s did not come", what));
+        break;
+      end
+    end
+  endtask
+
+  task automatic path_open();
+    int unsigned guard = 0;
+    while ((p_lrsp_in_credits < RspInCredits || p_ldat_in_credits < DatInCredits ||
+            p_dat_in_credits < DatInCredits) && guard < 200) begin
+      cycles(1);
+      guard++;
+    end
+    check(p_lrsp_in_credits == RspInCredits && p_ldat_in_credits == DatInCredits,
+          "datapath: link input credits not returned at start");
+  endtask
+
+  // A back-invalidation from pipe 0, then its snoop job and the snoop data the bench sends for it
+  task automatic path_backinv(backinv_req_t req, bit with_data, bit dirty, int data_seed,
+                              output slot_t slot);
+    p_bi_in_valid[0] = 1'b1;
+    p_bi_in[0] = req;
+    cycles(1);
+    p_bi_in_valid = '0;
+    p_bi_in = '0;
+    for (int k = 0; k < 40 && p_jobs.size() == 0; k++) cycles(1);
+    check(p_jobs.size() == 1 && p_jobs[0].line == req.line && p_jobs[0].opcode == SNP_CLEAN_INVALID,
+          "datapath: no snoop job for the back-invalidation");
+    slot = (p_jobs.size() > 0) ? p_jobs[0].slot : slot_t'(TrkEntries);
+    check(slot_is_backinv(slot), "datapath: job slot not a back-invalidation slot");
+    if (with_data) begin
+      int target;
+      p_snoop_expect[slot] = 1'b1;
+      for (int index = 0; index < 2; index++) begin
+        fb_dat_flit_t flit = '0;
+        flit.opcode = DAT_SNP_RESP_DATA;
+        flit.src = agent_t'(3);
+        flit.slot = slot;
+        flit.flit_idx = index[0];
+        flit.be = dirty ? '1 : '0;
+        flit.data = line_data(data_seed, index[0]);
+        p_dat_in_send.push_back(flit);
+      end
+      target = p_arrivals + 2;
+      path_wait("snoop data", 100, p_arrivals, target);
+      p_snoop_expect[slot] = 1'b0;
+    end
+    p_snp_done_valid = 1'b1;
+    p_snp_done_slot = slot;
+    p_snp_done_summary = '0;
+    p_snp_done_summary.data_to_home = with_data;
+    p_snp_done_summary.dirty = with_data && dirty;
+    p_snp_done_summary.count = 1;
+    cycles(1);
+    p_snp_done_valid = 1'b0;
+  endtask
+
+  // CASES
+  // A victim of a remote line with dirty snoop data sends EvictDirty in class 0, is retried, sends
+  // again on a class-0 grant with allow_retry clear, and sends its line after RSP_COMP_DBID
+  task automatic case_path_evict();
+    backinv_req_t req;
+    slot_t slot;
+    int count;
+    case_name = "datapath eviction";
+    path_open();
+    req = '0;
+    req.line = remote_line(5);
+    req.reason = BI_VICTIM;
+    req.state = DIR_UX;
+    req.owner = agent_t'(3);
+    path_backinv(req, 1'b1, 1'b1, 77, slot);
+    count = 1;
+    for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
+    check(p_lreqs.size() == 1, "datapath: no EvictDirty on LREQ");
+    if (p_lreqs.size() == 1) begin
+      check(p_lreqs[0].opcode == REQ_EVICT_DIRTY && p_lreqs[0].txn_id == txn_t'(slot) &&
+            p_lreqs[0].addr == paddr_t'({req.line, 6'h00}) && p_lreqs[0].qos == '0 &&
+            p_lreqs[0].allow_retry && p_lreqs[0].src == LinkId,
+            $sformatf("datapath: eviction request is %p", p_lreqs[0]));
+    end
+    check(p_mem_writes == 0, "datapath: a remote line was written to memory");
+
+    // Retry, a grant of another class, then the class-0 grant
+    p_lrsp_in_send.push_back(path_rsp(RSP_RETRY_ACK, slot, 0, '0));
+    cycles(10);
+    check(p_retried_seen && p_bi_retried, "datapath: link_retried_o not set while the entry waits");
+    begin
+      fb_rsp_flit_t grant = path_rsp(RSP_CREDIT_GRANT, '0, 0, class_t'(1));
+      p_lrsp_in_send.push_back(grant);
+      cycles(10);
+      check(p_lreqs.size() == 1 && p_bi_retried, "datapath: resent on a grant of class 1");
+      grant.qos = '0;
+      p_lrsp_in_send.push_back(grant);
+      cycles(12);
+    end
+    check(!p_bi_retried, "datapath: link_retried_o still set after the grant");
+    check(p_lreqs.size() == 2 && p_lreqs[1].opcode == REQ_EVICT_DIRTY && !p_lreqs[1].allow_retry &&
+          p_lreqs[1].txn_id == txn_t'(slot), "datapath: eviction not resent with allow_retry clear");
+
+    // The answer asks for the data
+    p_lrsp_in_send.push_back(path_rsp(RSP_COMP_DBID, slot, 41, '0));
+    for (int k = 0; k < 40 && p_releases.size() == 0; k++) cycles(1);
+    check(p_ldat_outs.size() == 2, $sformatf("datapath: %0d LDAT out flits, expected 2",
+                                             p_ldat_outs.size()));
+    foreach (p_ldat_outs[k]) begin
+      check(p_ldat_outs[k].opcode == DAT_EVICT_DATA && p_ldat_outs[k].slot == slot_t'(41) &&
+            p_ldat_outs[k].src == LinkId && p_ldat_outs[k].flit_idx == k[0] &&
+            p_ldat_outs[k].be == '1 && p_ldat_outs[k].data == line_data(77, k[0]) &&
+            p_ldat_outs[k].txn_id == txn_t'(slot),
+            $sformatf("datapath: eviction data flit %0d is wrong", k));
+    end
+    check(p_releases.size() == 1 && p_releases[0] == req.line, "datapath: entry not released");
+    check(p_bi_free == (BiW + 1)'(BiEntries), "datapath: entry not free at the end");
+    check(p_mem_writes == 0 && p_dat_outs.size() == 0, "datapath: memory write or DAT out flit");
+    path_clear_seen();
+
+    // Clean copies: EvictClean, answered RSP_COMP, no data
+    req.line = remote_line(6);
+    req.reason = BI_DRAIN;
+    req.state = DIR_SC;
+    req.sharers = one_sharer(agent_t'(2));
+    path_backinv(req, 1'b0, 1'b0, 0, slot);
+    for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
+    check(p_lreqs.size() == 1 && p_lreqs[0].opcode == REQ_EVICT_CLEAN, "datapath: no EvictClean");
+    p_lrsp_in_send.push_back(path_rsp(RSP_COMP, slot, 0, '0));
+    for (int k = 0; k < 30 && p_releases.size() == 0; k++) cycles(1);
+    check(p_releases.size() == 1 && p_ldat_outs.size() == 0, "datapath: EvictClean not finished");
+    check(p_link_err.valid == 1'b0, "datapath: link event");
+    path_clear_seen();
+  endtask
+
+  // An offline removal that leaves other holders sends WriteClean with dirty data and nothing
+  // without it. A local line still writes memory.
+  task automatic case_path_writeclean();
+    backinv_req_t req;
+    slot_t slot;
+    case_name = "datapath WriteClean";
+    path_open();
+    req = '0;
+    req.line = remote_line(9);
+    req.reason = BI_OFFLINE;
+    req.state = DIR_SD;
+    req.owner = agent_t'(3);
+    req.sharers = one_sharer(agent_t'(4));
+    req.single_valid = 1'b1;
+    req.single = agent_t'(4);
+    path_backinv(req, 1'b1, 1'b1, 12, slot);
+    for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
+    check(p_lreqs.size() == 1 && p_lreqs[0].opcode == REQ_WRITE_CLEAN,
+          "datapath: no WriteClean for an offline removal that leaves the owner");
+    p_lrsp_in_send.push_back(path_rsp(RSP_COMP_DBID, slot, 7, '0));
+    for (int k = 0; k < 40 && p_releases.size() == 0; k++) cycles(1);
+    check(p_ldat_outs.size() == 2 && p_releases.size() == 1, "datapath: WriteClean data not sent");
+    path_clear_seen();
+
+    // No dirty data: the entry frees without a link request
+    path_backinv(req, 1'b0, 1'b0, 0, slot);
+    for (int k = 0; k < 30 && p_releases.size() == 0; k++) cycles(1);
+    check(p_releases.size() == 1 && p_lreqs.size() == 0, "datapath: clean offline removal used the link");
+    path_clear_seen();
+
+    // The last holder leaves: the socket evicts
+    req.state = DIR_UX;
+    req.owner = agent_t'(4);
+    req.sharers = '0;
+    path_backinv(req, 1'b0, 1'b0, 0, slot);
+    for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
+    check(p_lreqs.size() == 1 && p_lreqs[0].opcode == REQ_EVICT_CLEAN,
+          "datapath: no EvictClean when the last holder goes offline");
+    p_lrsp_in_send.push_back(path_rsp(RSP_COMP, slot, 0, '0));
+    for (int k = 0; k < 30 && p_releases.size() == 0; k++) cycles(1);
+    check(p_releases.size() == 1, "datapath: entry not released");
+    path_clear_seen();
+
+    // A local line writes memory as before, and a remote line with the link disabled does too
+    req = '0;
+    req.line = local_line(9);
+    req.reason = BI_VICTIM;
+    req.state = DIR_UX;
+    req.owner = agent_t'(3);
+    path_backinv(req, 1'b1, 1'b1, 5, slot);
+    cycles(20);
+    check(p_mem_writes == 1 && p_lreqs.size() == 0, "datapath: local victim did not write memory");
+    path_clear_seen();
+    path_cfg.link.enable = 1'b0;
+    req.line = remote_line(10);
+    path_backinv(req, 1'b1, 1'b1, 5, slot);
+    cycles(20);
+    check(p_mem_writes == 1 && p_lreqs.size() == 0,
+          "datapath: remote line with the link disabled did not write memory");
+    path_cfg.link.enable = 1'b1;
+    path_clear_seen();
+  endtask
+
+  // LDAT in flits are written to their slot, reported as arrivals, checked for order, and read back
+  // on DAT out and LDAT out
+  task automatic case_path_ldat();
+    slot_t slot = slot_t'(5);
+    int want;
+    case_name = "datapath LDAT";
+    path_open();
+    p_trk_expect[5] = 1'b1;
+    p_trk_expect[6] = 1'b1;
+    for (int index = 0; index < 2; index++) begin
+      fb_dat_flit_t flit = home_dat(DAT_COMP_DATA, 5, 33, index[0]);
+      flit.data = line_data(50, index[0]);
+      flit.state = ST_E;
+      p_ldat_in_send.push_back(flit);
+    end
+    want = 2;
+    for (int k = 0; k < 30 && p_link_arrivals.size() < want; k++) cycles(1);
+    check(p_link_arrivals.size() == 2, "datapath: LDAT in arrivals missing");
+    if (p_link_arrivals.size() == 2) begin
+      check(p_link_arrivals[0].slot == slot && !p_link_arrivals[0].last &&
+            p_link_arrivals[1].last && p_link_arrivals[1].remote_slot == slot_t'(33) &&
+            p_link_arrivals[1].state == ST_E && p_link_arrivals[1].opcode == DAT_COMP_DATA &&
+            p_link_arrivals[1].be_any, "datapath: LDAT in arrival fields");
+    end
+    check(p_arrivals == 0, "datapath: LDAT in reported as DAT in");
+
+    // The line goes to the local requester on DAT out
+    begin
+      dat_send_t send = '0;
+      send.slot = slot;
+      send.opcode = DAT_COMP_DATA;
+      send.tgt = agent_t'(2);
+      send.txn_id = txn_t'(9);
+      send.state = ST_E;
+      p_send_queue.push_back(send);
+      // and on LDAT out as write-back data given to a link snoop, every byte enable clear
+      send.link = 1'b1;
+      send.link_slot = slot_t'(60);
+      send.opcode = DAT_SNP_RESP_DATA;
+      send.state = ST_I;
+      send.fwd_state = ST_S;
+      send.no_be = 1'b1;
+      p_send_queue.push_back(send);
+    end
+    cycles(20);
+    check(p_dat_outs.size() == 2 && p_ldat_outs.size() == 2, "datapath: sends missing");
+    foreach (p_dat_outs[k]) begin
+      check(p_dat_outs[k].data == line_data(50, k[0]) && p_dat_outs[k].be == '1 &&
+            p_dat_outs[k].slot == slot && p_dat_outs[k].fwd_state == ST_I,
+            $sformatf("datapath: DAT out flit %0d", k));
+    end
+    foreach (p_ldat_outs[k]) begin
+      check(p_ldat_outs[k].data == line_data(50, k[0]) && p_ldat_outs[k].be == '0 &&
+            p_ldat_outs[k].slot == slot_t'(60) && p_ldat_outs[k].fwd_state == ST_S &&
+            p_ldat_outs[k].opcode == DAT_SNP_RESP_DATA && p_ldat_outs[k].src == LinkId,
+            $sformatf("datapath: LDAT out flit %0d", k));
+    end
+    path_clear_seen();
+
+    // Out of order: a second flit first, then the first twice
+    begin
+      fb_dat_flit_t flit = home_dat(DAT_COMP_DATA, 6, 34, 1'b1);
+      p_ldat_in_send.push_back(flit);
+      flit.flit_idx = 1'b0;
+      p_ldat_in_send.push_back(flit);
+      p_ldat_in_send.push_back(flit);
+      flit.flit_idx = 1'b1;
+      p_ldat_in_send.push_back(flit);
+    end
+    cycles(30);
+    check(p_link_arrivals.size() == 2 && p_link_arrivals[1].last, "datapath: ordered flits not written");
+    check(p_buf_link_errs.size() == 2 && p_buf_link_errs[0].code == ERR_LINK_UNEXPECTED,
+          $sformatf("datapath: %0d LINK_UNEXPECTED events of the data buffer, expected 2",
+                    p_buf_link_errs.size()));
+    check(p_ldat_in_credits == DatInCredits, "datapath: LDAT in credits not back");
+    path_clear_seen();
+
+    // A forwarded atomic: the result from the link goes to the requester from the slot, with its
+    // byte enables, and the operand goes out with the requester's enables
+    begin
+      fb_dat_flit_t flit;
+      dat_send_t send = '0;
+      p_trk_clear_valid = 1'b1;
+      p_trk_clear_slot = slot_t'(6);
+      cycles(1);
+      p_trk_clear_valid = 1'b0;
+      for (int index = 0; index < 2; index++) begin
+        flit = home_dat(DAT_ATOMIC_RESULT, 6, 35, index[0]);
+        flit.data = line_data(60, index[0]);
+        flit.be = index ? '0 : be_t'('hff);
+        p_ldat_in_send.push_back(flit);
+      end
+      cycles(20);
+      send.slot = slot_t'(6);
+      send.opcode = DAT_ATOMIC_RESULT;
+      send.tgt = agent_t'(2);
+      p_send_queue.push_back(send);
+      cycles(20);
+      check(p_dat_outs.size() == 2 && p_atom_results == 0, "datapath: atomic result not sent from the slot");
+      if (p_dat_outs.size() == 2) begin
+        check(p_dat_outs[0].be == be_t'('hff) && p_dat_outs[1].be == '0 &&
+              p_dat_outs[0].data == line_data(60, 1'b0), "datapath: atomic result data or enables");
+      end
+      send.opcode = DAT_ATOMIC_DATA;
+      send.link = 1'b1;
+      send.link_slot = slot_t'(35);
+      p_send_queue.push_back(send);
+      cycles(20);
+      check(p_ldat_outs.size() == 2 && p_ldat_outs[0].be == be_t'('hff) && p_ldat_outs[1].be == '0,
+            "datapath: operand enables not passed on the link");
+    end
+    p_trk_expect = '0;
+    path_clear_seen();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "link_credits";
@@ -1271,6 +2009,34 @@ module tb_link;
     data_i = '0;
     snp_ready_i = 1'b1;
 
+    path_cfg = cfg_default();
+    path_cfg.link.enable = 1'b1;
+    path_cfg.link.link_agent_id = LinkId;
+    path_cfg.map[0].enable = 1'b1;
+    path_cfg.map[0].base = map_addr_t'(RemoteBase);
+    path_cfg.map[0].size = map_addr_t'('h10);
+    path_cfg.map[0].limit = map_limit_t'(RemoteBase + 'h10);
+    p_lreq_credit = 1'b0;
+    p_ldat_out_credit = 1'b0;
+    p_dat_out_credit = 1'b0;
+    p_lrsp_in_valid = 1'b0;
+    p_lrsp_in_flit = '0;
+    p_ldat_in_valid = 1'b0;
+    p_ldat_in_flit = '0;
+    p_dat_in_valid = 1'b0;
+    p_dat_in_flit = '0;
+    p_trk_expect = '0;
+    p_snoop_expect = '0;
+    p_trk_clear_valid = 1'b0;
+    p_trk_clear_slot = '0;
+    p_send_valid = 1'b0;
+    p_send = '0;
+    p_bi_in_valid = '0;
+    p_bi_in = '0;
+    p_snp_done_valid = 1'b0;
+    p_snp_done_slot = '0;
+    p_snp_done_summary = '0;
+
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
     @(negedge clk_i);
@@ -1288,6 +2054,9 @@ module tb_link;
       "link_random": case_random();
       "link_bi_requests": case_bi_requests();
       "link_ldat_free": case_ldat_free();
+      "link_path_evict": case_path_evict();
+      "link_path_writeclean": case_path_writeclean();
+      "link_path_ldat": case_path_ldat();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
