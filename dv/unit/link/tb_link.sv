@@ -1793,6 +1793,22 @@ module tb_link;
     check(p_releases.size() == 1 && p_ldat_outs.size() == 0, "datapath: EvictClean not finished");
     check(p_link_err.valid == 1'b0, "datapath: link event");
     path_clear_seen();
+
+    // An SA entry: the broadcast collects every local copy, then the socket evicts
+    req = '0;
+    req.line = remote_line(7);
+    req.reason = BI_UNCORR;
+    req.state = DIR_SA;
+    path_backinv(req, 1'b1, 1'b1, 91, slot);
+    check(p_jobs.size() == 1 && p_jobs[0].broadcast, "datapath: SA back-invalidation not broadcast");
+    for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
+    check(p_lreqs.size() == 1 && p_lreqs[0].opcode == REQ_EVICT_DIRTY,
+          "datapath: no EvictDirty after the broadcast");
+    p_lrsp_in_send.push_back(path_rsp(RSP_COMP_DBID, slot, 3, '0));
+    for (int k = 0; k < 40 && p_releases.size() == 0; k++) cycles(1);
+    check(p_ldat_outs.size() == 2 && p_ldat_outs[1].data == line_data(91, 1'b1) &&
+          p_releases.size() == 1 && p_mem_writes == 0, "datapath: broadcast eviction not finished");
+    path_clear_seen();
   endtask
 
   // An offline removal that leaves other holders sends WriteClean with dirty data and nothing

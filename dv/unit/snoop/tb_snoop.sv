@@ -394,6 +394,91 @@ module tb_snoop;
     clear_seen();
   endtask
 
+  // One precise sharer in either build's sharer field
+  function automatic sharer_t one_sharer(agent_t agent);
+    sharer_large_t pointers;
+    if (!IsLarge) return sharer_t'(1) << agent;
+    pointers = '0;
+    pointers.ptr_valid[0] = 1'b1;
+    pointers.payload[5:0] = 6'(agent);
+    return sharer_t'(pointers);
+  endfunction
+
+  // Local snoops of a link snoop: the job names no requester and excludes nobody, so every holder
+  // is snooped, agent 0 too, and the flits carry no forward fields
+  task automatic case_link_job();
+    line_t line = line_t'(42'h2a5_0011);
+    slot_t slot = slot_t'(TrkEntries - 2);
+    snoop_job_t job = '0;
+    int unsigned got_owner = 0;
+    int unsigned got_sharer = 0;
+    case_name = "link snoop job";
+    job.slot = slot;
+    job.line = line;
+    job.opcode = SNP_UNIQUE;
+    job.include_owner = 1'b1;
+    job.owner = agent_t'(0);
+    job.include_sharers = 1'b1;
+    job.sharers = one_sharer(agent_t'(6));
+    send_job(1, job);
+    cycles(6);
+    check(snoops.size() == 2, $sformatf("%0d SNP flits, expected 2", snoops.size()));
+    foreach (snoops[k]) begin
+      check(snoops[k].opcode == SNP_UNIQUE && snoops[k].slot == slot && snoops[k].line == line &&
+            snoops[k].fwd_agent == '0 && snoops[k].fwd_txn_id == '0,
+            $sformatf("SNP flit %0d of the link snoop job", k));
+      if (snoops[k].tgt == agent_t'(0)) got_owner++;
+      if (snoops[k].tgt == agent_t'(6)) got_sharer++;
+    end
+    check(got_owner == 1 && got_sharer == 1, "owner and sharer not each snooped once");
+    snoops = {};
+    check(dat_expect_o[slot], "link snoop slot does not expect snoop data");
+
+    // The owner answers with dirty data, the sharer without
+    put_rsp(RSP_SNP_RESP, agent_t'(6), slot, 0);
+    rsp_flit_i.state = ST_I;
+    cycles(1);
+    put_snoop_data(agent_t'(0), slot);
+    dat_arrival_i.be_any = 1'b1;
+    cycles(6);
+    check(done_slots.size() == 1 && done_slots[0] == slot, "link snoop job not done");
+    if (done_summaries.size() == 1) begin
+      check(done_summaries[0].count == (AgentW + 1)'(2) && done_summaries[0].data_to_home &&
+            done_summaries[0].dirty && !done_summaries[0].forwarded &&
+            done_summaries[0].owner_kept == ST_I,
+            $sformatf("summary %p", done_summaries[0]));
+    end
+    check(errs.size() == 0 && ack_slots.size() == 0, "event or CompAck on the link snoop job");
+    clear_seen();
+
+    // SNP_SHARED to the owner alone, which keeps S
+    job = '0;
+    job.slot = slot;
+    job.line = line;
+    job.opcode = SNP_SHARED;
+    job.include_owner = 1'b1;
+    job.owner = agent_t'(5);
+    send_job(0, job);
+    cycles(5);
+    expect_snoop(SNP_SHARED, agent_t'(5), slot, line);
+    put_rsp(RSP_SNP_RESP, agent_t'(5), slot, 0);
+    rsp_flit_i.state = ST_S;
+    cycles(6);
+    check(done_summaries.size() == 1 && done_summaries[0].count == (AgentW + 1)'(1) &&
+          done_summaries[0].owner_kept == ST_S && !done_summaries[0].data_to_home,
+          "SNP_SHARED of a link snoop job not summarized");
+    clear_seen();
+
+    // No holder that can be snooped: done at once, with nothing counted
+    agent_snoopable_i[5] = 1'b0;
+    send_job(0, job);
+    cycles(6);
+    check(snoops.size() == 0 && done_slots.size() == 1 && done_summaries[0].count == '0,
+          "job without a snoopable holder not done at once");
+    agent_snoopable_i[5] = 1'b1;
+    clear_seen();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "snoop_stash";
@@ -428,6 +513,7 @@ module tb_snoop;
         case_stray_answer();
         case_accept_waits();
       end
+      "snoop_link_job": case_link_job();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
