@@ -29,7 +29,7 @@ module fb_req_ingress
   input  logic rsp_ready_i,
 
   output err_event_t err_o,
-  output err_event_t link_err_o,  // events of the link unit, which is not built yet
+  output err_event_t link_err_o,  // refusals of remote lines, error source 8
   output perf_vec_t perf_o
 );
 
@@ -37,11 +37,13 @@ module fb_req_ingress
   localparam int unsigned RetryCountW = TxnW + 1;  // every transaction id of one agent can be retried
   localparam int unsigned OccupancyW = TrkCountW + 1;
   localparam int unsigned ReserveSumW = TrkCountW + ClassW;
+  localparam int unsigned HeldSumW = ReserveSumW + 1;  // class reserves, gateway reserve, link snoops
 
   typedef logic [ReqCreditW-1:0] req_credit_t;
   typedef logic [RetryCountW-1:0] retry_count_t;
   typedef logic [OccupancyW-1:0] occupancy_t;
   typedef logic [ReserveSumW-1:0] reserve_sum_t;
+  typedef logic [HeldSumW-1:0] held_sum_t;
 
   // ==========================================================================
   // CONFIGURATION
@@ -53,7 +55,12 @@ module fb_req_ingress
   agent_mask_t online_q;
   agent_mask_t evict_ok_q;
   occupancy_t [NumClasses-1:0] reserve_q;
-  reserve_sum_t shared_size_q;  // entries outside every class reserve
+  reserve_sum_t shared_size_q;  // entries outside every reserve
+  reserve_sum_t gateway_size_q;  // shared entries open to a gateway request
+  reserve_sum_t writeback_size_q;  // shared entries open to a gateway write-back
+  occupancy_t request_entries_q;  // tracker entries open to requests
+  logic link_q;
+  agent_t gateway_q;
   logic init_done_q;
   reserve_sum_t reserve_sum;
 
@@ -64,12 +71,41 @@ module fb_req_ingress
     end
   end
 
+  // Gateway reserve and link-snoop entries
+  // While the link is enabled, requests never take the link-snoop entries, and the gateway
+  // reserve sits on top of the shared entries. A gateway request may fill the shared entries and
+  // the reserve but one, which only its write-backs may take. The three limits are formed here
+  // from the configuration, so that admission compares the shared count against a register.
+  held_sum_t held_plain;
+  held_sum_t held_gateway;
+  held_sum_t held_writeback;
+
+  function automatic reserve_sum_t shared_limit(held_sum_t held);
+    return (held < held_sum_t'(TrkEntries)) ? reserve_sum_t'(held_sum_t'(TrkEntries) - held) : '0;
+  endfunction
+
+  always_comb begin
+    held_plain = held_sum_t'(reserve_sum);
+    held_gateway = held_sum_t'(reserve_sum);
+    held_writeback = held_sum_t'(reserve_sum);
+    if (cfg_i.link.enable) begin
+      held_plain = held_plain + held_sum_t'(LinkSnoopEntries) + held_sum_t'(cfg_i.link.gw_reserve);
+      held_gateway = held_gateway + held_sum_t'(LinkSnoopEntries + 1);
+      held_writeback = held_writeback + held_sum_t'(LinkSnoopEntries);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       online_q <= '1;
       evict_ok_q <= '1;
       reserve_q <= '0;
       shared_size_q <= reserve_sum_t'(TrkEntries);
+      gateway_size_q <= reserve_sum_t'(TrkEntries);
+      writeback_size_q <= reserve_sum_t'(TrkEntries);
+      request_entries_q <= occupancy_t'(TrkEntries);
+      link_q <= 1'b0;
+      gateway_q <= '0;
       init_done_q <= 1'b0;
     end else begin
       online_q <= cfg_i.agent_online;
@@ -77,8 +113,13 @@ module fb_req_ingress
       for (int c = 0; c < NumClasses; c++) begin
         reserve_q[c] <= occupancy_t'(cfg_i.class_reserve[c]);
       end
-      shared_size_q <= (reserve_sum < reserve_sum_t'(TrkEntries)) ?
-          reserve_sum_t'(TrkEntries) - reserve_sum : '0;
+      shared_size_q <= shared_limit(held_plain);
+      gateway_size_q <= shared_limit(held_gateway);
+      writeback_size_q <= shared_limit(held_writeback);
+      request_entries_q <= cfg_i.link.enable ? occupancy_t'(TrkEntries - LinkSnoopEntries) :
+          occupancy_t'(TrkEntries);
+      link_q <= cfg_i.link.enable;
+      gateway_q <= cfg_i.link.gateway_id;
       init_done_q <= init_done_i;
     end
   end
@@ -99,9 +140,9 @@ module fb_req_ingress
   // A credit is withheld unless every flit on the link or in the queue would still find a tracker entry.
   // A full tracker otherwise retries each later request, and the resends wait behind fresh requests while
   // their reserved entries stay idle. Reserved entries count as free here, because their resends need
-  // credits too.
+  // credits too. The link-snoop entries do not.
   assign credit_room = (occupancy_t'(ReqCredits) - occupancy_t'(credit_owed_q)) <
-      (occupancy_t'(TrkEntries) - used_total_q);
+      (request_entries_q - used_total_q);
   assign credit_return = init_done_q && (credit_owed_q != '0) && credit_room;
   assign overrun = req_valid_i && (link_credits_q == '0);
   assign flit_push = req_valid_i && !overrun;
@@ -161,6 +202,7 @@ module fb_req_ingress
     logic fields_bad;  // atomic or stash fields out of range
     logic source_bad;
     logic is_evict;
+    logic is_writeback;  // may take the write-back entry of the gateway reserve
     logic resend;
   } head_t;
 
@@ -201,21 +243,9 @@ module fb_req_ingress
     result.source_bad = (32'(flit.src) >= NumAgents);
     // WriteClean is no eviction here, so an agent going offline keeps its line for the sweep
     result.is_evict = (flit.opcode == REQ_EVICT_CLEAN) || (flit.opcode == REQ_EVICT_DIRTY);
+    result.is_writeback = result.is_evict || (flit.opcode == REQ_WRITE_CLEAN);
     result.resend = !flit.allow_retry;
     return result;
-  endfunction
-
-  // A line is remote when an enabled range of the map holds address bits [47:20]. A range of size 0
-  // has its limit at its base and holds nothing.
-  function automatic logic map_remote(map_addr_t address, map_range_t [NumMapRanges-1:0] map);
-    logic remote;
-    remote = 1'b0;
-    for (int n = 0; n < NumMapRanges; n++) begin
-      if (map[n].enable && address >= map[n].base && map_limit_t'(address) < map[n].limit) begin
-        remote = 1'b1;
-      end
-    end
-    return remote;
   endfunction
 
   head_t head_q;
@@ -246,7 +276,8 @@ module fb_req_ingress
   logic resend_granted;
   logic malformed;
   logic source_bad;
-  logic remote;
+  logic refuse;  // remote line while the link is disabled, or asked for by the gateway
+  logic gateway;  // gateway request while the link is enabled
   logic head_error;
 
   retry_count_t [NumClasses-1:0][NumAgents-1:0] retried_q;
@@ -262,8 +293,7 @@ module fb_req_ingress
   // reclaimed
   assign malformed = head_q.fields_bad || source_bad ||
       (resend && !resend_granted && !offline);
-  // The slice has no link yet, so every request for a remote line is refused
-  assign head_error = malformed || offline || remote;
+  assign head_error = malformed || offline || refuse;
 
   // Admitted request
   // admit_req_o leaves a copy of the head that nothing else reads, so that no buffer tree of the
@@ -272,42 +302,60 @@ module fb_req_ingress
   // The stash target's enable bit is taken every cycle for the request at the head in the next
   // cycle, from the active mask of this cycle. A stash thus sees the mask one cycle behind fb_cfg,
   // like the online bits, and carries the bit of the cycle in which it is admitted.
-  // The map decode is registered the same way, so the map also acts from the second cycle after a
-  // commit. The decodes of the loaded and of the kept request go into registers of their own and are
-  // selected after them, because a select in front of the registers lets synthesis share one decode
-  // behind the late head_load.
+  // The map decode and the gateway compare are registered the same way, so the map and the link
+  // settings also act from the second cycle after a commit. The remote flag of the admitted request
+  // rides in admit_req_q like the stash enable bit. The refusal and gateway flags that admission
+  // reads are kept for the loaded and for the kept request in registers of their own and selected
+  // after them, because a select in front of the registers lets synthesis share one decode behind
+  // the late head_load.
   req_info_t admit_req_q;
   req_info_t admit_req_next;
   logic stash_enabled_load;  // request loaded into the head
   logic stash_enabled_hold;  // request kept at the head
+  logic remote_load;
+  logic remote_hold;
+  logic gateway_src_load;
+  logic gateway_src_hold;
   logic head_loaded_q;
-  logic remote_load_q;
-  logic remote_hold_q;
+  logic refuse_load_q;
+  logic refuse_hold_q;
+  logic gateway_load_q;
+  logic gateway_hold_q;
 
   assign stash_enabled_load = head_decoded.info.stash &&
       cfg_i.stash_enable[head_decoded.info.stash_tgt];
   assign stash_enabled_hold = head.stash && cfg_i.stash_enable[head.stash_tgt];
+  assign remote_load = map_remote(head_decoded.info.line, cfg_i.map);
+  assign remote_hold = map_remote(head.line, cfg_i.map);
+  assign gateway_src_load = head_decoded.info.src == cfg_i.link.gateway_id;
+  assign gateway_src_hold = head.src == cfg_i.link.gateway_id;
 
   always_comb begin
     admit_req_next = head_load ? head_decoded.info : admit_req_q;
     admit_req_next.stash_enabled = head_load ? stash_enabled_load : stash_enabled_hold;
+    admit_req_next.remote = cfg_i.link.enable && (head_load ? remote_load : remote_hold);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       admit_req_q <= '0;
       head_loaded_q <= 1'b0;
-      remote_load_q <= 1'b0;
-      remote_hold_q <= 1'b0;
+      refuse_load_q <= 1'b0;
+      refuse_hold_q <= 1'b0;
+      gateway_load_q <= 1'b0;
+      gateway_hold_q <= 1'b0;
     end else begin
       admit_req_q <= admit_req_next;
       head_loaded_q <= head_load;
-      remote_load_q <= map_remote(head_decoded.info.line[LineW-1-:MapAddrW], cfg_i.map);
-      remote_hold_q <= map_remote(head.line[LineW-1-:MapAddrW], cfg_i.map);
+      refuse_load_q <= remote_load && (!cfg_i.link.enable || gateway_src_load);
+      refuse_hold_q <= remote_hold && (!cfg_i.link.enable || gateway_src_hold);
+      gateway_load_q <= cfg_i.link.enable && gateway_src_load;
+      gateway_hold_q <= cfg_i.link.enable && gateway_src_hold;
     end
   end
 
-  assign remote = head_loaded_q ? remote_load_q : remote_hold_q;
+  assign refuse = head_loaded_q ? refuse_load_q : refuse_hold_q;
+  assign gateway = head_loaded_q ? gateway_load_q : gateway_hold_q;
 
   // ==========================================================================
   // CLASS OCCUPANCY
@@ -320,7 +368,11 @@ module fb_req_ingress
   occupancy_t [NumClasses-1:0] occupancy_q;
   occupancy_t [NumClasses-1:0] overflow_q;  // occupancy past the class reserve
   reserve_sum_t shared_used;
-  logic [NumClasses-1:0] room;
+  logic [NumClasses-1:0] class_room;
+  logic shared_room;
+  logic gateway_room;
+  logic writeback_room;
+  logic head_room;
 
   always_comb begin
     shared_used = '0;
@@ -328,9 +380,16 @@ module fb_req_ingress
       shared_used = shared_used + reserve_sum_t'(overflow_q[c]);
     end
     for (int c = 0; c < NumClasses; c++) begin
-      room[c] = (occupancy_q[c] < reserve_q[c]) || (shared_used < shared_size_q);
+      class_room[c] = occupancy_q[c] < reserve_q[c];
     end
   end
+
+  // Shared entries past the plain limit belong to the gateway reserve
+  assign shared_room = shared_used < shared_size_q;
+  assign gateway_room = shared_used < gateway_size_q;
+  assign writeback_room = shared_used < writeback_size_q;
+  assign head_room = class_room[head.qos] ||
+      (gateway ? (head_q.is_writeback ? writeback_room : gateway_room) : shared_room);
 
   // ==========================================================================
   // CREDIT GRANTS
@@ -342,6 +401,9 @@ module fb_req_ingress
   agent_mask_t retired;  // offline operation completed
   agent_mask_t [NumClasses-1:0] waiting;
   logic [NumClasses-1:0] class_waiting;
+  logic [NumClasses-1:0] gateway_waiting;
+  logic [NumClasses-1:0] gateway_ready;
+  logic [NumClasses-1:0] class_ready;
   logic [NumClasses-1:0] class_grant;
   agent_mask_t [NumClasses-1:0] agent_grant;
   logic [NumClasses-1:0] agent_advance;
@@ -359,6 +421,7 @@ module fb_req_ingress
         waiting[c][a] = (retried_q[c][a] != '0) && (retired[a] || !reclaim_q[a]);
       end
       class_waiting[c] = |waiting[c];
+      gateway_waiting[c] = link_q && waiting[c][gateway_q];
     end
   end
 
@@ -366,30 +429,40 @@ module fb_req_ingress
   // the agent search out of the response and counter paths. The agent arbiter moves on when its
   // candidate is granted or no longer waits, so a class that loses its room keeps its place in the
   // round-robin order.
+  // A candidate that has no room would also hold back the gateway, whose reserve must not wait for
+  // the entries of other agents. The gateway is therefore granted past such a candidate when it has
+  // room of its own, and the candidate keeps its place. A gateway grant never takes the write-back
+  // entry, because the resend may be any of its retried requests.
   logic [NumClasses-1:0] cand_valid_q;
   agent_t [NumClasses-1:0] cand_agent_q;
+  logic [NumClasses-1:0] cand_gateway;
   logic [NumClasses-1:0] cand_ready;
   logic [NumClasses-1:0] cand_load;
   agent_t [NumClasses-1:0] pick_agent;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
+      cand_gateway[c] = link_q && (cand_agent_q[c] == gateway_q);
       cand_ready[c] = cand_valid_q[c] && waiting[c][cand_agent_q[c]] &&
-          (room[c] || retired[cand_agent_q[c]]);
+          (class_room[c] || (cand_gateway[c] ? gateway_room : shared_room) ||
+           retired[cand_agent_q[c]]);
+      gateway_ready[c] = gateway_waiting[c] &&
+          (class_room[c] || gateway_room || retired[gateway_q]);
+      class_ready[c] = cand_ready[c] || gateway_ready[c];
       cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) ||
-          (grant_fire && class_grant[c]);
+          (grant_fire && class_grant[c] && cand_ready[c]);
       agent_advance[c] = cand_load[c] && class_waiting[c];
     end
   end
 
-  assign grant_candidate = |cand_ready;
+  assign grant_candidate = |class_ready;
 
   fb_rr_arb #(
     .N(NumClasses)
   ) u_class_arb (
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
-    .req_i    (cand_ready),
+    .req_i    (class_ready),
     .gnt_o    (class_grant),
     .advance_i(grant_fire)
   );
@@ -418,7 +491,7 @@ module fb_req_ingress
       end
       if (class_grant[c]) begin
         grant_class = class_t'(c);
-        grant_agent = cand_agent_q[c];
+        grant_agent = cand_ready[c] ? cand_agent_q[c] : gateway_q;
       end
     end
   end
@@ -494,12 +567,15 @@ module fb_req_ingress
   logic retry_fire;
   logic error_fire;
   logic local_error_fire;  // malformed or offline, logged by the ingress
-  logic link_error_fire;  // a remote line only, logged for the link unit
+  logic link_error_fire;  // a remote line only, logged as source 8
   logic error_frees_grant;
   logic rsp_open;
 
+  // A gateway request waits only for grants of its own, because other agents of its class may be
+  // waiting for entries that its reserve keeps apart.
   assign fresh = head_valid && !head_error && !resend;
-  assign fresh_room = room[head.qos] && !class_waiting[head.qos];
+  assign fresh_room = head_room &&
+      !(gateway ? gateway_waiting[head.qos] : class_waiting[head.qos]);
   assign fresh_offer = fresh && !grant_candidate && fresh_room;
   assign resend_offer = head_valid && !head_error && resend;
   assign admit_offer = fresh_offer || resend_offer;
@@ -690,7 +766,7 @@ module fb_req_ingress
       link_err_q <= '0;
       if (link_error_fire) begin
         link_err_q.valid <= 1'b1;
-        link_err_q.code <= ERR_LINK_DISABLED;
+        link_err_q.code <= link_q ? ERR_LINK_MAP : ERR_LINK_DISABLED;
         link_err_q.irq <= 1'b1;
         link_err_q.agent <= head.src;
         link_err_q.line <= head.line;
@@ -711,7 +787,8 @@ module fb_req_ingress
   end
 
   assign unused_cfg = ^{cfg_i.way_enable, cfg_i.migratory_enable, cfg_i.migratory_threshold,
-                        cfg_i.sweep_share, cfg_i.speculation_enable, cfg_i.link, unused_map_size};
+                        cfg_i.sweep_share, cfg_i.speculation_enable, cfg_i.link.link_agent_id,
+                        unused_map_size};
 
   // Events leave from a register, a cycle after they happen
   perf_vec_t perf_q;
@@ -796,6 +873,7 @@ module fb_req_ingress
   always_comb begin
     head_view = head;
     head_view.stash_enabled = admit_req_q.stash_enabled;
+    head_view.remote = admit_req_q.remote;
   end
 
   always_ff @(posedge clk_i) begin
@@ -823,17 +901,87 @@ module fb_req_ingress
 
   // Remote lines
   map_range_t [NumMapRanges-1:0] map_past;  // active map of the cycle before
+  logic head_remote;
 
   always_ff @(posedge clk_i) begin
     map_past <= cfg_i.map;
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !cfg_i.link.enable);
+  assign head_remote = map_remote(head.line, map_past);
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      head_valid_q |-> remote == map_remote(head.line[LineW-1-:MapAddrW], map_past));
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_q && remote |-> !admit_offer);
+      head_valid_q |-> admit_req_o.remote == (link_q && head_remote));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid_q |-> refuse == (head_remote && (!link_q || head.src == gateway_q)));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid_q |-> gateway == (link_q && head.src == gateway_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_valid_q && refuse |-> !admit_offer);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !link_q |-> !gateway && !(|gateway_ready));
 
   c_link_disabled :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) link_error_fire);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) link_error_fire && !link_q);
+
+  c_link_map :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) link_error_fire && link_q);
+
+  c_remote_admitted :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) admit && admit_req_o.remote);
+
+  // Gateway reserve and link-snoop entries
+  // Once the shared count is within the gateway reserve with the link enabled, it stays there, and
+  // so requests keep off the link-snoop entries. Entries held when the link is enabled, or a
+  // reservation change, can leave it above for a while.
+  occupancy_t [NumClasses-1:0] reserve_past;
+  reserve_sum_t writeback_size_past;
+  logic sizes_stable;
+  logic link_settled_q;
+
+  always_ff @(posedge clk_i) begin
+    reserve_past <= reserve_q;
+    writeback_size_past <= writeback_size_q;
+  end
+
+  assign sizes_stable = (reserve_q == reserve_past) && (writeback_size_q == writeback_size_past);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_settled_q <= 1'b0;
+    end else begin
+      link_settled_q <= link_q && sizes_stable &&
+          (link_settled_q || (shared_used <= writeback_size_q));
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_settled_q && sizes_stable |-> shared_used <= writeback_size_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_settled_q && sizes_stable |-> 32'(total_occupancy) <= 32'(request_entries_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(shared_size_q) <= 32'(gateway_size_q) && 32'(gateway_size_q) <= 32'(writeback_size_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !link_q |-> shared_size_q == writeback_size_q && 32'(request_entries_q) == TrkEntries);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fresh_offer && !gateway |-> class_room[head.qos] || shared_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_entry && !(link_q && grant_agent == gateway_q) |->
+      class_room[grant_class] || shared_room);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_entry && link_q && grant_agent == gateway_q |-> class_room[grant_class] || gateway_room);
+
+  c_gateway_reserve :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      admit && gateway && !resend && !class_room[head.qos] && !shared_room);
+
+  c_gateway_writeback_entry :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      admit && gateway && !resend && !class_room[head.qos] && !gateway_room);
+
+  c_gateway_past_candidate :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      grant_fire && (grant_agent == gateway_q) && !cand_ready[grant_class]);
+
+  c_gateway_fresh_past_waiting :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      admit && gateway && !resend && class_waiting[head.qos]);
 
 endmodule
