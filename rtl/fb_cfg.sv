@@ -1,7 +1,11 @@
 // APB4 registers, shadow and active configuration, error log and counters.
 module fb_cfg
   import fb_pkg::*;
-(
+#(
+  localparam int unsigned LinkErrSources = 3,  // ingress, link unit, tracker
+  localparam int unsigned LinkPerfEvents = PERF_LINK_SNOOP - PERF_LINK_READ + 1,
+  localparam int unsigned ReadsW = $clog2(NumSlots + 1)
+) (
   input  logic clk_i,
   input  logic rst_ni,
 
@@ -39,9 +43,16 @@ module fb_cfg
   // Errors, counters, interrupt
   input  err_event_t [NumErrSources-1:0] err_i,
   input  perf_vec_t [NumErrSources-1:0] perf_i,
-  input  err_event_t link_err_i,  // link unit, after this block in the log order
+  input  err_event_t [LinkErrSources-1:0] link_err_i,  // source 8, after this block in the log order
   input  logic [NumPipes-1:0][WayW:0] ecc_corrected_i,  // corrected SF ways per pipe
-  output logic irq_o
+  output logic irq_o,
+
+  // Link unit
+  // The defaults leave the link counters and LINK_STATUS at 0 where no link unit is connected
+  input  logic [LinkPerfEvents-1:0] link_perf_i = '0,  // PERF22 to PERF28
+  input  logic [ReadsW-1:0] link_reads_open_i = '0,  // link reads added to PERF29 this cycle
+  input  logic link_ready_i = 1'b0,  // this slice's link_ready_o
+  input  logic link_remote_ready_i = 1'b0  // the remote home's ready, link_ready_i of the slice
 );
 
   typedef logic [ApbDataW-1:0] word_t;
@@ -83,16 +94,18 @@ module fb_cfg
   localparam reg_addr_t RegMapBase = 12'h200;  // CFG_MAP_BASEn at +8n, CFG_MAP_SIZEn at +8n+4
 
   localparam logic [15:0] BlockId = 16'h4642;
-  localparam logic [15:0] BlockVersion = 16'h0003;
+  localparam logic [15:0] BlockVersion = 16'h0004;
   localparam int unsigned OverflowW = 16;
   localparam int unsigned IrqW = 3;
   localparam int unsigned IrqError = 0;
   localparam int unsigned IrqCommitDone = 1;
   localparam int unsigned IrqCommitRejected = 2;
-  localparam int unsigned ReserveSumW = TrkCountW + 2;
-  localparam int unsigned PerfSumW = $clog2(NumErrSources + 1);
+  localparam int unsigned ReserveSumW = TrkCountW + 3;  // class reserves, link snoops, gateway
+  localparam int unsigned ErrCountW = $clog2(NumErrSources + 1);
+  localparam int unsigned PerfSumW = $clog2(NumErrSources + 2);  // units and the link unit
   localparam int unsigned PerfIndexW = $clog2(NumPerfEvents);  // PERF base is aligned past it
-  localparam int unsigned ErrSumW = $clog2(NumErrSources * (2 ** ErrExtraW) + 3);
+  localparam int unsigned ErrSumW = $clog2((NumErrSources + LinkErrSources) * (2 ** ErrExtraW) + 2);
+  localparam int unsigned RejectCauseW = 6;
   localparam int unsigned MapIndexW = $clog2(NumMapRanges);
   localparam int unsigned MapEnableBit = 31;
 
@@ -194,7 +207,8 @@ module fb_cfg
 
   logic status_done_q;
   logic status_rejected_q;
-  logic [4:0] reject_cause_q;  // busy, no way, reservations, threshold, offline after a tag loss
+  logic [RejectCauseW-1:0] reject_cause_q;  // busy, no way, reservations, threshold, tag loss, link
+  logic link_locked_q;
   logic status_tag_lost;  // last offline finished while a set was tag-lost
   logic tag_lost;
   agent_mask_t offline_kept;
@@ -286,6 +300,7 @@ module fb_cfg
         read_data[11:8] = reject_cause_q[3:0];
         read_data[12]   = status_tag_lost;
         read_data[13]   = reject_cause_q[4];
+        read_data[14]   = reject_cause_q[5];
         read_only       = 1'b1;
       end
       RegActWayEnable: begin
@@ -352,24 +367,31 @@ module fb_cfg
       RegEccCorrected: read_data = ecc_count_q;
       RegIrqStatus: read_data = ApbDataW'(irq_status_q);
       RegIrqEnable: read_data = ApbDataW'(irq_enable_q);
-      RegCfgLink: read_data = shadow_link;
+      // The link settings and the map can no longer be written once the link is enabled
+      RegCfgLink: begin
+        read_data = shadow_link;
+        read_only = link_locked_q;
+      end
       RegActLink: begin
         read_data = active_link;
         read_only = 1'b1;
       end
       RegLinkStatus: begin
-        read_data = '0;
-        read_only = 1'b1;
+        read_data[0] = link_locked_q;
+        read_data[1] = link_ready_i;
+        read_data[2] = link_remote_ready_i;
+        read_only    = 1'b1;
       end
       default: begin
         mapped = 1'b0;
         if (map_access) begin
           mapped    = 1'b1;
           read_data = map_read;
+          read_only = link_locked_q;
         end
         if (paddr_i >= RegPerfBase && paddr_i < RegPerfBase + reg_addr_t'(4 * NumPerfEvents) &&
             paddr_i[1:0] == 2'b00) begin
-          // 22 counters do not fill the index, so the select is a mux over the counters alone
+          // 31 counters do not fill the index, so the select is a mux over the counters alone
           mapped = 1'b1;
           for (int e = 0; e < NumPerfEvents; e++) begin
             if (paddr_i[2+:PerfIndexW] == PerfIndexW'(e)) begin
@@ -465,8 +487,8 @@ module fb_cfg
         shadow_q.stash_enable <= agent_mask_t'({shadow_stash1_word, shadow_stash[31:0]});
       end
 
-      // ENABLE is not written and stays 0, because the slice has no link port yet
       if (write_to(reg_write, paddr_i, RegCfgLink)) begin
+        shadow_q.link.enable        <= shadow_link_word[0];
         shadow_q.link.link_agent_id <= shadow_link_word[8+:AgentW];
         shadow_q.link.gateway_id    <= shadow_link_word[16+:AgentW];
         shadow_q.link.gw_reserve    <= shadow_link_word[24+:GwReserveW];
@@ -491,18 +513,33 @@ module fb_cfg
 
   logic commit;
   logic [ReserveSumW-1:0] reserve_sum;
-  logic [4:0] reject_cause;
+  logic [RejectCauseW-1:0] reject_cause;
   logic commit_accept;
   logic commit_reject;
+  logic [NumMapRanges-1:0] map_empty;  // enabled ranges of size 0
+  logic link_bad;
 
   assign commit = write_to(reg_write, paddr_i, RegCommit) && pstrb_i[0] && pwdata_i[0];
 
+  // While the link is enabled, the link-snoop entries and the gateway reserve come out of the
+  // tracker with the class reservations
   always_comb begin
     reserve_sum = '0;
     for (int c = 0; c < NumClasses; c++) begin
       reserve_sum = reserve_sum + ReserveSumW'(shadow_q.class_reserve[c]);
     end
+    if (shadow_q.link.enable) begin
+      reserve_sum = reserve_sum + ReserveSumW'(LinkSnoopEntries) +
+                    ReserveSumW'(shadow_q.link.gw_reserve);
+    end
+    for (int n = 0; n < NumMapRanges; n++) begin
+      map_empty[n] = shadow_q.map[n].enable && (shadow_q.map[n].size == '0);
+    end
   end
+
+  assign link_bad = shadow_q.link.enable &&
+                    ((shadow_q.link.gw_reserve < GwReserveW'(GwReserveMin)) ||
+                     (shadow_q.link.gw_reserve > GwReserveW'(GwReserveMax)) || (|map_empty));
 
   way_mask_t ways_off;
   way_mask_t ways_on;
@@ -521,6 +558,7 @@ module fb_cfg
   assign reject_cause[2] = reserve_sum > ReserveSumW'(TrkEntries);
   assign reject_cause[3] = shadow_q.migratory_threshold == 2'd0;
   assign reject_cause[4] = tag_lost && (agents_off != '0);
+  assign reject_cause[5] = link_bad;
 
   assign commit_accept = commit && (reject_cause == '0);
   assign commit_reject = commit && (reject_cause != '0);
@@ -593,6 +631,7 @@ module fb_cfg
       status_done_q     <= 1'b0;
       status_rejected_q <= 1'b0;
       reject_cause_q    <= '0;
+      link_locked_q     <= 1'b0;
     end else begin
       sweep_cmd_valid_o <= 1'b0;
       pend_mig_q        <= 1'b0;
@@ -653,6 +692,7 @@ module fb_cfg
         status_rejected_q <= 1'b0;
         reject_cause_q    <= '0;
         status_done_q     <= (ways_off == '0) && (ways_on == '0) && (agents_off == '0);
+        link_locked_q     <= link_locked_q || shadow_q.link.enable;
       end
     end
   end
@@ -670,7 +710,7 @@ module fb_cfg
 
   logic [NumErrSources-1:0] err_valid;
   logic [NumErrSources-1:0] err_first_onehot;
-  logic [PerfSumW-1:0] err_count;
+  logic [ErrCountW-1:0] err_count;
   logic [WayW+1:0] ecc_events;
   logic err_irq_event;
   err_event_t err_first;
@@ -682,6 +722,9 @@ module fb_cfg
   err_event_t log_event;
   logic [ErrSumW-1:0] extra_count;
   logic [ErrSumW-1:0] event_count;
+  err_event_t link_first;
+  logic [ErrSumW-1:0] link_count;  // link events and their further events
+  logic link_irq_event;
 
   always_comb begin
     err_count     = '0;
@@ -689,7 +732,7 @@ module fb_cfg
     err_first     = '0;
     for (int s = 0; s < NumErrSources; s++) begin
       err_valid[s] = err_i[s].valid;
-      err_count    = err_count + PerfSumW'(err_i[s].valid);
+      err_count    = err_count + ErrCountW'(err_i[s].valid);
       if (err_i[s].valid && err_i[s].irq) err_irq_event = 1'b1;
     end
     err_first_onehot = err_valid & ~(err_valid - 1'b1);
@@ -710,8 +753,21 @@ module fb_cfg
     end
   end
 
-  assign event_count = ErrSumW'(err_count) + ErrSumW'(own_err.valid) + ErrSumW'(link_err_i.valid) +
-                       extra_count;
+  // Link events, ingress first, then the link unit, then the tracker
+  always_comb begin
+    link_first     = '0;
+    link_count     = '0;
+    link_irq_event = 1'b0;
+    for (int s = LinkErrSources - 1; s >= 0; s--) begin
+      if (link_err_i[s].valid) begin
+        link_first = link_err_i[s];
+        link_count = link_count + ErrSumW'(link_err_i[s].extra) + 1'b1;
+        if (link_err_i[s].irq) link_irq_event = 1'b1;
+      end
+    end
+  end
+
+  assign event_count = ErrSumW'(err_count) + ErrSumW'(own_err.valid) + extra_count + link_count;
 
   always_comb begin
     if (err_count != '0) begin
@@ -719,7 +775,7 @@ module fb_cfg
     end else if (own_err.valid) begin
       log_event = own_err;
     end else begin
-      log_event = link_err_i;
+      log_event = link_first;
     end
   end
 
@@ -746,7 +802,7 @@ module fb_cfg
 
   always_comb begin
     irq_set                    = '0;
-    irq_set[IrqError]          = err_irq_event || own_err.valid || (link_err_i.valid && link_err_i.irq);
+    irq_set[IrqError]          = err_irq_event || own_err.valid || link_irq_event;
     irq_set[IrqCommitDone]     = commit_complete;
     irq_set[IrqCommitRejected] = commit_reject;
     irq_clear                  = '0;
@@ -819,16 +875,24 @@ module fb_cfg
   logic [NumPerfEvents-1:0][PerfSumW-1:0] perf_add;
   logic [NumPerfEvents-1:0][ApbDataW-1:0] perf_step;
 
-  // ECC_CORRECTED counts ways, as its register does, and not the pipes' event bits
+  // ECC_CORRECTED counts ways, as its register does, and not the pipes' event bits. LINK_READ_CYCLES
+  // adds the link reads open in the cycle.
   always_comb begin
     for (int e = 0; e < NumPerfEvents; e++) begin
       perf_add[e] = '0;
       for (int s = 0; s < NumErrSources; s++) begin
         perf_add[e] = perf_add[e] + PerfSumW'(perf_i[s][e]);
       end
+    end
+    for (int e = 0; e < LinkPerfEvents; e++) begin
+      perf_add[PERF_LINK_READ+e] = perf_add[PERF_LINK_READ+e] + PerfSumW'(link_perf_i[e]);
+    end
+    for (int e = 0; e < NumPerfEvents; e++) begin
       perf_step[e] = ApbDataW'(perf_add[e]);
     end
     perf_step[PERF_ECC_CORRECTED] = ApbDataW'(ecc_events);
+    perf_step[PERF_LINK_READ_CYCLES] = ApbDataW'(perf_add[PERF_LINK_READ_CYCLES]) +
+                                       ApbDataW'(link_reads_open_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -848,8 +912,8 @@ module fb_cfg
   logic unused_inputs;
 
   assign unused_inputs = ^{pprot_i, wmask, shadow_way_word, shadow_control_word, irq_enable_word,
-                           err_log_q.valid, err_log_q.irq, err_log_q.extra, link_err_i.extra,
-                           shadow_link_word, shadow_map_word};
+                           err_log_q.valid, err_log_q.irq, err_log_q.extra, shadow_link_word,
+                           shadow_map_word};
 
   // ==========================================================================
   // ASSERTIONS
@@ -878,7 +942,13 @@ module fb_cfg
   assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.migratory_threshold != 2'd0);
 
   // Link and map
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !shadow_q.link.enable && !cfg_o.link.enable);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cfg_o.link.enable == link_locked_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_locked_q |-> shadow_q.link.enable);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   link_locked_q |=> $stable(shadow_q.link) && $stable(shadow_q.map));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   cfg_o.link.enable |-> 32'(cfg_o.link.gw_reserve) >= GwReserveMin &&
+                                         32'(cfg_o.link.gw_reserve) <= GwReserveMax);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !commit_accept |=> $stable(cfg_o.map));
   for (genvar n = 0; n < NumMapRanges; n++) begin : g_map_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
