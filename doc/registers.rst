@@ -28,8 +28,8 @@ Access types:
    * - 0x000
      - ID
      - RO
-     - 0x46420003
-     - Block id 0x4642 in [31:16], register map version 3 in [15:0].
+     - 0x46420004
+     - Block id 0x4642 in [31:16], register map version 4 in [15:0].
    * - 0x004
      - BUILD
      - RO
@@ -182,9 +182,9 @@ Access types:
      - LINK_STATUS
      - RO
      - 0
-     - Reads 0 in this register map version.
-   * - 0x100 to 0x154
-     - PERF0 to PERF21
+     - Link lock and ready bits, see below.
+   * - 0x100 to 0x178
+     - PERF0 to PERF30
      - WC
      - 0
      - Performance counters, see below.
@@ -243,8 +243,7 @@ Configuration fields
        makes every stash to the agent admitted under it a drop.
    * - CFG_LINK
      - [0]
-     - ENABLE. Reads 0, and a write of 1 is ignored, because the slice has no
-       link port in this version.
+     - ENABLE. Remote lines are forwarded on the link port (reset 0).
    * -
      - [13:8] (Small [11:8])
      - LINK_AGENT_ID, the agent id of this slice at the remote home.
@@ -253,7 +252,9 @@ Configuration fields
      - GATEWAY_ID, the agent whose requests come from the remote home.
    * -
      - [28:24]
-     - GW_RESERVE, tracker entries for the gateway's requests (reset 4).
+     - GW_RESERVE, tracker entries reserved for the gateway's requests, 2 to
+       16 while the link is enabled (reset 4). One of them takes only the
+       gateway's write-backs.
    * - CFG_MAP_BASEn
      - [27:0]
      - Base of range n, address bits [47:20] (1 MiB units).
@@ -278,9 +279,13 @@ A commit is rejected, and changes nothing, when:
 
 * another commit is still in flight (STATUS.BUSY),
 * CFG_WAY_ENABLE is 0,
-* the four class reservations add up to more than the tracker entries,
+* the four class reservations add up to more than the tracker entries, where
+  the four link-snoop entries and GW_RESERVE count too if CFG_LINK.ENABLE is
+  set,
 * the migratory threshold is 0,
-* it takes an agent offline while a set is tag-lost.
+* it takes an agent offline while a set is tag-lost,
+* CFG_LINK.ENABLE is set and GW_RESERVE is below 2 or above 16, or an enabled
+  map range has size 0.
 
 A commit takes an agent offline when the agent's bit is set in ACT_AGENT_ONLINE
 and clear in CFG_AGENT_ONLINE. For this check a set is tag-lost from the cycle
@@ -372,7 +377,8 @@ is accepted meanwhile.
    * - REJECT_CAUSE
      - [11:8]
      - Causes of the last rejection: [8] busy, [9] no way enabled,
-       [10] reservations too large, [11] threshold 0.
+       [10] reservations too large (link entries included while the link is
+       enabled), [11] threshold 0.
    * - OFFLINE_TAG_LOST
      - [12]
      - An agent offline operation of the last accepted commit finished while a
@@ -384,6 +390,11 @@ is accepted meanwhile.
        while a set is tag-lost. Written with REJECT_CAUSE by every rejected
        commit, so it can be set together with any cause. Cleared by the next
        accepted commit.
+   * - REJECT_LINK
+     - [14]
+     - The last commit write was rejected because it enables the link with
+       GW_RESERVE below 2 or above 16, or with an enabled map range of size 0.
+       Written and cleared like REJECT_TAG_LOST.
 
 Address map and link
 ~~~~~~~~~~~~~~~~~~~~
@@ -404,16 +415,15 @@ commit leaves the committed map as it was. The committed map acts on requests
 admitted from the second cycle after the commit on, as the agent online bits
 do, and a request already admitted keeps the decode it saw.
 
-In this register map version the link is always disabled, so every request for a
-remote line is refused, whatever its opcode, evictions included. The request
-gets RSP_COMP with ``err`` set, takes no tracker entry and changes nothing. A
+While CFG_LINK.ENABLE is clear in the active copy, every request for a remote
+line is refused, whatever its opcode, evictions included. The request gets
+RSP_COMP with ``err`` set, takes no tracker entry and changes nothing. A
 request refused for more than one reason is logged with the first of
 REQ_MALFORMED, REQ_OFFLINE and LINK_DISABLED. A resend (``allow_retry`` clear)
 for a remote line uses up its credit grant, as the resend of an offline agent
 does, and a resend without a grant is malformed. The refusal is logged as
 LINK_DISABLED from source 8, the link unit, with the agent, the line and its
-set, and it sets IRQ_STATUS.ERROR. While the link unit is not built, the ingress
-reports these events as source 8. Like an offline refusal, a LINK_DISABLED
+set, and it sets IRQ_STATUS.ERROR. Like an offline refusal, a LINK_DISABLED
 refusal is counted in no performance counter, neither in PERF0 (REQ_ACCEPTED)
 nor in PERF1 (RETRY), and an event that is not logged adds to the overflow
 count.
@@ -424,9 +434,62 @@ EvictDirty of the line is refused like any other request, so the dirty data has
 no place to go. Software must therefore make a range remote only while no
 agent holds a line in it.
 
-The link agent id, the gateway id and GW_RESERVE are stored, committed and
-shown in ACT_LINK, and they have no effect in this version. A commit never
-checks them, and LINK_STATUS reads 0.
+With the link enabled, a request for a remote line is admitted like a request
+for a local line and forwarded to the remote home (protocol notes, Forwarding
+to a remote socket's home node). Only the gateway's requests for remote lines
+are still refused. They get RSP_COMP with ``err`` set exactly as above, and
+are logged as LINK_MAP instead of LINK_DISABLED. The link enable, the link
+agent id, the gateway id and GW_RESERVE act on requests admitted from the
+second cycle after the commit on, as the map does.
+
+The accepted commit that enables the link sets LINK_STATUS.LOCKED, which only
+reset clears. While LOCKED is set, a write to CFG_LINK or to a map register
+completes with ``pslverr_o`` and has no effect, so the link can be disabled
+and the map changed only after a reset. The other shadow registers can still
+be written and committed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - LINK_STATUS field
+     - Bits
+     - Meaning
+   * - LOCKED
+     - [0]
+     - The link was enabled since reset.
+   * - READY
+     - [1]
+     - This slice has finished initialization (``link_ready_o``).
+   * - REMOTE_READY
+     - [2]
+     - The remote home has finished initialization (``link_ready_i``).
+
+While the link is enabled, the tracker entries are shared out as follows.
+
+* Four entries are kept for link snoops and are never taken by a request.
+* GW_RESERVE entries are taken only by requests of the gateway agent, and one
+  of them only by its EvictClean, EvictDirty and WriteClean. A request for a
+  remote line never takes one of them, because the gateway's requests are all
+  for local lines.
+* Each class keeps its reservation from CFG_RESERVE. A gateway request may
+  also take any entry of its class, the shared entries included.
+* The shared entries are the rest. A commit whose class reservations, link-snoop
+  entries and GW_RESERVE add up to more than the tracker entries is rejected
+  (REJECT_CAUSE [10]).
+
+A retried request of the gateway gets its credit grant once the gateway has
+room, also while other agents of its class wait for room ahead of it, and those
+agents keep their place in the round-robin order. Such a grant never takes the
+write-back entry, because the resend may be any retried request of the
+gateway. A fresh gateway request waits only behind retried gateway requests of
+its class.
+
+Entries held when the link is enabled stay with their transactions. The
+link-snoop entries and the gateway reserve are therefore free only once the
+transactions admitted before the commit have closed, and software should
+enable the link before the agents send requests. The same holds for a later
+commit that raises the class reservations.
 
 Error log
 ~~~~~~~~~
@@ -437,7 +500,9 @@ also report the number of further events they found in that cycle. While the log
 is empty, the first event is logged. Within one cycle the source with the lowest
 number wins, in this order: 0 ingress, 1 tracker, 2 snoop unit, 3 SF pipe 0, 4
 SF pipe 1, 5 memory interface, 6 data buffer, 7 the configuration block itself,
-8 the link unit. Every other event, in that cycle and later, adds 1 to the
+8 the link unit. Source 8 gathers three reporters, which are taken in this order:
+the ingress (LINK_DISABLED and LINK_MAP of requests), the link unit and the
+tracker. Every other event, in that cycle and later, adds 1 to the
 overflow count, which saturates at 0xFFFF. The further events that a unit
 counted are among them. Writing 1 to ERR_STATUS bit 0 clears the log and the
 overflow count. An event that arrives in the cycle in which that write takes
@@ -507,10 +572,23 @@ effect is logged.
    * - 11
      - LINK_DISABLED
      - Request for a remote line while the link is disabled (source 8).
+   * - 12
+     - LINK_MAP
+     - Request of the gateway for a line that the map makes remote, or a link
+       snoop for a local line (source 8).
+   * - 13
+     - LINK_UNEXPECTED
+     - Link message that no slot expects, malformed link message, or stash
+       offer on LSNP (source 8).
+   * - 14
+     - LINK_ERR_RESP
+     - Error response or data flagged with an error from the remote home
+       (source 8).
 
 An event that names a line also gives the line's set in ERR_LOCATION. The way
 field is set only for the ECC events. An uncorrectable tag error gives the set
-and the way, but ERR_LINE0 and ERR_LINE1 read 0 because the tag is lost.
+and the way, but ERR_LINE0 and ERR_LINE1 read 0 because the tag is lost. A link
+flit without a credit is logged as CREDIT_OVERRUN from source 8.
 
 ECC_CORRECTED counts corrected directory ways, whether or not an event for
 them was logged. An SF pipe operation reports the lowest way with its most
@@ -535,7 +613,7 @@ that causes the change, and one cycle after IRQ_ENABLE changes.
      - [0]
      - An error event arrives whose unit raises an interrupt for it (credit
        overrun, unexpected message, uncorrectable ECC errors, AXI write error,
-       agent offline after a tag loss, LINK_DISABLED).
+       agent offline after a tag loss, and every event of source 8).
    * - COMMIT_DONE
      - [1]
      - An accepted commit has finished.
@@ -548,8 +626,8 @@ Performance counters
 
 PERFn is at offset 0x100 + 4n. Each counter is 32 bits and wraps. In every
 cycle it adds the number of units that report its event in that cycle (PERF15
-adds the number of corrected ways), and a write to it clears it (an event in the
-same cycle starts the new count).
+adds the number of corrected ways, PERF29 the number of link reads open), and
+a write to it clears it (an event in the same cycle starts the new count).
 
 .. list-table::
    :header-rows: 1
@@ -631,109 +709,6 @@ same cycle starts the new count).
      - Stashes dropped, once per stash, at the pass that drops it: the first
        pass that is neither replayed nor sent to look up again, or the offer
        pass.
-
-A stash answer that no offer expects is dropped as unexpected and counted
-nowhere. A stash request that is refused or retried is not a stash and is
-counted neither as an offer nor as a drop. Once every stash has completed,
-PERF18 equals PERF19 plus PERF20, and PERF18 plus PERF21 equals the number of
-write stashes and StashOnce requests admitted. SNP flits of an offer count in
-PERF4 like any SNP flit, and an offer that the snoop unit answers itself sends
-no flit.
-
-Link (planned, not in this register map version)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The parts below belong to forwarding to a remote socket's home node, which is
-specified and not yet built. They are not in register map version 3, and
-``include/fb_home_slice_regs.h`` does not hold them yet. The link and map
-registers of version 3 are described above (Address map and link). The offsets
-of PERF22 to PERF30 still complete with ``pslverr_o``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 22 8 14 42
-
-   * - Offset
-     - Name
-     - Access
-     - Reset
-     - Contents
-   * - 0x158 to 0x178
-     - PERF22 to PERF30
-     - WC
-     - 0
-     - Link counters, see below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 64
-
-   * - Field
-     - Bits
-     - Meaning
-   * - CFG_LINK.ENABLE
-     - [0]
-     - Remote lines are forwarded on the link port (reset 0).
-   * - CFG_LINK.GW_RESERVE
-     - [28:24]
-     - Tracker entries reserved for the gateway's requests, 2 to 16 (reset
-       4). One of them takes only the gateway's write-backs.
-   * - LINK_STATUS.LOCKED
-     - [0]
-     - Set by the accepted commit that enables the link, cleared by reset.
-   * - LINK_STATUS.READY
-     - [1]
-     - ``link_ready_o``.
-   * - LINK_STATUS.REMOTE_READY
-     - [2]
-     - ``link_ready_i``.
-   * - STATUS.REJECT_LINK
-     - [14]
-     - The last commit write was rejected because it enables the link with
-       GW_RESERVE below 2 or above 16, or with an enabled map range of size 0.
-       Cleared by the next accepted commit.
-
-With the link enabled, a request for a remote line is forwarded to the remote
-home instead of refused. While LOCKED is set, a write to CFG_LINK or to a map
-register completes with ``pslverr_o`` and has no effect, so the link can be
-disabled and the map changed only after a reset. While the link is enabled, the
-four link-snoop entries and GW_RESERVE count with the class reservations, and a
-commit whose sum exceeds the tracker entries is rejected with REJECT_CAUSE
-[10]. The REJECT_LINK check and this count act only on a commit that enables
-the link, which version 3 cannot make, so they come with the link port. Until
-then STATUS [14] reads 0 and the reservation check counts the class
-reservations alone.
-
-The link unit adds these codes from source 8. Each sets IRQ_STATUS.ERROR.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 30 58
-
-   * - Code
-     - Name
-     - Event
-   * - 12
-     - LINK_MAP
-     - Request of the gateway for a line that the map makes remote, or a link
-       snoop for a local line.
-   * - 13
-     - LINK_UNEXPECTED
-     - Link message that no slot expects, malformed link message, or stash
-       offer on LSNP.
-   * - 14
-     - LINK_ERR_RESP
-     - Error response or data flagged with an error from the remote home.
-
-A link flit without a credit is logged as CREDIT_OVERRUN from source 8.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 10 30 60
-
-   * - n
-     - Event
-     - Meaning
    * - 22
      - LINK_READ
      - ReadShared, ReadUnique and ReadOnce sent on LREQ.
@@ -763,6 +738,14 @@ A link flit without a credit is logged as CREDIT_OVERRUN from source 8.
    * - 30
      - STASH_DROP_REMOTE
      - Stashes dropped because their line is remote, also counted in PERF21.
+
+A stash answer that no offer expects is dropped as unexpected and counted
+nowhere. A stash request that is refused or retried is not a stash and is
+counted neither as an offer nor as a drop. Once every stash has completed,
+PERF18 equals PERF19 plus PERF20, and PERF18 plus PERF21 equals the number of
+write stashes and StashOnce requests admitted. SNP flits of an offer count in
+PERF4 like any SNP flit, and an offer that the snoop unit answers itself sends
+no flit.
 
 A link request counts once in its type's counter, at its first send, and a
 resend counts only in PERF27. Once every link read is done, PERF29 divided by

@@ -37,7 +37,7 @@
 #define FB_REG_CFG_MAP_BASE(n)    (0x200u + 8u * (unsigned)(n))
 #define FB_REG_CFG_MAP_SIZE(n)    (0x204u + 8u * (unsigned)(n))
 
-#define FB_ID_VALUE               0x46420003u
+#define FB_ID_VALUE               0x46420004u
 
 /* BUILD */
 #define FB_BUILD_AGENTS_SHIFT     0u
@@ -64,7 +64,7 @@
 #define FB_RESERVE_SHIFT(c)       (8u * (unsigned)(c))
 #define FB_RESERVE_MASK(c)        (0x7Fu << FB_RESERVE_SHIFT(c))
 
-/* CFG_LINK and ACT_LINK. ENABLE reads 0 in this map version, and the Small build has 4-bit ids. */
+/* CFG_LINK and ACT_LINK. The Small build has 4-bit ids. */
 #define FB_LINK_ENABLE_SHIFT      0u
 #define FB_LINK_ENABLE_MASK       0x00000001u
 #define FB_LINK_AGENT_ID_SHIFT    8u
@@ -74,6 +74,17 @@
 #define FB_LINK_GW_RESERVE_SHIFT  24u
 #define FB_LINK_GW_RESERVE_MASK   0x1F000000u
 #define FB_LINK_RESET             0x04000000u
+#define FB_LINK_GW_RESERVE_MIN    2u
+#define FB_LINK_GW_RESERVE_MAX    16u
+#define FB_LINK_SNOOP_ENTRIES     4u
+
+/* LINK_STATUS */
+#define FB_LINK_STATUS_LOCKED_SHIFT        0u
+#define FB_LINK_STATUS_LOCKED_MASK         0x00000001u
+#define FB_LINK_STATUS_READY_SHIFT         1u
+#define FB_LINK_STATUS_READY_MASK          0x00000002u
+#define FB_LINK_STATUS_REMOTE_READY_SHIFT  2u
+#define FB_LINK_STATUS_REMOTE_READY_MASK   0x00000004u
 
 /* CFG_MAP_BASEn and CFG_MAP_SIZEn, in 1 MiB units of address bits [47:20] */
 #define FB_MAP_RANGES             8u
@@ -115,6 +126,8 @@
 #define FB_STATUS_OFFLINE_TAG_LOST_MASK  0x00001000u
 #define FB_STATUS_REJ_TAG_LOST_SHIFT  13u
 #define FB_STATUS_REJ_TAG_LOST_MASK   0x00002000u
+#define FB_STATUS_REJ_LINK_SHIFT      14u
+#define FB_STATUS_REJ_LINK_MASK       0x00004000u
 
 /* WAY_STATE */
 #define FB_WAY_STATE_LIVE_SHIFT   0u
@@ -158,6 +171,9 @@
 #define FB_ERR_AXI_WRITE          9u
 #define FB_ERR_OFFLINE_TAG_LOST   10u
 #define FB_ERR_LINK_DISABLED      11u
+#define FB_ERR_LINK_MAP           12u
+#define FB_ERR_LINK_UNEXPECTED    13u
+#define FB_ERR_LINK_ERR_RESP      14u
 
 /* Error sources, in the order in which the log takes events of one cycle */
 #define FB_ERR_SRC_INGRESS        0u
@@ -198,6 +214,15 @@
 #define FB_PERF_STASH_ACCEPT      19u
 #define FB_PERF_STASH_DECLINE     20u
 #define FB_PERF_STASH_DROP        21u
-#define FB_PERF_COUNT             22u
+#define FB_PERF_LINK_READ         22u
+#define FB_PERF_LINK_UPGRADE      23u
+#define FB_PERF_LINK_WRITEBACK    24u
+#define FB_PERF_LINK_EVICT_CLEAN  25u
+#define FB_PERF_LINK_FORWARD      26u
+#define FB_PERF_LINK_RETRY        27u
+#define FB_PERF_LINK_SNOOP        28u
+#define FB_PERF_LINK_READ_CYCLES  29u
+#define FB_PERF_STASH_DROP_REMOTE 30u
+#define FB_PERF_COUNT             31u
 
 #endif
