@@ -572,10 +572,11 @@ module fb_req_ingress
   logic rsp_open;
 
   // A gateway request waits only for grants of its own, because other agents of its class may be
-  // waiting for entries that its reserve keeps apart.
+  // waiting for entries that its reserve keeps apart. A gateway write-back does not wait at all,
+  // because no grant can give it the write-back entry.
   assign fresh = head_valid && !head_error && !resend;
   assign fresh_room = head_room &&
-      !(gateway ? gateway_waiting[head.qos] : class_waiting[head.qos]);
+      !(gateway ? (gateway_waiting[head.qos] && !head_q.is_writeback) : class_waiting[head.qos]);
   assign fresh_offer = fresh && !grant_candidate && fresh_room;
   assign resend_offer = head_valid && !head_error && resend;
   assign admit_offer = fresh_offer || resend_offer;
