@@ -483,7 +483,8 @@ room, also while other agents of its class wait for room ahead of it, and those
 agents keep their place in the round-robin order. Such a grant never takes the
 write-back entry, because the resend may be any retried request of the
 gateway. A fresh gateway request waits only behind retried gateway requests of
-its class.
+its class, and a fresh EvictClean, EvictDirty or WriteClean of the gateway
+waits behind none.
 
 Entries held when the link is enabled stay with their transactions. The
 link-snoop entries and the gateway reserve are therefore free only once the

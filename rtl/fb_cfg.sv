@@ -895,12 +895,22 @@ module fb_cfg
                                        ApbDataW'(link_reads_open_i);
   end
 
+  // A counter offset is always mapped and writable, so its clear decodes the address alone and
+  // keeps the lock and read-only checks of the other registers off the counter paths
+  logic [NumPerfEvents-1:0] perf_clear;
+
+  always_comb begin
+    for (int e = 0; e < NumPerfEvents; e++) begin
+      perf_clear[e] = write_to(write, paddr_i, RegPerfBase + reg_addr_t'(4 * e));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       perf_count_q <= '0;
     end else begin
       for (int e = 0; e < NumPerfEvents; e++) begin
-        if (write_to(reg_write, paddr_i, RegPerfBase + reg_addr_t'(4 * e))) begin
+        if (perf_clear[e]) begin
           perf_count_q[e] <= perf_step[e];
         end else begin
           perf_count_q[e] <= perf_count_q[e] + perf_step[e];
@@ -956,6 +966,8 @@ module fb_cfg
     assert property (@(posedge clk_i) disable iff (!rst_ni) shadow_q.map[n].limit == '0);
   end
 
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (|perf_clear) |-> reg_write);
+
   // Stash enable mask and counters
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    commit_accept |=> cfg_o.stash_enable == $past(shadow_q.stash_enable));
@@ -969,7 +981,7 @@ module fb_cfg
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     !write_to(reg_write, paddr_i, RegPerfBase + reg_addr_t'(4 * e)) |=>
+                     !perf_clear[e] |=>
                      perf_count_q[e] == $past(perf_count_q[e] + ApbDataW'($countones(sources))));
   end
 
