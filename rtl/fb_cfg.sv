@@ -48,11 +48,10 @@ module fb_cfg
   output logic irq_o,
 
   // Link unit
-  // The defaults leave the link counters and LINK_STATUS at 0 where no link unit is connected
-  input  logic [LinkPerfEvents-1:0] link_perf_i = '0,  // PERF22 to PERF28
-  input  logic [ReadsW-1:0] link_reads_open_i = '0,  // link reads added to PERF29 this cycle
-  input  logic link_ready_i = 1'b0,  // this slice's link_ready_o
-  input  logic link_remote_ready_i = 1'b0  // the remote home's ready, link_ready_i of the slice
+  input  logic [LinkPerfEvents-1:0] link_perf_i,  // PERF22 to PERF28
+  input  logic [ReadsW-1:0] link_reads_open_i,  // link reads added to PERF29 this cycle
+  input  logic link_ready_i,  // this slice's link_ready_o
+  input  logic link_remote_ready_i  // the remote home's ready, link_ready_i of the slice
 );
 
   typedef logic [ApbDataW-1:0] word_t;

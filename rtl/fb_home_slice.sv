@@ -413,8 +413,7 @@ module fb_home_slice
 
   logic unused_link;
   assign unused_link = ^{link_req_ready, trk_link_rsp_valid, trk_link_retry_valid, link_retry_class,
-                         link_snp_valid, link_snp, link_answer_ready, link_perf, link_reads_open,
-                         link_err_all, link_arrival_valid, link_arrival, bi_link_retried,
+                         link_snp_valid, link_snp, link_answer_ready, link_arrival_valid, link_arrival, bi_link_retried,
                          buf_link_err};
 
   // ==========================================================================
@@ -449,9 +448,13 @@ module fb_home_slice
     .way_power_good_i (way_power_good_i),
     .err_i            (err),
     .perf_i           (perf),
-    .link_err_i       (link_err),
+    .link_err_i       (link_err_all),
     .ecc_corrected_i  (ecc_corrected),
-    .irq_o            (irq_o)
+    .irq_o            (irq_o),
+    .link_perf_i      (link_perf),
+    .link_reads_open_i(link_reads_open),
+    .link_ready_i     (link_ready_o),
+    .link_remote_ready_i(link_ready_i)
   );
 
   fb_req_ingress #(
