@@ -451,8 +451,8 @@ module fb_atomic
   logic unused_arrival;
 
   assign unused_arrival = ^{dat_arrival_i.src, dat_arrival_i.flit_idx, dat_arrival_i.state,
-                            dat_arrival_i.fwd_state, dat_arrival_i.be_any, dat_arrival_i.err, dat_arrival_i.remote_slot,
-                            cfg_i.way_enable, cfg_i.migratory_enable, cfg_i.migratory_threshold,
+                            dat_arrival_i.fwd_state, dat_arrival_i.be_any, dat_arrival_i.err,
+                            dat_arrival_i.remote_slot, cfg_i.way_enable, cfg_i.migratory_enable, cfg_i.migratory_threshold,
                             cfg_i.class_reserve, cfg_i.sweep_share, cfg_i.speculation_enable,
                             cfg_i.stash_enable, cfg_i.link, cfg_i.map};
 
