@@ -20,6 +20,7 @@ module fb_sf_decide
   input logic rest_empty_i,
   input logic sharers_empty_i,
   input logic migrate_i,
+  input logic cap_shared_i,  // ReadShared miss of a remote line whose socket holds S
 
   // Stash case of the P3 view
   input logic stash_first_i,
@@ -132,7 +133,8 @@ module fb_sf_decide
   assign opcode = op_i.req.opcode;
   assign requester = op_i.req.src;
   assign owner = entry_i.body.owner;
-  assign state = hit_i ? entry_i.tag.state : DIR_I;
+  // The rows see SCU as SC. The socket changes are laid over them after the row.
+  assign state = !hit_i ? DIR_I : (entry_i.tag.state == DIR_SCU) ? DIR_SC : entry_i.tag.state;
   assign lookup = (op_i.kind == PIPE_LOOKUP);
   assign complete = (op_i.kind == PIPE_COMPLETE);
   assign has_owner = (state == DIR_SD) || (state == DIR_UX);
@@ -291,7 +293,7 @@ module fb_sf_decide
         end else begin
           unique case (opcode)
             REQ_READ_SHARED, REQ_READ_EXCL: begin
-              if (!hit_i) row = read_shared ? ROW_ALLOC_UNIQUE : ROW_ALLOC_SHARED;
+              if (!hit_i) row = (read_shared && !cap_shared_i) ? ROW_ALLOC_UNIQUE : ROW_ALLOC_SHARED;
               else if (state == DIR_SC) row = ROW_SHARED_ADD;
               else if (owner_is_requester) row = ROW_SHARED_OWNER;
               else if (read_shared && migrate) row = ROW_SHARED_MIGRATE;

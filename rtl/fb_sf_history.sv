@@ -370,7 +370,8 @@ module fb_sf_history
       p3_invalid[way] = p3_alloc_i[way] && (state == DIR_I);
       p3_unique[way] = p3_alloc_i[way] && (state == DIR_UX);
       p3_other[way] = p3_alloc_i[way] &&
-                      ((state == DIR_SC) || (state == DIR_SD) || (state == DIR_SA));
+                      ((state == DIR_SC) || (state == DIR_SCU) || (state == DIR_SD) ||
+                       (state == DIR_SA));
     end
   end
 

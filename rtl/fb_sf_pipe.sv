@@ -251,6 +251,12 @@ module fb_sf_pipe
   logic p4_stash_target_unique_q;
   logic p4_stash_covered_q;
   line_state_e p4_stash_grant_q;
+  logic p4_stash_remote_drop_q;
+  logic p3_owner_is_requester;
+  logic p3_requester_named;
+  logic p3_requester_covered;
+  logic p3_rest_empty;
+  logic p3_migrate;
 
   fb_sf_stash_view u_stash_view (
     .clk_i                (clk_i),
@@ -260,6 +266,7 @@ module fb_sf_pipe
     .hit_entry_i          (p3_hit_entry),
     .tag_lost_i           (p3_tag_lost),
     .online_i             (cfg_i.agent_online),
+    .link_i               (cfg_i.link),
     .migratory_enable_i   (cfg_i.migratory_enable),
     .migratory_threshold_i(cfg_i.migratory_threshold),
     .owner_is_requester_o (p4_owner_is_requester_q),
@@ -268,6 +275,11 @@ module fb_sf_pipe
     .rest_empty_o         (p4_rest_empty_q),
     .sharers_empty_o      (p4_sharers_empty_q),
     .migrate_o            (p4_migrate_q),
+    .p3_owner_is_requester_o(p3_owner_is_requester),
+    .p3_requester_named_o (p3_requester_named),
+    .p3_requester_covered_o(p3_requester_covered),
+    .p3_rest_empty_o      (p3_rest_empty),
+    .p3_migrate_o         (p3_migrate),
     .first_o              (p4_stash_first_q),
     .first_drop_o         (p4_stash_first_drop_q),
     .own_o                (p4_stash_own_q),
@@ -280,7 +292,8 @@ module fb_sf_pipe
     .add_o                (p4_stash_add_q),
     .target_unique_o      (p4_stash_target_unique_q),
     .covered_o            (p4_stash_covered_q),
-    .grant_o              (p4_stash_grant_q)
+    .grant_o              (p4_stash_grant_q),
+    .remote_drop_o        (p4_stash_remote_drop_q)
   );
 
   // ==========================================================================
@@ -305,6 +318,82 @@ module fb_sf_pipe
     .peer_update_i(peer_mon_update_i),
     .armed_o      (p3_armed)
   );
+
+  // ==========================================================================
+  // P3 SOCKET VIEW
+  // ==========================================================================
+
+  logic p4_remote_q;
+  logic p4_link_wanted_q;
+  logic p4_exclusive_q;
+  logic p4_fail_wanted_q;
+  logic p4_evict_wanted_q;
+  logic p4_link_first;
+  req_op_e p4_link_op_q;
+  logic p4_socket_held_q;
+  logic p4_socket_unique_q;
+  logic p4_cap_shared_q;
+  logic p4_grant_dirty_q;
+  logic p4_forward_q;
+  logic p4_fail_keep;
+  logic p4_fail_evict;
+  logic p4_exclusive_fail;
+  logic p4_lsnp_q;
+  logic p4_lsnp_lookup_q;
+  logic p4_lsnp_snoop_q;
+  snp_op_e p4_lsnp_snoop_op_q;
+  logic p4_lsnp_broadcast_q;
+  logic p4_lsnp_include_owner_q;
+  logic p4_lsnp_include_sharers_q;
+  logic p4_lsnp_answer_q;
+  line_state_e p4_lsnp_kept_q;
+  logic p4_lsnp_to_sc_q;
+  logic p4_lsnp_unique_q;
+  logic p4_lsnp_clean_q;
+  logic p4_lsnp_held_q;
+
+  fb_sf_link_view u_link_view (
+    .clk_i               (clk_i),
+    .op_i                (p3_op_q),
+    .hit_i               (|p3_hit),
+    .hit_entry_i         (p3_hit_entry),
+    .tag_lost_i          (p3_tag_lost),
+    .owner_is_requester_i(p3_owner_is_requester),
+    .requester_named_i   (p3_requester_named),
+    .requester_covered_i (p3_requester_covered),
+    .rest_empty_i        (p3_rest_empty),
+    .migrate_i           (p3_migrate),
+    .remote_o            (p4_remote_q),
+    .link_first_o        (p4_link_wanted_q),
+    .exclusive_o         (p4_exclusive_q),
+    .link_op_o           (p4_link_op_q),
+    .socket_held_o       (p4_socket_held_q),
+    .socket_unique_o     (p4_socket_unique_q),
+    .cap_shared_o        (p4_cap_shared_q),
+    .grant_dirty_o       (p4_grant_dirty_q),
+    .forward_o           (p4_forward_q),
+    .fail_keep_o         (p4_fail_wanted_q),
+    .fail_evict_o        (p4_evict_wanted_q),
+    .lsnp_o              (p4_lsnp_q),
+    .lsnp_lookup_o       (p4_lsnp_lookup_q),
+    .lsnp_snoop_o        (p4_lsnp_snoop_q),
+    .lsnp_snoop_op_o     (p4_lsnp_snoop_op_q),
+    .lsnp_broadcast_o    (p4_lsnp_broadcast_q),
+    .lsnp_include_owner_o(p4_lsnp_include_owner_q),
+    .lsnp_include_sharers_o(p4_lsnp_include_sharers_q),
+    .lsnp_answer_o       (p4_lsnp_answer_q),
+    .lsnp_kept_o         (p4_lsnp_kept_q),
+    .lsnp_to_sc_o        (p4_lsnp_to_sc_q),
+    .lsnp_unique_o       (p4_lsnp_unique_q),
+    .lsnp_clean_o        (p4_lsnp_clean_q),
+    .lsnp_held_o         (p4_lsnp_held_q)
+  );
+
+  // A StoreExcl whose monitor is not armed fails without a link request
+  assign p4_exclusive_fail = p4_exclusive_q && !p4_armed_q;
+  assign p4_link_first = p4_link_wanted_q && !p4_exclusive_fail;
+  assign p4_fail_keep = p4_fail_wanted_q && p4_exclusive_fail;
+  assign p4_fail_evict = p4_evict_wanted_q && p4_exclusive_fail;
 
   // ==========================================================================
   // P4
@@ -401,6 +490,7 @@ module fb_sf_pipe
     .rest_empty_i         (p4_rest_empty_q),
     .sharers_empty_i      (p4_sharers_empty_q),
     .migrate_i            (p4_migrate_q),
+    .cap_shared_i         (p4_cap_shared_q),
     .stash_first_i        (p4_stash_first_q),
     .stash_first_drop_i   (p4_stash_first_drop_q),
     .stash_own_i          (p4_stash_own_q),
@@ -440,6 +530,90 @@ module fb_sf_pipe
     .stash_grant_o        (dec_stash_grant)
   );
 
+  // Rows of remote lines and the final select
+  logic sel_write;
+  logic sel_alloc;
+  dir_entry_t sel_entry;
+  logic sel_snoop_valid;
+  snoop_job_t sel_snoop_job;
+  logic sel_snoop_requester;
+  logic sel_mon_valid;
+  mon_update_t sel_mon_update;
+  data_src_e sel_data_src;
+  logic sel_need_comp_pass;
+  logic sel_need_comp_ack;
+  logic sel_write_memory;
+  logic sel_strobed_write;
+  line_state_e sel_grant;
+  logic sel_socket_evict;
+  logic sel_link_forward;
+  logic sel_lsnp_answer;
+  line_state_e sel_lsnp_kept;
+
+  fb_sf_link u_link (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .valid_i               (tracker_op),
+    .op_i                  (p4_op_q),
+    .hit_i                 (hit),
+    .entry_i               (hit_entry),
+    .sharers_empty_i       (p4_sharers_empty_q),
+    .remote_i              (p4_remote_q),
+    .link_first_i          (p4_link_first),
+    .socket_held_i         (p4_socket_held_q),
+    .socket_unique_i       (p4_socket_unique_q),
+    .grant_dirty_i         (p4_grant_dirty_q),
+    .forward_i             (p4_forward_q),
+    .fail_keep_i           (p4_fail_keep),
+    .fail_evict_i          (p4_fail_evict),
+    .lsnp_i                (p4_lsnp_q),
+    .lsnp_lookup_i         (p4_lsnp_lookup_q),
+    .lsnp_snoop_i          (p4_lsnp_snoop_q),
+    .lsnp_snoop_op_i       (p4_lsnp_snoop_op_q),
+    .lsnp_broadcast_i      (p4_lsnp_broadcast_q),
+    .lsnp_include_owner_i  (p4_lsnp_include_owner_q),
+    .lsnp_include_sharers_i(p4_lsnp_include_sharers_q),
+    .lsnp_answer_i         (p4_lsnp_answer_q),
+    .lsnp_kept_i           (p4_lsnp_kept_q),
+    .lsnp_to_sc_i          (p4_lsnp_to_sc_q),
+    .lsnp_unique_i         (p4_lsnp_unique_q),
+    .lsnp_clean_i          (p4_lsnp_clean_q),
+    .lsnp_held_i           (p4_lsnp_held_q),
+    .dec_write_i           (dec_write),
+    .dec_alloc_i           (dec_alloc),
+    .dec_bi_hit_i          (dec_bi_hit),
+    .dec_entry_i           (dec_entry),
+    .dec_snoop_valid_i     (dec_snoop_valid),
+    .dec_snoop_job_i       (dec_snoop_job),
+    .dec_snoop_requester_i (dec_snoop_requester),
+    .dec_mon_valid_i       (dec_mon_valid),
+    .dec_mon_update_i      (dec_mon_update),
+    .dec_data_src_i        (dec_data_src),
+    .dec_need_comp_pass_i  (dec_need_comp_pass),
+    .dec_need_comp_ack_i   (dec_need_comp_ack),
+    .dec_write_memory_i    (dec_write_memory),
+    .dec_strobed_write_i   (dec_strobed_write),
+    .dec_grant_i           (dec_grant),
+    .write_o               (sel_write),
+    .alloc_o               (sel_alloc),
+    .entry_o               (sel_entry),
+    .snoop_valid_o         (sel_snoop_valid),
+    .snoop_job_o           (sel_snoop_job),
+    .snoop_requester_o     (sel_snoop_requester),
+    .mon_valid_o           (sel_mon_valid),
+    .mon_update_o          (sel_mon_update),
+    .data_src_o            (sel_data_src),
+    .need_comp_pass_o      (sel_need_comp_pass),
+    .need_comp_ack_o       (sel_need_comp_ack),
+    .write_memory_o        (sel_write_memory),
+    .strobed_write_o       (sel_strobed_write),
+    .grant_o               (sel_grant),
+    .socket_evict_o        (sel_socket_evict),
+    .link_forward_o        (sel_link_forward),
+    .lsnp_answer_o         (sel_lsnp_answer),
+    .lsnp_kept_o           (sel_lsnp_kept)
+  );
+
   // Victim select
   logic victim_found;
   way_t victim_way;
@@ -458,11 +632,11 @@ module fb_sf_pipe
     .way_invalid_o (victim_free),
     .touch_hit_i   (act && hit),
     .hit_way_i     (hit_way),
-    .touch_victim_i(act && dec_alloc),
+    .touch_victim_i(act && sel_alloc),
     .plru_o        (p4_plru)
   );
 
-  assign need_victim = dec_alloc && victim_found && !victim_free;
+  assign need_victim = sel_alloc && victim_found && !victim_free;
 
   // Sweep work
   way_mask_t sweep_change;
@@ -477,6 +651,7 @@ module fb_sf_pipe
   logic sweep_bi_valid;
   way_t sweep_bi_way;
   backinv_req_t sweep_bi_req;
+  logic sweep_mon_clear;
 
   fb_sf_sweep u_sweep (
     .valid_i       (sweep_op),
@@ -489,6 +664,7 @@ module fb_sf_pipe
     .free_i        (p4_invalid_q & ~p4_tag_err_q),
     .body_err_i    (p4_body_err_q),
     .bi_free_i     (p4_bi_ok),
+    .map_i         (cfg_i.map),
     .change_o      (sweep_change),
     .change_entry_o(sweep_entry),
     .move_to_o     (sweep_move_to),
@@ -500,7 +676,8 @@ module fb_sf_pipe
     .flag_ways_o   (sweep_flag_ways),
     .bi_valid_o    (sweep_bi_valid),
     .bi_way_o      (sweep_bi_way),
-    .bi_req_o      (sweep_bi_req)
+    .bi_req_o      (sweep_bi_req),
+    .mon_clear_o   (sweep_mon_clear)
   );
 
   // The free count was registered at P3 and the request chosen now leaves P5 in the next cycle,
@@ -519,14 +696,18 @@ module fb_sf_pipe
     replay = REPLAY_NONE;
     if (p4_lost_q) begin
       replay = REPLAY_HIT_VICTIMIZED;
-    end else if (dec_alloc && !victim_found) begin
+    end else if (sel_alloc && !victim_found) begin
       replay = REPLAY_ALL_BUSY;
     end else if ((need_victim || dec_bi_hit) && !p4_bi_ok) begin
       replay = REPLAY_NO_BI;
     end
   end
 
-  assign act = tracker_op && (replay == REPLAY_NONE);
+  // A link-first pass decides nothing and changes nothing
+  logic link_first;
+
+  assign act = tracker_op && (replay == REPLAY_NONE) && !p4_link_first;
+  assign link_first = tracker_op && (replay == REPLAY_NONE) && p4_link_first;
 
   // An uncorrectable body in a way that no transaction holds goes to a broadcast
   // back-invalidation at once when the port is not taken, else it stays SA.
@@ -587,9 +768,9 @@ module fb_sf_pipe
     .act_i             (act),
     .hit_i             (hit),
     .hit_way_i         (hit_way),
-    .dec_write_i       (dec_write),
+    .dec_write_i       (sel_write),
     .dec_bi_hit_i      (dec_bi_hit),
-    .dec_entry_i       (dec_entry),
+    .dec_entry_i       (sel_entry),
     .victim_found_i    (victim_found),
     .victim_way_i      (victim_way),
     .sweep_op_i        (sweep_op),
@@ -657,32 +838,48 @@ module fb_sf_pipe
     result_o.tag_lost_set = p4_tag_lost;
     result_o.prior_state = hit ? hit_entry.tag.state : DIR_I;
     if (act) begin
-      result_o.hit = (hit && !dec_bi_hit) || (dec_alloc && victim_found);
-      result_o.way = hit ? hit_way : (dec_alloc ? victim_way : '0);
-      result_o.data_src = dec_data_src;
-      result_o.snoop_sent = dec_snoop_valid;
-      result_o.snoop_requester = dec_snoop_requester;
-      result_o.need_comp_pass = dec_need_comp_pass;
-      result_o.need_comp_ack = dec_need_comp_ack;
-      result_o.cancel_spec = dec_cancel_spec;
-      result_o.write_memory = dec_write_memory;
-      result_o.strobed_write = dec_strobed_write;
-      result_o.rsp_op = dec_rsp_op;
-      result_o.grant = dec_grant;
+      result_o.hit = (hit && !dec_bi_hit) || (sel_alloc && victim_found);
+      result_o.way = hit ? hit_way : (sel_alloc ? victim_way : '0);
+      result_o.data_src = sel_data_src;
+      result_o.snoop_sent = sel_snoop_valid;
+      result_o.snoop_requester = sel_snoop_requester;
+      result_o.need_comp_pass = sel_need_comp_pass;
+      result_o.need_comp_ack = sel_need_comp_ack;
+      result_o.cancel_spec = dec_cancel_spec && !p4_lsnp_q;
+      result_o.write_memory = sel_write_memory;
+      result_o.strobed_write = sel_strobed_write;
+      result_o.rsp_op = p4_lsnp_q ? RSP_COMP : dec_rsp_op;
+      result_o.grant = sel_grant;
       result_o.rsp_err = dec_rsp_err;
       result_o.wait_backinv = dec_bi_hit && (p4_op_q.kind == PIPE_LOOKUP);
       result_o.stash_offer = dec_stash_offer;
       result_o.stash_after_snoops = dec_stash_after;
       result_o.stash_drop = dec_stash_drop;
       result_o.stash_grant = dec_stash_grant;
+      result_o.socket_evict = sel_socket_evict;
+      result_o.link_forward = sel_link_forward;
+      result_o.lsnp_answer = sel_lsnp_answer;
+      result_o.lsnp_kept = sel_lsnp_kept;
+    end else if (link_first) begin
+      result_o.hit = hit;
+      result_o.way = hit ? hit_way : '0;
+      result_o.link_req = 1'b1;
+      result_o.link_op = p4_link_op_q;
     end
   end
 
   assign result_valid_o           = tracker_op;
-  assign snoop_job_valid_o        = act && dec_snoop_valid;
-  assign snoop_job_o              = dec_snoop_job;
-  assign mon_update_valid_o       = act && dec_mon_valid;
-  assign mon_update_o             = dec_mon_update;
+  // A sweep that ends a remote line's socket copy clears the line's monitors
+  mon_update_t sweep_mon_update;
+
+  assign sweep_mon_update.kind = MON_CLEAR_ALL;
+  assign sweep_mon_update.agent = '0;
+  assign sweep_mon_update.line = sweep_bi_req.line;
+
+  assign snoop_job_valid_o        = act && sel_snoop_valid;
+  assign snoop_job_o              = sel_snoop_job;
+  assign mon_update_valid_o       = (act && sel_mon_valid) || (sweep_op && sweep_mon_clear);
+  assign mon_update_o             = sweep_op ? sweep_mon_update : sel_mon_update;
 
   // Sweep progress, sent from P5 so that no input reaches these outputs in the same cycle
   logic sweep_result_valid_q;
@@ -738,6 +935,7 @@ module fb_sf_pipe
     .atomic_i       (act && (p4_op_q.kind == PIPE_LOOKUP) && (p4_op_q.req.opcode == REQ_ATOMIC)),
     .stash_offer_i  (act && dec_stash_offer),
     .stash_drop_i   (act && dec_stash_drop),
+    .stash_drop_remote_i(act && dec_stash_drop && p4_stash_remote_drop_q),
     .err_o          (err_o),
     .perf_o         (perf_o),
     .ecc_corrected_o(ecc_corrected_o)
@@ -757,7 +955,7 @@ module fb_sf_pipe
   logic unused_inputs;
 
   assign unused_inputs = ^{cfg_i.way_enable, cfg_i.class_reserve,
-                           cfg_i.speculation_enable, cfg_i.stash_enable, cfg_i.link, cfg_i.map,
+                           cfg_i.speculation_enable, cfg_i.stash_enable,
                            p4_op_q.way, p4_op_q.req.offset, p4_op_q.req.qos,
                            p4_op_q.req.atomic_op, p4_op_q.req.atomic_dword,
                            p4_op_q.snp.data_to_home, p4_op_q.snp.dirty,
@@ -774,7 +972,7 @@ module fb_sf_pipe
   ));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (snoop_job_valid_o || mon_update_valid_o) |->
+                   (snoop_job_valid_o || (mon_update_valid_o && !sweep_op)) |->
                    (result_valid_o && (result_o.replay == REPLAY_NONE)));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) p4_bi_valid |-> p4_bi_ok);

@@ -23,6 +23,7 @@ module fb_sf_report
   input logic atomic_i,  // first pass of a far atomic
   input logic stash_offer_i,  // stash offer sent to fb_snoop
   input logic stash_drop_i,  // stash dropped at this pass
+  input logic stash_drop_remote_i,  // the same drop, because the line is remote
 
   output err_event_t err_o,
   output perf_vec_t perf_o,
@@ -103,6 +104,7 @@ module fb_sf_report
     perf[PERF_ATOMIC] = atomic_i;
     perf[PERF_STASH_OFFER] = stash_offer_i;
     perf[PERF_STASH_DROP] = stash_drop_i;
+    perf[PERF_STASH_DROP_REMOTE] = stash_drop_remote_i;
   end
 
   // CORRECTED WAYS

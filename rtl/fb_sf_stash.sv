@@ -64,7 +64,7 @@ module fb_sf_stash
   // P4 CHECKS
   assign lost_body = hit_i && (entry_i.tag.state == DIR_SA);
   assign unique_entry = hit_i && (entry_i.tag.state == DIR_UX);
-  assign shared_entry = hit_i && (entry_i.tag.state == DIR_SC);
+  assign shared_entry = hit_i && ((entry_i.tag.state == DIR_SC) || (entry_i.tag.state == DIR_SCU));
 
   // FIRST PASS
   // Every first pass that keeps the stash defers the offer to the offer pass

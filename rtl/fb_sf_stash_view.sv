@@ -11,6 +11,7 @@ module fb_sf_stash_view
   input dir_entry_t hit_entry_i,
   input logic tag_lost_i,  // set mark or a tag error in the operation's own read
   input agent_mask_t online_i,
+  input link_cfg_t link_i,
   input logic migratory_enable_i,
   input logic [1:0] migratory_threshold_i,
 
@@ -21,6 +22,13 @@ module fb_sf_stash_view
   output logic rest_empty_o,  // sharer field without the requester is empty
   output logic sharers_empty_o,
   output logic migrate_o,  // the migratory detector would grant
+
+  // Requester in the hit entry, unregistered, for the P3 socket view
+  output logic p3_owner_is_requester_o,
+  output logic p3_requester_named_o,
+  output logic p3_requester_covered_o,
+  output logic p3_rest_empty_o,
+  output logic p3_migrate_o,
 
   // Stash case, for P4
   output logic first_o,  // first pass of a stash, not on an SA entry
@@ -35,7 +43,8 @@ module fb_sf_stash_view
   output logic add_o,  // answer pass after the accept of a StashOnceShared
   output logic target_unique_o,  // hit entry is UX with the target as owner
   output logic covered_o,  // hit entry's sharer field covers the target
-  output line_state_e grant_o  // state the target gets if it accepts
+  output line_state_e grant_o,  // state the target gets if it accepts
+  output logic remote_drop_o  // first pass drops the stash because its line is remote
 );
 
   req_op_e opcode;
@@ -83,6 +92,7 @@ module fb_sf_stash_view
     logic owner_match;
     logic sharer_named;
     logic sharer_covered;
+    logic sharer_state;
 
     assign states[way] = entries_i[way].tag.state;
     assign has_owner = (states[way] == DIR_SD) || (states[way] == DIR_UX);
@@ -101,9 +111,10 @@ module fb_sf_stash_view
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    assign named_ways[way] = (has_owner && owner_match) ||
-                             (((states[way] == DIR_SC) || (states[way] == DIR_SD)) && sharer_named);
-    assign covered_ways[way] = ((states[way] == DIR_SC) || (states[way] == DIR_SD)) && sharer_covered;
+    assign sharer_state = (states[way] == DIR_SC) || (states[way] == DIR_SCU) ||
+                          (states[way] == DIR_SD);
+    assign named_ways[way] = (has_owner && owner_match) || (sharer_state && sharer_named);
+    assign covered_ways[way] = sharer_state && sharer_covered;
     assign owner_ways[way] = (states[way] == DIR_UX) && owner_match;
   end
 
@@ -159,9 +170,18 @@ module fb_sf_stash_view
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  logic owner_is_requester;
+
+  assign owner_is_requester = ((state == DIR_SD) || (state == DIR_UX)) &&
+                              (hit_entry_i.body.owner == requester);
+  assign p3_owner_is_requester_o = owner_is_requester;
+  assign p3_requester_named_o = requester_named;
+  assign p3_requester_covered_o = requester_covered;
+  assign p3_rest_empty_o = rest_empty;
+  assign p3_migrate_o = migrate;
+
   always_ff @(posedge clk_i) begin
-    owner_is_requester_o <= ((state == DIR_SD) || (state == DIR_UX)) &&
-                            (hit_entry_i.body.owner == requester);
+    owner_is_requester_o <= owner_is_requester;
     requester_named_o    <= requester_named;
     requester_covered_o  <= requester_covered;
     rest_empty_o         <= rest_empty;
@@ -172,11 +192,17 @@ module fb_sf_stash_view
   // FIRST PASS
   // A lookup that hits SA goes to the back-invalidation and decides on the miss that follows
   logic first;
+  logic remote_drop;
+  logic gateway_drop;
   logic early_drop;
   logic first_drop;
 
+  // A remote line is never stashed, and neither is the gateway agent
   assign first = lookup && stash && (state != DIR_SA);
-  assign early_drop = (target == op_i.req.src) || !op_i.req.stash_enabled || !online_i[target];
+  assign remote_drop = op_i.req.remote;
+  assign gateway_drop = link_i.enable && (target == link_i.gateway_id);
+  assign early_drop = (target == op_i.req.src) || !op_i.req.stash_enabled || !online_i[target] ||
+                      remote_drop || gateway_drop;
   assign first_drop = early_drop || tag_lost_i || (once && |(hit_i & named_ways));
 
   // OFFER AND ANSWER PASSES
@@ -212,6 +238,7 @@ module fb_sf_stash_view
     target_unique_o <= |(hit_i & owner_ways);
     covered_o       <= |(hit_i & covered_ways);
     grant_o         <= grant;
+    remote_drop_o   <= first && remote_drop;
   end
 
   logic unused_op;
@@ -219,7 +246,9 @@ module fb_sf_stash_view
   assign unused_op = ^{op_i.slot, op_i.way, op_i.sweep, op_i.sweep_done_ways, op_i.req.txn_id,
                        op_i.req.line, op_i.req.offset, op_i.req.qos, op_i.req.atomic_op,
                        op_i.req.atomic_dword, op_i.snp.data_to_home, op_i.snp.dirty,
-                       op_i.snp.forwarded, op_i.snp.owner_kept, op_i.snp.count};
+                       op_i.snp.forwarded, op_i.snp.owner_kept, op_i.snp.count,
+                       op_i.link_answered, op_i.link_grant, link_i.link_agent_id,
+                       link_i.gw_reserve};
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -12,6 +12,7 @@ module fb_sf_sweep
   input way_mask_t free_i,  // victim candidates that are invalid
   input way_mask_t body_err_i,  // uncorrectable body in this read
   input logic bi_free_i,
+  input map_range_t [NumMapRanges-1:0] map_i,
 
   output way_mask_t change_o,  // ways that take change_entry_o, move_entry_o or the invalid entry
   output dir_entry_t change_entry_o,  // new content of the back-invalidated way
@@ -24,7 +25,8 @@ module fb_sf_sweep
   output way_mask_t flag_ways_o,  // ways with work that are busy
   output logic bi_valid_o,
   output way_t bi_way_o,
-  output backinv_req_t bi_req_o
+  output backinv_req_t bi_req_o,
+  output logic mon_clear_o  // the back-invalidation ends a remote line's socket copy
 );
 
   way_mask_t holds;
@@ -170,6 +172,10 @@ module fb_sf_sweep
 
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // A remote line keeps its unique socket when only its owner leaves
+  logic picked_remote;
+
+  assign picked_remote = map_remote({picked.tag.tag, set_i}, map_i);
   assign picked_has_owner = (picked.tag.state == DIR_SD) || (picked.tag.state == DIR_UX);
   assign move_entry_o = picked;
 
@@ -182,10 +188,11 @@ module fb_sf_sweep
       if (picked_has_owner && (picked.body.owner == single_agent)) begin
         change_entry_o.body.owner = '0;
         change_entry_o.tag.state = ((picked.tag.state == DIR_SD) && !picked_removed_empty) ?
-                                   DIR_SC : DIR_I;
+                                   (picked_remote ? DIR_SCU : DIR_SC) : DIR_I;
       end else begin
         change_entry_o.body.sharers = picked_removed;
-        if ((picked.tag.state == DIR_SC) && picked_removed_empty) begin
+        if (((picked.tag.state == DIR_SC) || (picked.tag.state == DIR_SCU)) &&
+            picked_removed_empty) begin
           change_entry_o.tag.state = DIR_I;
         end
       end
@@ -207,6 +214,8 @@ module fb_sf_sweep
       bi_req_o.single = single_agent;
     end
   end
+
+  assign mon_clear_o = bi_valid_o && picked_remote && (change_entry_o.tag.state == DIR_I);
 
   // PROGRESS
   // The free way takes offline work with the entry, so a moved entry that covers an offline

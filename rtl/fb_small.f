@@ -30,6 +30,8 @@ rtl/fb_sf_monitor.sv
 rtl/fb_sf_front.sv
 rtl/fb_sf_history.sv
 rtl/fb_sf_stash_view.sv
+rtl/fb_sf_link_view.sv
+rtl/fb_sf_link.sv
 rtl/fb_sf_pipe.sv
 rtl/fb_snoop.sv
 rtl/fb_bi_sweep.sv

@@ -190,6 +190,14 @@ package sf_pipe_tb_pkg;
     logic stash_after;
     logic stash_drop;
     line_state_e stash_grant;
+    logic stash_drop_remote;
+    // Remote lines
+    logic link_req;
+    req_op_e link_op;
+    logic socket_evict;
+    logic link_forward;
+    logic lsnp_answer;
+    line_state_e lsnp_kept;
   } expect_t;
 
   function automatic expect_t no_action();
@@ -223,6 +231,13 @@ package sf_pipe_tb_pkg;
     outcome.stash_after = 1'b0;
     outcome.stash_drop = 1'b0;
     outcome.stash_grant = ST_I;
+    outcome.stash_drop_remote = 1'b0;
+    outcome.link_req = 1'b0;
+    outcome.link_op = REQ_READ_SHARED;
+    outcome.socket_evict = 1'b0;
+    outcome.link_forward = 1'b0;
+    outcome.lsnp_answer = 1'b0;
+    outcome.lsnp_kept = ST_I;
     return outcome;
   endfunction
 
@@ -597,6 +612,7 @@ package sf_pipe_tb_pkg;
     /* verilator no_inline_task */
     agent_t target = req.stash_tgt;
     return (target == req.src) || !cfg.agent_online[target] || !req.stash_enabled || set_lost ||
+           req.remote || (cfg.link.enable && target == cfg.link.gateway_id) ||
            (stash_once(req) && hit && named(entry, target));
   endfunction
 
@@ -626,6 +642,7 @@ package sf_pipe_tb_pkg;
         outcome.cancel = 1'b1;
       end
       outcome.stash_drop = 1'b1;
+      outcome.stash_drop_remote = req.remote;
       return outcome;
     end
 
@@ -754,6 +771,240 @@ package sf_pipe_tb_pkg;
     end
     if (req.opcode == REQ_STASH_ONCE_SHARED) summary.owner_kept = $urandom_range(1) ? ST_S : ST_I;
     return summary;
+  endfunction
+
+  // REMOTE LINES
+  // Rows of the protocol notes, Forwarding to a remote socket's home node
+  typedef enum int {
+    SOCKET_I,
+    SOCKET_S,
+    SOCKET_UNIQUE,
+    SOCKET_UNKNOWN
+  } socket_e;
+
+  function automatic socket_e socket_of(entry_t entry, logic hit);
+    /* verilator no_inline_task */
+    if (!hit || !entry.valid) return SOCKET_I;
+    if (entry.state == DIR_SC) return SOCKET_S;
+    if (entry.state == DIR_SA) return SOCKET_UNKNOWN;
+    return SOCKET_UNIQUE;
+  endfunction
+
+  // The local rows see SCU as SC
+  function automatic entry_t local_view(entry_t entry);
+    /* verilator no_inline_task */
+    if (entry.state == DIR_SCU) entry.state = DIR_SC;
+    return entry;
+  endfunction
+
+  // Link request of the table "Local request / Socket I / S / unique", from the local row
+  function automatic logic link_needed(expect_t local_row, entry_t entry, logic hit, req_info_t req,
+                                       socket_e socket, logic answered, logic armed,
+                                       output req_op_e link_op);
+    /* verilator no_inline_task */
+    logic home = local_row.data_src inside {DATA_MEMORY, DATA_HOME_AFTER_SNOOP};
+    logic permission = 1'b0;
+    link_op = REQ_READ_ONCE;
+    if (is_stash(req)) return 1'b0;
+    case (req.opcode)
+      REQ_READ_SHARED, REQ_READ_EXCL: begin
+        permission = (socket == SOCKET_I);
+        link_op = REQ_READ_SHARED;
+      end
+      REQ_READ_UNIQUE, REQ_UPGRADE, REQ_STORE_EXCL: begin
+        if (req.opcode == REQ_STORE_EXCL && !armed) return 1'b0;
+        if (req.opcode != REQ_READ_UNIQUE && hit && named(entry, req.src)) begin
+          permission = (socket == SOCKET_S);
+          link_op = REQ_UPGRADE;
+          home = 1'b0;
+        end else begin
+          permission = (socket != SOCKET_UNIQUE);
+          link_op = REQ_READ_UNIQUE;
+        end
+      end
+      REQ_READ_ONCE: home = 1'b1;
+      default: return 1'b0;
+    endcase
+    if (permission) return 1'b1;
+    link_op = REQ_READ_ONCE;
+    return home && !answered;
+  endfunction
+
+  function automatic expect_t remote_first_pass(entry_t entry, logic hit, req_info_t req, tag_t tag,
+                                                fb_cfg_t cfg, logic armed, logic set_lost,
+                                                logic answered, line_state_e grant);
+    /* verilator no_inline_task */
+    expect_t outcome;
+    socket_e socket = socket_of(entry, hit);
+    logic granted = answered && grant != ST_I;
+    logic unique_socket;
+    logic held;
+    logic no_holder;
+    req_op_e link_op;
+    if (granted) socket = (grant == ST_S) ? SOCKET_S : SOCKET_UNIQUE;
+    unique_socket = (socket == SOCKET_UNIQUE);
+    outcome = first_pass(local_view(entry), hit, req, tag, cfg, armed, set_lost);
+    if (link_needed(outcome, entry, hit, req, socket, answered, armed, link_op)) begin
+      outcome = no_action();
+      outcome.check_rsp = 1'b0;
+      outcome.check_comp_ack = 1'b0;
+      outcome.link_req = 1'b1;
+      outcome.link_op = link_op;
+      return outcome;
+    end
+
+    // The link grant caps the local one: a ReadShared miss takes S from a shared socket
+    if (req.opcode == REQ_READ_SHARED && !hit && socket == SOCKET_S && !is_stash(req)) begin
+      outcome.grant = ST_S;
+      outcome.next = add_sharer(set_state(empty_entry(), DIR_SC), req.src);
+      outcome.next.tag = tag;
+      outcome.mon_kind = MON_NONE;
+    end
+    if (granted && grant == ST_M && outcome.grant == ST_E) outcome.grant = ST_M;
+
+    // A StoreExcl that fails after its link request keeps the socket's new state
+    if (req.opcode == REQ_STORE_EXCL && !armed && granted && unique_socket && hit &&
+        entry.state == DIR_SC) begin
+      outcome.change = 1'b1;
+      outcome.next = entry;
+    end
+
+    if (outcome.change && outcome.next.valid && outcome.next.state == DIR_SC && unique_socket)
+      outcome.next.state = DIR_SCU;
+
+    // Forwarded requests: the local part takes the line out of the socket
+    if (!is_stash(req) || stash_dropped(entry, hit, req, cfg, set_lost)) begin
+      if (req.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_ATOMIC, REQ_CLEAN_INVALID,
+                             REQ_CLEAN_SHARED}) begin
+        outcome.link_forward = 1'b1;
+        if (req.opcode != REQ_CLEAN_SHARED && req.opcode != REQ_CLEAN_INVALID) begin
+          outcome.write_memory = outcome.snoop;
+          outcome.check_write_memory = 1'b1;
+          outcome.strobed = 1'b0;
+          outcome.check_strobed = 1'b1;
+        end
+      end
+    end
+
+    held = granted || (hit && entry.valid);
+    no_holder = hit ? (outcome.change && !outcome.next.valid) : !outcome.allocate;
+    if (held && no_holder) begin
+      outcome.socket_evict = 1'b1;
+      outcome.mon_kind = MON_CLEAR_ALL;
+    end
+    return outcome;
+  endfunction
+
+  // Completion pass of a remote request: SC after a unique socket is SCU
+  function automatic expect_t remote_completion(entry_t entry, req_op_e opcode, snp_summary_t summary);
+    /* verilator no_inline_task */
+    expect_t outcome = completion_pass(local_view(entry), opcode, summary);
+    if (outcome.next.valid && outcome.next.state == DIR_SC && socket_of(entry, 1'b1) == SOCKET_UNIQUE)
+      outcome.next.state = DIR_SCU;
+    if (socket_of(entry, 1'b1) != SOCKET_I && !outcome.next.valid) begin
+      outcome.socket_evict = 1'b1;
+      outcome.mon_kind = MON_CLEAR_ALL;
+    end
+    return outcome;
+  endfunction
+
+  // LINK SNOOPS
+  typedef enum int {
+    LSNP_SHARED,
+    LSNP_CLEAN,
+    LSNP_UNIQUE,
+    LSNP_STASH
+  } lsnp_class_e;
+
+  function automatic lsnp_class_e lsnp_class(snp_op_e opcode);
+    /* verilator no_inline_task */
+    case (opcode)
+      SNP_SHARED, SNP_SHARED_FWD: return LSNP_SHARED;
+      SNP_CLEAN_SHARED: return LSNP_CLEAN;
+      SNP_STASH_SHARED, SNP_STASH_UNIQUE: return LSNP_STASH;
+      default: return LSNP_UNIQUE;
+    endcase
+  endfunction
+
+  function automatic expect_t lsnp_base();
+    /* verilator no_inline_task */
+    expect_t outcome = no_action();
+    outcome.check_rsp = 1'b0;
+    outcome.check_comp_ack = 1'b1;
+    outcome.check_grant = 1'b1;
+    return outcome;
+  endfunction
+
+  // First pass of a link snoop, table "Link snoops"
+  function automatic expect_t lsnp_first_pass(entry_t entry, logic hit, req_info_t req, logic set_lost);
+    /* verilator no_inline_task */
+    expect_t outcome = lsnp_base();
+    lsnp_class_e kind = lsnp_class(req.lsnp_op);
+    socket_e socket = socket_of(entry, hit);
+    if (!hit) begin
+      if (set_lost && kind != LSNP_STASH) begin
+        outcome.snoop = 1'b1;
+        outcome.snoop_op = SNP_CLEAN_INVALID;
+        outcome.targets = '1;
+        outcome.comp_pass = 1'b1;
+        return outcome;
+      end
+      outcome.lsnp_answer = 1'b1;
+      outcome.lsnp_kept = ST_I;
+      outcome.mon_kind = MON_CLEAR_ALL;
+      return outcome;
+    end
+    if (kind == LSNP_UNIQUE) begin
+      outcome.snoop = 1'b1;
+      outcome.snoop_op = (req.lsnp_op == SNP_CLEAN_INVALID) ? SNP_CLEAN_INVALID : SNP_UNIQUE;
+      outcome.targets = holders(entry);
+      outcome.comp_pass = 1'b1;
+      return outcome;
+    end
+    if (entry.state inside {DIR_SD, DIR_UX} && kind != LSNP_STASH) begin
+      outcome.snoop = 1'b1;
+      outcome.snoop_op = (kind == LSNP_SHARED) ? SNP_SHARED : SNP_CLEAN_SHARED;
+      outcome.targets = agent_bit(entry.owner);
+      outcome.comp_pass = 1'b1;
+      return outcome;
+    end
+    outcome.lsnp_answer = 1'b1;
+    if (kind == LSNP_SHARED || socket == SOCKET_S) outcome.lsnp_kept = ST_S;
+    else outcome.lsnp_kept = ST_E;
+    if (kind == LSNP_SHARED && entry.state == DIR_SCU) begin
+      outcome.change = 1'b1;
+      outcome.next = entry;
+      outcome.next.state = DIR_SC;
+    end
+    return outcome;
+  endfunction
+
+  // Completion pass of a link snoop: the entry after the local snoop summary, with the socket state
+  // of the last column
+  function automatic expect_t lsnp_completion(entry_t entry, req_info_t req, snp_summary_t summary);
+    /* verilator no_inline_task */
+    expect_t outcome = lsnp_base();
+    lsnp_class_e kind = lsnp_class(req.lsnp_op);
+    outcome.lsnp_answer = 1'b1;
+    outcome.change = 1'b1;
+    if (kind == LSNP_UNIQUE || !entry.valid) begin
+      outcome.next = empty_entry();
+    end else if (kind == LSNP_CLEAN && summary.owner_kept == ST_E) begin
+      outcome.change = 1'b0;
+      outcome.next = entry;
+    end else if (summary.owner_kept != ST_I) begin
+      outcome.next = add_sharer(set_state(entry, DIR_SC), entry.owner);
+    end else begin
+      outcome.next = set_state(entry, sharers_empty(entry) ? DIR_I : DIR_SC);
+    end
+    if (outcome.next.valid && kind == LSNP_CLEAN) outcome.next.state = DIR_SCU;
+    if (!outcome.next.valid) begin
+      outcome.lsnp_kept = ST_I;
+      outcome.mon_kind = MON_CLEAR_ALL;
+    end else begin
+      outcome.lsnp_kept = (kind == LSNP_CLEAN) ? ST_E : ST_S;
+    end
+    return outcome;
   endfunction
 
 endpackage

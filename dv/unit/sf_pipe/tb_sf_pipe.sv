@@ -205,6 +205,10 @@ module tb_sf_pipe;
     int hold_for = -1;  // cycles from the first pass to completion, random when negative
     int answer = -1;  // stash target's answer: 1 accept, 0 decline, random when negative
     logic read_err = 1'b0;  // partial write stash: old line read from memory with an error
+    logic answered = 1'b0;  // the link answer of a link-first pass is in
+    line_state_e link_grant = ST_I;
+    int grant_pick = -1;  // link grant or link snoop answer chosen by a directed test
+    logic passing = 1'b0;  // link snoop that passes a transaction waiting for its link answer
     pass_note_t notes[$];
 
     function new(int unsigned id, slot_t slot, req_op_e opcode, line_t line, agent_t agent,
@@ -217,6 +221,7 @@ module tb_sf_pipe;
       req.txn_id = txn_t'($urandom);
       req.line = line;
       req.qos = class_t'($urandom);
+      req.remote = line_remote(line);
       kind = PIPE_LOOKUP;
       created = now;
       due = now;
@@ -388,7 +393,8 @@ module tb_sf_pipe;
   int unsigned seen_tag_lost_broadcast = 0;
   int unsigned seen_stash[string];  // stash outcomes by kind
   logic stash_requests = 1'b0;  // random requests include write stashes and StashOnce
-  logic [1:0] stash_perf_next = '0;  // offer and drop counts due from the register in the next cycle
+  logic [2:0] stash_perf_next = '0;  // offer, drop and remote drop counts due from the register next cycle
+  int unsigned seen_remote[string];  // outcomes of remote lines by kind
 
   // Sampled at the clock edge, before the DUT updates
   logic s_hi_accept;
@@ -453,6 +459,13 @@ module tb_sf_pipe;
   logic watch_valid = 1'b0;  // moved line whose lookup distance to the move is recorded
   line_t watch_line;
   longint watch_p0 = -1;
+
+  // Remote lines carry tag bit 28, which the address map of sf_pipe_remote covers
+  localparam int unsigned RemoteTagBit = 28;
+
+  function automatic logic line_remote(line_t line);
+    return line_tag(line)[RemoteTagBit];
+  endfunction
 
   // HELPERS
   function automatic void fail(string message);
@@ -599,6 +612,8 @@ module tb_sf_pipe;
     op.way  = txn.way;
     op.snp  = txn.summary;
     op.stash_read_err = txn.read_err;
+    op.link_answered = txn.answered;
+    op.link_grant = txn.link_grant;
     return op;
   endfunction
 
@@ -973,12 +988,29 @@ module tb_sf_pipe;
         s_result.cancel_spec != outcome.forward) begin
       fail_kind("cancel_spec", $sformatf("%s: cancel_spec %0b", who, s_result.cancel_spec));
     end
-    if (kind == PIPE_LOOKUP && s_result.snoop_requester != (outcome.snoop && outcome.targets[txn.req.src])) begin
+    if (kind == PIPE_LOOKUP &&
+        s_result.snoop_requester != (outcome.snoop && outcome.targets[txn.req.src] && !txn.req.link_snoop)) begin
       fail_kind("snoop_requester", $sformatf("%s: snoop_requester %0b", who, s_result.snoop_requester));
     end
     if (s_result.tag_lost_set && !tag_lost.exists(line_set(txn.req.line)))
       fail_kind("tag_lost", $sformatf("%s: tag-lost set reported", who));
     if (s_result.rsp_err) fail_kind({"check 14 ", key}, $sformatf("%s: error response", who));
+    if (s_result.link_req != outcome.link_req || (outcome.link_req && s_result.link_op != outcome.link_op)) begin
+      fail_kind({"link first ", key}, $sformatf("%s: link_req %0b %s, expected %0b %s", who, s_result.link_req,
+                s_result.link_op.name(), outcome.link_req, outcome.link_op.name()));
+    end
+    if (s_result.socket_evict != outcome.socket_evict)
+      fail_kind({"socket evict ", key}, $sformatf("%s: socket_evict %0b, expected %0b", who, s_result.socket_evict,
+                                                 outcome.socket_evict));
+    if (s_result.link_forward != outcome.link_forward)
+      fail_kind({"link forward ", key}, $sformatf("%s: link_forward %0b, expected %0b", who, s_result.link_forward,
+                                                 outcome.link_forward));
+    if (s_result.lsnp_answer != outcome.lsnp_answer ||
+        (outcome.lsnp_answer && s_result.lsnp_kept != outcome.lsnp_kept)) begin
+      fail_kind({"link snoop answer ", key}, $sformatf("%s %s: lsnp_answer %0b kept %s, expected %0b %s", who,
+                txn.req.lsnp_op.name(), s_result.lsnp_answer, s_result.lsnp_kept.name(), outcome.lsnp_answer,
+                outcome.lsnp_kept.name()));
+    end
     if (s_result.stash_offer != outcome.stash_offer || s_result.stash_after_snoops != outcome.stash_after ||
         s_result.stash_drop != outcome.stash_drop) begin
       fail_kind({"stash verdict ", key}, $sformatf("%s to %0d: offer %0b after snoops %0b drop %0b, expected %0b %0b %0b",
@@ -1082,9 +1114,13 @@ module tb_sf_pipe;
       if (s_result.replay != REPLAY_NONE || !s_result.wait_backinv)
         fail($sformatf("slot %0d hit an SA entry: replay %s wait_backinv %0b", txn.slot, s_result.replay.name(),
                        s_result.wait_backinv));
-      if (s_snoop_valid || s_mon_update_valid || s_result.stash_offer || s_result.stash_after_snoops ||
-          s_result.stash_drop)
+      if (s_snoop_valid || (s_mon_update_valid && !txn.req.remote) || s_result.stash_offer ||
+          s_result.stash_after_snoops || s_result.stash_drop || s_result.link_req)
         fail($sformatf("slot %0d hit an SA entry and acted on it", txn.slot));
+      // The broadcast ends a remote line's socket copy, so its monitors are cleared
+      if (txn.req.remote && !txn.req.link_snoop &&
+          (!s_mon_update_valid || s_mon_update.kind != MON_CLEAR_ALL || s_mon_update.line != line))
+        fail($sformatf("slot %0d hit the SA entry of a remote line without clearing its monitors", txn.slot));
       if (expect_bi) fail("two back-invalidations expected from one P5");
       expect_bi = 1'b1;
       expect_bi_txn = txn;
@@ -1107,12 +1143,22 @@ module tb_sf_pipe;
         fail($sformatf("completion pass of slot %0d lost its entry", txn.slot));
         return;
       end
-      if (is_stash(txn.req)) begin
+      if (txn.req.link_snoop) begin
+        outcome = lsnp_completion(dir[set][way], txn.req, txn.summary);
+      end else if (is_stash(txn.req)) begin
         outcome = stash_completion(dir[set][way], hit, txn.req, txn.summary, tag_lost.exists(set), lost_body,
                                    txn.read_err);
+      end else if (txn.req.remote) begin
+        outcome = remote_completion(dir[set][way], txn.req.opcode, txn.summary);
       end else begin
         outcome = completion_pass(dir[set][way], txn.req.opcode, txn.summary);
       end
+    end else if (txn.req.link_snoop) begin
+      outcome = lsnp_first_pass(hit ? dir[set][way] : empty_entry(), hit, txn.req, tag_lost.exists(set));
+    end else if (txn.req.remote) begin
+      outcome = remote_first_pass(hit ? dir[set][way] : empty_entry(), hit, txn.req, line_tag(line), cfg_i,
+                                  txn.armed, tag_lost.exists(set), txn.answered, txn.link_grant);
+      if (!hit && tag_lost.exists(set) && !outcome.link_req) outcome = tag_lost_miss(outcome, txn.req);
     end else begin
       outcome = first_pass(hit ? dir[set][way] : empty_entry(), hit, txn.req, line_tag(line), cfg_i, txn.armed,
                            tag_lost.exists(set));
@@ -1156,8 +1202,12 @@ module tb_sf_pipe;
     check_fields(txn, pass.kind, outcome);
     if (check_comp_answer && pass.kind == PIPE_COMPLETE && !is_stash(txn.req)) check_answer(txn);
     if (lost_body) dir[set][way] = empty_entry();  // SA from now on, and its set is not used again
-    stash_perf_next = {outcome.stash_drop, outcome.stash_offer};
+    stash_perf_next = {outcome.stash_drop_remote, outcome.stash_drop, outcome.stash_offer};
+    if (txn.req.remote) note_remote(txn, pass.kind, outcome, hit);
     if (is_stash(txn.req)) note_stash(txn, pass.kind, outcome, hit);
+
+    // A transaction that waited for a link answer holds the way it hit until this pass
+    if (pass.kind == PIPE_LOOKUP && txn.holds_way) release_way(txn);
 
     // Allocation and victim
     if (outcome.allocate) begin
@@ -1187,14 +1237,25 @@ module tb_sf_pipe;
     end else if (hit) begin
       note_touch(set, p4, way_bit(way), 1'b1);
       if (outcome.change) dir[set][way] = outcome.next;
-      if (pass.kind == PIPE_LOOKUP) hold_way(txn, way_t'(way));
+      // A passing link snoop works in the way that the passed transaction holds
+      if (pass.kind == PIPE_LOOKUP && !txn.passing) hold_way(txn, way_t'(way));
     end
     if (outcome.next.coarse && outcome.change) seen_coarse++;
     if (outcome.next.mig_grant && outcome.change && pass.kind == PIPE_LOOKUP) seen_mig_grant++;
 
     // Next step of the transaction. A stash makes its offer pass once the snoops are in, and an
-    // answer pass where the protocol notes ask for one, and now and then where they do not.
-    if (is_stash(txn.req) && outcome.stash_after) begin
+    // answer pass where the protocol notes ask for one, and now and then where they do not. A
+    // link-first pass looks up again once the link answer is in.
+    if (outcome.link_req) begin
+      txn.answered = 1'b1;
+      txn.link_grant = link_answer(outcome.link_op, txn.grant_pick);
+      txn.phase = TXN_REPLAY;
+      txn.due = cycle + 3 + $urandom_range(30);
+    end else if (txn.req.link_snoop && outcome.comp_pass) begin
+      txn.phase = TXN_COMP_WAIT;
+      txn.due = cycle + 3 + $urandom_range(30);
+      txn.summary = lsnp_summary(txn.req, hit ? dir[set][way] : empty_entry(), txn.grant_pick);
+    end else if (is_stash(txn.req) && outcome.stash_after) begin
       txn.phase = TXN_COMP_WAIT;
       txn.due = cycle + 3 + $urandom_range(30);
       txn.summary = stash_summary(txn.req, dir[set][txn.way], outcome.snoop);
@@ -1241,6 +1302,58 @@ module tb_sf_pipe;
     else if (outcome.change) how = "entry freed";
     else how = "nothing";
     seen_stash[{txn.req.opcode.name(), " ", what, " ", where, " ", how}]++;
+  endfunction
+
+  // Link grants of the table "Link answer / Socket state / Local request and first pass"
+  function automatic line_state_e link_answer(req_op_e link_op, int pick);
+    logic higher = (pick >= 0) ? pick[0] : 1'($urandom_range(1));
+    case (link_op)
+      REQ_READ_SHARED: return higher ? ST_E : ST_S;
+      REQ_READ_UNIQUE: return higher ? ST_M : ST_E;
+      REQ_UPGRADE: return ST_E;
+      default: return ST_I;
+    endcase
+  endfunction
+
+  // Local snoop answers of a link snoop: the owner keeps E only from UX under SNP_CLEAN_SHARED
+  function automatic snp_summary_t lsnp_summary(req_info_t req, entry_t entry, int pick);
+    snp_summary_t summary = '0;
+    summary.count = 1;
+    if (lsnp_class(req.lsnp_op) == LSNP_UNIQUE) return summary;
+    case ((pick >= 0) ? pick % 3 : $urandom_range(2))
+      0: summary.owner_kept = (lsnp_class(req.lsnp_op) == LSNP_CLEAN && entry.state == DIR_UX) ? ST_E : ST_S;
+      1: begin
+        summary.owner_kept = ST_S;
+        summary.data_to_home = 1'b1;
+        summary.dirty = 1'b1;
+      end
+      default: summary.owner_kept = ST_I;
+    endcase
+    return summary;
+  endfunction
+
+  // Strings are set one branch at a time, as in note_stash
+  function automatic void note_remote(txn_c txn, pipe_kind_e kind, expect_t outcome, logic hit);
+    entry_t entry = entry_of(txn.req.line);
+    string what;
+    string where;
+    string how;
+    if (txn.req.link_snoop) what = txn.req.lsnp_op.name();
+    else what = txn.req.opcode.name();
+    if (kind == PIPE_COMPLETE) what = {what, " completion"};
+    else if (txn.answered) what = {what, " answered ", txn.link_grant.name()};
+    else what = {what, " first"};
+    if (hit) where = entry.state.name();
+    else where = "miss";
+    if (outcome.link_req) how = {"link ", outcome.link_op.name()};
+    else if (outcome.lsnp_answer) how = {"answer ", outcome.lsnp_kept.name()};
+    else if (outcome.snoop) how = "local snoop";
+    else how = "served";
+    if (outcome.socket_evict) how = {how, " evict"};
+    if (outcome.link_forward) how = {how, " forward"};
+    if (outcome.stash_drop) how = {how, " stash drop"};
+    if (outcome.change && outcome.next.valid) how = {how, " to ", outcome.next.state.name()};
+    seen_remote[{what, " ", where, ": ", how}]++;
   endfunction
 
   function automatic snp_summary_t random_summary(req_op_e opcode, entry_t entry);
@@ -1378,9 +1491,11 @@ module tb_sf_pipe;
     check_backinv();
 
     // Stash counters leave a register one cycle after P4
-    if (s_perf[PERF_STASH_OFFER] != stash_perf_next[0] || s_perf[PERF_STASH_DROP] != stash_perf_next[1])
-      fail($sformatf("stash counters offer %0b drop %0b, expected %0b %0b", s_perf[PERF_STASH_OFFER],
-                     s_perf[PERF_STASH_DROP], stash_perf_next[0], stash_perf_next[1]));
+    if (s_perf[PERF_STASH_OFFER] != stash_perf_next[0] || s_perf[PERF_STASH_DROP] != stash_perf_next[1] ||
+        s_perf[PERF_STASH_DROP_REMOTE] != stash_perf_next[2])
+      fail($sformatf("stash counters offer %0b drop %0b remote drop %0b, expected %0b %0b %0b",
+                     s_perf[PERF_STASH_OFFER], s_perf[PERF_STASH_DROP], s_perf[PERF_STASH_DROP_REMOTE],
+                     stash_perf_next[0], stash_perf_next[1], stash_perf_next[2]));
     stash_perf_next = '0;
 
     // P4 outputs
@@ -2258,6 +2373,30 @@ module tb_sf_pipe;
     return make_line(tag_t'(32'h100 + index), set);
   endfunction
 
+  function automatic line_t remote_line(int unsigned index, set_t set);
+    return make_line(tag_t'((32'h1 << RemoteTagBit) | (32'h100 + index)), set);
+  endfunction
+
+  // LINK SNOOPS
+  int unsigned remote_percent = 0;  // random requests on the remote twin of a line
+  int unsigned lsnp_percent = 0;  // random operations on a remote line that are link snoops
+
+  // A link snoop carries the remote requester in src and no opcode
+  function automatic txn_c new_lsnp(line_t line, snp_op_e opcode);
+    txn_c txn = new_txn(REQ_READ_SHARED, line, random_agent());
+    if (txn == null) return null;
+    txn.req.link_snoop = 1'b1;
+    txn.req.lsnp_op = opcode;
+    txn.req.remote = 1'b1;
+    return txn;
+  endfunction
+
+  function automatic snp_op_e random_lsnp_op();
+    snp_op_e choices[7] = '{SNP_SHARED, SNP_SHARED_FWD, SNP_CLEAN_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID,
+                            SNP_UNIQUE_FWD, SNP_UNIQUE_FWD_CLEAN};
+    return choices[$urandom_range(6)];
+  endfunction
+
   // Random requests are made at the start of the cycle work, so that the request generator has
   // one call site. Each call site of a routine is a copy in the Verilator build.
   set_t traffic_sets[$];
@@ -2278,8 +2417,10 @@ module tb_sf_pipe;
     if (active.size() < max_active && $urandom_range(99) < issue_percent) begin
       set_t  set = traffic_sets[$urandom_range(traffic_sets.size()-1)];
       line_t line = test_line($urandom_range(traffic_lines - 1), set);
+      if ($urandom_range(99) < remote_percent) line = remote_line($urandom_range(traffic_lines - 1), set);
       if ((!line_busy(line) || $urandom_range(99) < chain_percent) && free_slot() >= 0) begin
-        void'(random_request(line));
+        if (line_remote(line) && $urandom_range(99) < lsnp_percent) void'(new_lsnp(line, random_lsnp_op()));
+        else void'(random_request(line));
         traffic_left--;
       end
     end
@@ -4069,6 +4210,278 @@ module tb_sf_pipe;
     foreach (seen_write_clean[what]) $display("WriteClean %s: %0d", what, seen_write_clean[what]);
   endtask
 
+  // REMOTE LINES
+  localparam agent_t Gateway = agent_t'(NumAgents - 1);
+
+  // The map covers every line with the remote tag bit, and the link is enabled
+  function automatic void link_setup();
+    cfg_i.link.enable = 1'b1;
+    cfg_i.link.gateway_id = Gateway;
+    cfg_i.map[2].enable = 1'b1;
+    cfg_i.map[2].base = map_addr_t'(1) << (RemoteTagBit - (LineW - MapAddrW - SetW));
+    cfg_i.map[2].size = cfg_i.map[2].base;
+    cfg_i.map[2].limit = map_limit_t'(cfg_i.map[2].base) + map_limit_t'(cfg_i.map[2].size);
+  endfunction
+
+  // One request with the link grant chosen: 0 the lower state, 1 the higher
+  task automatic remote_serial(req_op_e opcode, line_t line, agent_t agent, int pick = -1);
+    txn_c txn = new_txn(opcode, line, agent);
+    if (txn != null) txn.grant_pick = pick;
+    wait_phase(txn, TXN_DONE);
+  endtask
+
+  task automatic link_snoop(line_t line, snp_op_e opcode, int pick = -1);
+    txn_c txn = new_lsnp(line, opcode);
+    if (txn != null) txn.grant_pick = pick;
+    wait_phase(txn, TXN_DONE);
+  endtask
+
+  // A link snoop passes a request that waits for its link answer and changes the entry under it.
+  // The request's pass after the answer then runs on the entry as the snoop left it.
+  task automatic link_snoop_passes(req_op_e opcode, line_t line, agent_t agent, snp_op_e snoop, int pick,
+                                   logic drop_monitor = 1'b0);
+    txn_c txn = new_txn(opcode, line, agent);
+    txn_c passer;
+    if (txn == null) return;
+    txn.grant_pick = pick;
+    while (!(txn.answered && txn.phase == TXN_REPLAY) && txn.phase != TXN_DONE && cycle <= max_cycles) step();
+    if (txn.phase == TXN_DONE) begin
+      fail($sformatf("%s on line %h sent no link request to pass", opcode.name(), line));
+      return;
+    end
+    txn.due = cycle + 1000000;
+    passer = new_lsnp(line, snoop);
+    if (passer == null) return;
+    passer.passing = 1'b1;
+    passer.grant_pick = 2;
+    void'(chains[line].pop_back());
+    chains[line].push_front(passer);
+    wait_phase(passer, TXN_DONE);
+    if (drop_monitor) monitor_valid[agent] = 1'b0;
+    txn.due = cycle;
+    wait_phase(txn, TXN_DONE);
+    seen_remote[{"passed ", opcode.name(), " by ", snoop.name()}]++;
+  endtask
+
+  // Entry states of a fresh remote line: 0 miss, 1 SC {A}, 2 SC {A, B}, 3 SCU {A}, 4 UX A,
+  // 5 SD owner A with B, 6 SCU {A, B}
+  localparam agent_t RemoteA = 2;
+  localparam agent_t RemoteB = 5;
+
+  task automatic remote_prepare(line_t line, int unsigned kind);
+    case (kind)
+      1: remote_serial(REQ_READ_SHARED, line, RemoteA, 0);
+      2: begin
+        remote_serial(REQ_READ_SHARED, line, RemoteA, 0);
+        remote_serial(REQ_READ_SHARED, line, RemoteB);
+      end
+      3: remote_serial(REQ_READ_EXCL, line, RemoteA, 1);
+      4: remote_serial(REQ_READ_SHARED, line, RemoteA, 1);
+      5: begin
+        remote_serial(REQ_READ_SHARED, line, RemoteA, 1);
+        forwarded_read(line, RemoteB, 1);
+      end
+      6: begin
+        remote_serial(REQ_READ_EXCL, line, RemoteA, 1);
+        remote_serial(REQ_READ_SHARED, line, RemoteB);
+      end
+      default: ;
+    endcase
+    drain();
+  endtask
+
+  function automatic logic remote_state_ok(line_t line, int unsigned kind);
+    entry_t entry = entry_of(line);
+    case (kind)
+      0: return !entry.valid;
+      1, 2: return entry.valid && entry.state == DIR_SC;
+      3, 6: return entry.valid && entry.state == DIR_SCU;
+      4: return entry.valid && entry.state == DIR_UX;
+      default: return entry.valid && entry.state == DIR_SD;
+    endcase
+  endfunction
+
+  // Every request on every socket state, with each link grant
+  task automatic remote_rows();
+    req_op_e types[14] = '{REQ_READ_SHARED, REQ_READ_EXCL, REQ_READ_UNIQUE, REQ_UPGRADE, REQ_STORE_EXCL,
+                           REQ_READ_ONCE, REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_WRITE_CLEAN,
+                           REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_ATOMIC, REQ_CLEAN_INVALID,
+                           REQ_CLEAN_SHARED};
+    int unsigned index = 0;
+    foreach (types[type_index]) begin
+      for (int unsigned kind = 0; kind < 7; kind++) begin
+        for (int unsigned who = 0; who < 3; who++) begin
+          for (int pick = 0; pick < 2; pick++) begin
+            set_t set = make_set(90 + kind, type_index % BanksPerPipe);
+            line_t line = remote_line(index++, set);
+            agent_t agent = (who == 0) ? RemoteA : (who == 1) ? RemoteB : agent_t'(9);
+            remote_prepare(line, kind);
+            if (!remote_state_ok(line, kind)) fail($sformatf("remote line %h not prepared as state %0d", line, kind));
+            // A StoreExcl of a holder finds its monitor armed when a ReadExcl came first
+            if (types[type_index] == REQ_STORE_EXCL && pick == 1) begin
+              remote_serial(REQ_READ_EXCL, line, agent, 1);
+            end
+            remote_serial(types[type_index], line, agent, pick);
+            drain();
+            // Leave the set for the next line
+            if (entry_of(line).valid) remote_serial(REQ_CLEAN_INVALID, line, agent_t'(9));
+            drain();
+          end
+        end
+      end
+    end
+  endtask
+
+  // Every link snoop on every socket state
+  task automatic remote_link_snoops();
+    snp_op_e types[9] = '{SNP_SHARED, SNP_SHARED_FWD, SNP_CLEAN_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID,
+                          SNP_UNIQUE_FWD, SNP_UNIQUE_FWD_CLEAN, SNP_STASH_SHARED, SNP_STASH_UNIQUE};
+    int unsigned index = 0;
+    foreach (types[type_index]) begin
+      for (int unsigned kind = 0; kind < 7; kind++) begin
+        for (int round = 0; round < 3; round++) begin
+          set_t set = make_set(100 + kind, type_index % BanksPerPipe);
+          line_t line = remote_line(200 + index++, set);
+          remote_prepare(line, kind);
+          link_snoop(line, types[type_index], round + index % 2);
+          // A request after the snoop sees the socket state the snoop left
+          remote_serial(REQ_READ_UNIQUE, line, agent_t'(9), round);
+          drain();
+          remote_serial(REQ_CLEAN_INVALID, line, agent_t'(9));
+          drain();
+        end
+      end
+    end
+  endtask
+
+  // Stashes of remote lines, and stashes to the gateway agent
+  task automatic remote_stashes();
+    req_op_e types[4] = '{REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_STASH_ONCE_SHARED,
+                          REQ_STASH_ONCE_UNIQUE};
+    foreach (types[type_index]) begin
+      for (int unsigned kind = 0; kind < 7; kind += 3) begin
+        set_t set = make_set(110, type_index);
+        line_t line = remote_line(300 + 8 * type_index + kind, set);
+        line_t local_line = test_line(300 + 8 * type_index + kind, set);
+        remote_prepare(line, kind);
+        stash(types[type_index], line, agent_t'(11), agent_t'(9), 1);
+        drain();
+        stash_prepare(local_line, kind);
+        drain();
+        stash(types[type_index], local_line, agent_t'(11), Gateway, 1);
+        drain();
+      end
+    end
+  endtask
+
+  // Link snoops that pass a waiting request
+  task automatic remote_passing();
+    set_t set = make_set(112, 1);
+    for (int pick = 0; pick < 2; pick++) begin
+      line_t line = remote_line(400 + 8 * pick, set);
+      // The shared socket is taken: the ReadOnce answer leaves a miss, which asks again
+      remote_prepare(line, 1);
+      link_snoop_passes(REQ_READ_SHARED, line, RemoteB, SNP_UNIQUE, pick);
+      drain();
+      remote_serial(REQ_CLEAN_INVALID, line, agent_t'(9));
+
+      // The Upgrade's entry lost R, so it is served as a ReadUnique with the link data
+      line = remote_line(401 + 8 * pick, set);
+      remote_prepare(line, 1);
+      link_snoop_passes(REQ_UPGRADE, line, RemoteA, SNP_UNIQUE, pick);
+      drain();
+      remote_serial(REQ_CLEAN_INVALID, line, agent_t'(9));
+
+      // A StoreExcl whose monitor the snoop cleared fails and ends the socket's new copy
+      line = remote_line(402 + 8 * pick, set);
+      remote_prepare(line, 1);
+      remote_serial(REQ_READ_EXCL, line, RemoteA);
+      link_snoop_passes(REQ_STORE_EXCL, line, RemoteA, SNP_UNIQUE, pick);
+      drain();
+      remote_serial(REQ_CLEAN_INVALID, line, agent_t'(9));
+
+      // A StoreExcl that fails on the entry still held keeps the unique socket as SCU
+      line = remote_line(403 + 8 * pick, set);
+      remote_prepare(line, 1);
+      remote_serial(REQ_READ_EXCL, line, RemoteA);
+      link_snoop_passes(REQ_STORE_EXCL, line, RemoteA, SNP_SHARED, pick, 1'b1);
+      if (entry_of(line).state != DIR_SCU) fail($sformatf("failed StoreExcl left line %h %s", line,
+                                                          entry_of(line).state.name()));
+      drain();
+      remote_serial(REQ_CLEAN_INVALID, line, agent_t'(9));
+
+      // A ReadUnique from a shared socket finds a miss after the remote home's snoop
+      line = remote_line(404 + 8 * pick, set);
+      remote_prepare(line, 2);
+      link_snoop_passes(REQ_READ_UNIQUE, line, agent_t'(9), SNP_UNIQUE, pick);
+      drain();
+      remote_serial(REQ_CLEAN_INVALID, line, agent_t'(9));
+
+      // The owner's ReadExcl on UX: the snoop leaves a miss, and the pass asks for ReadShared
+      line = remote_line(405 + 8 * pick, set);
+      remote_prepare(line, 4);
+      link_snoop_passes(REQ_READ_EXCL, line, RemoteA, SNP_SHARED, pick);
+      drain();
+      remote_serial(REQ_CLEAN_INVALID, line, agent_t'(9));
+    end
+  endtask
+
+  task automatic report_remote();
+    foreach (seen_remote[kind]) $display("remote: %s: %0d", kind, seen_remote[kind]);
+  endtask
+
+  task automatic test_remote();
+    string needed[$];
+    map_macros('1);
+    link_setup();
+    remote_rows();
+    remote_link_snoops();
+    remote_stashes();
+    remote_passing();
+    drain();
+    report_remote();
+    needed = '{"REQ_READ_SHARED first miss: link REQ_READ_SHARED", "REQ_READ_SHARED answered ST_S miss: served to DIR_SC",
+               "REQ_READ_SHARED answered ST_E miss: served to DIR_UX", "REQ_READ_EXCL answered ST_E miss: served to DIR_SCU",
+               "REQ_READ_UNIQUE first DIR_SC: link REQ_READ_UNIQUE", "REQ_READ_UNIQUE first DIR_SCU: link REQ_READ_ONCE",
+               "REQ_UPGRADE first DIR_SC: link REQ_UPGRADE", "REQ_UPGRADE answered ST_E DIR_SC: local snoop to DIR_UX",
+               "REQ_READ_UNIQUE answered ST_M miss: served to DIR_UX", "REQ_READ_ONCE first DIR_UX: link REQ_READ_ONCE",
+               "REQ_EVICT_CLEAN first DIR_SC: served evict", "REQ_EVICT_DIRTY first DIR_UX: served evict",
+               "REQ_WRITE_UNIQUE_FULL first DIR_SC: local snoop evict forward", "REQ_ATOMIC first miss: served forward",
+               "REQ_CLEAN_SHARED first DIR_UX: local snoop forward",
+               "SNP_SHARED first DIR_SCU: answer ST_S to DIR_SC", "SNP_SHARED first DIR_SC: answer ST_S",
+               "SNP_CLEAN_SHARED first DIR_SCU: answer ST_E", "SNP_UNIQUE first DIR_SCU: local snoop",
+               "SNP_UNIQUE completion DIR_SCU: answer ST_I", "SNP_SHARED completion DIR_UX: answer ST_S to DIR_SC",
+               "SNP_CLEAN_SHARED completion DIR_SD: answer ST_E to DIR_SCU", "SNP_UNIQUE_FWD first miss: answer ST_I",
+               "REQ_STASH_ONCE_SHARED first miss: served stash drop",
+               "REQ_WRITE_UNIQUE_FULL first DIR_SCU: local snoop evict forward stash drop",
+               "REQ_READ_SHARED answered ST_I miss: link REQ_READ_SHARED", "REQ_UPGRADE answered ST_E miss: served to DIR_UX",
+               "REQ_STORE_EXCL answered ST_E miss: served evict", "REQ_STORE_EXCL answered ST_E DIR_SC: served to DIR_SCU",
+               "REQ_READ_EXCL answered ST_I miss: link REQ_READ_SHARED"};
+    foreach (needed[index]) begin
+      if (!seen_remote.exists(needed[index])) fail($sformatf("remote case not reached: %s", needed[index]));
+    end
+    audit();
+  endtask
+
+  // Random requests on local lines and their remote twins, with link snoops
+  task automatic test_remote_random();
+    set_t sets[$];
+    sets.push_back(make_set(58, 0));
+    sets.push_back(make_set(58, 2));
+    sets.push_back(make_set(59, 1));
+    link_setup();
+    all_requests = 1'b1;
+    stash_requests = 1'b1;
+    remote_percent = 60;
+    lsnp_percent = 25;
+    chain_percent = 20;
+    random_traffic(sets, SfWays, 4000);
+    drain();
+    audit();
+    report_remote();
+    if (seen_remote.num() < 40) fail($sformatf("only %0d remote outcomes reached", seen_remote.num()));
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "sf_pipe_basic";
@@ -4154,6 +4567,8 @@ module tb_sf_pipe;
       "sf_pipe_stash": test_stash();
       "sf_pipe_stash_random": test_stash_random();
       "sf_pipe_write_clean": test_write_clean();
+      "sf_pipe_remote": test_remote();
+      "sf_pipe_remote_random": test_remote_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
