@@ -17,6 +17,8 @@ rtl/fb_trk_cam.sv
 rtl/fb_trk_port.sv
 rtl/fb_trk_rsp.sv
 rtl/fb_trk_out.sv
+rtl/fb_trk_link.sv
+rtl/fb_trk_lsnp.sv
 rtl/fb_tracker.sv
 rtl/fb_sf_victim.sv
 rtl/fb_sf_stash.sv

@@ -3,7 +3,10 @@ module fb_tracker
   import fb_pkg::*;
   import fb_trk_pkg::*;
 #(
-  parameter type rsp_flit_t = fb_rsp_flit_t
+  parameter type req_flit_t = fb_req_flit_t,
+  parameter type snp_flit_t = fb_snp_flit_t,
+  parameter type rsp_flit_t = fb_rsp_flit_t,
+  parameter type dat_flit_t = fb_dat_flit_t
 ) (
   input  logic clk_i,
   input  logic rst_ni,
@@ -102,6 +105,40 @@ module fb_tracker
   output logic rsp_valid_o,
   output rsp_flit_t rsp_flit_o,
   input  logic rsp_credit_i,
+
+  // Link requests to the link unit. The inputs rest idle when left open, as in a slice without
+  // the link.
+  output logic link_req_valid_o,
+  input  logic link_req_ready_i = 1'b0,
+  output req_flit_t link_req_o,  // src and txn_id filled in by the link unit
+  output slot_t link_req_slot_o,
+  output logic [TrkEntries-1:0] link_expect_o,  // slots waiting for a link answer
+
+  // Answers of the remote home for tracker slots
+  input  logic link_rsp_valid_i = 1'b0,  // RSP_COMP or RSP_COMP_DBID, slot field the remote slot
+  input  slot_t link_rsp_slot_i = '0,
+  input  rsp_flit_t link_rsp_i = '0,
+  input  logic link_retry_valid_i = 1'b0,
+  input  slot_t link_retry_slot_i = '0,
+  input  class_t link_retry_class_i = '0,
+  input  logic link_grant_valid_i = 1'b0,  // RSP_CREDIT_GRANT of a class
+  input  class_t link_grant_class_i = '0,
+  input  logic bi_link_retried_i = 1'b0,  // the next class-0 grant belongs to fb_backinv
+
+  // LDAT in flits written into tracker slots
+  input  logic link_arrival_valid_i = 1'b0,
+  input  dat_arrival_t link_arrival_i = '0,
+
+  // Link snoops, head of the link unit's snoop queue
+  input  logic lsnp_valid_i = 1'b0,
+  input  snp_flit_t lsnp_i = '0,
+  output logic lsnp_ready_o,
+
+  // LRSP out: link snoop answers without data and link CompAcks
+  output logic link_answer_valid_o,
+  output rsp_flit_t link_answer_o,  // src filled in by the link unit
+  input  logic link_answer_ready_i = 1'b0,
+  output err_event_t link_err_o,
 
   output agent_mask_t agent_busy_o,  // agent has a transaction in flight
   output logic idle_o,
@@ -212,6 +249,9 @@ module fb_tracker
   slot_t alloc_slot_q;
   logic free_q;
   logic admit;
+  logic alloc_any;  // a request or a link snoop takes the entry
+  logic lsnp_turn;  // the cycle is held for a link snoop
+  logic lsnp_take;
   entry_mask_t free_mask;
   entry_mask_t free_after_admit;
   entry_mask_t alloc_onehot;
@@ -223,16 +263,17 @@ module fb_tracker
     free_after_admit[index_of(alloc_slot_q)] = 1'b0;
     alloc_slot_onehot = '0;
     alloc_slot_onehot[index_of(alloc_slot_q)] = 1'b1;
-    alloc_onehot = admit ? alloc_slot_onehot : '0;
+    alloc_onehot = alloc_any ? alloc_slot_onehot : '0;
   end
 
-  assign admit = admit_valid_i && free_q;
+  assign admit = admit_valid_i && free_q && !lsnp_turn;
+  assign alloc_any = admit || lsnp_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_slot_q <= '0;
       free_q <= 1'b0;
-    end else if (admit) begin
+    end else if (alloc_any) begin
       alloc_slot_q <= first_slot(free_after_admit);
       free_q <= |free_after_admit;
     end else begin
@@ -241,7 +282,7 @@ module fb_tracker
     end
   end
 
-  assign free_o = free_q;
+  assign free_o = free_q && !lsnp_turn;
   assign alloc_slot_o = alloc_slot_q;
 
   // ==========================================================================
@@ -249,6 +290,8 @@ module fb_tracker
   // ==========================================================================
 
   entry_mask_t admit_tail;
+  entry_mask_t admit_match;
+  line_t admit_line;
   entry_mask_t victim_hit;
   entry_mask_t bi_release_hit;
   entry_mask_t sweep_passed_hit;
@@ -268,12 +311,13 @@ module fb_tracker
     .entry_holds_i       (entry_holds),
     .entry_line_i        (entry_line),
     .entry_way_i         (entry_way),
-    .admit_line_i        (admit_req_i.line),
+    .admit_line_i        (admit_line),
     .bi_line_valid_i     (bi_line_valid_i),
     .bi_line_i           (bi_line_i),
     .p5_victim_valid_i   (p5_victim_valid_i),
     .p5_victim_line_i    (p5_victim_line_i),
     .admit_tail_o        (admit_tail),
+    .admit_match_o       (admit_match),
     .admit_bi_o          (admit_bi),
     .admit_victim_o      (admit_victim),
     .victim_query_valid_i(victim_query_valid_i),
@@ -307,6 +351,7 @@ module fb_tracker
   logic admit_sweep_hold;
   logic admit_wait_bi;
   logic admit_clear;
+  logic admit_lsnp_hit;  // a link snoop of the line is open
 
   assign chain_tail = admit_tail & ~release_onehot;
   assign tail_freeing = |(admit_tail & release_onehot);
@@ -326,7 +371,7 @@ module fb_tracker
       slot_bit(entry_sweep_flag | entry_sweep_hold, release_slot) && !admit_sweep_passed &&
       sweep_busy_i;
   assign admit_wait_bi = admit_bi || admit_victim;
-  assign admit_clear = !chain && !admit_wait_bi && !admit_sweep_hold;
+  assign admit_clear = !chain && !admit_wait_bi && !admit_sweep_hold && !admit_lsnp_hit;
 
   // ==========================================================================
   // ADMITTED LOOKUP
@@ -370,7 +415,9 @@ module fb_tracker
   logic rd_port_ready;
   mem_read_t rd_port_data;
 
-  assign spec_claim = admit && cfg_i.speculation_enable && reads_data(admit_req_i.opcode, admit_req_i.stash);
+  // The link has no cancel, so a remote line never reads ahead
+  assign spec_claim = admit && cfg_i.speculation_enable && !admit_req_i.remote &&
+      reads_data(admit_req_i.opcode, admit_req_i.stash);
 
   // The entry learns of its read in the cycle after allocation, when the read is offered
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -402,6 +449,10 @@ module fb_tracker
   pipe_op_t [NumPipes-1:0] lo_held;
   pipe_op_t [NumPipes-1:0] hi_held;
   entry_mask_t flush_mask;
+  entry_mask_t lookup_wait;
+  entry_mask_t lookup_req;
+  entry_mask_t slot_lent;  // slots whose line a link snoop's answer reads
+  err_event_t link_unit_err;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
@@ -414,6 +465,8 @@ module fb_tracker
       entry_op[i].req = entry[i].req;
       entry_op[i].way = entry[i].way;
       entry_op[i].snp = entry[i].snp;
+      entry_op[i].link_answered = entry[i].link_answered;
+      entry_op[i].link_grant = entry[i].link_grant;
     end
   end
 
@@ -426,9 +479,13 @@ module fb_tracker
 
   for (genvar p = 0; p < NumPipes; p++) begin : g_issue
     always_comb begin
+      // Lookups of a line wait while a link snoop of the line goes, and a link snoop looks up
+      // only once it may go
       for (int i = 0; i < N; i++) begin
-        lo_req[p][i] = want[i].lookup_lo && (line_pipe(entry[i].req.line) == 1'(p));
-        hi_req[p][i] = want[i].pipe_hi && (line_pipe(entry[i].req.line) == 1'(p));
+        lo_req[p][i] = want[i].lookup_lo && (line_pipe(entry[i].req.line) == 1'(p)) &&
+            !lookup_wait[i];
+        hi_req[p][i] = want[i].pipe_hi && (line_pipe(entry[i].req.line) == 1'(p)) &&
+            !(lookup_wait[i] && !entry[i].first_done);
       end
     end
 
@@ -488,6 +545,13 @@ module fb_tracker
   end
 
   always_comb begin
+    lookup_req = '0;
+    for (int p = 0; p < NumPipes; p++) begin
+      lookup_req |= lo_req[p] | hi_req[p];
+    end
+  end
+
+  always_comb begin
     flush_mask = '0;
     for (int p = 0; p < NumPipes; p++) begin
       if (lo_flush[p]) begin
@@ -525,13 +589,23 @@ module fb_tracker
 
   assign atom_free = dat_sent_valid_i && slot_bit(entry_atomic, dat_sent_slot_i);
 
+  // A write-back slot whose line a link snoop's answer reads sends nothing of its own meanwhile
+  trk_want_t [N-1:0] want_out;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      want_out[i] = want[i];
+      want_out[i].data = want[i].data && !slot_lent[i];
+    end
+  end
+
   fb_trk_out #(
     .rsp_flit_t(rsp_flit_t)
   ) u_out (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .entry_i           (entry),
-    .want_i            (want),
+    .want_i            (want_out),
     .spec_claim_i      (spec_claim),
     .spec_drop_i       (!admit_clear),
     .spec_onehot_i     (alloc_slot_onehot),
@@ -571,6 +645,152 @@ module fb_tracker
   );
 
   // ==========================================================================
+  // LINK
+  // ==========================================================================
+
+  entry_mask_t link_take;
+  entry_mask_t answer_take;
+  entry_mask_t link_retry_hit;
+  entry_mask_t link_grant_take;
+  entry_mask_t link_rsp_hit;
+  entry_mask_t link_arrival_hit;
+  logic link_busy;
+  rsp_op_e link_rsp_op;
+  line_state_e link_rsp_state;
+  slot_t link_rsp_remote;
+  logic link_rsp_err;
+
+  fb_trk_link #(
+    .req_flit_t(req_flit_t),
+    .rsp_flit_t(rsp_flit_t)
+  ) u_link (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .entry_i             (entry),
+    .want_i              (want),
+    .link_req_valid_o    (link_req_valid_o),
+    .link_req_ready_i    (link_req_ready_i),
+    .link_req_o          (link_req_o),
+    .link_req_slot_o     (link_req_slot_o),
+    .link_take_o         (link_take),
+    .link_retry_valid_i  (link_retry_valid_i),
+    .link_retry_slot_i   (link_retry_slot_i),
+    .link_grant_valid_i  (link_grant_valid_i),
+    .link_grant_class_i  (link_grant_class_i),
+    .bi_link_retried_i   (bi_link_retried_i),
+    .retry_hit_o         (link_retry_hit),
+    .grant_take_o        (link_grant_take),
+    .link_rsp_valid_i    (link_rsp_valid_i),
+    .link_rsp_slot_i     (link_rsp_slot_i),
+    .link_rsp_i          (link_rsp_i),
+    .rsp_hit_o           (link_rsp_hit),
+    .link_arrival_valid_i(link_arrival_valid_i),
+    .link_arrival_i      (link_arrival_i),
+    .arrival_hit_o       (link_arrival_hit),
+    .link_answer_valid_o (link_answer_valid_o),
+    .link_answer_o       (link_answer_o),
+    .link_answer_ready_i (link_answer_ready_i),
+    .answer_take_o       (answer_take),
+    .link_err_o          (link_unit_err),
+    .busy_o              (link_busy)
+  );
+
+  assign link_rsp_op = rsp_op_e'(link_rsp_i.opcode);
+  assign link_rsp_state = line_state_e'(link_rsp_i.state);
+  assign link_rsp_remote = link_rsp_i.slot;
+  assign link_rsp_err = link_rsp_i.err;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      link_expect_o[i] = entry[i].valid && entry[i].link_out;
+    end
+  end
+
+  // ==========================================================================
+  // LINK SNOOPS
+  // ==========================================================================
+
+  req_info_t lsnp_req;
+  logic lsnp_local;
+  slot_t lsnp_remote_slot;
+  entry_mask_t lsnp_hold;
+  entry_mask_t lsnp_go;
+  entry_mask_t lsnp_passed_dirty;
+  slot_t [N-1:0] lsnp_passed_slot;
+  entry_mask_t lsnp_give;
+  entry_mask_t lsnp_given;
+  entry_mask_t entry_sent;
+  entry_mask_t lsnp_drop_way;
+  entry_mask_t entry_passable;
+  entry_mask_t entry_dirty_open;
+  entry_mask_t entry_lend;
+  entry_mask_t entry_lsnp;
+  err_event_t lsnp_err;
+  logic lsnp_busy;
+  logic unused_retry_class;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      entry_lsnp[i] = entry[i].valid && entry[i].req.link_snoop;
+    end
+  end
+
+  fb_trk_lsnp #(
+    .snp_flit_t(snp_flit_t)
+  ) u_lsnp (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .map_i              (cfg_i.map),
+    .lsnp_valid_i       (lsnp_valid_i),
+    .lsnp_i             (lsnp_i),
+    .lsnp_ready_o       (lsnp_ready_o),
+    .free_i             (free_q),
+    .turn_o             (lsnp_turn),
+    .take_o             (lsnp_take),
+    .take_req_o         (lsnp_req),
+    .take_local_o       (lsnp_local),
+    .take_remote_slot_o (lsnp_remote_slot),
+    .alloc_slot_i       (alloc_slot_q),
+    .line_match_i       (admit_match),
+    .admit_i            (admit),
+    .admit_line_i       (admit_req_i.line),
+    .admit_hit_o        (admit_lsnp_hit),
+    .entry_i            (entry),
+    .lookup_req_i       (lookup_req),
+    .passable_i         (entry_passable),
+    .dirty_open_i       (entry_dirty_open),
+    .lend_i             (entry_lend),
+    .release_i          (release_onehot),
+    .hold_o             (lsnp_hold),
+    .go_o               (lsnp_go),
+    .passed_dirty_o     (lsnp_passed_dirty),
+    .passed_slot_o      (lsnp_passed_slot),
+    .give_i             (lsnp_give),
+    .given_o            (lsnp_given),
+    .lent_o             (slot_lent),
+    .dat_sent_valid_i   (dat_sent_valid_i),
+    .dat_sent_slot_i    (dat_sent_slot_i),
+    .sent_o             (entry_sent),
+    .result_valid_i     (pipe_result_valid_i),
+    .result_i           (pipe_result_i),
+    .drop_way_o         (lsnp_drop_way),
+    .err_o              (lsnp_err),
+    .busy_o             (lsnp_busy)
+  );
+
+  assign admit_line = lsnp_turn ? lsnp_i.line : admit_req_i.line;
+  assign lookup_wait = lsnp_hold | (entry_lsnp & ~lsnp_go);
+  assign unused_retry_class = ^link_retry_class_i;
+
+  // One link event a cycle, the other counted in extra
+  always_comb begin
+    link_err_o = lsnp_err.valid ? lsnp_err : link_unit_err;
+    if (lsnp_err.valid && link_unit_err.valid) begin
+      link_err_o.extra = link_unit_err.extra + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // RELEASE
   // ==========================================================================
 
@@ -580,6 +800,7 @@ module fb_tracker
   entry_mask_t release_grant;
   entry_mask_t release_onehot_q;
   logic release_any_q;
+  logic release_lsnp_q;  // a link snoop entry frees, with no release pulse
   slot_t release_slot_q;
 
   always_comb begin
@@ -602,10 +823,12 @@ module fb_tracker
     if (!rst_ni) begin
       release_onehot_q <= '0;
       release_any_q <= 1'b0;
+      release_lsnp_q <= 1'b0;
       release_slot_q <= '0;
     end else begin
       release_onehot_q <= release_grant;
       release_any_q <= |done_req;
+      release_lsnp_q <= |(release_grant & entry_lsnp);
       release_slot_q <= onehot_slot(release_grant);
     end
   end
@@ -613,7 +836,7 @@ module fb_tracker
   assign release_onehot = release_onehot_q;
   assign release_any = release_any_q;
   assign release_slot = release_slot_q;
-  assign release_valid_o = release_any_q;
+  assign release_valid_o = release_any_q && !release_lsnp_q;
 
   always_comb begin
     release_class_o = '0;
@@ -731,12 +954,15 @@ module fb_tracker
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .alloc_i            (alloc_onehot[i]),
-      .alloc_req_i        (admit_req_i),
-      .alloc_chain_i      (chain),
+      .alloc_req_i        (lsnp_turn ? lsnp_req : admit_req_i),
+      .alloc_chain_i      (chain && !lsnp_turn),
       .alloc_pred_i       (chain_pred),
       .alloc_bi_wait_i    (admit_wait_bi),
-      .alloc_sweep_hold_i (admit_sweep_hold),
+      .alloc_sweep_hold_i (admit_sweep_hold && !lsnp_turn),
       .alloc_victim_i     (admit_victim),
+      .alloc_held_i       (lsnp_turn || admit_lsnp_hit),
+      .alloc_local_i      (lsnp_local),
+      .alloc_remote_slot_i(lsnp_remote_slot),
       .alloc_root_i       (alloc_slot_q),
       .release_grant_i    (release_grant[i]),
       .release_i          (release_onehot[i]),
@@ -782,12 +1008,32 @@ module fb_tracker
       .wr_issue_i         (write_take[i]),
       .wr_done_i          (slot_hit(mem_wr_done_valid_i, mem_wr_done_slot_i, slot_t'(i))),
       .dat_issue_i        (data_take[i]),
-      .dat_sent_i         (slot_hit(dat_sent_valid_i, dat_sent_slot_i, slot_t'(i))),
+      .dat_sent_i         (entry_sent[i]),
       .rsp_issue_i        (rsp_take[i]),
       .atom_issue_i       (atom_take[i]),
       .atom_done_i        (slot_hit(atom_done_valid_i, atom_done_slot_i, slot_t'(i))),
       .stash_drop_grant_i (drop_grant_q[i]),
       .sa_flag_i          (sa_hit[i]),
+      .link_issue_i       (link_take[i]),
+      .answer_issue_i     (answer_take[i]),
+      .link_rsp_i         (link_rsp_hit[i]),
+      .link_rsp_op_i      (link_rsp_op),
+      .link_rsp_state_i   (link_rsp_state),
+      .link_rsp_remote_i  (link_rsp_remote),
+      .link_rsp_err_i     (link_rsp_err),
+      .link_retry_i       (link_retry_hit[i]),
+      .link_grant_i       (link_grant_take[i]),
+      .link_data_i        (link_arrival_hit[i]),
+      .link_data_info_i   (link_arrival_i),
+      .lsnp_passed_dirty_i(lsnp_passed_dirty[i]),
+      .lsnp_passed_slot_i (lsnp_passed_slot[i]),
+      .lsnp_given_i       (lsnp_given[i]),
+      .lsnp_drop_way_i    (lsnp_drop_way[i]),
+      .slot_lent_i        (slot_lent[i]),
+      .passable_o         (entry_passable[i]),
+      .dirty_open_o       (entry_dirty_open[i]),
+      .lend_o             (entry_lend[i]),
+      .give_o             (lsnp_give[i]),
       .entry_o            (entry[i]),
       .want_o             (want[i]),
       .stash_drop_ready_o (entry_drop_ready[i]),
@@ -836,11 +1082,11 @@ module fb_tracker
     end else begin
       agent_busy_q <= '0;
       for (int i = 0; i < N; i++) begin
-        if (entry[i].valid) begin
+        if (entry[i].valid && !entry[i].req.link_snoop) begin
           agent_busy_q[entry[i].req.src] <= 1'b1;
         end
       end
-      buf_clear_valid_q <= admit;
+      buf_clear_valid_q <= alloc_any;
       buf_clear_slot_q <= alloc_slot_q;
       perf_q <= '0;
       perf_q[PERF_STASH_DROP] <= |entry_stash_drop;
@@ -852,7 +1098,8 @@ module fb_tracker
   assign agent_busy_o = agent_busy_q;
   assign buf_clear_valid_o = buf_clear_valid_q;
   assign buf_clear_slot_o = buf_clear_slot_q;
-  assign idle_o = !(|entry_valid) && !(|lo_pending) && !(|hi_pending) && !out_busy;
+  assign idle_o = !(|entry_valid) && !(|lo_pending) && !(|hi_pending) && !out_busy && !link_busy &&
+      !lsnp_busy;
 
   // Request data that the data buffer may take, by opcode
   always_comb begin

@@ -20,6 +20,7 @@ module fb_trk_cam
   input  logic [NumPipes-1:0] p5_victim_valid_i,
   input  line_t [NumPipes-1:0] p5_victim_line_i,
   output logic [TrkEntries-1:0] admit_tail_o,  // tail of the new line
+  output logic [TrkEntries-1:0] admit_match_o,  // every entry of the new line
   output logic admit_bi_o,  // line under back-invalidation or just victimized
   output logic admit_victim_o,  // line sent to back-invalidation in this cycle
 
@@ -53,7 +54,8 @@ module fb_trk_cam
 
   always_comb begin
     for (int i = 0; i < TrkEntries; i++) begin
-      admit_tail_o[i] = entry_valid_i[i] && entry_tail_i[i] && (entry_line_i[i] == admit_line_i);
+      admit_match_o[i] = entry_valid_i[i] && (entry_line_i[i] == admit_line_i);
+      admit_tail_o[i] = admit_match_o[i] && entry_tail_i[i];
     end
     for (int b = 0; b < BiEntries; b++) begin
       bi_hit[b] = bi_line_valid_i[b] && (bi_line_i[b] == admit_line_i);

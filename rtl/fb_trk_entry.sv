@@ -14,6 +14,9 @@ module fb_trk_entry
   input  logic alloc_bi_wait_i,
   input  logic alloc_sweep_hold_i,
   input  logic alloc_victim_i,  // victimized in the admission cycle
+  input  logic alloc_held_i,  // a link snoop is taken, or one of the line is open
+  input  logic alloc_local_i,  // link snoop of a line that the map makes local
+  input  slot_t alloc_remote_slot_i,  // link snoop: the remote home's slot
   input  slot_t alloc_root_i,
   input  logic release_grant_i,  // chosen for release, freed in the next cycle
   input  logic release_i,
@@ -72,6 +75,30 @@ module fb_trk_entry
   input  logic stash_drop_grant_i,  // this entry may drop its stash now, from a register
   input  logic sa_flag_i,  // an uncorrectable body error in the held way made it SA
 
+  // Link
+  input  logic link_issue_i,  // link request taken by the LREQ port
+  input  logic answer_issue_i,  // link CompAck taken by the answer port
+  input  logic link_rsp_i,  // RSP_COMP or RSP_COMP_DBID for this slot
+  input  rsp_op_e link_rsp_op_i,
+  input  line_state_e link_rsp_state_i,
+  input  slot_t link_rsp_remote_i,
+  input  logic link_rsp_err_i,
+  input  logic link_retry_i,
+  input  logic link_grant_i,  // this entry takes the credit grant of its class
+  input  logic link_data_i,  // link data flit written into the slot
+  input  dat_arrival_t link_data_info_i,
+
+  // Link snoops
+  input  logic lsnp_passed_dirty_i,  // a passed write-back of the line holds a dirty line
+  input  slot_t lsnp_passed_slot_i,
+  input  logic lsnp_given_i,  // a link snoop answered with this entry's write-back line
+  input  logic lsnp_drop_way_i,  // a passing link snoop left the line with no local holder
+  input  logic slot_lent_i,  // a link snoop's answer reads this slot
+  output logic passable_o,
+  output logic dirty_open_o,
+  output logic lend_o,
+  output logic give_o,
+
   output trk_entry_t entry_o,
   output trk_want_t want_o,
   output logic stash_drop_ready_o,  // a stash to drop after its first pass
@@ -106,6 +133,12 @@ module fb_trk_entry
     logic memory_needed;
     logic offer_hold;
     logic finished;  // done apart from a PIPE_BI_RETIRE
+    logic link_busy;  // a link message of the entry is owed or open
+    logic local_data;  // data to the requester or the stash target is ready
+    logic wb_dirty;  // the slot's dirty line goes to the remote home
+    logic wb_clean;  // EvictClean of the socket
+    logic local_over;  // snoops in, grants delivered and acknowledged, only link work left
+    logic lsnp_decide;  // the link snoop's answer can be formed
     trk_want_t wants;
   } entry_view_t;
 
@@ -177,23 +210,44 @@ module fb_trk_entry
       end
     end
 
+    // Remote lines write to the remote home. One link request of the entry is open at a time, and
+    // a write-back leaves only once the snoops are in and the line is complete in the slot.
+    view.link_busy = e.link_send || e.link_resend || e.link_out || e.link_retried || e.wb_data ||
+        e.link_dat_busy || e.link_ack_pending;
+    view.wb_dirty = e.req.remote && write_ready && !view.link_busy;
+    view.wb_clean = e.req.remote && e.socket_evict && view.settled && !e.wr_pending &&
+        !e.cancel_pending && !view.link_busy;
+
     // A StashOnce answers its requester at the first pass, without waiting for the snoops
     lookup = e.valid && !e.first_done && !e.early && !e.issued && !e.pred_wait && !e.bi_wait &&
-        !e.sweep_hold && !e.replay_wait && (e.stash_phase == STASH_NONE);
+        !e.sweep_hold && !e.replay_wait && (e.stash_phase == STASH_NONE) && !e.link_first;
     view.wants.lookup_lo = lookup && !e.lookup_hi;
-    view.wants.read = view.memory_needed && !e.mem_data && !e.rd_out;
+    view.wants.read = view.memory_needed && !e.mem_data && !e.rd_out && !e.req.remote;
     view.finished = e.valid && (e.first_done || e.early) && view.settled && !e.issued &&
         !e.comp_pass && !(e.ack_need && !e.ack_seen) && !e.rsp_pending && !e.dat_pending &&
         !e.dat_busy && !e.rd_out && !view.wants.read && !e.cancel_pending && !e.wr_pending &&
         !e.wr_out && !e.atom_busy && !(e.dbid_sent && !e.req_data) &&
-        !(view.atomic && e.dbid_sent && !e.atom_done) && (e.stash_phase == STASH_NONE);
+        !(view.atomic && e.dbid_sent && !e.atom_done) && (e.stash_phase == STASH_NONE) &&
+        !view.link_busy && !e.link_first && !e.link_answered && !e.link_ack_owed &&
+        !e.socket_evict && !e.lsnp_owed && !e.lsnp_rsp && !e.lsnp_dat && !e.lsnp_fwd;
 
     view.wants.pipe_hi = lookup && e.lookup_hi ||
         e.valid && e.comp_pass && !e.snp_wait && !e.issued && !view.offer_hold;
     view.wants.cancel = e.cancel_pending && e.rd_out;
-    view.wants.write = write_ready && !e.wr_out;
-    view.wants.data = e.dat_pending && view.settled && !e.cancel_pending && data_ready ||
+    view.wants.write = write_ready && !e.wr_out && !e.req.remote;
+    view.local_data = e.dat_pending && view.settled && !e.cancel_pending && data_ready ||
         stash_data;
+    view.wants.data = view.local_data || (e.wb_data || e.lsnp_fwd || e.lsnp_dat) && !e.dat_busy;
+    view.wants.link = (e.link_send || e.link_resend) && !e.link_ack_pending;
+    view.wants.answer = e.link_ack_pending || e.lsnp_rsp;
+
+    view.local_over = e.valid && e.first_done && view.settled && !e.issued && !e.comp_pass &&
+        !(e.ack_need && !e.ack_seen) && !e.rsp_pending && !e.dat_pending &&
+        !(e.dat_busy && !e.link_dat_busy) && !e.rd_out && !e.cancel_pending && !e.wr_out &&
+        !e.atom_busy && !(e.dbid_sent && !e.req_data) && (e.stash_phase == STASH_NONE) &&
+        !e.retire_owed && !e.link_ack_owed;
+    view.lsnp_decide = e.valid && e.req.link_snoop && e.lsnp_owed && view.settled &&
+        !e.cancel_pending;
     view.wants.rsp = e.rsp_pending && (view.settled || view.stash_once && e.final_seen) &&
         !dbid_hold && (e.rsp_op != RSP_COMP_DBID || !view.old_line_needed ||
          (view.atomic ? e.atom_held : view.old_line_in));
@@ -293,8 +347,55 @@ module fb_trk_entry
         !entry_q.atom_busy && !entry_q.atom_held;
     want_o.atom = atom_want_q;
     want_o.done = done_q;
-    done_now = view.finished && !entry_q.retire_owed;
+    done_now = view.finished && !entry_q.retire_owed && !slot_lent_i;
   end
+
+  // Link snoop answer by opcode, kept state and dirty data. The proxy never keeps O and never
+  // forwards a clean line.
+  function automatic trk_entry_t lsnp_answered(trk_entry_t e, logic with_data);
+    trk_entry_t next;
+    next = e;
+    next.lsnp_rsp_op = RSP_SNP_RESP;
+    next.lsnp_fwd_state = ST_I;
+    next.lsnp_rsp = !with_data;
+    next.lsnp_dat = with_data;
+    next.lsnp_fwd = 1'b0;
+    unique case (e.req.lsnp_op)
+      SNP_SHARED_FWD: begin
+        next.lsnp_fwd = with_data;
+        next.lsnp_fwd_state = with_data ? ST_S : ST_I;
+      end
+      SNP_UNIQUE_FWD: begin
+        next.lsnp_fwd = with_data;
+        next.lsnp_fwd_state = with_data ? ST_M : ST_I;
+        next.lsnp_rsp_op = with_data ? RSP_SNP_RESP_FWDED : RSP_SNP_RESP;
+        next.lsnp_rsp = 1'b1;
+        next.lsnp_dat = 1'b0;
+      end
+      SNP_UNIQUE_FWD_CLEAN: begin
+        next.lsnp_fwd = with_data;
+        next.lsnp_fwd_state = with_data ? ST_E : ST_I;
+      end
+      SNP_STASH_SHARED, SNP_STASH_UNIQUE: begin
+        next.lsnp_rsp_op = RSP_STASH_DECLINE;
+        next.lsnp_rsp = 1'b1;
+        next.lsnp_dat = 1'b0;
+      end
+      default: begin
+      end
+    endcase
+    return next;
+  endfunction
+
+  assign passable_o = entry_q.valid && !entry_q.req.link_snoop &&
+      (entry_q.link_first && !entry_q.issued || view.local_over);
+  assign dirty_open_o = entry_q.valid && entry_q.req.remote && !entry_q.req.link_snoop &&
+      entry_q.first_done && !entry_q.link_given &&
+      (entry_q.wr_pending && (entry_q.snoop_data || entry_q.req_data && entry_q.req_be_any) ||
+       (entry_q.link_op inside {REQ_EVICT_DIRTY, REQ_WRITE_CLEAN}) &&
+       (entry_q.link_send || entry_q.link_resend || entry_q.link_out || entry_q.link_retried));
+  assign lend_o = entry_q.lsnp_lend && (entry_q.lsnp_dat || entry_q.lsnp_fwd || entry_q.link_dat_busy);
+  assign give_o = view.lsnp_decide && !entry_q.snoop_data && lsnp_passed_dirty_i;
 
   // ==========================================================================
   // NEXT STATE
@@ -306,7 +407,7 @@ module fb_trk_entry
     entry_alloc = '0;
     entry_alloc.valid = 1'b1;
     entry_alloc.req = alloc_req_i;
-    entry_alloc.tail = 1'b1;
+    entry_alloc.tail = !alloc_req_i.link_snoop;
     entry_alloc.pred_wait = alloc_chain_i;
     entry_alloc.pred = alloc_pred_i;
     entry_alloc.root = alloc_root_i;
@@ -316,7 +417,16 @@ module fb_trk_entry
 
     // The pipe may have taken the lookup in the admission cycle. If it did not, the entry is
     // flushed in the next cycle.
-    entry_alloc.issued = !alloc_chain_i && !alloc_bi_wait_i && !alloc_sweep_hold_i;
+    entry_alloc.issued = !alloc_chain_i && !alloc_bi_wait_i && !alloc_sweep_hold_i && !alloc_held_i;
+
+    // A link snoop of a local line is answered I with no lookup
+    entry_alloc.remote_slot = alloc_remote_slot_i;
+    if (alloc_req_i.link_snoop && alloc_local_i) begin
+      entry_alloc.first_done = 1'b1;
+      entry_alloc.final_seen = 1'b1;
+      entry_alloc.lsnp_owed = 1'b1;
+      entry_alloc.lsnp_kept = ST_I;
+    end
   end
 
   always_comb begin
@@ -432,6 +542,19 @@ module fb_trk_entry
           // so a stash has sent nothing yet.
           entry_next.lookup_hi = 1'b1;
           entry_next.snp_wait = entry_q.snp_wait || result_i.snoop_sent;
+        end else if (result_i.link_req) begin
+          // Link first. The pass decided nothing, so only the hit way is kept busy. Data of an
+          // earlier answer is dropped, and its grant gets the link CompAck at once.
+          entry_next.way = result_i.way;
+          entry_next.holds_way = result_i.hit;
+          entry_next.link_first = 1'b1;
+          entry_next.link_answered = 1'b0;
+          entry_next.link_send = 1'b1;
+          entry_next.link_op = result_i.link_op;
+          entry_next.mem_data = 1'b0;
+          entry_next.rd_err = 1'b0;
+          entry_next.link_ack_pending = entry_q.link_ack_need;
+          entry_next.link_ack_need = 1'b0;
         end else if (result_i.kind == PIPE_BI_RETIRE) begin
           entry_next.retire_owed = 1'b0;
           entry_next.retiring = 1'b0;
@@ -457,6 +580,7 @@ module fb_trk_entry
           entry_next.ack_need = entry_q.ack_need || result_i.need_comp_ack;
           entry_next.rsp_err = entry_q.rsp_err || result_i.rsp_err;
           entry_next.wr_pending = entry_q.wr_pending || result_i.write_memory;
+          entry_next.socket_evict = entry_q.socket_evict || result_i.socket_evict;
           if (result_i.cancel_spec && entry_q.rd_out && !entry_q.rd_cancelled &&
               !(stash_first && (stash_once || entry_q.req.opcode == REQ_WRITE_UNIQUE_PTL))) begin
             entry_next.cancel_pending = 1'b1;
@@ -466,6 +590,13 @@ module fb_trk_entry
           // entry, apart from a forward that did not happen.
           if (result_i.kind == PIPE_LOOKUP) begin
             entry_next.first_done = 1'b1;
+            entry_next.link_answered = 1'b0;
+            // The link CompAck follows the local one, or leaves now when none follows
+            if (entry_q.link_ack_need) begin
+              entry_next.link_ack_need = 1'b0;
+              entry_next.link_ack_owed = result_i.need_comp_ack;
+              entry_next.link_ack_pending = !result_i.need_comp_ack;
+            end
             entry_next.way = result_i.way;
             entry_next.holds_way = result_i.hit;
             entry_next.data_src = result_i.data_src;
@@ -503,6 +634,19 @@ module fb_trk_entry
                 (entry_next.data_src == DATA_FROM_REQUESTER);
             entry_next.dat_pending = !is_atomic && ((entry_next.data_src == DATA_MEMORY) ||
                 (entry_next.data_src == DATA_HOME_AFTER_SNOOP));
+          end
+
+          // A link snoop answers the remote home only, and its dirty data goes with the answer
+          if (entry_q.req.link_snoop) begin
+            entry_next.rsp_pending = 1'b0;
+            entry_next.dat_pending = 1'b0;
+            entry_next.ack_need = 1'b0;
+            entry_next.wr_pending = 1'b0;
+            entry_next.socket_evict = 1'b0;
+            if (result_i.lsnp_answer) begin
+              entry_next.lsnp_owed = 1'b1;
+              entry_next.lsnp_kept = result_i.lsnp_kept;
+            end
           end
         end
       end
@@ -543,6 +687,10 @@ module fb_trk_entry
       // A stash target may send its CompAck from its accept on
       if (comp_ack_i) begin
         entry_next.ack_seen = 1'b1;
+        if (entry_q.link_ack_owed) begin
+          entry_next.link_ack_owed = 1'b0;
+          entry_next.link_ack_pending = 1'b1;
+        end
       end
 
       // An entry already chosen for release keeps its choice, and the SA entry waits for a lookup
@@ -554,7 +702,7 @@ module fb_trk_entry
       if (dat_arrival_i) begin
         if (dat_arrival_info_i.opcode == DAT_SNP_RESP_DATA) begin
           entry_next.snoop_data = 1'b1;
-          entry_next.wr_pending = 1'b1;
+          entry_next.wr_pending = !entry_q.req.link_snoop;
           if (entry_q.rd_out && !entry_q.rd_cancelled) begin
             entry_next.cancel_pending = 1'b1;
           end
@@ -593,6 +741,11 @@ module fb_trk_entry
       if (data_drop) begin
         entry_next.mem_data = 1'b0;
         entry_next.rd_err = 1'b0;
+        if (entry_q.link_answered) begin
+          entry_next.link_answered = 1'b0;
+          entry_next.link_ack_pending = entry_q.link_ack_need;
+          entry_next.link_ack_need = 1'b0;
+        end
       end
 
       // The partial write goes to memory with its byte strobes, as a plain one with no dirty copy
@@ -613,12 +766,110 @@ module fb_trk_entry
         entry_next.wr_out = 1'b0;
       end
 
+      // Link requests
+      // A write-back is chosen a cycle before it is offered, so the port reads its opcode from
+      // the entry.
+      if (view.wb_dirty || view.wb_clean) begin
+        entry_next.link_send = 1'b1;
+        entry_next.link_op = !view.wb_dirty ? REQ_EVICT_CLEAN :
+            entry_q.socket_evict ? REQ_EVICT_DIRTY : REQ_WRITE_CLEAN;
+        entry_next.wr_pending = 1'b0;
+        entry_next.socket_evict = 1'b0;
+      end
+      if (link_issue_i) begin
+        entry_next.link_send = 1'b0;
+        entry_next.link_resend = 1'b0;
+        entry_next.link_out = 1'b1;
+      end
+      if (link_retry_i) begin
+        entry_next.link_out = 1'b0;
+        entry_next.link_retried = 1'b1;
+      end
+      if (link_grant_i) begin
+        entry_next.link_retried = 1'b0;
+        entry_next.link_resend = 1'b1;
+      end
+      if (answer_issue_i) begin
+        entry_next.link_ack_pending = 1'b0;
+        entry_next.lsnp_rsp = 1'b0;
+      end
+
+      // Link snoop answer. Dirty data in the own slot came from a local snoop and replaces the
+      // line of a passed write-back.
+      if (view.lsnp_decide) begin
+        entry_next = lsnp_answered(entry_next, entry_q.snoop_data || lsnp_passed_dirty_i);
+        entry_next.lsnp_owed = 1'b0;
+        entry_next.lsnp_lend = !entry_q.snoop_data && lsnp_passed_dirty_i;
+        entry_next.lsnp_data_slot = lsnp_passed_slot_i;
+      end
+      if (lsnp_given_i) begin
+        entry_next.link_given = 1'b1;
+      end
+      if (lsnp_drop_way_i && !entry_q.first_done && (entry_q.link_first || entry_q.link_answered))
+          begin
+        entry_next.holds_way = 1'b0;
+      end
+
+      // Link answers
+      // The data buffer has written the link data into the slot, where it stands for memory data
+      if (link_data_i) begin
+        if (!link_data_info_i.last) begin
+          entry_next.link_data_err = link_data_info_i.err;
+        end else begin
+          entry_next.link_out = 1'b0;
+          entry_next.link_first = 1'b0;
+          entry_next.link_answered = 1'b1;
+          entry_next.link_grant = link_data_info_i.state;
+          entry_next.link_ack_need = (entry_q.link_op != REQ_READ_ONCE);
+          entry_next.remote_slot = link_data_info_i.remote_slot;
+          entry_next.link_data_err = 1'b0;
+          entry_next.mem_data = 1'b1;
+          entry_next.rd_err = entry_q.link_data_err || link_data_info_i.err;
+        end
+      end
+      if (link_rsp_i) begin
+        entry_next.link_out = 1'b0;
+        entry_next.remote_slot = link_rsp_remote_i;
+        if (entry_q.link_first) begin
+          entry_next.link_first = 1'b0;
+          if ((link_rsp_op_i == RSP_COMP) && !link_rsp_err_i &&
+              (entry_q.link_op == REQ_UPGRADE)) begin
+            entry_next.link_answered = 1'b1;
+            entry_next.link_grant = link_rsp_state_i;
+            entry_next.link_ack_need = 1'b1;
+          end else begin
+            // An error answer ends the transaction with nothing changed
+            entry_next.first_done = 1'b1;
+            entry_next.final_seen = 1'b1;
+            entry_next.data_src = DATA_NONE;
+            entry_next.rsp_op = RSP_COMP;
+            entry_next.grant = ST_I;
+            entry_next.rsp_err = 1'b1;
+            entry_next.rsp_pending = 1'b1;
+          end
+        end else if (link_rsp_op_i == RSP_COMP_DBID) begin
+          entry_next.wb_data = 1'b1;
+        end
+      end
+
       // Data and responses to the requester
       if (dat_issue_i) begin
-        entry_next.dat_pending = 1'b0;
         entry_next.dat_busy = 1'b1;
-        if (entry_q.stash_phase == STASH_DATA) begin
-          entry_next.stash_phase = STASH_ACK;
+        if (view.local_data) begin
+          entry_next.dat_pending = 1'b0;
+          if (entry_q.stash_phase == STASH_DATA) begin
+            entry_next.stash_phase = STASH_ACK;
+          end
+        end else begin
+          entry_next.link_dat_busy = 1'b1;
+          if (entry_q.wb_data) begin
+            entry_next.wb_data = 1'b0;
+          end else if (entry_q.lsnp_fwd) begin
+            entry_next.lsnp_fwd = 1'b0;
+            entry_next.lsnp_fwd_busy = 1'b1;
+          end else begin
+            entry_next.lsnp_dat = 1'b0;
+          end
         end
       end
 
@@ -630,6 +881,8 @@ module fb_trk_entry
       end
       if (dat_sent_i) begin
         entry_next.dat_busy = 1'b0;
+        entry_next.link_dat_busy = 1'b0;
+        entry_next.lsnp_fwd_busy = 1'b0;
       end
       if (rsp_issue_i) begin
         entry_next.rsp_pending = 1'b0;
@@ -684,7 +937,12 @@ module fb_trk_entry
   assign unused_fields = ^{result_i.slot, result_i.prior_state, result_i.snoop_requester,
                            result_i.tag_lost_set, dat_arrival_info_i.slot, dat_arrival_info_i.src,
                            dat_arrival_info_i.flit_idx, dat_arrival_info_i.state,
-                           dat_arrival_info_i.fwd_state, dat_arrival_info_i.err};
+                           dat_arrival_info_i.fwd_state, dat_arrival_info_i.err,
+                           result_i.link_forward, result_i.lsnp_answer, result_i.lsnp_kept,
+                           dat_arrival_info_i.remote_slot, link_data_info_i.slot,
+                           link_data_info_i.opcode, link_data_info_i.src,
+                           link_data_info_i.flit_idx, link_data_info_i.fwd_state,
+                           link_data_info_i.be_any};
 
   // ==========================================================================
   // ASSERTIONS
@@ -717,7 +975,21 @@ module fb_trk_entry
       entry_q.valid && entry_q.first_done |-> !entry_q.pred_wait && !entry_q.bi_wait);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      entry_q.valid && entry_q.holds_way |-> entry_q.first_done);
+      entry_q.valid && entry_q.holds_way |-> entry_q.first_done || entry_q.link_first ||
+      entry_q.link_answered);
+
+  // Link
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_issue_i |-> entry_q.link_send || entry_q.link_resend);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_retry_i |-> entry_q.link_out);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_grant_i |-> entry_q.link_retried);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) answer_issue_i |->
+      entry_q.link_ack_pending || entry_q.lsnp_rsp);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_q.valid && !entry_q.req.remote |-> !view.link_busy && !entry_q.link_first &&
+      !entry_q.socket_evict);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (rd_issue_i || spec_issue_i || wr_issue_i) |-> !entry_q.req.remote);
 
   // Early answer
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -122,6 +122,34 @@ module fb_trk_out
         entry_send[i].err = entry_i[i].rd_err && !entry_i[i].snoop_data;
       end
 
+      // Write-back data of a remote line goes to the remote home's slot
+      if (entry_i[i].link_dat_busy) begin
+        entry_send[i].opcode = DAT_EVICT_DATA;
+        entry_send[i].tgt = '0;
+        entry_send[i].txn_id = txn_t'(i);
+        entry_send[i].state = ST_I;
+        entry_send[i].err = 1'b0;
+        entry_send[i].link = 1'b1;
+        entry_send[i].link_slot = entry_i[i].remote_slot;
+        entry_send[i].no_be = entry_i[i].link_given;
+      end
+
+      // Link snoop answer with data and its forward, from the own slot or from the slot of a
+      // passed write-back
+      if (entry_i[i].req.link_snoop) begin
+        entry_send[i].slot = entry_i[i].lsnp_lend ? entry_i[i].lsnp_data_slot : slot_t'(i);
+        entry_send[i].opcode = entry_i[i].lsnp_fwd_busy ? DAT_COMP_DATA : DAT_SNP_RESP_DATA;
+        entry_send[i].tgt = entry_i[i].lsnp_fwd_busy ? entry_i[i].req.src : '0;
+        entry_send[i].txn_id = entry_i[i].lsnp_fwd_busy ? entry_i[i].req.txn_id : '0;
+        entry_send[i].state = entry_i[i].lsnp_fwd_busy ? entry_i[i].lsnp_fwd_state :
+            entry_i[i].lsnp_kept;
+        entry_send[i].fwd_state = entry_i[i].lsnp_fwd_busy ? ST_I : entry_i[i].lsnp_fwd_state;
+        entry_send[i].err = 1'b0;
+        entry_send[i].link = 1'b1;
+        entry_send[i].link_slot = entry_i[i].remote_slot;
+        entry_send[i].no_be = 1'b0;
+      end
+
       entry_rsp[i] = '0;
       entry_rsp[i].opcode = entry_i[i].rsp_op;
       entry_rsp[i].tgt = entry_i[i].req.src;

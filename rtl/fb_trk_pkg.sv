@@ -72,6 +72,35 @@ package fb_trk_pkg;
     txn_t stash_txn;  // the target's id from its accept
     logic retire_owed;  // the held way turned SA, so a PIPE_BI_RETIRE goes before the release
     logic retiring;  // the PIPE_BI_RETIRE is in an issue register or in the pipe
+    // Link
+    logic link_send;  // link request owed on LREQ
+    logic link_resend;  // credit grant taken, resend with allow_retry clear
+    logic link_out;  // link request sent, answer awaited
+    logic link_retried;  // refused, waits for a credit grant of its class
+    req_op_e link_op;
+    logic link_first;  // the lookup asked the link and decided nothing
+    logic link_answered;  // answer in, the next lookup is the first pass
+    line_state_e link_grant;
+    logic link_data_err;  // an earlier link data flit of the answer was flagged
+    slot_t remote_slot;  // slot of the remote home from its grant or RSP_COMP_DBID
+    logic link_ack_need;  // the link grant is answered with a CompAck
+    logic link_ack_owed;  // link CompAck waits for the local CompAck
+    logic link_ack_pending;  // link CompAck to send
+    logic socket_evict;  // socket eviction owed once the transaction is settled
+    logic wb_data;  // RSP_COMP_DBID of a write-back in, the line owed to the remote slot
+    logic link_dat_busy;  // the data port sends the line on the link
+    logic link_given;  // the write-back line went to a link snoop, its flits carry no byte enable
+    // Link snoop
+    logic lsnp_owed;  // the pass that fixes the answer is in, the answer follows once settled
+    line_state_e lsnp_kept;
+    logic lsnp_rsp;  // answer without data owed on LRSP out
+    logic lsnp_dat;  // DAT_SNP_RESP_DATA owed on LDAT out
+    logic lsnp_fwd;  // DAT_COMP_DATA to the remote requester owed
+    logic lsnp_fwd_busy;  // the data port sends the forward
+    logic lsnp_lend;  // the answer reads the line of a passed write-back in another slot
+    rsp_op_e lsnp_rsp_op;
+    line_state_e lsnp_fwd_state;
+    slot_t lsnp_data_slot;  // slot that holds the dirty line
   } trk_entry_t;
 
   // Requests of one entry towards the shared ports
@@ -84,6 +113,8 @@ package fb_trk_pkg;
     logic data;
     logic rsp;
     logic atom;
+    logic link;
+    logic answer;
     logic done;
   } trk_want_t;
 

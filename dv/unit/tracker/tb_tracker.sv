@@ -96,6 +96,29 @@ module tb_tracker;
   perf_vec_t perf_o;
   logic [TrkEntries-1:0] write_expect_o;
   logic [TrkEntries-1:0] evict_expect_o;
+  logic link_req_valid_o;
+  logic link_req_ready_i;
+  fb_req_flit_t link_req_o;
+  slot_t link_req_slot_o;
+  logic [TrkEntries-1:0] link_expect_o;
+  logic link_rsp_valid_i;
+  slot_t link_rsp_slot_i;
+  fb_rsp_flit_t link_rsp_i;
+  logic link_retry_valid_i;
+  slot_t link_retry_slot_i;
+  class_t link_retry_class_i;
+  logic link_grant_valid_i;
+  class_t link_grant_class_i;
+  logic bi_link_retried_i;
+  logic link_arrival_valid_i;
+  dat_arrival_t link_arrival_i;
+  logic lsnp_valid_i;
+  fb_snp_flit_t lsnp_i;
+  logic lsnp_ready_o;
+  logic link_answer_valid_o;
+  fb_rsp_flit_t link_answer_o;
+  logic link_answer_ready_i;
+  err_event_t link_err_o;
 
   // The pipe takes one op per cycle, a completion pass or replay ahead of a lookup
   logic [NumPipes-1:0] hi_allow;
@@ -107,7 +130,10 @@ module tb_tracker;
   end
 
   fb_tracker #(
-    .rsp_flit_t(fb_rsp_flit_t)
+    .req_flit_t(fb_req_flit_t),
+    .snp_flit_t(fb_snp_flit_t),
+    .rsp_flit_t(fb_rsp_flit_t),
+    .dat_flit_t(fb_dat_flit_t)
   ) u_dut (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -192,7 +218,30 @@ module tb_tracker;
     .agent_busy_o(agent_busy_o),
     .idle_o(idle_o),
     .err_o(err_o),
-    .perf_o(perf_o)
+    .perf_o(perf_o),
+    .link_req_valid_o(link_req_valid_o),
+    .link_req_ready_i(link_req_ready_i),
+    .link_req_o(link_req_o),
+    .link_req_slot_o(link_req_slot_o),
+    .link_expect_o(link_expect_o),
+    .link_rsp_valid_i(link_rsp_valid_i),
+    .link_rsp_slot_i(link_rsp_slot_i),
+    .link_rsp_i(link_rsp_i),
+    .link_retry_valid_i(link_retry_valid_i),
+    .link_retry_slot_i(link_retry_slot_i),
+    .link_retry_class_i(link_retry_class_i),
+    .link_grant_valid_i(link_grant_valid_i),
+    .link_grant_class_i(link_grant_class_i),
+    .bi_link_retried_i(bi_link_retried_i),
+    .link_arrival_valid_i(link_arrival_valid_i),
+    .link_arrival_i(link_arrival_i),
+    .lsnp_valid_i(lsnp_valid_i),
+    .lsnp_i(lsnp_i),
+    .lsnp_ready_o(lsnp_ready_o),
+    .link_answer_valid_o(link_answer_valid_o),
+    .link_answer_o(link_answer_o),
+    .link_answer_ready_i(link_answer_ready_i),
+    .link_err_o(link_err_o)
   );
 
   // TEST CONTROL
@@ -2726,6 +2775,14 @@ module tb_tracker;
   int unsigned stash_releases = 0;
   int unsigned stash_drops = 0;
 
+  typedef struct {
+    slot_t slot;
+    fb_req_flit_t flit;
+  } seen_link_req_t;
+  seen_link_req_t link_reqs[$];
+  fb_rsp_flit_t link_answers[$];
+  err_event_t link_errs[$];
+
   always @(posedge clk_i) begin
     if (stash_watch) begin
       for (int p = 0; p < NumPipes; p++) begin
@@ -2741,6 +2798,9 @@ module tb_tracker;
       if (err_o.valid) stash_errs.push_back(err_o);
       if (release_valid_o) stash_releases++;
       if (perf_o[PERF_STASH_DROP]) stash_drops++;
+      if (link_req_valid_o && link_req_ready_i) link_reqs.push_back('{link_req_slot_o, link_req_o});
+      if (link_answer_valid_o && link_answer_ready_i) link_answers.push_back(link_answer_o);
+      if (link_err_o.valid) link_errs.push_back(link_err_o);
     end
   end
 
@@ -2766,6 +2826,11 @@ module tb_tracker;
       victim_query_valid_i = '0;
       bi_release_valid_i = 1'b0;
       sf_err_i = '0;
+      link_rsp_valid_i = 1'b0;
+      link_retry_valid_i = 1'b0;
+      link_grant_valid_i = 1'b0;
+      link_arrival_valid_i = 1'b0;
+      lsnp_valid_i = 1'b0;
     end
   endtask
 
@@ -2917,6 +2982,19 @@ module tb_tracker;
                           stash_rsps[0].opcode.name(), stash_rsps[0].tgt, stash_rsps[0].txn_id,
                           stash_rsps[0].slot, stash_rsps[0].state.name(), stash_rsps[0].err,
                           opcode.name(), req.src, req.txn_id, slot));
+    stash_rsps = {};
+  endfunction
+
+  function automatic void stash_rsp_state(rsp_op_e opcode, req_info_t req, slot_t slot,
+                                         line_state_e state, logic err);
+    stash_count("RSP flits", stash_rsps.size(), 1);
+    if (stash_rsps.size() == 0) return;
+    stash_check(stash_rsps[0].opcode == opcode && stash_rsps[0].tgt == req.src &&
+                stash_rsps[0].txn_id == req.txn_id && stash_rsps[0].slot == slot &&
+                stash_rsps[0].state == state && stash_rsps[0].err == err,
+                $sformatf("RSP %s to %0d state %s err %0b, expected %s to %0d state %s err %0b",
+                          stash_rsps[0].opcode.name(), stash_rsps[0].tgt, stash_rsps[0].state.name(),
+                          stash_rsps[0].err, opcode.name(), req.src, state.name(), err));
     stash_rsps = {};
   endfunction
 
@@ -3890,6 +3968,781 @@ module tb_tracker;
     stash_watch = 1'b0;
   endtask
 
+  // LINK
+  // Directed cases of the proxy for remote lines, on the stash harness with the model switched off.
+  // Each pipe result is the row of the protocol notes for the case (Forwarding to a remote socket's
+  // home node), and each expected link message follows from it.
+  function automatic req_info_t remote_req(req_op_e opcode, line_t line, int src, int txn, int qos);
+    req_info_t req = plain_req(opcode, line, src, txn);
+    req.qos = class_t'(qos);
+    req.remote = 1'b1;
+    return req;
+  endfunction
+
+  function automatic void link_clear();
+    stash_clear();
+    link_reqs = {};
+    link_answers = {};
+    link_errs = {};
+  endfunction
+
+  // The one link request since the last check
+  function automatic void link_req_check(slot_t slot, req_op_e opcode, req_info_t req, logic first);
+    stash_count("link requests", link_reqs.size(), 1);
+    if (link_reqs.size() == 0) return;
+    stash_check(link_reqs[0].slot == slot && link_reqs[0].flit.opcode == opcode &&
+                paddr_line(link_reqs[0].flit.addr) == req.line &&
+                link_reqs[0].flit.addr[LineOffW-1:0] == '0 && link_reqs[0].flit.qos == req.qos &&
+                link_reqs[0].flit.allow_retry == first && !link_reqs[0].flit.stash,
+                $sformatf("link request %s slot %0d qos %0d allow_retry %0b, expected %s slot %0d qos %0d allow_retry %0b",
+                          link_reqs[0].flit.opcode.name(), link_reqs[0].slot, link_reqs[0].flit.qos,
+                          link_reqs[0].flit.allow_retry, opcode.name(), slot, req.qos, first));
+    link_reqs = {};
+  endfunction
+
+  function automatic void link_ack_check(slot_t slot, slot_t remote, req_info_t req);
+    stash_count("link answers", link_answers.size(), 1);
+    if (link_answers.size() == 0) return;
+    stash_check(link_answers[0].opcode == RSP_COMP_ACK && link_answers[0].slot == remote &&
+                link_answers[0].txn_id == txn_t'(slot) && link_answers[0].qos == req.qos &&
+                !link_answers[0].err,
+                $sformatf("link answer %s slot %0d txn %0d, expected RSP_COMP_ACK slot %0d txn %0d",
+                          link_answers[0].opcode.name(), link_answers[0].slot,
+                          link_answers[0].txn_id, remote, slot));
+    link_answers = {};
+  endfunction
+
+  function automatic void link_quiet(string when);
+    stash_quiet(when);
+    stash_check(link_reqs.size() == 0 && link_answers.size() == 0 && stash_reads.size() == 0,
+                $sformatf("%s: %0d link requests, %0d link answers, %0d memory reads", when,
+                          link_reqs.size(), link_answers.size(), stash_reads.size()));
+  endfunction
+
+  function automatic void link_done();
+    stash_check(link_reqs.size() == 0 && link_answers.size() == 0 && link_errs.size() == 0 &&
+                stash_reads.size() == 0 && stash_cancels.size() == 0,
+                $sformatf("left over: %0d link requests, %0d link answers, %0d link errors, %0d reads",
+                          link_reqs.size(), link_answers.size(), link_errs.size(), stash_reads.size()));
+    stash_check(link_expect_o == '0, "a slot still expects a link answer");
+    stash_done(0);
+    link_clear();
+  endfunction
+
+  task automatic link_data(slot_t slot, line_state_e state, slot_t remote, logic err);
+    for (int flit = 0; flit < 2; flit++) begin
+      link_arrival_valid_i = 1'b1;
+      link_arrival_i = '0;
+      link_arrival_i.slot = slot;
+      link_arrival_i.opcode = DAT_COMP_DATA;
+      link_arrival_i.flit_idx = flit[0];
+      link_arrival_i.last = (flit == 1);
+      link_arrival_i.state = state;
+      link_arrival_i.be_any = 1'b1;
+      link_arrival_i.err = err && (flit == 0);
+      link_arrival_i.remote_slot = remote;
+      stash_cycles(1);
+    end
+  endtask
+
+  task automatic link_rsp(slot_t slot, rsp_op_e opcode, line_state_e state, slot_t remote,
+                          logic err);
+    link_rsp_valid_i = 1'b1;
+    link_rsp_slot_i = slot;
+    link_rsp_i = '0;
+    link_rsp_i.opcode = opcode;
+    link_rsp_i.txn_id = txn_t'(slot);
+    link_rsp_i.slot = remote;
+    link_rsp_i.state = state;
+    link_rsp_i.err = err;
+    stash_cycles(1);
+  endtask
+
+  task automatic link_grant(int cls, logic bi_retried);
+    link_grant_valid_i = 1'b1;
+    link_grant_class_i = class_t'(cls);
+    bi_link_retried_i = bi_retried;
+    stash_cycles(1);
+    bi_link_retried_i = 1'b0;
+  endtask
+
+  function automatic pipe_result_t link_first_result(slot_t slot, req_op_e opcode, logic hit, int way);
+    pipe_result_t result = stash_result(slot, PIPE_LOOKUP);
+    result.link_req = 1'b1;
+    result.link_op = opcode;
+    result.hit = hit;
+    result.way = way_t'(way);
+    result.prior_state = hit ? DIR_SC : DIR_I;
+    return result;
+  endfunction
+
+  // The lookup after the answer, which must be the only op since the last check
+  function automatic void link_answered_check(slot_t slot, line_state_e grant);
+    pipe_op_t op;
+    stash_count("pipe ops", stash_ops.size(), 1);
+    if (stash_ops.size() == 0) return;
+    op = stash_ops[0].op;
+    stash_check(op.kind == PIPE_LOOKUP && op.slot == slot && op.link_answered &&
+                op.link_grant == grant,
+                $sformatf("op %s slot %0d link_answered %0b grant %s, expected the lookup of slot %0d with the answer and %s",
+                          op.kind.name(), op.slot, op.link_answered, op.link_grant.name(), slot,
+                          grant.name()));
+    stash_ops = {};
+  endfunction
+
+  // ReadShared in socket I: link ReadShared from the lookup, no memory read at all, the first pass
+  // with the link data, and the link CompAck only after the local one
+  task automatic link_read_first();
+    line_t line = make_line(140, 11'h141);
+    req_info_t req = remote_req(REQ_READ_SHARED, line, 3, 21, 2);
+    pipe_result_t result;
+    pipe_op_t op;
+    slot_t slot;
+    stash_case = "link first, ReadShared in socket I";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+    stash_check(!op.link_answered, "first lookup marked answered");
+    link_quiet("after the lookup");
+    stash_pipe(line, link_first_result(slot, REQ_READ_SHARED, 1'b0, 0));
+    stash_cycles(6);
+    link_req_check(slot, REQ_READ_SHARED, req, 1'b1);
+    stash_check(link_expect_o[slot], "slot does not expect the link answer");
+    link_quiet("while the link answer is awaited");
+
+    link_data(slot, ST_E, slot_t'(33), 1'b0);
+    stash_cycles(6);
+    stash_check(!link_expect_o[slot], "slot still expects a link answer");
+    link_answered_check(slot, ST_E);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(5);
+    result.data_src = DATA_MEMORY;
+    result.grant = ST_E;
+    result.need_comp_ack = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_send(slot, 3, 21, ST_E);
+    stash_sent(slot);
+    stash_cycles(6);
+    link_quiet("before the local CompAck");
+    stash_ack(slot, 3);
+    stash_cycles(6);
+    link_ack_check(slot, slot_t'(33), req);
+    link_done();
+  endtask
+
+  // Upgrade in socket S, hit way kept busy, the request retried and resent after a grant of its
+  // class, RSP_COMP E, the Upgrade row and the link CompAck after the local one
+  task automatic link_upgrade_retry();
+    line_t line = make_line(141, 11'h143);
+    req_info_t req = remote_req(REQ_UPGRADE, line, 4, 22, 0);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = "link Upgrade, retried";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    stash_pipe(line, link_first_result(slot, REQ_UPGRADE, 1'b1, 6));
+    stash_cycles(4);
+    link_req_check(slot, REQ_UPGRADE, req, 1'b1);
+    busy_query_set_i[line_pipe(line)] = line_set(line);
+    stash_cycles(2);
+    stash_check(busy_ways_o[line_pipe(line)][6], "hit way not busy while the link answer is awaited");
+
+    link_retry_valid_i = 1'b1;
+    link_retry_slot_i = slot;
+    link_retry_class_i = '0;
+    stash_cycles(1);
+    stash_cycles(4);
+    stash_check(!link_expect_o[slot], "retried slot still expects an answer");
+    link_grant(1, 1'b0);
+    link_grant(0, 1'b1);
+    stash_cycles(6);
+    link_quiet("after grants that are not the slot's");
+    // A class-1 grant finds no retried request of its class, and the class-0 grant is the
+    // back-invalidation unit's
+    stash_count("link error events", link_errs.size(), 1);
+    if (link_errs.size() != 0)
+      stash_check(link_errs[0].code == ERR_LINK_UNEXPECTED, "stray grant logged as another event");
+    link_errs = {};
+    stash_check(busy_ways_o[line_pipe(line)][6], "hit way not busy while the request is retried");
+    link_grant(0, 1'b0);
+    stash_cycles(6);
+    link_req_check(slot, REQ_UPGRADE, req, 1'b0);
+
+    link_rsp(slot, RSP_COMP, ST_E, slot_t'(45), 1'b0);
+    stash_cycles(6);
+    link_answered_check(slot, ST_E);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(6);
+    result.prior_state = DIR_SC;
+    result.grant = ST_E;
+    result.need_comp_ack = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp_state(RSP_COMP, req, slot, ST_E, 1'b0);
+    link_quiet("before the local CompAck");
+    stash_ack(slot, 4);
+    stash_cycles(6);
+    link_ack_check(slot, slot_t'(45), req);
+    link_done();
+  endtask
+
+  // An error answer: RSP_COMP with err to the requester, no first pass, no link CompAck
+  task automatic link_error_answer();
+    line_t line = make_line(142, 11'h145);
+    req_info_t req = remote_req(REQ_READ_UNIQUE, line, 5, 23, 3);
+    slot_t slot;
+    stash_case = "link ReadUnique, error answer";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    stash_pipe(line, link_first_result(slot, REQ_READ_UNIQUE, 1'b1, 2));
+    stash_cycles(6);
+    link_req_check(slot, REQ_READ_UNIQUE, req, 1'b1);
+    link_rsp(slot, RSP_COMP, ST_I, slot_t'(12), 1'b1);
+    stash_cycles(8);
+    stash_rsp_state(RSP_COMP, req, slot, ST_I, 1'b1);
+    stash_count("link error events", link_errs.size(), 1);
+    if (link_errs.size() != 0)
+      stash_check(link_errs[0].code == ERR_LINK_ERR_RESP, "error answer logged as another event");
+    link_errs = {};
+    link_done();
+  endtask
+
+  // StoreExcl whose Upgrade is answered and whose first pass fails it: no local CompAck follows,
+  // so the link CompAck leaves at the first pass
+  task automatic link_ack_at_first_pass();
+    line_t line = make_line(143, 11'h147);
+    req_info_t req = remote_req(REQ_STORE_EXCL, line, 6, 24, 1);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = "link StoreExcl, failed at the first pass";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    stash_pipe(line, link_first_result(slot, REQ_UPGRADE, 1'b1, 1));
+    stash_cycles(6);
+    link_req_check(slot, REQ_UPGRADE, req, 1'b1);
+    link_rsp(slot, RSP_COMP, ST_E, slot_t'(70), 1'b0);
+    stash_cycles(6);
+    link_answered_check(slot, ST_E);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(1);
+    result.rsp_op = RSP_EXCL_FAIL;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp_state(RSP_EXCL_FAIL, req, slot, ST_I, 1'b0);
+    link_ack_check(slot, slot_t'(70), req);
+    link_done();
+  endtask
+
+  // ReadOnce: no CompAck on the link. The answer pass sends the request again when the entry needs
+  // it, the earlier data is dropped, and an earlier grant gets its CompAck before the new request.
+  task automatic link_read_again();
+    line_t line = make_line(144, 11'h149);
+    req_info_t req = remote_req(REQ_READ_SHARED, line, 7, 25, 1);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = "link ReadShared sent again";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    stash_pipe(line, link_first_result(slot, REQ_READ_SHARED, 1'b0, 0));
+    stash_cycles(6);
+    link_req_check(slot, REQ_READ_SHARED, req, 1'b1);
+    link_data(slot, ST_S, slot_t'(9), 1'b0);
+    stash_cycles(6);
+    link_answered_check(slot, ST_S);
+    stash_pipe(line, link_first_result(slot, REQ_READ_ONCE, 1'b1, 3));
+    stash_cycles(6);
+    link_ack_check(slot, slot_t'(9), req);
+    link_req_check(slot, REQ_READ_ONCE, req, 1'b1);
+    link_quiet("while the second answer is awaited");
+
+    // Flagged link data is passed on flagged
+    link_data(slot, ST_I, slot_t'(11), 1'b1);
+    stash_cycles(6);
+    link_answered_check(slot, ST_I);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(3);
+    result.data_src = DATA_MEMORY;
+    result.grant = ST_S;
+    result.need_comp_ack = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_COMP_DATA && stash_sends[0].err &&
+                  !stash_sends[0].link && stash_sends[0].tgt == req.src,
+                  "flagged link data not passed on flagged to the requester");
+    stash_sends = {};
+    stash_sent(slot);
+    stash_ack(slot, 7);
+    stash_cycles(6);
+    link_done();
+  endtask
+
+  // EvictDirty of a remote line whose socket keeps the line: WriteClean on the link once the
+  // requester's data is in, RSP_COMP_DBID, the line to the remote slot, release after it is sent
+  task automatic link_write_clean(logic last_holder);
+    line_t line = make_line(last_holder ? 146 : 145, 11'h14b);
+    req_info_t req = remote_req(REQ_EVICT_DIRTY, line, 8, 26, 2);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = last_holder ? "EvictDirty of the last holder, link EvictDirty" :
+        "EvictDirty, link WriteClean";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(4);
+    result.prior_state = DIR_UX;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.write_memory = 1'b1;
+    result.strobed_write = 1'b1;
+    result.socket_evict = last_holder;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    link_quiet("before the requester's data");
+    stash_flits(slot, DAT_EVICT_DATA, 8);
+    stash_cycles(6);
+    link_req_check(slot, last_holder ? REQ_EVICT_DIRTY : REQ_WRITE_CLEAN, req, 1'b1);
+    link_quiet("while the link answer is awaited");
+    link_rsp(slot, RSP_COMP_DBID, ST_I, slot_t'(90), 1'b0);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_EVICT_DATA && stash_sends[0].link &&
+                  stash_sends[0].link_slot == slot_t'(90) && stash_sends[0].slot == slot &&
+                  !stash_sends[0].no_be, "write-back data not sent to the remote slot");
+    stash_sends = {};
+    stash_cycles(4);
+    stash_count("releases", stash_releases, 0);
+    stash_sent(slot);
+    stash_cycles(6);
+    link_done();
+  endtask
+
+  // EvictClean of the last holder, and an EvictDirty of the last holder whose flits enable no
+  // byte: both send EvictClean, answered with RSP_COMP
+  task automatic link_evict_clean(logic stale_dirty);
+    line_t line = make_line(stale_dirty ? 148 : 147, 11'h14d);
+    req_info_t req = remote_req(stale_dirty ? REQ_EVICT_DIRTY : REQ_EVICT_CLEAN, line, 9, 27, 3);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = stale_dirty ? "EvictDirty without data of the last holder" :
+        "EvictClean of the last holder";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(0);
+    result.prior_state = DIR_SC;
+    result.socket_evict = 1'b1;
+    if (stale_dirty) begin
+      result.data_src = DATA_FROM_REQUESTER;
+      result.rsp_op = RSP_COMP_DBID;
+      result.write_memory = 1'b1;
+      result.strobed_write = 1'b1;
+    end
+    stash_pipe(line, result);
+    stash_cycles(6);
+    if (stale_dirty) begin
+      stash_rsp(RSP_COMP_DBID, req, slot);
+      link_quiet("before the requester's data");
+      for (int flit = 0; flit < 2; flit++) begin
+        dat_arrival_valid_i = 1'b1;
+        dat_arrival_i = '0;
+        dat_arrival_i.slot = slot;
+        dat_arrival_i.opcode = DAT_EVICT_DATA;
+        dat_arrival_i.src = agent_t'(9);
+        dat_arrival_i.flit_idx = flit[0];
+        dat_arrival_i.last = (flit == 1);
+        stash_cycles(1);
+      end
+      stash_cycles(6);
+    end else begin
+      stash_rsp(RSP_COMP, req, slot);
+    end
+    link_req_check(slot, REQ_EVICT_CLEAN, req, 1'b1);
+    stash_cycles(4);
+    stash_count("releases", stash_releases, 0);
+    link_rsp(slot, RSP_COMP, ST_I, slot_t'(91), 1'b0);
+    stash_cycles(6);
+    link_done();
+  endtask
+
+  // Link snoops. A remote line is one that the map holds, so the cases map the whole address space.
+  function automatic fb_snp_flit_t lsnp_flit(snp_op_e opcode, line_t line, int slot, int agent,
+                                              int txn);
+    fb_snp_flit_t flit = '0;
+    flit.opcode = opcode;
+    flit.slot = slot_t'(slot);
+    flit.line = line;
+    flit.fwd_agent = agent_t'(agent);
+    flit.fwd_txn_id = txn_t'(txn);
+    return flit;
+  endfunction
+
+  task automatic lsnp_admit(fb_snp_flit_t flit, output slot_t slot);
+    logic taken;
+    int unsigned waited = 0;
+    do begin
+      lsnp_valid_i = 1'b1;
+      lsnp_i = flit;
+      taken = lsnp_ready_o;
+      slot = alloc_slot_o;
+      if (taken) stash_check(!free_o, "free_o high in the cycle a link snoop takes the entry");
+      stash_cycles(1);
+      waited++;
+    end while (!taken && waited < 20);
+    stash_check(taken, "link snoop not taken");
+  endtask
+
+  function automatic void lsnp_map_all(logic enable);
+    cfg_i.map = '0;
+    cfg_i.map[0].enable = enable;
+    cfg_i.map[0].size = '1;
+    cfg_i.map[0].limit = map_limit_t'(1) << MapAddrW;
+  endfunction
+
+  function automatic void lsnp_answer_check(rsp_op_e opcode, int remote, line_state_e state,
+                                            line_state_e fwd_state);
+    stash_count("link answers", link_answers.size(), 1);
+    if (link_answers.size() == 0) return;
+    stash_check(link_answers[0].opcode == opcode && link_answers[0].slot == slot_t'(remote) &&
+                link_answers[0].state == state && link_answers[0].fwd_state == fwd_state &&
+                !link_answers[0].err,
+                $sformatf("link answer %s slot %0d state %s fwd %s, expected %s slot %0d state %s fwd %s",
+                          link_answers[0].opcode.name(), link_answers[0].slot,
+                          link_answers[0].state.name(), link_answers[0].fwd_state.name(),
+                          opcode.name(), remote, state.name(), fwd_state.name()));
+    link_answers = {};
+  endfunction
+
+  function automatic void lsnp_send_check(int index, slot_t slot, dat_op_e opcode, int tgt, int txn,
+                                          line_state_e state, line_state_e fwd_state, int remote);
+    if (stash_sends.size() <= index) begin
+      stash_check(0, $sformatf("link data %s not sent", opcode.name()));
+      return;
+    end
+    stash_check(stash_sends[index].slot == slot && stash_sends[index].opcode == opcode &&
+                stash_sends[index].link && stash_sends[index].link_slot == slot_t'(remote) &&
+                stash_sends[index].state == state && stash_sends[index].fwd_state == fwd_state &&
+                (opcode != DAT_COMP_DATA || stash_sends[index].tgt == agent_t'(tgt) &&
+                 stash_sends[index].txn_id == txn_t'(txn)) && !stash_sends[index].no_be,
+                $sformatf("link data %s from slot %0d state %s fwd %s to %0d txn %0d remote slot %0d, expected %s from slot %0d state %s fwd %s to %0d txn %0d remote slot %0d",
+                          stash_sends[index].opcode.name(), stash_sends[index].slot,
+                          stash_sends[index].state.name(), stash_sends[index].fwd_state.name(),
+                          stash_sends[index].tgt, stash_sends[index].txn_id,
+                          stash_sends[index].link_slot, opcode.name(), slot, state.name(),
+                          fwd_state.name(), tgt, txn, remote));
+  endfunction
+
+  function automatic pipe_result_t lsnp_result(slot_t slot, pipe_kind_e kind, logic hit, int way,
+                                               logic answer, line_state_e kept);
+    pipe_result_t result = stash_result(slot, kind);
+    result.hit = hit;
+    result.way = way_t'(way);
+    result.prior_state = hit ? DIR_UX : DIR_I;
+    result.lsnp_answer = answer;
+    result.lsnp_kept = kept;
+    return result;
+  endfunction
+
+  function automatic void lsnp_op_check(slot_t slot, snp_op_e opcode, line_t line, int agent, int txn);
+    pipe_op_t op = stash_op(PIPE_LOOKUP, slot, 1'b0);
+    stash_check(op.req.link_snoop && op.req.lsnp_op == opcode && op.req.line == line &&
+                op.req.src == agent_t'(agent) && op.req.txn_id == txn_t'(txn) && op.req.remote,
+                "link snoop lookup carries another request");
+  endfunction
+
+  // A snoop that finds nothing is answered RSP_SNP_RESP I and frees with no release pulse. A
+  // snoop of a line that the map makes local is answered the same way with no lookup, and logged.
+  task automatic lsnp_miss(logic local_line);
+    line_t line = make_line(local_line ? 151 : 150, 11'h151);
+    slot_t slot;
+    stash_case = local_line ? "link snoop of a local line" : "link snoop, miss";
+    lsnp_map_all(!local_line);
+    lsnp_admit(lsnp_flit(SNP_SHARED, line, 17, 40, 99), slot);
+    stash_cycles(6);
+    if (!local_line) begin
+      lsnp_op_check(slot, SNP_SHARED, line, 40, 99);
+      stash_pipe(line, lsnp_result(slot, PIPE_LOOKUP, 1'b0, 0, 1'b1, ST_I));
+      stash_cycles(6);
+    end else begin
+      stash_count("link error events", link_errs.size(), 1);
+      if (link_errs.size() != 0)
+        stash_check(link_errs[0].code == ERR_LINK_MAP, "local link snoop logged as another event");
+      link_errs = {};
+    end
+    lsnp_answer_check(RSP_SNP_RESP, 17, ST_I, ST_I);
+    stash_count("releases", stash_releases, 0);
+    stash_releases = 1;
+    stash_check(link_expect_o == '0 && u_dut.entry_valid == '0, "link snoop entry not freed");
+    link_done();
+    lsnp_map_all(1'b1);
+  endtask
+
+  // Socket unique, the owner answers with dirty data. SNP_UNIQUE_FWD forwards M to fwd_agent and
+  // answers RSP_SNP_RESP_FWDED (I, M). SNP_SHARED answers DAT_SNP_RESP_DATA S.
+  task automatic lsnp_with_data(snp_op_e opcode);
+    line_t line = make_line(opcode == SNP_SHARED ? 152 : 153, 11'h153);
+    line_state_e kept = (opcode == SNP_SHARED) ? ST_S : ST_I;
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = $sformatf("link snoop %s with dirty data", opcode.name());
+    lsnp_admit(lsnp_flit(opcode, line, 23, 41, 77), slot);
+    stash_cycles(6);
+    lsnp_op_check(slot, opcode, line, 41, 77);
+    result = lsnp_result(slot, PIPE_LOOKUP, 1'b1, 5, 1'b0, ST_I);
+    result.snoop_sent = 1'b1;
+    result.need_comp_pass = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(4);
+    link_quiet("while the local snoop is out");
+    stash_flits(slot, DAT_SNP_RESP_DATA, 9);
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = '0;
+    snp_done_summary_i.count = 1;
+    snp_done_summary_i.data_to_home = 1'b1;
+    snp_done_summary_i.dirty = 1'b1;
+    snp_done_summary_i.owner_kept = kept;
+    stash_cycles(1);
+    stash_cycles(6);
+    void'(stash_op(PIPE_COMPLETE, slot, 1'b1));
+    stash_pipe(line, lsnp_result(slot, PIPE_COMPLETE, 1'b1, 5, 1'b1, kept));
+    stash_cycles(6);
+    if (opcode == SNP_UNIQUE_FWD) begin
+      stash_count("data sends", stash_sends.size(), 1);
+      lsnp_send_check(0, slot, DAT_COMP_DATA, 41, 77, ST_M, ST_I, 23);
+      stash_sends = {};
+      stash_sent(slot);
+      stash_cycles(4);
+      lsnp_answer_check(RSP_SNP_RESP_FWDED, 23, ST_I, ST_M);
+    end else begin
+      stash_count("data sends", stash_sends.size(), 1);
+      lsnp_send_check(0, slot, DAT_SNP_RESP_DATA, 0, 0, ST_S, ST_I, 23);
+      stash_sends = {};
+      stash_sent(slot);
+      stash_cycles(4);
+    end
+    stash_cycles(4);
+    stash_check(stash_writes.size() == 0 && link_reqs.size() == 0,
+                "the snoop data went to memory or the link besides the answer");
+    stash_releases = 1;
+    stash_check(u_dut.entry_valid == '0, "link snoop entry not freed");
+    link_done();
+  endtask
+
+  // A link snoop passes a transaction that waits for its link answer. The transaction's way is
+  // given up when the snoop leaves the line with no local holder, and its next lookup follows the
+  // snoop.
+  task automatic lsnp_pass_link_first();
+    line_t line = make_line(154, 11'h155);
+    req_info_t req = remote_req(REQ_READ_UNIQUE, line, 2, 31, 1);
+    pipe_result_t result;
+    slot_t slot;
+    slot_t snoop;
+    stash_case = "link snoop passes a link-first ReadUnique";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    stash_pipe(line, link_first_result(slot, REQ_READ_UNIQUE, 1'b1, 2));
+    stash_cycles(6);
+    link_req_check(slot, REQ_READ_UNIQUE, req, 1'b1);
+
+    lsnp_admit(lsnp_flit(SNP_UNIQUE, line, 5, 42, 78), snoop);
+    stash_cycles(6);
+    lsnp_op_check(snoop, SNP_UNIQUE, line, 42, 78);
+    // The link answer arrives while the snoop is in the pipe, and the lookup waits for the snoop
+    link_data(slot, ST_E, slot_t'(66), 1'b0);
+    stash_cycles(6);
+    link_quiet("while the passing snoop decides");
+    stash_pipe(line, lsnp_result(snoop, PIPE_LOOKUP, 1'b1, 2, 1'b1, ST_I));
+    stash_cycles(8);
+    lsnp_answer_check(RSP_SNP_RESP, 5, ST_I, ST_I);
+    stash_check(!u_dut.entry[slot].holds_way, "link-first entry kept its way after the snoop wrote it I");
+    link_answered_check(slot, ST_E);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(7);
+    result.data_src = DATA_MEMORY;
+    result.grant = ST_E;
+    result.need_comp_ack = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_send(slot, 2, 31, ST_E);
+    stash_sent(slot);
+    stash_ack(slot, 2);
+    stash_cycles(6);
+    link_ack_check(slot, slot_t'(66), req);
+    stash_releases = 1;
+    link_done();
+  endtask
+
+  // A link snoop waits behind a started transaction with local work, and a request admitted
+  // after the snoop waits behind the snoop
+  task automatic lsnp_wait_behind();
+    line_t line = make_line(155, 11'h157);
+    req_info_t req = remote_req(REQ_READ_SHARED, line, 3, 32, 2);
+    req_info_t later = remote_req(REQ_READ_SHARED, line, 4, 33, 2);
+    pipe_result_t result;
+    slot_t slot;
+    slot_t snoop;
+    slot_t behind;
+    stash_case = "link snoop behind a started transaction";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(3);
+    result.prior_state = DIR_UX;
+    result.data_src = DATA_FORWARD;
+    result.grant = ST_S;
+    result.snoop_sent = 1'b1;
+    result.need_comp_pass = 1'b1;
+    result.need_comp_ack = 1'b1;
+    stash_pipe(line, result);
+    lsnp_admit(lsnp_flit(SNP_SHARED, line, 6, 43, 79), snoop);
+    stash_cycles(10);
+    link_quiet("while the transaction snoops its owner");
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = '0;
+    snp_done_summary_i.count = 1;
+    snp_done_summary_i.forwarded = 1'b1;
+    snp_done_summary_i.owner_kept = ST_S;
+    stash_cycles(6);
+    void'(stash_op(PIPE_COMPLETE, slot, 1'b1));
+    stash_pipe(line, stash_result(slot, PIPE_COMPLETE));
+    stash_cycles(6);
+    // The owner forwarded the line, so the home sends the requester nothing
+    link_quiet("before the requester's CompAck");
+    stash_admit(later, behind);
+    stash_check(admit_clear_o == '0, "request behind an open link snoop shown clear");
+    stash_cycles(4);
+    link_quiet("after a later request of the line");
+    stash_ack(slot, 3);
+    stash_cycles(8);
+    lsnp_op_check(snoop, SNP_SHARED, line, 43, 79);
+    stash_pipe(line, lsnp_result(snoop, PIPE_LOOKUP, 1'b1, 3, 1'b1, ST_S));
+    stash_cycles(8);
+    lsnp_answer_check(RSP_SNP_RESP, 6, ST_S, ST_I);
+    void'(stash_op(PIPE_LOOKUP, behind, 1'b0));
+    result = stash_result(behind, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(3);
+    result.grant = ST_S;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp_state(RSP_COMP, later, behind, ST_S, 1'b0);
+    stash_cycles(6);
+    stash_releases = 1;
+    link_done();
+  endtask
+
+  // A link snoop passes its line's own EvictDirty whose link request is out. It answers with the
+  // eviction's line from the eviction's slot, and the later DAT_EVICT_DATA carries no byte enable.
+  task automatic lsnp_pass_eviction();
+    line_t line = make_line(156, 11'h159);
+    req_info_t req = remote_req(REQ_EVICT_DIRTY, line, 8, 34, 3);
+    pipe_result_t result;
+    slot_t slot;
+    slot_t snoop;
+    stash_case = "link snoop passes an EvictDirty";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(4);
+    result.prior_state = DIR_UX;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.write_memory = 1'b1;
+    result.strobed_write = 1'b1;
+    result.socket_evict = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_flits(slot, DAT_EVICT_DATA, 8);
+    stash_cycles(6);
+    link_req_check(slot, REQ_EVICT_DIRTY, req, 1'b1);
+
+    lsnp_admit(lsnp_flit(SNP_SHARED_FWD, line, 7, 44, 80), snoop);
+    stash_cycles(6);
+    lsnp_op_check(snoop, SNP_SHARED_FWD, line, 44, 80);
+    stash_pipe(line, lsnp_result(snoop, PIPE_LOOKUP, 1'b0, 0, 1'b1, ST_I));
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    lsnp_send_check(0, slot, DAT_COMP_DATA, 44, 80, ST_S, ST_I, 7);
+    stash_sends = {};
+    stash_sent(slot);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    lsnp_send_check(0, slot, DAT_SNP_RESP_DATA, 0, 0, ST_I, ST_S, 7);
+    stash_sends = {};
+    stash_sent(slot);
+    stash_cycles(6);
+    link_rsp(slot, RSP_COMP_DBID, ST_I, slot_t'(92), 1'b0);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_EVICT_DATA && stash_sends[0].link &&
+                  stash_sends[0].no_be && stash_sends[0].link_slot == slot_t'(92),
+                  "eviction data after the snoop took its line not sent with byte enables clear");
+    stash_sends = {};
+    stash_sent(slot);
+    stash_cycles(6);
+    stash_releases = 1;
+    link_done();
+  endtask
+
+  task automatic test_link();
+    running = 1'b0;
+    hi_allow = '1;
+    lo_allow = '1;
+    dat_send_ready_i = 1'b1;
+    mem_rd_ready_i = 1'b1;
+    mem_wr_ready_i = 1'b1;
+    admit_taken_i = '0;
+    stash_watch = 1'b1;
+    rsp_credit_i = 1'b1;
+    repeat (OutCreditMax - 1) @(negedge clk_i);
+    stash_cycles(2);
+    link_clear();
+    if (only_case == "" || only_case == "read_first") link_read_first();
+    if (only_case == "" || only_case == "upgrade_retry") link_upgrade_retry();
+    if (only_case == "" || only_case == "error_answer") link_error_answer();
+    if (only_case == "" || only_case == "ack_first_pass") link_ack_at_first_pass();
+    if (only_case == "" || only_case == "read_again") link_read_again();
+    if (only_case == "" || only_case == "write_clean") link_write_clean(1'b0);
+    if (only_case == "" || only_case == "evict_dirty") link_write_clean(1'b1);
+    if (only_case == "" || only_case == "evict_clean") link_evict_clean(1'b0);
+    if (only_case == "" || only_case == "evict_stale") link_evict_clean(1'b1);
+    lsnp_map_all(1'b1);
+    if (only_case == "" || only_case == "lsnp_miss") lsnp_miss(1'b0);
+    if (only_case == "" || only_case == "lsnp_local") lsnp_miss(1'b1);
+    if (only_case == "" || only_case == "lsnp_unique_fwd") lsnp_with_data(SNP_UNIQUE_FWD);
+    if (only_case == "" || only_case == "lsnp_shared") lsnp_with_data(SNP_SHARED);
+    if (only_case == "" || only_case == "lsnp_pass_link_first") lsnp_pass_link_first();
+    if (only_case == "" || only_case == "lsnp_wait_behind") lsnp_wait_behind();
+    if (only_case == "" || only_case == "lsnp_pass_eviction") lsnp_pass_eviction();
+    stash_watch = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tracker_basic";
@@ -3938,6 +4791,21 @@ module tb_tracker;
     dat_sent_valid_i = 1'b0;
     dat_sent_slot_i = '0;
     mem_rd_ready_i = 1'b0;
+    link_req_ready_i = 1'b1;
+    link_rsp_valid_i = 1'b0;
+    link_rsp_slot_i = '0;
+    link_rsp_i = '0;
+    link_retry_valid_i = 1'b0;
+    link_retry_slot_i = '0;
+    link_retry_class_i = '0;
+    link_grant_valid_i = 1'b0;
+    link_grant_class_i = '0;
+    bi_link_retried_i = 1'b0;
+    link_arrival_valid_i = 1'b0;
+    link_arrival_i = '0;
+    lsnp_valid_i = 1'b0;
+    lsnp_i = '0;
+    link_answer_ready_i = 1'b1;
     mem_rd_done_valid_i = 1'b0;
     mem_rd_done_slot_i = '0;
     mem_rd_done_err_i = 1'b0;
@@ -3980,6 +4848,7 @@ module tb_tracker;
       "tracker_early": test_early();
       "tracker_early_unlink": test_early_unlink();
       "tracker_write_clean": test_write_clean();
+      "tracker_link": test_link();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
