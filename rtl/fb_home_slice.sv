@@ -309,6 +309,7 @@ module fb_home_slice
   logic bi_dat_sent_valid;
   slot_t bi_dat_sent_slot;
   err_event_t buf_link_err;
+  logic unused_buf_link_err;  // the data buffer reports only code, agent and irq
   logic link_rsp_valid;
   slot_t link_rsp_slot;
   rsp_flit_t link_rsp;
@@ -342,35 +343,15 @@ module fb_home_slice
   // LINK CONNECTIONS OF THE TRACKER AND THE CONFIGURATION BLOCK
   // ==========================================================================
 
-  // Every connection of the tracker and the configuration block to the link is a named wire here.
-  // The tracker outputs below are held idle until the tracker drives them, and the wires into the
-  // tracker and the configuration block are read only by the sink at the end of this block until
-  // their ports are connected.
-
-  // Tracker outputs
-  logic trk_link_req_valid;  // tracker link_req_valid_o
-  req_flit_t trk_link_req;  // tracker link_req_o
-  slot_t trk_link_req_slot;  // tracker link_req_slot_o
-  logic [TrkEntries-1:0] trk_link_expect;  // tracker link_expect_o
-  logic trk_lsnp_ready;  // tracker lsnp_ready_o
-  logic trk_answer_valid;  // tracker link_answer_valid_o
-  rsp_flit_t trk_answer;  // tracker link_answer_o
-  err_event_t trk_link_err;  // tracker link_err_o
-
-  assign trk_link_req_valid = 1'b0;
-  assign trk_link_req = '0;
-  assign trk_link_req_slot = '0;
-  assign trk_link_expect = '0;
-  assign trk_lsnp_ready = 1'b0;
-  assign trk_answer_valid = 1'b0;
-  assign trk_answer = '0;
-  assign trk_link_err = '0;
-
-  // Tracker inputs: link_req_ready (link_req_ready_i), trk_link_rsp_valid, link_rsp_slot and
-  // link_rsp (link_rsp_*), trk_link_retry_valid, link_retry_slot and link_retry_class
-  // (link_retry_*), link_grant_valid and link_grant_class (link_grant_*), bi_link_retried
-  // (bi_link_retried_i), link_arrival_valid and link_arrival (link_arrival_*), link_snp_valid and
-  // link_snp (lsnp_valid_i, lsnp_i), link_answer_ready (link_answer_ready_i)
+  // Tracker side of the link
+  logic trk_link_req_valid;
+  req_flit_t trk_link_req;
+  slot_t trk_link_req_slot;
+  logic [TrkEntries-1:0] trk_link_expect;
+  logic trk_lsnp_ready;
+  logic trk_answer_valid;
+  rsp_flit_t trk_answer;
+  err_event_t trk_link_err;
   logic trk_link_rsp_valid;
   logic trk_link_retry_valid;
 
@@ -407,14 +388,11 @@ module fb_home_slice
     end
   end
 
+  assign unused_buf_link_err = ^buf_link_err;
   assign link_err_all[0] = link_err;
   assign link_err_all[1] = link_unit_events;
   assign link_err_all[2] = trk_link_err;
 
-  logic unused_link;
-  assign unused_link = ^{link_req_ready, trk_link_rsp_valid, trk_link_retry_valid, link_retry_class,
-                         link_snp_valid, link_snp, link_answer_ready, link_arrival_valid, link_arrival, bi_link_retried,
-                         buf_link_err};
 
   // ==========================================================================
   // UNITS
@@ -483,7 +461,10 @@ module fb_home_slice
   );
 
   fb_tracker #(
-    .rsp_flit_t(rsp_flit_t)
+    .req_flit_t(req_flit_t),
+    .snp_flit_t(snp_flit_t),
+    .rsp_flit_t(rsp_flit_t),
+    .dat_flit_t(dat_flit_t)
   ) u_tracker (
     .clk_i                (clk_i),
     .rst_ni               (rst_n),
@@ -569,7 +550,30 @@ module fb_home_slice
     .agent_busy_o         (agent_busy),
     .idle_o               (trk_idle),
     .err_o                (err[1]),
-    .perf_o               (perf[1])
+    .perf_o               (perf[1]),
+    .link_req_valid_o     (trk_link_req_valid),
+    .link_req_ready_i     (link_req_ready),
+    .link_req_o           (trk_link_req),
+    .link_req_slot_o      (trk_link_req_slot),
+    .link_expect_o        (trk_link_expect),
+    .link_rsp_valid_i     (trk_link_rsp_valid),
+    .link_rsp_slot_i      (link_rsp_slot),
+    .link_rsp_i           (link_rsp),
+    .link_retry_valid_i   (trk_link_retry_valid),
+    .link_retry_slot_i    (link_retry_slot),
+    .link_retry_class_i   (link_retry_class),
+    .link_grant_valid_i   (link_grant_valid),
+    .link_grant_class_i   (link_grant_class),
+    .bi_link_retried_i    (bi_link_retried),
+    .link_arrival_valid_i (link_arrival_valid),
+    .link_arrival_i       (link_arrival),
+    .lsnp_valid_i         (link_snp_valid),
+    .lsnp_i               (link_snp),
+    .lsnp_ready_o         (trk_lsnp_ready),
+    .link_answer_valid_o  (trk_answer_valid),
+    .link_answer_o        (trk_answer),
+    .link_answer_ready_i  (link_answer_ready),
+    .link_err_o           (trk_link_err)
   );
 
   for (genvar pipe = 0; pipe < NumPipes; pipe++) begin : g_pipe

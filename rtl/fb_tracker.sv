@@ -106,38 +106,37 @@ module fb_tracker
   output rsp_flit_t rsp_flit_o,
   input  logic rsp_credit_i,
 
-  // Link requests to the link unit. The inputs rest idle when left open, as in a slice without
-  // the link.
+  // Link requests to the link unit
   output logic link_req_valid_o,
-  input  logic link_req_ready_i = 1'b0,
+  input  logic link_req_ready_i,
   output req_flit_t link_req_o,  // src and txn_id filled in by the link unit
   output slot_t link_req_slot_o,
   output logic [TrkEntries-1:0] link_expect_o,  // slots waiting for a link answer
 
   // Answers of the remote home for tracker slots
-  input  logic link_rsp_valid_i = 1'b0,  // RSP_COMP or RSP_COMP_DBID, slot field the remote slot
-  input  slot_t link_rsp_slot_i = '0,
-  input  rsp_flit_t link_rsp_i = '0,
-  input  logic link_retry_valid_i = 1'b0,
-  input  slot_t link_retry_slot_i = '0,
-  input  class_t link_retry_class_i = '0,
-  input  logic link_grant_valid_i = 1'b0,  // RSP_CREDIT_GRANT of a class
-  input  class_t link_grant_class_i = '0,
-  input  logic bi_link_retried_i = 1'b0,  // the next class-0 grant belongs to fb_backinv
+  input  logic link_rsp_valid_i,  // RSP_COMP or RSP_COMP_DBID, slot field the remote slot
+  input  slot_t link_rsp_slot_i,
+  input  rsp_flit_t link_rsp_i,
+  input  logic link_retry_valid_i,
+  input  slot_t link_retry_slot_i,
+  input  class_t link_retry_class_i,
+  input  logic link_grant_valid_i,  // RSP_CREDIT_GRANT of a class
+  input  class_t link_grant_class_i,
+  input  logic bi_link_retried_i,  // the next class-0 grant belongs to fb_backinv
 
   // LDAT in flits written into tracker slots
-  input  logic link_arrival_valid_i = 1'b0,
-  input  dat_arrival_t link_arrival_i = '0,
+  input  logic link_arrival_valid_i,
+  input  dat_arrival_t link_arrival_i,
 
   // Link snoops, head of the link unit's snoop queue
-  input  logic lsnp_valid_i = 1'b0,
-  input  snp_flit_t lsnp_i = '0,
+  input  logic lsnp_valid_i,
+  input  snp_flit_t lsnp_i,
   output logic lsnp_ready_o,
 
   // LRSP out: link snoop answers without data and link CompAcks
   output logic link_answer_valid_o,
   output rsp_flit_t link_answer_o,  // src filled in by the link unit
-  input  logic link_answer_ready_i = 1'b0,
+  input  logic link_answer_ready_i,
   output err_event_t link_err_o,
 
   output agent_mask_t agent_busy_o,  // agent has a transaction in flight
