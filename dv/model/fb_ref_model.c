@@ -81,6 +81,7 @@ typedef struct line_rec {
   int err_allowed; /* link error responses that a local request of the line may pass on */
   uint32_t sent[LINE_WORDS]; /* last whole line a local agent sent to the home */
   int axi_touched;
+  int rmem_touched;
   struct line_rec *next;
   struct line_rec *all_next;
 } line_rec_t;
@@ -358,6 +359,7 @@ void fbm_remote_mem_read(long long line, int beat, svBitVecVal *data) {
 void fbm_remote_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb) {
   line_rec_t *rec = find_line(line);
   int byte;
+  if (strb != 0) rec->rmem_touched = 1;
   for (byte = 0; byte < 32; byte++) {
     if ((strb >> byte) & 1u) {
       int word = beat * 8 + byte / 4;
@@ -1828,12 +1830,9 @@ int fbm_final(void) {
         break;
       }
     }
-    for (word = 0; word < LINE_WORDS; word++) {
-      if (rec->rmem[word] != rec->mem[word] && rec->rmem[word] != rec->cur[word]) {
-        bad++;
-        model_error("final: remote home memory holds local line 0x%llx with a changed word %d", rec->line, word);
-        break;
-      }
+    if (rec->rmem_touched) {
+      bad++;
+      model_error("final: the remote home's memory was written for local line 0x%llx", rec->line);
     }
   }
   fbm_stash_settle();
