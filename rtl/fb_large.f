@@ -16,6 +16,8 @@ rtl/fb_trk_cam.sv
 rtl/fb_trk_port.sv
 rtl/fb_trk_rsp.sv
 rtl/fb_trk_out.sv
+rtl/fb_trk_link.sv
+rtl/fb_trk_lsnp.sv
 rtl/fb_tracker.sv
 rtl/fb_sf_victim.sv
 rtl/fb_sf_stash.sv
@@ -29,6 +31,8 @@ rtl/fb_sf_monitor.sv
 rtl/fb_sf_front.sv
 rtl/fb_sf_history.sv
 rtl/fb_sf_stash_view.sv
+rtl/fb_sf_link_view.sv
+rtl/fb_sf_link.sv
 rtl/fb_sf_pipe.sv
 rtl/fb_snoop.sv
 rtl/fb_bi_sweep.sv
