@@ -276,6 +276,7 @@ class fb_tests_lsnp extends fb_tests_map;
       "top_lsnp_local_line": local_line();
       "top_lsnp_offline": offline();
       "top_lsnp_ecc": ecc();
+      "top_lsnp_ecc_waiting": ecc_waiting();
       "top_lsnp_counters": counters();
       "top_lsnp_gateway_reserve": gateway_reserve();
       default: tb_fail($sformatf("no test named %s", name));
@@ -1142,7 +1143,6 @@ class fb_tests_lsnp extends fb_tests_map;
   // UNCORRECTABLE BODY ON A REMOTE ENTRY
   task automatic ecc();
     line_t line = remote_line(1300);
-    line_t waiting = remote_line(1301);
     lsnp_answer_t found;
     int slot;
     line_data_t value;
@@ -1175,7 +1175,17 @@ class fb_tests_lsnp extends fb_tests_map;
       expect_true(be == '0, "the socket EvictDirty passed by the link snoop sent data with byte enables set");
     end
 
-    // A transaction waits on the link while its entry loses its body
+    env.flush_and_check();
+  endtask
+
+  // A transaction waits on the link while its entry loses its body
+  task automatic ecc_waiting();
+    line_t waiting = remote_line(1301);
+    int way;
+    int mark;
+    start();
+    calibrate();
+    enable_link();
     link.read_grant(ST_S);
     request(holder, REQ_READ_SHARED, waiting);
     request(sharer, REQ_READ_SHARED, waiting);
@@ -1253,9 +1263,6 @@ class fb_tests_lsnp extends fb_tests_map;
     expected[5] = resends;
     expected[6] = link.snoops_sent() - snoops_before;
     expected[8] = 1;
-    expect_true(expected[0] >= 4 && expected[1] == 1 && expected[2] == 1 && expected[3] == 1 && expected[4] == 1,
-                $sformatf("link requests seen: %0d reads, %0d upgrades, %0d write-backs, %0d EvictClean, %0d forwarded",
-                          expected[0], expected[1], expected[2], expected[3], expected[4]));
     for (int n = 0; n < int'(LinkCounters); n++) begin
       reg_read(RegPerfLink + ApbAddrW'(4 * n), value);
       if (22 + n == 29) begin
@@ -1264,6 +1271,9 @@ class fb_tests_lsnp extends fb_tests_map;
         expect_true(value == expected[n], $sformatf("PERF%0d reads %0d, expected %0d", 22 + n, value, expected[n]));
       end
     end
+    expect_true(expected[0] >= 4 && expected[1] == 1 && expected[2] == 1 && expected[3] == 1 && expected[4] == 1,
+                $sformatf("link requests seen: %0d reads, %0d upgrades, %0d write-backs, %0d EvictClean, %0d forwarded",
+                          expected[0], expected[1], expected[2], expected[3], expected[4]));
     expect_reg(RegPerf0 + 4 * 21, '1, 32'h1, "PERF21 after a StashOnce of a remote line");
     env.flush_and_check();
   endtask
