@@ -113,6 +113,7 @@ typedef struct {
   int remote;                    /* the line is remote under the map its admission saw */
   int remote_unsure;             /* taken while a map commit was in progress, so either map may apply */
   int linked;                    /* remote line served over the link */
+  int gateway;                   /* sent by the gateway agent */
 } txn_rec_t;
 
 /* STASHES */
@@ -253,6 +254,7 @@ typedef struct {
 } map_range_t;
 
 static int link_enabled;
+static int gateway_agent = -1;
 static map_range_t map_shadow[MAP_RANGES];
 static map_range_t map_active[MAP_RANGES];
 static map_range_t map_before[MAP_RANGES];
@@ -282,9 +284,9 @@ static int map_holds(const map_range_t *map, long long line) {
 static void map_judge(txn_rec_t *rec) {
   int now_remote = map_holds(map_active, rec->line);
   if (link_enabled) {
-    rec->remote = 0;
+    rec->remote = now_remote && rec->gateway;
     rec->remote_unsure = 0;
-    rec->linked = now_remote;
+    rec->linked = now_remote && !rec->gateway;
     return;
   }
   rec->remote_unsure = map_window && now_remote != map_holds(map_before, rec->line);
@@ -327,6 +329,10 @@ int fbm_map_remote(long long line) { return map_holds(map_active, line); }
 static int line_linked(long long line) { return link_enabled && map_holds(map_active, line); }
 
 void fbm_link_enable(int enable) { link_enabled = enable != 0; }
+
+/* The gateway's requests come from the remote home and are all for local lines, so one for a remote line is
+   refused */
+void fbm_link_gateway(int agent) { gateway_agent = agent; }
 
 int fbm_link_remote(long long line) { return line_linked(line); }
 
@@ -432,6 +438,7 @@ void fbm_init(int agents, int agents_in_build, int verbose) {
   stash_clear();
   map_clear();
   link_enabled = 0;
+  gateway_agent = -1;
 }
 
 /* Agents are reset with the slice, so dirty data they held is gone and memory is the truth again. The stash
@@ -909,6 +916,7 @@ int fbm_req(int agent, int op, long long line, int txn, int qos, int allow_retry
   rec->offset = offset;
   rec->seq = ++req_seq;
   rec->stash_idx = -1;
+  rec->gateway = agent == gateway_agent;
   if (op == REQ_ATOMIC) rec->returns_at_req = find_line(line)->returns;
   rec->malformed = op > REQ_WRITE_CLEAN || (op == REQ_ATOMIC && atomic_misaligned(atomic_op, atomic_dword, offset)) ||
                    stash_fields_malformed(op, stash, stash_tgt);

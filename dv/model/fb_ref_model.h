@@ -24,6 +24,7 @@ int fbm_map_resend_refusals(void);
 
 /* LINK AND REMOTE HOME */
 void fbm_link_enable(int enable);
+void fbm_link_gateway(int agent);
 int fbm_link_remote(long long line);
 void fbm_remote_mem_read(long long line, int beat, svBitVecVal *data);
 void fbm_remote_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb);

@@ -14,6 +14,7 @@ package fb_tb_pkg;
   import "DPI-C" function int fbm_map_refusals();
   import "DPI-C" function int fbm_map_resend_refusals();
   import "DPI-C" function void fbm_link_enable(input int enable);
+  import "DPI-C" function void fbm_link_gateway(input int agent);
   import "DPI-C" function int fbm_link_remote(input longint line);
   import "DPI-C" function void fbm_remote_mem_read(input longint line, input int beat, output bit [DataW-1:0] data);
   import "DPI-C" function void fbm_remote_mem_write(input longint line, input int beat, input bit [DataW-1:0] data,

@@ -1,7 +1,7 @@
 class fb_tests_link extends fb_tests_map;
   // LINK SETTINGS
-  localparam longint unsigned RemoteBaseUnit = 64'h100;  // map range 0, tags 0x800 to 0x87f
-  localparam longint unsigned RemoteUnits = 64'h10;
+  localparam longint unsigned RemoteBaseUnit = 64'h100;  // map range 0, tags 0x800 to 0x9ff
+  localparam longint unsigned RemoteUnits = 64'h40;
   localparam int unsigned RemoteTagBase = 32'h800;
   localparam int unsigned ErrLinkErrResp = 14;
 
@@ -70,6 +70,7 @@ class fb_tests_link extends fb_tests_map;
     reg_write(RegCfgLink, link_value(1'b1));
     env.remote.link_id = agent_t'(link_id);
     fbm_link_enable(1);
+    fbm_link_gateway(gateway_id);
     commit_map("link enable");
     expect_reg(RegActLink, 32'h1, 32'h1, "ACT_LINK.ENABLE after the commit that enables the link");
     env.remote.enabled = 1'b1;
@@ -165,6 +166,7 @@ class fb_tests_link extends fb_tests_map;
   task automatic link_case(int agent, req_op_e op, line_t line, int want_link, line_state_e want_state, string what);
     int unsigned mark = link_mark();
     link_req(agent, op, line);
+    env.wait_quiet(30);
     if (want_link < 0) expect_no_link(line, mark, what);
     else expect_link(line, req_op_e'(want_link), mark, what);
     expect_state(agent, line, want_state);
@@ -276,7 +278,7 @@ class fb_tests_link extends fb_tests_map;
     // SCU: a ReadExcl granted E at the link leaves clean sharers in a unique socket
     link_case(0, REQ_READ_EXCL, line_b, REQ_READ_SHARED, ST_S, "ReadExcl, link grant E");
     link_case(1, REQ_READ_SHARED, line_b, REQ_READ_ONCE, ST_S, "ReadShared on SCU");
-    link_case(2, REQ_READ_UNIQUE, line_b, REQ_READ_ONCE, ST_E, "ReadUnique on SCU (memory after responses)");
+    link_case(2, REQ_READ_UNIQUE, line_b, REQ_READ_ONCE, ST_M, "ReadUnique on SCU (memory after responses)");
     expect_state(0, line_b, ST_I);
     expect_state(1, line_b, ST_I);
     link_case(0, REQ_READ_EXCL, line_c, REQ_READ_SHARED, ST_S, "ReadExcl of a third line");
@@ -313,6 +315,7 @@ class fb_tests_link extends fb_tests_map;
     mark = link_mark();
     void'(env.agents[1].read_unique(line));
     env.wait_agent(1);
+    env.wait_quiet(30);
     expect_link(line, REQ_READ_UNIQUE, mark, "ReadUnique, link M");
     expect_grant(1, line, ST_M, 1'b0);
     env.knobs.link_dirty_pct = 50;
@@ -334,6 +337,7 @@ class fb_tests_link extends fb_tests_map;
     env.remote.ra_request(line, fb_remote_home::RaReadUnique, int'(SNP_UNIQUE), 1'b1);
     env.remote.hold_answers = 1'b0;
     env.wait_agent(3);
+    env.wait_quiet(30);
     expect_link(line, REQ_UPGRADE, mark, "Upgrade passed by a link snoop");
     expect_grant(3, line, ST_E, 1'b0);
     expect_true(env.agents[3].last_grant_data[line] == 1'b1, "Upgrade answered with link data got no data locally");
@@ -441,6 +445,7 @@ class fb_tests_link extends fb_tests_map;
     int way;
     int unsigned evictions = 0;
     link_setup();
+    calibrate();
     for (int idx = 0; idx < int'(SfWays); idx++) begin
       lines.push_back(remote_line(100 + idx, 88));
       void'(env.agents[idx % 4].read_unique(lines[idx]));
@@ -468,18 +473,23 @@ class fb_tests_link extends fb_tests_map;
     line = remote_line(130, 110);
     mark = link_mark();
     do_write(0, line, 1'b1, pattern(1), '1);
+    env.wait_quiet(30);
     expect_link(line, REQ_WRITE_UNIQUE_FULL, mark, "WriteUniqueFull from socket I");
     mark = link_mark();
     do_write(1, line, 1'b0, pattern(2), {32'h0, 32'hffff_0000});
+    env.wait_quiet(30);
     expect_link(line, REQ_WRITE_UNIQUE_PTL, mark, "WriteUniquePtl from socket I");
     mark = link_mark();
     do_atomic(2, line, ATOMIC_ADD, 1'b1, 8, 64'h10);
+    env.wait_quiet(30);
     expect_link(line, REQ_ATOMIC, mark, "Atomic from socket I");
     mark = link_mark();
     link_req(3, REQ_CLEAN_INVALID, line);
+    env.wait_quiet(30);
     expect_link(line, REQ_CLEAN_INVALID, mark, "CleanInvalid from socket I");
     mark = link_mark();
     link_req(3, REQ_CLEAN_SHARED, line);
+    env.wait_quiet(30);
     expect_link(line, REQ_CLEAN_SHARED, mark, "CleanShared from socket I");
 
     // From a unique socket with a dirty owner: the socket eviction first, then the forwarded request
@@ -487,6 +497,7 @@ class fb_tests_link extends fb_tests_map;
     make_dirty(0, line);
     mark = link_mark();
     do_write(1, line, 1'b0, pattern(3), {32'h0000_ffff, 32'h0});
+    env.wait_quiet(30);
     expect_true(link_count(line, REQ_EVICT_DIRTY, mark) == 1 && link_count(line, REQ_WRITE_UNIQUE_PTL, mark) == 1,
                 "WriteUniquePtl in a unique socket did not send EvictDirty and then the write");
     expect_state(0, line, ST_I);
@@ -496,6 +507,7 @@ class fb_tests_link extends fb_tests_map;
     make_dirty(0, line);
     mark = link_mark();
     do_atomic(1, line, ATOMIC_SWAP, 1'b0, 4, 64'h1234);
+    env.wait_quiet(30);
     expect_true(link_count(line, REQ_EVICT_DIRTY, mark) == 1 && link_count(line, REQ_ATOMIC, mark) == 1,
                 "Atomic in a unique socket did not send EvictDirty and then the atomic");
 
@@ -503,6 +515,7 @@ class fb_tests_link extends fb_tests_map;
     make_dirty(0, line);
     mark = link_mark();
     link_req(1, REQ_CLEAN_INVALID, line);
+    env.wait_quiet(30);
     expect_true(link_count(line, REQ_EVICT_DIRTY, mark) == 1 && link_count(line, REQ_CLEAN_INVALID, mark) == 1,
                 "CleanInvalid in a unique socket did not send EvictDirty and then the CleanInvalid");
 
@@ -511,6 +524,7 @@ class fb_tests_link extends fb_tests_map;
     make_dirty(0, line);
     mark = link_mark();
     link_req(1, REQ_CLEAN_SHARED, line);
+    env.wait_quiet(30);
     expect_true(link_count(line, REQ_WRITE_CLEAN, mark) == 1 && link_count(line, REQ_CLEAN_SHARED, mark) == 1,
                 "CleanShared in a unique socket did not send WriteClean and then the CleanShared");
     expect_state(0, line, ST_E);
@@ -521,6 +535,7 @@ class fb_tests_link extends fb_tests_map;
     mark = link_mark();
     if (!env.agents[2].stash_once(line, 1'b0, 3)) tb_fail("agent 2 could not send StashOnceShared");
     env.wait_agent(2);
+    env.wait_quiet(30);
     expect_no_link(line, mark, "StashOnceShared of a remote line");
     env.flush_and_check();
   endtask
@@ -550,7 +565,7 @@ class fb_tests_link extends fb_tests_map;
     int unsigned remote_count = (count * knobs.remote_pct + 99) / 100;
     link_setup();
     for (int idx = 0; idx < int'(count); idx++) begin
-      if (idx < int'(remote_count)) lines.push_back(remote_line(200 + idx, 500 + idx % 7));
+      if (idx < int'(remote_count)) lines.push_back(remote_line(300 + idx, 500 + idx % 7));
       else lines.push_back(make_line(200 + idx, 500 + idx % 7));
     end
     use_lines(lines);
