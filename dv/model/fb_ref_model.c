@@ -396,6 +396,7 @@ int fbm_remote_agent(long long line_addr, int state) {
   line_rec_t *line = find_line(line_addr);
   int agent;
   line->ra_state = state;
+  if (state == ST_I) return 0;
   for (agent = 0; agent < num_agents; agent++) {
     int st = line->state[agent];
     if (st == ST_I) continue;

@@ -33,7 +33,8 @@ class fb_tests_link extends fb_tests_map;
       "top_link_way_disable": way_disable_remote();
       "top_link_latency": link_latency();
       "top_link_forward": forward_requests();
-      "top_link_random", "top_link_random_retry": link_random();
+      "top_link_random", "top_link_random_retry": link_random(fb_agent::MODE_MIXED);
+      "top_link_random_cache": link_random(fb_agent::MODE_RANDOM);
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -559,7 +560,7 @@ class fb_tests_link extends fb_tests_map;
 
   // RANDOM TRAFFIC
   // Every agent runs mixed traffic over lines of which a share is remote, while the remote agents snoop the socket
-  task automatic link_random();
+  task automatic link_random(fb_agent::mode_e mode);
     line_t lines[$];
     int unsigned count = knobs.lines;
     int unsigned remote_count = (count * knobs.remote_pct + 99) / 100;
@@ -572,7 +573,7 @@ class fb_tests_link extends fb_tests_map;
     foreach (env.agents[idx]) begin
       if (idx >= int'(knobs.agents)) continue;
       env.agents[idx].lines = lines;
-      env.agents[idx].mode = fb_agent::MODE_MIXED;
+      env.agents[idx].mode = mode;
       env.agents[idx].ops_left = knobs.ops / knobs.agents + 1;
     end
     while (env.agents_busy() || grants_left()) env.cycles(100);
