@@ -34,7 +34,7 @@ class fb_tests_link extends fb_tests_map;
       "top_link_latency": link_latency();
       "top_link_forward": forward_requests();
       "top_link_random", "top_link_random_retry": link_random(fb_agent::MODE_MIXED);
-      "top_link_random_cache": link_random(fb_agent::MODE_RANDOM);
+      "top_link_random_cache", "top_link_random_cache_retry": link_random(fb_agent::MODE_RANDOM);
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask

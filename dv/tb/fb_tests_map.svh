@@ -8,7 +8,8 @@ class fb_tests_map extends fb_tests_closure;
   localparam logic [ApbAddrW-1:0] RegPerf22 = 12'h158;
   localparam logic [ApbAddrW-1:0] RegPerf30 = 12'h178;
 
-  localparam logic [ApbDataW-1:0] IdValue = 32'h4642_0003;
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4642_0004;
+  localparam logic [ApbDataW-1:0] LinkReady = 32'h0000_0006;  // LINK_STATUS with both sides ready, not locked
   localparam logic [ApbDataW-1:0] LinkReset = 32'h0400_0000;
   localparam logic [ApbDataW-1:0] LinkFields = IsLarge ? 32'h1F3F_3F00 : 32'h1F0F_0F00;
   localparam logic [ApbDataW-1:0] MapBaseFields = 32'h0FFF_FFFF;
@@ -294,12 +295,14 @@ class fb_tests_map extends fb_tests_closure;
     int unsigned reserve_values[4] = '{0, 1, 17, 31};
     bit err;
     start();
+    while (!env.remote.ready) env.cycles(1);
+    env.cycles(2);
 
     // Reset values
     expect_reg(RegId, '1, IdValue, "ID");
     expect_reg(RegCfgLink, '1, LinkReset, "CFG_LINK after reset");
     expect_reg(RegActLink, '1, LinkReset, "ACT_LINK after reset");
-    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after reset");
+    expect_reg(RegLinkStatus, '1, LinkReady, "LINK_STATUS after reset");
     for (int range = 0; range < int'(NumMapRanges); range++) begin
       expect_reg(base_reg(range), '1, '0, $sformatf("CFG_MAP_BASE%0d after reset", range));
       expect_reg(size_reg(range), '1, '0, $sformatf("CFG_MAP_SIZE%0d after reset", range));
@@ -307,7 +310,7 @@ class fb_tests_map extends fb_tests_closure;
 
     // Write masks
     reg_write(RegCfgLink, '1);
-    expect_reg(RegCfgLink, '1, LinkFields, "CFG_LINK after writing all ones (ENABLE must stay 0)");
+    expect_reg(RegCfgLink, '1, LinkFields | 32'h1, "CFG_LINK after writing all ones");
     expect_reg(RegActLink, '1, LinkReset, "ACT_LINK before a commit");
     for (int range = 0; range < int'(NumMapRanges); range++) begin
       reg_write(base_reg(range), '1);
@@ -322,9 +325,9 @@ class fb_tests_map extends fb_tests_closure;
     // Byte strobes
     write_strobed(RegCfgLink, 32'h0000_0000, 4'b0100, err);
     expect_true(!err, "strobed CFG_LINK write answered PSLVERR");
-    expect_reg(RegCfgLink, '1, LinkFields & 32'hFF00_FFFF, "CFG_LINK after clearing byte 2 only");
-    write_strobed(RegCfgLink, 32'hFFFF_FFFF, 4'b0001, err);
-    expect_reg(RegCfgLink, '1, LinkFields & 32'hFF00_FFFF, "CFG_LINK after setting byte 0 only (ENABLE must stay 0)");
+    expect_reg(RegCfgLink, '1, (LinkFields | 32'h1) & 32'hFF00_FFFF, "CFG_LINK after clearing byte 2 only");
+    write_strobed(RegCfgLink, 32'h0000_0000, 4'b0001, err);
+    expect_reg(RegCfgLink, '1, LinkFields & 32'hFF00_FFFF, "CFG_LINK after clearing byte 0 only");
     write_strobed(base_reg(3), 32'h1234_5678, 4'b1010, err);
     expect_true(!err, "strobed CFG_MAP_BASE3 write answered PSLVERR");
     expect_reg(base_reg(3), '1, 32'h0200_5600, "CFG_MAP_BASE3 after a write of bytes 1 and 3");
@@ -338,10 +341,12 @@ class fb_tests_map extends fb_tests_closure;
     expect_slverr(1'b1, RegActLink, "ACT_LINK is read only");
     expect_slverr(1'b1, RegLinkStatus, "LINK_STATUS is read only");
     expect_reg(RegActLink, '1, LinkReset, "ACT_LINK after a refused write");
-    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after a refused write");
+    expect_reg(RegLinkStatus, '1, LinkReady, "LINK_STATUS after a refused write");
     for (logic [ApbAddrW-1:0] addr = RegPerf22; addr <= RegPerf30; addr += 4) begin
-      expect_slverr(1'b0, addr, "PERF22 to PERF30 are not in this map version");
-      expect_slverr(1'b1, addr, "PERF22 to PERF30 are not in this map version");
+      env.apb.read(addr, value, err);
+      expect_true(!err, $sformatf("read of link counter 0x%03h answered PSLVERR", addr));
+      env.apb.write(addr, '0, err);
+      expect_true(!err, $sformatf("write of link counter 0x%03h answered PSLVERR", addr));
     end
     expect_slverr(1'b0, 12'h0CC, "no register after LINK_STATUS");
     expect_slverr(1'b0, 12'h1FC, "no register below CFG_MAP_BASE0");
@@ -351,17 +356,17 @@ class fb_tests_map extends fb_tests_closure;
 
     // Commits. The link stays disabled, so neither the reserve range, an empty enabled range nor the gateway's share
     // of the tracker can reject one.
-    link = 32'h0000_0001 | (32'(IsLarge ? 37 : 11) << 8) | (32'(IsLarge ? 52 : 6) << 16) | (32'd16 << 24);
+    link = (32'(IsLarge ? 37 : 11) << 8) | (32'(IsLarge ? 52 : 6) << 16) | (32'd16 << 24);
     reg_write(RegCfgLink, link);
     expect_reg(RegActLink, '1, LinkReset, "ACT_LINK before the commit");
     commit_map("link fields");
     expect_reg(RegActLink, '1, link & ~32'h1, "ACT_LINK after the commit");
     expect_reg(RegCfgLink, '1, link & ~32'h1, "CFG_LINK after the commit");
-    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after a commit with ENABLE written 1");
+    expect_reg(RegLinkStatus, '1, LinkReady, "LINK_STATUS after a commit with the link disabled");
     expect_reg(RegStatus, 32'h1 << StRejectLink, '0, "STATUS.REJECT_LINK");
 
     foreach (reserve_values[idx]) begin
-      link = 32'h0000_0001 | (32'(reserve_values[idx]) << 24);
+      link = 32'(reserve_values[idx]) << 24;
       reg_write(RegCfgLink, link);
       commit_map($sformatf("GW_RESERVE %0d with the link disabled", reserve_values[idx]));
       expect_reg(RegActLink, '1, link & ~32'h1, $sformatf("ACT_LINK with GW_RESERVE %0d", reserve_values[idx]));
@@ -372,10 +377,10 @@ class fb_tests_map extends fb_tests_closure;
     expect_reg(base_reg(2), '1, 32'h123, "CFG_MAP_BASE2 after the commit");
     expect_reg(size_reg(2), '1, 32'h8000_0000, "CFG_MAP_SIZE2 after the commit");
 
-    reg_write(RegCfgLink, 32'h0000_0001 | (32'd16 << 24));
+    reg_write(RegCfgLink, 32'd16 << 24);
     reg_write(RegCfgReserve, {4{8'(TrkEntries / 4)}});
     commit_map("class reservations of every entry and GW_RESERVE 16 with the link disabled");
-    expect_reg(RegLinkStatus, '1, '0, "LINK_STATUS after every commit");
+    expect_reg(RegLinkStatus, '1, LinkReady, "LINK_STATUS after every commit");
 
     // Nothing is locked, so every setting can go back
     reg_write(RegCfgReserve, '0);
