@@ -256,6 +256,7 @@ class fb_tests_lsnp extends fb_tests_map;
 
   task automatic run_lsnp(string name);
     if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_small") name = name.substr(0, name.len() - 7);
+    if (name.len() > 3 && name.substr(name.len() - 3, name.len() - 1) == "_bp") name = name.substr(0, name.len() - 4);
     watch();
     watch_snoops();
     link.watch();
