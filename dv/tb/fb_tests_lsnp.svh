@@ -276,6 +276,7 @@ class fb_tests_lsnp extends fb_tests_map;
       "top_lsnp_order": order();
       "top_lsnp_local_line": local_line();
       "top_lsnp_offline": offline();
+      "top_lsnp_pass_victim": pass_victim();
       "top_lsnp_ecc": ecc();
       "top_lsnp_ecc_waiting": ecc_waiting();
       "top_lsnp_counters": counters();
@@ -970,6 +971,58 @@ class fb_tests_lsnp extends fb_tests_map;
         end
         probe_socket(line, SocketI, what);
       end
+    end
+    env.flush_and_check();
+  endtask
+
+  // PASSING A VICTIM'S SOCKET EVICTION
+  // The remote line is the only UX entry of a full set, so the next miss there takes it as the victim. Its
+  // back-invalidation collects the dirty line and then has only the socket eviction open.
+  task automatic pass_victim();
+    snp_op_e ops[2] = '{SNP_UNIQUE, SNP_SHARED_FWD};
+    start();
+    enable_link();
+    foreach (ops[idx]) begin
+      line_t line = remote_line(1500 + idx);
+      line_t newcomer = make_line(3100 + 64 * idx + SfWays, line_set(line));
+      string what = $sformatf("%s passing a victim's socket EvictDirty", ops[idx].name());
+      lsnp_row_t row = empty_row();
+      line_data_t value;
+      line_data_t sent;
+      line_be_t be;
+      int mark;
+
+      request(holder, REQ_READ_UNIQUE, line);
+      value = env.agents[holder].data[line];
+      for (int filler = 1; filler < int'(SfWays); filler++) begin
+        request(4 + filler % 4, REQ_READ_SHARED, make_line(3100 + 64 * idx + filler, line_set(line)));
+        request(10 + filler % 4, REQ_READ_SHARED, make_line(3100 + 64 * idx + filler, line_set(line)));
+      end
+      link.hold(1'b1);
+      mark = link.mark();
+      expect_true(env.agents[prober].read_shared(newcomer), {what, ": the newcomer could not send ReadShared"});
+      wait_request(mark, line, REQ_EVICT_DIRTY, what);
+      expect_state(holder, line, ST_I);
+
+      row.kept = ST_I;
+      row.with_data = 1'b1;
+      if (ops[idx] == SNP_SHARED_FWD) begin
+        row.forward = 1'b1;
+        row.forward_state = ST_S;
+        row.check_fwd_state = 1'b1;
+        row.fwd_state = ST_S;
+      end
+      check_snoop(ops[idx], line, row, value, what);
+      cover_hits[CovLinkPassEvictDirty]++;
+
+      link.hold(1'b0);
+      env.wait_agent(prober);
+      env.wait_quiet(40);
+      if (link.writeback_data(line, sent, be)) begin
+        expect_true(be == '0, $sformatf("%s: DAT_EVICT_DATA with byte enables 0x%0h after the line was given", what,
+                                        be));
+      end
+      probe_socket(line, SocketI, what);
     end
     env.flush_and_check();
   endtask
