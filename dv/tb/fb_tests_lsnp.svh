@@ -182,12 +182,6 @@ class fb_tests_lsnp extends fb_tests_map;
   localparam int unsigned ErrLinkMap = 12;
   localparam int unsigned ErrLinkUnexpected = 13;
 
-  localparam int unsigned PerfLinkRead = 22;
-  localparam int unsigned PerfLinkUpgrade = 23;
-  localparam int unsigned PerfLinkWriteback = 24;
-  localparam int unsigned PerfLinkEvictClean = 25;
-  localparam int unsigned PerfLinkSnoop = 28;
-
   // Settings of the tests, valid in both builds
   localparam int unsigned LinkAgentId = 11;
   localparam int unsigned GatewayId = 9;
