@@ -21,6 +21,8 @@ module fb_sf_decide
   input logic sharers_empty_i,
   input logic migrate_i,
   input logic cap_shared_i,  // ReadShared miss of a remote line whose socket holds S
+  input logic shared_unique_i,  // remote line whose socket is unique: SC entries are written SCU
+  input logic fail_keep_i,  // failed StoreExcl after a unique grant: the SC entry is written SCU
 
   // Stash case of the P3 view
   input logic stash_first_i,
@@ -130,6 +132,9 @@ module fb_sf_decide
   logic wasted_grant;
 
   // ENTRY VIEW
+  dir_state_e shared_state;
+
+  assign shared_state = shared_unique_i ? DIR_SCU : DIR_SC;
   assign opcode = op_i.req.opcode;
   assign requester = op_i.req.src;
   assign owner = entry_i.body.owner;
@@ -293,7 +298,9 @@ module fb_sf_decide
         end else begin
           unique case (opcode)
             REQ_READ_SHARED, REQ_READ_EXCL: begin
-              if (!hit_i) row = (read_shared && !cap_shared_i) ? ROW_ALLOC_UNIQUE : ROW_ALLOC_SHARED;
+              if (!hit_i) begin
+                row = (read_shared && !cap_shared_i) ? ROW_ALLOC_UNIQUE : ROW_ALLOC_SHARED;
+              end
               else if (state == DIR_SC) row = ROW_SHARED_ADD;
               else if (owner_is_requester) row = ROW_SHARED_OWNER;
               else if (read_shared && migrate) row = ROW_SHARED_MIGRATE;
@@ -415,7 +422,7 @@ module fb_sf_decide
       ROW_ALLOC_SHARED: begin
         base_write = 1'b1;
         alloc_o = 1'b1;
-        base_entry.tag.state = DIR_SC;
+        base_entry.tag.state = shared_state;
         base_entry.body = '0;
         base_entry.body.sharers = requester_alone;
         base_data_src = DATA_MEMORY;
@@ -449,7 +456,7 @@ module fb_sf_decide
       end
       ROW_SHARED_OWNER: begin
         base_write = 1'b1;
-        base_entry.tag.state = DIR_SC;
+        base_entry.tag.state = shared_state;
         base_entry.body.owner = '0;
         base_entry.body.sharers = add_requester;
         base_snoop_valid = 1'b1;
@@ -521,7 +528,7 @@ module fb_sf_decide
         base_write = 1'b1;
         if (owner_is_requester) begin
           base_entry.body.owner = '0;
-          base_entry.tag.state  = ((state == DIR_SD) && !sharers_empty) ? DIR_SC : DIR_I;
+          base_entry.tag.state  = ((state == DIR_SD) && !sharers_empty) ? shared_state : DIR_I;
         end else begin
           base_entry.body.sharers = remove_requester;
           if ((state == DIR_SC) && rest_empty_i) begin
@@ -532,7 +539,7 @@ module fb_sf_decide
       ROW_EVICT_TAKE: begin
         base_write = 1'b1;
         base_entry.body.owner = '0;
-        base_entry.tag.state = ((state == DIR_SD) && !sharers_empty) ? DIR_SC : DIR_I;
+        base_entry.tag.state = ((state == DIR_SD) && !sharers_empty) ? shared_state : DIR_I;
         base_rsp_op = RSP_COMP_DBID;
         base_data_src = DATA_FROM_REQUESTER;
         base_write_memory = 1'b1;
@@ -546,7 +553,7 @@ module fb_sf_decide
       end
       ROW_CLEAN_SHARE: begin
         base_write = 1'b1;
-        base_entry.tag.state = DIR_SC;
+        base_entry.tag.state = shared_state;
         base_entry.body.owner = '0;
         base_entry.body.sharers = add_requester;
         base_rsp_op = RSP_COMP_DBID;
@@ -584,6 +591,8 @@ module fb_sf_decide
       end
       ROW_EXCL_FAIL: begin
         base_rsp_op = RSP_EXCL_FAIL;
+        base_write = fail_keep_i;
+        base_entry.tag.state = DIR_SCU;
       end
       ROW_BACKINV_HIT: begin
         bi_hit_o = 1'b1;
@@ -594,12 +603,12 @@ module fb_sf_decide
         base_entry.body.mig.mig_grant = 1'b0;
         unique case (owner_kept)
           ST_S: begin
-            base_entry.tag.state = DIR_SC;
+            base_entry.tag.state = shared_state;
             base_entry.body.owner = '0;
             base_entry.body.sharers = add_owner;
           end
           ST_I: begin
-            base_entry.tag.state  = sharers_empty ? DIR_I : DIR_SC;
+            base_entry.tag.state  = sharers_empty ? DIR_I : shared_state;
             base_entry.body.owner = '0;
           end
           default: begin
@@ -614,12 +623,12 @@ module fb_sf_decide
         end
         unique case (owner_kept)
           ST_S: begin
-            base_entry.tag.state = DIR_SC;
+            base_entry.tag.state = shared_state;
             base_entry.body.owner = '0;
             base_entry.body.sharers = add_owner;
           end
           ST_I: begin
-            base_entry.tag.state  = sharers_empty ? DIR_I : DIR_SC;
+            base_entry.tag.state  = sharers_empty ? DIR_I : shared_state;
             base_entry.body.owner = '0;
           end
           default: begin

@@ -13,12 +13,10 @@ module fb_sf_link
   // Socket view registered at P3
   input logic remote_i,
   input logic link_first_i,
-  input logic socket_held_i,
-  input logic socket_unique_i,
+  input logic evict_i,  // the pass leaves no local holder of a line that the socket holds
+  input logic clear_i,  // the pass clears every monitor on the line
   input logic grant_dirty_i,
   input logic forward_i,
-  input logic fail_keep_i,
-  input logic fail_evict_i,
   input logic lsnp_i,
   input logic lsnp_lookup_i,
   input logic lsnp_snoop_i,
@@ -155,52 +153,23 @@ module fb_sf_link
     lsnp_job.sharers = entry_i.body.sharers;
   end
 
-  // SOCKET CHANGES OF A REQUEST
-  // A pass that leaves no local holder ends the socket's copy. A failed StoreExcl keeps the unique
-  // state that its link request brought.
-  logic no_holder;
-  logic socket_evict;
-  dir_entry_t request_entry;
-
-  assign no_holder = hit_i ? (dec_write_i && (dec_entry_i.tag.state == DIR_I)) : !dec_alloc_i;
-  assign socket_evict = remote_i && !dec_bi_hit_i &&
-                        ((socket_held_i && no_holder) || fail_evict_i);
-
-  always_comb begin
-    request_entry = dec_entry_i;
-    if (fail_keep_i) begin
-      request_entry = entry_i;
-      request_entry.tag.state = DIR_SCU;
-    end else if (remote_i && socket_unique_i && (dec_entry_i.tag.state == DIR_SC)) begin
-      request_entry.tag.state = DIR_SCU;
-    end
-  end
-
   // FINAL SELECT
+  // Every select below comes from a register, so that P4 keeps the depth of the request rows
   mon_update_t clear_all;
 
   assign clear_all.kind = MON_CLEAR_ALL;
   assign clear_all.agent = op_i.req.src;
   assign clear_all.line = op_i.req.line;
 
-  assign write_o = lsnp_i ? lsnp_write : (dec_write_i || fail_keep_i);
+  assign write_o = lsnp_i ? lsnp_write : dec_write_i;
   assign alloc_o = dec_alloc_i && !lsnp_i && !link_first_i;
-  assign entry_o = lsnp_i ? lsnp_entry : request_entry;
+  assign entry_o = lsnp_i ? lsnp_entry : dec_entry_i;
   assign snoop_valid_o = lsnp_i ? lsnp_snoop_i : dec_snoop_valid_i;
   assign snoop_job_o = lsnp_i ? lsnp_job : dec_snoop_job_i;
   assign snoop_requester_o = !lsnp_i && dec_snoop_requester_i;
 
-  always_comb begin
-    mon_valid_o = dec_mon_valid_i;
-    mon_update_o = dec_mon_update_i;
-    if (lsnp_i) begin
-      mon_valid_o = (lsnp_answer_o && (lsnp_kept == ST_I));
-      mon_update_o = clear_all;
-    end else if (socket_evict || (remote_i && dec_bi_hit_i)) begin
-      mon_valid_o = 1'b1;
-      mon_update_o = clear_all;
-    end
-  end
+  assign mon_valid_o = clear_i || (!lsnp_i && dec_mon_valid_i);
+  assign mon_update_o = clear_i ? clear_all : dec_mon_update_i;
 
   assign data_src_o = lsnp_i ? DATA_NONE : dec_data_src_i;
   assign need_comp_pass_o = lsnp_i ? lsnp_snoop_i : dec_need_comp_pass_i;
@@ -209,20 +178,20 @@ module fb_sf_link
                           dec_write_memory_i;
   assign strobed_write_o = !lsnp_i && !(forward_i && home_write) && dec_strobed_write_i;
   assign grant_o = lsnp_i ? ST_I : (grant_dirty_i && (dec_grant_i == ST_E)) ? ST_M : dec_grant_i;
-  assign socket_evict_o = !lsnp_i && socket_evict;
-  assign link_forward_o = !lsnp_i && forward_i && !dec_bi_hit_i;
+  assign socket_evict_o = evict_i;
+  assign link_forward_o = forward_i;
   assign lsnp_answer_o = lsnp_i && (complete || lsnp_answer_i);
   assign lsnp_kept_o = lsnp_i ? lsnp_kept : ST_I;
 
   logic unused_op;
 
-  assign unused_op = ^{op_i.kind, op_i.way, op_i.sweep, op_i.sweep_done_ways, op_i.stash_read_err,
-                       op_i.link_answered, op_i.link_grant, op_i.snp.data_to_home, op_i.snp.dirty,
-                       op_i.snp.forwarded, op_i.snp.count, op_i.snp.stash_answered,
-                       op_i.snp.stash_accept, op_i.req.txn_id, op_i.req.offset, op_i.req.qos,
-                       op_i.req.atomic_op, op_i.req.atomic_dword, op_i.req.stash, op_i.req.stash_tgt,
-                       op_i.req.stash_enabled, op_i.req.remote, op_i.req.link_snoop,
-                       op_i.req.lsnp_op};
+  assign unused_op = ^{remote_i, op_i.kind, op_i.way, op_i.sweep, op_i.sweep_done_ways,
+                       op_i.stash_read_err, op_i.link_answered, op_i.link_grant,
+                       op_i.snp.data_to_home, op_i.snp.dirty, op_i.snp.forwarded, op_i.snp.count,
+                       op_i.snp.stash_answered, op_i.snp.stash_accept, op_i.req.txn_id,
+                       op_i.req.offset, op_i.req.qos, op_i.req.atomic_op, op_i.req.atomic_dword,
+                       op_i.req.stash, op_i.req.stash_tgt, op_i.req.stash_enabled, op_i.req.remote,
+                       op_i.req.link_snoop, op_i.req.lsnp_op};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -240,6 +209,18 @@ module fb_sf_link
   // Local lines never take SCU
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    (check && !remote_i && !lsnp_i && write_o) |-> (entry_o.tag.state != DIR_SCU));
+
+  // The socket eviction decided at P3 is the one that the rows make: a held line left with no
+  // local holder. A failed StoreExcl after a grant on a miss is the one case without a hit.
+  logic no_holder;
+
+  assign no_holder = hit_i ? (dec_write_i && (dec_entry_i.tag.state == DIR_I)) : !dec_alloc_i;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (check && remote_i && !link_first_i && !dec_bi_hit_i && hit_i) |->
+                   (evict_i == (no_holder && (entry_i.tag.state != DIR_SA))));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (check && lsnp_i && lsnp_answer_o) |-> (clear_i == (lsnp_kept == ST_I)));
 `endif
 
 endmodule

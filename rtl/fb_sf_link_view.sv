@@ -15,6 +15,7 @@ module fb_sf_link_view
   input logic requester_named_i,
   input logic requester_covered_i,
   input logic rest_empty_i,
+  input logic sharers_empty_i,
   input logic migrate_i,
 
   // Request of a remote line, for P4
@@ -22,13 +23,14 @@ module fb_sf_link_view
   output logic link_first_o,  // send link_op, decide nothing, when a StoreExcl finds its monitor
   output logic exclusive_o,  // StoreExcl, whose monitor answer P4 applies
   output req_op_e link_op_o,
-  output logic socket_held_o,  // the socket holds the line before this pass
-  output logic socket_unique_o,  // the socket holds the line unique after this pass
+  output logic socket_unique_o,  // the socket holds the line unique after this pass, so SC is SCU
+  output logic evict_o,  // the pass leaves no local holder of a line that the socket holds
+  output logic clear_o,  // the pass ends the socket's copy: clear every monitor on the line
   output logic cap_shared_o,  // a ReadShared miss takes S, because the socket holds S
   output logic grant_dirty_o,  // the link granted M, which the requester takes over
   output logic forward_o,  // the request goes on to the remote home after its local part
   output logic fail_keep_o,  // StoreExcl that fails after a unique grant: SC entry becomes SCU
-  output logic fail_evict_o,  // StoreExcl that fails after a unique grant with no local holder
+  output logic fail_clear_o,  // the same with no local holder: socket eviction and monitor clear
 
   // Link snoop, for P4
   output logic lsnp_o,  // link-snoop rows replace the request rows
@@ -155,6 +157,37 @@ module fb_sf_link_view
                       (need_permission || (home_data && !answered));
   assign link_op = need_permission ? permission_op : REQ_READ_ONCE;
 
+  // PASS THAT ENDS THE SOCKET'S COPY
+  // The entry is written I by the last holder's eviction, by a request that takes the line out of
+  // the socket, or by a completion pass whose owner kept nothing
+  logic held;
+  logic owner_leaves;
+  logic sharer_leaves;
+  logic empties;
+  logic lost_body;
+
+  assign held = hit_i && (entry_socket != SOCKET_UNKNOWN);
+  assign owner_leaves = owner_is_requester_i &&
+                        ((state == DIR_UX) || ((state == DIR_SD) && sharers_empty_i));
+  assign sharer_leaves = !owner_is_requester_i && requester_named_i &&
+                         ((state == DIR_SC) || (state == DIR_SCU)) && rest_empty_i;
+  assign lost_body = hit_i && (state == DIR_SA) && (lookup || (op_i.kind == PIPE_BI_RETIRE));
+
+  always_comb begin
+    empties = 1'b0;
+    if (lookup) begin
+      unique case (opcode)
+        REQ_EVICT_CLEAN, REQ_EVICT_DIRTY: empties = owner_leaves || sharer_leaves;
+        REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_ATOMIC, REQ_CLEAN_INVALID: empties = 1'b1;
+        default: empties = 1'b0;
+      endcase
+    end else if (complete && ((read_op && (state == DIR_SD) && !owner_is_requester_i) ||
+                              (((opcode == REQ_READ_ONCE) || (opcode == REQ_CLEAN_SHARED)) &&
+                               has_owner))) begin
+      empties = (op_i.snp.owner_kept == ST_I) && sharers_empty_i;
+    end
+  end
+
   // REQUEST OF A REMOTE LINE
   logic forward;
 
@@ -166,15 +199,15 @@ module fb_sf_link_view
     remote_o        <= remote;
     link_first_o    <= link_first;
     link_op_o       <= link_op;
-    socket_held_o   <= granted || (entry_socket == SOCKET_S) || (entry_socket == SOCKET_UNIQUE);
-    socket_unique_o <= (socket == SOCKET_UNIQUE);
+    socket_unique_o <= remote && (socket == SOCKET_UNIQUE);
+    evict_o         <= remote && held && empties;
     cap_shared_o    <= remote && (opcode == REQ_READ_SHARED) && (socket == SOCKET_S);
     grant_dirty_o   <= remote && granted && (op_i.link_grant == ST_M);
     forward_o       <= remote && lookup && forward && (entry_socket != SOCKET_UNKNOWN);
     exclusive_o     <= exclusive;
     fail_keep_o     <= remote && granted && exclusive && (socket == SOCKET_UNIQUE) &&
                        (state == DIR_SC);
-    fail_evict_o    <= remote && granted && exclusive && !hit_i;
+    fail_clear_o    <= remote && granted && exclusive && !hit_i;
   end
 
   // LINK SNOOP ROWS
@@ -192,6 +225,7 @@ module fb_sf_link_view
   logic answer;
   line_state_e kept;
   snp_op_e local_op;
+  logic lsnp_clear;
 
   always_comb begin
     unique case (op_i.req.lsnp_op)
@@ -239,6 +273,17 @@ module fb_sf_link_view
     answer = !snooped;
   end
 
+  // The socket goes to I at an answer that keeps I
+  always_comb begin
+    if (lookup) begin
+      lsnp_clear = lsnp && answer && (kept == ST_I);
+    end else begin
+      lsnp_clear = lsnp &&
+                   ((snoop_class == LSNP_UNIQUE) || !hit_i ||
+                    ((state != DIR_SA) && (op_i.snp.owner_kept == ST_I) && sharers_empty_i));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     lsnp_o                 <= lsnp;
     lsnp_lookup_o          <= lookup;
@@ -253,13 +298,17 @@ module fb_sf_link_view
     lsnp_unique_o          <= (snoop_class == LSNP_UNIQUE) || !hit_i;
     lsnp_clean_o           <= (snoop_class == LSNP_CLEAN);
     lsnp_held_o            <= hit_i && (state != DIR_SA);
+    clear_o                <= (remote && ((held && empties) || lost_body)) || lsnp_clear;
   end
 
   logic unused_op;
 
   assign unused_op = ^{op_i.slot, op_i.way, op_i.sweep, op_i.sweep_done_ways, op_i.stash_read_err,
-                       op_i.snp, op_i.req.src, op_i.req.txn_id, op_i.req.line, op_i.req.offset,
-                       op_i.req.qos, op_i.req.atomic_op, op_i.req.atomic_dword, op_i.req.stash_tgt,
-                       op_i.req.stash_enabled, hit_entry_i.tag.tag, hit_entry_i.body};
+                       op_i.snp.data_to_home, op_i.snp.dirty, op_i.snp.forwarded, op_i.snp.count,
+                       op_i.snp.stash_answered, op_i.snp.stash_accept, op_i.req.src,
+                       op_i.req.txn_id, op_i.req.line, op_i.req.offset, op_i.req.qos,
+                       op_i.req.atomic_op, op_i.req.atomic_dword, op_i.req.stash_tgt,
+                       op_i.req.stash_enabled,
+                       hit_entry_i.tag.tag, hit_entry_i.body};
 
 endmodule

@@ -256,6 +256,7 @@ module fb_sf_pipe
   logic p3_requester_named;
   logic p3_requester_covered;
   logic p3_rest_empty;
+  logic p3_sharers_empty;
   logic p3_migrate;
 
   fb_sf_stash_view u_stash_view (
@@ -279,6 +280,7 @@ module fb_sf_pipe
     .p3_requester_named_o (p3_requester_named),
     .p3_requester_covered_o(p3_requester_covered),
     .p3_rest_empty_o      (p3_rest_empty),
+    .p3_sharers_empty_o   (p3_sharers_empty),
     .p3_migrate_o         (p3_migrate),
     .first_o              (p4_stash_first_q),
     .first_drop_o         (p4_stash_first_drop_q),
@@ -327,16 +329,18 @@ module fb_sf_pipe
   logic p4_link_wanted_q;
   logic p4_exclusive_q;
   logic p4_fail_wanted_q;
-  logic p4_evict_wanted_q;
   logic p4_link_first;
   req_op_e p4_link_op_q;
-  logic p4_socket_held_q;
   logic p4_socket_unique_q;
+  logic p4_evict_q;
+  logic p4_clear_q;
+  logic p4_fail_clear_q;
+  logic p4_evict;
+  logic p4_clear;
   logic p4_cap_shared_q;
   logic p4_grant_dirty_q;
   logic p4_forward_q;
   logic p4_fail_keep;
-  logic p4_fail_evict;
   logic p4_exclusive_fail;
   logic p4_lsnp_q;
   logic p4_lsnp_lookup_q;
@@ -362,18 +366,20 @@ module fb_sf_pipe
     .requester_named_i   (p3_requester_named),
     .requester_covered_i (p3_requester_covered),
     .rest_empty_i        (p3_rest_empty),
+    .sharers_empty_i     (p3_sharers_empty),
     .migrate_i           (p3_migrate),
     .remote_o            (p4_remote_q),
     .link_first_o        (p4_link_wanted_q),
     .exclusive_o         (p4_exclusive_q),
     .link_op_o           (p4_link_op_q),
-    .socket_held_o       (p4_socket_held_q),
     .socket_unique_o     (p4_socket_unique_q),
+    .evict_o             (p4_evict_q),
+    .clear_o             (p4_clear_q),
     .cap_shared_o        (p4_cap_shared_q),
     .grant_dirty_o       (p4_grant_dirty_q),
     .forward_o           (p4_forward_q),
     .fail_keep_o         (p4_fail_wanted_q),
-    .fail_evict_o        (p4_evict_wanted_q),
+    .fail_clear_o        (p4_fail_clear_q),
     .lsnp_o              (p4_lsnp_q),
     .lsnp_lookup_o       (p4_lsnp_lookup_q),
     .lsnp_snoop_o        (p4_lsnp_snoop_q),
@@ -393,7 +399,8 @@ module fb_sf_pipe
   assign p4_exclusive_fail = p4_exclusive_q && !p4_armed_q;
   assign p4_link_first = p4_link_wanted_q && !p4_exclusive_fail;
   assign p4_fail_keep = p4_fail_wanted_q && p4_exclusive_fail;
-  assign p4_fail_evict = p4_evict_wanted_q && p4_exclusive_fail;
+  assign p4_evict = p4_evict_q || (p4_fail_clear_q && p4_exclusive_fail);
+  assign p4_clear = p4_clear_q || (p4_fail_clear_q && p4_exclusive_fail);
 
   // ==========================================================================
   // P4
@@ -491,6 +498,8 @@ module fb_sf_pipe
     .sharers_empty_i      (p4_sharers_empty_q),
     .migrate_i            (p4_migrate_q),
     .cap_shared_i         (p4_cap_shared_q),
+    .shared_unique_i      (p4_socket_unique_q),
+    .fail_keep_i          (p4_fail_keep),
     .stash_first_i        (p4_stash_first_q),
     .stash_first_drop_i   (p4_stash_first_drop_q),
     .stash_own_i          (p4_stash_own_q),
@@ -560,12 +569,10 @@ module fb_sf_pipe
     .sharers_empty_i       (p4_sharers_empty_q),
     .remote_i              (p4_remote_q),
     .link_first_i          (p4_link_first),
-    .socket_held_i         (p4_socket_held_q),
-    .socket_unique_i       (p4_socket_unique_q),
+    .evict_i               (p4_evict),
+    .clear_i               (p4_clear),
     .grant_dirty_i         (p4_grant_dirty_q),
     .forward_i             (p4_forward_q),
-    .fail_keep_i           (p4_fail_keep),
-    .fail_evict_i          (p4_fail_evict),
     .lsnp_i                (p4_lsnp_q),
     .lsnp_lookup_i         (p4_lsnp_lookup_q),
     .lsnp_snoop_i          (p4_lsnp_snoop_q),
@@ -651,7 +658,6 @@ module fb_sf_pipe
   logic sweep_bi_valid;
   way_t sweep_bi_way;
   backinv_req_t sweep_bi_req;
-  logic sweep_mon_clear;
 
   fb_sf_sweep u_sweep (
     .valid_i       (sweep_op),
@@ -676,8 +682,7 @@ module fb_sf_pipe
     .flag_ways_o   (sweep_flag_ways),
     .bi_valid_o    (sweep_bi_valid),
     .bi_way_o      (sweep_bi_way),
-    .bi_req_o      (sweep_bi_req),
-    .mon_clear_o   (sweep_mon_clear)
+    .bi_req_o      (sweep_bi_req)
   );
 
   // The free count was registered at P3 and the request chosen now leaves P5 in the next cycle,
@@ -869,17 +874,10 @@ module fb_sf_pipe
   end
 
   assign result_valid_o           = tracker_op;
-  // A sweep that ends a remote line's socket copy clears the line's monitors
-  mon_update_t sweep_mon_update;
-
-  assign sweep_mon_update.kind = MON_CLEAR_ALL;
-  assign sweep_mon_update.agent = '0;
-  assign sweep_mon_update.line = sweep_bi_req.line;
-
   assign snoop_job_valid_o        = act && sel_snoop_valid;
   assign snoop_job_o              = sel_snoop_job;
-  assign mon_update_valid_o       = (act && sel_mon_valid) || (sweep_op && sweep_mon_clear);
-  assign mon_update_o             = sweep_op ? sweep_mon_update : sel_mon_update;
+  assign mon_update_valid_o       = act && sel_mon_valid;
+  assign mon_update_o             = sel_mon_update;
 
   // Sweep progress, sent from P5 so that no input reaches these outputs in the same cycle
   logic sweep_result_valid_q;
@@ -972,7 +970,7 @@ module fb_sf_pipe
   ));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (snoop_job_valid_o || (mon_update_valid_o && !sweep_op)) |->
+                   (snoop_job_valid_o || mon_update_valid_o) |->
                    (result_valid_o && (result_o.replay == REPLAY_NONE)));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) p4_bi_valid |-> p4_bi_ok);

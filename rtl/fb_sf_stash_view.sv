@@ -28,6 +28,7 @@ module fb_sf_stash_view
   output logic p3_requester_named_o,
   output logic p3_requester_covered_o,
   output logic p3_rest_empty_o,
+  output logic p3_sharers_empty_o,
   output logic p3_migrate_o,
 
   // Stash case, for P4
@@ -178,6 +179,7 @@ module fb_sf_stash_view
   assign p3_requester_named_o = requester_named;
   assign p3_requester_covered_o = requester_covered;
   assign p3_rest_empty_o = rest_empty;
+  assign p3_sharers_empty_o = sharers_empty;
   assign p3_migrate_o = migrate;
 
   always_ff @(posedge clk_i) begin

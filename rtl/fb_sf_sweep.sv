@@ -25,8 +25,7 @@ module fb_sf_sweep
   output way_mask_t flag_ways_o,  // ways with work that are busy
   output logic bi_valid_o,
   output way_t bi_way_o,
-  output backinv_req_t bi_req_o,
-  output logic mon_clear_o  // the back-invalidation ends a remote line's socket copy
+  output backinv_req_t bi_req_o
 );
 
   way_mask_t holds;
@@ -214,8 +213,6 @@ module fb_sf_sweep
       bi_req_o.single = single_agent;
     end
   end
-
-  assign mon_clear_o = bi_valid_o && picked_remote && (change_entry_o.tag.state == DIR_I);
 
   // PROGRESS
   // The free way takes offline work with the entry, so a moved entry that covers an offline

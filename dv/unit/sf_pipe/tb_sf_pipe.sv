@@ -452,6 +452,7 @@ module tb_sf_pipe;
   int unsigned sweeps_in_flight = 0;
 
   // Way drain bookkeeping
+  int unsigned seen_remote_drain = 0;
   int unsigned seen_moves = 0;
   int unsigned seen_drain_bi = 0;
   int unsigned seen_body_drain = 0;
@@ -2152,6 +2153,9 @@ module tb_sf_pipe;
                      drained, source));
       return;
     end
+    // The back-invalidation unit sends the socket eviction of a remote line, and the request
+    // carries its state, SCU included
+    if (drained && line_remote(make_line(dir[set][source].tag, set))) seen_remote_drain++;
     if (moved) begin
       int target = lowest(free_most);
       if (target < 0) begin
@@ -4426,6 +4430,46 @@ module tb_sf_pipe;
     end
   endtask
 
+  // Way drains of remote lines: a move keeps SCU, and a back-invalidation carries the state
+  task automatic remote_drains();
+    for (int round = 0; round < 8; round++) begin
+      set_t set = make_set(114 + round, round % BanksPerPipe);
+      int unsigned drained = (round * 3 + 1) % SfWays;
+      logic move = (round % 2 == 0);
+      set_t one[$];
+      for (int index = 0; index < SfWays; index++) begin
+        line_t line = remote_line(500 + index, set);
+        case (index % 3)
+          0: remote_serial(REQ_READ_EXCL, line, RemoteA, 1);
+          1: remote_serial(REQ_READ_SHARED, line, RemoteA, 0);
+          default: remote_serial(REQ_READ_SHARED, line, RemoteB, 1);
+        endcase
+      end
+      drain();
+      if (move) begin
+        int unsigned way = (drained + 5) % SfWays;
+        remote_serial(REQ_CLEAN_INVALID, make_line(dir[set][way].tag, set), agent_t'(9));
+        drain();
+      end
+      if (!dir[set][drained].valid) begin
+        fail($sformatf("remote drain round %0d: set %0h way %0d holds nothing", round, set, drained));
+        continue;
+      end
+      way_alloc_i[drained] = 1'b0;
+      sweep_drain = '0;
+      sweep_drain[drained] = 1'b1;
+      one.push_back(set);
+      run_cycles(3);
+      sweep_sets_wait(one);
+      while (!sweep_idle() && cycle <= max_cycles) step();
+      drain();
+      if (dir[set][drained].valid) fail($sformatf("set %0h way %0d not drained", set, drained));
+      way_alloc_i = '1;
+      sweep_drain = '0;
+    end
+    if (seen_remote_drain == 0) fail("no remote line was back-invalidated by a drain");
+  endtask
+
   task automatic report_remote();
     foreach (seen_remote[kind]) $display("remote: %s: %0d", kind, seen_remote[kind]);
   endtask
@@ -4438,6 +4482,7 @@ module tb_sf_pipe;
     remote_link_snoops();
     remote_stashes();
     remote_passing();
+    remote_drains();
     drain();
     report_remote();
     needed = '{"REQ_READ_SHARED first miss: link REQ_READ_SHARED", "REQ_READ_SHARED answered ST_S miss: served to DIR_SC",
