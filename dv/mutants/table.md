@@ -14,7 +14,7 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M03 | rtl/fb_tracker.sv | 493 | `if (lo_flush[p]) begin` | `if (!(lo_flush[p])) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  | killed by tracker_basic |
 | M04 | rtl/fb_req_ingress.sv | 432 | `if (cand_load[c]) begin` | `if (!(cand_load[c])) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_retry_grant |
 | M05 | rtl/fb_atomic.sv | 92 | `if (agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line) begin` | `if (!(agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line)) begin` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_excl |
-| M07 | rtl/fb_sf_pipe.sv | 525 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
+| M07 | rtl/fb_sf_pipe.sv | 707 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
 | M08 | rtl/fb_cfg.sv | 701 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  | killed by top_axi_errors |
 | M09 | rtl/fb_backinv.sv | 331 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_backinv,top_reset_backinv_small,top_reset_victims_s5 |  | killed by top_reset_backinv |
 | M10 | rtl/fb_trk_entry.sv | 414 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
@@ -49,18 +49,18 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M46 | rtl/fb_databuf.sv | 585 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random,top_write_ptl_one_flit |  | killed by top_write_ptl_one_flit |
 | M47 | rtl/fb_req_ingress.sv | 659 | `overrun_event.line = paddr_line(req_flit_i.addr);` | `overrun_event.line = type(overrun_event.line)'(0);` | req_ingress | top_rs_random,top_credit_overrun,top_err_log_overrun_line |  | killed by top_err_log_overrun_line |
 | M48 | rtl/fb_mem_wtable.sv | 385 | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line == read_line_i) queued_hit = 1'b1;` | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line != read_line_i) queued_hit = 1'b1;` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
-| M49 | rtl/fb_sf_decide.sv | 575 | `if (home_write) begin` | `if (!(home_write)) begin` | sf_pipe | top_write_unique,top_atomic,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_write_unique |
+| M49 | rtl/fb_sf_decide.sv | 584 | `if (home_write) begin` | `if (!(home_write)) begin` | sf_pipe | top_write_unique,top_atomic,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_write_unique |
 | M50 | rtl/fb_snoop.sv | 229 | `if (active_job_q.exclude_valid && !active_stash) begin` | `if (active_job_q.exclude_valid \|\| !active_stash) begin` | snoop | top_stash_once_shared_states,top_stash_random |  | killed by top_stash_once_shared_states |
 | M51 | rtl/fb_snoop.sv | 661 | `done_stash_txn_q <= done_stash_txn;` | `done_stash_txn_q <= type(done_stash_txn_q)'(0);` | snoop | snoop_stash,top_stash_write_full_states |  | killed by snoop_stash |
 | M52 | rtl/fb_snoop.sv | 599 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | killed by snoop_stash |
-| M53 | rtl/fb_sf_pipe.sv | 674 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
+| M53 | rtl/fb_sf_pipe.sv | 860 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
 | M55 | rtl/fb_trk_entry.sv | 600 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | killed by top_stash_ptl_read_error |
-| M56 | rtl/fb_sf_decide.sv | 784 | `if (stash_complete_i) begin` | `if (!(stash_complete_i)) begin` | sf_pipe | sf_pipe_stash,sf_pipe_stash_random,top_stash_write_full_states,top_stash_write_ptl_states,top_stash_once_shared_states |  | killed by sf_pipe_stash |
-| M57 | rtl/fb_sf_decide.sv | 646 | `base_data_src = op_i.snp.forwarded ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;` | `base_data_src = type(base_data_src)'(0);` | sf_pipe | sf_pipe_comp_answer,sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_rs_random,top_rs_random_victims |  | killed by sf_pipe_comp_answer |
-| M58 | rtl/fb_sf_decide.sv | 526 | `base_entry.tag.state = DIR_I;` | `base_entry.tag.state = type(base_entry.tag.state)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_evict,top_rs_random | equivalent: DIR_I is encoded as zero, so the new text assigns the same value. Proved by eqy with dv/mutants/M58.eqy over fb_sf_decide and the blocks it instantiates (PASS, 2699 partitions). This is a third waiver beside M24 and M30, one more than the two the mutant rules allow | waived |
-| M59 | rtl/fb_sf_decide.sv | 787 | `stash_strobed_write = home_write && stash_drop && op_i.stash_read_err;` | `stash_strobed_write = type(stash_strobed_write)'(0);` | sf_pipe | sf_pipe_stash,top_stash_ptl_read_error,top_stash_close_ptl_stash_read_error,top_stash_write_ptl_states |  | killed by sf_pipe_stash |
-| M60 | rtl/fb_sf_decide.sv | 494 | `base_need_comp_pass = grant_pending;` | `base_need_comp_pass = type(base_need_comp_pass)'(0);` | sf_pipe | top_mig_unique_decay,top_mig_grant,top_mig_lock_handoff,top_mig_read_mostly,top_stash_mix_mig_lock_handoff,sf_pipe_random |  | killed by top_mig_unique_decay |
-| M61 | rtl/fb_sf_decide.sv | 683 | `base_mon_update.kind  = MON_ARM;` | `base_mon_update.kind  = type(base_mon_update.kind)'(0);` | sf_pipe | sf_pipe_stash,top_excl,top_atomic,sf_pipe_random |  | killed by sf_pipe_stash |
+| M56 | rtl/fb_sf_decide.sv | 795 | `if (stash_complete_i) begin` | `if (!(stash_complete_i)) begin` | sf_pipe | sf_pipe_stash,sf_pipe_stash_random,top_stash_write_full_states,top_stash_write_ptl_states,top_stash_once_shared_states |  | killed by sf_pipe_stash |
+| M57 | rtl/fb_sf_decide.sv | 657 | `base_data_src = op_i.snp.forwarded ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;` | `base_data_src = type(base_data_src)'(0);` | sf_pipe | sf_pipe_comp_answer,sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_rs_random,top_rs_random_victims |  | killed by sf_pipe_comp_answer |
+| M58 | rtl/fb_sf_decide.sv | 535 | `base_entry.tag.state = DIR_I;` | `base_entry.tag.state = type(base_entry.tag.state)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_evict,top_rs_random | equivalent: DIR_I is encoded as zero, so the new text assigns the same value. Proved by eqy with dv/mutants/M58.eqy over fb_sf_decide and the blocks it instantiates (PASS, 2699 partitions). This is a third waiver beside M24 and M30, one more than the two the mutant rules allow | waived |
+| M59 | rtl/fb_sf_decide.sv | 798 | `stash_strobed_write = home_write && stash_drop && op_i.stash_read_err;` | `stash_strobed_write = type(stash_strobed_write)'(0);` | sf_pipe | sf_pipe_stash,top_stash_ptl_read_error,top_stash_close_ptl_stash_read_error,top_stash_write_ptl_states |  | killed by sf_pipe_stash |
+| M60 | rtl/fb_sf_decide.sv | 503 | `base_need_comp_pass = grant_pending;` | `base_need_comp_pass = type(base_need_comp_pass)'(0);` | sf_pipe | top_mig_unique_decay,top_mig_grant,top_mig_lock_handoff,top_mig_read_mostly,top_stash_mix_mig_lock_handoff,sf_pipe_random |  | killed by top_mig_unique_decay |
+| M61 | rtl/fb_sf_decide.sv | 694 | `base_mon_update.kind  = MON_ARM;` | `base_mon_update.kind  = type(base_mon_update.kind)'(0);` | sf_pipe | sf_pipe_stash,top_excl,top_atomic,sf_pipe_random |  | killed by sf_pipe_stash |
 | M62 | rtl/fb_trk_entry.sv | 336 | `if (pred_free_mid_i) begin` | `if (!(pred_free_mid_i)) begin` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
 | M63 | rtl/fb_tracker.sv | 326 | `slot_bit(entry_sweep_flag \| entry_sweep_hold, release_slot) && !admit_sweep_passed &&` | `slot_bit(entry_sweep_flag \| entry_sweep_hold, release_slot) \|\| !admit_sweep_passed &&` | tracker | tracker_sweep_hold,tracker_early_unlink,tracker_basic,top_way_drain_full |  | killed by tracker_sweep_hold |
 | M64 | rtl/fb_trk_entry.sv | 238 | `assign early_now = entry_q.valid && entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | `assign early_now = entry_q.valid \|\| entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
@@ -68,8 +68,8 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M66 | rtl/fb_req_ingress.sv | 214 | `if (map[n].enable && address >= map[n].base && map_limit_t'(address) < map[n].limit) begin` | `if (!(map[n].enable && address >= map[n].base && map_limit_t'(address) < map[n].limit)) begin` | req_ingress | top_map_opcodes,top_map_edges,top_map_random |  | killed by top_map_opcodes |
 | M67 | rtl/fb_cfg.sv | 476 | `if (map_write && map_index == MapIndexW'(n)) begin` | `if (!(map_write && map_index == MapIndexW'(n))) begin` | cfg | top_map_regs,top_link_regs,top_map_edges,top_map_opcodes |  | killed by top_map_regs |
 | M68 | rtl/fb_cfg.sv | 749 | `irq_set[IrqError]          = err_irq_event \|\| own_err.valid \|\| (link_err_i.valid && link_err_i.irq);` | `irq_set[IrqError]          = type(irq_set[IrqError])'(0);` | cfg | top_map_opcodes,top_map_regs,top_link_regs |  | killed by top_map_opcodes |
-| M69 | rtl/fb_sf_decide.sv | 317 | `else if (owner_is_requester \|\| (!hit_i && tag_lost_i)) row = ROW_TAKE_DATA;` | `else if (!(owner_is_requester \|\| (!hit_i && tag_lost_i))) row = ROW_TAKE_DATA;` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_tag_lost |  | killed by sf_pipe_write_clean |
-| M70 | rtl/fb_sf_decide.sv | 542 | `base_write_memory = 1'b1;` | `base_write_memory = type(base_write_memory)'(0);` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_partial |  | killed by sf_pipe_write_clean |
+| M69 | rtl/fb_sf_decide.sv | 326 | `else if (owner_is_requester \|\| (!hit_i && tag_lost_i)) row = ROW_TAKE_DATA;` | `else if (!(owner_is_requester \|\| (!hit_i && tag_lost_i))) row = ROW_TAKE_DATA;` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_tag_lost |  | killed by sf_pipe_write_clean |
+| M70 | rtl/fb_sf_decide.sv | 551 | `base_write_memory = 1'b1;` | `base_write_memory = type(base_write_memory)'(0);` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_partial |  | killed by sf_pipe_write_clean |
 | M71 | rtl/fb_link_snq.sv | 75 | `count_q <= count_q + CountW'(push_i) - CountW'(out_pop);` | `count_q <= count_q - CountW'(push_i) - CountW'(out_pop);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_random |
 | M72 | rtl/fb_link.sv | 620 | `err_q.line <= snp_in_q.line;` | `err_q.line <= type(err_q.line)'(0);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_stash_decline |
 | M73 | rtl/fb_link.sv | 91 | `localparam int unsigned LinkPerfSnoop = 6;` | `localparam int unsigned LinkPerfSnoop = 7;` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_snoop_flood |
