@@ -580,10 +580,11 @@ module fb_tracker
   entry_mask_t entry_atomic;
   logic atom_free;
 
-  // An atomic table entry frees when its result has left
+  // An atomic table entry frees when its result has left. A remote atomic runs at the remote home.
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      entry_atomic[i] = entry[i].valid && (entry[i].req.opcode == REQ_ATOMIC);
+      entry_atomic[i] = entry[i].valid && (entry[i].req.opcode == REQ_ATOMIC) &&
+          !entry[i].req.remote;
     end
   end
 
@@ -1221,8 +1222,8 @@ module fb_tracker
   // Data of a stash transaction goes only to its target
   for (genvar i = 0; i < N; i++) begin : g_stash_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dat_send_valid_o && dat_send_ready_i && dat_send_o.slot == slot_t'(i) && entry[i].req.stash
-        |-> dat_send_o.tgt == entry[i].req.stash_tgt && dat_send_o.opcode == DAT_COMP_DATA);
+        dat_send_valid_o && dat_send_ready_i && dat_send_o.slot == slot_t'(i) && entry[i].req.stash &&
+        !dat_send_o.link |-> dat_send_o.tgt == entry[i].req.stash_tgt && dat_send_o.opcode == DAT_COMP_DATA);
   end
 
   // Chain integrity: a waiting entry sits right behind an older entry of its own line

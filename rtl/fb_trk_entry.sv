@@ -139,6 +139,7 @@ module fb_trk_entry
     logic wb_clean;  // EvictClean of the socket
     logic local_over;  // snoops in, grants delivered and acknowledged, only link work left
     logic lsnp_decide;  // the link snoop's answer can be formed
+    logic fwd_ready;  // the forwarded request can leave
     trk_want_t wants;
   } entry_view_t;
 
@@ -213,7 +214,7 @@ module fb_trk_entry
     // Remote lines write to the remote home. One link request of the entry is open at a time, and
     // a write-back leaves only once the snoops are in and the line is complete in the slot.
     view.link_busy = e.link_send || e.link_resend || e.link_out || e.link_retried || e.wb_data ||
-        e.link_dat_busy || e.link_ack_pending;
+        e.link_dat_busy || e.link_ack_pending || e.fwd_open;
     view.wb_dirty = e.req.remote && write_ready && !view.link_busy;
     view.wb_clean = e.req.remote && e.socket_evict && view.settled && !e.wr_pending &&
         !e.cancel_pending && !view.link_busy;
@@ -229,7 +230,8 @@ module fb_trk_entry
         !e.wr_out && !e.atom_busy && !(e.dbid_sent && !e.req_data) &&
         !(view.atomic && e.dbid_sent && !e.atom_done) && (e.stash_phase == STASH_NONE) &&
         !view.link_busy && !e.link_first && !e.link_answered && !e.link_ack_owed &&
-        !e.socket_evict && !e.lsnp_owed && !e.lsnp_rsp && !e.lsnp_dat && !e.lsnp_fwd;
+        !e.socket_evict && !e.lsnp_owed && !e.lsnp_rsp && !e.lsnp_dat && !e.lsnp_fwd &&
+        !e.fwd_owed && !e.fwd_data;
 
     view.wants.pipe_hi = lookup && e.lookup_hi ||
         e.valid && e.comp_pass && !e.snp_wait && !e.issued && !view.offer_hold;
@@ -237,7 +239,8 @@ module fb_trk_entry
     view.wants.write = write_ready && !e.wr_out && !e.req.remote;
     view.local_data = e.dat_pending && view.settled && !e.cancel_pending && data_ready ||
         stash_data;
-    view.wants.data = view.local_data || (e.wb_data || e.lsnp_fwd || e.lsnp_dat) && !e.dat_busy;
+    view.wants.data = view.local_data || (e.wb_data || e.lsnp_fwd || e.lsnp_dat ||
+        e.fwd_data && e.req_data) && !e.dat_busy;
     view.wants.link = (e.link_send || e.link_resend) && !e.link_ack_pending;
     view.wants.answer = e.link_ack_pending || e.lsnp_rsp;
 
@@ -248,6 +251,10 @@ module fb_trk_entry
         !e.retire_owed && !e.link_ack_owed;
     view.lsnp_decide = e.valid && e.req.link_snoop && e.lsnp_owed && view.settled &&
         !e.cancel_pending;
+
+    // The remote home sees the socket eviction answered before the forwarded request
+    view.fwd_ready = e.valid && e.fwd_owed && e.first_done && view.settled && !e.comp_pass &&
+        !e.issued && !e.wr_pending && !e.socket_evict && !e.cancel_pending && !view.link_busy;
     view.wants.rsp = e.rsp_pending && (view.settled || view.stash_once && e.final_seen) &&
         !dbid_hold && (e.rsp_op != RSP_COMP_DBID || !view.old_line_needed ||
          (view.atomic ? e.atom_held : view.old_line_in));
@@ -394,7 +401,8 @@ module fb_trk_entry
       (entry_q.wr_pending && (entry_q.snoop_data || entry_q.req_data && entry_q.req_be_any) ||
        (entry_q.link_op inside {REQ_EVICT_DIRTY, REQ_WRITE_CLEAN}) &&
        (entry_q.link_send || entry_q.link_resend || entry_q.link_out || entry_q.link_retried));
-  assign lend_o = entry_q.lsnp_lend && (entry_q.lsnp_dat || entry_q.lsnp_fwd || entry_q.link_dat_busy);
+  assign lend_o = entry_q.lsnp_lend &&
+      (entry_q.lsnp_dat || entry_q.lsnp_fwd || entry_q.link_dat_busy);
   assign give_o = view.lsnp_decide && !entry_q.snoop_data && lsnp_passed_dirty_i;
 
   // ==========================================================================
@@ -636,6 +644,16 @@ module fb_trk_entry
                 (entry_next.data_src == DATA_HOME_AFTER_SNOOP));
           end
 
+          // A forwarded request takes its answers from the remote home. Only dirty data of the
+          // local holders is written back first.
+          if (!entry_q.req.link_snoop && (entry_q.fwd_owed || result_i.link_forward)) begin
+            entry_next.fwd_owed = 1'b1;
+            entry_next.rsp_pending = 1'b0;
+            entry_next.dat_pending = 1'b0;
+            entry_next.data_src = DATA_NONE;
+            entry_next.wr_pending = entry_q.wr_pending;
+          end
+
           // A link snoop answers the remote home only, and its dirty data goes with the answer
           if (entry_q.req.link_snoop) begin
             entry_next.rsp_pending = 1'b0;
@@ -776,6 +794,12 @@ module fb_trk_entry
         entry_next.wr_pending = 1'b0;
         entry_next.socket_evict = 1'b0;
       end
+      if (view.fwd_ready) begin
+        entry_next.link_send = 1'b1;
+        entry_next.link_op = entry_q.req.opcode;
+        entry_next.fwd_owed = 1'b0;
+        entry_next.fwd_open = 1'b1;
+      end
       if (link_issue_i) begin
         entry_next.link_send = 1'b0;
         entry_next.link_resend = 1'b0;
@@ -815,6 +839,15 @@ module fb_trk_entry
       if (link_data_i) begin
         if (!link_data_info_i.last) begin
           entry_next.link_data_err = link_data_info_i.err;
+        end else if (entry_q.fwd_open) begin
+          // DAT_ATOMIC_RESULT of a forwarded atomic, passed back from the slot
+          entry_next.link_out = 1'b0;
+          entry_next.fwd_open = 1'b0;
+          entry_next.link_data_err = 1'b0;
+          entry_next.atom_done = 1'b1;
+          entry_next.dat_pending = 1'b1;
+          entry_next.grant = ST_I;
+          entry_next.rsp_err = entry_q.rsp_err || entry_q.link_data_err || link_data_info_i.err;
         end else begin
           entry_next.link_out = 1'b0;
           entry_next.link_first = 1'b0;
@@ -830,7 +863,19 @@ module fb_trk_entry
       if (link_rsp_i) begin
         entry_next.link_out = 1'b0;
         entry_next.remote_slot = link_rsp_remote_i;
-        if (entry_q.link_first) begin
+        if (entry_q.fwd_open) begin
+          // Answers of a forwarded request go to the requester as they come
+          entry_next.rsp_op = link_rsp_op_i;
+          entry_next.grant = ST_I;
+          entry_next.rsp_err = entry_q.rsp_err || link_rsp_err_i;
+          entry_next.rsp_pending = 1'b1;
+          if (link_rsp_op_i == RSP_COMP_DBID) begin
+            entry_next.fwd_data = 1'b1;
+            entry_next.link_out = is_atomic;
+          end else begin
+            entry_next.fwd_open = 1'b0;
+          end
+        end else if (entry_q.link_first) begin
           entry_next.link_first = 1'b0;
           if ((link_rsp_op_i == RSP_COMP) && !link_rsp_err_i &&
               (entry_q.link_op == REQ_UPGRADE)) begin
@@ -864,6 +909,9 @@ module fb_trk_entry
           entry_next.link_dat_busy = 1'b1;
           if (entry_q.wb_data) begin
             entry_next.wb_data = 1'b0;
+          end else if (entry_q.fwd_data) begin
+            entry_next.fwd_data = 1'b0;
+            entry_next.fwd_dat_busy = 1'b1;
           end else if (entry_q.lsnp_fwd) begin
             entry_next.lsnp_fwd = 1'b0;
             entry_next.lsnp_fwd_busy = 1'b1;
@@ -883,6 +931,11 @@ module fb_trk_entry
         entry_next.dat_busy = 1'b0;
         entry_next.link_dat_busy = 1'b0;
         entry_next.lsnp_fwd_busy = 1'b0;
+        entry_next.fwd_dat_busy = 1'b0;
+        // A forwarded write is over once its data has left
+        if (entry_q.fwd_dat_busy && !is_atomic) begin
+          entry_next.fwd_open = 1'b0;
+        end
       end
       if (rsp_issue_i) begin
         entry_next.rsp_pending = 1'b0;
@@ -968,7 +1021,8 @@ module fb_trk_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni) atom_issue_i |-> !entry_q.atom_busy);
   assert property (@(posedge clk_i) disable iff (!rst_ni) atom_done_i |-> entry_q.atom_busy);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rsp_issue_i && is_atomic && entry_q.rsp_op == RSP_COMP_DBID |-> entry_q.atom_held);
+      rsp_issue_i && is_atomic && !entry_q.req.remote && entry_q.rsp_op == RSP_COMP_DBID |->
+      entry_q.atom_held);
   assert property (@(posedge clk_i) disable iff (!rst_ni) wr_issue_i && is_atomic |-> !atom_lost);
   assert property (@(posedge clk_i) disable iff (!rst_ni) data_drop |=> !entry_q.mem_data);
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -67,7 +67,7 @@ module fb_trk_link
       link_out[i] = entry_i[i].valid && entry_i[i].link_out;
       link_retried[i] = entry_i[i].valid && entry_i[i].link_retried &&
           (entry_i[i].req.qos == link_grant_class_i);
-      data_wait[i] = link_out[i] && entry_i[i].link_first;
+      data_wait[i] = link_out[i] && (entry_i[i].link_first || entry_i[i].fwd_open);
 
       // fb_link fills src and txn_id
       entry_send[i] = '0;
@@ -76,6 +76,13 @@ module fb_trk_link
       entry_send[i].flit.addr = {entry_i[i].req.line, {LineOffW{1'b0}}};
       entry_send[i].flit.qos = entry_i[i].req.qos;
       entry_send[i].flit.allow_retry = !entry_i[i].link_resend;
+
+      // A forwarded request is the requester's own, stash dropped
+      if (entry_i[i].fwd_open) begin
+        entry_send[i].flit.addr = {entry_i[i].req.line, entry_i[i].req.offset};
+        entry_send[i].flit.atomic_op = entry_i[i].req.atomic_op;
+        entry_send[i].flit.atomic_dword = entry_i[i].req.atomic_dword;
+      end
 
       // The proxy's slot is the txn_id of its link requests, and so of their CompAck
       entry_answer[i] = '0;
@@ -170,7 +177,8 @@ module fb_trk_link
       rsp_slot[i] = link_rsp_valid_i && (link_rsp_slot_i == slot_t'(i));
       retry_slot[i] = link_retry_valid_i && (link_retry_slot_i == slot_t'(i));
       arrival_slot[i] = link_arrival_valid_i && (link_arrival_i.slot == slot_t'(i)) &&
-          (link_arrival_i.opcode == DAT_COMP_DATA);
+          (entry_i[i].fwd_open ? (link_arrival_i.opcode == DAT_ATOMIC_RESULT) :
+           (link_arrival_i.opcode == DAT_COMP_DATA));
     end
   end
 
@@ -230,7 +238,8 @@ module fb_trk_link
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       link_req_valid_o && !link_req_ready_i |=> link_req_valid_o && $stable(link_req_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_answer_valid_o && !link_answer_ready_i |=> link_answer_valid_o && $stable(link_answer_o));
+      link_answer_valid_o && !link_answer_ready_i |=>
+      link_answer_valid_o && $stable(link_answer_o));
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
     {link_rsp_valid_i, link_retry_valid_i, link_grant_valid_i, link_arrival_valid_i}
   ));

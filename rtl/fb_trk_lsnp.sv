@@ -59,7 +59,7 @@ module fb_trk_lsnp
   typedef logic [R-1:0] rec_mask_t;
   typedef logic [IndexW-1:0] index_t;
 
-  // Tracker slots sit below the back-invalidation slots, so the top slot bit is dropped in the Small build
+  // Tracker slots sit below the back-invalidation slots, so the Small build drops the top slot bit
   function automatic index_t index_of(slot_t slot);
     slot_t unused_slot;
     unused_slot = slot;
@@ -71,6 +71,7 @@ module fb_trk_lsnp
   // the snoop's admission on, and its ahead bits the older link snoops of the line.
   logic [R-1:0] valid_q;
   logic [R-1:0] go_q;
+  logic [R-1:0] blocked_q;  // a started transaction of the line held the snoop back
   slot_t [R-1:0] slot_q;
   line_t [R-1:0] line_q;
   trk_mask_t [R-1:0] mask_q;
@@ -164,7 +165,9 @@ module fb_trk_lsnp
 
   // ORDER
   // A snoop goes once no older snoop of its line is open and no started transaction of the line
-  // blocks it. From then on the lookups of the line's requests wait until the snoop frees.
+  // blocks it. The lookups of the line's requests that have not started wait behind it, unless a
+  // started transaction held it back in the cycle before, which keeps the hold off the loop
+  // through the lookup requests.
   logic [R-1:0] go_next;
 
   always_comb begin
@@ -177,6 +180,7 @@ module fb_trk_lsnp
     if (!rst_ni) begin
       valid_q <= '0;
       go_q <= '0;
+      blocked_q <= '0;
       slot_q <= '0;
       line_q <= '0;
       mask_q <= '0;
@@ -186,9 +190,10 @@ module fb_trk_lsnp
         if (rec_new[s]) begin
           valid_q[s] <= 1'b1;
           go_q[s] <= local_line;
+          blocked_q[s] <= 1'b0;
           slot_q[s] <= alloc_slot_i;
           line_q[s] <= lsnp_i.line;
-          mask_q[s] <= local_line ? '0 : (line_match_i & ~snoop_entries);
+          mask_q[s] <= local_line ? '0 : (line_match_i & ~snoop_entries & ~release_i);
           ahead_q[s] <= local_line ? '0 : rec_line_hit & ~rec_release;
         end else begin
           if (rec_release[s]) begin
@@ -197,6 +202,7 @@ module fb_trk_lsnp
           end else if (go_next[s]) begin
             go_q[s] <= 1'b1;
           end
+          blocked_q[s] <= valid_q[s] && !go_q[s] && (|(mask_q[s] & blocking));
           mask_q[s] <= mask_q[s] & ~release_i;
           if (admit_i && rec_admit_hit[s]) begin
             mask_q[s][index_of(alloc_slot_i)] <= 1'b1;
@@ -247,7 +253,7 @@ module fb_trk_lsnp
     lent_o = '0;
     drop_way_o = '0;
     for (int s = 0; s < R; s++) begin
-      hold_o |= (valid_q[s] && go_q[s]) ? mask_q[s] : '0;
+      hold_o |= (valid_q[s] && (go_q[s] || !blocked_q[s])) ? mask_q[s] : '0;
       go_o |= go_q[s] ? rec_slot_onehot[s] : '0;
       passed_dirty_o |= passed_dirty[s] ? rec_slot_onehot[s] : '0;
       for (int i = 0; i < TrkEntries; i++) begin

@@ -132,6 +132,11 @@ module fb_trk_out
         entry_send[i].link = 1'b1;
         entry_send[i].link_slot = entry_i[i].remote_slot;
         entry_send[i].no_be = entry_i[i].link_given;
+        if (entry_i[i].fwd_dat_busy) begin
+          entry_send[i].opcode = (entry_i[i].req.opcode == REQ_ATOMIC) ? DAT_ATOMIC_DATA :
+              DAT_WRITE_DATA;
+          entry_send[i].no_be = 1'b0;
+        end
       end
 
       // Link snoop answer with data and its forward, from the own slot or from the slot of a

@@ -90,6 +90,10 @@ package fb_trk_pkg;
     logic wb_data;  // RSP_COMP_DBID of a write-back in, the line owed to the remote slot
     logic link_dat_busy;  // the data port sends the line on the link
     logic link_given;  // the write-back line went to a link snoop, its flits carry no byte enable
+    logic fwd_owed;  // forwarded request: sent once the local part and the socket eviction are done
+    logic fwd_open;  // forwarded request sent, its answers are passed through
+    logic fwd_data;  // the requester's data goes on to the remote slot once it is in
+    logic fwd_dat_busy;  // the data port sends it
     // Link snoop
     logic lsnp_owed;  // the pass that fixes the answer is in, the answer follows once settled
     line_state_e lsnp_kept;

@@ -3986,13 +3986,15 @@ module tb_tracker;
     link_errs = {};
   endfunction
 
-  // The one link request since the last check
+  // The one link request since the last check. The requester's own request, when forwarded, keeps
+  // its offset.
   function automatic void link_req_check(slot_t slot, req_op_e opcode, req_info_t req, logic first);
     stash_count("link requests", link_reqs.size(), 1);
     if (link_reqs.size() == 0) return;
     stash_check(link_reqs[0].slot == slot && link_reqs[0].flit.opcode == opcode &&
                 paddr_line(link_reqs[0].flit.addr) == req.line &&
-                link_reqs[0].flit.addr[LineOffW-1:0] == '0 && link_reqs[0].flit.qos == req.qos &&
+                link_reqs[0].flit.addr[LineOffW-1:0] == (opcode == req.opcode ? req.offset : '0) &&
+                link_reqs[0].flit.qos == req.qos &&
                 link_reqs[0].flit.allow_retry == first && !link_reqs[0].flit.stash,
                 $sformatf("link request %s slot %0d qos %0d allow_retry %0b, expected %s slot %0d qos %0d allow_retry %0b",
                           link_reqs[0].flit.opcode.name(), link_reqs[0].slot, link_reqs[0].flit.qos,
@@ -4710,6 +4712,229 @@ module tb_tracker;
     link_done();
   endtask
 
+  // Forwarded requests. The local part takes the line out of the socket, the socket eviction is
+  // answered, and then the requester's own request goes on LREQ with its answers passed through.
+  task automatic fwd_write();
+    line_t line = make_line(160, 11'h161);
+    req_info_t req = remote_req(REQ_WRITE_UNIQUE_FULL, line, 10, 35, 2);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = "forwarded WriteUniqueFull over a dirty local owner";
+    req.offset = 6'h20;
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(2);
+    result.prior_state = DIR_UX;
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.write_memory = 1'b1;
+    result.snoop_sent = 1'b1;
+    result.socket_evict = 1'b1;
+    result.link_forward = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(4);
+    link_quiet("while the local owner is snooped");
+    stash_flits(slot, DAT_SNP_RESP_DATA, 11);
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = '0;
+    snp_done_summary_i.count = 1;
+    snp_done_summary_i.data_to_home = 1'b1;
+    snp_done_summary_i.dirty = 1'b1;
+    stash_cycles(1);
+    stash_cycles(6);
+    link_req_check(slot, REQ_EVICT_DIRTY, req, 1'b1);
+    link_quiet("while the socket eviction is open");
+    link_rsp(slot, RSP_COMP_DBID, ST_I, slot_t'(93), 1'b0);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_EVICT_DATA && stash_sends[0].link &&
+                  stash_sends[0].link_slot == slot_t'(93), "socket eviction data not sent");
+    stash_sends = {};
+    stash_cycles(4);
+    link_quiet("before the eviction data has left");
+    stash_sent(slot);
+    stash_cycles(6);
+    link_req_check(slot, REQ_WRITE_UNIQUE_FULL, req, 1'b1);
+    link_rsp(slot, RSP_COMP_DBID, ST_I, slot_t'(94), 1'b0);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_check(write_expect_o[slot], "write data not expected after the passed DBID");
+    stash_flits(slot, DAT_WRITE_DATA, 10);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_WRITE_DATA && stash_sends[0].link &&
+                  stash_sends[0].link_slot == slot_t'(94) && stash_sends[0].slot == slot,
+                  "write data not passed on to the remote slot");
+    stash_sends = {};
+    stash_cycles(4);
+    stash_count("releases", stash_releases, 0);
+    stash_sent(slot);
+    stash_cycles(6);
+    link_done();
+  endtask
+
+  task automatic fwd_atomic();
+    line_t line = make_line(161, 11'h163);
+    req_info_t req = remote_req(REQ_ATOMIC, line, 11, 36, 3);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = "forwarded Atomic in socket I";
+    req.offset = 6'h08;
+    req.atomic_op = ATOMIC_SMAX;
+    req.atomic_dword = 1'b1;
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.write_memory = 1'b1;
+    result.link_forward = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_count("link requests", link_reqs.size(), 1);
+    if (link_reqs.size() != 0)
+      stash_check(link_reqs[0].flit.opcode == REQ_ATOMIC && link_reqs[0].flit.addr == {line, 6'h08} &&
+                  link_reqs[0].flit.atomic_op == ATOMIC_SMAX && link_reqs[0].flit.atomic_dword &&
+                  link_reqs[0].flit.qos == req.qos && link_reqs[0].flit.allow_retry,
+                  "forwarded atomic is not the requester's request");
+    link_reqs = {};
+    link_quiet("before the link DBID");
+    link_rsp(slot, RSP_COMP_DBID, ST_I, slot_t'(95), 1'b0);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    stash_flits(slot, DAT_ATOMIC_DATA, 11);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_ATOMIC_DATA && stash_sends[0].link &&
+                  stash_sends[0].link_slot == slot_t'(95), "operand not passed on to the remote slot");
+    stash_sends = {};
+    stash_sent(slot);
+    stash_cycles(6);
+    stash_check(link_expect_o[slot], "atomic result not expected");
+    for (int flit = 0; flit < 2; flit++) begin
+      link_arrival_valid_i = 1'b1;
+      link_arrival_i = '0;
+      link_arrival_i.slot = slot;
+      link_arrival_i.opcode = DAT_ATOMIC_RESULT;
+      link_arrival_i.flit_idx = flit[0];
+      link_arrival_i.last = (flit == 1);
+      link_arrival_i.remote_slot = slot_t'(95);
+      stash_cycles(1);
+    end
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_ATOMIC_RESULT && !stash_sends[0].link &&
+                  stash_sends[0].tgt == req.src && stash_sends[0].txn_id == req.txn_id &&
+                  !stash_sends[0].err, "atomic result not passed back to the requester");
+    stash_sends = {};
+    stash_sent(slot);
+    stash_cycles(6);
+    stash_count("atomic commands", stash_atoms.size(), 0);
+    link_done();
+  endtask
+
+  task automatic fwd_clean_invalid();
+    line_t line = make_line(162, 11'h165);
+    req_info_t req = remote_req(REQ_CLEAN_INVALID, line, 12, 37, 0);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = "forwarded CleanInvalid in socket S";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(1);
+    result.prior_state = DIR_SC;
+    result.snoop_sent = 1'b1;
+    result.socket_evict = 1'b1;
+    result.link_forward = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(4);
+    link_quiet("while the sharers are snooped");
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = '0;
+    snp_done_summary_i.count = 2;
+    stash_cycles(1);
+    stash_cycles(6);
+    link_req_check(slot, REQ_EVICT_CLEAN, req, 1'b1);
+    link_rsp(slot, RSP_COMP, ST_I, slot_t'(96), 1'b0);
+    stash_cycles(6);
+    link_req_check(slot, REQ_CLEAN_INVALID, req, 1'b1);
+    link_quiet("before the link RSP_COMP");
+    link_rsp(slot, RSP_COMP, ST_I, slot_t'(96), 1'b0);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP, req, slot);
+    stash_cycles(4);
+    link_done();
+  endtask
+
+  // Link snoops of one line are served in the order they came, and a link snoop goes ahead of a
+  // chained request that had not started when the snoop came
+  task automatic lsnp_order();
+    line_t line = make_line(157, 11'h15b);
+    req_info_t head = remote_req(REQ_READ_SHARED, line, 5, 38, 1);
+    req_info_t chained = remote_req(REQ_READ_SHARED, line, 6, 39, 1);
+    pipe_result_t result;
+    slot_t head_slot;
+    slot_t chained_slot;
+    slot_t first;
+    slot_t second;
+    stash_case = "link snoops in order, ahead of a chained request";
+    stash_admit(head, head_slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, head_slot, 1'b0));
+    result = stash_result(head_slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(6);
+    result.prior_state = DIR_SC;
+    result.data_src = DATA_NONE;
+    result.grant = ST_S;
+    result.need_comp_ack = 1'b1;
+    stash_pipe(line, result);
+    stash_admit(chained, chained_slot);
+    stash_cycles(4);
+    stash_rsp_state(RSP_COMP, head, head_slot, ST_S, 1'b0);
+    lsnp_admit(lsnp_flit(SNP_CLEAN_SHARED, line, 8, 45, 81), first);
+    lsnp_admit(lsnp_flit(SNP_UNIQUE, line, 9, 46, 82), second);
+    stash_cycles(6);
+    link_quiet("while the head waits for its CompAck");
+    stash_ack(head_slot, 5);
+    stash_cycles(8);
+    stash_count("releases", stash_releases, 1);
+    stash_releases = 0;
+    lsnp_op_check(first, SNP_CLEAN_SHARED, line, 45, 81);
+    stash_cycles(6);
+    link_quiet("while the first snoop is in the pipe");
+    stash_pipe(line, lsnp_result(first, PIPE_LOOKUP, 1'b1, 6, 1'b1, ST_E));
+    stash_cycles(8);
+    lsnp_answer_check(RSP_SNP_RESP, 8, ST_E, ST_I);
+    lsnp_op_check(second, SNP_UNIQUE, line, 46, 82);
+    stash_pipe(line, lsnp_result(second, PIPE_LOOKUP, 1'b1, 6, 1'b1, ST_I));
+    stash_cycles(8);
+    lsnp_answer_check(RSP_SNP_RESP, 9, ST_I, ST_I);
+    void'(stash_op(PIPE_LOOKUP, chained_slot, 1'b0));
+    result = stash_result(chained_slot, PIPE_LOOKUP);
+    result.rsp_op = RSP_COMP;
+    result.rsp_err = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp_state(RSP_COMP, chained, chained_slot, ST_I, 1'b1);
+    stash_cycles(4);
+    stash_releases = 1;
+    link_done();
+  endtask
+
   task automatic test_link();
     running = 1'b0;
     hi_allow = '1;
@@ -4732,6 +4957,9 @@ module tb_tracker;
     if (only_case == "" || only_case == "evict_dirty") link_write_clean(1'b1);
     if (only_case == "" || only_case == "evict_clean") link_evict_clean(1'b0);
     if (only_case == "" || only_case == "evict_stale") link_evict_clean(1'b1);
+    if (only_case == "" || only_case == "fwd_write") fwd_write();
+    if (only_case == "" || only_case == "fwd_atomic") fwd_atomic();
+    if (only_case == "" || only_case == "fwd_clean_invalid") fwd_clean_invalid();
     lsnp_map_all(1'b1);
     if (only_case == "" || only_case == "lsnp_miss") lsnp_miss(1'b0);
     if (only_case == "" || only_case == "lsnp_local") lsnp_miss(1'b1);
@@ -4740,6 +4968,7 @@ module tb_tracker;
     if (only_case == "" || only_case == "lsnp_pass_link_first") lsnp_pass_link_first();
     if (only_case == "" || only_case == "lsnp_wait_behind") lsnp_wait_behind();
     if (only_case == "" || only_case == "lsnp_pass_eviction") lsnp_pass_eviction();
+    if (only_case == "" || only_case == "lsnp_order") lsnp_order();
     stash_watch = 1'b0;
   endtask
 
