@@ -50,6 +50,8 @@ module fb_backinv
   input  logic link_grant_valid_i,
   input  class_t link_grant_class_i,
   output logic link_retried_o,  // an entry waits for a class-0 grant
+  input  logic line_given_valid_i,  // a passing link snoop answered with the entry's line
+  input  slot_t line_given_slot_i,
 
   // DAT_EVICT_DATA to the link through the data buffer
   output logic dat_send_valid_o,
@@ -134,7 +136,8 @@ module fb_backinv
       info.owner = req.single;
     end else begin
       info.include_owner   = (req.state == DIR_SD) || (req.state == DIR_UX);
-      info.include_sharers = (req.state == DIR_SC) || (req.state == DIR_SD) || (req.state == DIR_SCU);
+      info.include_sharers = (req.state == DIR_SC) || (req.state == DIR_SD)
+                             || (req.state == DIR_SCU);
     end
     return info;
   endfunction
@@ -348,6 +351,7 @@ module fb_backinv
   // retry and a class-0 grant, and the entry waits for the answer and the data it asks for.
   req_op_e [BiEntries-1:0] link_op_q;
   logic [BiEntries-1:0] link_resend_q;  // the next send uses a granted credit
+  logic [BiEntries-1:0] line_given_q;  // eviction data goes with every byte enable clear
   slot_t [BiEntries-1:0] remote_slot_q;  // remote home's slot from RSP_COMP_DBID
 
   entry_mask_t link_ready;
@@ -434,6 +438,8 @@ module fb_backinv
   logic data_load;
   logic dat_send_valid_q;
   dat_send_t dat_send_q;
+  logic given_hit;
+  entry_t given_index;
   logic sent_hit;
   entry_t sent_index;
 
@@ -472,6 +478,7 @@ module fb_backinv
         dat_send_q.link <= 1'b1;
         dat_send_q.link_slot <= remote_slot_q[data_index];
         dat_send_q.fwd_state <= ST_I;
+        dat_send_q.no_be <= line_given_q[data_index];
       end
     end
   end
@@ -479,6 +486,8 @@ module fb_backinv
   assign dat_send_valid_o = dat_send_valid_q;
   assign dat_send_o = dat_send_q;
 
+  assign given_hit = line_given_valid_i && slot_is_backinv(line_given_slot_i);
+  assign given_index = entry_t'(line_given_slot_i - slot_t'(TrkEntries));
   assign sent_hit = dat_sent_valid_i && slot_is_backinv(dat_sent_slot_i);
   assign sent_index = entry_t'(dat_sent_slot_i - slot_t'(TrkEntries));
 
@@ -639,11 +648,16 @@ module fb_backinv
     if (!rst_ni) begin
       link_op_q <= '{default: REQ_EVICT_CLEAN};
       link_resend_q <= '0;
+      line_given_q <= '0;
       remote_slot_q <= '0;
     end else begin
       for (int e = 0; e < BiEntries; e++) begin
         if (stage_q[e] == STAGE_FREE) begin
           link_resend_q[e] <= 1'b0;
+          line_given_q[e] <= 1'b0;
+        end
+        if (given_hit && (given_index == entry_t'(e))) begin
+          line_given_q[e] <= 1'b1;
         end
         if ((stage_q[e] == STAGE_SNOOP) && done_hit && (done_index == entry_t'(e))) begin
           if (info_q[e].others_left) begin
@@ -787,7 +801,8 @@ module fb_backinv
 
   a_answer_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    answer_hit |-> (link_rsp_slot_i < slot_t'(NumSlots)) && (stage_q[answer_index] == STAGE_LINK_WAIT)
+    answer_hit |-> (link_rsp_slot_i < slot_t'(NumSlots))
+                   && (stage_q[answer_index] == STAGE_LINK_WAIT)
                    && (link_rsp_i.opcode inside {RSP_COMP, RSP_COMP_DBID}));
 
   a_retry_waiting :
@@ -800,6 +815,7 @@ module fb_backinv
     sent_hit |-> (dat_sent_slot_i < slot_t'(NumSlots)) && (stage_q[sent_index] == STAGE_LINK_SENT));
 
   a_link_one_hot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(link_grant) && $onehot0(data_grant));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(link_grant) && $onehot0(data_grant));
 
 endmodule

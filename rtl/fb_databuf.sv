@@ -325,11 +325,11 @@ module fb_databuf
   dat_flit_t link_head;
   /* verilator lint_on UNUSEDSIGNAL */
   logic link_gnt;
-  logic [NumSlots-1:0][FlitsPerLine-1:0] link_seen_q;  // flits of the current line written
+  logic [NumSlots-1:0] link_first_q;  // first flit of the current line written
   logic [NumSlots-1:0] link_be_any_q;
   logic [NumSlots-1:0] link_result_q;  // slot holds an atomic result from the link
   logic [NumSlots-1:0] link_select;
-  logic [FlitsPerLine-1:0] link_head_seen;
+  logic link_head_first;
   logic link_head_be_any;
   logic link_head_order;
   logic link_head_last;
@@ -369,19 +369,17 @@ module fb_databuf
   );
 
   always_comb begin
-    link_head_seen = '0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       link_select[slot] = 32'(link_head_info.slot) == slot;
-      link_head_seen |= link_seen_q[slot] & {FlitsPerLine{link_select[slot]}};
     end
+    link_head_first = |(link_first_q & link_select);
     link_head_be_any = |(link_be_any_q & link_select);
   end
 
   // The remote home sends the two flits of a line in order. A repeated flit, or a second flit
   // without its first, is dropped before it can overwrite the slot, and logged.
   assign link_index = slot_index_t'(link_head_info.slot);
-  assign link_head_order = link_head_info.flit ? (link_head_seen[0] && !link_head_seen[1])
-                                               : !link_head_seen[0];
+  assign link_head_order = link_head_info.flit ? link_head_first : !link_head_first;
   assign link_head_last = link_head_info.flit;
   assign link_write = link_head_valid && link_head_order;
   assign link_drop = link_head_valid && !link_head_order;
@@ -390,23 +388,23 @@ module fb_databuf
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      link_seen_q <= '0;
+      link_first_q <= '0;
       link_be_any_q <= '0;
       link_result_q <= '0;
     end else begin
       if (link_write && link_gnt) begin
         if (link_head_last) begin
-          link_seen_q[link_index] <= '0;
+          link_first_q[link_index] <= 1'b0;
           link_be_any_q[link_index] <= 1'b0;
         end else begin
-          link_seen_q[link_index][0] <= 1'b1;
+          link_first_q[link_index] <= 1'b1;
           link_be_any_q[link_index] <= |link_head.be;
         end
         link_result_q[link_index] <= (link_head.opcode == DAT_ATOMIC_RESULT);
       end
       for (int unsigned port = 0; port < 2; port++) begin
         if (clear_valid_i[port]) begin
-          link_seen_q[slot_index_t'(clear_slot_i[port])] <= '0;
+          link_first_q[slot_index_t'(clear_slot_i[port])] <= 1'b0;
           link_be_any_q[slot_index_t'(clear_slot_i[port])] <= 1'b0;
           link_result_q[slot_index_t'(clear_slot_i[port])] <= 1'b0;
         end
@@ -565,7 +563,8 @@ module fb_databuf
   logic bi_turn_q;
   logic [CreditW-1:0] out_credits_q;
   logic [CreditW-1:0] link_credits_q;
-  logic out_credit_ok;
+  logic trk_cmd_ok;
+  logic bi_cmd_ok;
   logic out_req;
   logic out_gnt;
 
@@ -597,13 +596,14 @@ module fb_databuf
     .out_data_o (bi_cmd)
   );
 
-  // The two queues take turns by line while both wait, and a line's two flits leave together
-  assign cmd_bi = out_flit_q ? out_bi_q : (bi_cmd_valid && (bi_turn_q || !trk_cmd_valid));
+  // The two queues take turns by line while both can send, and a line's two flits leave together
+  assign trk_cmd_ok = trk_cmd_valid
+      && (trk_cmd.link ? (link_credits_q != '0) : (out_credits_q != '0));
+  assign bi_cmd_ok = bi_cmd_valid && (link_credits_q != '0);
+  assign cmd_bi = out_flit_q ? out_bi_q : (bi_cmd_ok && (bi_turn_q || !trk_cmd_ok));
   assign cmd_valid = cmd_bi ? bi_cmd_valid : trk_cmd_valid;
   assign cmd = cmd_bi ? bi_cmd : trk_cmd;
-
-  assign out_credit_ok = cmd.link ? (link_credits_q != '0) : (out_credits_q != '0);
-  assign out_req = cmd_valid && out_credit_ok;
+  assign out_req = cmd_bi ? bi_cmd_ok : trk_cmd_ok;
   assign trk_cmd_pop = out_gnt && out_flit_q && !cmd_bi;
   assign bi_cmd_pop = out_gnt && out_flit_q && cmd_bi;
 
@@ -629,10 +629,10 @@ module fb_databuf
     end
   end
 
-  // The slot holds the new line by now, so an atomic result takes its old value from the atomic unit.
-  // The request does not wait for the bank grant, which keeps the arbitration off this port, and the
-  // atomic unit registers an answer every cycle the request is up. A forwarded atomic has its
-  // result from the link in the slot instead.
+  // The slot holds the new line by now, so an atomic result takes its old value from the atomic
+  // unit. The request does not wait for the bank grant, which keeps the arbitration off this port,
+  // and the atomic unit registers an answer every cycle the request is up. A forwarded atomic has
+  // its result from the link in the slot instead.
   always_comb begin
     cmd_link_result = 1'b0;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin

@@ -356,6 +356,8 @@ module fb_home_slice
   logic trk_answer_valid;  // tracker link_answer_valid_o
   rsp_flit_t trk_answer;  // tracker link_answer_o
   err_event_t trk_link_err;  // tracker link_err_o
+  logic trk_bi_given_valid;  // a link snoop passed a back-invalidation and took its line
+  slot_t trk_bi_given_slot;
 
   assign trk_link_req_valid = 1'b0;
   assign trk_link_req = '0;
@@ -365,6 +367,8 @@ module fb_home_slice
   assign trk_answer_valid = 1'b0;
   assign trk_answer = '0;
   assign trk_link_err = '0;
+  assign trk_bi_given_valid = 1'b0;
+  assign trk_bi_given_slot = '0;
 
   // Tracker inputs: link_req_ready (link_req_ready_i), trk_link_rsp_valid, link_rsp_slot and
   // link_rsp (link_rsp_*), trk_link_retry_valid, link_retry_slot and link_retry_class
@@ -679,6 +683,8 @@ module fb_home_slice
     .link_grant_valid_i      (link_grant_valid),
     .link_grant_class_i      (link_grant_class),
     .link_retried_o          (bi_link_retried),
+    .line_given_valid_i      (trk_bi_given_valid),
+    .line_given_slot_i       (trk_bi_given_slot),
     .dat_send_valid_o        (bi_dat_send_valid),
     .dat_send_o              (bi_dat_send),
     .dat_send_ready_i        (bi_dat_send_ready),

@@ -767,7 +767,8 @@ module fb_link
 
   a_bi_req_slot_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bi_req_valid_i |-> (bi_req_slot_i >= slot_t'(TrkEntries)) && (bi_req_slot_i < slot_t'(NumSlots)));
+    bi_req_valid_i |-> (bi_req_slot_i >= slot_t'(TrkEntries))
+                       && (bi_req_slot_i < slot_t'(NumSlots)));
 
   a_lreq_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(trk_send && bi_send));

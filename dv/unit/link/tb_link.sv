@@ -220,6 +220,8 @@ module tb_link;
   snp_summary_t p_snp_done_summary;
   logic p_mem_wr_valid;
   logic p_bi_retried;
+  logic p_given_valid;
+  slot_t p_given_slot;
 
   fb_link #(
     .req_flit_t(fb_req_flit_t),
@@ -396,6 +398,8 @@ module tb_link;
     .link_grant_valid_i      (p_grant_valid),
     .link_grant_class_i      (p_grant_class),
     .link_retried_o          (p_bi_retried),
+    .line_given_valid_i      (p_given_valid),
+    .line_given_slot_i       (p_given_slot),
     .dat_send_valid_o        (p_bi_send_valid),
     .dat_send_o              (p_bi_send),
     .dat_send_ready_i        (p_bi_send_ready),
@@ -1804,9 +1808,16 @@ module tb_link;
     for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
     check(p_lreqs.size() == 1 && p_lreqs[0].opcode == REQ_EVICT_DIRTY,
           "datapath: no EvictDirty after the broadcast");
+
+    // A link snoop passes the eviction and takes its line, so the data carries no byte enable
+    p_given_valid = 1'b1;
+    p_given_slot = slot;
+    cycles(1);
+    p_given_valid = 1'b0;
     p_lrsp_in_send.push_back(path_rsp(RSP_COMP_DBID, slot, 3, '0));
     for (int k = 0; k < 40 && p_releases.size() == 0; k++) cycles(1);
     check(p_ldat_outs.size() == 2 && p_ldat_outs[1].data == line_data(91, 1'b1) &&
+          p_ldat_outs[0].be == '0 && p_ldat_outs[1].be == '0 &&
           p_releases.size() == 1 && p_mem_writes == 0, "datapath: broadcast eviction not finished");
     path_clear_seen();
   endtask
@@ -2052,6 +2063,8 @@ module tb_link;
     p_snp_done_valid = 1'b0;
     p_snp_done_slot = '0;
     p_snp_done_summary = '0;
+    p_given_valid = 1'b0;
+    p_given_slot = '0;
 
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
