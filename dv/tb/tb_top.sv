@@ -29,26 +29,26 @@ module tb_top;
     .dat_out_valid_o(bus.dat_out_valid),
     .dat_out_flit_o(bus.dat_out_flit),
     .dat_out_credit_i(bus.dat_out_credit),
-    .lreq_valid_o(),
-    .lreq_flit_o(),
-    .lreq_credit_i(1'b0),
-    .lsnp_valid_i(1'b0),
-    .lsnp_flit_i('0),
-    .lsnp_credit_o(),
-    .lrsp_out_valid_o(),
-    .lrsp_out_flit_o(),
-    .lrsp_out_credit_i(1'b0),
-    .lrsp_in_valid_i(1'b0),
-    .lrsp_in_flit_i('0),
-    .lrsp_in_credit_o(),
-    .ldat_out_valid_o(),
-    .ldat_out_flit_o(),
-    .ldat_out_credit_i(1'b0),
-    .ldat_in_valid_i(1'b0),
-    .ldat_in_flit_i('0),
-    .ldat_in_credit_o(),
-    .link_ready_o(),
-    .link_ready_i(1'b0),
+    .lreq_valid_o(bus.lreq_valid),
+    .lreq_flit_o(bus.lreq_flit),
+    .lreq_credit_i(bus.lreq_credit),
+    .lsnp_valid_i(bus.lsnp_valid),
+    .lsnp_flit_i(bus.lsnp_flit),
+    .lsnp_credit_o(bus.lsnp_credit),
+    .lrsp_out_valid_o(bus.lrsp_out_valid),
+    .lrsp_out_flit_o(bus.lrsp_out_flit),
+    .lrsp_out_credit_i(bus.lrsp_out_credit),
+    .lrsp_in_valid_i(bus.lrsp_in_valid),
+    .lrsp_in_flit_i(bus.lrsp_in_flit),
+    .lrsp_in_credit_o(bus.lrsp_in_credit),
+    .ldat_out_valid_o(bus.ldat_out_valid),
+    .ldat_out_flit_o(bus.ldat_out_flit),
+    .ldat_out_credit_i(bus.ldat_out_credit),
+    .ldat_in_valid_i(bus.ldat_in_valid),
+    .ldat_in_flit_i(bus.ldat_in_flit),
+    .ldat_in_credit_o(bus.ldat_in_credit),
+    .link_ready_o(bus.link_ready_out),
+    .link_ready_i(bus.link_ready_in),
     .m_axi_awid_o(bus.awid),
     .m_axi_awaddr_o(bus.awaddr),
     .m_axi_awlen_o(bus.awlen),
@@ -149,6 +149,16 @@ module tb_top;
     bus.rsp_in_flit = '0;
     bus.dat_in_valid = 1'b0;
     bus.dat_in_flit = '0;
+    bus.lsnp_valid = 1'b0;
+    bus.lsnp_flit = '0;
+    bus.lrsp_in_valid = 1'b0;
+    bus.lrsp_in_flit = '0;
+    bus.ldat_in_valid = 1'b0;
+    bus.ldat_in_flit = '0;
+    bus.lreq_credit = 1'b0;
+    bus.lrsp_out_credit = 1'b0;
+    bus.ldat_out_credit = 1'b0;
+    bus.link_ready_in = 1'b0;
 
     knobs = new();
     knobs.read_plusargs();
