@@ -23,8 +23,10 @@ UNITS := sharer_enc migratory secded atomic_alu sf_pipe tracker mem_if snoop lin
 TEST_TIMEOUT ?= 300
 # ONLY narrows a run to the tests whose names match a regular expression
 ONLY ?=
+# Two slices linked back to back run as a bench of their own
+TWO_SLICE_BENCH := two:tb_two_slice:dv/tb2/tb_two.f:dv/tests/two_tests.txt:dv/tb2/*.c
 RUN_TESTS = python3 scripts/run_tests.py --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --units '$(UNITS)' \
-  $(if $(ONLY),--only '$(ONLY)')
+  --bench '$(TWO_SLICE_BENCH)' $(if $(ONLY),--only '$(ONLY)')
 
 # Verilator builds every testbench too, for coverage
 VERILATOR_BUILD := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \

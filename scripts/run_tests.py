@@ -142,6 +142,16 @@ def discover(args):
         variants = {}
         for row in read_list(args.top_list):
             tests.append(test_of(row, bench, variants))
+
+    for spec in args.bench:
+        name, module, files, listing, models = (spec.split(":") + [""] * 5)[:5]
+        if not os.path.exists(listing) or not os.path.exists(files):
+            missing.append(Result(name, "missing", f"{listing} or {files} not found"))
+            continue
+        bench = Bench(name, module, rtl_sources(args, files) + ["-f", files] + sorted(glob.glob(models) if models else []))
+        variants = {}
+        for row in read_list(listing):
+            tests.append(test_of(row, bench, variants))
     return tests, missing
 
 
@@ -278,6 +288,8 @@ def main():
     parser.add_argument("--top-files", default="dv/tb/tb_top.f")
     parser.add_argument("--top-module", default="tb_top")
     parser.add_argument("--top-model", default="dv/model/*.c")
+    parser.add_argument("--bench", action="append", default=[], metavar="NAME:MODULE:FILES:LIST:MODELS",
+                        help="a further top-level bench, its file list, test list and C model files (a glob)")
     parser.add_argument("--no-top", action="store_true", help="unit tests only")
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
     parser.add_argument("--only", default="", help="regular expression on test names")
@@ -294,8 +306,10 @@ def main():
 
     tests, missing = discover(args)
     if args.no_top:
-        missing = [result for result in missing if result.name != "top_level"]
-        tests = [test for test in tests if test.bench.name != "top"]
+        extra = [spec.split(":")[0] for spec in args.bench]
+        missing = [result for result in missing if result.name not in ["top_level"] + extra]
+        tests = [test for test in tests if test.bench.name != "top" and
+                 not any(test.bench.name == name or test.bench.name.startswith(name + "_") for name in extra)]
     mapping = {}
     for item in args.initial:
         kind, _, words = item.partition("=")
