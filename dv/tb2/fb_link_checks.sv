@@ -24,13 +24,11 @@ module fb_link_checks
                                 link.lrsp_in_credit, link.ldat_in_credit, link.ready_out}))
   else tb_error($sformatf("%s: link control output unknown after reset", Name));
 
-  // No link input returns a credit, and no link output leaves, before both slices are ready
+  // No link input returns a credit before both slices are ready. Output credits count from reset, so a link
+  // request may leave earlier and wait in the fabric.
   assert property (@(posedge link.clk) disable iff (!rst_n)
                    link.lsnp_credit || link.lrsp_in_credit || link.ldat_in_credit |-> both_ready)
   else tb_error($sformatf("%s: link input credit returned before both slices were ready", Name));
-  assert property (@(posedge link.clk) disable iff (!rst_n)
-                   link.lreq_valid || link.lrsp_out_valid || link.ldat_out_valid |-> both_ready)
-  else tb_error($sformatf("%s: link flit sent before both slices were ready", Name));
 
   // Once up, ready stays up until reset
   assert property (@(posedge link.clk) disable iff (!rst_n) link.ready_out |=> link.ready_out)

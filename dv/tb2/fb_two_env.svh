@@ -415,8 +415,9 @@ class fb_two_sys;
   localparam logic [ApbAddrW-1:0] RegMapSize0 = 12'h204;
   localparam logic [ApbAddrW-1:0] RegErrStatus = 12'h080;
 
-  // Each slice is home of one 1 MiB unit, and its map makes the other's unit remote
+  // Each slice is home of four 1 MiB units, and its map makes the other's units remote
   localparam longint unsigned UnitShift = 14;
+  localparam longint unsigned HomeUnits = 4;
   localparam longint unsigned UnitA = 64'h100;
   localparam longint unsigned UnitB = 64'h200;
 
@@ -445,7 +446,7 @@ class fb_two_sys;
       bridge[slice] = new(slice == 0 ? "link A" : "link B", lif[slice], knobs, gateway[1-slice], env[1-slice].fabric);
       env[1-slice].tfabric.bridge = bridge[slice];
       two_gateway(slice, gateway[slice]);
-      two_home(slice, longint'(home_unit(slice)), 1);
+      two_home(slice, longint'(home_unit(slice)), longint'(HomeUnits));
     end
     void'($value$plusargs("gw_reserve=%d", gw_reserve));
   endfunction
@@ -455,7 +456,8 @@ class fb_two_sys;
   endfunction
 
   static function line_t line_of(int home, int unsigned tag, int unsigned set);
-    return line_t'((home_unit(home) << UnitShift) + (longint'(tag % 8) << SetW) + longint'(set % SfSets));
+    longint unsigned unit = home_unit(home) + longint'(tag / 8) % HomeUnits;
+    return line_t'((unit << UnitShift) + (longint'(tag % 8) << SetW) + longint'(set % SfSets));
   endfunction
 
   // MAIN LOOP
@@ -607,7 +609,7 @@ class fb_two_sys;
     logic [ApbDataW-1:0] status;
     int polls = 0;
     reg_write(slice, RegMapBase0, ApbDataW'(home_unit(1 - slice)));
-    reg_write(slice, RegMapSize0, {1'b1, 31'd1});
+    reg_write(slice, RegMapSize0, {1'b1, 31'(HomeUnits)});
     reg_write(slice, RegCfgLink, link_value(slice, 1'b1));
     reg_write(slice, RegCommit, 32'h1);
     do begin

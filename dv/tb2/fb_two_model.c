@@ -6,6 +6,11 @@
 
 #include "svdpi.h"
 
+/* Some simulators compile this file as C++ */
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 /* ENCODINGS (as in the shared package) */
 enum { ST_I = 0, ST_S = 1, ST_E = 2, ST_M = 3, ST_O = 4 };
 
@@ -153,7 +158,7 @@ static int home_of(long long line) {
 static void version_push(line_rec_t *rec) {
   if (rec->version_count == rec->version_room) {
     rec->version_room = rec->version_room ? 2 * rec->version_room : 16;
-    rec->versions = realloc(rec->versions, (size_t)rec->version_room * sizeof(*rec->versions));
+    rec->versions = (uint32_t(*)[LINE_WORDS])realloc(rec->versions, (size_t)rec->version_room * sizeof(*rec->versions));
     if (!rec->versions) {
       fprintf(stderr, "MODEL ERROR: out of memory\n");
       exit(2);
@@ -854,3 +859,7 @@ int fbm_final(void) {
 int fbm_errors(void) { return error_count; }
 
 const char *fbm_first_error(void) { return first_error; }
+
+#ifdef __cplusplus
+}
+#endif

@@ -221,7 +221,7 @@ class fb_two_tests;
              sys.bridge[0].first_input_credit_cycle, sys.bridge[1].first_input_credit_cycle);
     expect_true(sys.ready_cycle[0] != 0 && sys.ready_cycle[1] != 0, "link_ready_o did not rise after reset");
     for (int slice = 0; slice < 2; slice++) begin
-      expect_true(sys.bridge[slice].first_input_credit_cycle > both_ready,
+      expect_true(sys.bridge[slice].first_input_credit_cycle >= both_ready,
                   $sformatf("slice %s returned a link credit before both slices were ready", slice_name(slice)));
     end
     expect_true(agent(0, 0).last_grant_state.exists(remote_a) && agent(0, 0).last_grant_data[remote_a],
