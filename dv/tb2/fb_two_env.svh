@@ -173,6 +173,14 @@ class fb_link_bridge;
     return snp_queue.size() == 0 && rsp_queue.size() == 0 && dat_queue.size() == 0;
   endfunction
 
+  // With nothing in flight every credit of the link inputs is back with the sender
+  function void check_credits_home();
+    if (snp_credits != LsnpDepth || rsp_credits != int'(RspInCredits) || dat_credits != int'(DatInCredits)) begin
+      tb_error($sformatf("%s: link input credits at rest are LSNP %0d, LRSP in %0d, LDAT in %0d, expected %0d, %0d, %0d",
+                         name, snp_credits, rsp_credits, dat_credits, LsnpDepth, RspInCredits, DatInCredits));
+    end
+  endfunction
+
   // FROM THE REMOTE HOME
   function void from_home_snp(fb_snp_flit_t snp);
     snp_queue.push_back(snp);
@@ -583,6 +591,7 @@ class fb_two_sys;
     end while (held && rounds < 200000);
     wait_quiet();
     if (fbm_final() != 0) tb_fail({"final memory images: ", fbm_first_error()});
+    for (int slice = 0; slice < 2; slice++) bridge[slice].check_credits_home();
   endtask
 
   // CONFIGURATION
