@@ -463,6 +463,11 @@ class fb_two_sys;
     return home == 0 ? UnitA : UnitB;
   endfunction
 
+  static function int home_of(line_t line);
+    longint unsigned unit = longint'(line) >> UnitShift;
+    return unit >= UnitB && unit < UnitB + HomeUnits ? 1 : 0;
+  endfunction
+
   static function line_t line_of(int home, int unsigned tag, int unsigned set);
     longint unsigned unit = home_unit(home) + longint'(tag / 8) % HomeUnits;
     return line_t'((unit << UnitShift) + (longint'(tag % 8) << SetW) + longint'(set % SfSets));

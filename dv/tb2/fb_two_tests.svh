@@ -58,6 +58,7 @@ class fb_two_tests;
     case (base)
       "two_random": random_traffic(1'b0);
       "two_mixed": random_traffic(1'b1);
+      "two_local": local_traffic();
       "two_link_fill": link_fill();
       "two_joint_reset": joint_reset();
       "two_upgrade_pass": upgrade_pass();
@@ -68,7 +69,7 @@ class fb_two_tests;
 
   // RANDOM TRAFFIC
   // Both sockets share one set of lines, half of them homed at each slice, in a few sets so that victims occur
-  function void start_random(int unsigned ops_total, bit mixed);
+  function void start_random(int unsigned ops_total, bit mixed, bit local_only = 1'b0);
     line_t lines[$];
     int unsigned sets = 3;
     void'($value$plusargs("sets=%d", sets));
@@ -80,6 +81,7 @@ class fb_two_tests;
       for (int id = 0; id < int'(active); id++) begin
         fb_agent traffic = agent(slice, id);
         traffic.lines = lines;
+        if (local_only) traffic.lines = lines.find(line) with (fb_two_sys::home_of(line) == slice);
         traffic.mode = mixed ? fb_agent::MODE_MIXED : fb_agent::MODE_RANDOM;
         traffic.ops_left = ops_total / (2 * active) + 1;
         traffic.rate_permille = 50;
@@ -114,6 +116,21 @@ class fb_two_tests;
     sys.flush_and_check();
     sys.report();
     expect_link_used();
+  endtask
+
+  // Each socket works on its own lines only, with the link enabled and open. The lines must behave as in a
+  // single slice, nothing may cross the link, and every link credit must be back at the end.
+  task automatic local_traffic();
+    start();
+    start_random(knobs.ops, 1'b1, 1'b1);
+    while (!random_done()) sys.cycles(100);
+    sys.flush_and_check();
+    sys.report();
+    for (int slice = 0; slice < 2; slice++) begin
+      expect_true(sys.ready_cycle[slice] != 0, $sformatf("link_ready_o of slice %s never rose", slice_name(slice)));
+      expect_true(sys.bridge[slice].lreq_of.sum() == 0 && sys.env[slice].tfabric.gateway_snoops == 0,
+                  $sformatf("slice %s used the link for local lines", slice_name(slice)));
+    end
   endtask
 
   // FW-3: BOTH TRACKERS FULL OF REMOTE REQUESTS, SNOOPS FLOODED TO BOTH GATEWAYS
