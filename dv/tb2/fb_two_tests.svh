@@ -262,21 +262,28 @@ class fb_two_tests;
     int unsigned iterations = 40;
     int unsigned passed = 0;
     int unsigned upgraded = 0;
+    int unsigned late = 0;
     line_t line;
     void'($value$plusargs("iterations=%d", iterations));
     start();
     for (int iter = 0; iter < int'(iterations); iter++) begin
-      int offset = iter - 8;  // cycles b2 goes ahead of a1, negative when a1 goes first
+      int offset = iter - 30;  // cycles b2 goes ahead of a1, negative when a1 goes first
       line = fb_two_sys::line_of(1, 3 + iter / 256, 256 + iter % 256);
       request(1, 1, REQ_READ_SHARED, line);
       request(0, 1, REQ_READ_SHARED, line);
       request(0, 2, REQ_READ_SHARED, line);
       expect_true(agent(0, 1).state_of(line) == ST_S && agent(0, 2).state_of(line) == ST_S,
                   $sformatf("line 0x%0h: a1 and a2 do not both hold S before the crossing", line));
+      // A snoop that reached a1 before its Upgrade left takes the case out of the sweep
       if (offset >= 0) begin
         void'(agent(1, 2).read_unique(line));
         sys.cycles(offset);
-        expect_true(agent(0, 1).upgrade(line), "a1 could not send its Upgrade");
+        if (!agent(0, 1).upgrade(line)) begin
+          late++;
+          sys.wait_agent(1, 2);
+          sys.flush_and_check();
+          continue;
+        end
       end else begin
         expect_true(agent(0, 1).upgrade(line), "a1 could not send its Upgrade");
         sys.cycles(-offset);
@@ -288,7 +295,8 @@ class fb_two_tests;
       else upgraded++;
       sys.flush_and_check();
     end
-    $display("INFO: %0d Upgrades served with link data after a passing snoop, %0d served as Upgrades", passed, upgraded);
+    $display("INFO: %0d Upgrades served with link data after a passing snoop, %0d served as Upgrades, %0d not sent because the snoop came first",
+             passed, upgraded, late);
     sys.report();
     expect_true(passed != 0, "no link snoop passed the Upgrade, so the crossing of FW-1 was not reached");
   endtask
