@@ -96,9 +96,10 @@ elab:
 test:
 	$(RUN_TESTS) --out $(BUILD)/test --build '$(SIM_BUILD)' --run '$(SIM_RUN)' $(SIM_INITIAL)
 
+# The two-slice bench holds two slices and takes as long to build as the coverage benches
 test-verilator:
 	$(RUN_TESTS) --out $(BUILD)/test_verilator --build '$(VERILATOR_BUILD)' --run '$(VERILATOR_RUN)' \
-	  $(VERILATOR_INITIAL)
+	  --build-timeout $(COVERAGE_BUILD_TIMEOUT) $(VERILATOR_INITIAL)
 
 # PROTOCOL MODELS
 ifneq ($(wildcard model/model.mk),)
