@@ -1,4 +1,61 @@
 typedef class fb_link_bridge;
+typedef class fb_two_sys;
+
+// AGENT OF ONE SOCKET
+// Mixed traffic can keep the requests that a proxy forwards to the remote home (WriteUnique, CleanShared,
+// CleanInvalid, Atomic) to lines of the agent's own slice, so that the other request types run on remote lines
+// while the forwarded ones are tested apart.
+class fb_two_agent extends fb_agent;
+  int slice;
+  bit forwarded_home_only = 1'b0;
+
+  function new(int id, fb_fabric fabric, fb_knobs knobs, int slice);
+    super.new(id, fabric, knobs);
+    this.slice = slice;
+  endfunction
+
+  function void step();
+    if (mode == MODE_MIXED && forwarded_home_only) step_mixed_home();
+    else super.step();
+  endfunction
+
+  function void step_mixed_home();
+    line_t line;
+    int unsigned pick;
+    line_data_t value;
+    line_be_t be;
+    if (ops_left == 0 || pending.num() >= max_outstanding) return;
+    if (fb_rand::below(1000) >= rate_permille) return;
+    pick = fb_rand::below(100);
+    if (pick < 55) begin
+      step_random_forced();
+      return;
+    end
+    line = lines[fb_rand::below(lines.size())];
+    if (line_txn.exists(line)) return;
+    ops_left--;
+    for (int idx = 0; idx < 8; idx++) value[idx*64+:64] = {16'(id), 16'hc0de, 32'(fb_rand::next())};
+    be = {fb_rand::next(), fb_rand::next()};
+    if (pick < 62) begin
+      if (!state.exists(line)) void'(read_once(line));
+    end else if (pick >= 78 && pick < 88) begin
+      if (excl_in_flight()) return;
+      if (excl_tried && !line_txn.exists(excl_line) && fb_rand::percent(60)) void'(store_excl(excl_line));
+      else void'(read_excl(line));
+    end else if (fb_two_sys::home_of(line) != slice) begin
+      return;
+    end else if (pick < 68) begin
+      if (!state.exists(line)) void'(write_unique(line, fb_rand::percent(50), value, be));
+    end else if (pick < 73) begin
+      void'(clean_shared(line));
+    end else if (pick < 78) begin
+      void'(clean_invalid(line));
+    end else if (knobs.mixed_atomics) begin
+      void'(atomic(line, atomic_op_e'(fb_rand::below(7)), fb_rand::percent(50), 16 * fb_rand::below(4),
+                   fb_rand::next(), fb_rand::next()));
+    end
+  endfunction
+endclass
 
 // FABRIC OF ONE SLICE
 // Flits to the gateway agent leave for the link port of the other slice instead of an agent model.
@@ -369,6 +426,7 @@ endclass
 class fb_slice_env extends fb_env;
   int slice;
   fb_two_fabric tfabric;
+  fb_two_agent two_agents[NumAgents];
 
   function new(int slice, virtual fb_tb_if vif, fb_knobs knobs, int gateway);
     super.new(vif, knobs);
@@ -376,8 +434,9 @@ class fb_slice_env extends fb_env;
     tfabric = new(vif, knobs, gateway);
     fabric = tfabric;
     foreach (agents[idx]) begin
-      agents[idx].fabric = tfabric;
-      tfabric.agents[idx] = agents[idx];
+      two_agents[idx] = new(idx, tfabric, knobs, slice);
+      agents[idx] = two_agents[idx];
+      tfabric.agents[idx] = two_agents[idx];
       // Stores of the two sockets never write the same value
       agents[idx].store_seq = longint'(slice) << 40;
     end
@@ -400,8 +459,8 @@ class fb_slice_env extends fb_env;
   function void cycle_sample();
     tfabric.sample();
     mem.sample();
-    foreach (agents[idx]) begin
-      if (idx < int'(knobs.agents)) agents[idx].step();
+    foreach (two_agents[idx]) begin
+      if (idx < int'(knobs.agents)) two_agents[idx].step();
     end
   endfunction
 

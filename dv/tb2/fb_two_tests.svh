@@ -58,6 +58,7 @@ class fb_two_tests;
     case (base)
       "two_random": random_traffic(1'b0);
       "two_mixed": random_traffic(1'b1);
+      "two_mixed_home_writes": random_traffic(1'b1, 1'b1);
       "two_local": local_traffic();
       "two_link_fill": link_fill();
       "two_joint_reset": joint_reset();
@@ -69,7 +70,7 @@ class fb_two_tests;
 
   // RANDOM TRAFFIC
   // Both sockets share one set of lines, half of them homed at each slice, in a few sets so that victims occur
-  function void start_random(int unsigned ops_total, bit mixed, bit local_only = 1'b0);
+  function void start_random(int unsigned ops_total, bit mixed, bit local_only = 1'b0, bit home_writes = 1'b0);
     line_t lines[$];
     int unsigned sets = 3;
     void'($value$plusargs("sets=%d", sets));
@@ -80,6 +81,7 @@ class fb_two_tests;
     for (int slice = 0; slice < 2; slice++) begin
       for (int id = 0; id < int'(active); id++) begin
         fb_agent traffic = agent(slice, id);
+        sys.env[slice].two_agents[id].forwarded_home_only = home_writes;
         traffic.lines = lines;
         if (local_only) traffic.lines = lines.find(line) with (fb_two_sys::home_of(line) == slice);
         traffic.mode = mixed ? fb_agent::MODE_MIXED : fb_agent::MODE_RANDOM;
@@ -109,9 +111,9 @@ class fb_two_tests;
     expect_true(two_count(4) != 0, "no grant of a remote line");
   endfunction
 
-  task automatic random_traffic(bit mixed);
+  task automatic random_traffic(bit mixed, bit home_writes = 1'b0);
     start();
-    start_random(knobs.ops, mixed);
+    start_random(knobs.ops, mixed, 1'b0, home_writes);
     while (!random_done()) sys.cycles(100);
     sys.flush_and_check();
     sys.report();
