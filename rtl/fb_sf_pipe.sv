@@ -256,44 +256,46 @@ module fb_sf_pipe
   logic p3_requester_named;
   logic p3_requester_covered;
   logic p3_rest_empty;
+  logic p3_sharers_empty;
   logic p3_migrate;
 
   fb_sf_stash_view u_stash_view (
-    .clk_i                (clk_i),
-    .op_i                 (p3_op_q),
-    .entries_i            (p3_entries),
-    .hit_i                (p3_hit),
-    .hit_entry_i          (p3_hit_entry),
-    .tag_lost_i           (p3_tag_lost),
-    .online_i             (cfg_i.agent_online),
-    .link_i               (cfg_i.link),
-    .migratory_enable_i   (cfg_i.migratory_enable),
-    .migratory_threshold_i(cfg_i.migratory_threshold),
-    .owner_is_requester_o (p4_owner_is_requester_q),
-    .requester_named_o    (p4_requester_named_q),
-    .requester_covered_o  (p4_requester_covered_q),
-    .rest_empty_o         (p4_rest_empty_q),
-    .sharers_empty_o      (p4_sharers_empty_q),
-    .migrate_o            (p4_migrate_q),
+    .clk_i                  (clk_i),
+    .op_i                   (p3_op_q),
+    .entries_i              (p3_entries),
+    .hit_i                  (p3_hit),
+    .hit_entry_i            (p3_hit_entry),
+    .tag_lost_i             (p3_tag_lost),
+    .online_i               (cfg_i.agent_online),
+    .link_i                 (cfg_i.link),
+    .migratory_enable_i     (cfg_i.migratory_enable),
+    .migratory_threshold_i  (cfg_i.migratory_threshold),
+    .owner_is_requester_o   (p4_owner_is_requester_q),
+    .requester_named_o      (p4_requester_named_q),
+    .requester_covered_o    (p4_requester_covered_q),
+    .rest_empty_o           (p4_rest_empty_q),
+    .sharers_empty_o        (p4_sharers_empty_q),
+    .migrate_o              (p4_migrate_q),
     .p3_owner_is_requester_o(p3_owner_is_requester),
-    .p3_requester_named_o (p3_requester_named),
-    .p3_requester_covered_o(p3_requester_covered),
-    .p3_rest_empty_o      (p3_rest_empty),
-    .p3_migrate_o         (p3_migrate),
-    .first_o              (p4_stash_first_q),
-    .first_drop_o         (p4_stash_first_drop_q),
-    .own_o                (p4_stash_own_q),
-    .alloc_o              (p4_stash_alloc_q),
-    .share_o              (p4_stash_share_q),
-    .complete_o           (p4_stash_complete_q),
-    .offer_pass_o         (p4_stash_offer_pass_q),
-    .offer_drop_o         (p4_stash_offer_drop_q),
-    .decline_o            (p4_stash_decline_q),
-    .add_o                (p4_stash_add_q),
-    .target_unique_o      (p4_stash_target_unique_q),
-    .covered_o            (p4_stash_covered_q),
-    .grant_o              (p4_stash_grant_q),
-    .remote_drop_o        (p4_stash_remote_drop_q)
+    .p3_requester_named_o   (p3_requester_named),
+    .p3_requester_covered_o (p3_requester_covered),
+    .p3_rest_empty_o        (p3_rest_empty),
+    .p3_sharers_empty_o     (p3_sharers_empty),
+    .p3_migrate_o           (p3_migrate),
+    .first_o                (p4_stash_first_q),
+    .first_drop_o           (p4_stash_first_drop_q),
+    .own_o                  (p4_stash_own_q),
+    .alloc_o                (p4_stash_alloc_q),
+    .share_o                (p4_stash_share_q),
+    .complete_o             (p4_stash_complete_q),
+    .offer_pass_o           (p4_stash_offer_pass_q),
+    .offer_drop_o           (p4_stash_offer_drop_q),
+    .decline_o              (p4_stash_decline_q),
+    .add_o                  (p4_stash_add_q),
+    .target_unique_o        (p4_stash_target_unique_q),
+    .covered_o              (p4_stash_covered_q),
+    .grant_o                (p4_stash_grant_q),
+    .remote_drop_o          (p4_stash_remote_drop_q)
   );
 
   // ==========================================================================
@@ -327,16 +329,18 @@ module fb_sf_pipe
   logic p4_link_wanted_q;
   logic p4_exclusive_q;
   logic p4_fail_wanted_q;
-  logic p4_evict_wanted_q;
   logic p4_link_first;
   req_op_e p4_link_op_q;
-  logic p4_socket_held_q;
   logic p4_socket_unique_q;
+  logic p4_evict_q;
+  logic p4_clear_q;
+  logic p4_fail_clear_q;
+  logic p4_evict;
+  logic p4_clear;
   logic p4_cap_shared_q;
   logic p4_grant_dirty_q;
   logic p4_forward_q;
   logic p4_fail_keep;
-  logic p4_fail_evict;
   logic p4_exclusive_fail;
   logic p4_lsnp_q;
   logic p4_lsnp_lookup_q;
@@ -353,47 +357,50 @@ module fb_sf_pipe
   logic p4_lsnp_held_q;
 
   fb_sf_link_view u_link_view (
-    .clk_i               (clk_i),
-    .op_i                (p3_op_q),
-    .hit_i               (|p3_hit),
-    .hit_entry_i         (p3_hit_entry),
-    .tag_lost_i          (p3_tag_lost),
-    .owner_is_requester_i(p3_owner_is_requester),
-    .requester_named_i   (p3_requester_named),
-    .requester_covered_i (p3_requester_covered),
-    .rest_empty_i        (p3_rest_empty),
-    .migrate_i           (p3_migrate),
-    .remote_o            (p4_remote_q),
-    .link_first_o        (p4_link_wanted_q),
-    .exclusive_o         (p4_exclusive_q),
-    .link_op_o           (p4_link_op_q),
-    .socket_held_o       (p4_socket_held_q),
-    .socket_unique_o     (p4_socket_unique_q),
-    .cap_shared_o        (p4_cap_shared_q),
-    .grant_dirty_o       (p4_grant_dirty_q),
-    .forward_o           (p4_forward_q),
-    .fail_keep_o         (p4_fail_wanted_q),
-    .fail_evict_o        (p4_evict_wanted_q),
-    .lsnp_o              (p4_lsnp_q),
-    .lsnp_lookup_o       (p4_lsnp_lookup_q),
-    .lsnp_snoop_o        (p4_lsnp_snoop_q),
-    .lsnp_snoop_op_o     (p4_lsnp_snoop_op_q),
-    .lsnp_broadcast_o    (p4_lsnp_broadcast_q),
-    .lsnp_include_owner_o(p4_lsnp_include_owner_q),
+    .clk_i                 (clk_i),
+    .op_i                  (p3_op_q),
+    .hit_i                 (|p3_hit),
+    .hit_entry_i           (p3_hit_entry),
+    .tag_lost_i            (p3_tag_lost),
+    .owner_is_requester_i  (p3_owner_is_requester),
+    .requester_named_i     (p3_requester_named),
+    .requester_covered_i   (p3_requester_covered),
+    .rest_empty_i          (p3_rest_empty),
+    .sharers_empty_i       (p3_sharers_empty),
+    .migrate_i             (p3_migrate),
+    .remote_o              (p4_remote_q),
+    .link_first_o          (p4_link_wanted_q),
+    .exclusive_o           (p4_exclusive_q),
+    .link_op_o             (p4_link_op_q),
+    .socket_unique_o       (p4_socket_unique_q),
+    .evict_o               (p4_evict_q),
+    .clear_o               (p4_clear_q),
+    .cap_shared_o          (p4_cap_shared_q),
+    .grant_dirty_o         (p4_grant_dirty_q),
+    .forward_o             (p4_forward_q),
+    .fail_keep_o           (p4_fail_wanted_q),
+    .fail_clear_o          (p4_fail_clear_q),
+    .lsnp_o                (p4_lsnp_q),
+    .lsnp_lookup_o         (p4_lsnp_lookup_q),
+    .lsnp_snoop_o          (p4_lsnp_snoop_q),
+    .lsnp_snoop_op_o       (p4_lsnp_snoop_op_q),
+    .lsnp_broadcast_o      (p4_lsnp_broadcast_q),
+    .lsnp_include_owner_o  (p4_lsnp_include_owner_q),
     .lsnp_include_sharers_o(p4_lsnp_include_sharers_q),
-    .lsnp_answer_o       (p4_lsnp_answer_q),
-    .lsnp_kept_o         (p4_lsnp_kept_q),
-    .lsnp_to_sc_o        (p4_lsnp_to_sc_q),
-    .lsnp_unique_o       (p4_lsnp_unique_q),
-    .lsnp_clean_o        (p4_lsnp_clean_q),
-    .lsnp_held_o         (p4_lsnp_held_q)
+    .lsnp_answer_o         (p4_lsnp_answer_q),
+    .lsnp_kept_o           (p4_lsnp_kept_q),
+    .lsnp_to_sc_o          (p4_lsnp_to_sc_q),
+    .lsnp_unique_o         (p4_lsnp_unique_q),
+    .lsnp_clean_o          (p4_lsnp_clean_q),
+    .lsnp_held_o           (p4_lsnp_held_q)
   );
 
   // A StoreExcl whose monitor is not armed fails without a link request
   assign p4_exclusive_fail = p4_exclusive_q && !p4_armed_q;
   assign p4_link_first = p4_link_wanted_q && !p4_exclusive_fail;
   assign p4_fail_keep = p4_fail_wanted_q && p4_exclusive_fail;
-  assign p4_fail_evict = p4_evict_wanted_q && p4_exclusive_fail;
+  assign p4_evict = p4_evict_q || (p4_fail_clear_q && p4_exclusive_fail);
+  assign p4_clear = p4_clear_q || (p4_fail_clear_q && p4_exclusive_fail);
 
   // ==========================================================================
   // P4
@@ -491,6 +498,8 @@ module fb_sf_pipe
     .sharers_empty_i      (p4_sharers_empty_q),
     .migrate_i            (p4_migrate_q),
     .cap_shared_i         (p4_cap_shared_q),
+    .shared_unique_i      (p4_socket_unique_q),
+    .fail_keep_i          (p4_fail_keep),
     .stash_first_i        (p4_stash_first_q),
     .stash_first_drop_i   (p4_stash_first_drop_q),
     .stash_own_i          (p4_stash_own_q),
@@ -560,12 +569,10 @@ module fb_sf_pipe
     .sharers_empty_i       (p4_sharers_empty_q),
     .remote_i              (p4_remote_q),
     .link_first_i          (p4_link_first),
-    .socket_held_i         (p4_socket_held_q),
-    .socket_unique_i       (p4_socket_unique_q),
+    .evict_i               (p4_evict),
+    .clear_i               (p4_clear),
     .grant_dirty_i         (p4_grant_dirty_q),
     .forward_i             (p4_forward_q),
-    .fail_keep_i           (p4_fail_keep),
-    .fail_evict_i          (p4_fail_evict),
     .lsnp_i                (p4_lsnp_q),
     .lsnp_lookup_i         (p4_lsnp_lookup_q),
     .lsnp_snoop_i          (p4_lsnp_snoop_q),
@@ -651,7 +658,6 @@ module fb_sf_pipe
   logic sweep_bi_valid;
   way_t sweep_bi_way;
   backinv_req_t sweep_bi_req;
-  logic sweep_mon_clear;
 
   fb_sf_sweep u_sweep (
     .valid_i       (sweep_op),
@@ -676,8 +682,7 @@ module fb_sf_pipe
     .flag_ways_o   (sweep_flag_ways),
     .bi_valid_o    (sweep_bi_valid),
     .bi_way_o      (sweep_bi_way),
-    .bi_req_o      (sweep_bi_req),
-    .mon_clear_o   (sweep_mon_clear)
+    .bi_req_o      (sweep_bi_req)
   );
 
   // The free count was registered at P3 and the request chosen now leaves P5 in the next cycle,
@@ -869,17 +874,10 @@ module fb_sf_pipe
   end
 
   assign result_valid_o           = tracker_op;
-  // A sweep that ends a remote line's socket copy clears the line's monitors
-  mon_update_t sweep_mon_update;
-
-  assign sweep_mon_update.kind = MON_CLEAR_ALL;
-  assign sweep_mon_update.agent = '0;
-  assign sweep_mon_update.line = sweep_bi_req.line;
-
   assign snoop_job_valid_o        = act && sel_snoop_valid;
   assign snoop_job_o              = sel_snoop_job;
-  assign mon_update_valid_o       = (act && sel_mon_valid) || (sweep_op && sweep_mon_clear);
-  assign mon_update_o             = sweep_op ? sweep_mon_update : sel_mon_update;
+  assign mon_update_valid_o       = act && sel_mon_valid;
+  assign mon_update_o             = sel_mon_update;
 
   // Sweep progress, sent from P5 so that no input reaches these outputs in the same cycle
   logic sweep_result_valid_q;
@@ -916,29 +914,29 @@ module fb_sf_pipe
   // ==========================================================================
 
   fb_sf_report u_report (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .valid_i        (p4_valid_q),
-    .set_i          (p4_set_q),
-    .entries_i      (p4_entries_q),
-    .corrected_i    (p4_corrected_q),
-    .body_err_i     (p4_body_err_q),
-    .tag_err_i      (p4_tag_err_q),
-    .lookup_hit_i   (act && (p4_op_q.kind == PIPE_LOOKUP) && hit),
-    .lookup_miss_i  (act && (p4_op_q.kind == PIPE_LOOKUP) && !hit),
-    .replay_i       (tracker_op && (replay != REPLAY_NONE)),
-    .mig_grant_i    (act && dec_mig_grant),
-    .mig_decay_i    (act && dec_mig_decay),
-    .drain_moved_i  (sweep_op && sweep_moved),
-    .drain_bi_i     (sweep_op && sweep_drain_bi),
-    .backinv_i      (p4_bi_valid),
-    .atomic_i       (act && (p4_op_q.kind == PIPE_LOOKUP) && (p4_op_q.req.opcode == REQ_ATOMIC)),
-    .stash_offer_i  (act && dec_stash_offer),
-    .stash_drop_i   (act && dec_stash_drop),
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .valid_i            (p4_valid_q),
+    .set_i              (p4_set_q),
+    .entries_i          (p4_entries_q),
+    .corrected_i        (p4_corrected_q),
+    .body_err_i         (p4_body_err_q),
+    .tag_err_i          (p4_tag_err_q),
+    .lookup_hit_i       (act && (p4_op_q.kind == PIPE_LOOKUP) && hit),
+    .lookup_miss_i      (act && (p4_op_q.kind == PIPE_LOOKUP) && !hit),
+    .replay_i           (tracker_op && (replay != REPLAY_NONE)),
+    .mig_grant_i        (act && dec_mig_grant),
+    .mig_decay_i        (act && dec_mig_decay),
+    .drain_moved_i      (sweep_op && sweep_moved),
+    .drain_bi_i         (sweep_op && sweep_drain_bi),
+    .backinv_i          (p4_bi_valid),
+    .atomic_i           (act && (p4_op_q.kind == PIPE_LOOKUP) && (p4_op_q.req.opcode == REQ_ATOMIC)),
+    .stash_offer_i      (act && dec_stash_offer),
+    .stash_drop_i       (act && dec_stash_drop),
     .stash_drop_remote_i(act && dec_stash_drop && p4_stash_remote_drop_q),
-    .err_o          (err_o),
-    .perf_o         (perf_o),
-    .ecc_corrected_o(ecc_corrected_o)
+    .err_o              (err_o),
+    .perf_o             (perf_o),
+    .ecc_corrected_o    (ecc_corrected_o)
   );
 
   // ==========================================================================
@@ -972,7 +970,7 @@ module fb_sf_pipe
   ));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (snoop_job_valid_o || (mon_update_valid_o && !sweep_op)) |->
+                   (snoop_job_valid_o || mon_update_valid_o) |->
                    (result_valid_o && (result_o.replay == REPLAY_NONE)));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) p4_bi_valid |-> p4_bi_ok);
