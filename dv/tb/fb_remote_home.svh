@@ -794,9 +794,10 @@ class fb_remote_home;
     end
     op.answered_data = data;
 
-    // Memory is current unless the line went on dirty to the remote agent or the socket keeps it unique
-    if (!(op.answered_fwd && passed == ST_M) && kept != ST_E) check_value(line, mem_line(line),
-                                                                          "remote memory after a link snoop");
+    // Memory is current unless a remote agent holds the line dirty or the socket keeps it unique
+    if (!(op.answered_fwd && passed == ST_M) && kept != ST_E && ra_of(line) != ST_M) begin
+      check_value(line, mem_line(line), "remote memory after a link snoop");
+    end
 
     // Socket state after the answer
     if (kept == ST_I) sock.delete(line);
