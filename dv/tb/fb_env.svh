@@ -137,6 +137,7 @@ class fb_env;
       rounds++;
     end while (any_lines_held() && rounds < 200000);
     wait_quiet();
+    if (remote.enabled && remote.reclaim() != 0) wait_quiet();
     if (remote.enabled) begin
       remote.finish_test();
       remote.report();

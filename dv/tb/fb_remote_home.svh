@@ -129,6 +129,7 @@ class fb_remote_home;
   int unsigned snoop_data_seen = 0;
   int unsigned acks = 0;
   int unsigned writebacks = 0;
+  int unsigned reclaimed = 0;
   longint unsigned last_activity = 0;
 
   function new(virtual fb_tb_if vif, fb_knobs knobs);
@@ -1060,6 +1061,16 @@ class fb_remote_home;
   endfunction
 
   // END OF TEST
+  // A socket whose SF entry covers its agents coarsely keeps the line after its last agent has left, so lines the
+  // link agent still holds are taken back with SNP_CLEAN_INVALID, as a home would before it reclaims memory
+  function int unsigned reclaim();
+    line_t held[$];
+    foreach (sock[line]) held.push_back(line);
+    foreach (held[idx]) ra_request(held[idx], RaCleanInvalid, int'(SNP_CLEAN_INVALID));
+    reclaimed += held.size();
+    return held.size();
+  endfunction
+
   // The remote agents give their lines back, and the link agent must hold nothing once this socket is flushed
   function void finish_test();
     line_t held[$];
@@ -1079,7 +1090,7 @@ class fb_remote_home;
              lreq_count[REQ_EVICT_CLEAN], lreq_count[REQ_EVICT_DIRTY], lreq_count[REQ_WRITE_CLEAN],
              lreq_count[REQ_WRITE_UNIQUE_FULL] + lreq_count[REQ_WRITE_UNIQUE_PTL] + lreq_count[REQ_ATOMIC] +
                  lreq_count[REQ_CLEAN_INVALID] + lreq_count[REQ_CLEAN_SHARED]);
-    $display("STATS: link snoops %0d, snoop data %0d, forwards %0d, declines %0d, retries %0d, errors %0d, flagged %0d, CompAcks %0d",
-             lsnp_count.sum(), snoop_data_seen, forwards_seen, declines, retries, errors_sent, flagged_sent, acks);
+    $display("STATS: link snoops %0d, snoop data %0d, forwards %0d, declines %0d, retries %0d, errors %0d, flagged %0d, CompAcks %0d, lines taken back at the end %0d",
+             lsnp_count.sum(), snoop_data_seen, forwards_seen, declines, retries, errors_sent, flagged_sent, acks, reclaimed);
   endfunction
 endclass
