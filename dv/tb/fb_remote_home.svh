@@ -532,8 +532,12 @@ class fb_remote_home;
           check_value(line, op.wdata, $sformatf("%s data", op.req.opcode.name()), 1'b1);
           mem_write(line, op.wdata, '1);
           writebacks++;
+        end else if (op.wbe == '0) begin
+          // A link snoop that passed the request took the line, so memory holds it already
+          check_value(line, mem_line(line), $sformatf("memory at %s data with byte enables clear", op.req.opcode.name()),
+                      1'b1);
         end else begin
-          tb_error($sformatf("%s data of line 0x%0h with byte enables %0h, though no snoop of the line was open",
+          tb_error($sformatf("%s data of line 0x%0h with byte enables %0h, neither all set nor all clear",
                              op.req.opcode.name(), line, op.wbe));
         end
         if (op.req.opcode == REQ_EVICT_DIRTY) sock.delete(line);
