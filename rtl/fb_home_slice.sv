@@ -352,6 +352,14 @@ module fb_home_slice
   logic trk_answer_valid;
   rsp_flit_t trk_answer;
   err_event_t trk_link_err;
+  // A link snoop that passes a back-invalidation entry's socket eviction takes its line. The tracker
+  // does not report that yet, so the eviction data keeps its byte enables.
+  logic trk_bi_given_valid;
+  slot_t trk_bi_given_slot;
+
+  assign trk_bi_given_valid = 1'b0;
+  assign trk_bi_given_slot = '0;
+
   logic trk_link_rsp_valid;
   logic trk_link_retry_valid;
 
@@ -686,6 +694,8 @@ module fb_home_slice
     .link_grant_valid_i      (link_grant_valid),
     .link_grant_class_i      (link_grant_class),
     .link_retried_o          (bi_link_retried),
+    .line_given_valid_i      (trk_bi_given_valid),
+    .line_given_slot_i       (trk_bi_given_slot),
     .dat_send_valid_o        (bi_dat_send_valid),
     .dat_send_o              (bi_dat_send),
     .dat_send_ready_i        (bi_dat_send_ready),

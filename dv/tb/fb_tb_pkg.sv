@@ -273,5 +273,6 @@ package fb_tb_pkg;
   `include "fb_tests_map.svh"
   `include "fb_tests_chain.svh"
   `include "fb_tests_link.svh"
+  `include "fb_tests_lsnp.svh"
 
 endpackage
