@@ -129,6 +129,7 @@ class fb_remote_home;
   int unsigned snoop_data_seen = 0;
   int unsigned acks = 0;
   int unsigned writebacks = 0;
+  int unsigned reclaimed = 0;
   longint unsigned last_activity = 0;
 
   function new(virtual fb_tb_if vif, fb_knobs knobs);
@@ -531,8 +532,12 @@ class fb_remote_home;
           check_value(line, op.wdata, $sformatf("%s data", op.req.opcode.name()), 1'b1);
           mem_write(line, op.wdata, '1);
           writebacks++;
+        end else if (op.wbe == '0) begin
+          // A link snoop that passed the request took the line, so memory holds it already
+          check_value(line, mem_line(line), $sformatf("memory at %s data with byte enables clear", op.req.opcode.name()),
+                      1'b1);
         end else begin
-          tb_error($sformatf("%s data of line 0x%0h with byte enables %0h, though no snoop of the line was open",
+          tb_error($sformatf("%s data of line 0x%0h with byte enables %0h, neither all set nor all clear",
                              op.req.opcode.name(), line, op.wbe));
         end
         if (op.req.opcode == REQ_EVICT_DIRTY) sock.delete(line);
@@ -794,9 +799,10 @@ class fb_remote_home;
     end
     op.answered_data = data;
 
-    // Memory is current unless the line went on dirty to the remote agent or the socket keeps it unique
-    if (!(op.answered_fwd && passed == ST_M) && kept != ST_E) check_value(line, mem_line(line),
-                                                                          "remote memory after a link snoop");
+    // Memory is current unless a remote agent holds the line dirty or the socket keeps it unique
+    if (!(op.answered_fwd && passed == ST_M) && kept != ST_E && ra_of(line) != ST_M) begin
+      check_value(line, mem_line(line), "remote memory after a link snoop");
+    end
 
     // Socket state after the answer
     if (kept == ST_I) sock.delete(line);
@@ -1059,6 +1065,16 @@ class fb_remote_home;
   endfunction
 
   // END OF TEST
+  // A socket whose SF entry covers its agents coarsely keeps the line after its last agent has left, so lines the
+  // link agent still holds are taken back with SNP_CLEAN_INVALID, as a home would before it reclaims memory
+  function int unsigned reclaim();
+    line_t held[$];
+    foreach (sock[line]) held.push_back(line);
+    foreach (held[idx]) ra_request(held[idx], RaCleanInvalid, int'(SNP_CLEAN_INVALID));
+    reclaimed += held.size();
+    return held.size();
+  endfunction
+
   // The remote agents give their lines back, and the link agent must hold nothing once this socket is flushed
   function void finish_test();
     line_t held[$];
@@ -1078,7 +1094,7 @@ class fb_remote_home;
              lreq_count[REQ_EVICT_CLEAN], lreq_count[REQ_EVICT_DIRTY], lreq_count[REQ_WRITE_CLEAN],
              lreq_count[REQ_WRITE_UNIQUE_FULL] + lreq_count[REQ_WRITE_UNIQUE_PTL] + lreq_count[REQ_ATOMIC] +
                  lreq_count[REQ_CLEAN_INVALID] + lreq_count[REQ_CLEAN_SHARED]);
-    $display("STATS: link snoops %0d, snoop data %0d, forwards %0d, declines %0d, retries %0d, errors %0d, flagged %0d, CompAcks %0d",
-             lsnp_count.sum(), snoop_data_seen, forwards_seen, declines, retries, errors_sent, flagged_sent, acks);
+    $display("STATS: link snoops %0d, snoop data %0d, forwards %0d, declines %0d, retries %0d, errors %0d, flagged %0d, CompAcks %0d, lines taken back at the end %0d",
+             lsnp_count.sum(), snoop_data_seen, forwards_seen, declines, retries, errors_sent, flagged_sent, acks, reclaimed);
   endfunction
 endclass
