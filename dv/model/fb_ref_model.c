@@ -1231,10 +1231,12 @@ int fbm_rsp(int agent, int opcode, int txn, int state, int err, int qos, int slo
 
     case RSP_EXCL_FAIL:
       if (rec->op != REQ_STORE_EXCL) return model_error("ExclFail to agent %d txn %d op %d", agent, txn, rec->op);
-      if (monitor_armed(agent, rec->line) && !monitor_unsure[agent]) {
+      if (monitor_armed(agent, rec->line) && !monitor_unsure[agent] && !rec->linked) {
         return model_error("StoreExcl of agent %d line 0x%llx failed, but its monitor is armed on the line", agent, rec->line);
       }
-      if (monitor_unsure[agent]) {
+      /* A remote line's monitors are cleared whenever its socket state goes to I, at a link snoop or a socket
+         eviction that the agent ports do not show in order, so the model cannot tell a cleared monitor there */
+      if (monitor_unsure[agent] || rec->linked) {
         monitor_valid[agent] = 0;
         monitor_unsure[agent] = 0;
       }
