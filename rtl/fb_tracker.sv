@@ -248,6 +248,8 @@ module fb_tracker
   // that comes back out of the tracker.
   slot_t alloc_slot_q;
   logic free_q;
+  logic free_out_q;  // free_q without the cycles held for a link snoop, from its own register
+  logic lsnp_turn_next;
   logic admit;
   logic alloc_any;  // a request or a link snoop takes the entry
   logic lsnp_turn;  // the cycle is held for a link snoop
@@ -266,23 +268,26 @@ module fb_tracker
     alloc_onehot = alloc_any ? alloc_slot_onehot : '0;
   end
 
-  assign admit = admit_valid_i && free_q && !lsnp_turn;
+  assign admit = admit_valid_i && free_out_q;
   assign alloc_any = admit || lsnp_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alloc_slot_q <= '0;
       free_q <= 1'b0;
+      free_out_q <= 1'b0;
     end else if (alloc_any) begin
       alloc_slot_q <= first_slot(free_after_admit);
       free_q <= |free_after_admit;
+      free_out_q <= |free_after_admit && !lsnp_turn_next;
     end else begin
       alloc_slot_q <= first_slot(free_mask);
       free_q <= |free_mask;
+      free_out_q <= |free_mask && !lsnp_turn_next;
     end
   end
 
-  assign free_o = free_q && !lsnp_turn;
+  assign free_o = free_out_q;
   assign alloc_slot_o = alloc_slot_q;
 
   // ==========================================================================
@@ -747,6 +752,7 @@ module fb_tracker
     .lsnp_ready_o       (lsnp_ready_o),
     .free_i             (free_q),
     .turn_o             (lsnp_turn),
+    .turn_next_o        (lsnp_turn_next),
     .take_o             (lsnp_take),
     .take_req_o         (lsnp_req),
     .take_local_o       (lsnp_local),
@@ -1165,6 +1171,7 @@ module fb_tracker
     alloc_slot_q
   )]);
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(alloc_onehot));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_out_q == (free_q && !lsnp_turn));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(admit_tail));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(release_onehot));
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(admit_clear_q));

@@ -16,6 +16,7 @@ module fb_trk_lsnp
   output logic lsnp_ready_o,
   input  logic free_i,
   output logic turn_o,
+  output logic turn_next_o,  // the next cycle is held for a snoop
   output logic take_o,
   output req_info_t take_req_o,
   output logic take_local_o,  // the map makes the line local, answered I at once
@@ -125,6 +126,7 @@ module fb_trk_lsnp
   assign lsnp_ready_o = turn_q && free_i;
   assign take_o = lsnp_valid_i && lsnp_ready_o;
   assign turn_o = turn_q;
+  assign turn_next_o = lsnp_valid_i && !take_o && (|rec_free);
   assign local_line = !map_remote(lsnp_i.line, map_i);
   assign rec_new = take_o ? first_rec(rec_free) : '0;
   assign admit_hit_o = |rec_admit_hit;
@@ -148,7 +150,7 @@ module fb_trk_lsnp
       turn_q <= 1'b0;
       err_q <= '0;
     end else begin
-      turn_q <= lsnp_valid_i && !take_o && (|rec_free);
+      turn_q <= turn_next_o;
       err_q <= '0;
       if (take_o && local_line) begin
         err_q.valid <= 1'b1;
