@@ -120,6 +120,7 @@ module fb_trk_lsnp
 
   // ADMISSION
   logic turn_q;
+  logic local_q;  // map decode of the waiting snoop, which stays at the port until taken
   logic local_line;
   err_event_t err_q;
 
@@ -127,7 +128,7 @@ module fb_trk_lsnp
   assign take_o = lsnp_valid_i && lsnp_ready_o;
   assign turn_o = turn_q;
   assign turn_next_o = lsnp_valid_i && !take_o && (|rec_free);
-  assign local_line = !map_remote(lsnp_i.line, map_i);
+  assign local_line = local_q;
   assign rec_new = take_o ? first_rec(rec_free) : '0;
   assign admit_hit_o = |rec_admit_hit;
 
@@ -144,13 +145,16 @@ module fb_trk_lsnp
   assign take_local_o = local_line;
   assign take_remote_slot_o = lsnp_i.slot;
 
-  // The turn holds one cycle of admission for a waiting snoop and needs a free record
+  // The turn holds one cycle of admission for a waiting snoop and needs a free record. A snoop is
+  // taken only in a turn, so its map decode is a cycle old by then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       turn_q <= 1'b0;
+      local_q <= 1'b0;
       err_q <= '0;
     end else begin
       turn_q <= turn_next_o;
+      local_q <= !map_remote(lsnp_i.line, map_i);
       err_q <= '0;
       if (take_o && local_line) begin
         err_q.valid <= 1'b1;
@@ -293,6 +297,7 @@ module fb_trk_lsnp
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_o && admit_i));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       lsnp_valid_i && !lsnp_ready_o |=> lsnp_valid_i && $stable(lsnp_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_o |-> $past(lsnp_valid_i));
   for (genvar s = 0; s < R; s++) begin : g_record_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         valid_q[s] |-> entry_i[index_of(slot_q[s])].valid &&
