@@ -326,6 +326,49 @@ int fbm_map_refusals(void) { return 0; }
 
 int fbm_map_resend_refusals(void) { return 0; }
 
+/* REMOTE HOME MODEL of the one-slice bench. Here the other slice is the remote home, so only the map query has
+   a meaning, and the model calls of a remote home must not come. */
+void fbm_link_enable(int enable) { (void)enable; }
+
+void fbm_link_gateway(int agent) { (void)agent; }
+
+int fbm_link_remote(long long line) { return fbm_map_remote(line); }
+
+void fbm_remote_mem_read(long long line, int beat, svBitVecVal *data) {
+  int word;
+  for (word = 0; word < 8; word++) data[word] = 0;
+  if (beat == 0) model_error("remote home model read of line 0x%llx in the two-slice bench", line);
+}
+
+void fbm_remote_mem_write(long long line, int beat, const svBitVecVal *data, unsigned int strb) {
+  (void)data;
+  (void)strb;
+  if (beat == 0) model_error("remote home model write of line 0x%llx in the two-slice bench", line);
+}
+
+int fbm_remote_check(long long line, const svBitVecVal *data, const char *what, int older) {
+  (void)data;
+  (void)older;
+  return model_error("remote home model check of line 0x%llx (%s) in the two-slice bench", line, what);
+}
+
+int fbm_remote_agent(long long line, int state) {
+  (void)state;
+  return model_error("remote home model agent of line 0x%llx in the two-slice bench", line);
+}
+
+int fbm_remote_store(long long line, int word, long long value) {
+  (void)word;
+  (void)value;
+  return model_error("remote home model store to line 0x%llx in the two-slice bench", line);
+}
+
+void fbm_remote_read_once(long long line) {
+  model_error("remote home model ReadOnce of line 0x%llx in the two-slice bench", line);
+}
+
+void fbm_link_err_allow(long long line) { (void)line; }
+
 /* MEMORY IMAGES, one per slice. A remote line never reaches the memory of its proxy. */
 void fbm_mem_read(long long line, int beat, svBitVecVal *data) {
   line_rec_t *rec = find_line(line);
