@@ -426,7 +426,7 @@ class fb_tests;
     env.apb.transfer(1'b0, '0, '0, rdata, err, waits);
     expect_true(waits == fb_apb::WaitStates,
                 $sformatf("APB access right after reset took %0d wait states", waits));
-    expect_true(!err && rdata == 32'h4642_0003,
+    expect_true(!err && rdata == 32'h4642_0004,
                 $sformatf("ID read right after reset returned 0x%08h, error %0b", rdata, err));
 
     // A request waits in the fabric for the first credit, with no random hold-back on REQ in

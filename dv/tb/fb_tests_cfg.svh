@@ -7,7 +7,7 @@ class fb_tests_cfg extends fb_tests_mutants2;
   localparam logic [ApbAddrW-1:0] RegActLink = 12'h0C4;
   localparam logic [ApbAddrW-1:0] RegLinkStatus = 12'h0C8;
   localparam logic [ApbAddrW-1:0] RegMapBase0 = 12'h200;  // CFG_MAP_BASEn at +8n, CFG_MAP_SIZEn at +8n+4
-  localparam logic [ApbDataW-1:0] BlockIdValue = 32'h4642_0003;
+  localparam logic [ApbDataW-1:0] BlockIdValue = 32'h4642_0004;
   localparam logic [ApbDataW-1:0] LinkReset = 32'h0400_0000;
 
   // SF row layout found at run time, the tag field offset and bits that only the body codeword uses

@@ -4,7 +4,7 @@ class fb_tests_stash extends fb_tests_race;
   localparam logic [ApbAddrW-1:0] RegCfgStash1 = 12'h028;
   localparam logic [ApbAddrW-1:0] RegActStash0 = 12'h060;
   localparam logic [ApbAddrW-1:0] RegActStash1 = 12'h064;
-  localparam logic [ApbDataW-1:0] IdValue = 32'h4642_0003;
+  localparam logic [ApbDataW-1:0] IdValue = 32'h4642_0004;
 
   localparam int unsigned PerfStashOffer = 18;
   localparam int unsigned PerfStashAccept = 19;
