@@ -1480,14 +1480,18 @@ Errors and reconfiguration during a stash
 Forwarding to a remote socket's home node
 -----------------------------------------
 
-Most of this section is specified and not yet built. The RTL holds the
-address map with the refusal of remote lines while the link is disabled
-(Errors and reset of the link), WriteClean at the home, the early answer to
-evictions behind a waiting miss (Progress) and the link unit on its own bench.
-The link enable cannot be set yet, because the link unit is not in the slice.
-The link model (Model checking, Link model) checks the proxy with two local
-agents and a one-way SF against a remote home with one remote agent, on one
-line.
+The slice holds the proxy described here. It serves a remote line link first,
+keeps the socket state in the SF entry with the SCU encoding, takes link snoops
+into their reserved tracker entries and lets them pass transactions by the
+passing rule, and sends the socket's write-backs (WriteClean, EvictClean,
+EvictDirty) for transactions and for back-invalidations. It forwards
+WriteUniqueFull, WriteUniquePtl, Atomic, CleanInvalid and CleanShared to the
+remote home and drops stashes of remote lines. The link enable can be
+committed, with its lock, and the gateway reserve is part of the admission
+check. Where the RTL still differs from this section, the difference is listed
+in the README under Known issues. The link model (Model checking, Link model)
+checks the proxy with two local agents and a one-way SF against a remote home
+with one remote agent, on one line.
 
 In a two-socket server each socket is the home of its own part of the physical
 address space. Agents still send every request to the slice that the line
@@ -2029,6 +2033,30 @@ Decisions of the specification
   transaction gives up its way when a passing link snoop writes the entry I.
   Together with the write-back entry of the gateway reserve, these keep socket
   evictions off the ways and back-invalidation entries of both slices.
+
+The notes above were silent on the following points, which were decided when
+the proxy was built.
+
+* A link CompAck carries the proxy's slot in ``txn_id`` and the remote home's
+  slot in ``slot``, with the local request's class in ``qos``.
+* Snoop answers on LRSP out and LDAT out carry ``tgt`` 0, as do the CompAck
+  and every data flit to the remote home. Only a forward to a remote
+  requester names a target (``fwd_agent``).
+* A miss of a remote line in a tag-lost set goes link first from socket I and
+  broadcasts at the pass after the link answer. The order given under Errors
+  and reset of the link (broadcast, socket eviction, then socket I) is not
+  built, and the difference is a known issue (README, Known issues).
+* A lookup that ends in a link request decides nothing, so it is counted in
+  neither SF_HIT nor SF_MISS. The pass after the answer is counted.
+* A retried gateway request is granted its credit ahead of a class candidate
+  that has no room. A gateway grant never takes the write-back entry of the
+  reserve.
+* While the link is enabled, the REQ credits count only the tracker entries
+  open to requests, that is without the link-snoop entries and the gateway
+  reserve.
+* The DAT_EVICT_DATA flits of a socket eviction, from a transaction or a
+  back-invalidation, carry ``tgt`` 0, the proxy's slot in ``txn_id`` and
+  state I. Forwarded write and operand data are sent the same way.
 
 Retry and errors
 ----------------
