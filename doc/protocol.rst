@@ -2052,8 +2052,8 @@ the proxy was built.
   that has no room. A gateway grant never takes the write-back entry of the
   reserve.
 * While the link is enabled, the REQ credits count only the tracker entries
-  open to requests, that is without the link-snoop entries and the gateway
-  reserve.
+  open to requests, that is every entry but the four link-snoop entries. The
+  gateway reserve counts as open, because its resends need credits too.
 * The DAT_EVICT_DATA flits of a socket eviction, from a transaction or a
   back-invalidation, carry ``tgt`` 0, the proxy's slot in ``txn_id`` and
   state I. Forwarded write and operand data are sent the same way.
