@@ -3,7 +3,8 @@ Slice interface
 
 The slice (``fb_home_slice``) has one clock, one reset, six agent channel ports,
 an AXI4 master toward memory, an APB4 slave for configuration, a per-way power
-handshake and one interrupt. Every port is synchronous to ``clk_i``. The
+handshake, one interrupt and a link port toward the other socket (Link port).
+Every port is synchronous to ``clk_i``. The
 protocol that runs over the agent channels is given in the protocol notes, and
 this document covers what is seen at the pins.
 
@@ -619,10 +620,10 @@ Its sources and their clearing are given in the register map.
 Link port
 ---------
 
-The link port is specified and not yet on ``fb_home_slice``. The address map
-and the link configuration registers are built (register map version 3), with
-the link enable held at 0, so a request for a remote line is refused. The link
-unit is built and tested on its own bench (architecture notes, Link unit).
+The link port is on ``fb_home_slice``, behind the link unit (architecture
+notes, Link unit). The address map and the link configuration registers are
+those of register map version 4, and the link enable can be committed. Until
+it is, a request for a remote line is refused.
 
 The link port connects the slice to the home node slice of the same index in
 the other socket, the remote home, for lines that the address map makes
@@ -719,6 +720,10 @@ differences.
   are sunk without condition, one flit per cycle each, and never wait for
   another channel, a tracker entry or a credit of an output.
 * LRSP in and LDAT in return 8 credits each at start, as RSP in and DAT in do.
+  An LRSP in credit comes back for every flit taken. An LDAT in credit comes
+  back once its flit has been taken into the data buffer, or at once for a
+  flit that is dropped, so the return can lag the flit by several cycles while
+  memory read data has the data buffer's banks.
 * A link flit without a credit is dropped and logged as CREDIT_OVERRUN.
 * LREQ out is held only by its credits. A refused link request waits in its
   entry for a credit grant of its class.
