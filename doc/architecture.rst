@@ -98,6 +98,9 @@ Units
    * - fb_cfg
      - APB registers, shadow and active ``fb_cfg_t``, commit, error log,
        counters and interrupt.
+   * - fb_link
+     - Link port to the remote home: link credits, the LSNP queue, link
+       answers by slot (see Forwarding to a remote socket's home node).
 
 Directory entry
 ---------------
@@ -309,6 +312,12 @@ The pipe model in the protocol notes checks this cycle by cycle. Reading the
 P3-entry bypass as a mux in the P3 cycle misses the operation five cycles ahead,
 which the model shows.
 
+For a remote line the P3 socket view (``fb_sf_link_view``) registers the
+socket state, whether the row needs the link and the row of a link snoop. At P4
+``fb_sf_link`` lays the socket changes and the link-snoop rows over the request
+rows with selects on those registered signals only. A lookup that needs the
+link reports ``link_req`` with its hit way and writes nothing.
+
 The candidates are the live, allocatable ways that are neither busy nor
 excluded. Victim selection takes an invalid candidate first, else the PLRU
 choice among candidates in UX state, else the PLRU choice among all
@@ -396,6 +405,13 @@ both pipes.
   tracker asserts this, and top_stash_close_victim_full and its neighbours
   sweep a stash 1 to 9 cycles behind the miss that victimizes its line.
 
+Link snoops are taken from the link unit into four reserved entries, at most
+one every second cycle and only in a cycle where the ingress is held. A link
+snoop joins its line's chain ahead of chained requests that have not started.
+It waits behind an earlier link snoop of the line and behind a transaction
+with local work open, and passes a link-first transaction and one with only
+its own link requests open (protocol notes, Passing rule).
+
 A tracker entry and its data buffer slot live until the transaction is
 complete: every snoop response in, all data sent, the CompAck received where one
 is due, every memory read returned (or dropped), and both W beats of every write
@@ -427,6 +443,14 @@ A back-invalidation entry takes a line, a target set and a reason
 (``bi_reason_e``). It sends SNP_CLEAN_INVALID through ``fb_snoop``, collects
 dirty data into its own slot, writes it with the byte enables as strobes, and
 frees after both W beats are accepted.
+
+The entry decodes the address map for every line it takes. A remote line never
+uses the memory interface. Once its snoops are in, the entry sends the socket
+eviction on the link with class 0 (EvictDirty with collected data, else
+EvictClean, or WriteClean when an offline removal leaves other holders), sends
+its two DAT_EVICT_DATA flits through the data buffer after RSP_COMP_DBID, and
+frees once the answer is complete. A refused eviction waits for a class-0 grant,
+which goes to the lowest waiting entry.
 
 The sweep engine walks all 2,048 sets once per reconfiguration, one
 ``PIPE_SWEEP`` operation per set into the pipe that owns it, and revisits a set
@@ -623,6 +647,14 @@ through small skid buffers and are always accepted. A partial write merges by
 reading the old flit, replacing the enabled bytes and writing the whole flit,
 because the macros have no write mask.
 
+LDAT in flits from the link unit are written into their slots as well, through
+a queue of 8 flits, one for each LDAT in credit. On a bank AXI R goes first,
+then LDAT in, then DAT in. Each LDAT in flit is reported to the tracker once
+written. Link data out (snoop answers, forwards, write-backs and forwarded
+write or operand data) leaves on LDAT out, whose credits the data buffer counts
+itself. The back-invalidation unit has a send port of its own for its
+DAT_EVICT_DATA.
+
 The W reads of the memory interface and the reads and writes of ``fb_atomic``
 are taken into request buffers, so the readies of these ports come from buffer
 state and the bank arbitration starts from registers. W reads have a two-entry
@@ -757,11 +789,15 @@ cycles (README, Measured results).
 Forwarding to a remote socket's home node
 -----------------------------------------
 
-Most of this section is specified and not yet built. The address map with
-the refusal of remote lines, WriteClean at the home, the early answer to
-evictions behind a waiting miss (Per-line serialization) and the link unit on
-its own bench (Link unit, below) are built. The link unit is not yet in the
-slice, and the unit descriptions above hold nothing else of forwarding.
+The slice holds the proxy. The link unit sits in ``fb_home_slice``, and the
+tracker, the SF pipes, the data buffer, the back-invalidation unit and the
+configuration block each do their part of forwarding, as the table at the end
+of this section gives. A remote line is served link first, its socket state is
+kept in the SF entry with SCU, link snoops pass transactions by the passing
+rule, and the socket's write-backs leave from transactions and from
+back-invalidations. Forwarded requests, the stash drops of remote lines, the
+link enable with its lock and the gateway reserve are built too. The remaining
+gaps are listed in the README under Known issues.
 
 In a two-socket server each socket is the home of its own part of the address
 space, and agents still send every request to the slice that the line hashes
@@ -878,41 +914,56 @@ the AR. Remote lines never reach AXI.
 
    * - Unit
      - Forwarding work
-   * - fb_link (new)
-     - The six link channels and their credits, the LSNP queue, link
-       transaction ids to slots, resend after a retry, the ready handshake
-       after reset.
+   * - fb_link
+     - The six link channels and their credits, the LSNP queue, link answers by
+       slot, own answers to stray snoops, the request ports of the tracker and
+       of the back-invalidation unit taken in turns, the ready handshake after
+       reset.
    * - fb_req_ingress
-     - Map decode, the disabled-link and map errors, the gateway's reserved
-       entries and the link-snoop entries in the admission check.
+     - Map decode into ``req_info_t.remote`` while the link is enabled, the
+       disabled-link refusal, the LINK_MAP refusal of a gateway request for a
+       remote line, the gateway reserve and the four link-snoop entries in the
+       admission limits, and REQ credits for the entries open to requests.
    * - fb_tracker
-     - Link first, link-snoop transactions, the passing rule, link CompAck
-       after the local CompAck, WriteClean and socket evictions, forwarded
-       requests and their pass-through.
+     - Link requests from one register per cycle (``fb_trk_link``), link-snoop
+       admission and ordering (``fb_trk_lsnp``), the passing rule, the lookup
+       again with ``link_answered``, link CompAck after the local CompAck,
+       socket write-backs, forwarded requests with their answers passed
+       through, and link snoop answers. The link-snoop fields sit in every
+       entry.
    * - fb_sf_pipe
-     - Socket state (SCU), the permission check at P3, the link form of each
-       row at P4, the stash drop of a remote line, the home rows of WriteClean.
+     - Socket state with SCU, the socket view at P3 (``fb_sf_link_view``), the
+       link-first request, the pass after the answer, socket eviction, link
+       forward and link-snoop rows at P4 (``fb_sf_link``), the stash drop of
+       a remote line, the home rows of WriteClean.
    * - fb_snoop
      - Local snoops of link-snoop transactions.
    * - fb_databuf
-     - Slots to and from LDAT, forwards to remote requesters.
+     - LDAT in written into slots with its order check and arrivals to the
+       tracker, LDAT out with its credits, forwards to remote requesters, the
+       result of a forwarded atomic sent to the requester from the slot.
    * - fb_backinv
-     - Socket eviction after a remote victim, sweep or broadcast.
+     - Map decode per request, socket eviction of a remote line after its
+       snoops, with retry and resend, and its eviction data on LDAT out.
    * - fb_atomic
      - Monitors cleared when a socket state goes to I.
    * - fb_cfg
-     - Map, ids, gateway reserve, enable, lock, link error source and
-       counters.
+     - Map, ids, gateway reserve, the link enable and its lock, REJECT_LINK,
+       the three link error reporters as source 8, PERF22 to PERF30.
 
 Link unit
 ~~~~~~~~~
 
-``fb_link`` (``rtl/fb_link.sv`` and the queue ``rtl/fb_link_snq.sv``) is written
-and has its own unit bench (``dv/unit/link``). It is not instantiated in
-``fb_home_slice`` yet, because the tracker, SF pipe and data buffer sides of
-forwarding are not built. Its slice side is kept thin and works by slot, the
-proxy's slot being the ``txn_id`` of every link request and of every answer to
-it.
+``fb_link`` (``rtl/fb_link.sv`` and the queue ``rtl/fb_link_snq.sv``) is
+instantiated in ``fb_home_slice`` and keeps its own unit bench
+(``dv/unit/link``). Its slice side is kept thin and works by slot, the proxy's
+slot being the ``txn_id`` of every link request and of every answer to it. It
+has two request ports, one for the tracker and one for the back-invalidation
+unit, which take turns while both wait. In ``fb_home_slice`` its response and
+retry outputs are split by slot, slots below the tracker entries to the
+tracker and the rest to the back-invalidation unit, and each of the two sets
+its own bits of ``expect_i``. LDAT in flits go to the data buffer, which
+writes them into their slots.
 
 The unit registers every link input as it arrives and checks it in the next
 cycle. A flit without a credit is dropped at the port. LRSP in and LDAT in
@@ -925,9 +976,14 @@ a register, and no input reaches an output without one.
   ``link_ready_i`` and the link enable have all been seen high, and from then
   on the link stays open until reset. At that point the unit owes 112 (Small 64)
   LSNP credits and 8 each on LRSP in and LDAT in, and returns one per cycle
-  per channel. An LRSP in or LDAT in credit comes back for every flit taken,
-  and an LSNP credit when its snoop leaves the queue toward the slice or its
-  own answer leaves on LRSP out. Output credits are counted from the first
+  per channel. An LRSP in credit comes back for every flit taken, and an LSNP
+  credit when its snoop leaves the queue toward the slice or its own answer
+  leaves on LRSP out. An LDAT in credit comes back at once for a dropped flit,
+  and for a passed flit only when the data buffer has taken it out of its
+  queue (``dat_free_i``). AXI R is never held back and goes first on the data
+  buffer's banks, so LDAT in flits can wait there for some cycles. A credit
+  returned for every flit taken would let the remote home send more flits
+  than the data buffer's LDAT queue of 8 holds. Output credits are counted from the first
   cycle after reset, up to ``OutCreditMax``.
 * Snoop queue. The queue is two single-port RAM banks behind ``fb_ram_sp``,
   even entries in one and odd entries in the other, each a 256x128 macro of
@@ -950,6 +1006,14 @@ a register, and no input reaches an output without one.
   overflows. The answer is on LRSP out 3 cycles after the snoop when an LRSP
   out credit is held (``link_stash_decline``). Its LSNP credit is withheld
   until then.
+* LREQ out. The tracker's and the back-invalidation unit's requests take turns
+  while both wait. ``req_ready_o`` and ``bi_req_ready_o`` depend only on the
+  LREQ credit count, the turn and the other port's valid.
+* Flit order. The data buffer checks that the two flits of a line arrive on
+  LDAT in in order. A repeated flit, or flit 1 without flit 0, is dropped
+  before it is written and logged as LINK_UNEXPECTED through the link unit's
+  error source, and its credit comes back as for any flit taken out of the
+  queue.
 * LRSP out. The slice's answers and the own answers share LRSP out and take
   turns while both wait. ``answer_ready_o`` and ``data_ready_o`` depend only on
   registers (a credit held and the turn).
@@ -1010,12 +1074,28 @@ Small build in parentheses.
    * - ``req_slot_i``
      - in
      - 7
-     - Slot of the request, below 112 (64).
+     - Slot of the request, a tracker slot.
+   * - ``bi_req_valid_i``, ``bi_req_ready_o``
+     - in, out
+     - 1 each
+     - Link request from the back-invalidation unit (socket eviction or
+       WriteClean). Ready while an LREQ credit is held and it is this port's
+       turn or the tracker's port is idle.
+   * - ``bi_req_i``
+     - in
+     - 80 (78)
+     - The request, with the same fields replaced as on ``req_i``.
+   * - ``bi_req_slot_i``
+     - in
+     - 7
+     - Slot of the request, a back-invalidation slot (96 to 111, Small 48 to
+       63).
    * - ``expect_i``
      - in
      - 112 (64)
-     - Slots that wait for a link answer. A slot's bit must stay set until its
-       last response or data flit has been passed on.
+     - Slots that wait for a link answer, the tracker's bits below the
+       back-invalidation unit's. A slot's bit must stay set until its last
+       response or data flit has been passed on.
    * - ``rsp_valid_o``, ``rsp_slot_o``, ``rsp_o``
      - out
      - 1, 7, 40 (36)
@@ -1024,8 +1104,13 @@ Small build in parentheses.
    * - ``dat_valid_o``, ``dat_slot_o``, ``dat_o``
      - out
      - 1, 7, 326 (322)
-     - DAT_COMP_DATA or DAT_ATOMIC_RESULT flit for a slot. Taken without
-       condition.
+     - DAT_COMP_DATA or DAT_ATOMIC_RESULT flit for a slot, to the data
+       buffer's LDAT in queue. Taken without condition.
+   * - ``dat_free_i``
+     - in
+     - 1
+     - A flit passed on ``dat_o`` has left the data buffer's queue, written or
+       dropped. Its LDAT in credit is returned.
    * - ``retry_valid_o``, ``retry_slot_o``, ``retry_class_o``
      - out
      - 1, 7, 2
@@ -1061,12 +1146,13 @@ Small build in parentheses.
      - 7
      - Link reads open in the cycle, summed into PERF29.
 
-The border budgets of ``fb_link`` in the unit constraints come with its
-neighbours. Until then every port, the link port included, takes the default
-border budget of 55 percent of the period. Under that budget ``make
-synth-unit-fb_link`` met 2.6 ns with +132 ps in the Large build (8,785 cells,
-area 4,194 um2 with the two macros) and +173 ps in the Small build (6,884
-cells, 3,907 um2), with no path through the unit without a register.
+The unit constraints give ``fb_link`` no budgets of its own, so every port,
+the link port included, takes the default border budget of 55 percent of the
+period. Under that budget ``make synth-unit-fb_link`` met 2.6 ns with +132 ps
+in the Large build (8,785 cells, area 4,194 um2 with the two macros) and
++173 ps in the Small build (6,884 cells, 3,907 um2), with no path through the
+unit without a register. These figures are from before the second request
+port and the LDAT in credit rule, and were not taken again for these notes.
 
 Errors
 ------
