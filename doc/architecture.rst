@@ -877,8 +877,10 @@ never waits for this socket's link, while a transaction of a remote line waits
 for the other home, so without the reserve two linked slices full of remote
 transactions would wait for each other. One reserved entry takes only the
 gateway's write-backs, so a socket eviction is always admitted at the remote
-home. A retried link request waits in its tracker entry for a credit grant and
-is resent. Evictions queued behind a miss that waits for a way or a
+home. A retried link request waits in its tracker or back-invalidation entry
+for a credit grant of its class and is resent. A grant goes to the lowest
+retried entry of the class, and a class-0 grant goes to the back-invalidation
+unit while one of its entries waits for one. Evictions queued behind a miss that waits for a way or a
 back-invalidation entry are answered at once, and a transaction waiting for a
 link answer gives up its way when a passing link snoop empties the entry, so a
 socket eviction never waits for a way or a back-invalidation entry of either
