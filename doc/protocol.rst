@@ -2047,7 +2047,8 @@ the proxy was built.
   and reset of the link (broadcast, socket eviction, then socket I) is not
   built, and the difference is a known issue (README, Known issues).
 * A lookup that ends in a link request decides nothing, so it is counted in
-  neither SF_HIT nor SF_MISS. The pass after the answer is counted.
+  neither SF_HIT nor SF_MISS. The pass after the answer is counted when it
+  decides.
 * A retried gateway request is granted its credit ahead of a class candidate
   that has no room. A gateway grant never takes the write-back entry of the
   reserve.
