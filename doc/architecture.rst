@@ -880,11 +880,11 @@ gateway's write-backs, so a socket eviction is always admitted at the remote
 home. A retried link request waits in its tracker or back-invalidation entry
 for a credit grant of its class and is resent. A grant goes to the lowest
 retried entry of the class, and a class-0 grant goes to the back-invalidation
-unit while one of its entries waits for one. Evictions queued behind a miss that waits for a way or a
-back-invalidation entry are answered at once, and a transaction waiting for a
-link answer gives up its way when a passing link snoop empties the entry, so a
-socket eviction never waits for a way or a back-invalidation entry of either
-slice (protocol notes, Progress).
+unit while one of its entries waits for one. Evictions queued behind a miss
+that waits for a way or a back-invalidation entry are answered at once, and a
+transaction waiting for a link answer gives up its way when a passing link
+snoop empties the entry, so a socket eviction never waits for a way or a
+back-invalidation entry of either slice (protocol notes, Progress).
 
 Configuration. The address map has eight ranges (base, size, enable), and a
 line in an enabled range is remote. The map, the link agent id, the gateway id,
@@ -976,17 +976,17 @@ a register, and no input reaches an output without one.
 
 * Credits. The input credits are returned only after ``link_ready_o``,
   ``link_ready_i`` and the link enable have all been seen high, and from then
-  on the link stays open until reset. At that point the unit owes 112 (Small 64)
-  LSNP credits and 8 each on LRSP in and LDAT in, and returns one per cycle
+  on the link stays open until reset. At that point the unit owes 112
+  (Small 64) LSNP credits and 8 each on LRSP in and LDAT in, and returns one per cycle
   per channel. An LRSP in credit comes back for every flit taken, and an LSNP
   credit when its snoop leaves the queue toward the slice or its own answer
   leaves on LRSP out. An LDAT in credit comes back at once for a dropped flit,
-  and for a passed flit only when the data buffer has taken it out of its
-  queue (``dat_free_i``). AXI R is never held back and goes first on the data
+  and for a passed flit only when the data buffer has taken it out of its queue
+  (``dat_free_i``). AXI R is never held back and goes first on the data
   buffer's banks, so LDAT in flits can wait there for some cycles. A credit
-  returned for every flit taken would let the remote home send more flits
-  than the data buffer's LDAT queue of 8 holds. Output credits are counted from the first
-  cycle after reset, up to ``OutCreditMax``.
+  returned for every flit taken would let the remote home send more flits than
+  the data buffer's LDAT queue of 8 holds. Output credits are counted from the
+  first cycle after reset, up to ``OutCreditMax``.
 * Snoop queue. The queue is two single-port RAM banks behind ``fb_ram_sp``,
   even entries in one and odd entries in the other, each a 256x128 macro of
   which 56 rows (Small 32) and the low 73 (69) bits are used. A write never
