@@ -721,9 +721,9 @@ differences.
   another channel, a tracker entry or a credit of an output.
 * LRSP in and LDAT in return 8 credits each at start, as RSP in and DAT in do.
   An LRSP in credit comes back for every flit taken. An LDAT in credit comes
-  back once the slice has written its flit into the data buffer, or at once
-  for a flit that is dropped, so the return can lag the flit by several cycles
-  while memory read data has the data buffer's banks.
+  back once the slice has written its flit into the data buffer or dropped
+  it, so the return can lag the flit by several cycles while memory read data
+  has the data buffer's banks.
 * A link flit without a credit is dropped and logged as CREDIT_OVERRUN.
 * LREQ out is held only by its credits. A refused link request waits in its
   entry for a credit grant of its class.

@@ -1409,8 +1409,8 @@ stash is dropped when any of these holds:
 * the set is tag-lost, by an older mark or by an uncorrectable tag error in
   the pass's own read,
 * the request is a StashOnce and the entry names T precisely.
-* the line is remote, or T is the gateway agent (specified and not yet built,
-  see Forwarding to a remote socket's home node).
+* the line is remote, or T is the gateway agent while the link is enabled
+  (see Forwarding to a remote socket's home node).
 
 The base request then goes on alone. A write stash is served exactly as the
 plain write, monitors included. A StashOnce gets RSP_COMP and nothing else: no
