@@ -1130,10 +1130,9 @@ came back, so no snoop overtook the RSP_COMP.
 Address map and remote lines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Register map version 3 holds the link registers and the map ranges, and the
-link port is not built yet. CFG_LINK.ENABLE therefore stays 0, and every
-request for a line of an enabled range gets RSP_COMP with err set and is
-logged as LINK_DISABLED. The reference model keeps the committed map and
+The tests of this section run with the link disabled, so every request for a
+line of an enabled range gets RSP_COMP with err set and is logged as
+LINK_DISABLED. The reference model keeps the committed map and
 refuses such requests in its checks. A test tells the model the shadow map
 with each register write and marks the commit. From just before the COMMIT
 write until four cycles after it, the model lets a request whose line the
@@ -1153,15 +1152,16 @@ Each test below also runs as a ``_small`` line in the Small build.
    * - Test
      - What it checks
    * - top_map_regs
-     - ID reads version 3. Reset values of CFG_LINK, ACT_LINK, LINK_STATUS
-       and the 16 map registers, their write masks (ENABLE stays 0, the agent
-       id fields are 4 bits wide in the Small build), byte strobes, PSLVERR on
-       writes to ACT_LINK and LINK_STATUS, on reads and writes of PERF22 to
-       PERF30, on the gaps beside the new registers and on a misaligned
-       write. Commits with ENABLE written 1 are accepted, copy the other
-       fields to ACT_LINK and leave LINK_STATUS 0, also with GW_RESERVE 0, 1,
-       17 and 31, an enabled range of size 0, and class reservations of every
-       tracker entry with GW_RESERVE 16. Every setting can be written back.
+     - ID reads version 4. Reset values of CFG_LINK, ACT_LINK, LINK_STATUS
+       (both ready flags set once the remote home model is ready) and the 16
+       map registers, their write masks (the agent id fields are 4 bits wide
+       in the Small build), byte strobes, PSLVERR on writes to ACT_LINK and
+       LINK_STATUS, on the gaps beside the new registers and on a misaligned
+       write, PERF22 to PERF30 readable and writable. Commits with the link
+       disabled copy the fields to ACT_LINK and leave LINK_STATUS unlocked,
+       also with GW_RESERVE 0, 1, 17 and 31, an enabled range of size 0, and
+       class reservations of every tracker entry with GW_RESERVE 16. Every
+       setting can be written back.
    * - top_map_edges
      - A range written and not committed acts on nothing. The first and last
        line inside a range of three units are refused, and the lines just
@@ -1229,6 +1229,104 @@ Each test below also runs as a ``_small`` line in the Small build.
        grants. It fails unless some resends were refused as remote (87 in the
        Large build and 18 in the Small build under ``make test``, of 2,101 and
        2,056 retried requests).
+
+Forwarding to a remote home
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the link enabled the slice is tested in two benches. In ``tb_top`` the
+link port is wired to a remote home model (``dv/tb/fb_remote_home.svh``). The
+model follows the home rules of the protocol notes for the link agent id. It
+keeps its own memory image for remote lines and a directory of the socket's
+copy and of its own remote agents, checks every link message against that
+directory and the line values, and makes remote agent traffic that reaches
+the slice as link snoops (every snoop type, stash offers now and then). It has
+knobs for answer latency, backpressure and credit delay on every link channel,
+retries with credit grants, error answers and flagged data. The reference
+model keeps the remote memory image apart, fails on any AXI access to a
+remote line, and checks both memory images at the end.
+
+The second bench (``dv/tb2``) holds two slices of the same build back to
+back. Each is the home of four 1 MiB units, and its map makes the other's four
+remote. The fabric of each slice sends every flit for its gateway agent to the
+other slice's link port, and the other slice's LREQ, LRSP out and LDAT out
+arrive as the gateway's flits. A line model of both sockets
+(``dv/tb2/fb_two_model.c``) checks single writer or multiple readers across
+both sockets, every data grant against the current value, atomics against the
+value at their operand, StoreExcl after another agent's unique grant, and at
+the end each slice's memory image against the final value of its lines. The
+fabric between the slices has unbounded queues, so head-of-line blocking in a
+real fabric is not modelled.
+
+Each test below with a ``_small`` line also runs in the Small build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Tests
+     - What they check
+   * - top_link_regs, top_map_regs
+     - Register map version 4: the link enable committed and locked, writes
+       to CFG_LINK and the map refused with PSLVERR while locked, REJECT_LINK,
+       LINK_STATUS, PERF22 to PERF30.
+   * - top_link_socket_i, _s, _u
+     - Every request type on a remote line from socket I, S and unique, with
+       the link request each needs, the local grant and the socket state
+       after.
+   * - top_link_answers, top_link_compack
+     - Each link grant against each local request (the grant capped by the
+       local row), the link CompAck after the local CompAck.
+   * - top_link_retry, top_link_errors
+     - A retried link request resent after the credit grant, an error answer
+       and flagged data passed to the requester.
+   * - top_link_victim, top_link_way_disable
+     - The socket eviction of an SF victim and of a way drain.
+   * - top_link_forward
+     - WriteUniqueFull, WriteUniquePtl, atomics, CleanInvalid and CleanShared
+       forwarded after the local part, and the stash drop of a remote line.
+   * - top_link_latency
+     - REQ flit to LREQ flit at the port for a remote miss, against the
+       8-cycle latency target.
+   * - top_link_random, _retry, _cache, _cache_retry
+     - Random traffic with a quarter of the lines remote, remote snoops,
+       backpressure on every link channel, retries.
+   * - top_lsnp_cfg, top_lsnp_gateway_reserve, top_lsnp_counters
+     - Link configuration, the gateway reserve and the link counters.
+   * - top_lsnp_table_*
+     - Every link snoop type against a miss, SC, SCU, SD and UX with clean
+       and dirty holders: local snoops, the answer, the forward and the
+       socket state after. The ``_bp`` lines add backpressure and link
+       latency up to 200 cycles.
+   * - top_lsnp_monitor
+     - Monitors cleared when a link snoop leaves the socket I.
+   * - top_lsnp_pass_upgrade, _pass_evict, _pass_wclean, _pass_victim
+     - The passing rule: a link-first Upgrade, a socket eviction and a
+       WriteClean whose only open item is on the link, a victim
+       back-invalidation with its socket eviction open.
+   * - top_lsnp_wait_local, top_lsnp_order, top_lsnp_local_line
+     - A link snoop behind a transaction with local work open, two link
+       snoops of one line in order, a link snoop for a local line.
+   * - top_lsnp_offline, top_lsnp_ecc, top_lsnp_ecc_waiting
+     - An agent taken offline holding remote lines, an uncorrectable body
+       error on a remote entry with and without a transaction waiting on the
+       link.
+   * - two_random, two_random_s2, two_random_victims, two_mixed,
+       two_mixed_s4, two_mixed_home_writes, two_local
+     - Two slices: random and mixed traffic of both sockets with
+       backpressure, victims on one set, local traffic only.
+   * - two_link_fill
+     - Both trackers filled with remote requests and snoops flooded to both
+       gateways (FW-3).
+   * - two_joint_reset, two_joint_reset_together
+     - Both slices reset in mid-traffic, released 300 cycles apart and
+       together, and a remote access from the first cycle after reset
+       (FW-5).
+   * - two_upgrade_pass
+     - An Upgrade crossing the other socket's ReadUnique at every offset of a
+       sweep (FW-1).
+   * - two_monitor_evict
+     - A StoreExcl after the socket evicted the line and the other socket
+       wrote it (FW-4).
 
 Evictions behind a waiting miss
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -10,12 +10,15 @@ private caches of its agents, and is the only AXI4 master to memory for those li
              fb_cfg ---- active configuration to all units ---- fb_mem_if
                                                                  |
  REQ in --> fb_req_ingress --> fb_tracker <--> fb_sf_pipe x2 (even and odd sets)
- RSP out <-----------------------'   |  ^            |
-                                     v  |            v
- SNP out <------------------------ fb_snoop <---- fb_backinv (victims, sweeps)
- RSP in  ------------------------------'
- DAT in  --> fb_databuf <--> fb_atomic
- DAT out <--     '---------> fb_mem_if
+ RSP out <-----------------------'   |  ^  \          |
+                                     v  |   \         v
+ SNP out <------------------------ fb_snoop  \---- fb_backinv (victims, sweeps)
+ RSP in  ------------------------------'      \        |
+ DAT in  --> fb_databuf <--> fb_atomic          \       |
+ DAT out <--     |  '------> fb_mem_if           \      |
+                 '------------------------------ fb_link (LREQ, LSNP, LRSP, LDAT)
+                                                     |
+                                           link port to the remote home
 ```
 
 ## Features
@@ -51,9 +54,18 @@ private caches of its agents, and is the only AXI4 master to memory for those li
 - An EvictClean, EvictDirty or WriteClean queued behind a miss that waits for a way or
   a back-invalidation entry is answered RSP_COMP at once and frees its tracker entry,
   because a line without an entry names no agent.
-- An address map of eight ranges in the register block marks the lines whose home is
-  the other socket. Forwarding is not built yet, so a request for such a line is
-  refused with an error (LINK_DISABLED) and changes nothing. Register map version 3.
+- Forwarding to a remote socket's home node. An address map of eight ranges marks the
+  lines whose home is the slice of the same index in the other socket. With the link
+  enabled the slice is its socket's proxy for those lines, on a link port of credited
+  LREQ, LSNP, LRSP and LDAT channels (`fb_link`). It keeps their SF entries with the
+  socket's state (SCU marks clean sharers under a unique socket), sends a link request
+  before it decides anything (link first), caps the local grant by the local row,
+  writes back with WriteClean, EvictClean and EvictDirty from transactions and
+  back-invalidations, answers link snoops from four reserved tracker entries with the
+  passing rule, forwards WriteUniqueFull, WriteUniquePtl, atomics, CleanInvalid and
+  CleanShared, and drops stashes of remote lines. Requests of the other socket come
+  from a gateway agent with reserved tracker entries. The commit that enables the link
+  locks the map and the link settings until reset. Register map version 4.
 
 The agent protocol, the ports, the microarchitecture, the test plan and the review
 table are in `doc/` (`doc/index.rst` lists them). The tools, their versions and the
