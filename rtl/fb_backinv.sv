@@ -52,6 +52,8 @@ module fb_backinv
   output logic link_retried_o,  // an entry waits for a class-0 grant
   input  logic line_given_valid_i,  // a passing link snoop answered with the entry's line
   input  slot_t line_given_slot_i,
+  output logic [BiEntries-1:0] link_pass_o,  // only the socket eviction is open, link snoops pass
+  output logic [BiEntries-1:0] link_pass_dirty_o,  // and the slot holds the dirty line
 
   // DAT_EVICT_DATA to the link through the data buffer
   output logic dat_send_valid_o,
@@ -486,6 +488,38 @@ module fb_backinv
   assign dat_send_valid_o = dat_send_valid_q;
   assign dat_send_o = dat_send_q;
 
+  // PASSING LINK SNOOPS
+  // An entry whose snoops are in has no local work left until its link answer, so a link snoop of
+  // its line may pass it. The mask is set with the stage that sends the request and ends with the
+  // answer.
+  logic [BiEntries-1:0] link_pass_q;
+  logic [BiEntries-1:0] link_pass_dirty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_pass_q <= '0;
+      link_pass_dirty_q <= '0;
+    end else begin
+      for (int e = 0; e < BiEntries; e++) begin
+        if ((stage_q[e] == STAGE_SNOOP) && done_hit && (done_index == entry_t'(e))) begin
+          link_pass_q[e] <= info_q[e].remote &&
+              (!info_q[e].others_left || snp_done_summary_i.dirty);
+          link_pass_dirty_q[e] <= snp_done_summary_i.dirty;
+        end else if ((stage_q[e] == STAGE_LINK_WAIT) && answer_hit &&
+                     (answer_index == entry_t'(e))) begin
+          link_pass_q[e] <= 1'b0;
+          link_pass_dirty_q[e] <= 1'b0;
+        end else if (!(stage_q[e] inside {STAGE_LINK, STAGE_LINK_WAIT, STAGE_LINK_RETRY})) begin
+          link_pass_q[e] <= 1'b0;
+          link_pass_dirty_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign link_pass_o = link_pass_q;
+  assign link_pass_dirty_o = link_pass_dirty_q;
+
   assign given_hit = line_given_valid_i && slot_is_backinv(line_given_slot_i);
   assign given_index = entry_t'(line_given_slot_i - slot_t'(TrkEntries));
   assign sent_hit = dat_sent_valid_i && slot_is_backinv(dat_sent_slot_i);
@@ -813,6 +847,14 @@ module fb_backinv
   a_sent_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sent_hit |-> (dat_sent_slot_i < slot_t'(NumSlots)) && (stage_q[sent_index] == STAGE_LINK_SENT));
+
+  a_pass_in_link :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (link_pass_q & ~link_expect_o & ~link_ready & ~retry_waiting) == '0);
+
+  a_given_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    given_hit |-> link_pass_q[given_index]);
 
   a_link_one_hot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

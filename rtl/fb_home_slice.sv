@@ -352,13 +352,15 @@ module fb_home_slice
   logic trk_answer_valid;
   rsp_flit_t trk_answer;
   err_event_t trk_link_err;
-  // A link snoop that passes a back-invalidation entry's socket eviction takes its line. The tracker
-  // does not report that yet, so the eviction data keeps its byte enables.
+  // A link snoop that passes a back-invalidation entry's socket eviction takes its line
   logic trk_bi_given_valid;
   slot_t trk_bi_given_slot;
+  logic [BiEntries-1:0] bi_link_pass;
+  logic [BiEntries-1:0] bi_link_pass_dirty;
+  // The lookup of a link snoop that passes a socket eviction must not replay at that entry's line
+  logic [BiEntries-1:0] pipe_bi_line_valid;
 
-  assign trk_bi_given_valid = 1'b0;
-  assign trk_bi_given_slot = '0;
+  assign pipe_bi_line_valid = bi_line_valid & ~bi_link_pass;
 
   logic trk_link_rsp_valid;
   logic trk_link_retry_valid;
@@ -489,6 +491,10 @@ module fb_home_slice
     .bi_line_i            (bi_line),
     .bi_release_valid_i   (bi_release_valid),
     .bi_release_line_i    (bi_release_line),
+    .bi_pass_i            (bi_link_pass),
+    .bi_pass_dirty_i      (bi_link_pass_dirty),
+    .bi_given_valid_o     (trk_bi_given_valid),
+    .bi_given_slot_o      (trk_bi_given_slot),
     .p5_victim_valid_i    (p5_victim_valid),
     .p5_victim_line_i     (p5_victim_line),
     .victim_query_valid_i (victim_query_valid),
@@ -627,7 +633,7 @@ module fb_home_slice
       .peer_bi_valid_i         (bi_req_valid[NumPipes-1-pipe]),
       .bi_req_valid_o          (bi_req_valid[pipe]),
       .bi_req_o                (bi_req[pipe]),
-      .bi_line_valid_i         (bi_line_valid),
+      .bi_line_valid_i         (pipe_bi_line_valid),
       .bi_line_i               (bi_line),
       .sweep_result_valid_o    (sweep_result_valid[pipe]),
       .sweep_result_set_o      (sweep_result_set[pipe]),
@@ -696,6 +702,8 @@ module fb_home_slice
     .link_retried_o          (bi_link_retried),
     .line_given_valid_i      (trk_bi_given_valid),
     .line_given_slot_i       (trk_bi_given_slot),
+    .link_pass_o             (bi_link_pass),
+    .link_pass_dirty_o       (bi_link_pass_dirty),
     .dat_send_valid_o        (bi_dat_send_valid),
     .dat_send_o              (bi_dat_send),
     .dat_send_ready_i        (bi_dat_send_ready),

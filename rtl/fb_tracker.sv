@@ -27,6 +27,10 @@ module fb_tracker
   input  line_t [BiEntries-1:0] bi_line_i,
   input  logic bi_release_valid_i,
   input  line_t bi_release_line_i,
+  input  logic [BiEntries-1:0] bi_pass_i,  // only the socket eviction is open
+  input  logic [BiEntries-1:0] bi_pass_dirty_i,
+  output logic bi_given_valid_o,  // a link snoop answered with that eviction's line
+  output slot_t bi_given_slot_o,
   input  logic [NumPipes-1:0] p5_victim_valid_i,
   input  line_t [NumPipes-1:0] p5_victim_line_i,
   input  logic [NumPipes-1:0] victim_query_valid_i,
@@ -724,6 +728,7 @@ module fb_tracker
   slot_t [N-1:0] lsnp_passed_slot;
   entry_mask_t lsnp_give;
   entry_mask_t lsnp_given;
+  entry_mask_t lsnp_bi_passed;
   entry_mask_t entry_sent;
   entry_mask_t lsnp_drop_way;
   entry_mask_t entry_passable;
@@ -767,6 +772,13 @@ module fb_tracker
     .dirty_open_i       (entry_dirty_open),
     .lend_i             (entry_lend),
     .release_i          (release_onehot),
+    .bi_line_valid_i    (bi_line_valid_i),
+    .bi_line_i          (bi_line_i),
+    .bi_pass_i          (bi_pass_i),
+    .bi_pass_dirty_i    (bi_pass_dirty_i),
+    .bi_passed_o        (lsnp_bi_passed),
+    .bi_given_valid_o   (bi_given_valid_o),
+    .bi_given_slot_o    (bi_given_slot_o),
     .hold_o             (lsnp_hold),
     .go_o               (lsnp_go),
     .passed_dirty_o     (lsnp_passed_dirty),
@@ -988,7 +1000,7 @@ module fb_tracker
       .root_result_valid_i(pipe_result_valid_i),
       .root_result_slot_i (root_result_slot),
       .root_result_miss_i (root_result_miss),
-      .bi_release_i       (bi_release_hit[i]),
+      .bi_release_i       (bi_release_hit[i] || lsnp_bi_passed[i]),
       .bi_release_any_i   (bi_release_valid_i),
       .replay_tick_i      (replay_tick),
       .victim_hit_i       (victim_hit[i]),

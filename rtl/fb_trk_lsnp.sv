@@ -36,6 +36,16 @@ module fb_trk_lsnp
   input  trk_mask_t dirty_open_i,  // the entry's open write-back holds a dirty line
   input  trk_mask_t lend_i,  // link snoop entries whose answer reads another slot
   input  trk_mask_t release_i,
+
+  // Back-invalidation entries whose socket eviction a link snoop may pass
+  input  logic [BiEntries-1:0] bi_line_valid_i,
+  input  line_t [BiEntries-1:0] bi_line_i,
+  input  logic [BiEntries-1:0] bi_pass_i,
+  input  logic [BiEntries-1:0] bi_pass_dirty_i,
+  output trk_mask_t bi_passed_o,  // link snoop entries that no longer wait for a back-invalidation
+  output logic bi_given_valid_o,  // the eviction line of that back-invalidation slot was given
+  output slot_t bi_given_slot_o,
+
   output trk_mask_t hold_o,  // request lookups held behind a link snoop
   output trk_mask_t go_o,  // link snoop entries whose lookup may go
   output trk_mask_t passed_dirty_o,  // per link snoop entry
@@ -59,6 +69,7 @@ module fb_trk_lsnp
 
   typedef logic [R-1:0] rec_mask_t;
   typedef logic [IndexW-1:0] index_t;
+  typedef logic [BiEntries-1:0] bi_mask_t;
 
   // Tracker slots sit below the back-invalidation slots, so the Small build drops the top slot bit
   function automatic index_t index_of(slot_t slot);
@@ -97,6 +108,21 @@ module fb_trk_lsnp
       end
     end
     return pick;
+  endfunction
+
+  function automatic bi_mask_t first_bi(bi_mask_t value);
+    return value & (~value + 1'b1);
+  endfunction
+
+  function automatic slot_t bi_slot(bi_mask_t onehot);
+    slot_t slot;
+    slot = '0;
+    for (int b = 0; b < BiEntries; b++) begin
+      if (onehot[b]) begin
+        slot = slot_t'(TrkEntries) + slot_t'(b);
+      end
+    end
+    return slot;
   endfunction
 
   always_comb begin
@@ -229,6 +255,21 @@ module fb_trk_lsnp
   logic [R-1:0] rec_give;
   logic [R-1:0] rec_sent;
   logic [R-1:0] rec_drop;
+  bi_mask_t [R-1:0] rec_bi_line;
+  bi_mask_t [R-1:0] rec_bi_dirty;
+  logic [R-1:0] rec_bi_passed;
+  logic [R-1:0] rec_bi_give;
+
+  // A back-invalidation of the snoop's line holds it until only the socket eviction is open
+  always_comb begin
+    for (int s = 0; s < R; s++) begin
+      for (int b = 0; b < BiEntries; b++) begin
+        rec_bi_line[s][b] = valid_q[s] && bi_line_valid_i[b] && (bi_line_i[b] == line_q[s]);
+      end
+      rec_bi_passed[s] = (|(rec_bi_line[s] & bi_pass_i)) && !(|(rec_bi_line[s] & ~bi_pass_i));
+      rec_bi_dirty[s] = first_bi(rec_bi_line[s] & bi_pass_i & bi_pass_dirty_i);
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < R; s++) begin
@@ -239,6 +280,10 @@ module fb_trk_lsnp
       passed_onehot[s] = first_onehot(mask_q[s] & dirty_open_i);
       passed_slot[s] = onehot_slot(passed_onehot[s]);
       passed_dirty[s] = |passed_onehot[s];
+      if (!passed_dirty[s] && (|rec_bi_dirty[s])) begin
+        passed_slot[s] = bi_slot(rec_bi_dirty[s]);
+        passed_dirty[s] = 1'b1;
+      end
       rec_lend[s] = |(rec_slot_onehot[s] & lend_i);
       rec_data_slot[s] = '0;
       for (int i = 0; i < TrkEntries; i++) begin
@@ -258,6 +303,7 @@ module fb_trk_lsnp
     passed_slot_o = '0;
     lent_o = '0;
     drop_way_o = '0;
+    bi_passed_o = '0;
     for (int s = 0; s < R; s++) begin
       hold_o |= (valid_q[s] && (go_q[s] || !blocked_q[s])) ? mask_q[s] : '0;
       go_o |= go_q[s] ? rec_slot_onehot[s] : '0;
@@ -265,7 +311,8 @@ module fb_trk_lsnp
       for (int i = 0; i < TrkEntries; i++) begin
         passed_slot_o[i] |= rec_slot_onehot[s][i] ? passed_slot[s] : '0;
       end
-      if (valid_q[s] && rec_lend[s]) begin
+      bi_passed_o |= rec_bi_passed[s] ? rec_slot_onehot[s] : '0;
+      if (valid_q[s] && rec_lend[s] && !slot_is_backinv(rec_data_slot[s])) begin
         lent_o[index_of(rec_data_slot[s])] = 1'b1;
       end
       drop_way_o |= rec_drop[s] ? mask_q[s] : '0;
@@ -285,9 +332,31 @@ module fb_trk_lsnp
     given_o = '0;
     for (int s = 0; s < R; s++) begin
       rec_give[s] = |(rec_slot_onehot[s] & give_i);
+      rec_bi_give[s] = rec_give[s] && !(|passed_onehot[s]) && (|rec_bi_dirty[s]);
       given_o |= rec_give[s] ? passed_onehot[s] : '0;
     end
   end
+
+  // Registered, because the back-invalidation unit takes it
+  logic bi_given_valid_q;
+  slot_t bi_given_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_given_valid_q <= 1'b0;
+      bi_given_slot_q <= '0;
+    end else begin
+      bi_given_valid_q <= |rec_bi_give;
+      for (int s = 0; s < R; s++) begin
+        if (rec_bi_give[s]) begin
+          bi_given_slot_q <= passed_slot[s];
+        end
+      end
+    end
+  end
+
+  assign bi_given_valid_o = bi_given_valid_q;
+  assign bi_given_slot_o = bi_given_slot_q;
 
   assign busy_o = |valid_q;
 
@@ -305,5 +374,6 @@ module fb_trk_lsnp
         (entry_i[index_of(slot_q[s])].req.line == line_q[s]));
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(mask_q[s] & dirty_open_i));
   end
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(rec_bi_give));
 
 endmodule

@@ -27,6 +27,10 @@ module tb_tracker;
   line_t [BiEntries-1:0] bi_line_i;
   logic bi_release_valid_i;
   line_t bi_release_line_i;
+  logic [BiEntries-1:0] bi_pass_i;
+  logic [BiEntries-1:0] bi_pass_dirty_i;
+  logic bi_given_valid_o;
+  slot_t bi_given_slot_o;
   logic [NumPipes-1:0] p5_victim_valid_i;
   line_t [NumPipes-1:0] p5_victim_line_i;
   logic [NumPipes-1:0] victim_query_valid_i;
@@ -150,6 +154,10 @@ module tb_tracker;
     .bi_line_i(bi_line_i),
     .bi_release_valid_i(bi_release_valid_i),
     .bi_release_line_i(bi_release_line_i),
+    .bi_pass_i(bi_pass_i),
+    .bi_pass_dirty_i(bi_pass_dirty_i),
+    .bi_given_valid_o(bi_given_valid_o),
+    .bi_given_slot_o(bi_given_slot_o),
     .p5_victim_valid_i(p5_victim_valid_i),
     .p5_victim_line_i(p5_victim_line_i),
     .victim_query_valid_i(victim_query_valid_i),
@@ -2782,6 +2790,7 @@ module tb_tracker;
   seen_link_req_t link_reqs[$];
   fb_rsp_flit_t link_answers[$];
   err_event_t link_errs[$];
+  slot_t bi_givens[$];
 
   always @(posedge clk_i) begin
     if (stash_watch) begin
@@ -2801,6 +2810,7 @@ module tb_tracker;
       if (link_req_valid_o && link_req_ready_i) link_reqs.push_back('{link_req_slot_o, link_req_o});
       if (link_answer_valid_o && link_answer_ready_i) link_answers.push_back(link_answer_o);
       if (link_err_o.valid) link_errs.push_back(link_err_o);
+      if (bi_given_valid_o) bi_givens.push_back(bi_given_slot_o);
     end
   end
 
@@ -4712,6 +4722,58 @@ module tb_tracker;
     link_done();
   endtask
 
+  // A link snoop waits behind a back-invalidation of its line until only the socket eviction is
+  // open, then passes it. With EvictDirty it answers from the entry's slot as from EB_M and the
+  // line counts as given. With EvictClean it answers RSP_SNP_RESP I and forwards nothing.
+  task automatic lsnp_pass_backinv(logic dirty);
+    line_t line = make_line(dirty ? 157 : 158, 11'h15b);
+    slot_t bi_slot = slot_t'(TrkEntries + 3);
+    slot_t snoop;
+    stash_case = dirty ? "link snoop passes a back-invalidation's EvictDirty" :
+                         "link snoop passes a back-invalidation's EvictClean";
+    bi_line_valid_i[3] = 1'b1;
+    bi_line_i[3] = line;
+    stash_cycles(2);
+    lsnp_admit(lsnp_flit(SNP_SHARED_FWD, line, 9, 45, 81), snoop);
+    stash_cycles(10);
+    stash_count("lookups while the back-invalidation snoops", stash_ops.size(), 0);
+
+    bi_pass_i[3] = 1'b1;
+    bi_pass_dirty_i[3] = dirty;
+    stash_cycles(6);
+    lsnp_op_check(snoop, SNP_SHARED_FWD, line, 45, 81);
+    stash_pipe(line, lsnp_result(snoop, PIPE_LOOKUP, 1'b0, 0, 1'b1, ST_I));
+    stash_cycles(6);
+    if (dirty) begin
+      stash_count("data sends", stash_sends.size(), 1);
+      lsnp_send_check(0, bi_slot, DAT_COMP_DATA, 45, 81, ST_S, ST_I, 9);
+      stash_sends = {};
+      stash_sent(bi_slot);
+      stash_cycles(6);
+      stash_count("data sends", stash_sends.size(), 1);
+      lsnp_send_check(0, bi_slot, DAT_SNP_RESP_DATA, 0, 0, ST_I, ST_S, 9);
+      stash_sends = {};
+      stash_sent(bi_slot);
+      stash_cycles(6);
+      stash_count("line given notices", bi_givens.size(), 1);
+      if (bi_givens.size() != 0)
+        stash_check(bi_givens[0] == bi_slot, "line given notice names another slot");
+    end else begin
+      stash_count("data sends", stash_sends.size(), 0);
+      lsnp_answer_check(RSP_SNP_RESP, 9, ST_I, ST_I);
+      stash_count("line given notices", bi_givens.size(), 0);
+    end
+    stash_check(u_dut.entry_valid == '0, "link snoop entry not freed");
+    stash_count("releases", stash_releases, 0);
+    bi_givens = {};
+    bi_pass_i = '0;
+    bi_pass_dirty_i = '0;
+    bi_line_valid_i = '0;
+    bi_line_i = '0;
+    stash_releases = 1;
+    link_done();
+  endtask
+
   // Forwarded requests. The local part takes the line out of the socket, the socket eviction is
   // answered, and then the requester's own request goes on LREQ with its answers passed through.
   task automatic fwd_write();
@@ -4969,6 +5031,8 @@ module tb_tracker;
     if (only_case == "" || only_case == "lsnp_wait_behind") lsnp_wait_behind();
     if (only_case == "" || only_case == "lsnp_pass_eviction") lsnp_pass_eviction();
     if (only_case == "" || only_case == "lsnp_order") lsnp_order();
+    if (only_case == "" || only_case == "lsnp_pass_backinv") lsnp_pass_backinv(1'b1);
+    if (only_case == "" || only_case == "lsnp_pass_backinv_clean") lsnp_pass_backinv(1'b0);
     stash_watch = 1'b0;
   endtask
 
@@ -4992,6 +5056,8 @@ module tb_tracker;
     bi_line_i = '0;
     bi_release_valid_i = 1'b0;
     bi_release_line_i = '0;
+    bi_pass_i = '0;
+    bi_pass_dirty_i = '0;
     p5_victim_valid_i = '0;
     p5_victim_line_i = '0;
     victim_query_valid_i = '0;
