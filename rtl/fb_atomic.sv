@@ -13,6 +13,8 @@ module fb_atomic
   output logic [NumPipes-1:0] mon_armed_o,
   input  logic [NumPipes-1:0] mon_update_valid_i,
   input  mon_update_t [NumPipes-1:0] mon_update_i,
+  input  logic mon_clear_valid_i,  // a back-invalidation took the remote line out of the socket
+  input  line_t mon_clear_line_i,
 
   // Atomic commands from the tracker
   input  logic cmd_valid_i,
@@ -75,11 +77,18 @@ module fb_atomic
   logic [NumAgents-1:0] mon_valid_d;
   line_t [NumAgents-1:0] mon_line_d;
 
-  // Pipe 0 updates are applied before pipe 1 updates of the same cycle, and an agent
-  // that left agent_online is cleared after both.
+  // A back-invalidation clear is applied first, then pipe 0 updates before pipe 1 updates of the
+  // same cycle, and an agent that left agent_online is cleared after all of them.
   always_comb begin
     mon_valid_d = mon_valid_q;
     mon_line_d  = mon_line_q;
+    if (mon_clear_valid_i) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        if (mon_line_d[a] == mon_clear_line_i) begin
+          mon_valid_d[a] = 1'b0;
+        end
+      end
+    end
     for (int p = 0; p < NumPipes; p++) begin
       if (mon_update_valid_i[p]) begin
         unique case (mon_update_i[p].kind)
@@ -536,6 +545,28 @@ module fb_atomic
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) !clear_all_left);
+
+  // The same for a back-invalidation clear, which comes before every pipe update
+  logic line_clear_left;
+
+  always_comb begin
+    line_clear_left = 1'b0;
+    if (mon_clear_valid_i) begin
+      for (int a = 0; a < NumAgents; a++) begin
+        if (mon_valid_d[a] && mon_line_d[a] == mon_clear_line_i) begin
+          line_clear_left = 1'b1;
+          for (int p = 0; p < NumPipes; p++) begin
+            if (mon_update_valid_i[p] && mon_update_i[p].kind == MON_ARM &&
+                mon_update_i[p].agent == agent_t'(a)) begin
+              line_clear_left = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !line_clear_left);
 `endif
 
 endmodule

@@ -54,6 +54,8 @@ module fb_backinv
   input  slot_t line_given_slot_i,
   output logic [BiEntries-1:0] link_pass_o,  // only the socket eviction is open, link snoops pass
   output logic [BiEntries-1:0] link_pass_dirty_o,  // and the slot holds the dirty line
+  output logic mon_clear_valid_o,  // the socket eviction leaves socket I, monitors of the line end
+  output line_t mon_clear_line_o,
 
   // DAT_EVICT_DATA to the link through the data buffer
   output logic dat_send_valid_o,
@@ -516,6 +518,29 @@ module fb_backinv
       end
     end
   end
+
+  // MONITOR CLEAR
+  // Writes at the remote home no longer reach the socket once it has given the line up, so every
+  // local monitor on it is cleared when the eviction is chosen. A WriteClean keeps the socket's
+  // copy and clears nothing.
+  logic mon_clear_valid_q;
+  line_t mon_clear_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mon_clear_valid_q <= 1'b0;
+      mon_clear_line_q <= '0;
+    end else begin
+      mon_clear_valid_q <= done_hit && (stage_q[done_index] == STAGE_SNOOP) &&
+          info_q[done_index].remote && !info_q[done_index].others_left;
+      if (done_hit) begin
+        mon_clear_line_q <= info_q[done_index].line;
+      end
+    end
+  end
+
+  assign mon_clear_valid_o = mon_clear_valid_q;
+  assign mon_clear_line_o = mon_clear_line_q;
 
   assign link_pass_o = link_pass_q;
   assign link_pass_dirty_o = link_pass_dirty_q;

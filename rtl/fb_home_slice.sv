@@ -357,6 +357,8 @@ module fb_home_slice
   slot_t trk_bi_given_slot;
   logic [BiEntries-1:0] bi_link_pass;
   logic [BiEntries-1:0] bi_link_pass_dirty;
+  logic bi_mon_clear_valid;
+  line_t bi_mon_clear_line;
   // The lookup of a link snoop that passes a socket eviction must not replay at that entry's line
   logic [BiEntries-1:0] pipe_bi_line_valid;
 
@@ -704,6 +706,8 @@ module fb_home_slice
     .line_given_slot_i       (trk_bi_given_slot),
     .link_pass_o             (bi_link_pass),
     .link_pass_dirty_o       (bi_link_pass_dirty),
+    .mon_clear_valid_o       (bi_mon_clear_valid),
+    .mon_clear_line_o        (bi_mon_clear_line),
     .dat_send_valid_o        (bi_dat_send_valid),
     .dat_send_o              (bi_dat_send),
     .dat_send_ready_i        (bi_dat_send_ready),
@@ -904,6 +908,8 @@ module fb_home_slice
     .mon_armed_o         (mon_armed),
     .mon_update_valid_i  (mon_update_valid),
     .mon_update_i        (mon_update),
+    .mon_clear_valid_i   (bi_mon_clear_valid),
+    .mon_clear_line_i    (bi_mon_clear_line),
     .cmd_valid_i         (atom_cmd_valid),
     .cmd_slot_i          (atom_cmd_slot),
     .cmd_op_i            (atom_cmd_op),

@@ -222,6 +222,10 @@ module tb_link;
   logic p_bi_retried;
   logic p_given_valid;
   slot_t p_given_slot;
+  logic [BiEntries-1:0] p_bi_pass;
+  logic [BiEntries-1:0] p_bi_pass_dirty;
+  logic p_mon_clear_valid;
+  line_t p_mon_clear_line;
 
   fb_link #(
     .req_flit_t(fb_req_flit_t),
@@ -400,6 +404,10 @@ module tb_link;
     .link_retried_o          (p_bi_retried),
     .line_given_valid_i      (p_given_valid),
     .line_given_slot_i       (p_given_slot),
+    .link_pass_o             (p_bi_pass),
+    .link_pass_dirty_o       (p_bi_pass_dirty),
+    .mon_clear_valid_o       (p_mon_clear_valid),
+    .mon_clear_line_o        (p_mon_clear_line),
     .dat_send_valid_o        (p_bi_send_valid),
     .dat_send_o              (p_bi_send),
     .dat_send_ready_i        (p_bi_send_ready),
@@ -1537,6 +1545,7 @@ module tb_link;
   int p_arrivals = 0;
   snoop_job_t p_jobs[$];
   line_t p_releases[$];
+  line_t p_mon_clears[$];
   err_event_t p_buf_link_errs[$];
   int p_mem_writes = 0;
   int p_atom_results = 0;
@@ -1561,6 +1570,7 @@ module tb_link;
       if (p_arrival_valid) p_arrivals++;
       if (p_job_valid) p_jobs.push_back(p_job);
       if (p_bi_release_valid) p_releases.push_back(p_bi_release_line);
+      if (p_mon_clear_valid) p_mon_clears.push_back(p_mon_clear_line);
       if (p_buf_link_err.valid) p_buf_link_errs.push_back(p_buf_link_err);
       if (p_mem_wr_valid) p_mem_writes++;
       if (p_atom_result_valid) p_atom_results++;
@@ -1621,6 +1631,7 @@ module tb_link;
     p_arrivals = 0;
     p_jobs = {};
     p_releases = {};
+    p_mon_clears = {};
     p_buf_link_errs = {};
     p_mem_writes = 0;
     p_atom_results = 0;
@@ -1724,6 +1735,21 @@ module tb_link;
     p_snp_done_valid = 1'b0;
   endtask
 
+  // A link snoop may pass an entry whose only open item is its socket eviction, and the monitors
+  // of the line are cleared once when the socket gives the line up
+  task automatic path_pass_check(string what, slot_t slot, line_t line, bit pass, bit dirty,
+                                 bit clear);
+    int unsigned index = int'(slot) - TrkEntries;
+    check(p_bi_pass[index] == pass && p_bi_pass_dirty[index] == (pass && dirty),
+          $sformatf("datapath: %s: pass %0b dirty %0b, expected %0b %0b", what, p_bi_pass[index],
+                    p_bi_pass_dirty[index], pass, pass && dirty));
+    check((p_bi_pass & ~(BiEntries'(1) << index)) == '0,
+          $sformatf("datapath: %s: another entry passable", what));
+    check(p_mon_clears.size() == int'(clear) && (!clear || p_mon_clears[0] == line),
+          $sformatf("datapath: %s: %0d monitor clears, expected %0d", what, p_mon_clears.size(),
+                    clear));
+  endtask
+
   // CASES
   // A victim of a remote line with dirty snoop data sends EvictDirty in class 0, is retried, sends
   // again on a class-0 grant with allow_retry clear, and sends its line after RSP_COMP_DBID
@@ -1749,6 +1775,7 @@ module tb_link;
             $sformatf("datapath: eviction request is %p", p_lreqs[0]));
     end
     check(p_mem_writes == 0, "datapath: a remote line was written to memory");
+    path_pass_check("EvictDirty sent", slot, req.line, 1'b1, 1'b1, 1'b1);
 
     // Retry, a grant of another class, then the class-0 grant
     p_lrsp_in_send.push_back(path_rsp(RSP_RETRY_ACK, slot, 0, '0));
@@ -1764,6 +1791,7 @@ module tb_link;
       cycles(12);
     end
     check(!p_bi_retried, "datapath: link_retried_o still set after the grant");
+    path_pass_check("EvictDirty resent", slot, req.line, 1'b1, 1'b1, 1'b1);
     check(p_lreqs.size() == 2 && p_lreqs[1].opcode == REQ_EVICT_DIRTY && !p_lreqs[1].allow_retry &&
           p_lreqs[1].txn_id == txn_t'(slot), "datapath: eviction not resent with allow_retry clear");
 
@@ -1780,6 +1808,7 @@ module tb_link;
             $sformatf("datapath: eviction data flit %0d is wrong", k));
     end
     check(p_releases.size() == 1 && p_releases[0] == req.line, "datapath: entry not released");
+    check(p_bi_pass == '0, "datapath: entry still passable after its answer");
     check(p_bi_free == (BiW + 1)'(BiEntries), "datapath: entry not free at the end");
     check(p_mem_writes == 0 && p_dat_outs.size() == 0, "datapath: memory write or DAT out flit");
     path_clear_seen();
@@ -1792,6 +1821,7 @@ module tb_link;
     path_backinv(req, 1'b0, 1'b0, 0, slot);
     for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
     check(p_lreqs.size() == 1 && p_lreqs[0].opcode == REQ_EVICT_CLEAN, "datapath: no EvictClean");
+    path_pass_check("EvictClean sent", slot, req.line, 1'b1, 1'b0, 1'b1);
     p_lrsp_in_send.push_back(path_rsp(RSP_COMP, slot, 0, '0));
     for (int k = 0; k < 30 && p_releases.size() == 0; k++) cycles(1);
     check(p_releases.size() == 1 && p_ldat_outs.size() == 0, "datapath: EvictClean not finished");
@@ -1808,6 +1838,7 @@ module tb_link;
     for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
     check(p_lreqs.size() == 1 && p_lreqs[0].opcode == REQ_EVICT_DIRTY,
           "datapath: no EvictDirty after the broadcast");
+    path_pass_check("broadcast EvictDirty sent", slot, req.line, 1'b1, 1'b1, 1'b1);
 
     // A link snoop passes the eviction and takes its line, so the data carries no byte enable
     p_given_valid = 1'b1;
@@ -1841,6 +1872,7 @@ module tb_link;
     for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
     check(p_lreqs.size() == 1 && p_lreqs[0].opcode == REQ_WRITE_CLEAN,
           "datapath: no WriteClean for an offline removal that leaves the owner");
+    path_pass_check("WriteClean sent", slot, req.line, 1'b1, 1'b1, 1'b0);
     p_lrsp_in_send.push_back(path_rsp(RSP_COMP_DBID, slot, 7, '0));
     for (int k = 0; k < 40 && p_releases.size() == 0; k++) cycles(1);
     check(p_ldat_outs.size() == 2 && p_releases.size() == 1, "datapath: WriteClean data not sent");
@@ -1850,6 +1882,7 @@ module tb_link;
     path_backinv(req, 1'b0, 1'b0, 0, slot);
     for (int k = 0; k < 30 && p_releases.size() == 0; k++) cycles(1);
     check(p_releases.size() == 1 && p_lreqs.size() == 0, "datapath: clean offline removal used the link");
+    check(p_mon_clears.size() == 0, "datapath: offline removal that leaves holders cleared monitors");
     path_clear_seen();
 
     // The last holder leaves: the socket evicts
@@ -1860,6 +1893,7 @@ module tb_link;
     for (int k = 0; k < 30 && p_lreqs.size() < 1; k++) cycles(1);
     check(p_lreqs.size() == 1 && p_lreqs[0].opcode == REQ_EVICT_CLEAN,
           "datapath: no EvictClean when the last holder goes offline");
+    path_pass_check("offline EvictClean sent", slot, req.line, 1'b1, 1'b0, 1'b1);
     p_lrsp_in_send.push_back(path_rsp(RSP_COMP, slot, 0, '0));
     for (int k = 0; k < 30 && p_releases.size() == 0; k++) cycles(1);
     check(p_releases.size() == 1, "datapath: entry not released");
@@ -1874,6 +1908,7 @@ module tb_link;
     path_backinv(req, 1'b1, 1'b1, 5, slot);
     cycles(20);
     check(p_mem_writes == 1 && p_lreqs.size() == 0, "datapath: local victim did not write memory");
+    check(p_mon_clears.size() == 0 && p_bi_pass == '0, "datapath: local victim cleared monitors");
     path_clear_seen();
     path_cfg.link.enable = 1'b0;
     req.line = remote_line(10);
