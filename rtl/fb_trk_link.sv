@@ -195,30 +195,28 @@ module fb_trk_link
   assign grant_take_o = grant_ours ? first_onehot(link_retried) : '0;
 
   // ERRORS
+  // An answer with err set is logged by the link unit, which sees every LRSP and LDAT in flit
   logic rsp_unexpected;
   logic retry_unexpected;
   logic arrival_unexpected;
   logic grant_unexpected;
-  logic rsp_error;
   err_event_t err_q;
 
   assign rsp_unexpected = link_rsp_valid_i && !(|rsp_hit_o);
   assign retry_unexpected = link_retry_valid_i && !(|retry_hit_o);
   assign arrival_unexpected = link_arrival_valid_i && !(|arrival_hit_o);
   assign grant_unexpected = grant_ours && !(|link_retried);
-  assign rsp_error = link_rsp_valid_i && (|rsp_hit_o) && link_rsp_i.err;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
     end else begin
       err_q <= '0;
-      if (rsp_unexpected || retry_unexpected || arrival_unexpected || grant_unexpected ||
-          rsp_error) begin
+      if (rsp_unexpected || retry_unexpected || arrival_unexpected || grant_unexpected) begin
         err_q.valid <= 1'b1;
-        err_q.code <= rsp_error ? ERR_LINK_ERR_RESP : ERR_LINK_UNEXPECTED;
+        err_q.code <= ERR_LINK_UNEXPECTED;
         err_q.irq <= 1'b1;
-        err_q.extra <= ErrExtraW'(32'(rsp_error) + 32'(rsp_unexpected) + 32'(retry_unexpected) +
+        err_q.extra <= ErrExtraW'(32'(rsp_unexpected) + 32'(retry_unexpected) +
                                   32'(arrival_unexpected) + 32'(grant_unexpected) - 1);
       end
     end

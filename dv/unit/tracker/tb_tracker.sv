@@ -4217,9 +4217,8 @@ module tb_tracker;
     link_rsp(slot, RSP_COMP, ST_I, slot_t'(12), 1'b1);
     stash_cycles(8);
     stash_rsp_state(RSP_COMP, req, slot, ST_I, 1'b1);
-    stash_count("link error events", link_errs.size(), 1);
-    if (link_errs.size() != 0)
-      stash_check(link_errs[0].code == ERR_LINK_ERR_RESP, "error answer logged as another event");
+    // The link unit logs the error answer, so the tracker logs nothing of its own
+    stash_count("link error events", link_errs.size(), 0);
     link_errs = {};
     link_done();
   endtask
