@@ -403,7 +403,8 @@ module fb_trk_entry
        (entry_q.link_send || entry_q.link_resend || entry_q.link_out || entry_q.link_retried));
   assign lend_o = entry_q.lsnp_lend &&
       (entry_q.lsnp_dat || entry_q.lsnp_fwd || entry_q.link_dat_busy);
-  assign give_o = view.lsnp_decide && !entry_q.snoop_data && lsnp_passed_dirty_i;
+  // A local owner's newer data also makes the passed line stale, so it is counted as given either way
+  assign give_o = view.lsnp_decide && lsnp_passed_dirty_i;
 
   // ==========================================================================
   // NEXT STATE
