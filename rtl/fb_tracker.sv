@@ -729,6 +729,8 @@ module fb_tracker
   entry_mask_t entry_passable;
   entry_mask_t entry_dirty_open;
   entry_mask_t entry_lend;
+  entry_mask_t entry_fwd_clear;
+  entry_mask_t fwd_clear_gnt;  // the clear port is free of allocations
   entry_mask_t entry_lsnp;
   err_event_t lsnp_err;
   logic lsnp_busy;
@@ -1036,10 +1038,12 @@ module fb_tracker
       .lsnp_given_i       (lsnp_given[i]),
       .lsnp_drop_way_i    (lsnp_drop_way[i]),
       .slot_lent_i        (slot_lent[i]),
+      .fwd_clear_gnt_i    (fwd_clear_gnt[i]),
       .passable_o         (entry_passable[i]),
       .dirty_open_o       (entry_dirty_open[i]),
       .lend_o             (entry_lend[i]),
       .give_o             (lsnp_give[i]),
+      .fwd_clear_o        (entry_fwd_clear[i]),
       .entry_o            (entry[i]),
       .want_o             (want[i]),
       .stash_drop_ready_o (entry_drop_ready[i]),
@@ -1092,8 +1096,8 @@ module fb_tracker
           agent_busy_q[entry[i].req.src] <= 1'b1;
         end
       end
-      buf_clear_valid_q <= alloc_any;
-      buf_clear_slot_q <= alloc_slot_q;
+      buf_clear_valid_q <= alloc_any || (|fwd_clear_gnt);
+      buf_clear_slot_q <= alloc_any ? alloc_slot_q : onehot_slot(fwd_clear_gnt);
       perf_q <= '0;
       perf_q[PERF_STASH_DROP] <= |entry_stash_drop;
     end
@@ -1102,6 +1106,7 @@ module fb_tracker
   assign perf_o = perf_q;
 
   assign agent_busy_o = agent_busy_q;
+  assign fwd_clear_gnt = alloc_any ? '0 : first_onehot(entry_fwd_clear);
   assign buf_clear_valid_o = buf_clear_valid_q;
   assign buf_clear_slot_o = buf_clear_slot_q;
   assign idle_o = !(|entry_valid) && !(|lo_pending) && !(|hi_pending) && !out_busy && !link_busy &&

@@ -94,10 +94,12 @@ module fb_trk_entry
   input  logic lsnp_given_i,  // a link snoop answered with this entry's write-back line
   input  logic lsnp_drop_way_i,  // a passing link snoop left the line with no local holder
   input  logic slot_lent_i,  // a link snoop's answer reads this slot
+  input  logic fwd_clear_gnt_i,  // the data buffer clears the slot's byte enables now
   output logic passable_o,
   output logic dirty_open_o,
   output logic lend_o,
   output logic give_o,
+  output logic fwd_clear_o,  // the forwarded request is ready and its slot wants a clear
 
   output trk_entry_t entry_o,
   output trk_want_t want_o,
@@ -405,6 +407,10 @@ module fb_trk_entry
       (entry_q.lsnp_dat || entry_q.lsnp_fwd || entry_q.link_dat_busy);
   // A local owner's newer data also makes the passed line stale, so it is counted as given either way
   assign give_o = view.lsnp_decide && lsnp_passed_dirty_i;
+
+  // Collected dirty data left with the socket eviction, so only the requester's own bytes may
+  // reach the remote home: the slot's byte enables are cleared as the forward leaves
+  assign fwd_clear_o = view.fwd_ready;
 
   // ==========================================================================
   // NEXT STATE
@@ -795,7 +801,7 @@ module fb_trk_entry
         entry_next.wr_pending = 1'b0;
         entry_next.socket_evict = 1'b0;
       end
-      if (view.fwd_ready) begin
+      if (view.fwd_ready && fwd_clear_gnt_i) begin
         entry_next.link_send = 1'b1;
         entry_next.link_op = entry_q.req.opcode;
         entry_next.fwd_owed = 1'b0;
