@@ -93,8 +93,9 @@ of its socket and gwA its gateway agent at B. It reported five cases, FW-1 to
 FW-5, and their fixes are part of the forwarding sections of the architecture,
 protocol, interface and register notes. FW-6 is the wait that the specification
 itself had left open (protocol notes, Progress), settled after the review and
-not reviewed since. Nothing of the forwarding is built, so
-the covering tests of these rows are planned and have not been written or run.
+not reviewed since. The proxy is now built, and the covering tests of these
+rows were written from the specification and run on the merged sources
+(README, Measured results).
 
 TB-2 is a finding of the layout flow itself, from the release run of the SF pipe.
 
@@ -796,11 +797,12 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
        request, decides and writes nothing, and makes its first pass on the
        entry as it stands once the answer is in. A link snoop passes only such
        a transaction, or one with only its own link requests left.
-     - planned: top_link_upgrade_pass (two slices, a1's Upgrade crossing
-       b1's ReadUnique, a1 must get data and b1's write must survive),
-       make model
-     - RTL not built. make model-bites: the link model copy that grants
-       before the link answer (link_first) fails
+     - two_upgrade_pass and its Small line (two slices, a1's Upgrade crossing
+       b1's ReadUnique at every offset of a sweep, both outcomes reached),
+       top_lsnp_pass_upgrade (a link SNP_UNIQUE passing a link-first
+       Upgrade), tracker_link, make model
+     - all passed in make test on the merged sources. make model-bites (last run when the link model was written): the
+       link model copy that grants before the link answer (link_first) fails
    * - FW-2
      - a1's ReadShared misses at A, takes the miss row (UX a1, grant E) and B
        grants S, which is passed to a1. A's entry still says UX, so a2's
@@ -811,11 +813,11 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - The first pass after the link answer writes the entry and the socket
        state from the grant, and the requester's grant is capped by its row
        (S for ReadExcl, S or E for ReadShared).
-     - planned: top_link_grant_cap (each link grant against each local
-       request, a later local write must reach b1's copy and a2's monitor),
-       make model
-     - RTL not built. make model-bites: the link model copy that writes the
-       entry from the local row (link_grant_cap) fails
+     - top_link_answers and its Small line (each link grant against each
+       local request), sf_pipe_remote, make model
+     - all passed in make test on the merged sources. make model-bites (last run when the link model was written): the
+       link model copy that writes the entry from the local row
+       (link_grant_cap) fails
    * - FW-3
      - (a) A's link-snoop entries are full, A stops returning LSNP credits,
        B's next snoop to gwA blocks the head of B's one SNP output, and B's
@@ -828,12 +830,12 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
        remote home's tracker and back-invalidation entries (112, Small 64),
        and the home admits gateway requests into reserved tracker entries
        that transactions of remote lines never take.
-     - planned: top_link_fill (two slices, both trackers filled with remote
-       requests and snoops flooded to both gateways, every request must
-       complete)
-     - RTL not built. make model-bites: the link model copy that takes a link
-       snoop only while its line is quiet (link_snoop_pool) deadlocks. The
-       gateway reserve needs two slices and is not modelled
+     - two_link_fill and its Small line (two slices, both trackers filled with
+       remote requests and link snoops flooded to both gateways, up to 34
+       link snoops open at once), top_lsnp_gateway_reserve
+     - all passed in make test on the merged sources. make model-bites (last run when the link model was written): the
+       link model copy that takes a link snoop only while its line is quiet
+       (link_snoop_pool) deadlocks. The gateway reserve is not modelled
    * - FW-4
      - a1 arms its monitor on the remote lock line X with ReadExcl, its copy
        leaves and the socket evicts X, b1 takes the lock at B without a snoop
@@ -842,19 +844,24 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - exclusive pair not atomic
      - Every local monitor on a remote line is cleared when the socket state
        goes to I.
-     - planned: top_link_monitor_evict (a1's StoreExcl after the socket
-       eviction and b1's write must fail)
-     - RTL not built. make model-bites: the link model copy that leaves
-       monitors armed (link_monitor_clear) fails
+     - two_monitor_evict and its Small line (a1's StoreExcl after the socket
+       eviction and b1's write), top_lsnp_monitor, link_path cases of the
+       link bench (monitors cleared by a back-invalidation's eviction)
+     - all passed in make test on the merged sources. make model-bites (last run when the link model was written): the
+       link model copy that leaves monitors armed (link_monitor_clear)
+       fails
    * - FW-5
      - B waits for gwA's CompAck on X and for A's answer to a snoop on Y when
        A is reset, so B's chains on X and Y never close.
      - deadlock
      - Two linked slices are reset together, and their link ports take
        nothing and return no credit until both have initialized.
-     - planned: top_link_joint_reset (both slices reset in mid-traffic,
-       remote lines accessed from the first cycle after reset)
-     - RTL not built, not modelled
+     - two_joint_reset and two_joint_reset_together with their Small lines
+       (both slices reset in mid-traffic, released 300 cycles apart and
+       together, remote lines accessed from the first cycle after reset)
+     - all passed in make test on the merged sources. two_joint_reset failed
+       once in the Verilator build with a stale grant on an earlier merge and
+       is listed until it is run there again. Not modelled
    * - FW-6
      - A's back-invalidation entries all hold socket evictions of lines homed
        at B. Link snoops made them stale, and at B each waits in its line's
@@ -871,14 +878,16 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - top_chain_backinv_full, top_chain_ways_busy, top_chain_entries_free,
        top_chain_release_race, top_chain_random, top_chain_waits and
        top_chain_tag_lost with their Small lines (the early answer at one
-       home), tracker_early, tracker_early_unlink; planned: top_link_fill (two
-       slices) and a test of the emptied way with the proxy
+       home), tracker_early, tracker_early_unlink; two_link_fill,
+       two_random_victims and two_random_s2 (two slices); no test checks the
+       emptied way of a link-first transaction on its own
      - Early answer: all passed in make test, and the first four failed on
        the RTL before the rule. The rule adds no state to the message model
        (565,506 states with and without it) and its bite copy
        early_answer_own_back_inv fails. The cycle itself is argued in the
        protocol notes (Progress) by reading and not modelled, because the link
-       model has one line and one slice pair. The way release is not built
+       model has one line and one slice pair. The way release is built in the
+       tracker. The two-slice tests passed in make test on the merged sources
 
 The protocol model also found two faults outside this review, both in the
 agent offline operation.

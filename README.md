@@ -81,29 +81,33 @@ tests that reconfigure and inject errors while stashes run, and the layout of ev
 unit. Every offer leaves from a completion pass of its own, so a lookup that comes
 back stale has sent none. No byte of a failed memory read is written to memory by a
 partial write, a stash or an atomic. Every test passes apart from three target tests
-with stashes in their traffic, listed under Known issues. No known data loss or
-corruption is open. An offline sweep under traffic that stays on one set has no
+with stashes in their traffic, the latency test of a remote miss in both builds and one
+link snoop test that trips a tracker assertion, all listed under Known issues. No known
+data loss or corruption is open. An offline sweep under traffic that stays on one set has no
 proven bound, although every one of the random tests completed while its traffic
 ran (Known issues).
 
 Every unit of both builds, `fb_link` included, met every layout check under the
-unit-border clock at its last layout. The five units that WriteClean, the early
-answers, the map and the link unit changed were laid out again on the merged sources
-(`doc/timing.rst`, Layout with WriteClean, the early answers, the map and the link
-unit). The other five were last laid out before the package gained the new opcode,
-error codes and map fields, which they do not read.
+unit-border clock at its last layout (`doc/timing.rst`). Those layouts predate the
+proxy, which changed every unit but `fb_mem_if`, so the RTL as it stands has been
+synthesized unit by unit only where the results table says, and not laid out.
 
 Forwarding to a remote socket's home node, the second item of the later work, is
-specified in the architecture, protocol, interface and register notes and is built in
-part. The slice holds the address map and the link configuration registers, with the
-link enable held at 0, and refuses requests for remote lines. WriteClean and the early
-answer to evictions behind a waiting miss, both home rules that forwarding needs, are
-built and tested for every agent. The link unit `fb_link` (link channels, credits, the
-LSNP queue, its own answers) is built and tested on its own bench, laid out, and not
-yet in the slice. The proxy itself (link first, link snoops, the passing rule, socket
-evictions and forwarded requests in the tracker, SF pipe, snoop unit, data buffer,
-back-invalidation and atomics), the link port on `fb_home_slice`, the gateway reserve,
-the two-slice tests and the forwarding figures are not built.
+built in every unit that the architecture notes name and is not yet closed. The slice
+has its link port with `fb_link` inside, the link enable can be committed, and the
+proxy serves remote lines: link first with the socket state, the grant capped by the
+local row, the link CompAck, retries, socket write-backs from transactions and
+back-invalidations, link snoops in four reserved entries with the passing rule (past
+a link-first transaction, a transaction whose only open items are its own link
+requests, and a back-invalidation whose only open item is its socket eviction),
+forwarded writes, atomics and clean requests, monitors cleared when the socket gives
+a line up, and the gateway reserve at the home. It is tested in `tb_top` against a
+remote home model and in a new bench of two slices back to back, both written from
+the specification. Of these, the remote-miss latency test (9 cycles against 8) and
+one link snoop test that trips a tracker assertion still fail (Known issues). Not
+done for forwarding: layout of the changed units, unit budgets of the `fb_link`
+borders in the unit constraints, mutant rows drawn over the new lines, and the
+forwarding figures of streaming and of the four targets with remote traffic.
 
 ## Build and test
 
@@ -113,7 +117,7 @@ Each target writes only under `build/`. The test command is `make test`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds, waivers with reasons in `lint/verilator.vlt` |
 | `make elab` | synthesis reads both builds and refuses latches, loops, undriven and multiply driven nets |
-| `make test` (`ONLY=regex` narrows it) | every unit test in `dv/unit/*/` and every top-level test in `dv/tests/top_tests.txt`, in the simulator, in parallel |
+| `make test` (`ONLY=regex` narrows it) | every unit test in `dv/unit/*/`, every top-level test in `dv/tests/top_tests.txt` and every two-slice test in `dv/tests/two_tests.txt`, in the simulator, in parallel |
 | `make test-verilator` | the same tests built with Verilator |
 | `make coverage` | the tests in Verilator with line, branch and cover-point coverage, merged and reported per file against 90%, and every cover point of the test plan |
 | `make formal` | SymbiYosys proofs of the units in `formal/`, and the same properties as concurrent assertions in the simulator |
@@ -152,6 +156,7 @@ that of `359e592`. `doc/verification.rst` gives the test and coverage results.
 |---|---|---|---|
 | Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR (both builds) | `make test` (top_latency, top_latency_small) |
 | The same with stashes among the requests | at most 8 cycles | 8 to SNP and 4 to AR for plain requests, 4 to AR and 16 to SNP for stashes (both builds), missed (Known issues) | `make test` (top_stash_mix_latency, top_stash_mix_latency_small) |
+| Unloaded latency of a remote miss, REQ at the port to LREQ at the port | at most 8 cycles | 9 cycles (both builds), missed (Known issues) | `make test` (top_link_latency, top_link_latency_small) |
 | Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.491 | `make test` (top_stream) |
 | The same with 8.5% of REQ flits being stashes | at least 0.45 lines per cycle | 0.441, missed (Known issues) | `make test` (top_stash_mix_stream) |
 | Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,280 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,472 cycles at 77.9% | `make test` (top_way_drain_load) |
@@ -165,7 +170,7 @@ that of `359e592`. `doc/verification.rst` gives the test and coverage results.
 | Protocol model copies without a rule (offer before the other answers, drop after the offline commit, E grant recorded as a sharer, a WriteClean writer that keeps its dirty state or goes from O to E, an early answer behind a miss that waits for its own line) | each fails | each failed | `make model-bites` |
 | SF pipe model, P0 to P7 with PA, at most 2 open transactions, a way drain by sweep, stale lookups and a stash on one line | no error | 1,477,027 states in 162 s on a loaded machine (104 s at a lighter load), no error | `make model` |
 | SF pipe model copy that offers from the first pass | fails | failed (a stale pass carried an offer) | `make model-bites` |
-| Link model (not built in RTL): proxy with 2 agents and a 1-way SF, remote home with 1 agent, 1 line, at most 7 requests | no error | 1,572,846 states in 49 s, no error | `make model` |
+| Link model: proxy with 2 agents and a 1-way SF, remote home with 1 agent, 1 line, at most 7 requests | no error | 1,572,846 states in 49 s, no error | `make model` |
 | Link model copies without a rule (link first, grant cap, link-snoop pool, monitor clear, passing of an EvictClean, StoreExcl re-check) | each fails | each failed | `make model-bites` |
 | Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +54 ps (606,212 cells), Small +99 ps (316,858 cells) | `make synth` |
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +1 ps (`fb_snoop` Small) to +194 ps (`fb_backinv` Small), no such path | `make synth-units` |
@@ -217,27 +222,55 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   owner, and its data buffer id waits for that read, although a write with no snoop
   data goes to memory with its byte enables as strobes and does not need it. This
   costs latency, not data.
-- Forwarding to a remote socket's home node is built only in part (Status). The wait
-  that its specification had left open, a stale socket eviction behind a remote miss
-  that waits for a back-invalidation entry, is settled by two rules (protocol notes,
-  Progress, and FW-6 in `doc/design_review.rst`), argued by reading and not
-  model-checked. Of the two, the early answer at the home is built, and the proxy's
-  release of an emptied way comes with the proxy. The argument does not cover a slice
-  with a tag-lost set, where an EvictDirty or WriteClean that misses takes data, so a
-  cycle through a broadcast that waits for a back-invalidation entry is not excluded
-  there. The link model leaves out a second line, forwarding snoops on the link, the
+- The unloaded latency of a remote miss, REQ flit to LREQ flit at the port, is 9
+  cycles in both builds against the 8-cycle target (top_link_latency and its Small
+  line). One attempt loaded the tracker's LREQ port from the entry's next state and
+  reached 8 cycles, but with it two_random_s2 granted a stale line, and it was not
+  merged.
+- In top_lsnp_ecc_waiting a concurrent assertion of the tracker entry fails for about
+  110 cycles while a ReadUnique whose link answer came after its entry lost its body
+  goes through the broadcast, the socket EvictClean and a second link ReadUnique. What
+  the ports show matches the protocol notes. The cause is not found.
+- A miss of a remote line in a tag-lost set sends its link request from socket I and
+  broadcasts at the pass after the answer, where the protocol notes broadcast first,
+  then send the socket eviction and proceed with socket I (protocol notes, Decisions).
+  No test makes a tag-lost remote set.
+- Forwarding is not closed. The changed units have not been laid out, the borders of
+  `fb_link` keep the default budget in the unit constraints, no mutant rows were drawn
+  over the new lines, and the forwarding figures (64 agents streaming read misses to
+  remote lines, the four targets with a quarter of the traffic remote) were not
+  measured. `make synth-unit` met 2.6 ns for the merged tracker (Large +33 ps, 272,227
+  cells), and for the SF pipe, ingress and configuration block on their own branches
+  before the merge (`doc/timing.rst`).
+- Enabling the link while tracker entries are held, or raising the class reservations
+  afterwards, can leave the request entries above the count open to requests for a
+  while, and the tracker's free flag does not protect the four link-snoop entries in
+  that window. The register notes tell software to enable the link before agents send
+  requests.
+- `fb_home_slice` hides a back-invalidation entry that a link snoop may pass from the
+  lookups of both pipes, not only from the snoop's own lookup. No other lookup of the
+  line can be in flight then, by reading, not proven.
+- Data flagged with an error on LDAT in is logged once per flit, so a flagged grant
+  gives two log entries. Whether `fb_link` and the tracker both log a stray link
+  answer as LINK_UNEXPECTED was not checked.
+- `fb_trk_entry` (about 940 lines of logic) and `fb_tracker` (about 1,050) are past the
+  600-line guide of the house style.
+- The remote home model grants a ReadUnique from socket S without snooping the link
+  agent first, where the notes have the remote home snoop it, and link snoops in the
+  passing tests are sent outside the model's per-line order. The two-slice fabric has
+  unbounded queues, so head-of-line blocking in a real fabric is not modelled, and the
+  two-slice traffic has no stashes, no LINK_MAP or LINK_ERR_RESP and no gateway taken
+  offline.
+- The link model leaves out a second line, forwarding snoops on the link, the
   forwarded requests, stashes, retry, errors other than the disabled link, SA and
   tag-lost entries, sweeps, the gateway direction with its reserved entries and the
-  joint reset (protocol notes, Model checking, Link model). Its counterexample of a
-  link snoop waiting behind the line's own EvictClean is fixed in the specification
-  and has no test, because the proxy is not built.
+  joint reset (protocol notes, Model checking, Link model). The argument that socket
+  evictions never wait for a way or a back-invalidation entry (FW-6) is made by
+  reading, and does not cover a slice with a tag-lost set.
 - A commit that makes a line remote while an agent holds it dirty leaves the line's
   entry in place, and every later request for the line is refused, the agent's
   EvictDirty included, so that data has nowhere to go. Software must make a range
   remote only while no agent holds a line in it (register notes, Address map and link).
-- `fb_link` passes a repeated LDAT in flit, or a second flit without its first, on to
-  the slice instead of logging it as unexpected. The check belongs to the data buffer's
-  side of LDAT in, which is not built (found by reading).
 - The reference model no longer checks when an EvictClean, EvictDirty or WriteClean
   gets RSP_COMP, because an early answer may come before older requests of its line
   are served, and the message model does not reach an early answer that is not first
