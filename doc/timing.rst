@@ -3008,6 +3008,62 @@ Not checked in layout
   the reset at 25 percent of the period, and the top-level run keeps ``rst_ni`` a false path.
 - DRC and LVS beyond the router's own check. The platform has no sign-off deck for them.
 
+Synthesis with the proxy
+------------------------
+
+The proxy changed every unit but ``fb_mem_if``, and none of the changed units has
+been laid out again. We ran ``make synth-unit`` on the units that grew most, at
+2.6 ns at the slow corner with the unit budgets of ``syn/unit.sdc`` as they stand,
+in which the borders of ``fb_link`` keep the default budget of 55 percent. The
+tracker was run on the merged sources. The SF pipe, the ingress and the
+configuration block were run on their own sources before the merge, which the
+later merges did not change. Every run met the clock, found no path through the
+unit without a register and no fault in the registered-output check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 18 22 30
+
+   * - Unit
+     - Build
+     - Estimate slack
+     - Netlist slack (ideal clock, no repair)
+     - Cells, notes
+   * - ``fb_tracker``
+     - Large
+     - +33 ps
+     - -287 ps
+     - 272,227 (about 194,000 before the proxy); worst path from
+       ``victim_query_line_i`` into an entry's request flags
+   * - ``fb_tracker``
+     - Small
+     - +27 ps
+     - -302 ps
+     - 129,738
+   * - ``fb_sf_pipe``
+     - Large
+     - +5 ps
+     - -333 ps
+     - -346 ps netlist slack on the commit before the proxy
+   * - ``fb_sf_pipe``
+     - Small
+     - +19 ps
+     - -217 ps
+     -
+   * - ``fb_req_ingress``
+     - Large
+     - +12 ps
+     - -81 ps
+     - +13 ps netlist slack before, the new gateway grant on the worst path
+   * - ``fb_cfg``
+     - Large
+     - +18 ps
+     - -90 ps
+     - -72 ps netlist slack before
+
+``make synth``, ``make synth-units`` over every unit, the gate-level test and the
+layouts were not run on the sources with the proxy.
+
 Open issues
 -----------
 
