@@ -55,6 +55,33 @@ module fb_databuf_small
   output logic [CreditW-1:0] out_credits_o
 );
 
+  // LINK SIDE
+  // The proof is about DAT out and its credits, so the link inputs stay idle
+  logic link_dat_valid_i;
+  slot_t link_dat_slot_i;
+  fb_dat_flit_t link_dat_i;
+  logic link_dat_free_o;
+  logic link_arrival_valid_o;
+  dat_arrival_t link_arrival_o;
+  logic bi_send_valid_i;
+  dat_send_t bi_send_i;
+  logic bi_send_ready_o;
+  logic bi_sent_valid_o;
+  slot_t bi_sent_slot_o;
+  logic link_out_credit_i;
+  logic link_out_valid_o;
+  fb_dat_flit_t link_out_flit_o;
+  logic link_out_ready_i;
+  err_event_t link_err_o;
+
+  assign link_dat_valid_i = 1'b0;
+  assign link_dat_slot_i = '0;
+  assign link_dat_i = '0;
+  assign bi_send_valid_i = 1'b0;
+  assign bi_send_i = '0;
+  assign link_out_credit_i = 1'b0;
+  assign link_out_ready_i = 1'b1;
+
   fb_databuf u_buf (.*);
 
   assign out_credits_o = u_buf.out_credits_q;
