@@ -10,8 +10,9 @@ COVERAGE_MIN ?= 90
 # Up to JOBS benches build at once, each compiler with JOBS threads, and on a loaded machine of 8
 # cores the top-level bench took more than the runner's default 600 s to build. The benches with
 # the most tests build first, and each bench's tests start as soon as it is built. A bench that
-# still does not build in time fails its tests, as before.
-COVERAGE_BUILD_TIMEOUT ?= 1800
+# still does not build in time fails its tests, as before. The Small SF pipe bench took 1,750 s
+# in a clean-clone run beside the two-slice bench, so the limit is an hour.
+COVERAGE_BUILD_TIMEOUT ?= 3600
 
 coverage:
 	@mkdir -p $(COVERAGE_OUT)

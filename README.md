@@ -143,14 +143,16 @@ without failing its target.
 
 ## Measured results
 
-Figures from the merged sources of WriteClean, the early answers, the address map and
-the link unit: `make test` in the simulator (seed 1, Large build unless named), `make
-coverage`, `make mutants` and `make formal` as `bash .ci/run` ran them on a clean clone
-of commit `359e592` (1,919 s on 8 cores, every target passed), `make model` and `make
-model-bites` on the message model of `4aa6e37` and `28a55a2` (the pipe and link models
-are unchanged since the stashing closure), and `make synth`, `make synth-units`, `make
-gate-test` and the unit layouts on the commits that `doc/timing.rst` names, whose RTL is
-that of `359e592`. `doc/verification.rst` gives the test and coverage results.
+Figures from the merged sources of the proxy: `make test` in the simulator (seed 1,
+Large build unless named), `make coverage`, `make mutants` and `make formal` as `bash
+.ci/run` ran them on a clean clone of commit `5037c14` (3,416 s on 8 cores). In that
+run `make coverage` failed on two items that are now listed as known issues, the
+Verilator run of sf_pipe_remote_small and the cover point that only the listed
+top_lsnp_ecc_waiting reaches, and every other target passed. `make model` and `make model-bites` are from the
+message model of `4aa6e37` and `28a55a2` (the pipe and link models are unchanged since
+the stashing closure). `make synth`, `make synth-units`, `make gate-test` and the unit
+layouts are from the commits that `doc/timing.rst` names, whose RTL predates the proxy.
+`doc/verification.rst` gives the test and coverage results.
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
@@ -162,10 +164,10 @@ that of `359e592`. `doc/verification.rst` gives the test and coverage results.
 | Disabling one of 16 ways, saturating random traffic from 64 agents, way valid in 1,280 of 2,048 sets | within 6,000 cycles at 70% of undisturbed throughput | 2,472 cycles at 77.9% | `make test` (top_way_drain_load) |
 | The same with 10% stashes in the traffic | within 6,000 cycles at 70% of undisturbed throughput | 2,632 cycles at 76.7% | `make test` (top_stash_mix_way_drain) |
 | The same with the other 15 ways at the occupancy of full private caches (512 full sets) | within 6,000 cycles at 70% of undisturbed throughput | 3,864 cycles at 76.4%, 764 entries moved and 516 back-invalidated | `make test` (top_way_drain_full) |
-| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,800 cycles at 95.6% | `make test` (top_way_disable) |
+| Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,748 cycles at 97.1% | `make test` (top_way_disable) |
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer (both builds), 41.0% fewer with stashes in the traffic (both builds) | `make test` (top_mig_lock_handoff, top_stash_mix_mig_lock_handoff and their Small lines) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer, 0.00% with stashes in the traffic | `make test` (top_mig_read_mostly, top_stash_mix_mig_read_mostly) |
-| Tests | every test passes | 333 passed, 0 failed, and the 3 tests listed as known issues failed as listed | `make test` |
+| Tests | every test passes | 434 passed, 0 failed, and the 6 tests listed as known issues failed as listed (3 with stashes in the target mix, the remote-miss latency in both builds, top_lsnp_ecc_waiting) | `make test` |
 | Protocol model, 3 agents, 2 lines, 1-way SF, one stash per run, offer from its own pass, WriteClean and the early answer | no error | 565,506 states in 120 s on a loaded machine, no error | `make model` |
 | Protocol model copies without a rule (offer before the other answers, drop after the offline commit, E grant recorded as a sharer, a WriteClean writer that keeps its dirty state or goes from O to E, an early answer behind a miss that waits for its own line) | each fails | each failed | `make model-bites` |
 | SF pipe model, P0 to P7 with PA, at most 2 open transactions, a way drain by sweep, stale lookups and a stash on one line | no error | 1,477,027 states in 162 s on a loaded machine (104 s at a lighter load), no error | `make model` |
@@ -176,9 +178,9 @@ that of `359e592`. `doc/verification.rst` gives the test and coverage results.
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +1 ps (`fb_snoop` Small) to +194 ps (`fb_backinv` Small), no such path | `make synth-units` |
 | Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 9 of 9 units of the slice and `fb_link` met every check in each build at their last layout, `fb_sf_pipe` at +56.2 ps (Large) and +51.5 ps (Small) setup at WC | `make pnr` (unit by unit), `make pnr-unit-fb_link` |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output known in every cycle after reset | `make gate-test` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.1% lines, 98.3% branches, 79 of 79 cover points, 333 tests merged (the 3 tests listed as known issues are left out) | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.2% lines, 98.2% branches, 101 of 102 cover points (link_uncorrectable_waiting listed), 433 tests merged (the 7 tests that failed are left out) | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
-| Mutants | every row killed, at most two waived | 63 rows: 60 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading; the twelve rows drawn over the lines of WriteClean, the early answers, the map and the link unit (M62 to M73, seven in control logic) are all killed | `make mutants` |
+| Mutants | every row killed, at most two waived | 59 rows: 56 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading. Four rows left the table because the proxy rewrote their lines (M34, M43, M66, M68), and no rows were drawn over the proxy's lines | `make mutants` |
 
 Stashing figures (no targets), `make test` (top_stash_stream), one I/O agent stashing
 to eight targets:
@@ -227,6 +229,9 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   line). One attempt loaded the tracker's LREQ port from the entry's next state and
   reached 8 cycles, but with it two_random_s2 granted a stale line, and it was not
   merged.
+- sf_pipe_remote_small fails in the Verilator build of `make coverage` (a completion
+  pass that lost its entry, then no progress) and passes in `make test`. Its cause is
+  not analyzed.
 - In top_lsnp_ecc_waiting a concurrent assertion of the tracker entry fails for about
   110 cycles while a ReadUnique whose link answer came after its entry lost its body
   goes through the broadcast, the socket EvictClean and a second link ReadUnique. What
