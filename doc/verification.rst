@@ -2008,6 +2008,13 @@ test reached in one ``COVER:`` line of the log.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
+With the proxy, ``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit
+``5037c14`` merged the data of 433 tests and reached 2,524 of 2,544 RTL lines (99.2%), 1,768 of
+1,801 branches (98.2%) and 101 of 102 cover points. The two-slice bench is among the merged
+benches. The target failed in that run on two items that are now known issues: the Verilator run
+of ``sf_pipe_remote_small`` and the cover point ``link_uncorrectable_waiting``, which only the
+listed ``top_lsnp_ecc_waiting`` reaches. The paragraph below is the run before the proxy.
+
 ``make coverage`` as ``bash .ci/run`` ran it on a clean clone of commit ``359e592``, the merged
 sources of WriteClean, the early answers, the address map and the link unit, with an empty
 ``HOME`` and ``CI=true``, merged the data of 333 tests and reached 2,029 of 2,048 RTL lines
