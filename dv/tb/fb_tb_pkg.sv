@@ -274,5 +274,7 @@ package fb_tb_pkg;
   `include "fb_tests_chain.svh"
   `include "fb_tests_link.svh"
   `include "fb_tests_lsnp.svh"
+  `include "fb_tests_rules.svh"
+  `include "fb_tests_share.svh"
 
 endpackage

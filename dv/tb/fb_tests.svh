@@ -11,6 +11,8 @@ typedef class fb_tests_map;
 typedef class fb_tests_chain;
 typedef class fb_tests_link;
 typedef class fb_tests_lsnp;
+typedef class fb_tests_rules;
+typedef class fb_tests_share;
 
 class fb_tests;
   fb_env env;
@@ -105,6 +107,8 @@ class fb_tests;
         else if (name.len() > 11 && name.substr(0, 10) == "top_wclean_") run_wclean(name);
         else if (name.len() > 8 && name.substr(0, 7) == "top_map_") run_map(name);
         else if (name.len() > 9 && name.substr(0, 8) == "top_lsnp_") run_lsnp(name);
+        else if (name.len() > 9 && name.substr(0, 8) == "top_rule_") run_rules(name);
+        else if (name.len() > 10 && name.substr(0, 9) == "top_share_") run_share(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_stash_mix_") run_stash_mix(name);
         else if (name.len() > 16 && name.substr(0, 15) == "top_stash_close_") run_stash_close(name);
@@ -179,6 +183,16 @@ class fb_tests;
   task automatic run_lsnp(string name);
     fb_tests_lsnp lsnp = new(env);
     lsnp.run_lsnp(name);
+  endtask
+
+  task automatic run_rules(string name);
+    fb_tests_rules rules = new(env);
+    rules.run_rules(name);
+  endtask
+
+  task automatic run_share(string name);
+    fb_tests_share share = new(env);
+    share.run_share(name);
   endtask
 
   virtual task automatic race_test(string name);
