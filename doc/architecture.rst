@@ -774,10 +774,10 @@ also waits for its memory read before the grant can go. A WriteUniquePtl stash
 with no dirty copy on chip waits for the memory read before its
 RSP_COMP_DBID. The class reservations of an I/O agent that stashes must allow
 for this longer hold. A write stash whose first pass found a dirty owner also
-holds its RSP_COMP_DBID until T has answered, and after an accept until the
-memory write of the snoop data has its B response, because the slot merges the
-write data over the snoop data in place and the dirty line must reach memory
-first. The RSP_COMP_DBID of every other write stash and the RSP_COMP of a
+holds its RSP_COMP_DBID until T has answered, and after an accept until both W
+beats of the memory write of the snoop data are accepted, because the slot
+merges the write data over the snoop data in place and the dirty line must leave
+the slot first. The RSP_COMP_DBID of every other write stash and the RSP_COMP of a
 StashOnce are not delayed by the offer. Every kept stash also makes an offer
 pass after its first pass, one more trip through the tracker's issue port and
 the pipe before the offer, so a WriteUniqueFull stash that misses sends its

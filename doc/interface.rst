@@ -525,7 +525,7 @@ Ordering and errors:
   in any order across ids, and the slice accepts them.
 * An RRESP error (SLVERR or DECERR) on either beat sets ``err`` on the data sent
   to the requester, unless snoop data replaced the read's data, and is logged
-  as ERR_AXI_READ. No byte of a failed read is ever written to memory
+  as ERR_AXI_READ once per read, also when both beats fail. No byte of a failed read is ever written to memory
   (protocol notes, Far atomics and Cache stashing). A BRESP error is logged as
   ERR_AXI_WRITE and raises the interrupt. No agent is told.
 

@@ -482,8 +482,9 @@ Snoop targets
 ~~~~~~~~~~~~~
 
 * Shared-type requests (ReadShared, ReadExcl, ReadOnce, CleanShared,
-  StashOnceShared) snoop only the owner of an SD or UX entry. Sharers are clean
-  and keep their copies.
+  StashOnceShared) snoop only the owner of an SD or UX entry, and the requester
+  or stash target where the entry covers it. Sharers are clean and keep their
+  copies.
 * Unique-type requests (ReadUnique, Upgrade served as a ReadUnique, StoreExcl,
   WriteUniqueFull, WriteUniquePtl, CleanInvalid, Atomic, StashOnceUnique)
   snoop every holder. A write stash snoops like the plain write.
@@ -559,9 +560,14 @@ ReadShared and ReadExcl
      - memory
      - S
      - SC, sharers + R
-   * - SD or UX, O not R
+   * - SD or UX, O not R, R not covered
      - SNP_SHARED_FWD to O
      - forwarded by O
+     - S
+     - SD, owner O, sharers + R, then completion pass
+   * - SD or UX, O not R, R covered
+     - SNP_SHARED to O and R
+     - home after responses
      - S
      - SD, owner O, sharers + R, then completion pass
    * - SD or UX, O not R, migratory grant, holders other than R = {O}, R not
@@ -742,10 +748,14 @@ ReadOnce and CleanShared
      - none
      - as for a miss
      - unchanged
-   * - SD or UX
+   * - SD or UX, R not covered
      - SNP_CLEAN_SHARED to O (also when O = R)
      - ReadOnce: DAT_COMP_DATA I, snoop data or memory. CleanShared: RSP_COMP
        after responses and after the W beats of any collected data.
+     - unchanged, then completion pass
+   * - SD or UX, R covered
+     - SNP_CLEAN_SHARED to O and R
+     - as in the row above
      - unchanged, then completion pass
 
 CleanInvalid, WriteUniqueFull, WriteUniquePtl and Atomic
@@ -822,8 +832,9 @@ miss, after every snoop response on a hit), except that a WriteUniquePtl stash
 sends it only once every snoop response is in and the old line is in the slot
 (snoop data, else memory), as an atomic does. When a snoop response of the
 first pass brought dirty data, the writer's RSP_COMP_DBID also waits for T's
-answer, and after an accept for the B response of the memory write of that
-data, because the write data is merged over the snoop data in the slot. The
+answer, and after an accept until both W beats of the memory write of that
+data are accepted, because the write data is merged over the snoop data in the
+slot. The
 line sent to T is the write data merged over the slot, so T gets the whole new
 line.
 
@@ -873,9 +884,15 @@ StashOnceShared, offer SNP_STASH_SHARED:
      - memory
      - S
      - unchanged
-   * - SD or UX, T not named
+   * - SD or UX, T not named, neither R nor T covered
      - SNP_SHARED to O
      - the response of O
+     - snoop data, else memory
+     - S
+     - SC, sharers + O (O may be R)
+   * - SD or UX, T not named, R or T covered
+     - SNP_SHARED to O, and to R and T where the entry covers them
+     - every response
      - snoop data, else memory
      - S
      - SC, sharers + O (O may be R)
@@ -1222,11 +1239,12 @@ Each entry has a 2-bit counter, a dirty-read flag and a migratory-grant flag
 are kept as long as the entry is valid. What a stash does to them is given
 under Cache stashing.
 
-* A ReadShared answered by an owner that kept O (it was dirty) sets the
-  dirty-read flag in the completion pass.
+* A ReadShared or ReadExcl answered by an owner that kept O (it was dirty) sets
+  the dirty-read flag in the completion pass.
 * An Upgrade from an agent other than the owner, in SD with the dirty-read flag
   set, increments the counter (saturating at 3) and clears the flag. This
   counts whether the Upgrade is served as an Upgrade or as a ReadUnique.
+* A StoreExcl changes neither the counter nor the dirty-read flag.
 * When migratory mode is on and the counter has reached the threshold (1 to 3),
   a ReadShared that finds an owner other than the requester gets the migratory
   grant (SNP_UNIQUE_FWD_CLEAN, or SNP_UNIQUE when there are other holders). The
@@ -2116,8 +2134,8 @@ Reconfiguration seen by agents
 * Agent offline. From the commit on, the agent's new requests other than
   evictions get RSP_COMP with err set, and its monitor is cleared. Its retried
   requests still get credit grants (Retry and errors). The home then
-  waits until every admitted transaction of the agent that can install a line
-  has completed, and only then starts the offline sweep. The sweep sends the
+  waits until every admitted transaction of the agent has completed, evictions
+  and writes included, and only then starts the offline sweep. The sweep sends the
   agent SNP_CLEAN_INVALID for every line whose entry covers it.
 * The offline operation completes when the sweep has passed every set, every
   back-invalidation that was in flight when the sweep passed its last set has

@@ -233,7 +233,7 @@ Configuration fields
    * -
      - [11:8]
      - Sweep share: one sweep slot in every N pipe cycles while lookups wait
-       (reset 3).
+       (reset 3). 0 acts as 1.
    * - CFG_RESERVE
      - [6:0], [14:8], [22:16], [30:24]
      - Tracker entries reserved for QoS classes 0, 1, 2 and 3.
@@ -527,7 +527,12 @@ effect is logged.
      - Error code, see below.
    * - AGENT
      - [15:8]
-     - Agent of the logged error, where the event names one.
+     - Agent of the logged error, where the event names one. For source 8:
+       the requester for LINK_DISABLED and for LINK_MAP of a request, the link
+       snoop's ``fwd_agent`` for LINK_MAP of a link snoop, the ``src`` of the
+       LRSP or LDAT flit for CREDIT_OVERRUN on those channels and for
+       LINK_UNEXPECTED and LINK_ERR_RESP that the link unit reports, and 0
+       otherwise.
    * - OVERFLOW
      - [31:16]
      - Events not logged since the log was last cleared.
@@ -601,7 +606,8 @@ Interrupts
 
 ``irq_o`` is high while any IRQ_STATUS bit is set whose IRQ_ENABLE bit is set.
 The output is registered. It changes in the same cycle as the IRQ_STATUS bit
-that causes the change, and one cycle after IRQ_ENABLE changes.
+that causes the change, and one cycle after IRQ_ENABLE changes. An event in the
+cycle in which a W1C of its IRQ_STATUS bit takes effect leaves the bit set.
 
 .. list-table::
    :header-rows: 1
@@ -734,8 +740,9 @@ a write to it clears it (an event in the same cycle starts the new count).
      - LSNP flits taken.
    * - 29
      - LINK_READ_CYCLES
-     - Cycles from the last send of each link read on LREQ to its second
-       data flit, summed over the reads counted in PERF22.
+     - Cycles from each send of a link read on LREQ to its RSP_RETRY_ACK, its
+       response without data or its second data flit, summed over the reads
+       counted in PERF22.
    * - 30
      - STASH_DROP_REMOTE
      - Stashes dropped because their line is remote, also counted in PERF21.
@@ -750,4 +757,4 @@ no flit.
 
 A link request counts once in its type's counter, at its first send, and a
 resend counts only in PERF27. Once every link read is done, PERF29 divided by
-PERF22 is the mean latency of a link read.
+PERF22 is the mean time a link read waits on the link, retried sends included.
