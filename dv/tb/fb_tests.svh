@@ -89,7 +89,9 @@ class fb_tests;
           "top_backinv_table_full", "top_ecc_busy_retire",
           "top_victim_back_to_back", "top_tag_lost_follow":
         race_test(name);
-      "top_perf_spec_replay", "top_perf_spec_replay_small": run_perf(name);
+      "top_perf_spec_replay", "top_perf_spec_replay_small", "top_perf_latency_spec_off",
+          "top_perf_latency_spec_off_small":
+        run_perf(name);
       "top_offline_reject_tag_lost", "top_offline_reject_tag_lost_small", "top_offline_tag_lost_in_flight",
           "top_offline_tag_lost_in_flight_small":
         run_lost(name);

@@ -24,6 +24,7 @@ class fb_tests_perf extends fb_tests_cases;
     if (name.len() > 6 && name.substr(name.len() - 6, name.len() - 1) == "_small") name = name.substr(0, name.len() - 7);
     case (name)
       "top_perf_spec_replay": perf_spec_replay();
+      "top_perf_latency_spec_off": latency_spec_off();
       default: tb_fail($sformatf("no test named %s", name));
     endcase
   endtask
@@ -87,6 +88,35 @@ class fb_tests_perf extends fb_tests_cases;
     check_counter(phase, PerfSpecCancel, 0);
     check_counter(phase, PerfAxiRead, ar_seen);
     check_counter(phase, PerfReplay, 0);
+  endtask
+
+  // UNLOADED MISS WITH SPECULATION OFF
+  // The miss reads memory only from its first pass, so the figure is reported and not held to the 8-cycle target,
+  // which the slice meets in its reset configuration.
+  task automatic latency_spec_off();
+    line_t line = make_line(310, 910);
+    longint unsigned ar_cycles;
+    start();
+    set_speculation(1'b0);
+    env.wait_quiet(50);
+
+    begin_phase();
+    env.mem.first_ar_cycle = 0;
+    env.mem.watch_ar = 1'b1;
+    void'(env.agents[0].read_shared(line));
+    while (env.mem.first_ar_cycle == 0) env.cycles(1);
+    ar_cycles = env.mem.first_ar_cycle - env.fabric.last_req_cycle;
+    env.mem.watch_ar = 1'b0;
+    env.wait_agent(0);
+    expect_grant(0, line, ST_E, 1'b0);
+    env.wait_quiet(50);
+
+    $display("FIGURE latency_spec_off_ar_cycles %0d", ar_cycles);
+    expect_true(ar_cycles > 4, $sformatf("AR %0d cycles after the REQ flit with speculation off", ar_cycles));
+    check_counter("speculation off", PerfSpecRead, 0);
+    check_seen("speculation off", "AR handshakes", env.mem.ar_count - ar_base, 1);
+    env.flush_and_check();
+    if (mismatches.size() != 0) tb_fail($sformatf("%0d counts wrong, first: %s", mismatches.size(), mismatches[0]));
   endtask
 
   // SPECULATIVE READS, CANCELS AND REPLAYS

@@ -156,7 +156,7 @@ layouts are from the commits that `doc/timing.rst` names, whose RTL predates the
 
 | Target | Required | Measured | Measured by |
 |---|---|---|---|
-| Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR (both builds) | `make test` (top_latency, top_latency_small) |
+| Unloaded latency, REQ at the port to first SNP or AR at the port | at most 8 cycles | 8 cycles to SNP, 4 to AR (both builds) with speculation on, as after reset. With speculation off a miss issues its AR at its first pass, 10 cycles after the REQ flit | `make test` (top_latency, top_latency_small, top_perf_latency_spec_off, top_perf_latency_spec_off_small) |
 | The same with stashes among the requests | at most 8 cycles | 8 to SNP and 4 to AR for plain requests, 4 to AR and 16 to SNP for stashes (both builds), missed (Known issues) | `make test` (top_stash_mix_latency, top_stash_mix_latency_small) |
 | Unloaded latency of a remote miss, REQ at the port to LREQ at the port | at most 8 cycles | 9 cycles (both builds), missed (Known issues) | `make test` (top_link_latency, top_link_latency_small) |
 | Streaming read misses, 64 agents, 120-cycle memory | at least 0.45 lines per cycle | 0.491 | `make test` (top_stream) |
