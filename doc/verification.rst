@@ -219,6 +219,17 @@ Unit testbenches
        after both flits and ask for no CompAck, and then a stale WriteClean,
        which must get RSP_COMP and write nothing. The random tests send
        WriteClean among the evictions.
+   * - ``tracker``
+     - tracker_clean and its ``_small`` line
+     - Directed cases with planned pipe results. A CleanShared and a
+       CleanInvalid on UX whose owner returns dirty data, and a CleanShared
+       miss in a tag-lost set whose broadcast returns data, have the memory
+       write refused for 20 cycles and its completion (both W beats accepted)
+       held back for 20 more. RSP_COMP must come only after that completion.
+       Without snoop data the same requests get RSP_COMP and write nothing. A
+       forwarded CleanShared and CleanInvalid of a remote line with a dirty
+       local owner must leave on LREQ only after the data of the WriteClean or
+       EvictDirty has left, and get RSP_COMP only after the link RSP_COMP.
    * - ``mem_if``
      - mem_if_cancel_beat, mem_if_repark, mem_if_read_behind_queued_write,
        mem_if_random, mem_if_aw_ahead, and the Small build runs

@@ -128,6 +128,7 @@ module fb_trk_entry
   typedef struct packed {
     logic atomic;
     logic stash_once;
+    logic clean;  // CleanShared or CleanInvalid
     logic write_stash;
     logic old_line_needed;
     logic old_line_in;
@@ -153,6 +154,7 @@ module fb_trk_entry
     logic write_hold;
     logic snoop_write;
     logic dbid_hold;
+    logic clean_hold;
     logic stash_reads;
     logic stash_line_in;
     logic stash_data;
@@ -160,6 +162,7 @@ module fb_trk_entry
     view.atomic = (e.req.opcode == REQ_ATOMIC);
     view.stash_once = (e.req.opcode == REQ_STASH_ONCE_SHARED) ||
         (e.req.opcode == REQ_STASH_ONCE_UNIQUE);
+    view.clean = (e.req.opcode == REQ_CLEAN_SHARED) || (e.req.opcode == REQ_CLEAN_INVALID);
     view.write_stash = e.stash_taken &&
         ((e.req.opcode == REQ_WRITE_UNIQUE_FULL) || (e.req.opcode == REQ_WRITE_UNIQUE_PTL));
     view.old_line_needed = (e.data_src == DATA_FROM_REQUESTER) &&
@@ -195,6 +198,11 @@ module fb_trk_entry
         (e.stash_phase == STASH_OFFER) || e.stash_accept && !snoop_write);
     dbid_hold = view.write_stash && e.snoop_data && ((e.stash_phase == STASH_HOLD) ||
         (e.stash_phase == STASH_OFFER) || e.stash_accept && (e.wr_pending || e.wr_out));
+
+    // A clean request completes only once both W beats of its collected data are accepted, because
+    // a reader outside the coherent domain goes to memory as soon as it has RSP_COMP. A write with
+    // no snoop data is skipped, so it holds nothing.
+    clean_hold = view.clean && (e.wr_pending && e.snoop_data || e.wr_out);
 
     // Snoop data overrides memory data, so a read that is still out is cancelled before the slot
     // is used.
@@ -258,7 +266,7 @@ module fb_trk_entry
     view.fwd_ready = e.valid && e.fwd_owed && e.first_done && view.settled && !e.comp_pass &&
         !e.issued && !e.wr_pending && !e.socket_evict && !e.cancel_pending && !view.link_busy;
     view.wants.rsp = e.rsp_pending && (view.settled || view.stash_once && e.final_seen) &&
-        !dbid_hold && (e.rsp_op != RSP_COMP_DBID || !view.old_line_needed ||
+        !dbid_hold && !clean_hold && (e.rsp_op != RSP_COMP_DBID || !view.old_line_needed ||
          (view.atomic ? e.atom_held : view.old_line_in));
     return view;
   endfunction
@@ -1063,6 +1071,31 @@ module fb_trk_entry
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pred_free_valid_i && pred_free_mid_i && entry_q.pred_wait && (pred_free_slot_i == entry_q.pred)
       |-> pred_free_pred_i != entry_q.pred);
+
+  // Clean completion
+  // A remote line's collected data goes to the remote home as a link write-back instead
+  a_clean_comp_after_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_issue_i && view.clean |-> !(entry_q.wr_pending && entry_q.snoop_data) &&
+      !entry_q.wr_out && !view.link_busy);
+
+`ifndef SYNTHESIS
+  logic written_q;  // both W beats of a write accepted
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= 1'b0;
+    end else if (alloc_i || release_i) begin
+      written_q <= 1'b0;
+    end else if (wr_done_i) begin
+      written_q <= 1'b1;
+    end
+  end
+
+  a_clean_comp_after_beats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_issue_i && view.clean && entry_q.snoop_data && !entry_q.req.remote |-> written_q);
+`endif
 
   // Stash
 `ifndef SYNTHESIS

@@ -2948,6 +2948,12 @@ module tb_tracker;
     stash_cycles(1);
   endtask
 
+  // The requester gives back the credit of its RSP flit
+  task automatic rsp_return();
+    rsp_credit_i = 1'b1;
+    stash_cycles(1);
+  endtask
+
   task automatic stash_write_done(slot_t slot);
     mem_wr_done_valid_i = 1'b1;
     mem_wr_done_slot_i = slot;
@@ -5035,6 +5041,207 @@ module tb_tracker;
     stash_watch = 1'b0;
   endtask
 
+  // CLEANS
+  // CleanShared and CleanInvalid end with RSP_COMP only after both W beats of any collected data
+  // are accepted (protocol notes, ReadOnce and CleanShared, and CleanInvalid, WriteUniqueFull,
+  // WriteUniquePtl and Atomic). For a remote line the write-back data goes on LDAT before the
+  // request is forwarded.
+  task automatic clean_snoop_done(slot_t slot, logic with_data, line_state_e kept);
+    if (with_data) stash_flits(slot, DAT_SNP_RESP_DATA, 4);
+    snp_done_valid_i = 1'b1;
+    snp_done_slot_i = slot;
+    snp_done_summary_i = '0;
+    snp_done_summary_i.count = 1;
+    snp_done_summary_i.data_to_home = with_data;
+    snp_done_summary_i.dirty = with_data;
+    snp_done_summary_i.owner_kept = kept;
+    stash_cycles(1);
+  endtask
+
+  // The write of the collected data waits for WREADY, and RSP_COMP waits for the write to finish
+  task automatic clean_local_write(slot_t slot, line_t line, req_info_t req);
+    stash_cycles(20);
+    stash_quiet("while the memory write is refused");
+    mem_wr_ready_i = 1'b1;
+    stash_cycles(4);
+    stash_count("memory writes", stash_writes.size(), 1);
+    if (stash_writes.size() != 0)
+      stash_check(stash_writes[0].slot == slot && stash_writes[0].line == line,
+                  "write of another slot or line");
+    stash_writes = {};
+    stash_cycles(20);
+    stash_quiet("before both W beats are accepted");
+    stash_write_done(slot);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP, req, slot);
+    rsp_return();
+  endtask
+
+  // CleanShared on UX. The owner's dirty data comes in before the completion pass.
+  task automatic clean_shared_local(logic with_data, logic tag_lost);
+    line_t line = make_line(with_data ? (tag_lost ? 182 : 180) : 181, 11'h181);
+    req_info_t req = plain_req(REQ_CLEAN_SHARED, line, 1, 60);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = tag_lost ? "CleanShared miss in a tag-lost set, broadcast data" :
+        with_data ? "CleanShared on UX, snoop data" : "CleanShared on UX, no snoop data";
+    mem_wr_ready_i = 1'b0;
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = !tag_lost;
+    result.way = way_t'(3);
+    result.prior_state = tag_lost ? DIR_I : DIR_UX;
+    result.tag_lost_set = tag_lost;
+    result.snoop_sent = 1'b1;
+    result.need_comp_pass = !tag_lost;
+    result.write_memory = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(4);
+    stash_quiet("while the owner is snooped");
+    clean_snoop_done(slot, with_data, tag_lost ? ST_I : ST_E);
+    stash_cycles(6);
+    if (!tag_lost) begin
+      void'(stash_op(PIPE_COMPLETE, slot, 1'b1));
+      result = stash_result(slot, PIPE_COMPLETE);
+      result.hit = 1'b1;
+      result.way = way_t'(3);
+      result.prior_state = DIR_UX;
+      result.write_memory = with_data;
+      stash_pipe(line, result);
+    end
+    if (with_data) begin
+      clean_local_write(slot, line, req);
+    end else begin
+      stash_cycles(6);
+      stash_rsp(RSP_COMP, req, slot);
+      rsp_return();
+    end
+    stash_cycles(8);
+    mem_wr_ready_i = 1'b1;
+    stash_done(0);
+  endtask
+
+  // CleanInvalid on UX: RSP_COMP is decided at the first pass and waits for the snoop and then for
+  // the write of its data
+  task automatic clean_invalid_local(logic with_data);
+    line_t line = make_line(with_data ? 183 : 184, 11'h183);
+    req_info_t req = plain_req(REQ_CLEAN_INVALID, line, 2, 61);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = with_data ? "CleanInvalid on UX, snoop data" : "CleanInvalid on UX, no snoop data";
+    mem_wr_ready_i = 1'b0;
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(5);
+    result.prior_state = DIR_UX;
+    result.snoop_sent = 1'b1;
+    result.write_memory = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(4);
+    stash_quiet("while the owner is snooped");
+    clean_snoop_done(slot, with_data, ST_I);
+    if (with_data) begin
+      clean_local_write(slot, line, req);
+    end else begin
+      stash_cycles(6);
+      stash_rsp(RSP_COMP, req, slot);
+      rsp_return();
+    end
+    stash_cycles(8);
+    mem_wr_ready_i = 1'b1;
+    stash_done(0);
+  endtask
+
+  // Forwarded clean of a remote line in socket unique with a dirty local owner. The collected data
+  // leaves as the proxy's WriteClean (CleanShared) or as the socket eviction (CleanInvalid), and the
+  // request goes on LREQ only once that data has left.
+  task automatic clean_forwarded(req_op_e opcode);
+    logic invalid = (opcode == REQ_CLEAN_INVALID);
+    line_t line = make_line(invalid ? 186 : 185, 11'h185);
+    req_info_t req = remote_req(opcode, line, 4, 62, 1);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = invalid ? "forwarded CleanInvalid, dirty local owner" :
+        "forwarded CleanShared, dirty local owner";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.hit = 1'b1;
+    result.way = way_t'(6);
+    result.prior_state = DIR_UX;
+    result.snoop_sent = 1'b1;
+    result.need_comp_pass = !invalid;
+    result.write_memory = 1'b1;
+    result.socket_evict = invalid;
+    result.link_forward = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(4);
+    link_quiet("while the local owner is snooped");
+    clean_snoop_done(slot, 1'b1, invalid ? ST_I : ST_E);
+    stash_cycles(6);
+    if (!invalid) begin
+      void'(stash_op(PIPE_COMPLETE, slot, 1'b1));
+      result = stash_result(slot, PIPE_COMPLETE);
+      result.hit = 1'b1;
+      result.way = way_t'(6);
+      result.prior_state = DIR_UX;
+      result.write_memory = 1'b1;
+      stash_pipe(line, result);
+      stash_cycles(6);
+    end
+    link_req_check(slot, invalid ? REQ_EVICT_DIRTY : REQ_WRITE_CLEAN, req, 1'b1);
+    link_quiet("while the write-back is open");
+    link_rsp(slot, RSP_COMP_DBID, ST_I, slot_t'(70), 1'b0);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_EVICT_DATA && stash_sends[0].link &&
+                  stash_sends[0].link_slot == slot_t'(70) && !stash_sends[0].no_be,
+                  "write-back data not sent to the remote slot");
+    stash_sends = {};
+    stash_cycles(10);
+    link_quiet("before the write-back data has left");
+    stash_sent(slot);
+    stash_cycles(6);
+    link_req_check(slot, opcode, req, 1'b1);
+    link_quiet("before the link RSP_COMP");
+    link_rsp(slot, RSP_COMP, ST_I, slot_t'(71), 1'b0);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP, req, slot);
+    rsp_return();
+    stash_cycles(6);
+    link_done();
+  endtask
+
+  task automatic test_clean();
+    running = 1'b0;
+    hi_allow = '1;
+    lo_allow = '1;
+    dat_send_ready_i = 1'b1;
+    mem_rd_ready_i = 1'b1;
+    mem_wr_ready_i = 1'b1;
+    admit_taken_i = '0;
+    stash_watch = 1'b1;
+    rsp_credit_i = 1'b1;
+    repeat (OutCreditMax - 1) @(negedge clk_i);
+    stash_cycles(2);
+    link_clear();
+    if (only_case == "" || only_case == "shared") clean_shared_local(1'b1, 1'b0);
+    if (only_case == "" || only_case == "shared_clean") clean_shared_local(1'b0, 1'b0);
+    if (only_case == "" || only_case == "shared_tag_lost") clean_shared_local(1'b1, 1'b1);
+    if (only_case == "" || only_case == "invalid") clean_invalid_local(1'b1);
+    if (only_case == "" || only_case == "invalid_clean") clean_invalid_local(1'b0);
+    if (only_case == "" || only_case == "fwd_shared") clean_forwarded(REQ_CLEAN_SHARED);
+    if (only_case == "" || only_case == "fwd_invalid") clean_forwarded(REQ_CLEAN_INVALID);
+    stash_watch = 1'b0;
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tracker_basic";
@@ -5143,6 +5350,7 @@ module tb_tracker;
       "tracker_early_unlink": test_early_unlink();
       "tracker_write_clean": test_write_clean();
       "tracker_link": test_link();
+      "tracker_clean": test_clean();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();
