@@ -1141,10 +1141,14 @@ module fb_trk_entry
   a_stash_one_offer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       result_valid_i && result_i.stash_offer |-> !offered_q);
+  // Link data of a stash that the first pass dropped (a remote line) is the plain request's own
   a_stash_data_after_accept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dat_issue_i && entry_q.req.stash |->
+      dat_issue_i && entry_q.req.stash && view.local_data |->
       entry_q.stash_phase == STASH_DATA && entry_q.stash_accept);
+  a_stash_link_data_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dat_issue_i && entry_q.req.stash && !view.local_data |-> !entry_q.stash_taken);
   a_stash_final_after_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_q.valid && entry_next.stash_phase == STASH_FINAL && entry_q.stash_phase != STASH_FINAL

@@ -4846,6 +4846,49 @@ module tb_tracker;
     link_done();
   endtask
 
+  // Write stash of a remote line in socket I. The first pass drops the stash, and the write is
+  // forwarded and its data passed on to the remote slot as for the plain write.
+  task automatic fwd_write_stash(req_op_e opcode);
+    line_t line = make_line(opcode == REQ_WRITE_UNIQUE_FULL ? 163 : 164, 11'h167);
+    req_info_t req = remote_req(opcode, line, 8, 40, 2);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = (opcode == REQ_WRITE_UNIQUE_FULL) ? "forwarded WriteUniqueFull stash, dropped" :
+        "forwarded WriteUniquePtl stash, dropped";
+    req.stash = 1'b1;
+    req.stash_tgt = agent_t'(9);
+    req.stash_enabled = 1'b1;
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.data_src = DATA_FROM_REQUESTER;
+    result.rsp_op = RSP_COMP_DBID;
+    result.write_memory = 1'b1;
+    result.strobed_write = 1'b1;
+    result.stash_drop = 1'b1;
+    result.link_forward = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    link_req_check(slot, opcode, req, 1'b1);
+    link_rsp(slot, RSP_COMP_DBID, ST_I, slot_t'(95), 1'b0);
+    stash_cycles(6);
+    stash_rsp(RSP_COMP_DBID, req, slot);
+    rsp_return();
+    stash_flits(slot, DAT_WRITE_DATA, 8);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_WRITE_DATA && stash_sends[0].link &&
+                  stash_sends[0].link_slot == slot_t'(95) && stash_sends[0].slot == slot,
+                  "write data not passed on to the remote slot");
+    stash_sends = {};
+    stash_cycles(4);
+    stash_sent(slot);
+    stash_cycles(6);
+    link_done();
+  endtask
+
   task automatic fwd_atomic();
     line_t line = make_line(161, 11'h163);
     req_info_t req = remote_req(REQ_ATOMIC, line, 11, 36, 3);
@@ -5025,6 +5068,8 @@ module tb_tracker;
     if (only_case == "" || only_case == "evict_clean") link_evict_clean(1'b0);
     if (only_case == "" || only_case == "evict_stale") link_evict_clean(1'b1);
     if (only_case == "" || only_case == "fwd_write") fwd_write();
+    if (only_case == "" || only_case == "fwd_write_stash") fwd_write_stash(REQ_WRITE_UNIQUE_FULL);
+    if (only_case == "" || only_case == "fwd_ptl_stash") fwd_write_stash(REQ_WRITE_UNIQUE_PTL);
     if (only_case == "" || only_case == "fwd_atomic") fwd_atomic();
     if (only_case == "" || only_case == "fwd_clean_invalid") fwd_clean_invalid();
     lsnp_map_all(1'b1);
