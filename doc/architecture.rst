@@ -432,8 +432,10 @@ cycles in the Large build. A job has one opcode. A forwarding opcode is only
 used when the owner is the single target, so the rest of a job never forwards.
 
 The summary per slot records whether any response carried data, whether the
-owner was dirty (dirty data, a forward in M, or kept O), whether the owner
-forwarded, and the state the owner kept. A forwarding snoop answered without a
+owner was dirty (data to the home, a forward in M, or kept O), whether the owner
+forwarded, and the state the owner kept. It also records whether snoop data with
+a byte enable set is in the slot, which is what a back-invalidation of a remote
+line collects for its socket eviction. A forwarding snoop answered without a
 forward makes the tracker send the data itself.
 
 Back-invalidation and sweeps

@@ -505,8 +505,8 @@ module fb_backinv
       for (int e = 0; e < BiEntries; e++) begin
         if ((stage_q[e] == STAGE_SNOOP) && done_hit && (done_index == entry_t'(e))) begin
           link_pass_q[e] <= info_q[e].remote &&
-              (!info_q[e].others_left || snp_done_summary_i.dirty);
-          link_pass_dirty_q[e] <= snp_done_summary_i.dirty;
+              (!info_q[e].others_left || snp_done_summary_i.dirty_data);
+          link_pass_dirty_q[e] <= snp_done_summary_i.dirty_data;
         end else if ((stage_q[e] == STAGE_LINK_WAIT) && answer_hit &&
                      (answer_index == entry_t'(e))) begin
           link_pass_q[e] <= 1'b0;
@@ -646,7 +646,7 @@ module fb_backinv
             if (done_hit && (done_index == entry_t'(e))) begin
               if (!info_q[e].remote) begin
                 stage_q[e] <= snp_done_summary_i.data_to_home ? STAGE_WRITE : STAGE_RELEASE;
-              end else if (!info_q[e].others_left || snp_done_summary_i.dirty) begin
+              end else if (!info_q[e].others_left || snp_done_summary_i.dirty_data) begin
                 stage_q[e] <= STAGE_LINK;
               end else begin
                 stage_q[e] <= STAGE_RELEASE;
@@ -722,7 +722,7 @@ module fb_backinv
           if (info_q[e].others_left) begin
             link_op_q[e] <= REQ_WRITE_CLEAN;
           end else begin
-            link_op_q[e] <= snp_done_summary_i.dirty ? REQ_EVICT_DIRTY : REQ_EVICT_CLEAN;
+            link_op_q[e] <= snp_done_summary_i.dirty_data ? REQ_EVICT_DIRTY : REQ_EVICT_CLEAN;
           end
         end
         if ((stage_q[e] == STAGE_LINK_WAIT) && retry_hit && (retry_index == entry_t'(e))) begin
@@ -772,8 +772,9 @@ module fb_backinv
 
   // Only the map and the link enable of the configuration are read here
   logic unused_cfg;
-  assign unused_cfg = ^{cfg_i, link_rsp_i, snp_done_summary_i.forwarded,
-                        snp_done_summary_i.owner_kept, snp_done_summary_i.count,
+  assign unused_cfg = ^{cfg_i, link_rsp_i, snp_done_summary_i.dirty,
+                        snp_done_summary_i.forwarded, snp_done_summary_i.owner_kept,
+                        snp_done_summary_i.count,
                         snp_done_summary_i.stash_answered, snp_done_summary_i.stash_accept};
 
   // ==========================================================================

@@ -438,6 +438,7 @@ package fb_pkg;
   typedef struct packed {
     logic data_to_home;  // at least one response carried data to the home
     logic dirty;  // owner was dirty: data to the home, forwarded M, or kept O
+    logic dirty_data;  // snoop data with a byte enable is in the slot
     logic forwarded;  // the owner forwarded the line to the requester
     line_state_e owner_kept;  // state the owner or target kept
     logic [AgentW:0] count;  // responses received

@@ -356,6 +356,7 @@ module fb_snoop
   txn_t rsp_in_txn_q;
   slot_t rsp_in_slot_q;
   line_state_e rsp_in_state_q;
+  logic rsp_in_dirty_q;  // kept O or forwarded M
   logic dat_in_valid_q;
   dat_arrival_t dat_in_q;
   logic unused_remote_slot;  // set on LDAT in arrivals only, which do not come here
@@ -370,6 +371,7 @@ module fb_snoop
       rsp_in_txn_q <= '0;
       rsp_in_slot_q <= '0;
       rsp_in_state_q <= ST_I;
+      rsp_in_dirty_q <= 1'b0;
       dat_in_valid_q <= 1'b0;
       dat_in_q <= '0;
     end else begin
@@ -380,6 +382,9 @@ module fb_snoop
         rsp_in_txn_q <= rsp_flit_i.txn_id;
         rsp_in_slot_q <= rsp_flit_i.slot;
         rsp_in_state_q <= rsp_flit_i.state;
+        rsp_in_dirty_q <= (rsp_flit_i.state == ST_O) ||
+                          ((rsp_flit_i.opcode == RSP_SNP_RESP_FWDED) &&
+                           (rsp_flit_i.fwd_state == ST_M));
       end
       dat_in_valid_q <= dat_arrival_valid_i && (dat_arrival_i.opcode == DAT_SNP_RESP_DATA)
                         && dat_arrival_i.last;
@@ -569,6 +574,9 @@ module fb_snoop
             if (rsp_in_opcode_q == RSP_SNP_RESP_FWDED) begin
               slot_summary_q[s].forwarded <= 1'b1;
             end
+            if (rsp_in_dirty_q) begin
+              slot_summary_q[s].dirty <= 1'b1;
+            end
             if (rsp_from_key) begin
               slot_summary_q[s].owner_kept <= rsp_in_state_q;
             end
@@ -579,10 +587,13 @@ module fb_snoop
             slot_summary_q[s].stash_answered <= 1'b1;
             slot_summary_q[s].stash_accept <= 1'b0;
           end
+          // Snoop data marks the owner dirty whatever its byte enables, but only data with a byte
+          // enable is a line that a back-invalidation writes back
           if (dat_mask[s]) begin
             slot_summary_q[s].data_to_home <= 1'b1;
+            slot_summary_q[s].dirty <= 1'b1;
             if (dat_in_q.be_any) begin
-              slot_summary_q[s].dirty <= 1'b1;
+              slot_summary_q[s].dirty_data <= 1'b1;
             end
             if (dat_in_q.fwd_state != ST_I) begin
               slot_summary_q[s].forwarded <= 1'b1;
@@ -728,7 +739,7 @@ module fb_snoop
   logic unused_fields;
   assign unused_fields = ^{unused_add, unused_remove, unused_named, unused_covered, unused_empty,
                            dat_in_q.flit_idx, dat_in_q.last, dat_in_q.err, dat_in_q.opcode,
-                           rsp_flit_i.tgt, rsp_flit_i.fwd_state, rsp_flit_i.qos, rsp_flit_i.err};
+                           rsp_flit_i.tgt, rsp_flit_i.qos, rsp_flit_i.err};
 
   // ==========================================================================
   // ASSERTIONS

@@ -131,7 +131,8 @@ module tb_snoop;
   endfunction
 
   // DRIVE
-  // Inputs are set between two falling edges and cleared after the rising edge between them
+  // Inputs are set between two falling edges and cleared after the rising edge between them. Every
+  // SNP flit gets its credit back in the next cycle.
   task automatic cycles(int unsigned count);
     repeat (count) begin
       @(negedge clk_i);
@@ -141,7 +142,7 @@ module tb_snoop;
       rsp_flit_i = '0;
       dat_arrival_valid_i = 1'b0;
       dat_arrival_i = '0;
-      snp_credit_i = 1'b0;
+      snp_credit_i = snp_valid_o;
     end
   endtask
 
@@ -223,8 +224,9 @@ module tb_snoop;
           $sformatf("done slot %0d answered %0b accept %0b id %0d, expected slot %0d answered %0b accept %0b id %0d",
                     done_slots[0], done_summaries[0].stash_answered, done_summaries[0].stash_accept,
                     done_txns[0], slot, answered, accept, txn));
-    check(!done_summaries[0].data_to_home && !done_summaries[0].forwarded,
-          "stash answer reported as data or a forward");
+    check(!done_summaries[0].data_to_home && !done_summaries[0].forwarded &&
+          !done_summaries[0].dirty && !done_summaries[0].dirty_data,
+          "stash answer reported as data, a forward or a dirty owner");
     done_slots = {};
     done_summaries = {};
     done_txns = {};
@@ -479,6 +481,85 @@ module tb_snoop;
     clear_seen();
   endtask
 
+  // The owner is dirty when it sends data to the home, forwards M or keeps O. Only snoop data
+  // with a byte enable counts as a line in the slot.
+  task automatic answer_case(string name, slot_t slot, snp_op_e opcode, logic with_data,
+                             rsp_op_e rsp_opcode, line_state_e kept, line_state_e passed,
+                             logic be_any, logic dirty, logic dirty_data);
+    line_t line = line_t'(42'h3c0_0000) + line_t'(slot);
+    snoop_job_t job = plain_job(slot, line, agent_t'(4));
+    case_name = name;
+    job.opcode = opcode;
+    job.fwd_agent = agent_t'(2);
+    job.fwd_txn_id = txn_t'(8'h41);
+    send_job(0, job);
+    cycles(4);
+    check(snoops.size() == 1 && snoops[0].opcode == opcode && snoops[0].tgt == agent_t'(4),
+          "snoop of the owner not sent");
+    snoops = {};
+
+    if (with_data) begin
+      put_snoop_data(agent_t'(4), slot);
+      dat_arrival_i.state = kept;
+      dat_arrival_i.fwd_state = passed;
+      dat_arrival_i.be_any = be_any;
+    end else begin
+      put_rsp(rsp_opcode, agent_t'(4), slot, 0);
+      rsp_flit_i.state = kept;
+      rsp_flit_i.fwd_state = passed;
+    end
+    cycles(6);
+
+    check(done_slots.size() == 1 && done_slots[0] == slot, "snoop job not done");
+    if (done_summaries.size() == 1) begin
+      check(done_summaries[0].dirty == dirty && done_summaries[0].dirty_data == dirty_data &&
+            done_summaries[0].data_to_home == with_data && done_summaries[0].owner_kept == kept &&
+            done_summaries[0].count == (AgentW + 1)'(1),
+            $sformatf({"summary dirty %0b dirty_data %0b data %0b kept %s count %0d, ",
+                       "expected %0b %0b %0b %s 1"},
+                      done_summaries[0].dirty, done_summaries[0].dirty_data,
+                      done_summaries[0].data_to_home, done_summaries[0].owner_kept.name(),
+                      done_summaries[0].count, dirty, dirty_data, with_data, kept.name()));
+    end
+    check(errs.size() == 0, "answer logged as an error");
+    clear_seen();
+  endtask
+
+  task automatic case_dirty();
+    snoop_job_t job;
+    answer_case("unique forward of M", slot_t'(40), SNP_UNIQUE_FWD, 1'b0, RSP_SNP_RESP_FWDED,
+                ST_I, ST_M, 1'b0, 1'b1, 1'b0);
+    answer_case("unique forward of E", slot_t'(41), SNP_UNIQUE_FWD, 1'b0, RSP_SNP_RESP_FWDED,
+                ST_I, ST_E, 1'b0, 1'b0, 1'b0);
+    answer_case("shared forward keeping O", slot_t'(42), SNP_SHARED_FWD, 1'b0, RSP_SNP_RESP_FWDED,
+                ST_O, ST_S, 1'b0, 1'b1, 1'b0);
+    answer_case("shared forward keeping S", slot_t'(43), SNP_SHARED_FWD, 1'b0, RSP_SNP_RESP_FWDED,
+                ST_S, ST_S, 1'b0, 1'b0, 1'b0);
+    answer_case("clean unique forward with data", slot_t'(44), SNP_UNIQUE_FWD_CLEAN, 1'b1,
+                RSP_SNP_RESP, ST_I, ST_E, 1'b1, 1'b1, 1'b1);
+    answer_case("snoop data with clear byte enables", slot_t'(45), SNP_UNIQUE, 1'b1, RSP_SNP_RESP,
+                ST_I, ST_I, 1'b0, 1'b1, 1'b0);
+    answer_case("response keeping O", slot_t'(46), SNP_SHARED, 1'b0, RSP_SNP_RESP, ST_O, ST_I,
+                1'b0, 1'b1, 1'b0);
+    answer_case("forwarded state of a plain response", slot_t'(47), SNP_UNIQUE, 1'b0, RSP_SNP_RESP,
+                ST_I, ST_M, 1'b0, 1'b0, 1'b0);
+    answer_case("clean invalidation", slot_t'(48), SNP_CLEAN_INVALID, 1'b0, RSP_SNP_RESP, ST_I,
+                ST_I, 1'b0, 1'b0, 1'b0);
+
+    // The state fields of a stash answer are ignored
+    case_name = "stash answer keeping O";
+    job = offer(SNP_STASH_SHARED, slot_t'(12), line_t'(42'h3c1_0000), agent_t'(5));
+    send_job(1, job);
+    cycles(4);
+    expect_snoop(SNP_STASH_SHARED, agent_t'(5), slot_t'(12), line_t'(42'h3c1_0000));
+    put_rsp(RSP_STASH_ACCEPT, agent_t'(5), slot_t'(12), 8'h61);
+    rsp_flit_i.state = ST_O;
+    rsp_flit_i.fwd_state = ST_M;
+    cycles(6);
+    expect_done(slot_t'(12), 1'b1, 1'b1, 8'h61);
+    clear_seen();
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "snoop_stash";
@@ -514,6 +595,7 @@ module tb_snoop;
         case_accept_waits();
       end
       "snoop_link_job": case_link_job();
+      "snoop_dirty": case_dirty();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
