@@ -285,9 +285,11 @@ module fb_snoop
 
   logic active_forwarding;
   logic first_is_owner;
+  logic send_forwarding;
 
   assign active_forwarding = is_forwarding(active_job_q.opcode);
   assign first_is_owner = active_job_q.include_owner && (first_agent == active_job_q.owner);
+  assign send_forwarding = active_forwarding && first_is_owner;
 
   always_comb begin
     send_opcode = active_job_q.opcode;
@@ -304,14 +306,14 @@ module fb_snoop
     end else begin
       snp_credit_q <= snp_credit_q + CreditW'(snp_credit_i) - CreditW'(send);
       snp_valid_q  <= send;
-      // An offer names no requester
+      // Only a forwarding opcode names the requester
       if (send) begin
         snp_flit_q.opcode <= send_opcode;
         snp_flit_q.tgt <= first_agent;
         snp_flit_q.slot <= active_job_q.slot;
         snp_flit_q.line <= active_job_q.line;
-        snp_flit_q.fwd_agent <= active_stash ? '0 : active_job_q.fwd_agent;
-        snp_flit_q.fwd_txn_id <= active_stash ? '0 : active_job_q.fwd_txn_id;
+        snp_flit_q.fwd_agent <= send_forwarding ? active_job_q.fwd_agent : '0;
+        snp_flit_q.fwd_txn_id <= send_forwarding ? active_job_q.fwd_txn_id : '0;
       end
     end
   end
@@ -724,7 +726,7 @@ module fb_snoop
       // decline never meets an answer from RSP in
       perf_q <= '0;
       perf_q[PERF_SNP_SENT] <= send;
-      perf_q[PERF_FWD_SNP] <= send && is_forwarding(send_opcode);
+      perf_q[PERF_FWD_SNP] <= send && send_forwarding;
       perf_q[PERF_STASH_ACCEPT] <= done_valid_q && done_summary_q.stash_answered &&
                                    done_summary_q.stash_accept;
       perf_q[PERF_STASH_DECLINE] <= done_valid_q && done_summary_q.stash_answered &&
@@ -804,6 +806,11 @@ module fb_snoop
   a_active_stash_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     active_valid_q |-> active_stash_q == is_stash(active_job_q.opcode));
+
+  a_snp_fwd_fields_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_valid_o && !is_forwarding(snp_flit_o.opcode) |->
+    (snp_flit_o.fwd_agent == '0) && (snp_flit_o.fwd_txn_id == '0));
 
   a_active_slot_sending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -406,6 +406,17 @@ module tb_snoop;
     return sharer_t'(pointers);
   endfunction
 
+  // Two precise sharers in either build's sharer field
+  function automatic sharer_t two_sharers(agent_t first, agent_t second);
+    sharer_large_t pointers;
+    if (!IsLarge) return (sharer_t'(1) << first) | (sharer_t'(1) << second);
+    pointers = '0;
+    pointers.ptr_valid[1:0] = 2'b11;
+    pointers.payload[5:0] = 6'(first);
+    pointers.payload[11:6] = 6'(second);
+    return sharer_t'(pointers);
+  endfunction
+
   // Local snoops of a link snoop: the job names no requester and excludes nobody, so every holder
   // is snooped, agent 0 too, and the flits carry no forward fields
   task automatic case_link_job();
@@ -560,6 +571,69 @@ module tb_snoop;
     clear_seen();
   endtask
 
+  // Only the owner's flit of a forwarding job names the requester. Every other flit, of the same
+  // job or of a job with a plain opcode that carries the requester, has both fields zero.
+  task automatic case_fwd_fields();
+    snp_op_e plain_ops[4] = '{SNP_SHARED, SNP_CLEAN_SHARED, SNP_UNIQUE, SNP_CLEAN_INVALID};
+    snp_op_e forward_ops[3] = '{SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_UNIQUE_FWD_CLEAN};
+    snp_op_e plain;
+    snoop_job_t job;
+    int unsigned slot = 50;
+
+    foreach (plain_ops[k]) begin
+      case_name = $sformatf("%s with a requester", plain_ops[k].name());
+      job = plain_job(slot_t'(slot), line_t'(42'h3d0_0000) + line_t'(slot), agent_t'(3));
+      job.opcode = plain_ops[k];
+      job.include_sharers = 1'b1;
+      job.sharers = two_sharers(agent_t'(1), agent_t'(6));
+      job.fwd_agent = agent_t'(2);
+      job.fwd_txn_id = txn_t'(8'h77);
+      send_job(k % 3, job);
+      cycles(6);
+      check(snoops.size() == 3, $sformatf("%0d SNP flits, expected 3", snoops.size()));
+      foreach (snoops[n]) begin
+        check(snoops[n].opcode == plain_ops[k] && snoops[n].slot == slot_t'(slot) &&
+              snoops[n].fwd_agent == '0 && snoops[n].fwd_txn_id == '0,
+              $sformatf("SNP %s to %0d fwd %0d/%0d, expected %s with zero fwd fields",
+                        snoops[n].opcode.name(), snoops[n].tgt, snoops[n].fwd_agent,
+                        snoops[n].fwd_txn_id, plain_ops[k].name()));
+      end
+      clear_seen();
+      slot++;
+    end
+
+    foreach (forward_ops[k]) begin
+      case_name = $sformatf("%s with sharers", forward_ops[k].name());
+      plain = forward_ops[k] == SNP_SHARED_FWD ? SNP_SHARED : SNP_UNIQUE;
+      job = plain_job(slot_t'(slot), line_t'(42'h3d0_0000) + line_t'(slot), agent_t'(3));
+      job.opcode = forward_ops[k];
+      job.include_sharers = 1'b1;
+      job.sharers = two_sharers(agent_t'(1), agent_t'(6));
+      job.fwd_agent = agent_t'(2);
+      job.fwd_txn_id = txn_t'(8'h78);
+      send_job(k % 3, job);
+      cycles(6);
+      check(snoops.size() == 3, $sformatf("%0d SNP flits, expected 3", snoops.size()));
+      foreach (snoops[n]) begin
+        if (snoops[n].tgt == agent_t'(3)) begin
+          check(snoops[n].opcode == forward_ops[k] && snoops[n].fwd_agent == agent_t'(2) &&
+                snoops[n].fwd_txn_id == txn_t'(8'h78),
+                $sformatf("owner's SNP %s fwd %0d/%0d, expected %s fwd 2/120",
+                          snoops[n].opcode.name(), snoops[n].fwd_agent, snoops[n].fwd_txn_id,
+                          forward_ops[k].name()));
+        end else begin
+          check(snoops[n].opcode == plain && snoops[n].fwd_agent == '0 &&
+                snoops[n].fwd_txn_id == '0,
+                $sformatf("sharer %0d SNP %s fwd %0d/%0d, expected %s with zero fwd fields",
+                          snoops[n].tgt, snoops[n].opcode.name(), snoops[n].fwd_agent,
+                          snoops[n].fwd_txn_id, plain.name()));
+        end
+      end
+      clear_seen();
+      slot++;
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "snoop_stash";
@@ -596,6 +670,7 @@ module tb_snoop;
       end
       "snoop_link_job": case_link_job();
       "snoop_dirty": case_dirty();
+      "snoop_fwd_fields": case_fwd_fields();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
