@@ -106,6 +106,21 @@ module fb_tb_checks
                    bus.bvalid && !bus.bready |=> bus.bvalid && $stable({bus.bid, bus.bresp}))
   else tb_error("memory model changed B before BREADY");
 
+  // SNOOP FIELDS
+  // Checked only with +snp_field_check
+  bit snp_field_check;
+  initial snp_field_check = $test$plusargs("snp_field_check");
+
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n || !snp_field_check)
+                   bus.snp_valid && !(bus.snp_flit.opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_UNIQUE_FWD_CLEAN})
+                   |-> bus.snp_flit.fwd_agent == '0 && bus.snp_flit.fwd_txn_id == '0)
+  else begin
+    fb_snp_flit_t flit;
+    flit = $sampled(bus.snp_flit);
+    tb_error($sformatf("%s to agent %0d line 0x%0h carries fwd_agent %0d and fwd_txn_id %0d", flit.opcode.name(), flit.tgt,
+                       flit.line, flit.fwd_agent, flit.fwd_txn_id));
+  end
+
   // APB
   assert property (@(posedge bus.clk) disable iff (!bus.rst_n)
                    bus.psel && bus.penable |-> !$isunknown({bus.pready, bus.pslverr}))
