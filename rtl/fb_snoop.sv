@@ -285,9 +285,11 @@ module fb_snoop
 
   logic active_forwarding;
   logic first_is_owner;
+  logic send_forwarding;
 
   assign active_forwarding = is_forwarding(active_job_q.opcode);
   assign first_is_owner = active_job_q.include_owner && (first_agent == active_job_q.owner);
+  assign send_forwarding = active_forwarding && first_is_owner;
 
   always_comb begin
     send_opcode = active_job_q.opcode;
@@ -304,14 +306,14 @@ module fb_snoop
     end else begin
       snp_credit_q <= snp_credit_q + CreditW'(snp_credit_i) - CreditW'(send);
       snp_valid_q  <= send;
-      // An offer names no requester
+      // Only a forwarding opcode names the requester
       if (send) begin
         snp_flit_q.opcode <= send_opcode;
         snp_flit_q.tgt <= first_agent;
         snp_flit_q.slot <= active_job_q.slot;
         snp_flit_q.line <= active_job_q.line;
-        snp_flit_q.fwd_agent <= active_stash ? '0 : active_job_q.fwd_agent;
-        snp_flit_q.fwd_txn_id <= active_stash ? '0 : active_job_q.fwd_txn_id;
+        snp_flit_q.fwd_agent <= send_forwarding ? active_job_q.fwd_agent : '0;
+        snp_flit_q.fwd_txn_id <= send_forwarding ? active_job_q.fwd_txn_id : '0;
       end
     end
   end
@@ -356,6 +358,7 @@ module fb_snoop
   txn_t rsp_in_txn_q;
   slot_t rsp_in_slot_q;
   line_state_e rsp_in_state_q;
+  logic rsp_in_dirty_q;  // kept O or forwarded M
   logic dat_in_valid_q;
   dat_arrival_t dat_in_q;
   logic unused_remote_slot;  // set on LDAT in arrivals only, which do not come here
@@ -370,6 +373,7 @@ module fb_snoop
       rsp_in_txn_q <= '0;
       rsp_in_slot_q <= '0;
       rsp_in_state_q <= ST_I;
+      rsp_in_dirty_q <= 1'b0;
       dat_in_valid_q <= 1'b0;
       dat_in_q <= '0;
     end else begin
@@ -380,6 +384,9 @@ module fb_snoop
         rsp_in_txn_q <= rsp_flit_i.txn_id;
         rsp_in_slot_q <= rsp_flit_i.slot;
         rsp_in_state_q <= rsp_flit_i.state;
+        rsp_in_dirty_q <= (rsp_flit_i.state == ST_O) ||
+                          ((rsp_flit_i.opcode == RSP_SNP_RESP_FWDED) &&
+                           (rsp_flit_i.fwd_state == ST_M));
       end
       dat_in_valid_q <= dat_arrival_valid_i && (dat_arrival_i.opcode == DAT_SNP_RESP_DATA)
                         && dat_arrival_i.last;
@@ -569,6 +576,9 @@ module fb_snoop
             if (rsp_in_opcode_q == RSP_SNP_RESP_FWDED) begin
               slot_summary_q[s].forwarded <= 1'b1;
             end
+            if (rsp_in_dirty_q) begin
+              slot_summary_q[s].dirty <= 1'b1;
+            end
             if (rsp_from_key) begin
               slot_summary_q[s].owner_kept <= rsp_in_state_q;
             end
@@ -579,10 +589,13 @@ module fb_snoop
             slot_summary_q[s].stash_answered <= 1'b1;
             slot_summary_q[s].stash_accept <= 1'b0;
           end
+          // Snoop data marks the owner dirty whatever its byte enables, but only data with a byte
+          // enable is a line that a back-invalidation writes back
           if (dat_mask[s]) begin
             slot_summary_q[s].data_to_home <= 1'b1;
+            slot_summary_q[s].dirty <= 1'b1;
             if (dat_in_q.be_any) begin
-              slot_summary_q[s].dirty <= 1'b1;
+              slot_summary_q[s].dirty_data <= 1'b1;
             end
             if (dat_in_q.fwd_state != ST_I) begin
               slot_summary_q[s].forwarded <= 1'b1;
@@ -713,7 +726,7 @@ module fb_snoop
       // decline never meets an answer from RSP in
       perf_q <= '0;
       perf_q[PERF_SNP_SENT] <= send;
-      perf_q[PERF_FWD_SNP] <= send && is_forwarding(send_opcode);
+      perf_q[PERF_FWD_SNP] <= send && send_forwarding;
       perf_q[PERF_STASH_ACCEPT] <= done_valid_q && done_summary_q.stash_answered &&
                                    done_summary_q.stash_accept;
       perf_q[PERF_STASH_DECLINE] <= done_valid_q && done_summary_q.stash_answered &&
@@ -728,7 +741,7 @@ module fb_snoop
   logic unused_fields;
   assign unused_fields = ^{unused_add, unused_remove, unused_named, unused_covered, unused_empty,
                            dat_in_q.flit_idx, dat_in_q.last, dat_in_q.err, dat_in_q.opcode,
-                           rsp_flit_i.tgt, rsp_flit_i.fwd_state, rsp_flit_i.qos, rsp_flit_i.err};
+                           rsp_flit_i.tgt, rsp_flit_i.qos, rsp_flit_i.err};
 
   // ==========================================================================
   // ASSERTIONS
@@ -793,6 +806,11 @@ module fb_snoop
   a_active_stash_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     active_valid_q |-> active_stash_q == is_stash(active_job_q.opcode));
+
+  a_snp_fwd_fields_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    snp_valid_o && !is_forwarding(snp_flit_o.opcode) |->
+    (snp_flit_o.fwd_agent == '0) && (snp_flit_o.fwd_txn_id == '0));
 
   a_active_slot_sending :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
