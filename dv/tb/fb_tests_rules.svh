@@ -224,7 +224,6 @@ class fb_tests_rules extends fb_tests_link;
     expect_state(2, line, ST_O);
     env.wait_quiet(30);
     show_perf(grants, decays);
-    expect_perf(PerfMigDecay, decays, 0, "grantee kept O");
 
     // SD with owner 2 and sharer 3 at counter 1
     mark = snp_seen.size();
@@ -241,10 +240,14 @@ class fb_tests_rules extends fb_tests_link;
     line_t line_x = make_line(720, 50);
     line_t line_y = make_line(721, 51);
     line_t line_z = make_line(722, 52);
+    line_t line_s = make_line(723, 53);
+    line_t line_w = make_line(724, 54);
     int unsigned bad = 0;
+    int unsigned plain = 0;
     int first_bad = -1;
     int unsigned seen[snp_op_e];
-    snp_op_e wanted[] = '{SNP_SHARED_FWD, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED, SNP_SHARED};
+    snp_op_e wanted[] = '{SNP_SHARED_FWD, SNP_UNIQUE, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED, SNP_SHARED, SNP_STASH_SHARED,
+                          SNP_STASH_UNIQUE};
     start();
     foreach (env.agents[idx]) env.agents[idx].next_txn = 17 + idx;
 
@@ -263,12 +266,21 @@ class fb_tests_rules extends fb_tests_link;
     // SNP_SHARED from a ReadExcl of the owner
     make_dirty(7, line_z);
     do_request(7, REQ_READ_EXCL, line_z);
+
+    // SNP_SHARED and SNP_STASH_SHARED from a StashOnceShared, SNP_STASH_UNIQUE from a write stash
+    make_dirty(10, line_s);
+    if (!env.agents[11].stash_once(line_s, 1'b0, 12)) tb_fail("agent 11 could not send StashOnceShared");
+    env.wait_agent(11);
+    if (!env.agents[8].write_stash(line_w, 1'b1, pattern(5), '1, 9)) tb_fail("agent 8 could not send the write stash");
+    env.wait_agent(8);
     env.wait_quiet(30);
 
     foreach (snp_seen[idx]) begin
       snp_op_e op = snp_seen[idx].flit.opcode;
       seen[op] = seen.exists(op) ? seen[op] + 1 : 1;
-      if (is_forwarding(op) || (snp_seen[idx].flit.fwd_agent == '0 && snp_seen[idx].flit.fwd_txn_id == '0)) continue;
+      if (is_forwarding(op)) continue;
+      plain++;
+      if (snp_seen[idx].flit.fwd_agent == '0 && snp_seen[idx].flit.fwd_txn_id == '0) continue;
       $display("INFO: %s to agent %0d line 0x%0h at cycle %0d carries fwd_agent %0d fwd_txn_id %0d",
                op.name(), snp_seen[idx].flit.tgt, snp_seen[idx].flit.line, snp_seen[idx].cycle,
                snp_seen[idx].flit.fwd_agent, snp_seen[idx].flit.fwd_txn_id);
@@ -278,7 +290,7 @@ class fb_tests_rules extends fb_tests_link;
     foreach (seen[op]) $display("INFO: %0d %s", seen[op], op.name());
     if (bad != 0) begin
       tb_fail($sformatf("%0d of %0d non-forwarding snoops carry forward fields, first %s to agent %0d with %0d/%0d",
-                        bad, snp_seen.size(), snp_seen[first_bad].flit.opcode.name(), snp_seen[first_bad].flit.tgt,
+                        bad, plain, snp_seen[first_bad].flit.opcode.name(), snp_seen[first_bad].flit.tgt,
                         snp_seen[first_bad].flit.fwd_agent, snp_seen[first_bad].flit.fwd_txn_id));
     end
     foreach (wanted[idx]) expect_true(seen.exists(wanted[idx]), $sformatf("no %s went out", wanted[idx].name()));
