@@ -107,11 +107,7 @@ module fb_tb_checks
   else tb_error("memory model changed B before BREADY");
 
   // SNOOP FIELDS
-  // Checked only with +snp_field_check
-  bit snp_field_check;
-  initial snp_field_check = $test$plusargs("snp_field_check");
-
-  assert property (@(posedge bus.clk) disable iff (!bus.rst_n || !snp_field_check)
+  assert property (@(posedge bus.clk) disable iff (!bus.rst_n)
                    bus.snp_valid && !(bus.snp_flit.opcode inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_UNIQUE_FWD_CLEAN})
                    |-> bus.snp_flit.fwd_agent == '0 && bus.snp_flit.fwd_txn_id == '0)
   else begin
