@@ -61,6 +61,7 @@ class fb_agent;
   line_t stream_next;
   line_t stream_stride;
   bit random_qos = 1'b1;
+  int fixed_qos = -1;  // class of every new request when not negative
   bit hold_grants = 1'b0;  // credit grants wait for use_grant instead of a resend at once
 
   // RESULTS
@@ -83,6 +84,7 @@ class fb_agent;
   int unsigned atomics = 0;
   int unsigned messages = 0;  // messages this agent sent to the home or another agent
   int unsigned snoop_delay = 0;  // cycles before a snoop answer leaves for the home
+  int unsigned snoop_delay_max = 0;  // above snoop_delay, each answer takes a random delay between the two
   int unsigned snoops_seen = 0;
   longint unsigned retry_wait_max = 0;
   longint unsigned retry_since[txn_t];
@@ -95,6 +97,9 @@ class fb_agent;
   bit stash_always_decline = 1'b0;
   int unsigned stash_answer_delay = 0;  // cycles before an accept or decline leaves
   int unsigned comp_ack_delay = 0;  // cycles before a CompAck leaves
+  bit hold_write_data = 1'b0;  // WriteUnique data waits for release_writes after its CompDBID
+  txn_t held_writes[$];
+  slot_t held_write_slot[txn_t];
   int unsigned stash_sent = 0;
   int unsigned stash_offers = 0;
   int unsigned stash_accepts = 0;
@@ -140,6 +145,8 @@ class fb_agent;
     pending.delete();
     line_txn.delete();
     evict_buf.delete();
+    held_writes.delete();
+    held_write_slot.delete();
     mode = MODE_IDLE;
     ops_left = 0;
     foreach (grants_held[qos]) grants_held[qos] = 0;
@@ -209,7 +216,8 @@ class fb_agent;
     flit.src = agent_t'(id);
     flit.txn_id = txn;
     flit.addr = {line, LineOffW'(offset)};
-    flit.qos = random_qos ? class_t'(fb_rand::below(NumClasses)) : '0;
+    if (fixed_qos >= 0) flit.qos = class_t'(fixed_qos);
+    else flit.qos = random_qos ? class_t'(fb_rand::below(NumClasses)) : '0;
     flit.allow_retry = 1'b1;
     if (op == REQ_ATOMIC) begin
       flit.atomic_op = atomic_op;
@@ -369,8 +377,14 @@ class fb_agent;
   endfunction
 
   // OUTGOING MESSAGES
+  function int unsigned answer_delay();
+    if (snoop_delay_max > snoop_delay) return fb_rand::range(snoop_delay, snoop_delay_max);
+    return snoop_delay;
+  endfunction
+
   function void send_rsp(rsp_op_e op, slot_t slot, txn_t txn, line_state_e kept, line_state_e passed);
     fb_rsp_flit_t flit;
+    int unsigned delay = op inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED} ? answer_delay() : 0;
     flit = '0;
     flit.opcode = op;
     flit.src = agent_t'(id);
@@ -379,7 +393,7 @@ class fb_agent;
     flit.state = kept;
     flit.fwd_state = passed;
     messages++;
-    if (op inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED} && snoop_delay != 0) fabric.send_rsp_late(flit, now + snoop_delay);
+    if (delay != 0) fabric.send_rsp_late(flit, now + delay);
     else if (op inside {RSP_STASH_ACCEPT, RSP_STASH_DECLINE} && stash_answer_delay != 0) begin
       fabric.send_rsp_late(flit, now + stash_answer_delay);
     end else if (op == RSP_COMP_ACK && comp_ack_delay != 0) fabric.send_rsp_late(flit, now + comp_ack_delay);
@@ -394,6 +408,7 @@ class fb_agent;
   function void send_line_be(dat_op_e op, agent_t tgt, txn_t txn, slot_t slot, line_state_e kept, line_state_e passed,
                              line_data_t value, line_be_t be, bit to_agent);
     fb_dat_flit_t flit;
+    int unsigned delay = op == DAT_SNP_RESP_DATA && !to_agent ? answer_delay() : 0;
     messages++;
     for (int idx = 0; idx < FlitsPerLine; idx++) begin
       flit = '0;
@@ -408,7 +423,7 @@ class fb_agent;
       flit.be = be[idx*BeW+:BeW];
       flit.data = value[idx*DataW+:DataW];
       if (to_agent) fabric.forward(flit);
-      else if (op == DAT_SNP_RESP_DATA && snoop_delay != 0) fabric.send_dat_late(flit, now + snoop_delay);
+      else if (delay != 0) fabric.send_dat_late(flit, now + delay);
       else fabric.send_dat(flit);
       if (!to_agent && extra_armed && op == extra_op && (extra_after ? idx == FlitsPerLine - 1 : idx == 0)) begin
         flit.flit_idx = extra_after ? extra_idx : 1'b0;
@@ -646,6 +661,11 @@ class fb_agent;
         close(txn);
       end
       RSP_COMP_DBID: begin
+        if (pending[txn].op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL} && hold_write_data) begin
+          held_writes.push_back(txn);
+          held_write_slot[txn] = rsp.slot;
+          return;
+        end
         if (pending[txn].op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL}) begin
           model_check(fbm_write_data(id, int'(txn), pending[txn].wdata, pending[txn].wbe));
           send_line_be(DAT_WRITE_DATA, '0, txn, rsp.slot, ST_I, ST_I, pending[txn].wdata, pending[txn].wbe, 1'b0);
@@ -669,6 +689,21 @@ class fb_agent;
       end
       default: tb_fail($sformatf("agent %0d response opcode %0d", id, rsp.opcode));
     endcase
+  endfunction
+
+  // Data of every WriteUnique held since its CompDBID, in the order of the CompDBIDs
+  function void release_writes();
+    txn_t txn;
+    while (held_writes.size() != 0) begin
+      txn = held_writes.pop_front();
+      model_check(fbm_write_data(id, int'(txn), pending[txn].wdata, pending[txn].wbe));
+      send_line_be(DAT_WRITE_DATA, '0, txn, held_write_slot[txn], ST_I, ST_I, pending[txn].wdata, pending[txn].wbe,
+                   1'b0);
+      held_write_slot.delete(txn);
+      writes++;
+      close(txn);
+    end
+    hold_write_data = 1'b0;
   endfunction
 
   function void send_atomic(txn_t txn, slot_t slot);
