@@ -7,6 +7,7 @@ class fb_tests_share extends fb_tests_link;
   localparam int unsigned LoadSets = 8;
   localparam int unsigned LoadInFlight = 40;
   localparam int unsigned LoadWarmup = 3000;
+  localparam int unsigned OfflineWarmup = 1000;
   localparam int unsigned SnoopDelayMin = 150;
   localparam int unsigned SnoopDelayMax = 250;
   localparam longint unsigned MissBoundMax = 5000;
@@ -24,6 +25,7 @@ class fb_tests_share extends fb_tests_link;
   // Responses seen on RSP out, by agent and txn_id
   longint unsigned retry_cycle[int];
   longint unsigned dbid_cycle[int];
+  longint unsigned back_invalidate_cycle[line_t];  // last SNP_CLEAN_INVALID of each line
 
   // Pipe load
   miss_t load_open[$];
@@ -66,6 +68,7 @@ class fb_tests_share extends fb_tests_link;
           if (vif.rsp_out_flit.opcode == RSP_RETRY_ACK && !retry_cycle.exists(key)) retry_cycle[key] = now;
           if (vif.rsp_out_flit.opcode == RSP_COMP_DBID && !dbid_cycle.exists(key)) dbid_cycle[key] = now;
         end
+        if (vif.snp_valid && vif.snp_flit.opcode == SNP_CLEAN_INVALID) back_invalidate_cycle[vif.snp_flit.line] = now;
       end
     join_none
   endtask
@@ -268,7 +271,7 @@ class fb_tests_share extends fb_tests_link;
     return 16 + 2 * idx + int'(loaded);
   endfunction
 
-  // Every set of the list gets one line per way, one set after the other per round, so no fill takes a victim
+  // Each round reads one new line into every set of the list, so the sets fill up without a victim
   task automatic fill_sets(int unsigned sets[$], int agents[$]);
     int unsigned backinv_before = env.fabric.snoops[SNP_CLEAN_INVALID];
     int pick = 0;
@@ -355,8 +358,12 @@ class fb_tests_share extends fb_tests_link;
     longint unsigned sent;
     longint unsigned served = 0;
     longint unsigned bound = MissBoundMax;
+    longint unsigned fixed_bound = 0;
+    longint unsigned victim_at = 0;
     longint unsigned stopped;
     longint unsigned backinv_before;
+    // A fixed bound from the command line measures how long the miss waits
+    void'($value$plusargs("miss_bound=%d", fixed_bound));
     start();
     setup_load(loaded, Prober, OfflineAgent);
     sets = load_sets;
@@ -376,6 +383,7 @@ class fb_tests_share extends fb_tests_link;
         break;
       end
       if (load_mean() != 0 && 4 * load_mean() + 1000 < MissBoundMax) bound = 4 * load_mean() + 1000;
+      if (fixed_bound != 0) bound = fixed_bound;
       if (now - sent > bound) break;
       env.cycles(1);
     end
@@ -383,6 +391,12 @@ class fb_tests_share extends fb_tests_link;
              loaded, load_done, load_mean(), load_latency_max, env.fabric.snoops[SNP_CLEAN_INVALID] - backinv_before);
     stop_load();
     stopped = now;
+    for (int way = 0; way < int'(SfWays); way++) begin
+      line_t held = make_line(1 + way, probe_set);
+      if (back_invalidate_cycle.exists(held) && back_invalidate_cycle[held] >= sent) victim_at = back_invalidate_cycle[held];
+    end
+    if (victim_at != 0) $display("INFO: victim snoop of the pipe %0d miss %0d cycles after it was sent", probed, victim_at - sent);
+    else $display("INFO: no victim snoop of the pipe %0d miss by the end of the load", probed);
     if (served != 0) begin
       $display("INFO: pipe %0d miss served after %0d cycles, bound %0d", probed, served - sent, bound);
     end else begin
@@ -397,6 +411,7 @@ class fb_tests_share extends fb_tests_link;
                         probed, bound, loaded, load_mean(), MissBoundMax, loaded));
     end
     expect_grant(Prober, line, ST_E, 1'b0);
+    expect_true(victim_at != 0, "the miss in a full set was served without a victim snoop");
     env.flush_and_check();
     env.report();
   endtask
@@ -408,7 +423,10 @@ class fb_tests_share extends fb_tests_link;
     longint unsigned sent;
     longint unsigned done_at = 0;
     longint unsigned stopped;
+    longint unsigned bound = OfflineBound;
     logic [ApbDataW-1:0] status;
+    // A longer bound from the command line measures how long the offline operation takes
+    void'($value$plusargs("offline_bound=%d", bound));
     start();
     setup_load(loaded, Prober, OfflineAgent);
     fill_sets(load_sets, load_agents);
@@ -420,7 +438,7 @@ class fb_tests_share extends fb_tests_link;
     slow_snoop_answers();
     load_run = 1'b1;
     run_load();
-    env.cycles(LoadWarmup);
+    env.cycles(OfflineWarmup);
 
     reg_write(RegCfgOnline0, ~(32'h1 << OfflineAgent));
     fbm_set_online(OfflineAgent, 0);
@@ -432,7 +450,7 @@ class fb_tests_share extends fb_tests_link;
         done_at = now;
         break;
       end
-      if (now - sent > OfflineBound) break;
+      if (now - sent > bound) break;
     end
     $display("INFO: pipe %0d load: %0d misses done, mean latency %0d cycles, longest %0d", loaded, load_done, load_mean(),
              load_latency_max);
@@ -447,8 +465,7 @@ class fb_tests_share extends fb_tests_link;
       end while (!(status[StIdle] && !status[StBusy] && status[StDone]) && now - stopped < 100000);
       $display("INFO: offline of an agent with %0d lines in pipe %0d sets %s %0d cycles after the load stopped, %0d after the commit",
                OfflineLines, probed, status[StDone] ? "done" : "not done", now - stopped, now - sent);
-      tb_fail($sformatf("agent offline not done within %0d cycles of the commit under the pipe %0d load", OfflineBound,
-                        loaded));
+      tb_fail($sformatf("agent offline not done within %0d cycles of the commit under the pipe %0d load", bound, loaded));
     end
     expect_true(env.agents[OfflineAgent].state.num() == 0,
                 $sformatf("offline agent still holds %0d lines", env.agents[OfflineAgent].state.num()));
