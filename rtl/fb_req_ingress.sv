@@ -54,10 +54,8 @@ module fb_req_ingress
   // to requests at the head from the second cycle after it.
   agent_mask_t online_q;
   agent_mask_t evict_ok_q;
-  occupancy_t [NumClasses-1:0] reserve_q;
-  reserve_sum_t shared_size_q;  // entries outside every reserve
-  reserve_sum_t gateway_size_q;  // shared entries open to a gateway request
-  reserve_sum_t writeback_size_q;  // shared entries open to a gateway write-back
+  occupancy_t [NumClasses-1:0] reserve_q;  // class reserves as committed
+  reserve_sum_t shared_size_q;  // entries outside every committed reserve
   occupancy_t request_entries_q;  // tracker entries open to requests
   logic link_q;
   agent_t gateway_q;
@@ -74,24 +72,25 @@ module fb_req_ingress
   // Gateway reserve and link-snoop entries
   // While the link is enabled, requests never take the link-snoop entries, and the gateway
   // reserve sits on top of the shared entries. A gateway request may fill the shared entries and
-  // the reserve but one, which only its write-backs may take. The three limits are formed here
-  // from the configuration, so that admission compares the shared count against a register.
-  held_sum_t held_plain;
-  held_sum_t held_gateway;
-  held_sum_t held_writeback;
+  // the reserve but one, which only its write-backs may take. The limits are formed from the
+  // configuration and kept in registers, so that admission compares the shared count against a
+  // register.
+  held_sum_t link_plain;  // link entries closed to every request
+  held_sum_t link_gateway;  // link entries closed to a gateway request
+  held_sum_t link_writeback;  // link entries closed to a gateway write-back
 
   function automatic reserve_sum_t shared_limit(held_sum_t held);
     return (held < held_sum_t'(TrkEntries)) ? reserve_sum_t'(held_sum_t'(TrkEntries) - held) : '0;
   endfunction
 
   always_comb begin
-    held_plain = held_sum_t'(reserve_sum);
-    held_gateway = held_sum_t'(reserve_sum);
-    held_writeback = held_sum_t'(reserve_sum);
+    link_plain = '0;
+    link_gateway = '0;
+    link_writeback = '0;
     if (cfg_i.link.enable) begin
-      held_plain = held_plain + held_sum_t'(LinkSnoopEntries) + held_sum_t'(cfg_i.link.gw_reserve);
-      held_gateway = held_gateway + held_sum_t'(LinkSnoopEntries + 1);
-      held_writeback = held_writeback + held_sum_t'(LinkSnoopEntries);
+      link_plain = held_sum_t'(LinkSnoopEntries) + held_sum_t'(cfg_i.link.gw_reserve);
+      link_gateway = held_sum_t'(LinkSnoopEntries + 1);
+      link_writeback = held_sum_t'(LinkSnoopEntries);
     end
   end
 
@@ -101,8 +100,6 @@ module fb_req_ingress
       evict_ok_q <= '1;
       reserve_q <= '0;
       shared_size_q <= reserve_sum_t'(TrkEntries);
-      gateway_size_q <= reserve_sum_t'(TrkEntries);
-      writeback_size_q <= reserve_sum_t'(TrkEntries);
       request_entries_q <= occupancy_t'(TrkEntries);
       link_q <= 1'b0;
       gateway_q <= '0;
@@ -113,9 +110,7 @@ module fb_req_ingress
       for (int c = 0; c < NumClasses; c++) begin
         reserve_q[c] <= occupancy_t'(cfg_i.class_reserve[c]);
       end
-      shared_size_q <= shared_limit(held_plain);
-      gateway_size_q <= shared_limit(held_gateway);
-      writeback_size_q <= shared_limit(held_writeback);
+      shared_size_q <= shared_limit(held_sum_t'(reserve_sum) + link_plain);
       request_entries_q <= cfg_i.link.enable ? occupancy_t'(TrkEntries - LinkSnoopEntries) :
           occupancy_t'(TrkEntries);
       link_q <= cfg_i.link.enable;
@@ -366,7 +361,7 @@ module fb_req_ingress
   occupancy_t [NumClasses-1:0] used_q;  // tracker entries held
   occupancy_t [NumClasses-1:0] reserved_q;  // credit grants not yet used
   occupancy_t [NumClasses-1:0] occupancy_q;
-  occupancy_t [NumClasses-1:0] overflow_q;  // occupancy past the class reserve
+  occupancy_t [NumClasses-1:0] overflow_q;  // occupancy past the backed reserve
   reserve_sum_t shared_used;
   logic [NumClasses-1:0] class_room;
   logic shared_room;
@@ -374,17 +369,113 @@ module fb_req_ingress
   logic writeback_room;
   logic head_room;
 
+  // Backed reserves
+  // A reserve is open to its class only as far as free entries back it, because entries of other
+  // classes held at a commit stay with their transactions. A lowered reserve applies with the
+  // commit. A raised one grows in steps, one class a cycle, taken from the class's own overflow
+  // while the link is disabled, or else from the free shared entries. Plain shared admissions keep to the
+  // committed reserves, so they leave the entries that a raise waits for.
+  // With the link enabled a raise always waits for free shared entries, because the class's
+  // overflow may hold gateway requests. Enabling the link closes every reserve, which then grows
+  // again, because entries held at the commit may sit in the link-snoop entries or the gateway
+  // reserve.
+  occupancy_t [NumClasses-1:0] backed_q;  // reserve backed by free entries, at most reserve_q
+  reserve_sum_t backed_shared_size_q;  // entries outside every backed reserve
+  reserve_sum_t gateway_size_q;  // shared entries open to a gateway request
+  reserve_sum_t writeback_size_q;  // shared entries open to a gateway write-back
+  occupancy_t [NumClasses-1:0] backed_cap;  // backed reserve after the commit of this cycle
+  reserve_sum_t backed_sum;
+  logic link_rise;
+  logic reserve_commit;
+  logic [NumClasses-1:0] raise_pending;
+  logic raise_found;
+  class_t raise_class;
+  occupancy_t raise_gap;  // committed reserve less the backed one
+  occupancy_t raise_own;  // overflow of the class, taken at no cost
+  occupancy_t raise_free;  // free entries outside every backed reserve
+  occupancy_t raise_take;
+  occupancy_t raise_step;
+  occupancy_t [NumClasses-1:0] raise;
+
   always_comb begin
     shared_used = '0;
     for (int c = 0; c < NumClasses; c++) begin
       shared_used = shared_used + reserve_sum_t'(overflow_q[c]);
     end
     for (int c = 0; c < NumClasses; c++) begin
-      class_room[c] = occupancy_q[c] < reserve_q[c];
+      class_room[c] = occupancy_q[c] < backed_q[c];
     end
   end
 
-  // Shared entries past the plain limit belong to the gateway reserve
+  assign link_rise = cfg_i.link.enable && !link_q;
+
+  always_comb begin
+    reserve_commit = link_rise;
+    backed_sum = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      reserve_commit = reserve_commit || (occupancy_t'(cfg_i.class_reserve[c]) != reserve_q[c]);
+      if (link_rise) begin
+        backed_cap[c] = '0;
+      end else if (occupancy_t'(cfg_i.class_reserve[c]) < backed_q[c]) begin
+        backed_cap[c] = occupancy_t'(cfg_i.class_reserve[c]);
+      end else begin
+        backed_cap[c] = backed_q[c];
+      end
+      backed_sum = backed_sum + reserve_sum_t'(backed_cap[c]);
+    end
+  end
+
+  // Raise step
+  // The lowest class with a raise pending is picked from flops. Its step takes the larger of its own
+  // overflow and the free shared entries, and a commit in this cycle holds the step back.
+  always_comb begin
+    raise_found = 1'b0;
+    raise_class = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      raise_pending[c] = backed_q[c] < reserve_q[c];
+      if (raise_pending[c] && !raise_found) begin
+        raise_found = 1'b1;
+        raise_class = class_t'(c);
+      end
+    end
+  end
+
+  assign raise_gap = reserve_q[raise_class] - backed_q[raise_class];
+  assign raise_own = link_q ? '0 : overflow_q[raise_class];
+  assign raise_free = (shared_used < backed_shared_size_q) ?
+      occupancy_t'(backed_shared_size_q - shared_used) : '0;
+  assign raise_take = (raise_own > raise_free) ? raise_own : raise_free;
+  assign raise_step = (!raise_found || reserve_commit) ? '0 :
+      (raise_take < raise_gap) ? raise_take : raise_gap;
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      raise[c] = (raise_class == class_t'(c)) ? raise_step : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      backed_q <= '0;
+      backed_shared_size_q <= reserve_sum_t'(TrkEntries);
+      gateway_size_q <= reserve_sum_t'(TrkEntries);
+      writeback_size_q <= reserve_sum_t'(TrkEntries);
+    end else begin
+      for (int c = 0; c < NumClasses; c++) begin
+        backed_q[c] <= backed_cap[c] + raise[c];
+      end
+      backed_shared_size_q <= shared_limit(held_sum_t'(backed_sum) + link_plain) -
+          reserve_sum_t'(raise_step);
+      gateway_size_q <= shared_limit(held_sum_t'(backed_sum) + link_gateway) -
+          reserve_sum_t'(raise_step);
+      writeback_size_q <= shared_limit(held_sum_t'(backed_sum) + link_writeback) -
+          reserve_sum_t'(raise_step);
+    end
+  end
+
+  // Shared entries past the plain limit belong to the gateway reserve. The gateway limits follow
+  // the backed reserves, so that entries of a raise still held by other classes do not shut out
+  // the gateway.
   assign shared_room = shared_used < shared_size_q;
   assign gateway_room = shared_used < gateway_size_q;
   assign writeback_room = shared_used < writeback_size_q;
@@ -646,10 +737,10 @@ module fb_req_ingress
   assign rsp_flit_o = rsp_flit_q;
 
   // Occupancy and retry bookkeeping
-  // The overflow is registered with the occupancy. It is taken from the occupancy less the reserve,
-  // formed from flops and the configuration ahead of the counter steps, which come late and so pass
-  // through one small adder only. The difference is biased by ExcessBias to keep it unsigned, and
-  // the reserve is the one that reserve_q holds in the next cycle.
+  // The overflow is registered with the occupancy. It is taken from the occupancy less the backed
+  // reserve, formed from flops and the configuration ahead of the counter steps, which come late
+  // and so pass through one small adder only. The difference is biased by ExcessBias to keep it
+  // unsigned, and the reserve is the one that backed_q holds in the next cycle.
   localparam int unsigned ExcessW = OccupancyW + 1;
   localparam logic [ExcessW-1:0] ExcessBias = ExcessW'(1) << OccupancyW;
 
@@ -667,9 +758,10 @@ module fb_req_ingress
                      grant_entry && (grant_class == class_t'(c))};
       class_down[c] = {release_valid_i && (release_class_i == class_t'(c)),
                        grant_used && (head.qos == class_t'(c)), reclaim[c]};
-      excess[c] = ExcessBias + excess_t'(occupancy_q[c]) - excess_t'(cfg_i.class_reserve[c]);
+      excess[c] = ExcessBias + excess_t'(occupancy_q[c]) - excess_t'(backed_cap[c]);
       excess_next[c] = excess[c] + excess_t'(class_up[c][1]) + excess_t'(class_up[c][0]) -
-          excess_t'(class_down[c][2]) - excess_t'(class_down[c][1]) - excess_t'(class_down[c][0]);
+          excess_t'(class_down[c][2]) - excess_t'(class_down[c][1]) - excess_t'(class_down[c][0]) -
+          excess_t'(raise[c]);
       overflow_next[c] = excess_next[c][OccupancyW] ? excess_next[c][OccupancyW-1:0] : '0;
     end
   end
@@ -832,7 +924,7 @@ module fb_req_ingress
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(occupancy_q[c]) == 32'(used_q[c]) + 32'(reserved_q[c]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        overflow_q[c] == ((occupancy_q[c] > reserve_q[c]) ? occupancy_q[c] - reserve_q[c] : '0));
+        overflow_q[c] == ((occupancy_q[c] > backed_q[c]) ? occupancy_q[c] - backed_q[c] : '0));
   end
 
   c_grant_going_offline :
@@ -928,39 +1020,74 @@ module fb_req_ingress
   c_remote_admitted :
   cover property (@(posedge clk_i) disable iff (!rst_ni) admit && admit_req_o.remote);
 
-  // Gateway reserve and link-snoop entries
-  // Once the shared count is within the gateway reserve with the link enabled, it stays there, and
-  // so requests keep off the link-snoop entries. Entries held when the link is enabled, or a
-  // reservation change, can leave it above for a while.
-  occupancy_t [NumClasses-1:0] reserve_past;
-  reserve_sum_t writeback_size_past;
-  logic sizes_stable;
+  // Backed reserves
+  // Without the link the backed reserves and the overflows never count past the tracker. With it,
+  // once they are within the entries open to requests they stay there, so requests keep off the
+  // link-snoop entries. Entries held when the link is enabled can leave them above for a while.
   logic link_settled_q;
-
-  always_ff @(posedge clk_i) begin
-    reserve_past <= reserve_q;
-    writeback_size_past <= writeback_size_q;
-  end
-
-  assign sizes_stable = (reserve_q == reserve_past) && (writeback_size_q == writeback_size_past);
+  logic ng_entry;  // an entry taken by a request of another agent than the gateway
+  logic entry_taken;
+  reserve_sum_t pending_sum;
+  reserve_sum_t backed_total;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_settled_q <= 1'b0;
     end else begin
-      link_settled_q <= link_q && sizes_stable &&
-          (link_settled_q || (shared_used <= writeback_size_q));
+      link_settled_q <= link_q && (link_settled_q || (shared_used <= writeback_size_q));
     end
   end
 
+  always_comb begin
+    pending_sum = '0;
+    backed_total = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      pending_sum = pending_sum + reserve_sum_t'(reserve_q[c] - backed_q[c]);
+      backed_total = backed_total + reserve_sum_t'(backed_q[c]);
+    end
+  end
+
+  assign entry_taken = (admit && !resend) || grant_entry;
+  assign ng_entry = (admit && !resend && !gateway) ||
+      (grant_entry && !(link_q && grant_agent == gateway_q));
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_backed_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni) backed_q[c] <= reserve_q[c]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(raise[c]) <= 32'(reserve_q[c]) - 32'(backed_q[c]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        raise[c] != '0 |-> (!link_q && raise[c] <= overflow_q[c]) ||
+        32'(raise[c]) + 32'(shared_used) <= 32'(backed_shared_size_q));
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) link_rise |=> backed_q == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_settled_q && sizes_stable |-> shared_used <= writeback_size_q);
+      32'(backed_shared_size_q) == 32'(shared_size_q) + 32'(pending_sum));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_settled_q && sizes_stable |-> 32'(total_occupancy) <= 32'(request_entries_q));
+      32'(writeback_size_q) + 32'(backed_total) + (link_q ? LinkSnoopEntries : 0) == TrkEntries);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(shared_size_q) <= 32'(gateway_size_q) && 32'(gateway_size_q) <= 32'(writeback_size_q));
+      !link_q |-> shared_used <= writeback_size_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !link_q |-> shared_size_q == writeback_size_q && 32'(request_entries_q) == TrkEntries);
+      link_settled_q |-> shared_used <= writeback_size_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      link_settled_q |-> 32'(total_occupancy) <= 32'(request_entries_q));
+
+  // Occupancy never past the entries open to requests, so a request never takes a link-snoop entry
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_taken |-> 32'(total_occupancy) < 32'(request_entries_q));
+
+  // Another agent's request takes a backed class entry or a shared entry within the plain limit,
+  // never an entry of the gateway reserve
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ng_entry |-> class_room[admit ? head.qos : grant_class] || shared_room);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(shared_size_q) <= 32'(backed_shared_size_q) &&
+      32'(backed_shared_size_q) <= 32'(gateway_size_q) &&
+      32'(gateway_size_q) <= 32'(writeback_size_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !link_q |-> backed_shared_size_q == writeback_size_q && gateway_size_q == writeback_size_q &&
+      32'(request_entries_q) == TrkEntries);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fresh_offer && !gateway |-> class_room[head.qos] || shared_room);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -968,6 +1095,14 @@ module fb_req_ingress
       class_room[grant_class] || shared_room);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_entry && link_q && grant_agent == gateway_q |-> class_room[grant_class] || gateway_room);
+
+  c_reserve_raise_waits :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      raise_found && (raise_step == '0) && !reserve_commit);
+
+  c_reserve_raise_from_shared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      (raise_step != '0) && (raise_step > raise_own));
 
   c_gateway_reserve :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
