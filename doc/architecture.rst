@@ -338,7 +338,11 @@ on tracker flops only, so no path crosses the border twice.
 The ingress works from its own copies of the agent masks and the class
 reservations, one cycle behind ``fb_cfg``, and keeps the occupancy of each
 class (entries held plus unused grants) and its overflow past the class
-reserve in registers, so the room check only adds the overflows. Retries,
+reserve in registers, so the room check only adds the overflows. The reserve
+that the room check uses is the backed reserve, which follows a lowered
+reservation at once and a raised one by one entry a cycle, as free entries
+allow. The gateway limits are formed from the backed reserves and the plain
+shared limit from the committed ones. Retries,
 credit grants and refusals leave the ingress from a register, one cycle after
 the decision, and the RSP out merge of the tracker answers them with a ready
 built from its own flops.
@@ -538,7 +542,8 @@ Reconfiguration points:
      - at once
    * - Class reservations
      - admission decisions from the second cycle after the commit
-     - at once
+     - at once for a lowered reservation, and for a raised one once free
+       entries back it
    * - Way disable
      - allocation mask at once, the way still hits until drained
      - drain sweep and its back-invalidations done, ``way_drained_o`` set
