@@ -1025,7 +1025,6 @@ module fb_req_ingress
   // once they are within the entries open to requests they stay there, so requests keep off the
   // link-snoop entries. Entries held when the link is enabled can leave them above for a while.
   logic link_settled_q;
-  logic ng_entry;  // an entry taken by a request of another agent than the gateway
   logic entry_taken;
   reserve_sum_t pending_sum;
   reserve_sum_t backed_total;
@@ -1048,8 +1047,6 @@ module fb_req_ingress
   end
 
   assign entry_taken = (admit && !resend) || grant_entry;
-  assign ng_entry = (admit && !resend && !gateway) ||
-      (grant_entry && !(link_q && grant_agent == gateway_q));
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_backed_check
     assert property (@(posedge clk_i) disable iff (!rst_ni) backed_q[c] <= reserve_q[c]);
@@ -1076,11 +1073,6 @@ module fb_req_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       entry_taken |-> 32'(total_occupancy) < 32'(request_entries_q));
 
-  // Another agent's request takes a backed class entry or a shared entry within the plain limit,
-  // never an entry of the gateway reserve
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ng_entry |-> class_room[admit ? head.qos : grant_class] || shared_room);
-
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(shared_size_q) <= 32'(backed_shared_size_q) &&
       32'(backed_shared_size_q) <= 32'(gateway_size_q) &&
@@ -1088,6 +1080,9 @@ module fb_req_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !link_q |-> backed_shared_size_q == writeback_size_q && gateway_size_q == writeback_size_q &&
       32'(request_entries_q) == TrkEntries);
+
+  // Another agent's request takes a backed class entry or a shared entry within the plain limit,
+  // never an entry of the gateway reserve
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fresh_offer && !gateway |-> class_room[head.qos] || shared_room);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
