@@ -340,12 +340,11 @@ reservations, one cycle behind ``fb_cfg``, and keeps the occupancy of each
 class (entries held plus unused grants) and its overflow past the class
 reserve in registers, so the room check only adds the overflows. The reserve
 that the room check uses is the backed reserve, which follows a lowered
-reservation at once and a raised one by one entry a cycle, as free entries
-allow. The gateway limits are formed from the backed reserves and the plain
-shared limit from the committed ones. Retries,
-credit grants and refusals leave the ingress from a register, one cycle after
-the decision, and the RSP out merge of the tracker answers them with a ready
-built from its own flops.
+reservation at once and a raised one as free entries allow, one class a cycle.
+The gateway limits are formed from the backed reserves and the plain shared
+limit from the committed ones. Retries, credit grants and refusals leave the
+ingress from a register, one cycle after the decision, and the RSP out merge of
+the tracker answers them with a ready built from its own flops.
 
 A speculative read claims the read register of the tracker's memory port in
 its admission cycle, ahead of any demand read. The hazard compare only drops

@@ -298,8 +298,8 @@ taken offline only after a reset.
 An accepted commit copies the whole shadow configuration into the active copy,
 which the units see from the next cycle. The migratory fields, the reservations,
 the speculation enable, the sweep share and the stash enables take effect at
-once. A raised class reservation then opens to its class one entry a cycle, and
-only as far as free entries back it (Address map and link). A stash enable bit acts when a stash is admitted, from the second cycle
+once. A raised class reservation then opens to its class only as far as free
+entries back it (Address map and link). A stash enable bit acts when a stash is admitted, from the second cycle
 after the commit on, and a stash already admitted keeps the bit it saw. The
 stash enables are never a reason to reject a commit, and a bit may be set for
 an agent that is offline. Each way and agent change then proceeds as follows.
@@ -496,13 +496,13 @@ commit that raises the class reservations.
 In that time no request is admitted past the entries open to requests, and a
 request of another agent never takes an entry of the gateway reserve. A class
 reservation counts as room only as far as free entries back it, and a request
-that finds no room is retried. A raised reservation grows by one entry a cycle.
-With the link disabled it takes the class's own entries first and then free
-shared entries. With the link enabled it waits for a free shared entry, and
-the commit that enables the link closes every reservation, which then grows
-back the same way. The gateway reserve and its write-back entry are counted
-against the reservations that are backed, so the gateway keeps them while a
-raise waits.
+that finds no room is retried. A raised reservation grows in steps, one class a
+cycle. With the link disabled a step takes the entries that the class already
+holds past its reservation, or the free shared entries. With the link enabled
+it takes only free shared entries, and the commit that enables the link closes
+every reservation, which then grows back the same way. The gateway reserve and
+its write-back entry are counted against the backed reservations, so the
+gateway keeps them while a raise waits.
 
 Error log
 ~~~~~~~~~
