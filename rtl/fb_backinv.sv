@@ -13,6 +13,9 @@ module fb_backinv
   output logic [BiW:0] free_count_o,  // the pipes count their own requests in flight against it
   input  logic [NumPipes-1:0] req_valid_i,
   input  backinv_req_t [NumPipes-1:0] req_i,
+  input  logic [NumPipes-1:0] wait_i,  // a pipe found no entry for an operation
+  output logic [NumPipes-1:0] turn_o,  // the pipe that may take the last free entry
+  output logic turn_wait_o,  // and waits for one
 
   // Entry lines for the admission compare
   output logic [BiEntries-1:0] line_valid_o,
@@ -621,6 +624,37 @@ module fb_backinv
   assign free_count_o = free_count_q;
 
   // ==========================================================================
+  // TURN
+  // ==========================================================================
+
+  // A pipe waits from the cycle it finds no entry until it sends a request. The turn passes to a
+  // waiting pipe only when its holder does not wait, so a waiting holder keeps it, and the other
+  // pipe leaves it an entry, until the holder has sent.
+  logic [NumPipes-1:0] wait_q;
+  logic [NumPipes-1:0] wait_d;
+  logic turn_q;
+  logic turn_d;
+  logic turn_wait_q;
+
+  assign wait_d = wait_i | (wait_q & ~req_valid_i);
+  assign turn_d = (wait_d[!turn_q] && !wait_d[turn_q]) ? !turn_q : turn_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q      <= '0;
+      turn_q      <= 1'b0;
+      turn_wait_q <= 1'b0;
+    end else begin
+      wait_q      <= wait_d;
+      turn_q      <= turn_d;
+      turn_wait_q <= wait_d[turn_d];
+    end
+  end
+
+  assign turn_o = {turn_q, !turn_q};
+  assign turn_wait_o = turn_wait_q;
+
+  // ==========================================================================
   // ENTRY STATE
   // ==========================================================================
 
@@ -809,6 +843,31 @@ module fb_backinv
 
   a_free_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) free_count_q == free_total);
+
+  // Both pipes decide at P4 on the turn registered at P3, two cycles before the request. A pipe
+  // without the turn sends then only while the entry of the waiting holder stays free.
+  for (genvar p = 0; p < NumPipes; p++) begin : g_turn_assert
+    a_turn_entry_left :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (req_valid_i[p] && $past(!turn_o[p] && turn_wait_o, 2)) |-> (free_count_q >= (BiW + 1)'(2)));
+
+    a_wait_request_apart :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(wait_i[p] && req_valid_i[p]));
+  end
+
+  a_turn_kept_while_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (turn_wait_o && !req_valid_i[turn_q]) |=> $stable(turn_q));
+
+  a_turn_wait_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) turn_wait_q == wait_q[turn_q]);
+
+  c_turn_passed :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) turn_q != turn_d);
+
+  c_holder_served :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    turn_wait_o && req_valid_i[turn_q] && (free_count_q == (BiW + 1)'(1)));
 
   a_release_valid_entry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -193,6 +193,11 @@ module fb_home_slice
   logic [BiW:0] bi_free_count;
   logic [NumPipes-1:0] bi_req_valid;
   backinv_req_t [NumPipes-1:0] bi_req;
+  logic [NumPipes-1:0] bi_may;
+  logic [NumPipes-1:0] bi_next;
+  logic [NumPipes-1:0] bi_wait;
+  logic [NumPipes-1:0] bi_turn;
+  logic bi_turn_wait;
   logic [NumPipes-1:0] sweep_result_valid;
   set_t [NumPipes-1:0] sweep_result_set;
   way_mask_t [NumPipes-1:0] sweep_result_done_ways;
@@ -633,6 +638,13 @@ module fb_home_slice
       .snoop_job_o             (job[pipe]),
       .bi_free_count_i         (bi_free_count),
       .peer_bi_valid_i         (bi_req_valid[NumPipes-1-pipe]),
+      .peer_bi_may_i           (bi_may[NumPipes-1-pipe]),
+      .peer_bi_next_i          (bi_next[NumPipes-1-pipe]),
+      .bi_turn_i               (bi_turn[pipe]),
+      .bi_turn_wait_i          (bi_turn_wait),
+      .bi_may_o                (bi_may[pipe]),
+      .bi_next_o               (bi_next[pipe]),
+      .bi_wait_o               (bi_wait[pipe]),
       .bi_req_valid_o          (bi_req_valid[pipe]),
       .bi_req_o                (bi_req[pipe]),
       .bi_line_valid_i         (pipe_bi_line_valid),
@@ -673,6 +685,9 @@ module fb_home_slice
     .free_count_o            (bi_free_count),
     .req_valid_i             (bi_req_valid),
     .req_i                   (bi_req),
+    .wait_i                  (bi_wait),
+    .turn_o                  (bi_turn),
+    .turn_wait_o             (bi_turn_wait),
     .line_valid_o            (bi_line_valid),
     .line_o                  (bi_line),
     .release_valid_o         (bi_release_valid),

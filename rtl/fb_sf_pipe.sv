@@ -49,6 +49,13 @@ module fb_sf_pipe
   output snoop_job_t snoop_job_o,
   input logic [BiW:0] bi_free_count_i,  // free back-invalidation entries
   input logic peer_bi_valid_i,  // the other pipe hands over a request in this cycle
+  input logic peer_bi_may_i,  // the other pipe may hand over one in the next cycle
+  input logic peer_bi_next_i,  // the other pipe has an operation in P3
+  input logic bi_turn_i,  // this pipe has the turn
+  input logic bi_turn_wait_i,  // the pipe with the turn waits for an entry
+  output logic bi_may_o,  // the P4 operation may send a request from P5
+  output logic bi_next_o,  // an operation is in P3
+  output logic bi_wait_o,  // P5, the P4 operation found no entry for its back-invalidation
   output logic bi_req_valid_o,  // P5
   output backinv_req_t bi_req_o,
   input logic [BiEntries-1:0] bi_line_valid_i,  // lines under back-invalidation
@@ -74,8 +81,6 @@ module fb_sf_pipe
   output perf_vec_t perf_o,
   output logic [WayW:0] ecc_corrected_o  // ways corrected by the op that left P4
 );
-
-  localparam int unsigned PeerLeastFree = 2 - PipeIndex;  // fewest free entries the peer sends on
 
   typedef logic [BankW-1:0] bank_t;
   typedef dir_entry_t [SfWays-1:0] set_entries_t;
@@ -119,7 +124,7 @@ module fb_sf_pipe
   logic [BiW:0] p4_bi_free_q;  // free count read at P3
   logic p4_peer_bi_q;  // peer request sent while this op was in P3
   logic p4_peer_may_q;  // peer may send while this op is in P4
-  logic [BiW:0] bi_free_last_q;  // free count of the cycle before
+  logic p4_yield_q;  // leave one entry to the peer for its P4 operation or its wait
   logic p4_mig_enable_q;
   logic [1:0] p4_mig_threshold_q;
   plru_t p4_plru;  // end-of-cycle result
@@ -138,6 +143,7 @@ module fb_sf_pipe
   way_mask_t p5_write_q;
   logic p5_plru_write_q;
   logic p5_bi_valid;
+  logic p5_bi_wait_q;
   line_t p5_bi_line;
   logic p5_write;
   bank_t p5_bank;
@@ -409,10 +415,8 @@ module fb_sf_pipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       p4_valid_q <= 1'b0;
-      bi_free_last_q <= '0;
     end else begin
       p4_valid_q <= p3_valid_q;
-      bi_free_last_q <= bi_free_count_i;
     end
   end
 
@@ -423,7 +427,8 @@ module fb_sf_pipe
     p4_armed_q   <= p3_armed;
     p4_bi_free_q <= bi_free_count_i;
     p4_peer_bi_q <= peer_bi_valid_i;
-    p4_peer_may_q <= (bi_free_last_q >= (BiW + 1)'(PeerLeastFree));
+    p4_peer_may_q <= peer_bi_may_i;
+    p4_yield_q   <= !bi_turn_i && (bi_turn_wait_i || peer_bi_next_i);
     p4_mig_enable_q    <= cfg_i.migratory_enable;
     p4_mig_threshold_q <= cfg_i.migratory_threshold;
   end
@@ -655,6 +660,7 @@ module fb_sf_pipe
   way_mask_t sweep_done;
   logic sweep_complete;
   way_mask_t sweep_flag_ways;
+  logic sweep_bi_wanted;
   logic sweep_bi_valid;
   way_t sweep_bi_way;
   backinv_req_t sweep_bi_req;
@@ -680,21 +686,23 @@ module fb_sf_pipe
     .done_o        (sweep_done),
     .complete_o    (sweep_complete),
     .flag_ways_o   (sweep_flag_ways),
+    .bi_wanted_o   (sweep_bi_wanted),
     .bi_valid_o    (sweep_bi_valid),
     .bi_way_o      (sweep_bi_way),
     .bi_req_o      (sweep_bi_req)
   );
 
-  // The free count was registered at P3 and the request chosen now leaves P5 in the next cycle,
-  // so the requests sent from P5 in the last cycle and in this one count as taken. The peer's
-  // request of this cycle is not known in time and counts whenever the peer could have chosen
-  // it: the peer decided on the count of the cycle before the P3 cycle and needs at least one
-  // entry, pipe 1 two. Pipe 1 also leaves one entry for pipe 0, which is served first when
-  // both send in one cycle.
-  assign bi_needed = (BiW + 2)'(PipeIndex + 1) + (BiW + 2)'(p6_bi_valid_q) +
+  // Back-invalidation entry
+  // The count was registered at P3 and the request chosen now leaves P5 in the next cycle. The
+  // peer's request of this cycle is not known in time, so it counts when the peer's P4 operation
+  // of the P3 cycle had an entry. The peer's operation in P4 now may send in the same cycle as
+  // this one, so the pipe without the turn leaves it one entry, and one for a waiting turn.
+  assign bi_needed = (BiW + 2)'(1) + (BiW + 2)'(p4_yield_q) + (BiW + 2)'(p6_bi_valid_q) +
                      (BiW + 2)'(p5_bi_valid) + (BiW + 2)'(p4_peer_bi_q) +
                      (BiW + 2)'(p4_peer_may_q);
   assign p4_bi_ok = ({1'b0, p4_bi_free_q} >= bi_needed);
+  assign bi_may_o = p4_valid_q && p4_bi_ok;
+  assign bi_next_o = p3_valid_q;
 
   // Replay
   always_comb begin
@@ -826,6 +834,21 @@ module fb_sf_pipe
     .req_o          (bi_req_o)
   );
 
+  // A miss or sweep operation that found no entry marks the pipe as waiting
+  logic bi_refused;
+
+  assign bi_refused = (tracker_op && (replay == REPLAY_NO_BI)) ||
+                      (sweep_op && sweep_bi_wanted && !p4_bi_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p5_bi_wait_q <= 1'b0;
+    end else begin
+      p5_bi_wait_q <= bi_refused;
+    end
+  end
+
+  assign bi_wait_o = p5_bi_wait_q;
   assign p5_bi_line = bi_req_o.line;
   assign bi_req_valid_o = p5_bi_valid;
   assign victim_query_valid_o = p5_bi_valid;
@@ -973,7 +996,14 @@ module fb_sf_pipe
                    (snoop_job_valid_o || mon_update_valid_o) |->
                    (result_valid_o && (result_o.replay == REPLAY_NONE)));
 
+  // Back-invalidation entries
   assert property (@(posedge clk_i) disable iff (!rst_ni) p4_bi_valid |-> p4_bi_ok);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p4_bi_valid |-> bi_may_o);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) p4_valid_q |-> $past(bi_next_o));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(bi_wait_o && bi_req_valid_o));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    p4_valid_q |-> !(|(p4_write & ~(p4_live_q | sweep_change))));
@@ -1013,6 +1043,13 @@ module fb_sf_pipe
   cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_op && sweep_drain_bi);
 
   cover property (@(posedge clk_i) disable iff (!rst_ni) tracker_op && (replay == REPLAY_NO_BI));
+
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sweep_op && sweep_bi_wanted && !p4_bi_ok);
+
+  // the last free entry taken with the turn while the peer had an operation in P4
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+                  p4_bi_valid && !p4_yield_q && $past(peer_bi_next_i) &&
+                  ({1'b0, p4_bi_free_q} == bi_needed));
 
   // uncorrectable body error in a way that a transaction holds
   cover property (@(posedge clk_i) disable iff (!rst_ni)

@@ -23,6 +23,7 @@ module fb_sf_sweep
   output way_mask_t done_o,
   output logic complete_o,
   output way_mask_t flag_ways_o,  // ways with work that are busy
+  output logic bi_wanted_o,  // a back-invalidation is due, whether or not an entry is free
   output logic bi_valid_o,
   output way_t bi_way_o,
   output backinv_req_t bi_req_o
@@ -123,6 +124,7 @@ module fb_sf_sweep
   assign move_to_o = move ? move_target : '0;
   assign moved_o = move;
 
+  assign bi_wanted_o = valid_i && !move && (|choice);
   assign pick = (valid_i && bi_free_i && !move) ? choice : '0;
   assign bi_valid_o = |pick;
   assign drain_bi_o = bi_valid_o && (|drain_ready);
@@ -231,6 +233,7 @@ module fb_sf_sweep
     if (valid_i && !$isunknown({drain_ready, offline_ready, bi_free_i, free_i, body_err_i})) begin
       assert ($onehot0(choice));
       assert (!bi_valid_o || bi_free_i);
+      assert (bi_valid_o == (bi_wanted_o && bi_free_i));
       assert (!(move && bi_valid_o));
       assert ($onehot0(move_to_o));
       assert (!move || $onehot(move_from));
