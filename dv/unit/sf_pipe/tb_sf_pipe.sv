@@ -63,6 +63,13 @@ module tb_sf_pipe;
   snoop_job_t snoop_job_o;
   logic [BiW:0] bi_free_count_i = BiEntries;
   logic peer_bi_valid_i = 1'b0;
+  logic peer_bi_may_i = 1'b0;
+  logic peer_bi_next_i = 1'b0;
+  logic bi_turn_i = 1'b1;
+  logic bi_turn_wait_i = 1'b0;
+  logic bi_may_o;
+  logic bi_next_o;
+  logic bi_wait_o;
   logic bi_req_valid_o;
   backinv_req_t bi_req_o;
   logic [BiEntries-1:0] bi_line_valid_i = '0;
@@ -132,6 +139,13 @@ module tb_sf_pipe;
     .snoop_job_o(snoop_job_o),
     .bi_free_count_i(bi_free_count_i),
     .peer_bi_valid_i(peer_bi_valid_i),
+    .peer_bi_may_i(peer_bi_may_i),
+    .peer_bi_next_i(peer_bi_next_i),
+    .bi_turn_i(bi_turn_i),
+    .bi_turn_wait_i(bi_turn_wait_i),
+    .bi_may_o(bi_may_o),
+    .bi_next_o(bi_next_o),
+    .bi_wait_o(bi_wait_o),
     .bi_req_valid_o(bi_req_valid_o),
     .bi_req_o(bi_req_o),
     .bi_line_valid_i(bi_line_valid_i),
@@ -327,8 +341,9 @@ module tb_sf_pipe;
   agent_mask_t expect_bi_holders;
   txn_c expect_bi_txn;
   int unsigned peer_bi_sent = 0;
+  logic peer_bi_send = 1'b0;  // the other pipe's request of the next cycle
   int unsigned peer_bi_percent = 0;  // how often the other pipe sends a request it may send
-  logic peer_bi_legal = 1'b0;  // the other pipe saw a free entry and no request in the last cycle
+  logic peer_bi_legal = 1'b0;  // the other pipe's P4 operation has an entry under its rule
 
   // Exclusive monitors, kept as fb_atomic keeps them from the pipe's updates
   logic monitor_valid[NumAgents];
@@ -407,10 +422,19 @@ module tb_sf_pipe;
   backinv_req_t s_bi;
   int unsigned s_bi_free;
   logic s_peer_bi_valid;
+  logic s_peer_bi_may;
+  logic s_peer_bi_next;
+  logic s_bi_turn;
+  logic s_bi_turn_wait;
+  logic s_bi_may;
+  logic s_bi_next;
+  logic s_bi_wait;
   int unsigned last_bi_free;  // the samples of the cycle before
-  int unsigned older_bi_free;  // and of the one before that
-  int unsigned last_bi_sent;  // requests of both pipes
   logic last_peer_bi_valid;
+  logic last_peer_bi_may;
+  logic last_bi_yield;  // leave one entry to the other pipe
+  logic last_bi_may;
+  logic last_no_bi;  // a lookup replayed for want of an entry
   logic last_bi_valid;
   logic s_victim_valid;
   line_t s_victim_line;
@@ -916,10 +940,11 @@ module tb_sf_pipe;
         fail($sformatf("slot %0d replayed as all busy with free way %0d", txn.slot, lowest(fewest)));
       REPLAY_NO_BI: begin
         // The count is read at P3. Own requests leaving P5 in that cycle and this one, the
-        // other pipe's in that cycle and, if the count before let it, one assumed in this one
-        // take entries, and pipe 1 leaves one for pipe 0.
-        if (last_bi_free >= PipeIndex + 1 + (last_bi_valid ? 1 : 0) + (s_bi_valid ? 1 : 0) +
-                            (last_peer_bi_valid ? 1 : 0) + (older_bi_free >= 2 - PipeIndex ? 1 : 0))
+        // other pipe's in that cycle and the one its P4 operation of that cycle may send take
+        // entries, and without the turn the pipe leaves one to the other pipe.
+        if (last_bi_free >= 1 + (last_bi_valid ? 1 : 0) + (s_bi_valid ? 1 : 0) +
+                            (last_peer_bi_valid ? 1 : 0) + (last_peer_bi_may ? 1 : 0) +
+                            (last_bi_yield ? 1 : 0))
           fail($sformatf("slot %0d replayed for lack of a back-invalidation entry", txn.slot));
         if ((fewest & ~valid_ways(set)) != '0)
           fail($sformatf("slot %0d replayed for a victim while an invalid way was free", txn.slot));
@@ -1410,6 +1435,13 @@ module tb_sf_pipe;
     s_bi = bi_req_o;
     s_bi_free = bi_free_count_i;
     s_peer_bi_valid = peer_bi_valid_i;
+    s_peer_bi_may = peer_bi_may_i;
+    s_peer_bi_next = peer_bi_next_i;
+    s_bi_turn = bi_turn_i;
+    s_bi_turn_wait = bi_turn_wait_i;
+    s_bi_may = bi_may_o;
+    s_bi_next = bi_next_o;
+    s_bi_wait = bi_wait_o;
     s_victim_valid = victim_query_valid_o;
     s_victim_line = victim_query_line_o;
     s_p5_valid = p5_victim_valid_o;
@@ -1530,9 +1562,12 @@ module tb_sf_pipe;
     end
 
     advance_txns();
-    older_bi_free = last_bi_free;
     last_bi_free = s_bi_free;
     last_peer_bi_valid = s_peer_bi_valid;
+    last_peer_bi_may = s_peer_bi_may;
+    last_bi_yield = !s_bi_turn && (s_bi_turn_wait || s_peer_bi_next);
+    last_bi_may = s_bi_may;
+    last_no_bi = s_result_valid && s_result.replay == REPLAY_NO_BI;
     last_bi_valid = s_bi_valid;
     drive();
   endfunction
@@ -1903,10 +1938,16 @@ module tb_sf_pipe;
       bi_used++;
       start_backinv(s_bi.line);
     end
-    // The other pipe decides on the count of the cycle before, as the pipe does, and is taken as
-    // counting every request of both pipes in that cycle and this one
-    peer_bi_legal = free_before >= 1 + needed && last_bi_free >= 2 + last_bi_sent + needed;
-    last_bi_sent = needed;
+    if (s_bi_valid && !last_bi_may) fail("back-invalidation request that was not announced a cycle before");
+    if (last_no_bi && !s_bi_wait) fail("lookup replayed for want of an entry, but the pipe does not wait");
+    if (s_bi_wait && s_bi_valid) fail("the pipe waits for an entry in the cycle it sends a request");
+
+    // The other pipe's P4 operation of the next cycle decides on the count of this one, by the
+    // rule of the pipe with the roles swapped. Its request of the next cycle is already known.
+    peer_bi_legal = s_peer_bi_next &&
+                    s_bi_free >= 1 + (s_peer_bi_valid ? 1 : 0) + (peer_bi_send ? 1 : 0) +
+                                 (s_bi_valid ? 1 : 0) + (s_bi_may ? 1 : 0) +
+                                 (s_bi_turn && (s_bi_turn_wait || s_bi_next) ? 1 : 0);
     expect_bi = 1'b0;
     expect_bi_txn = null;
   endfunction
@@ -2321,7 +2362,17 @@ module tb_sf_pipe;
 
     bi_free_count_i = (BiW + 1)'(BiEntries - bi_used);
     if (bi_squeeze && bi_free_count_i > 1) bi_free_count_i = (BiW + 1)'($urandom_range(1));
-    peer_bi_valid_i = peer_bi_legal && ($urandom_range(99) < peer_bi_percent);
+    peer_bi_valid_i = peer_bi_send;
+    peer_bi_may_i = peer_bi_legal;
+    peer_bi_send = peer_bi_legal && ($urandom_range(99) < peer_bi_percent);
+    peer_bi_next_i = (peer_bi_percent != 0) && ($urandom_range(99) < 50);
+    if (peer_bi_percent == 0) begin
+      bi_turn_i = 1'b1;
+      bi_turn_wait_i = 1'b0;
+    end else begin
+      if ($urandom_range(99) < 2) bi_turn_i = !bi_turn_i;
+      if ($urandom_range(99) < 4) bi_turn_wait_i = !bi_turn_wait_i;
+    end
     bi_line_valid_i = '0;
     foreach (bi_release_line[index]) begin
       bi_line_valid_i[index] = 1'b1;
@@ -2640,7 +2691,7 @@ module tb_sf_pipe;
   task automatic test_bi_full();
     set_t sets[2];
     for (int round = 0; round < 24; round++) begin
-      int unsigned spare = 2 + round % 3;
+      int unsigned spare = 1 + round % 3;
       sets[0] = make_set(70 + round, round % BanksPerPipe);
       sets[1] = make_set(70 + round, (round + 1 + round / 8) % BanksPerPipe);
       foreach (sets[index]) begin
