@@ -121,10 +121,11 @@ module fb_sf_pipe
   way_mask_t p4_other_q;
   way_mask_t p4_blocked_q;
   logic p4_lost_q;
-  logic [BiW:0] p4_bi_free_q;  // free count read at P3
-  logic p4_peer_bi_q;  // peer request sent while this op was in P3
-  logic p4_peer_may_q;  // peer may send while this op is in P4
-  logic p4_yield_q;  // leave one entry to the peer for its P4 operation or its wait
+  logic bi_yield;  // leave one entry to the peer for its P4 operation or its wait
+  logic [BiW+1:0] bi_taken;
+  logic p4_bi_one_q;  // an entry is left beyond those counted at P3
+  logic p4_bi_two_q;  // and one more for the request that leaves P5 now
+  logic p4_bi_last_q;  // the turn is held and the peer has an operation in P4
   logic p4_mig_enable_q;
   logic [1:0] p4_mig_threshold_q;
   plru_t p4_plru;  // end-of-cycle result
@@ -133,7 +134,6 @@ module fb_sf_pipe
   logic p4_bi_valid;
   tag_t p4_bi_tag;
   logic p4_bi_ok;
-  logic [BiW+1:0] bi_needed;
 
   // P5 write and P6
   set_t p5_set_q;
@@ -425,10 +425,9 @@ module fb_sf_pipe
     p4_set_q     <= p3_set_q;
     p4_live_q    <= p3_live_q;
     p4_armed_q   <= p3_armed;
-    p4_bi_free_q <= bi_free_count_i;
-    p4_peer_bi_q <= peer_bi_valid_i;
-    p4_peer_may_q <= peer_bi_may_i;
-    p4_yield_q   <= !bi_turn_i && (bi_turn_wait_i || peer_bi_next_i);
+    p4_bi_one_q  <= ({1'b0, bi_free_count_i} >= bi_taken);
+    p4_bi_two_q  <= ({1'b0, bi_free_count_i} > bi_taken);
+    p4_bi_last_q <= bi_turn_i && peer_bi_next_i;
     p4_mig_enable_q    <= cfg_i.migratory_enable;
     p4_mig_threshold_q <= cfg_i.migratory_threshold;
   end
@@ -693,14 +692,16 @@ module fb_sf_pipe
   );
 
   // Back-invalidation entry
-  // The count was registered at P3 and the request chosen now leaves P5 in the next cycle. The
-  // peer's request of this cycle is not known in time, so it counts when the peer's P4 operation
-  // of the P3 cycle had an entry. The peer's operation in P4 now may send in the same cycle as
-  // this one, so the pipe without the turn leaves it one entry, and one for a waiting turn.
-  assign bi_needed = (BiW + 2)'(1) + (BiW + 2)'(p4_yield_q) + (BiW + 2)'(p6_bi_valid_q) +
-                     (BiW + 2)'(p5_bi_valid) + (BiW + 2)'(p4_peer_bi_q) +
-                     (BiW + 2)'(p4_peer_may_q);
-  assign p4_bi_ok = ({1'b0, p4_bi_free_q} >= bi_needed);
+  // The count is compared at P3 and the request chosen at P4 leaves P5 one cycle later. The
+  // requests of both pipes leaving P5 in the P3 cycle count as taken, and so does the peer's of
+  // the P4 cycle, which is not known in time and counts when the peer's P4 operation of the P3
+  // cycle had an entry. The peer's operation in P4 with this one may send in the same cycle, so
+  // the pipe without the turn leaves it one entry, and one for a waiting turn. The own request
+  // leaving P5 in the P4 cycle only selects between the two compares.
+  assign bi_yield = !bi_turn_i && (bi_turn_wait_i || peer_bi_next_i);
+  assign bi_taken = (BiW + 2)'(1) + (BiW + 2)'(bi_yield) + (BiW + 2)'(p5_bi_valid) +
+                    (BiW + 2)'(peer_bi_valid_i) + (BiW + 2)'(peer_bi_may_i);
+  assign p4_bi_ok = p5_bi_valid ? p4_bi_two_q : p4_bi_one_q;
   assign bi_may_o = p4_valid_q && p4_bi_ok;
   assign bi_next_o = p3_valid_q;
 
@@ -1048,8 +1049,7 @@ module fb_sf_pipe
 
   // the last free entry taken with the turn while the peer had an operation in P4
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-                  p4_bi_valid && !p4_yield_q && $past(peer_bi_next_i) &&
-                  ({1'b0, p4_bi_free_q} == bi_needed));
+                  p4_bi_valid && p4_bi_last_q && !p5_bi_valid && !p4_bi_two_q);
 
   // uncorrectable body error in a way that a transaction holds
   cover property (@(posedge clk_i) disable iff (!rst_ni)
