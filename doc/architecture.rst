@@ -282,16 +282,26 @@ Stalls and bypasses are exactly these.
 * A lookup is replayed when its line was victimized by an operation one to four
   cycles ahead, when its line has a valid back-invalidation entry at P2, when
   every candidate way is busy or excluded, or when ``fb_backinv`` has no free
-  entry for a needed back-invalidation. The free count of ``fb_backinv`` is
-  registered at P3 and the request leaves P5 two cycles after that read. The
+  entry for a needed back-invalidation. Each pipe compares the free count of
+  ``fb_backinv`` at P3, and its request leaves P5 two cycles later. The
   pipe's own requests sent from P5 in the P3 and the P4 cycle count as taken,
   and so does the other pipe's request of the P3 cycle. The other pipe's
-  request of the P4 cycle is not known in time. It is counted whenever the
-  count of the cycle before P3, on which the other pipe decided, showed the
-  fewest free entries that the other pipe sends on (one for pipe 0, two for
-  pipe 1).
-  Pipe 0 needs one more free entry than that, and pipe 1 two, because
-  ``fb_backinv`` serves pipe 0 first when both send in one cycle. The tracker
+  request of the P4 cycle is not known in time, so each pipe flags from P4
+  whether its operation there has an entry (``bi_may_o``), and the other pipe
+  counts one request whenever the flag was set in the P3 cycle of its own
+  operation. Both pipes can also send in the same cycle, and one of them
+  holds the turn. The holder needs one free entry beyond those counted. The
+  other pipe needs two while the holder has an operation in P3 or waits, and
+  one otherwise. The compares for one and for two entries are registered at
+  P3, and P4 only chooses between them by whether its own request leaves P5
+  in that cycle. The table is therefore never over-allocated. A pipe waits
+  from the P4 cycle in which a lookup or a sweep operation found no entry
+  until it next sends a request, even when the operation that waited has been
+  served in the meantime. ``fb_backinv`` keeps the turn in a register and
+  passes it to a waiting pipe whenever the holder does not wait. A waiting
+  pipe therefore gets the turn at once, or after the holder's next request
+  when the holder waits too, and keeps it while it waits, so the next entry
+  that frees is left to it. The tracker
   reissues a replay on the high-priority port once the cause may have cleared.
   A lookup whose line was victimized waits for the release of that
   back-invalidation. A lookup that found every candidate busy, or no free
@@ -442,7 +452,9 @@ Back-invalidation and sweeps
 A back-invalidation entry takes a line, a target set and a reason
 (``bi_reason_e``). It sends SNP_CLEAN_INVALID through ``fb_snoop``, collects
 dirty data into its own slot, writes it with the byte enables as strobes, and
-frees after both W beats are accepted.
+frees after both W beats are accepted. The two pipes share the entries by the
+rule and the turn given in the SF pipe section, and ``fb_backinv`` keeps the free
+count and the turn in registers.
 
 The entry decodes the address map for every line it takes. A remote line never
 uses the memory interface. Once its snoops are in, the entry sends the socket

@@ -355,11 +355,10 @@ TB-2 is a finding of the layout flow itself, from the release run of the SF pipe
      - data corruption, or a hang of requests waiting on the P5 victim
      - The free count is registered at P3. The requests that the pipe sends
        from P5 in the P3 and the P4 cycle, the other pipe's request of the P3
-       cycle and, when the count of the cycle before P3 allowed it, one
-       assumed request of the other pipe in the P4 cycle, sweep removals
-       included, count as taken. Pipe 0 needs one free entry more
-       than that and pipe 1 two, because fb_backinv serves pipe 0 first when
-       both send in one cycle.
+       cycle and the request that the other pipe's P4 operation of the P3
+       cycle flagged, sweep removals included, count as taken. The pipe with
+       the turn needs one free entry more than that, and the other pipe two
+       while the holder has an operation in P3 or waits for an entry.
      - top_backinv_table_full (24 misses on two full sets of dirty lines with
        W held, the sets in both pipes and then in one)
      - passed. In each round 16 back-invalidations were taken and 8 misses

@@ -708,10 +708,11 @@ registered in the RTL:
 - ``fb_sf_pipe`` has a hold register per source in front of P0, so every ready comes from a
   register, and the operations of the tracker's issue ports are captured there before the choice.
   It reports the lookup of an admitted request as taken from a register. The
-  back-invalidation free count and the peer's request are registered at P3, and the migratory
+  back-invalidation free count is compared at P3 with the requests, the peer's flags and the turn, and P4 only
+  selects between the two registered results. The migratory
   settings are registered into P4. The sweep results leave from P5.
 - ``fb_mem_if`` and ``fb_databuf`` take their write, W and atomic ports through queues or buffers
-  whose ready comes from registers. ``fb_backinv`` keeps its free count in a register.
+  whose ready comes from registers. ``fb_backinv`` keeps its free count and the turn in registers.
 
 The paths with the least margin are these. They are where a change will show first.
 
