@@ -86,8 +86,7 @@ module fb_sf_history
   output dir_entry_t [SfWays-1:0] p5_entries_o,
   output logic p5_plru_write_o,
   output plru_t p5_plru_o,
-  output logic p5_tag_lost_o,
-  output logic p6_bi_valid_o  // a back-invalidation left P5 in the last cycle
+  output logic p5_tag_lost_o
 );
 
   typedef dir_entry_t [SfWays-1:0] set_entries_t;
@@ -238,7 +237,6 @@ module fb_sf_history
   assign p5_plru_write_o = p5_plru_write_q;
   assign p5_plru_o = p5_plru_q;
   assign p5_tag_lost_o = p5_tag_lost_q;
-  assign p6_bi_valid_o = p6_bi_valid_q;
 
   // ==========================================================================
   // P3 ENTRY BYPASS

@@ -147,7 +147,6 @@ module fb_sf_pipe
   line_t p5_bi_line;
   logic p5_write;
   bank_t p5_bank;
-  logic p6_bi_valid_q;
 
   // ==========================================================================
   // P0 TO P2
@@ -809,8 +808,7 @@ module fb_sf_pipe
     .p5_entries_o      (p5_entries_q),
     .p5_plru_write_o   (p5_plru_write_q),
     .p5_plru_o         (p5_plru_q),
-    .p5_tag_lost_o     (p5_tag_lost_q),
-    .p6_bi_valid_o     (p6_bi_valid_q)
+    .p5_tag_lost_o     (p5_tag_lost_q)
   );
 
   // Back-invalidation, sent from P5
