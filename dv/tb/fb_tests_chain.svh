@@ -197,7 +197,7 @@ class fb_tests_chain extends fb_tests_race;
   endtask
 
   // Sixteen victims whose owners answer late hold every back-invalidation entry. The Small build needs two sets,
-  // and both are kept on one pipe, because misses waiting on both pipes left the last two entries unused.
+  // both on one pipe.
   task automatic fill_backinv(int unsigned tag_base, int unsigned first_set);
     int count = int'(BiEntries);
     int unsigned seen;
