@@ -20,6 +20,40 @@ Verilator under ``make test-verilator``. A test passes when the simulator
 exits 0 and the log holds ``TEST PASSED: <name>``. Tests that fail for a known
 reason are listed in ``dv/tests/known_issues.txt`` and keep running.
 
+Each line of the known-issues list is one entry, and its first word gives the
+kind:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Line
+     - Read by
+   * - ``test <name> <simulator> <build> "<pattern>" <reason>``
+     - ``scripts/run_tests.py``
+   * - ``note <name> <reason>``, a weakness that no test shows
+     - nobody, it is kept for the record
+   * - ``cover <point> <reason>``, a cover point left at zero
+     - ``scripts/coverage.py``
+   * - ``coverage <coverage-line|coverage-branch|coverage-cover-points> <reason>``
+     - ``scripts/coverage.py``
+   * - ``mutant <id> <reason>``, a row of the mutant table that survives
+     - ``scripts/mutants.py``
+
+A test entry holds for one simulator and one build. The simulator is
+``simulator`` for the runs of ``make test`` and ``make mutants``, and
+``verilator`` for those of ``make test-verilator`` and ``make coverage``. The
+build (``large`` or ``small``) must be the one the test runs in. A test that
+fails in both simulators has two entries. The pattern is a Python regular
+expression in double quotes, and it must match the first failure line of the
+log: the first line that starts with ``TEST FAILED``, ``FAIL``, ``ERROR`` or
+``FATAL``, with or without a ``%``. A listed test counts as a known failure
+only when it fails and that line matches, and it is then printed on a line of
+its own starting with ``KNOWN``. A listed test that fails in any other way, or
+that passes, counts as failed, so a stale entry fails the run until it is taken
+off. An entry that names no test, names the wrong build or cannot be read fails
+the run as well. ``make mutants`` runs its tests without the list.
+
 Top-level testbench
 -------------------
 
@@ -2001,8 +2035,8 @@ test. ``scripts/coverage.py`` reads them from the merged data file, because
 count, the testbench's first and then any cover property from the RTL's
 assertion sections, and fails the run for a point at zero unless that point is
 listed with its reason. The list is either ``dv/coverage/exclusions.txt``, as
-a line ``cover <point> <reason>``, or ``dv/tests/known_issues.txt`` under the
-point's name as printed. Runs that collect no coverage print the points that a
+a line ``cover <point> <reason>``, or ``dv/tests/known_issues.txt`` as an entry
+of kind ``cover`` under the point's name as printed. Runs that collect no coverage print the points that a
 test reached in one ``COVER:`` line of the log.
 
 Coverage results

@@ -8,6 +8,8 @@ import os
 import subprocess
 import sys
 
+import run_tests
+
 POINT_KINDS = ("line", "branch")
 COVER_PAGES = ("v_user", "v_covergroup")
 
@@ -141,11 +143,9 @@ def source_lines(text, default):
 
 
 def read_known(path):
-    """First words of the known-issues list: test names, coverage shortfalls and cover point labels."""
-    if not os.path.exists(path):
-        return set()
-    with open(path) as handle:
-        return {line.split()[0] for line in handle if line.split() and not line.startswith("#")}
+    """Cover points (kind cover) and coverage shortfalls (kind coverage) of the known-issues list."""
+    entries, errors = run_tests.read_known(path)
+    return {entry["name"] for entry in entries if entry["kind"] in ("cover", "coverage")}, errors
 
 
 # REPORT
@@ -163,7 +163,8 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--min", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--known", default="dv/tests/known_issues.txt",
-                        help="coverage-line, coverage-branch and coverage-cover-points listed here are known issues")
+                        help="cover points and coverage shortfalls (coverage-line, coverage-branch, "
+                             "coverage-cover-points) listed here are known issues")
     args = parser.parse_args()
     root = os.getcwd()
     problems = []
@@ -291,7 +292,8 @@ def main():
             print(f"coverage: note, exclusion {row['where']} matches no coverage point")
 
     # Cover points, from the testbench and from the RTL's assertion sections
-    known = read_known(args.known)
+    known, errors = read_known(args.known)
+    problems += errors
     if covers:
         missed = []
         print(f"{'cover point':58s} {'source':24s} {'hits':>9s}")

@@ -9,6 +9,8 @@ import shutil
 import subprocess
 import sys
 
+import run_tests
+
 TABLE = "dv/mutants/table.md"
 ENABLED = "dv/mutants/enabled.txt"
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "test", "waiver", "result"]
@@ -369,15 +371,12 @@ def run(args):
 
         outcomes = list(pool.map(one, chosen))
 
-    known = {}
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            for line in handle:
-                words = line.split(None, 1)
-                if words and not words[0].startswith("#"):
-                    known[words[0]] = words[1].strip() if len(words) > 1 else ""
+    entries, errors = run_tests.read_known(args.known)
+    for error in errors:
+        print(f"mutants: {error}", file=sys.stderr)
+    unresolved = len(errors)
+    known = {entry["name"]: entry["reason"] for entry in entries if entry["kind"] == "mutant"}
     counts = {}
-    unresolved = 0
     for row, verdict, reason in outcomes:
         if verdict == "survived" and row["waiver"]:
             verdict = "waived"
@@ -422,7 +421,7 @@ def main():
     run_parser.add_argument("--record", action="store_true", help="write each row's verdict into the table")
     run_parser.add_argument("--only", default="", help="run the rows whose id or unit matches this expression")
     run_parser.add_argument("--known", default="dv/tests/known_issues.txt",
-                            help="rows listed here by id are reported as known issues")
+                            help="rows listed here as kind mutant, by id, are reported as known issues")
 
     args = parser.parse_args()
     args.out = os.path.abspath(args.out)

@@ -17,6 +17,8 @@ PASS_LINE = re.compile(r"^\s*(TEST PASSED: (?P<name>\S+)|PASS(ED)?\b)")
 FAIL_LINE = re.compile(r"^\s*(TEST FAILED\b|FAIL(ED)?\b)")
 # Verilator goes on after an assertion error below its error limit and still exits 0
 ERROR_LINE = re.compile(r"%(Error|Fatal)\b")
+# The first line that reports a failure is what a known-issue entry is matched against
+REPORT_LINE = re.compile(r"^\s*%?(ERROR|Error|FATAL|Fatal)\b")
 MODULE_LINE = re.compile(r"^\s*module\s+(tb\w*)\b", re.MULTILINE)
 INITIAL_WORD = re.compile(r"^\+initial=(?P<kind>\w+)$")
 
@@ -46,6 +48,8 @@ class Result:
     reason: str = ""
     seconds: float = 0.0
     log: str = ""
+    first_failure: str = ""
+    build: str = ""
 
 
 # TEST DISCOVERY
@@ -240,34 +244,93 @@ def run(args, test):
         return Result(test.name, "timeout", f"wall-clock time-out after {args.timeout} s", seconds, log_path)
 
     passed, failed = False, False
+    first_failure = ""
     with open(log_path, errors="replace") as log:
+        next(log, None)  # the command
         for line in log:
             match = PASS_LINE.match(line)
             if match and match.group("name") in (None, test.name):
                 passed = True
             if FAIL_LINE.match(line) or ERROR_LINE.search(line):
                 failed = True
+            if not first_failure and (FAIL_LINE.match(line) or ERROR_LINE.search(line) or REPORT_LINE.match(line)):
+                first_failure = line.strip()
     if code != 0:
-        return Result(test.name, "fail", f"simulator exit {code}", seconds, log_path)
+        return Result(test.name, "fail", f"simulator exit {code}", seconds, log_path, first_failure)
     if failed:
-        return Result(test.name, "fail", "failure line in log", seconds, log_path)
+        return Result(test.name, "fail", "failure line in log", seconds, log_path, first_failure)
     if not passed:
-        return Result(test.name, "fail", "no pass line in log", seconds, log_path)
+        return Result(test.name, "fail", "no pass line in log", seconds, log_path, first_failure)
     return Result(test.name, "pass", "", seconds, log_path)
 
 
 # SUMMARY
 
-def load_known(path):
-    known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    name, _, reason = line.partition(" ")
-                    known[name] = reason.strip()
-    return known
+KNOWN_KINDS = ("test", "note", "cover", "coverage", "mutant")
+SIMULATORS = ("simulator", "verilator")
+BUILDS = ("large", "small")
+KNOWN_TEST = re.compile(r'^test\s+(?P<name>\S+)\s+(?P<simulator>\S+)\s+(?P<build>\S+)\s+'
+                        r'"(?P<pattern>(?:[^"\\]|\\.)*)"\s+(?P<reason>\S.*)$')
+
+
+def read_known(path):
+    """Entries of the known-issues list and the lines it could not read. A test entry is
+    test NAME SIMULATOR BUILD "PATTERN" REASON, every other kind is KIND NAME REASON."""
+    entries, errors = [], []
+    if not os.path.exists(path):
+        return entries, [f"{path} not found"]
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.strip()
+            if not line:
+                continue
+            where = f"{os.path.relpath(path)}:{number}"
+            kind = line.split()[0]
+            if kind == "test":
+                match = KNOWN_TEST.match(line)
+                if not match:
+                    errors.append(f"{where}: a test entry needs a name, a simulator, a build, a quoted pattern "
+                                  "and a reason")
+                    continue
+                entry = match.groupdict()
+                pattern = entry["pattern"].replace('\\"', '"')
+                try:
+                    entry["regex"] = re.compile(pattern)
+                except re.error as error:
+                    errors.append(f"{where}: cannot read the pattern: {error}")
+                    continue
+                if entry["simulator"] not in SIMULATORS or entry["build"] not in BUILDS:
+                    errors.append(f"{where}: the simulator is one of {', '.join(SIMULATORS)} and the build one "
+                                  f"of {', '.join(BUILDS)}")
+                    continue
+            elif kind in KNOWN_KINDS:
+                words = line.split(None, 2)
+                if len(words) < 3:
+                    errors.append(f"{where}: a {kind} entry needs a name and a reason")
+                    continue
+                entry = {"name": words[1], "reason": words[2]}
+            else:
+                errors.append(f"{where}: unknown kind '{kind}', expected one of {', '.join(KNOWN_KINDS)}")
+                continue
+            entry["kind"] = kind
+            entry["where"] = where
+            entries.append(entry)
+    return entries, errors
+
+
+def build_of(bench, rtl):
+    if "+define+FB_BUILD_SMALL" in bench.sources or os.path.basename(rtl) == "fb_small.f":
+        return "small"
+    return "large"
+
+
+def simulator_of(args):
+    """make test-verilator and make coverage build with Verilator, make test and make mutants with the
+    simulator of tools/."""
+    if args.simulator:
+        return args.simulator
+    words = shlex.split(args.build) if args.build else []
+    return "verilator" if words and os.path.basename(words[0]) == "verilator" else "simulator"
 
 
 def main():
@@ -292,6 +355,9 @@ def main():
                         help="a further top-level bench, its file list, test list and C model files (a glob)")
     parser.add_argument("--no-top", action="store_true", help="unit tests only")
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--simulator", choices=SIMULATORS, default="",
+                        help="the known issues of this simulator apply, by default verilator if the build "
+                             "command runs verilator and simulator otherwise")
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--json", default="", help="write the results here")
     parser.add_argument("--list", action="store_true", help="list the tests and stop")
@@ -305,6 +371,7 @@ def main():
     os.chdir(args.root)
 
     tests, missing = discover(args)
+    discovered = {test.name: build_of(test.bench, args.rtl) for test in tests}
     if args.no_top:
         extra = [spec.split(":")[0] for spec in args.bench]
         missing = [result for result in missing if result.name not in ["top_level"] + extra]
@@ -339,33 +406,57 @@ def main():
         results = [future.result() for future in runs]
     results = missing + results
 
-    known = load_known(known_path)
+    # A listed test must fail in this simulator and build with a first failure line that matches its
+    # entry. Any other failure fails, and so does a listed test that passes.
+    simulator = simulator_of(args)
+    entries, problems = read_known(known_path)
+    known = {}
+    for entry in entries:
+        if entry["kind"] != "test":
+            continue
+        if entry["name"] not in discovered:
+            problems.append(f"{entry['where']}: {entry['name']} is not a test")
+        elif entry["build"] != discovered[entry["name"]]:
+            problems.append(f"{entry['where']}: {entry['name']} runs in the {discovered[entry['name']]} build")
+        elif entry["simulator"] != simulator:
+            continue
+        elif entry["name"] in known:
+            problems.append(f"{entry['where']}: {entry['name']} is listed twice for {simulator}")
+        else:
+            known[entry["name"]] = entry
+
     passed = failed = known_failing = 0
-    now_passing = []
     for result in results:
-        listed = result.name in known
-        if result.status == "pass":
+        entry = known.get(result.name)
+        if result.name in discovered:
+            result.build = discovered[result.name]
+        if entry and result.status == "pass":
+            failed += 1
+            print(f"STALE  {result.name:32s} passed, but {entry['where']} lists it as failing in {simulator}")
+        elif result.status == "pass":
             passed += 1
             print(f"PASS   {result.name:32s} {result.seconds:7.1f} s")
-            if listed:
-                now_passing.append(result.name)
-        elif listed:
+        elif entry and result.status == "fail" and entry["regex"].search(result.first_failure):
             known_failing += 1
-            print(f"KNOWN  {result.name:32s} {result.reason} ({known[result.name]})")
+            print(f"KNOWN  {result.name:32s} {result.first_failure} ({entry['where']})")
         else:
             failed += 1
             where = f", log {os.path.relpath(result.log)}" if result.log else ""
             print(f"FAIL   {result.name:32s} {result.status}: {result.reason}{where}")
+            if result.first_failure:
+                print(f"       {result.first_failure}")
+            if entry:
+                print(f"       not the failure listed at {entry['where']}")
 
     if args.json:
         with open(args.json, "w") as handle:
             json.dump([result.__dict__ for result in results], handle, indent=1)
 
-    print(f"known issues: {known_failing} failing as listed")
-    if now_passing:
-        print(f"known issues now passing, to be taken off the list: {' '.join(now_passing)}")
+    for problem in problems:
+        print(f"known issues: FAILED, {problem}")
+    print(f"known issues: {known_failing} failing as listed for {simulator}")
     print(f"{passed} passed, {failed} failed")
-    return 1 if failed or not results else 0
+    return 1 if failed or problems or not results else 0
 
 
 if __name__ == "__main__":
