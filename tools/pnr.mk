@@ -75,6 +75,7 @@ pnr-layout-%:
 	@$(call SYNTH_RUN,$*,$(SYNTH_FILES),$(SYNTH_UNIT_SDC),$(PNR_DIR)/$*/synth) \
 	  -stages $(abspath $(PNR_DIR)/$*/eq/in/stages) > $(PNR_DIR)/$*/synth/synth.log 2>&1 || \
 	  { tail -5 $(PNR_DIR)/$*/synth/synth.log >&2; exit 1; }
+	@$(call SYNTH_CHECK_VERDICT,$(PNR_DIR)/$*/synth,$*)
 	@$(call PNR_REF,$*) > $(PNR_DIR)/$*/eq/ref.log 2>&1 || \
 	  { tail -5 $(PNR_DIR)/$*/eq/ref.log >&2; exit 1; }
 	@echo "pnr: $*, layout on $(PNR_CORES) cores, log in $(PNR_DIR)/$*/flow.log"

@@ -47,12 +47,19 @@ SYNTH_RUN = gatesyn tools/synth.tcl -top $(1) -f $(2) -sdc $(3) -out $(4) \
 SYNTH_VERDICT = grep -q '^timing: met$$' $(1)/summary.txt || \
   { echo "$(2): timing missed or not measured, see $(1)" >&2; exit 1; }
 
+# A unit with a check file must leave its summary line with no fault. A missing line fails as well,
+# because a budget of syn/unit.sdc rests on it.
+# $(1) folder of the run, $(2) unit
+SYNTH_CHECK_VERDICT = $(if $(SYNTH_CHECK_$(2)),grep -q '^netlist check $(SYNTH_CHECK_$(2)): 0 faults' \
+  $(1)/summary.txt || { echo "$(2): netlist check failed or did not run (see $(1)/check.txt)" >&2; exit 1; },true)
+
 # A unit border cannot hold a path without a register, and a summary without the count fails too
 SYNTH_UNIT_VERDICT = $(call SYNTH_VERDICT,$(1),$(2)); \
   grep -q '^paths through the unit without a register: 0$$' $(1)/summary.txt || \
   { echo "$(2): paths through the unit without a register, or none counted, see $(1)" >&2; exit 1; }; \
   ! grep -q '^netlist check .*: [1-9][0-9]* faults' $(1)/summary.txt || \
-  { echo "$(2): netlist check failed, see $(1)/check.txt" >&2; exit 1; }
+  { echo "$(2): netlist check failed, see $(1)/check.txt" >&2; exit 1; }; \
+  $(call SYNTH_CHECK_VERDICT,$(1),$(2))
 
 # Each build has its own unit folders
 SYNTH_UNIT_DIR = $(SYNTH_DIR)/unit/$(SYNTH_BUILD)
@@ -88,14 +95,14 @@ synth-unit: $(addprefix synth-unit-,$(UNIT))
 
 synth-units: $(addprefix synth-unit-,$(SYNTH_UNITS))
 	@echo "synth-units: $(SYNTH_BUILD) build"
-	@failed=0; \
-	for unit in $(SYNTH_UNITS); do \
+	@for unit in $(SYNTH_UNITS); do \
 	  summary=$(SYNTH_UNIT_DIR)/$$unit/summary.txt; \
 	  verdict=$$(grep -h '^timing:' $$summary 2>/dev/null || echo 'timing: no summary'); \
 	  through=$$(grep -h '^paths through the unit without a register:' $$summary 2>/dev/null || \
 	    echo 'paths through the unit without a register: not counted'); \
-	  printf '%-16s %-22s %s\n' $$unit "$$verdict" "$$through"; \
-	  test "$$verdict" = 'timing: met' || failed=1; \
-	  test "$$through" = 'paths through the unit without a register: 0' || failed=1; \
-	done; \
+	  check=$$(grep -h '^netlist check' $$summary 2>/dev/null | sed 's/, see check.txt$$//' || echo 'no netlist check'); \
+	  printf '%-16s %-22s %-48s %s\n' $$unit "$$verdict" "$$through" "$$check"; \
+	done
+	@failed=0; \
+	$(foreach unit,$(SYNTH_UNITS),( $(call SYNTH_UNIT_VERDICT,$(SYNTH_UNIT_DIR)/$(unit),$(unit)) ) || failed=1;) \
 	exit $$failed
