@@ -37,7 +37,9 @@ file of the list and builds only what the top instantiates. ``make synth-unit UN
 one unit and ``make synth-units`` all nine, into ``build/synth/unit/<build>/<unit>``, and both take
 ``SYNTH_BUILD=small`` for the Small build. A unit run fails if it misses the clock, if it has a path
 from an input to an output without a register (listed in its summary and in ``through.txt``), or,
-for ``fb_cfg``, if a configuration output does not leave a register. The macro simulation models in
+for the four units of the registered-output check (see Port budgets), if that check finds a fault or
+leaves no result in the summary. The same check stops the layout run of such a unit before the
+router starts. The macro simulation models in
 ``rtl/macros/`` are never read. The macro Liberty files give times in ns and the standard cells in
 ps. The standard cells are read first, so ps is the unit. Every pin of an SF macro is driven from a
 register with only buffers on the way, so the macro setup of 0.050 ns, read as 50 ps, meets a whole
@@ -71,7 +73,7 @@ ports are named per unit in ``syn/unit.sdc``:
    * - ``fb_cfg``
      - APB (``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``, ``pstrb_i``,
        ``pprot_i``, ``prdata_o``, ``pready_o``, ``pslverr_o``), ``irq_o``, ``way_drained_o``,
-       ``way_power_good_i``
+       ``way_power_good_i``, ``link_remote_ready_i`` (``link_ready_i`` of the slice)
    * - ``fb_req_ingress``
      - ``req_valid_i``, ``req_flit_i``, ``req_credit_o``
    * - ``fb_tracker``
@@ -83,9 +85,19 @@ ports are named per unit in ``syn/unit.sdc``:
      - every ``m_axi_*`` port
    * - ``fb_databuf``
      - ``dat_in_valid_i``, ``dat_in_flit_i``, ``dat_in_credit_o``, ``dat_out_valid_o``,
-       ``dat_out_flit_o``, ``dat_out_credit_i``
+       ``dat_out_flit_o``, ``dat_out_credit_i``, ``link_out_credit_i`` (``ldat_out_credit_i`` of
+       the slice)
+   * - ``fb_link``
+     - the link port: ``lreq_valid_o``, ``lreq_flit_o``, ``lreq_credit_i``, ``lsnp_valid_i``,
+       ``lsnp_flit_i``, ``lsnp_credit_o``, ``lrsp_out_valid_o``, ``lrsp_out_flit_o``,
+       ``lrsp_out_credit_i``, ``lrsp_in_valid_i``, ``lrsp_in_flit_i``, ``lrsp_in_credit_o``,
+       ``ldat_out_valid_o``, ``ldat_out_flit_o``, ``ldat_out_credit_i``, ``ldat_in_valid_i``,
+       ``ldat_in_flit_i``, ``ldat_in_credit_o``, ``link_ready_o``, ``link_ready_i``
 
-``fb_sf_pipe``, ``fb_backinv`` and ``fb_atomic`` have no slice port.
+``fb_sf_pipe``, ``fb_backinv`` and ``fb_atomic`` have no slice port. ``link_ready_o`` of
+``fb_link`` also feeds ``link_ready_i`` of ``fb_cfg``, which keeps the default 55 percent, so that
+border adds up to 95 percent only. It holds because ``link_ready_o`` is the output of a register of
+``fb_link`` (read in the RTL), and no netlist check confirms this.
 
 Some borders have other figures, each named in ``syn/unit.sdc`` with its partner. ``fb_cfg`` drives
 the configuration and the way and agent masks from registers, so its outputs get 80 percent and the
@@ -850,9 +862,9 @@ The first layout of ``fb_link`` (``946868f``, Small) met timing but its equivale
 undecided, with the differences at the snoop output. Its snoop output buffer had three entries and
 its own-answer FIFO 112 in the Large build, so a FIFO read index could pass the end of its array,
 which the RTL leaves undefined. The buffer now has four entries and the FIFO a power-of-two depth
-(``ffb9271``), and both builds then came out equal. ``fb_link`` keeps the default budget of 55
-percent on every port, because its neighbours in the slice are not built yet, and it is not in
-``make synth-units``.
+(``ffb9271``), and both builds then came out equal. These layouts gave every port of ``fb_link``
+the default budget of 55 percent. Its link port now takes the slice budgets (see Port budgets), and
+``fb_link`` has not been laid out with them. It is not in ``make synth-units``.
 
 The other five units (``fb_backinv``, ``fb_atomic``, ``fb_mem_if``, ``fb_databuf`` and
 ``fb_snoop``) were not laid out again. Their last layout is that of Results of make pnr below
@@ -3013,8 +3025,8 @@ Synthesis with the proxy
 
 The proxy changed every unit but ``fb_mem_if``, and none of the changed units has
 been laid out again. We ran ``make synth-unit`` on the units that grew most, at
-2.6 ns at the slow corner with the unit budgets of ``syn/unit.sdc`` as they stand,
-in which the borders of ``fb_link`` keep the default budget of 55 percent. The
+2.6 ns at the slow corner with the unit budgets of ``syn/unit.sdc`` of that time,
+in which every port of ``fb_link`` had the default budget of 55 percent. The
 tracker was run on the merged sources. The SF pipe, the ingress and the
 configuration block were run on their own sources before the merge, which the
 later merges did not change. Every run met the clock, found no path through the
@@ -3064,9 +3076,54 @@ unit without a register and no fault in the registered-output check.
 ``make synth``, ``make synth-units`` over every unit, the gate-level test and the
 layouts were not run on the sources with the proxy.
 
+Synthesis with the link port at the slice budgets
+-------------------------------------------------
+
+With the link port of ``fb_link``, ``link_remote_ready_i`` of ``fb_cfg`` and ``link_out_credit_i``
+of ``fb_databuf`` at the slice budgets, we ran ``make synth-unit`` on ``fb_cfg`` and ``fb_link`` in
+both builds and ``make synth-units SYNTH_THREADS=2`` in the Large build, on the RTL of ``2dcb717``.
+Every unit of ``make synth-units`` met the clock, had no path through the unit without a register,
+and ``fb_cfg``, ``fb_req_ingress``, ``fb_tracker`` and ``fb_backinv`` passed the registered-output
+check with no fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 18 22 30
+
+   * - Unit
+     - Build
+     - Estimate slack
+     - Netlist slack (ideal clock, no repair)
+     - Result
+   * - ``fb_cfg``
+     - Large
+     - +23 ps
+     - -77 ps
+     - met, worst path from ``link_err_i`` to an error overflow register
+   * - ``fb_cfg``
+     - Small
+     - +27 ps
+     - -78 ps
+     - met, worst path from ``paddr_i`` to an error overflow register
+   * - ``fb_link``
+     - Large
+     - -39 ps
+     - -321 ps
+     - failed, two paths without a register (see Open issues). The next endpoint has +401 ps of
+       netlist slack.
+   * - ``fb_link``
+     - Small
+     - -39 ps
+     - -321 ps
+     - failed, the same two paths. The next endpoint has +432 ps of netlist slack.
+
 Open issues
 -----------
 
+- ``make synth-unit UNIT=fb_link`` fails in both builds on two paths without a register, from
+  ``req_valid_i`` to ``bi_req_ready_o`` and from ``bi_req_valid_i`` to ``req_ready_o``. The
+  ready of each of its two request ports depends on the valid of the other. Both ends are unit
+  borders, so the two 55 percent budgets cannot both be met (-321 ps of netlist slack).
 - The admitted request's valid (``admit_valid_i`` of ``fb_sf_pipe``) is the one input of the P0
   choice that neither leaves a register of its driving unit nor is captured at the pipe's border.
   It keeps the default 55 percent and selects only at the end of the choice (see Port budgets).

@@ -37,13 +37,17 @@ proc ports_of {patterns} {
 # on clk.
 set slice_ports {
   fb_cfg {psel_i penable_i pwrite_i paddr_i* pwdata_i* pstrb_i* pprot_i* prdata_o* pready_o
-    pslverr_o irq_o way_drained_o* way_power_good_i*}
+    pslverr_o irq_o way_drained_o* way_power_good_i* link_remote_ready_i}
   fb_req_ingress {req_valid_i req_flit_i* req_credit_o}
   fb_tracker {rsp_valid_o rsp_flit_o* rsp_credit_i}
   fb_snoop {snp_valid_o snp_flit_o* snp_credit_i rsp_valid_i rsp_flit_i* rsp_credit_o}
   fb_mem_if {m_axi_*}
   fb_databuf {dat_in_valid_i dat_in_flit_i* dat_in_credit_o dat_out_valid_o dat_out_flit_o*
-    dat_out_credit_i}
+    dat_out_credit_i link_out_credit_i}
+  fb_link {lreq_valid_o lreq_flit_o* lreq_credit_i lsnp_valid_i lsnp_flit_i* lsnp_credit_o
+    lrsp_out_valid_o lrsp_out_flit_o* lrsp_out_credit_i lrsp_in_valid_i lrsp_in_flit_i*
+    lrsp_in_credit_o ldat_out_valid_o ldat_out_flit_o* ldat_out_credit_i ldat_in_valid_i
+    ldat_in_flit_i* ldat_in_credit_o link_ready_o link_ready_i}
 }
 set inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 set slice_inputs {}
