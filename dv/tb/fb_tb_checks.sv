@@ -2,7 +2,9 @@ module fb_tb_checks
   import fb_pkg::*;
   import fb_tb_pkg::tb_error;
   import fb_tb_pkg::overrun_test;
-(
+#(
+  parameter bit LinkOnBus = 1'b1  // the link port is wired to bus, not to a link interface of its own
+) (
   fb_tb_if bus
 );
   localparam int unsigned InitCycles = 256;
@@ -64,6 +66,16 @@ module fb_tb_checks
   assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown(control_outputs))
   else tb_error($sformatf("control output unknown after reset (snp, rsp, dat, credits, ar, aw, w, r, b: %b)",
                          control_outputs));
+
+  if (LinkOnBus) begin : g_link_outputs
+    logic [6:0] link_outputs;
+    assign link_outputs = {bus.lreq_valid, bus.lrsp_out_valid, bus.ldat_out_valid, bus.lsnp_credit,
+                           bus.lrsp_in_credit, bus.ldat_in_credit, bus.link_ready_out};
+
+    assert property (@(posedge bus.clk) disable iff (!bus.rst_n) !$isunknown(link_outputs))
+    else tb_error($sformatf("link output unknown after reset (lreq, lrsp, ldat valids, credits, ready: %b)",
+                           link_outputs));
+  end
 
   // AGENT CHANNEL CREDITS
   assert property (@(posedge bus.clk) disable iff (!bus.rst_n) bus.snp_valid |-> snp_avail > 0)

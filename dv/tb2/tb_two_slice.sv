@@ -113,8 +113,9 @@ module tb_two_slice;
   `FB_TWO_SLICE(dut_b, bus_b, link_b)
 `undef FB_TWO_SLICE
 
-  fb_tb_checks checks_a (.bus(bus_a));
-  fb_tb_checks checks_b (.bus(bus_b));
+  // The link ports are on link_a and link_b, which fb_link_checks checks
+  fb_tb_checks #(.LinkOnBus(1'b0)) checks_a (.bus(bus_a));
+  fb_tb_checks #(.LinkOnBus(1'b0)) checks_b (.bus(bus_b));
   fb_link_checks #(.Name("link A")) link_checks_a (
     .link(link_a),
     .rst_n(bus_a.rst_n)
