@@ -406,12 +406,18 @@ module fb_link
   // ==========================================================================
 
   // The output registers load whenever a credit is held, valid or not, for the same reason. The
-  // tracker and the back-invalidation entries take turns while both wait.
+  // tracker and the back-invalidation entries take turns while both wait. A back-invalidation
+  // request waits in a register of its own, so that neither ready depends on the other port's
+  // valid and no path crosses the unit without a register.
   logic [CreditW-1:0] lreq_credit_q;
   logic lreq_valid_q;
   logic lreq_read_q;
   req_flit_t lreq_q;
   logic lreq_credit_held;
+  logic bi_held_q;
+  req_flit_t bi_held_req_q;
+  slot_t bi_held_slot_q;
+  logic bi_take;
   logic bi_first_q;
   logic bi_pick;
   logic trk_send;
@@ -422,15 +428,32 @@ module fb_link
   slot_t req_pick_slot;
 
   assign lreq_credit_held = (lreq_credit_q != '0);
-  assign req_ready_o = lreq_credit_held && (!bi_req_valid_i || !bi_first_q);
-  assign bi_req_ready_o = lreq_credit_held && (!req_valid_i || bi_first_q);
+  assign bi_req_ready_o = !bi_held_q;
+  assign bi_take = bi_req_valid_i && !bi_held_q;
+  assign req_ready_o = lreq_credit_held && (!bi_held_q || !bi_first_q);
   assign trk_send = req_valid_i && req_ready_o;
-  assign bi_send = bi_req_valid_i && bi_req_ready_o;
+  assign bi_pick = bi_held_q && (bi_first_q || !req_valid_i);
+  assign bi_send = lreq_credit_held && bi_pick;
   assign req_send = trk_send || bi_send;
-  assign bi_pick = bi_req_valid_i && (bi_first_q || !req_valid_i);
-  assign req_pick = bi_pick ? bi_req_i : req_i;
-  assign req_pick_slot = bi_pick ? bi_req_slot_i : req_slot_i;
+  assign req_pick = bi_pick ? bi_held_req_q : req_i;
+  assign req_pick_slot = bi_pick ? bi_held_slot_q : req_slot_i;
   assign req_read = req_pick.opcode inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_ONCE};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bi_held_q <= 1'b0;
+      bi_held_req_q <= '0;
+      bi_held_slot_q <= '0;
+    end else begin
+      if (bi_take) begin
+        bi_held_q <= 1'b1;
+        bi_held_req_q <= bi_req_i;
+        bi_held_slot_q <= bi_req_slot_i;
+      end else if (bi_send) begin
+        bi_held_q <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -772,6 +795,10 @@ module fb_link
 
   a_lreq_one_source :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(trk_send && bi_send));
+
+  a_bi_held_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bi_held_q && bi_first_q && lreq_credit_held |-> bi_send);
 
   a_known_controls :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

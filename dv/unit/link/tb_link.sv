@@ -517,6 +517,7 @@ module tb_link;
       // Link outputs, each against a credit the bench gave
       if (lreq_valid_o) begin
         lreqs.push_back(lreq_flit_o);
+        req_source_seen.push_back(int'(lreq_flit_o.txn_id) >= TrkEntries);
         lreq_port_at[int'(lreq_flit_o.txn_id)] = now;
         check(lreq_given > 0, "LREQ flit without a credit");
         lreq_given--;
@@ -598,16 +599,8 @@ module tb_link;
       if (lsnp_valid_i) void'(lsnp_send.pop_front());
       if (lrsp_in_valid_i) void'(lrsp_in_send.pop_front());
       if (ldat_in_valid_i) void'(ldat_in_send.pop_front());
-      if (req_valid_i && req_ready_o) begin
-        void'(req_send.pop_front());
-        req_source_seen.push_back(1'b0);
-      end
-      if (bi_req_valid_i && bi_req_ready_o) begin
-        void'(bi_req_send.pop_front());
-        req_source_seen.push_back(1'b1);
-      end
-      check(!(req_valid_i && req_ready_o && bi_req_valid_i && bi_req_ready_o),
-            "both request ports taken in one cycle");
+      if (req_valid_i && req_ready_o) void'(req_send.pop_front());
+      if (bi_req_valid_i && bi_req_ready_o) void'(bi_req_send.pop_front());
       if (dat_valid_o) dat_kept++;
       if (dat_free_i) dat_kept--;
       if (answer_valid_i && answer_ready_o) void'(answer_send.pop_front());
@@ -1453,7 +1446,7 @@ module tb_link;
     check(lreqs.size() == 12, $sformatf("%0d LREQ flits, expected 12", lreqs.size()));
     for (int k = 0; k + 1 < req_source_seen.size(); k++) begin
       if (req_source_seen[k] == req_source_seen[k+1] && bad++ == 0) begin
-        fail($sformatf("requests %0d and %0d came from the same port while the other waited", k,
+        fail($sformatf("LREQ flits %0d and %0d came from the same port while the other waited", k,
                        k + 1));
       end
     end
