@@ -52,6 +52,13 @@ export M4_ROUTING_ADJUSTMENT = 0.45
 export MACRO_PLACE_HALO  = 5 5
 endif
 
+# BACK-INVALIDATION UNIT
+# With its link request port the unit has about 2,940 pins, and a core at 45 percent leaves a die
+# edge that takes only 2,856 of them at every second track, so its pins take every track.
+ifeq ($(DESIGN_NAME),fb_backinv)
+export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+endif
+
 # REPAIR
 # Times in ps. Setup is repaired to 30 ps because the routed wires came out later than their
 # estimate (by 10.8 ps at a macro address pin of the data buffer). Hold is padded to 20 ps because
