@@ -10,30 +10,30 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 
 | id | file | line | old | new | unit | test | waiver | result |
 |---|---|---|---|---|---|---|---|---|
-| M02 | rtl/fb_snoop.sv | 569 | `if (rsp_in_opcode_q == RSP_SNP_RESP_FWDED) begin` | `if (rsp_in_opcode_q != RSP_SNP_RESP_FWDED) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  | killed by top_rs_random |
+| M02 | rtl/fb_snoop.sv | 576 | `if (rsp_in_opcode_q == RSP_SNP_RESP_FWDED) begin` | `if (rsp_in_opcode_q != RSP_SNP_RESP_FWDED) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  | killed by top_rs_random |
 | M03 | rtl/fb_tracker.sv | 565 | `if (lo_flush[p]) begin` | `if (!(lo_flush[p])) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims |  | killed by tracker_basic |
-| M04 | rtl/fb_req_ingress.sv | 505 | `if (cand_load[c]) begin` | `if (!(cand_load[c])) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_retry_grant |
+| M04 | rtl/fb_req_ingress.sv | 596 | `if (cand_load[c]) begin` | `if (!(cand_load[c])) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_retry_grant |
 | M05 | rtl/fb_atomic.sv | 101 | `if (agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line) begin` | `if (!(agent_t'(a) != mon_update_i[p].agent && mon_line_d[a] == mon_update_i[p].line)) begin` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_excl |
-| M07 | rtl/fb_sf_pipe.sv | 707 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
+| M07 | rtl/fb_sf_pipe.sv | 715 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
 | M08 | rtl/fb_cfg.sv | 743 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  | killed by top_axi_errors |
-| M09 | rtl/fb_backinv.sv | 628 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_backinv,top_reset_backinv_small,top_reset_victims_s5 |  | killed by top_reset_backinv |
-| M10 | rtl/fb_trk_entry.sv | 539 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
-| M11 | rtl/fb_backinv.sv | 689 | `if (wr_done_hit && (wr_done_index == entry_t'(e))) begin` | `if (wr_done_hit && (wr_done_index != entry_t'(e))) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_victim |
+| M09 | rtl/fb_backinv.sv | 662 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_backinv,top_reset_backinv_small,top_reset_victims_s5 |  | killed by top_reset_backinv |
+| M10 | rtl/fb_trk_entry.sv | 547 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
+| M11 | rtl/fb_backinv.sv | 723 | `if (wr_done_hit && (wr_done_index == entry_t'(e))) begin` | `if (wr_done_hit && (wr_done_index != entry_t'(e))) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_victim |
 | M12 | rtl/fb_snoop.sv | 174 | `if (job_bypass[k]) begin` | `if (!(job_bypass[k])) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  | killed by top_rs_random |
-| M13 | rtl/fb_req_ingress.sv | 702 | `if (grant_fire) begin` | `if (!(grant_fire)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
-| M14 | rtl/fb_req_ingress.sv | 610 | `if (head_valid && head_error) begin` | `if (!(head_valid && head_error)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
-| M15 | rtl/fb_req_ingress.sv | 748 | `err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;` | `err_q.code <= type(err_q.code)'(0);` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_agent_offline |
+| M13 | rtl/fb_req_ingress.sv | 794 | `if (grant_fire) begin` | `if (!(grant_fire)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
+| M14 | rtl/fb_req_ingress.sv | 701 | `if (head_valid && head_error) begin` | `if (!(head_valid && head_error)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
+| M15 | rtl/fb_req_ingress.sv | 840 | `err_q.code <= malformed ? ERR_REQ_MALFORMED : ERR_REQ_OFFLINE;` | `err_q.code <= type(err_q.code)'(0);` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_agent_offline |
 | M17 | rtl/fb_atomic.sv | 424 | `cmd_state_q[read_index] <= CMD_ALU;` | `cmd_state_q[read_index] <= type(cmd_state_q[read_index])'(0);` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_all_random |
 | M19 | rtl/fb_atomic.sv | 382 | `result_be = be_t'(size_mask) << result_offset[LineOffW-2:0];` | `result_be = type(result_be)'(0);` | atomic | top_atomic,top_excl,top_all_random |  | killed by top_atomic |
 | M21 | rtl/fb_cfg.sv | 806 | `irq_set[IrqCommitRejected] = commit_reject;` | `irq_set[IrqCommitRejected] = type(irq_set[IrqCommitRejected])'(0);` | cfg | top_cfg_retune |  | killed by top_cfg_retune |
-| M23 | rtl/fb_req_ingress.sv | 452 | `cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) \|\|` | `cand_load[c] = !(cand_valid_q[c] \|\| waiting[c][cand_agent_q[c]]) \|\|` | req_ingress | top_retry_single |  | killed by top_retry_single |
+| M23 | rtl/fb_req_ingress.sv | 543 | `cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) \|\|` | `cand_load[c] = !(cand_valid_q[c] \|\| waiting[c][cand_agent_q[c]]) \|\|` | req_ingress | top_retry_single |  | killed by top_retry_single |
 | M24 | rtl/fb_sf_array.sv | 36 | `localparam int unsigned TagLostCopies = 3;` | `localparam int unsigned TagLostCopies = 4;` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc | equivalent: every write to a PLRU row, the initialization included, stores the same bit in all copies, so the fourth copy always agrees with the other three and plru_o, tag_lost_o and plru_fix_o keep their values on every read after initialization. No test reaches the PLRU rows. Argued by reading, no equivalence run | waived |
-| M25 | rtl/fb_snoop.sv | 701 | `err_q.agent <= rsp_in_src_q;` | `err_q.agent <= type(err_q.agent)'(0);` | snoop | top_err_log_agents |  | killed by top_err_log_agents |
-| M27 | rtl/fb_backinv.sv | 142 | `info.include_owner   = (req.state == DIR_SD) \|\| (req.state == DIR_UX);` | `info.include_owner   = (req.state != DIR_SD) \|\| (req.state == DIR_UX);` | backinv | top_all_random_s6,top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_all_random_s6 |
-| M28 | rtl/fb_sf_history.sv | 345 | `p3_tag_lost_q <= p2_tag_lost;` | `p3_tag_lost_q <= type(p3_tag_lost_q)'(0);` | sf_pipe | top_ecc_uncorrectable |  | killed by top_ecc_uncorrectable |
+| M25 | rtl/fb_snoop.sv | 714 | `err_q.agent <= rsp_in_src_q;` | `err_q.agent <= type(err_q.agent)'(0);` | snoop | top_err_log_agents |  | killed by top_err_log_agents |
+| M27 | rtl/fb_backinv.sv | 145 | `info.include_owner   = (req.state == DIR_SD) \|\| (req.state == DIR_UX);` | `info.include_owner   = (req.state != DIR_SD) \|\| (req.state == DIR_UX);` | backinv | top_all_random_s6,top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_all_random_s6 |
+| M28 | rtl/fb_sf_history.sv | 343 | `p3_tag_lost_q <= p2_tag_lost;` | `p3_tag_lost_q <= type(p3_tag_lost_q)'(0);` | sf_pipe | top_ecc_uncorrectable |  | killed by top_ecc_uncorrectable |
 | M30 | rtl/fb_trk_out.sv | 379 | `atom_op_q <= ATOMIC_ADD;` | `atom_op_q <= type(atom_op_q)'(0);` | tracker | tracker_basic,top_rs_random,top_rs_random_victims | equivalent: ATOMIC_ADD is encoded as zero, so the new text assigns the same value | waived |
 | M31 | rtl/fb_cfg.sv | 822 | `if (err_clear) begin` | `if (!(err_clear)) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_axi_errors |
-| M32 | rtl/fb_backinv.sv | 787 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  | killed by top_victim |
+| M32 | rtl/fb_backinv.sv | 822 | `alloc_one[p] = $onehot(alloc_mask[p]);` | `alloc_one[p] = type(alloc_one[p])'(0);` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable,top_reset_victims |  | killed by top_victim |
 | M33 | rtl/fb_cfg.sv | 742 | `for (int s = 0; s < NumErrSources; s++) begin` | `for (int s = 1; s < NumErrSources; s++) begin` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline,top_cfg_retune |  | killed by top_credit_overrun |
 | M35 | rtl/fb_mem_wtable.sv | 234 | `if (valid_q[i] && entry_line[i] == cand.line) begin` | `if (valid_q[i] && entry_line[i] != cand.line) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
 | M36 | rtl/fb_mem_wtable.sv | 295 | `if (park_store) begin` | `if (!(park_store)) begin` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_cancel_beat |
@@ -45,27 +45,27 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M44 | rtl/fb_databuf_banks.sv | 275 | `addr  = head_row;` | `addr  = type(addr)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_rs_random |
 | M45 | rtl/fb_databuf.sv | 758 | `out_stage_cmd_q  <= cmd;` | `out_stage_cmd_q  <= type(out_stage_cmd_q)'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random |  | killed by top_err_dat_repeat |
 | M46 | rtl/fb_databuf.sv | 859 | `line_be_any_q[head_index] <= head_be_any;` | `line_be_any_q[head_index] <= type(line_be_any_q[head_index])'(0);` | databuf | top_err_dat_repeat,top_err_dat_after,top_write_unique,top_atomic,top_rs_random,top_write_ptl_one_flit |  | killed by top_write_ptl_one_flit |
-| M47 | rtl/fb_req_ingress.sv | 736 | `overrun_event.line = paddr_line(req_flit_i.addr);` | `overrun_event.line = type(overrun_event.line)'(0);` | req_ingress | top_rs_random,top_credit_overrun,top_err_log_overrun_line |  | killed by top_err_log_overrun_line |
+| M47 | rtl/fb_req_ingress.sv | 828 | `overrun_event.line = paddr_line(req_flit_i.addr);` | `overrun_event.line = type(overrun_event.line)'(0);` | req_ingress | top_rs_random,top_credit_overrun,top_err_log_overrun_line |  | killed by top_err_log_overrun_line |
 | M48 | rtl/fb_mem_wtable.sv | 385 | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line == read_line_i) queued_hit = 1'b1;` | `if (queue_entry_valid_q[port][i] && queue_entry_q[port][i].line != read_line_i) queued_hit = 1'b1;` | mem_if | mem_if_cancel_beat,mem_if_repark,mem_if_random,top_victim_wready_hold,top_axi_errors,top_rs_random |  | killed by mem_if_repark |
 | M49 | rtl/fb_sf_decide.sv | 584 | `if (home_write) begin` | `if (!(home_write)) begin` | sf_pipe | top_write_unique,top_atomic,sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by top_write_unique |
 | M50 | rtl/fb_snoop.sv | 229 | `if (active_job_q.exclude_valid && !active_stash) begin` | `if (active_job_q.exclude_valid \|\| !active_stash) begin` | snoop | top_stash_once_shared_states,top_stash_random |  | killed by top_stash_once_shared_states |
-| M51 | rtl/fb_snoop.sv | 664 | `done_stash_txn_q <= done_stash_txn;` | `done_stash_txn_q <= type(done_stash_txn_q)'(0);` | snoop | snoop_stash,top_stash_write_full_states |  | killed by snoop_stash |
-| M52 | rtl/fb_snoop.sv | 602 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | killed by snoop_stash |
-| M53 | rtl/fb_sf_pipe.sv | 860 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
-| M55 | rtl/fb_trk_entry.sv | 778 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | killed by top_stash_ptl_read_error |
+| M51 | rtl/fb_snoop.sv | 677 | `done_stash_txn_q <= done_stash_txn;` | `done_stash_txn_q <= type(done_stash_txn_q)'(0);` | snoop | snoop_stash,top_stash_write_full_states |  | killed by snoop_stash |
+| M52 | rtl/fb_snoop.sv | 615 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | killed by snoop_stash |
+| M53 | rtl/fb_sf_pipe.sv | 882 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
+| M55 | rtl/fb_trk_entry.sv | 786 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | killed by top_stash_ptl_read_error |
 | M56 | rtl/fb_sf_decide.sv | 795 | `if (stash_complete_i) begin` | `if (!(stash_complete_i)) begin` | sf_pipe | sf_pipe_stash,sf_pipe_stash_random,top_stash_write_full_states,top_stash_write_ptl_states,top_stash_once_shared_states |  | killed by sf_pipe_stash |
 | M57 | rtl/fb_sf_decide.sv | 657 | `base_data_src = op_i.snp.forwarded ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;` | `base_data_src = type(base_data_src)'(0);` | sf_pipe | sf_pipe_comp_answer,sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_rs_random,top_rs_random_victims |  | killed by sf_pipe_comp_answer |
 | M58 | rtl/fb_sf_decide.sv | 535 | `base_entry.tag.state = DIR_I;` | `base_entry.tag.state = type(base_entry.tag.state)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_evict,top_rs_random | equivalent: DIR_I is encoded as zero, so the new text assigns the same value. Proved by eqy with dv/mutants/M58.eqy over fb_sf_decide and the blocks it instantiates (PASS, 2699 partitions). This is a third waiver beside M24 and M30, one more than the two the mutant rules allow | waived |
 | M59 | rtl/fb_sf_decide.sv | 798 | `stash_strobed_write = home_write && stash_drop && op_i.stash_read_err;` | `stash_strobed_write = type(stash_strobed_write)'(0);` | sf_pipe | sf_pipe_stash,top_stash_ptl_read_error,top_stash_close_ptl_stash_read_error,top_stash_write_ptl_states |  | killed by sf_pipe_stash |
 | M60 | rtl/fb_sf_decide.sv | 503 | `base_need_comp_pass = grant_pending;` | `base_need_comp_pass = type(base_need_comp_pass)'(0);` | sf_pipe | top_mig_unique_decay,top_mig_grant,top_mig_lock_handoff,top_mig_read_mostly,top_stash_mix_mig_lock_handoff,sf_pipe_random |  | killed by top_mig_unique_decay |
 | M61 | rtl/fb_sf_decide.sv | 694 | `base_mon_update.kind  = MON_ARM;` | `base_mon_update.kind  = type(base_mon_update.kind)'(0);` | sf_pipe | sf_pipe_stash,top_excl,top_atomic,sf_pipe_random |  | killed by sf_pipe_stash |
-| M62 | rtl/fb_trk_entry.sv | 461 | `if (pred_free_mid_i) begin` | `if (!(pred_free_mid_i)) begin` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
+| M62 | rtl/fb_trk_entry.sv | 469 | `if (pred_free_mid_i) begin` | `if (!(pred_free_mid_i)) begin` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
 | M63 | rtl/fb_tracker.sv | 379 | `slot_bit(entry_sweep_flag \| entry_sweep_hold, release_slot) && !admit_sweep_passed &&` | `slot_bit(entry_sweep_flag \| entry_sweep_hold, release_slot) \|\| !admit_sweep_passed &&` | tracker | tracker_sweep_hold,tracker_early_unlink,tracker_basic,top_way_drain_full |  | killed by tracker_sweep_hold |
-| M64 | rtl/fb_trk_entry.sv | 301 | `assign early_now = entry_q.valid && entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | `assign early_now = entry_q.valid \|\| entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
-| M65 | rtl/fb_req_ingress.sv | 768 | `if (link_error_fire) begin` | `if (!(link_error_fire)) begin` | req_ingress | top_map_opcodes,top_map_edges,top_map_random |  | killed by top_map_opcodes |
+| M64 | rtl/fb_trk_entry.sv | 309 | `assign early_now = entry_q.valid && entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | `assign early_now = entry_q.valid \|\| entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
+| M65 | rtl/fb_req_ingress.sv | 860 | `if (link_error_fire) begin` | `if (!(link_error_fire)) begin` | req_ingress | top_map_opcodes,top_map_edges,top_map_random |  | killed by top_map_opcodes |
 | M67 | rtl/fb_cfg.sv | 497 | `if (map_write && map_index == MapIndexW'(n)) begin` | `if (!(map_write && map_index == MapIndexW'(n))) begin` | cfg | top_map_regs,top_link_regs,top_map_edges,top_map_opcodes |  | killed by top_map_regs |
 | M69 | rtl/fb_sf_decide.sv | 326 | `else if (owner_is_requester \|\| (!hit_i && tag_lost_i)) row = ROW_TAKE_DATA;` | `else if (!(owner_is_requester \|\| (!hit_i && tag_lost_i))) row = ROW_TAKE_DATA;` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_tag_lost |  | killed by sf_pipe_write_clean |
 | M70 | rtl/fb_sf_decide.sv | 551 | `base_write_memory = 1'b1;` | `base_write_memory = type(base_write_memory)'(0);` | sf_pipe | sf_pipe_write_clean,sf_pipe_random,top_wclean_rows,top_wclean_partial |  | killed by sf_pipe_write_clean |
 | M71 | rtl/fb_link_snq.sv | 75 | `count_q <= count_q + CountW'(push_i) - CountW'(out_pop);` | `count_q <= count_q - CountW'(push_i) - CountW'(out_pop);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_random |
-| M72 | rtl/fb_link.sv | 653 | `err_q.line <= snp_in_q.line;` | `err_q.line <= type(err_q.line)'(0);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_stash_decline |
+| M72 | rtl/fb_link.sv | 676 | `err_q.line <= snp_in_q.line;` | `err_q.line <= type(err_q.line)'(0);` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_stash_decline |
 | M73 | rtl/fb_link.sv | 97 | `localparam int unsigned LinkPerfSnoop = 6;` | `localparam int unsigned LinkPerfSnoop = 7;` | link | link_random,link_credits,link_snoop_flood,link_stash_decline,link_unexpected_slot,link_error_response,link_retry_grant,link_requests,link_out_backpressure |  | killed by link_snoop_flood |
