@@ -139,7 +139,9 @@ The logs are then printed whole in that order, each with its verdict and wall ti
 and the output ends with the line `N passed, N failed` of `make test`. The script
 fails if any target fails or cannot run. A test, a mutant row or a coverage shortfall
 listed in `dv/tests/known_issues.txt` still runs, and is reported on its own line
-without failing its target.
+without failing its target. A test entry names its simulator, its build and the first
+failure line it expects, so a listed test that fails in another way, or passes, fails
+its target.
 
 ## Measured results
 
@@ -247,11 +249,12 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   measured. `make synth-unit` met 2.6 ns for the merged tracker (Large +33 ps, 272,227
   cells), and for the SF pipe, ingress and configuration block on their own branches
   before the merge (`doc/timing.rst`).
-- Enabling the link while tracker entries are held, or raising the class reservations
-  afterwards, can leave the request entries above the count open to requests for a
-  while, and the tracker's free flag does not protect the four link-snoop entries in
-  that window. The register notes tell software to enable the link before agents send
-  requests.
+- A raised class reservation opens to its class only as free entries back it. With the
+  link enabled it grows only from free shared entries, so a gateway that keeps its
+  entries busy delays it until its own transactions close. RESERVE_PENDING clears one
+  cycle after the commit, so software cannot see when a raise is in force. The commit
+  that enables the link closes every reservation for a few cycles, even with the
+  tracker idle, and waiting raises are served lowest class first.
 - `fb_home_slice` hides a back-invalidation entry that a link snoop may pass from the
   lookups of both pipes, not only from the snoop's own lookup. No other lookup of the
   line can be in flight then, by reading, not proven.
@@ -280,10 +283,18 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   gets RSP_COMP, because an early answer may come before older requests of its line
   are served, and the message model does not reach an early answer that is not first
   behind its head (protocol notes, Model checking).
-- In a probe of the Small build with victims on both pipes, pipe 1 left two misses
-  replaying for 2,300 cycles while 14 of 16 back-invalidation entries were held and
-  pipe 0 was idle, from the extra free entries that pipe 1 needs before it sends
-  (architecture notes, SF pipe). The kept tests fill the table from pipe 0 only.
+- A pipe counts as waiting for a back-invalidation entry until it next sends one, also
+  when the operation that waited was served another way. In that time the other pipe
+  keeps one entry free for it and can hold at most 15 of the 16 entries (architecture
+  notes, SF pipe). The pipe-sharing tests (top_share_pipe1_miss, top_share_pipe1_offline
+  and their swapped and Small lines) run with seed 1 only.
+- The rule that a CleanShared or CleanInvalid answers only after both W beats of its
+  collected data is tested for a dirty owner, a tag-lost broadcast and a forwarded
+  remote line, and argued by reading for an SA broadcast, where the request waits for
+  the back-invalidation entry that writes the data.
+- The reference model's stash drop reasons leave out a remote line and a gateway
+  target, so it would not flag an offer for a remote line. The top_rule_stash_remote
+  tests check that no offer leaves.
 - In top_wclean_overtake the slice held the later ReadUnique until its RSP credits came
   back, so no snoop overtook the RSP_COMP of a WriteClean at the slice ports. A
   WriteClean crossed by a way drain or an SA broadcast is not tested.
