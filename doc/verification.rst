@@ -1501,6 +1501,53 @@ the held snoop answers had let the head go on, and in top_chain_entries_free
 all six long reads were retried while the three stale requests still held their
 entries.
 
+Completion order, migratory grantees and shared entries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These directed tests check rules of the protocol, interface and register notes at
+the ports. Every test has a ``_small`` line, and each of them failed on the RTL
+before the rule it checks was met in the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Rule and check
+   * - top_rule_clean_shared_order, top_rule_clean_invalid_order
+     - A CleanShared or CleanInvalid whose snoop collects dirty data gets RSP_COMP
+       only after both W beats of the write of that data are accepted. WREADY is
+       held low for 300 cycles, and memory must hold the owner's data.
+   * - top_rule_mig_fwd_m, top_rule_mig_kept_o
+     - A migratory grantee that forwards M or keeps O is dirty, so the counter does
+       not decay (PERF12 unchanged) and the next ReadShared still gets the
+       migratory grant.
+   * - top_rule_snp_fwd_fields
+     - Every snoop opcode but the three forwarding ones goes out with
+       ``fwd_agent`` and ``fwd_txn_id`` zero. The port checks hold the same rule
+       for every SNP flit of every test.
+   * - top_rule_stash_remote_full, top_rule_stash_remote_ptl
+     - A write stash of a remote line is dropped and forwarded as the plain write,
+       with no offer to its target and no assertion fired.
+   * - top_share_reserve_raise
+     - Class 0 is raised to 30 percent of the tracker and cleared again every 300
+       cycles while every entry is held. Every request completes and no ingress
+       assertion fires.
+   * - top_share_gateway_raise, top_share_gateway_raise_own
+     - With the link enabled and every entry open to requests held, a raise of
+       class 0 gives other agents' writes RSP_RETRY_ACK and never a gateway entry,
+       and the gateway's EvictClean is answered within 300 cycles.
+   * - top_share_pipe1_miss, top_share_pipe1_offline
+     - While misses of even sets keep the back-invalidation entries busy, a miss
+       of an odd set is served within four times the mean pipe-0 miss latency
+       plus 1,000 cycles (at most 5,000), and an agent that holds lines of odd
+       sets goes offline within 15,000 cycles.
+   * - top_share_pipe0_miss, top_share_pipe0_offline
+     - The same with the pipes swapped.
+   * - top_perf_latency_spec_off
+     - With speculation off, a miss sends no speculative read, and the test
+       reports the cycles from its REQ flit to its AR.
+
 Directed cases from the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
