@@ -128,13 +128,16 @@ if {$unit in {fb_tracker fb_sf_pipe}} {
 # percent: admit_free_i, admit_slot_i, sweep_valid_i and sweep_op_i of fb_sf_pipe, and trk_free_i
 # of fb_req_ingress. The operations of the tracker's issue ports are captured at the pipe's
 # border. The admitted request's valid (admit_valid_i) keeps the default and is taken last.
+# fb_backinv also drives the lines of its entries (line_o) from the entry registers, which every
+# tracker entry compares with its own line, so the tracker reads them (bi_line_i) at 30 percent.
 set registered_outputs {
   fb_tracker {free_o alloc_slot_o*}
-  fb_backinv {sweep_valid_o* sweep_op_o*}
+  fb_backinv {sweep_valid_o* sweep_op_o* line_o*}
 }
 set registered_inputs {
   fb_sf_pipe {admit_free_i admit_slot_i* sweep_valid_i* sweep_op_i*}
   fb_req_ingress {trk_free_i}
+  fb_tracker {bi_line_i*}
 }
 if {[dict exists $registered_outputs $unit]} {
   set_output_delay -max [expr {$clk_period * 0.8}] -clock $border_clock \
