@@ -217,7 +217,7 @@ module fb_trk_entry
       end else if (e.data_src == DATA_FROM_REQUESTER) begin
         write_ready = view.atomic ? e.atom_done : e.req_data && (e.req_be_any || e.snoop_data);
       end else begin
-        write_ready = e.snoop_data;
+        write_ready = e.snoop_data || e.link_dirty;
       end
     end
 
@@ -354,7 +354,7 @@ module fb_trk_entry
       ((entry_q.data_src == DATA_FROM_REQUESTER) ?
        (is_atomic ? atom_lost :
         entry_q.req_data && !entry_q.req_be_any && !entry_q.snoop_data) :
-       !entry_q.snoop_data);
+       !entry_q.snoop_data && !entry_q.link_dirty);
 
   always_comb begin
     // A transaction whose way turned SA sends the line to its broadcast before it frees the chain
@@ -408,7 +408,8 @@ module fb_trk_entry
       (entry_q.link_first && !entry_q.issued || view.local_over);
   assign dirty_open_o = entry_q.valid && entry_q.req.remote && !entry_q.req.link_snoop &&
       entry_q.first_done && !entry_q.link_given &&
-      (entry_q.wr_pending && (entry_q.snoop_data || entry_q.req_data && entry_q.req_be_any) ||
+      (entry_q.wr_pending &&
+       (entry_q.snoop_data || entry_q.link_dirty || entry_q.req_data && entry_q.req_be_any) ||
        (entry_q.link_op inside {REQ_EVICT_DIRTY, REQ_WRITE_CLEAN}) &&
        (entry_q.link_send || entry_q.link_resend || entry_q.link_out || entry_q.link_retried));
   assign lend_o = entry_q.lsnp_lend &&
@@ -619,6 +620,12 @@ module fb_trk_entry
               entry_next.link_ack_need = 1'b0;
               entry_next.link_ack_owed = result_i.need_comp_ack;
               entry_next.link_ack_pending = !result_i.need_comp_ack;
+            end
+            // A line granted M that no local holder takes, as after a failed StoreExcl, is dirty,
+            // so the socket eviction sends it back as EvictDirty.
+            if (result_i.socket_evict && entry_q.link_answered && (entry_q.link_grant == ST_M)) begin
+              entry_next.link_dirty = 1'b1;
+              entry_next.wr_pending = 1'b1;
             end
             entry_next.way = result_i.way;
             entry_next.holds_way = result_i.hit;
@@ -1059,6 +1066,12 @@ module fb_trk_entry
       !entry_q.socket_evict);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (rd_issue_i || spec_issue_i || wr_issue_i) |-> !entry_q.req.remote);
+
+  // A line granted M and left with no local holder never leaves by EvictClean
+  a_granted_dirty_evict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      entry_q.valid && entry_q.link_dirty |-> !view.wb_clean &&
+      !((entry_q.link_send || entry_q.link_resend) && (entry_q.link_op == REQ_EVICT_CLEAN)));
 
   // Early answer
   assert property (@(posedge clk_i) disable iff (!rst_ni)

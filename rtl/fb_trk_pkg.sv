@@ -87,6 +87,7 @@ package fb_trk_pkg;
     logic link_ack_owed;  // link CompAck waits for the local CompAck
     logic link_ack_pending;  // link CompAck to send
     logic socket_evict;  // socket eviction owed once the transaction is settled
+    logic link_dirty;  // the slot holds a line the link granted M and no local holder took
     logic wb_data;  // RSP_COMP_DBID of a write-back in, the line owed to the remote slot
     logic link_dat_busy;  // the data port sends the line on the link
     logic link_given;  // the write-back line went to a link snoop, its flits carry no byte enable

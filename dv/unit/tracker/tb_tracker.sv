@@ -4257,6 +4257,48 @@ module tb_tracker;
     link_done();
   endtask
 
+  // StoreExcl whose Upgrade is served as a ReadUnique with M data after a link snoop left the
+  // socket I, and whose first pass fails it with no local holder: the granted line is dirty, so the
+  // socket eviction is EvictDirty and the line goes to the remote slot with its byte enables
+  task automatic link_excl_fail_dirty();
+    line_t line = make_line(149, 11'h14f);
+    req_info_t req = remote_req(REQ_STORE_EXCL, line, 10, 28, 2);
+    pipe_result_t result;
+    slot_t slot;
+    stash_case = "link StoreExcl granted M, failed at the first pass";
+    stash_admit(req, slot);
+    stash_cycles(6);
+    void'(stash_op(PIPE_LOOKUP, slot, 1'b0));
+    stash_pipe(line, link_first_result(slot, REQ_UPGRADE, 1'b1, 2));
+    stash_cycles(6);
+    link_req_check(slot, REQ_UPGRADE, req, 1'b1);
+    link_data(slot, ST_M, slot_t'(72), 1'b0);
+    stash_cycles(6);
+    link_answered_check(slot, ST_M);
+    result = stash_result(slot, PIPE_LOOKUP);
+    result.rsp_op = RSP_EXCL_FAIL;
+    result.socket_evict = 1'b1;
+    stash_pipe(line, result);
+    stash_cycles(6);
+    stash_rsp_state(RSP_EXCL_FAIL, req, slot, ST_I, 1'b0);
+    link_ack_check(slot, slot_t'(72), req);
+    link_req_check(slot, REQ_EVICT_DIRTY, req, 1'b1);
+    link_quiet("while the link answer is awaited");
+    link_rsp(slot, RSP_COMP_DBID, ST_I, slot_t'(93), 1'b0);
+    stash_cycles(6);
+    stash_count("data sends", stash_sends.size(), 1);
+    if (stash_sends.size() != 0)
+      stash_check(stash_sends[0].opcode == DAT_EVICT_DATA && stash_sends[0].link &&
+                  stash_sends[0].link_slot == slot_t'(93) && stash_sends[0].slot == slot &&
+                  !stash_sends[0].no_be, "granted line not sent to the remote slot");
+    stash_sends = {};
+    stash_cycles(4);
+    stash_count("releases", stash_releases, 0);
+    stash_sent(slot);
+    stash_cycles(6);
+    link_done();
+  endtask
+
   // ReadOnce: no CompAck on the link. The answer pass sends the request again when the entry needs
   // it, the earlier data is dropped, and an earlier grant gets its CompAck before the new request.
   task automatic link_read_again();
@@ -5062,6 +5104,7 @@ module tb_tracker;
     if (only_case == "" || only_case == "upgrade_retry") link_upgrade_retry();
     if (only_case == "" || only_case == "error_answer") link_error_answer();
     if (only_case == "" || only_case == "ack_first_pass") link_ack_at_first_pass();
+    if (only_case == "" || only_case == "excl_fail_dirty") link_excl_fail_dirty();
     if (only_case == "" || only_case == "read_again") link_read_again();
     if (only_case == "" || only_case == "write_clean") link_write_clean(1'b0);
     if (only_case == "" || only_case == "evict_dirty") link_write_clean(1'b1);
