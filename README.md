@@ -292,6 +292,12 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   collected data is tested for a dirty owner, a tag-lost broadcast and a forwarded
   remote line, and argued by reading for an SA broadcast, where the request waits for
   the back-invalidation entry that writes the data.
+- A remote line that the link grants in M and that no local holder takes leaves by
+  EvictDirty with the line (two_mixed_s6, tracker_link). Where such a grant is dropped
+  before its first pass, as when the entry moves behind a back-invalidation or the
+  request is resent, the line may be lost in the same way. This is found by reading
+  and no test makes it. That a failed StoreExcl which keeps a shared entry never holds
+  M data rests on the protocol notes, and no assertion checks it.
 - The reference model's stash drop reasons leave out a remote line and a gateway
   target, so it would not flag an offer for a remote line. The top_rule_stash_remote
   tests check that no offer leaves.
