@@ -1165,7 +1165,7 @@ module tb_sf_pipe;
 
     if (pass.kind == PIPE_COMPLETE) begin
       lost_body = body_lost.exists(set) && body_lost[set].exists(way_t'(way));
-      if (!hit || way != txn.way) begin
+      if (!hit || way !== txn.way) begin
         fail($sformatf("completion pass of slot %0d lost its entry", txn.slot));
         return;
       end
@@ -1263,8 +1263,12 @@ module tb_sf_pipe;
     end else if (hit) begin
       note_touch(set, p4, way_bit(way), 1'b1);
       if (outcome.change) dir[set][way] = outcome.next;
-      // A passing link snoop works in the way that the passed transaction holds
-      if (pass.kind == PIPE_LOOKUP && !txn.passing) hold_way(txn, way_t'(way));
+      // A passing link snoop works in the way that the passed transaction holds, so it only
+      // records that way for its completion pass
+      if (pass.kind == PIPE_LOOKUP) begin
+        if (txn.passing) txn.way = way_t'(way);
+        else hold_way(txn, way_t'(way));
+      end
     end
     if (outcome.next.coarse && outcome.change) seen_coarse++;
     if (outcome.next.mig_grant && outcome.change && pass.kind == PIPE_LOOKUP) seen_mig_grant++;
@@ -1483,10 +1487,14 @@ module tb_sf_pipe;
   event stepped;
   logic running = 1'b0;
 
+  // The samples of the cycle before are kept from reset on, so that the first checked cycle
+  // compares against what the pipe did during initialization
   always @(negedge clk_i) begin
     if (running) begin
       cycle_work();
       ->stepped;
+    end else begin
+      keep_samples();
     end
   end
 
@@ -1520,7 +1528,6 @@ module tb_sf_pipe;
     take_accepts(period);
     admission_step(period);
     sweep_step(period);
-    last_sweep_flag = s_sweep_flag;
     check_backinv();
 
     // Stash counters leave a register one cycle after P4
@@ -1562,6 +1569,12 @@ module tb_sf_pipe;
     end
 
     advance_txns();
+    keep_samples();
+    drive();
+  endfunction
+
+  function automatic void keep_samples();
+    last_sweep_flag = s_sweep_flag;
     last_bi_free = s_bi_free;
     last_peer_bi_valid = s_peer_bi_valid;
     last_peer_bi_may = s_peer_bi_may;
@@ -1569,7 +1582,6 @@ module tb_sf_pipe;
     last_bi_may = s_bi_may;
     last_no_bi = s_result_valid && s_result.replay == REPLAY_NO_BI;
     last_bi_valid = s_bi_valid;
-    drive();
   endfunction
 
   function automatic void forget(longint period);
