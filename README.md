@@ -231,9 +231,9 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   line). One attempt loaded the tracker's LREQ port from the entry's next state and
   reached 8 cycles, but with it two_random_s2 granted a stale line, and it was not
   merged.
-- sf_pipe_remote_small fails in the Verilator build of `make coverage` (a completion
-  pass that lost its entry, then no progress) and passes in `make test`. Its cause is
-  not analyzed.
+- sf_pipe_random (Large) makes no all-busy replay in the Verilator build, so its reach
+  check fails there (`dv/tests/known_issues.txt`), while the simulator reaches six with the
+  same seed. Its stimulus was not analyzed.
 - In top_lsnp_ecc_waiting a concurrent assertion of the tracker entry fails for about
   110 cycles while a ReadUnique whose link answer came after its entry lost its body
   goes through the broadcast, the socket EvictClean and a second link ReadUnique. What
