@@ -17,7 +17,7 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M07 | rtl/fb_sf_pipe.sv | 715 | `replay = REPLAY_NO_BI;` | `replay = type(replay)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_set_conflict,sf_pipe_basic,sf_pipe_dead_way,sf_pipe_ecc |  | killed by sf_pipe_random |
 | M08 | rtl/fb_cfg.sv | 743 | `if (err_first_onehot[s]) err_first = err_i[s];` | `if (!(err_first_onehot[s])) err_first = err_i[s];` | cfg | top_axi_errors,top_credit_overrun,top_way_disable,top_agent_offline |  | killed by top_axi_errors |
 | M09 | rtl/fb_backinv.sv | 662 | `if (!rst_ni) begin` | `if (1'b0) begin` | backinv | top_reset_backinv,top_reset_backinv_small,top_reset_victims_s5 |  | killed by top_reset_backinv |
-| M10 | rtl/fb_trk_entry.sv | 547 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
+| M10 | rtl/fb_trk_entry.sv | 548 | `if (result_i.kind == PIPE_COMPLETE) begin` | `if (result_i.kind != PIPE_COMPLETE) begin` | tracker | tracker_basic,top_rs_random,top_rs_random_victims,tracker_completion,top_evict_crossing,top_mig_grant,top_rs_states |  | killed by top_rs_random_victims |
 | M11 | rtl/fb_backinv.sv | 723 | `if (wr_done_hit && (wr_done_index == entry_t'(e))) begin` | `if (wr_done_hit && (wr_done_index != entry_t'(e))) begin` | backinv | top_victim,top_rs_random_victims,top_agent_offline,top_way_disable |  | killed by top_victim |
 | M12 | rtl/fb_snoop.sv | 174 | `if (job_bypass[k]) begin` | `if (!(job_bypass[k])) begin` | snoop | top_rs_random,top_rs_random_victims,top_credit_overrun |  | killed by top_rs_random |
 | M13 | rtl/fb_req_ingress.sv | 794 | `if (grant_fire) begin` | `if (!(grant_fire)) begin` | req_ingress | top_rs_random,top_retry_grant,top_credit_overrun,top_agent_offline,top_atomic |  | killed by top_rs_random |
@@ -52,14 +52,14 @@ of the last run written back by `make mutants MUTANTS_RECORD=1`.
 | M51 | rtl/fb_snoop.sv | 677 | `done_stash_txn_q <= done_stash_txn;` | `done_stash_txn_q <= type(done_stash_txn_q)'(0);` | snoop | snoop_stash,top_stash_write_full_states |  | killed by snoop_stash |
 | M52 | rtl/fb_snoop.sv | 615 | `if (rsp_mask[s] && slot_stash_q[s]) begin` | `if (rsp_mask[s] \|\| slot_stash_q[s]) begin` | snoop | snoop_stash,top_stash_random |  | killed by snoop_stash |
 | M53 | rtl/fb_sf_pipe.sv | 882 | `result_o.stash_offer = dec_stash_offer;` | `result_o.stash_offer = type(result_o.stash_offer)'(0);` | sf_pipe | sf_pipe_stash,top_stash_write_full_states |  | killed by sf_pipe_stash |
-| M55 | rtl/fb_trk_entry.sv | 786 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | killed by top_stash_ptl_read_error |
+| M55 | rtl/fb_trk_entry.sv | 793 | `entry_next = stash_closed(entry_next, 1'b1, 1'b1, 1'b0);` | `entry_next = type(entry_next)'(0);` | tracker | top_stash_ptl_read_error,tracker_stash |  | killed by top_stash_ptl_read_error |
 | M56 | rtl/fb_sf_decide.sv | 795 | `if (stash_complete_i) begin` | `if (!(stash_complete_i)) begin` | sf_pipe | sf_pipe_stash,sf_pipe_stash_random,top_stash_write_full_states,top_stash_write_ptl_states,top_stash_once_shared_states |  | killed by sf_pipe_stash |
 | M57 | rtl/fb_sf_decide.sv | 657 | `base_data_src = op_i.snp.forwarded ? DATA_FORWARD : DATA_HOME_AFTER_SNOOP;` | `base_data_src = type(base_data_src)'(0);` | sf_pipe | sf_pipe_comp_answer,sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_rs_random,top_rs_random_victims |  | killed by sf_pipe_comp_answer |
 | M58 | rtl/fb_sf_decide.sv | 535 | `base_entry.tag.state = DIR_I;` | `base_entry.tag.state = type(base_entry.tag.state)'(0);` | sf_pipe | sf_pipe_random,sf_pipe_basic,sf_pipe_set_conflict,top_evict,top_rs_random | equivalent: DIR_I is encoded as zero, so the new text assigns the same value. Proved by eqy with dv/mutants/M58.eqy over fb_sf_decide and the blocks it instantiates (PASS, 2699 partitions). This is a third waiver beside M24 and M30, one more than the two the mutant rules allow | waived |
 | M59 | rtl/fb_sf_decide.sv | 798 | `stash_strobed_write = home_write && stash_drop && op_i.stash_read_err;` | `stash_strobed_write = type(stash_strobed_write)'(0);` | sf_pipe | sf_pipe_stash,top_stash_ptl_read_error,top_stash_close_ptl_stash_read_error,top_stash_write_ptl_states |  | killed by sf_pipe_stash |
 | M60 | rtl/fb_sf_decide.sv | 503 | `base_need_comp_pass = grant_pending;` | `base_need_comp_pass = type(base_need_comp_pass)'(0);` | sf_pipe | top_mig_unique_decay,top_mig_grant,top_mig_lock_handoff,top_mig_read_mostly,top_stash_mix_mig_lock_handoff,sf_pipe_random |  | killed by top_mig_unique_decay |
 | M61 | rtl/fb_sf_decide.sv | 694 | `base_mon_update.kind  = MON_ARM;` | `base_mon_update.kind  = type(base_mon_update.kind)'(0);` | sf_pipe | sf_pipe_stash,top_excl,top_atomic,sf_pipe_random |  | killed by sf_pipe_stash |
-| M62 | rtl/fb_trk_entry.sv | 469 | `if (pred_free_mid_i) begin` | `if (!(pred_free_mid_i)) begin` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
+| M62 | rtl/fb_trk_entry.sv | 470 | `if (pred_free_mid_i) begin` | `if (!(pred_free_mid_i)) begin` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
 | M63 | rtl/fb_tracker.sv | 379 | `slot_bit(entry_sweep_flag \| entry_sweep_hold, release_slot) && !admit_sweep_passed &&` | `slot_bit(entry_sweep_flag \| entry_sweep_hold, release_slot) \|\| !admit_sweep_passed &&` | tracker | tracker_sweep_hold,tracker_early_unlink,tracker_basic,top_way_drain_full |  | killed by tracker_sweep_hold |
 | M64 | rtl/fb_trk_entry.sv | 309 | `assign early_now = entry_q.valid && entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | `assign early_now = entry_q.valid \|\| entry_q.pred_wait && entry_q.miss_wait && !entry_q.early &&` | tracker | tracker_early,tracker_early_unlink,tracker_basic,top_rs_random_victims |  | killed by tracker_early |
 | M65 | rtl/fb_req_ingress.sv | 860 | `if (link_error_fire) begin` | `if (!(link_error_fire)) begin` | req_ingress | top_map_opcodes,top_map_edges,top_map_random |  | killed by top_map_opcodes |
