@@ -161,6 +161,10 @@ the end, in front of the PA registers and the macro pin registers.
      - 80 %
      - ``sweep_valid_i``, ``sweep_op_i`` (``fb_sf_pipe``)
      - 30 %
+   * - ``line_o`` (``fb_backinv``)
+     - 80 %
+     - ``bi_line_i`` (``fb_tracker``)
+     - 30 %
 
 Such a pair holds only while every bit of the outputs leaves a register with at most one buffer on
 the way. The ASAP7 registers with reset have only an inverted output, so the inverter that restores
@@ -3024,8 +3028,8 @@ Not checked in layout
 Synthesis with the proxy
 ------------------------
 
-The proxy changed every unit but ``fb_mem_if``, and none of the changed units has
-been laid out again. We ran ``make synth-unit`` on the units that grew most, at
+The proxy changed every unit but ``fb_mem_if``. Their layouts follow under Layout
+with the proxy. Before them we ran ``make synth-unit`` on the units that grew most, at
 2.6 ns at the slow corner with the unit budgets of ``syn/unit.sdc`` of that time,
 in which every port of ``fb_link`` had the default budget of 55 percent. The
 tracker was run on the merged sources. The SF pipe, the ingress and the
@@ -3074,57 +3078,245 @@ unit without a register and no fault in the registered-output check.
      - -90 ps
      - -72 ps netlist slack before
 
-``make synth``, ``make synth-units`` over every unit, the gate-level test and the
-layouts were not run on the sources with the proxy.
+These figures predate the mends of the layouts below, which changed the tracker, the
+ingress, the snoop unit, the SF pipe, the back-invalidation unit and the link unit.
 
-Synthesis with the link port at the slice budgets
--------------------------------------------------
+Layout with the proxy
+---------------------
 
-With the link port of ``fb_link``, ``link_remote_ready_i`` of ``fb_cfg`` and ``link_out_credit_i``
-of ``fb_databuf`` at the slice budgets, we ran ``make synth-unit`` on ``fb_cfg`` and ``fb_link`` in
-both builds and ``make synth-units SYNTH_THREADS=2`` in the Large build, on the RTL of ``2dcb717``.
-Every unit of ``make synth-units`` met the clock, had no path through the unit without a register,
-and ``fb_cfg``, ``fb_req_ingress``, ``fb_tracker`` and ``fb_backinv`` passed the registered-output
-check with no fault.
+Every unit that the proxy or the later mends changed was laid out again in both builds with
+``make pnr-unit``, each from the commit below, whose RTL of that unit, constraints and layout
+settings are those of the sources as they stand (``git diff`` of the unit's files, ``syn/`` and
+``tools/`` from that commit on). Every layout but that of ``fb_tracker`` in the Large build met
+every check: every net routed, no router DRC violation, no negative setup, hold, recovery or
+removal slack at WC or BC, the routed netlist equal to the RTL, no path through the unit without a
+register, and no fault of the registered-output check in ``fb_cfg``, ``fb_req_ingress``,
+``fb_tracker`` and ``fb_backinv``. ``fb_tracker`` Large misses setup at WC by 110.5 ps at the RSP
+credit counter of its output stage (``u_out.u_rsp.credits_q``), from ``ing_rsp_valid_i``. Hold
+repair put about 15 buffers in series on that path, because the unit's clock tree over 373,000
+cells spans a wide range of register latencies and a border input's earliest arrival is taken from
+the earliest register. ``fb_mem_if``, which
+neither the proxy nor the mends changed, keeps its layout under Results of make pnr. Slacks are in
+ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 10 18 22 30
 
    * - Unit
      - Build
-     - Estimate slack
-     - Netlist slack (ideal clock, no repair)
-     - Result
+     - Commit
+     - Synthesis cells
+     - Hold buffers
+     - Routed cells
+     - Setup WC
+     - Setup BC
+     - Hold WC
+     - Hold BC
+   * - ``fb_atomic``
+     - Large
+     - ``2dcb717``
+     - 36,611
+     - 7,218
+     - 47,366
+     - +82.1
+     - +617.2
+     - +75.8
+     - +17.5
+   * - ``fb_atomic``
+     - Small
+     - ``2dcb717``
+     - 16,522
+     - 6,202
+     - 24,801
+     - +104.9
+     - +641.6
+     - +83.0
+     - +17.5
+   * - ``fb_backinv``
+     - Large
+     - ``d849cd4``
+     - 13,605
+     - 5,580
+     - 22,474
+     - +119.1
+     - +338.6
+     - +78.0
+     - +17.8
+   * - ``fb_backinv``
+     - Small
+     - ``d849cd4``
+     - 11,969
+     - 4,761
+     - 19,620
+     - +129.8
+     - +332.2
+     - +81.4
+     - +16.8
    * - ``fb_cfg``
      - Large
-     - +23 ps
-     - -77 ps
-     - met, worst path from ``link_err_i`` to an error overflow register
+     - ``b38cf38``
+     - 14,129
+     - 7,111
+     - 24,589
+     - +92.2
+     - +337.5
+     - +84.0
+     - +14.6
    * - ``fb_cfg``
      - Small
-     - +27 ps
-     - -78 ps
-     - met, worst path from ``paddr_i`` to an error overflow register
+     - ``b38cf38``
+     - 11,913
+     - 5,239
+     - 19,991
+     - +73.0
+     - +341.3
+     - +74.3
+     - +17.1
+   * - ``fb_databuf``
+     - Large
+     - ``b38cf38``
+     - 73,354
+     - 43,799
+     - 126,095
+     - +95.3
+     - +626.5
+     - +81.2
+     - +13.9
+   * - ``fb_databuf``
+     - Small
+     - ``b38cf38``
+     - 54,262
+     - 35,867
+     - 96,881
+     - +75.6
+     - +627.5
+     - +76.0
+     - +11.0
    * - ``fb_link``
      - Large
-     - -39 ps
-     - -321 ps
-     - failed, two paths without a register (see Open issues). The next endpoint has +401 ps of
-       netlist slack.
+     - ``b38cf38``
+     - 9,800
+     - 14,862
+     - 27,395
+     - +266.3
+     - +722.3
+     - +92.7
+     - +10.5
    * - ``fb_link``
      - Small
-     - -39 ps
-     - -321 ps
-     - failed, the same two paths. The next endpoint has +432 ps of netlist slack.
+     - ``b38cf38``
+     - 7,465
+     - 12,795
+     - 22,805
+     - +180.8
+     - +675.5
+     - +74.8
+     - +15.4
+   * - ``fb_req_ingress``
+     - Large
+     - ``2f4f560``
+     - 40,232
+     - 8,216
+     - 54,035
+     - +66.8
+     - +325.4
+     - +85.7
+     - +18.6
+   * - ``fb_req_ingress``
+     - Small
+     - ``2f4f560``
+     - 15,033
+     - 3,688
+     - 20,500
+     - +121.2
+     - +333.5
+     - +65.9
+     - +17.0
+   * - ``fb_sf_pipe``
+     - Large
+     - ``096547d``
+     - 69,463
+     - 45,739
+     - 137,040
+     - +53.0
+     - +591.6
+     - +93.2
+     - +20.8
+   * - ``fb_sf_pipe``
+     - Small
+     - ``096547d``
+     - 27,917
+     - 24,648
+     - 61,887
+     - +41.3
+     - +600.0
+     - +94.5
+     - +24.9
+   * - ``fb_snoop``
+     - Large
+     - ``47df007``
+     - 86,345
+     - 22,225
+     - 118,838
+     - +153.7
+     - +643.7
+     - +78.6
+     - +16.9
+   * - ``fb_snoop``
+     - Small
+     - ``47df007``
+     - 42,133
+     - 16,407
+     - 63,337
+     - +203.6
+     - +665.1
+     - +64.8
+     - +14.5
+   * - ``fb_tracker``
+     - Large
+     - ``d849cd4``
+     - 271,226
+     - 23,697
+     - 373,127
+     - -110.5
+     - +287.9
+     - +65.3
+     - +16.0
+   * - ``fb_tracker``
+     - Small
+     - ``d849cd4``
+     - 131,067
+     - 10,615
+     - 172,337
+     - +38.9
+     - +312.3
+     - +84.7
+     - +18.7
+
+The layouts took these changes of the constraints and settings:
+
+- The link port of ``fb_link``, ``link_remote_ready_i`` of ``fb_cfg`` and ``link_out_credit_i`` of
+  ``fb_databuf`` take the slice budgets (see Port budgets).
+- The back-invalidation entry lines (``line_o`` of ``fb_backinv``) leave its entry registers and
+  take 80 percent, and the tracker reads them (``bi_line_i``) at 30 percent. The first layout of
+  ``fb_tracker`` in the Large build, with the default 55 percent there, missed setup at WC by
+  61.0 ps from ``bi_line_i`` through the back-invalidation compare into an entry register. The
+  registered-output check covers the lines.
+- ``fb_backinv`` has about 2,940 pins, more than a core at 45 percent takes on every second track,
+  so its pins take every track (``PLACE_PINS_ARGS`` in ``syn/config.mk``).
+
+``make synth-units`` on ``d849cd4`` met the clock in every unit of both builds, with no path
+through a unit without a register and no fault of the registered-output check, from 0 ps
+(``fb_snoop`` Small) and +3 ps (``fb_databuf`` Large, ``fb_req_ingress`` Small) to +93 ps
+(``fb_mem_if`` Small). ``make synth`` on ``d849cd4`` met the clock in both builds, Large +42 ps (728,108 cells) and Small
++62 ps (391,436 cells), with -284 ps and -269 ps of netlist slack on ideal clocks without repair.
+``make gate-test`` on these netlists passed in both builds (top_rs_basic, 892 cycles, and
+top_latency_small, 886 cycles), with every listed control output, the link port's included, known
+in every cycle after reset.
 
 Open issues
 -----------
 
-- ``make synth-unit UNIT=fb_link`` fails in both builds on two paths without a register, from
-  ``req_valid_i`` to ``bi_req_ready_o`` and from ``bi_req_valid_i`` to ``req_ready_o``. The
-  ready of each of its two request ports depends on the valid of the other. Both ends are unit
-  borders, so the two 55 percent budgets cannot both be met (-321 ps of netlist slack).
 - The admitted request's valid (``admit_valid_i`` of ``fb_sf_pipe``) is the one input of the P0
   choice that neither leaves a register of its driving unit nor is captured at the pipe's border.
   It keeps the default 55 percent and selects only at the end of the choice (see Port budgets).

@@ -87,10 +87,12 @@ data loss or corruption is open. An offline sweep under traffic that stays on on
 proven bound, although every one of the random tests completed while its traffic
 ran (Known issues).
 
-Every unit of both builds, `fb_link` included, met every layout check under the
-unit-border clock at its last layout (`doc/timing.rst`). Those layouts predate the
-proxy, which changed every unit but `fb_mem_if`, so the RTL as it stands has been
-synthesized unit by unit only where the results table says, and not laid out.
+Every unit of both builds, `fb_link` included, was laid out from the RTL as it stands
+(`doc/timing.rst`, Layout with the proxy). Every layout but one met every check under
+the unit-border clock, with its routed netlist equal to its RTL. `fb_tracker` in the
+Large build misses setup at WC by 110.5 ps (Known issues). `fb_mem_if`, which has not changed
+since, keeps its earlier layout. No ECO or metal change was made, so no such script is
+kept. The netlist of `make synth` passes `make gate-test` in both builds.
 
 Forwarding to a remote socket's home node, the second item of the later work, is
 built in every unit that the architecture notes name and is not yet closed. The slice
@@ -105,9 +107,8 @@ a line up, and the gateway reserve at the home. It is tested in `tb_top` against
 remote home model and in a new bench of two slices back to back, both written from
 the specification. Of these, the remote-miss latency test (9 cycles against 8) and
 one link snoop test that trips a tracker assertion still fail (Known issues). Not
-done for forwarding: layout of the changed units, unit budgets of the `fb_link`
-borders in the unit constraints, mutant rows drawn over the new lines, and the
-forwarding figures of streaming and of the four targets with remote traffic.
+done for forwarding: mutant rows drawn over the new lines, and the forwarding figures
+of streaming and of the four targets with remote traffic.
 
 ## Build and test
 
@@ -176,10 +177,10 @@ layouts are from the commits that `doc/timing.rst` names, whose RTL predates the
 | SF pipe model copy that offers from the first pass | fails | failed (a stale pass carried an offer) | `make model-bites` |
 | Link model: proxy with 2 agents and a 1-way SF, remote home with 1 agent, 1 line, at most 7 requests | no error | 1,572,846 states in 49 s, no error | `make model` |
 | Link model copies without a rule (link first, grant cap, link-snoop pool, monitor clear, passing of an EvictClean, StoreExcl re-check) | each fails | each failed | `make model-bites` |
-| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +54 ps (606,212 cells), Small +99 ps (316,858 cells) | `make synth` |
-| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from +1 ps (`fb_snoop` Small) to +194 ps (`fb_backinv` Small), no such path | `make synth-units` |
-| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | 9 of 9 units of the slice and `fb_link` met every check in each build at their last layout, `fb_sf_pipe` at +56.2 ps (Large) and +51.5 ps (Small) setup at WC | `make pnr` (unit by unit), `make pnr-unit-fb_link` |
-| Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output known in every cycle after reset | `make gate-test` |
+| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +42 ps (728,108 cells), Small +62 ps (391,436 cells) | `make synth` |
+| Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from 0 ps (`fb_snoop` Small) to +93 ps (`fb_mem_if` Small), no such path, no fault of the registered-output check | `make synth-units` |
+| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | every unit of the slice and `fb_link` met every check in each build but `fb_tracker` Large, which misses setup at WC by 110.5 ps, missed (Known issues). The least setup slack of the others at WC is +38.9 ps (`fb_tracker` Small) | `make pnr-unit UNIT=name` for each unit |
+| Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output, the link port's included, known in every cycle after reset | `make gate-test` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.2% lines, 98.2% branches, 101 of 102 cover points (link_uncorrectable_waiting listed), 433 tests merged (the 7 tests that failed are left out) | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
 | Mutants | every row killed, at most two waived | 59 rows: 56 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading. Four rows left the table because the proxy rewrote their lines (M34, M43, M66, M68), and no rows were drawn over the proxy's lines | `make mutants` |
@@ -242,13 +243,19 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   broadcasts at the pass after the answer, where the protocol notes broadcast first,
   then send the socket eviction and proceed with socket I (protocol notes, Decisions).
   No test makes a tag-lost remote set.
-- Forwarding is not closed. The changed units have not been laid out, the borders of
-  `fb_link` keep the default budget in the unit constraints, no mutant rows were drawn
-  over the new lines, and the forwarding figures (64 agents streaming read misses to
-  remote lines, the four targets with a quarter of the traffic remote) were not
-  measured. `make synth-unit` met 2.6 ns for the merged tracker (Large +33 ps, 272,227
-  cells), and for the SF pipe, ingress and configuration block on their own branches
-  before the merge (`doc/timing.rst`).
+- The layout of `fb_tracker` in the Large build misses setup at WC by 110.5 ps (`make
+  pnr-unit UNIT=fb_tracker` on `d849cd4`), at the RSP credit counter of its output stage
+  from `ing_rsp_valid_i`, a unit-border input, where hold repair put about 15 buffers in
+  series on the path. Its clock tree over 373,000 cells spans a wide range of latencies,
+  and a border input's earliest arrival is taken from the earliest register. The first
+  of the two layouts, on the RTL before the remote M grant mend and with the
+  back-invalidation lines at the default budget, missed by 61.0 ps from `bi_line_i`,
+  and the lines now leave registers of `fb_backinv` at 80 percent. Every other check of
+  the unit is met, and the Small build meets every check. A skew limit on its clock tree,
+  as the SF pipe has, was not tried.
+- Forwarding is not closed. No mutant rows were drawn over the new lines, and the
+  forwarding figures (64 agents streaming read misses to remote lines, the four targets
+  with a quarter of the traffic remote) were not measured.
 - A raised class reservation opens to its class only as free entries back it. With the
   link enabled it grows only from free shared entries, so a gateway that keeps its
   entries busy delays it until its own transactions close. RESERVE_PENDING clears one
@@ -317,11 +324,14 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
 
 - Layout is done unit by unit, so the wires between units are timed only against the
   10 percent margin that the unit budgets leave on every border. The whole-slice
-  synthesis netlist of `make synth` on `4046b7d`, timed with ideal clocks and no
-  repair, is 299 ps short (Large) and 181 ps short (Small), while the synthesis
-  estimate meets by 99 ps and 52 ps on paths inside `fb_mem_if`
-  (`doc/timing.rst`, Open issues). The unit
-  layouts time these paths after repair.
+  synthesis netlist of `make synth`, timed with ideal clocks and no repair, is 284 ps
+  short (Large) and 269 ps short (Small), while the synthesis estimate meets by 42 ps
+  and 62 ps (`doc/timing.rst`, Layout with the proxy). The unit layouts time these
+  paths after repair.
+- `link_ready_o` of `fb_link` also feeds `link_ready_i` of `fb_cfg`, which keeps the
+  default 55 percent, so that border adds up to 95 percent. It holds because
+  `link_ready_o` leaves a register of `fb_link`, by reading the RTL, and no netlist
+  check confirms it.
 - A lookup that finds every candidate way busy replays on a timer or a
   back-invalidation release for as long as its set stays busy, so it takes pipe slots
   and PERF13 counts each replay (architecture notes, SF pipe).
