@@ -147,13 +147,10 @@ its target.
 ## Measured results
 
 Figures of `make test` in the simulator (seed 1, Large build unless named), `make
-mutants`, `make formal`, `make lint` and `make elab` as `bash .ci/run` ran them on a
-clean clone of commit `c0e0f97` with an empty HOME, on 8 cores that layout runs
-shared. Every one of these targets passed. `make coverage` of that run had not finished
-its Verilator builds when the run was stopped, so its figures below are those of the
-clean-clone run of `5037c14`, and on these sources the new top-level tests and the link
-unit tests were run from the coverage build of that run with every new cover point of
-the ingress, the SF pipe and the back-invalidation unit hit. `make model` and `make model-bites` are from the
+coverage`, `make mutants`, `make formal`, `make lint` and `make elab` as `bash .ci/run`
+ran them on a clean clone of commit `c0e0f97` with an empty HOME (4,124 s on 8 cores
+that layout runs shared for part of the time). Every target passed. Later commits
+change documents and the line numbers of three mutant rows only. `make model` and `make model-bites` are from the
 message model of `4aa6e37` and `28a55a2` (the pipe and link models are unchanged since
 the stashing closure). `make synth`, `make synth-units`, `make gate-test` and the unit
 layouts are from the commits that `doc/timing.rst` names, whose RTL predates the proxy.
@@ -183,7 +180,7 @@ layouts are from the commits that `doc/timing.rst` names, whose RTL predates the
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from 0 ps (`fb_snoop` Small) to +93 ps (`fb_mem_if` Small), no such path, no fault of the registered-output check | `make synth-units` |
 | Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | every unit of the slice and `fb_link` met every check in each build but `fb_tracker` Large, which misses setup at WC by 110.5 ps, missed (Known issues). The least setup slack of the others at WC is +38.9 ps (`fb_tracker` Small) | `make pnr-unit UNIT=name` for each unit |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output, the link port's included, known in every cycle after reset | `make gate-test` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.2% lines, 98.2% branches, 101 of 102 cover points (link_uncorrectable_waiting listed), 433 tests merged (the 7 tests that failed are left out) | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.2% lines, 98.3% branches, 107 of 108 cover points (link_uncorrectable_waiting listed), 470 tests merged (the 7 tests that failed as listed are left out) | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
 | Mutants | every row killed, at most two waived | 59 rows: 56 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading. Four rows left the table because the proxy rewrote their lines (M34, M43, M66, M68), and no rows were drawn over the proxy's lines | `make mutants` |
 
