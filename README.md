@@ -153,7 +153,8 @@ that layout runs shared for part of the time). Every target passed. Later commit
 change documents and the line numbers of three mutant rows only. `make model` and `make model-bites` are from the
 message model of `4aa6e37` and `28a55a2` (the pipe and link models are unchanged since
 the stashing closure). `make synth`, `make synth-units`, `make gate-test` and the unit
-layouts are from the commits that `doc/timing.rst` names, whose RTL predates the proxy.
+layouts are from the commits that `doc/timing.rst` names (Layout with the proxy), whose
+RTL of each unit is that of these sources.
 `doc/verification.rst` gives the test and coverage results.
 
 | Target | Required | Measured | Measured by |
