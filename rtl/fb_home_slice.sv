@@ -160,6 +160,8 @@ module fb_home_slice
   logic [NumPipes-1:0] admit_taken;
   logic release_valid;
   class_t release_class;
+  admit_mark_t admit_mark;
+  admit_mark_t release_mark;
   logic ing_rsp_valid;
   rsp_flit_t ing_rsp_flit;
   logic ing_rsp_ready;
@@ -467,8 +469,10 @@ module fb_home_slice
     .trk_free_i      (trk_free),
     .admit_valid_o   (admit_valid),
     .admit_req_o     (admit_req),
+    .admit_mark_o    (admit_mark),
     .release_valid_i (release_valid),
     .release_class_i (release_class),
+    .release_mark_i  (release_mark),
     .rsp_valid_o     (ing_rsp_valid),
     .rsp_flit_o      (ing_rsp_flit),
     .rsp_ready_i     (ing_rsp_ready),
@@ -489,11 +493,13 @@ module fb_home_slice
     .free_o               (trk_free),
     .admit_valid_i        (admit_valid),
     .admit_req_i          (admit_req),
+    .admit_mark_i         (admit_mark),
     .alloc_slot_o         (alloc_slot),
     .admit_clear_o        (admit_clear),
     .admit_taken_i        (admit_taken),
     .release_valid_o      (release_valid),
     .release_class_o      (release_class),
+    .release_mark_o       (release_mark),
     .bi_line_valid_i      (bi_line_valid),
     .bi_line_i            (bi_line),
     .bi_release_valid_i   (bi_release_valid),

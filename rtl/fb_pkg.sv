@@ -425,6 +425,12 @@ package fb_pkg;
     snp_op_e lsnp_op;
   } req_info_t;
 
+  // Marks of an admitted request, kept by its tracker entry and returned when the entry frees
+  typedef struct packed {
+    logic gateway;  // request of the gateway while the link is enabled
+    logic writeback;  // EvictClean, EvictDirty or WriteClean
+  } admit_mark_t;
+
   // Pipe operation kinds
   typedef enum logic [2:0] {
     PIPE_LOOKUP    = 3'd0,  // first pass of a tracker transaction

@@ -20,8 +20,10 @@ module fb_req_ingress
   input  logic trk_free_i,  // tracker can allocate an entry this cycle
   output logic admit_valid_o,
   output req_info_t admit_req_o,
+  output admit_mark_t admit_mark_o,  // kept by the entry, returned on release_mark_i
   input  logic release_valid_i,  // a tracker entry was freed
   input  class_t release_class_i,
+  input  admit_mark_t release_mark_i,
 
   // Retry, credit grant and error responses, merged into RSP out by the tracker
   output logic rsp_valid_o,
@@ -56,6 +58,9 @@ module fb_req_ingress
   agent_mask_t evict_ok_q;
   occupancy_t [NumClasses-1:0] reserve_q;  // class reserves as committed
   reserve_sum_t shared_size_q;  // entries outside every committed reserve
+  reserve_sum_t gateway_size_q;  // shared entries open to a gateway request, committed reserves
+  reserve_sum_t writeback_size_q;  // shared entries open to a gateway write-back, committed reserves
+  occupancy_t gw_reserve_q;  // GW_RESERVE while the link is enabled, else 0
   occupancy_t request_entries_q;  // tracker entries open to requests
   logic link_q;
   agent_t gateway_q;
@@ -100,6 +105,9 @@ module fb_req_ingress
       evict_ok_q <= '1;
       reserve_q <= '0;
       shared_size_q <= reserve_sum_t'(TrkEntries);
+      gateway_size_q <= reserve_sum_t'(TrkEntries);
+      writeback_size_q <= reserve_sum_t'(TrkEntries);
+      gw_reserve_q <= '0;
       request_entries_q <= occupancy_t'(TrkEntries);
       link_q <= 1'b0;
       gateway_q <= '0;
@@ -111,6 +119,9 @@ module fb_req_ingress
         reserve_q[c] <= occupancy_t'(cfg_i.class_reserve[c]);
       end
       shared_size_q <= shared_limit(held_sum_t'(reserve_sum) + link_plain);
+      gateway_size_q <= shared_limit(held_sum_t'(reserve_sum) + link_gateway);
+      writeback_size_q <= shared_limit(held_sum_t'(reserve_sum) + link_writeback);
+      gw_reserve_q <= cfg_i.link.enable ? occupancy_t'(cfg_i.link.gw_reserve) : '0;
       request_entries_q <= cfg_i.link.enable ? occupancy_t'(TrkEntries - LinkSnoopEntries) :
           occupancy_t'(TrkEntries);
       link_q <= cfg_i.link.enable;
@@ -299,12 +310,15 @@ module fb_req_ingress
   // like the online bits, and carries the bit of the cycle in which it is admitted.
   // The map decode and the gateway compare are registered the same way, so the map and the link
   // settings also act from the second cycle after a commit. The remote flag of the admitted request
-  // rides in admit_req_q like the stash enable bit. The refusal and gateway flags that admission
+  // rides in admit_req_q like the stash enable bit, and the marks that the tracker entry keeps for
+  // the gateway count ride in admit_mark_q. The refusal and gateway flags that admission
   // reads are kept for the loaded and for the kept request in registers of their own and selected
   // after them, because a select in front of the registers lets synthesis share one decode behind
   // the late head_load.
   req_info_t admit_req_q;
   req_info_t admit_req_next;
+  admit_mark_t admit_mark_q;
+  admit_mark_t admit_mark_next;
   logic stash_enabled_load;  // request loaded into the head
   logic stash_enabled_hold;  // request kept at the head
   logic remote_load;
@@ -329,11 +343,14 @@ module fb_req_ingress
     admit_req_next = head_load ? head_decoded.info : admit_req_q;
     admit_req_next.stash_enabled = head_load ? stash_enabled_load : stash_enabled_hold;
     admit_req_next.remote = cfg_i.link.enable && (head_load ? remote_load : remote_hold);
+    admit_mark_next.gateway = cfg_i.link.enable && (head_load ? gateway_src_load : gateway_src_hold);
+    admit_mark_next.writeback = head_load ? head_decoded.is_writeback : head_q.is_writeback;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       admit_req_q <= '0;
+      admit_mark_q <= '0;
       head_loaded_q <= 1'b0;
       refuse_load_q <= 1'b0;
       refuse_hold_q <= 1'b0;
@@ -341,6 +358,7 @@ module fb_req_ingress
       gateway_hold_q <= 1'b0;
     end else begin
       admit_req_q <= admit_req_next;
+      admit_mark_q <= admit_mark_next;
       head_loaded_q <= head_load;
       refuse_load_q <= remote_load && (!cfg_i.link.enable || gateway_src_load);
       refuse_hold_q <= remote_hold && (!cfg_i.link.enable || gateway_src_hold);
@@ -373,16 +391,15 @@ module fb_req_ingress
   // A reserve is open to its class only as far as free entries back it, because entries of other
   // classes held at a commit stay with their transactions. A lowered reserve applies with the
   // commit. A raised one grows in steps, one class a cycle, taken from the class's own overflow
-  // while the link is disabled, or else from the free shared entries. Plain shared admissions keep to the
-  // committed reserves, so they leave the entries that a raise waits for.
-  // With the link enabled a raise always waits for free shared entries, because the class's
-  // overflow may hold gateway requests. Enabling the link closes every reserve, which then grows
-  // again, because entries held at the commit may sit in the link-snoop entries or the gateway
-  // reserve.
+  // while the link is disabled, or else from the free entries outside every backed reserve. Plain
+  // shared admissions keep to the committed reserves, so they leave the entries that a raise waits
+  // for. With the link enabled a raise always waits for free entries, because the class's overflow
+  // may hold gateway requests. Enabling the link closes every reserve, which then grows again,
+  // because entries held at the commit may sit in the link-snoop entries or the gateway reserve.
   occupancy_t [NumClasses-1:0] backed_q;  // reserve backed by free entries, at most reserve_q
   reserve_sum_t backed_shared_size_q;  // entries outside every backed reserve
-  reserve_sum_t gateway_size_q;  // shared entries open to a gateway request
-  reserve_sum_t writeback_size_q;  // shared entries open to a gateway write-back
+  reserve_sum_t backed_gateway_size_q;  // shared entries open to a gateway request, backed reserves
+  reserve_sum_t backed_writeback_size_q;  // shared entries open to a gateway write-back, backed reserves
   occupancy_t [NumClasses-1:0] backed_cap;  // backed reserve after the commit of this cycle
   reserve_sum_t backed_sum;
   logic link_rise;
@@ -392,10 +409,26 @@ module fb_req_ingress
   class_t raise_class;
   occupancy_t raise_gap;  // committed reserve less the backed one
   occupancy_t raise_own;  // overflow of the class, taken at no cost
-  occupancy_t raise_free;  // free entries outside every backed reserve
+  reserve_sum_t raise_floor;  // shared count that the free entries for a raise lie above
+  occupancy_t raise_free;
   occupancy_t raise_take;
   occupancy_t raise_step;
   occupancy_t [NumClasses-1:0] raise;
+
+  // Gateway reserve while a raise waits
+  // The gateway keeps GW_RESERVE entries at all times, counting its requests in entries and its
+  // grants not yet used, of which one is open only to its write-backs. The entries of a waiting
+  // raise lie between the committed and the backed limits. The gateway takes them only while it
+  // holds less than its reserve, and a raise step leaves free what the gateway still lacks. Past
+  // its reserve the gateway keeps to the committed limits, so every other entry that frees goes to
+  // the raise. The entry marks tell the gateway's requests apart when they free.
+  occupancy_t gw_general_q;  // gateway requests other than write-backs, and grants
+  occupancy_t gw_writeback_q;  // gateway write-backs
+  occupancy_t [NumClasses-1:0] gw_granted_q;  // gateway grants given with the link enabled
+  occupancy_t gw_general_cap;
+  occupancy_t gw_held;  // entries of the reserve that the gateway fills
+  occupancy_t gw_need;  // entries of the reserve that the gateway lacks
+  logic gw_general_open;
 
   always_comb begin
     shared_used = '0;
@@ -406,6 +439,15 @@ module fb_req_ingress
       class_room[c] = occupancy_q[c] < backed_q[c];
     end
   end
+
+  always_comb begin
+    gw_general_cap = (gw_general_q < gw_reserve_q - 1'b1) ? gw_general_q : gw_reserve_q - 1'b1;
+    gw_held = ((gw_general_cap + gw_writeback_q) < gw_reserve_q) ? gw_general_cap + gw_writeback_q :
+        gw_reserve_q;
+    gw_need = link_q ? gw_reserve_q - gw_held : '0;
+  end
+
+  assign gw_general_open = (gw_need != '0) && (gw_general_q < gw_reserve_q - 1'b1);
 
   assign link_rise = cfg_i.link.enable && !link_q;
 
@@ -427,7 +469,11 @@ module fb_req_ingress
 
   // Raise step
   // The lowest class with a raise pending is picked from flops. Its step takes the larger of its own
-  // overflow and the free shared entries, and a commit in this cycle holds the step back.
+  // overflow and the free entries above the floor, and a commit in this cycle holds the step back.
+  // The floor is the shared count with the entries that the gateway still lacks on top, and at
+  // least the committed write-back limit, the top of the entries open to a request once every raise
+  // is in force. At most one entry is taken by a request or a grant in the same cycle, and only
+  // below the committed limits or within the gateway's lack, so the step never takes it twice.
   always_comb begin
     raise_found = 1'b0;
     raise_class = '0;
@@ -442,8 +488,10 @@ module fb_req_ingress
 
   assign raise_gap = reserve_q[raise_class] - backed_q[raise_class];
   assign raise_own = link_q ? '0 : overflow_q[raise_class];
-  assign raise_free = (shared_used < backed_shared_size_q) ?
-      occupancy_t'(backed_shared_size_q - shared_used) : '0;
+  assign raise_floor = ((shared_used + reserve_sum_t'(gw_need)) > writeback_size_q) ?
+      shared_used + reserve_sum_t'(gw_need) : writeback_size_q;
+  assign raise_free = (raise_floor < backed_writeback_size_q) ?
+      occupancy_t'(backed_writeback_size_q - raise_floor) : '0;
   assign raise_take = (raise_own > raise_free) ? raise_own : raise_free;
   assign raise_step = (!raise_found || reserve_commit) ? '0 :
       (raise_take < raise_gap) ? raise_take : raise_gap;
@@ -458,27 +506,29 @@ module fb_req_ingress
     if (!rst_ni) begin
       backed_q <= '0;
       backed_shared_size_q <= reserve_sum_t'(TrkEntries);
-      gateway_size_q <= reserve_sum_t'(TrkEntries);
-      writeback_size_q <= reserve_sum_t'(TrkEntries);
+      backed_gateway_size_q <= reserve_sum_t'(TrkEntries);
+      backed_writeback_size_q <= reserve_sum_t'(TrkEntries);
     end else begin
       for (int c = 0; c < NumClasses; c++) begin
         backed_q[c] <= backed_cap[c] + raise[c];
       end
       backed_shared_size_q <= shared_limit(held_sum_t'(backed_sum) + link_plain) -
           reserve_sum_t'(raise_step);
-      gateway_size_q <= shared_limit(held_sum_t'(backed_sum) + link_gateway) -
+      backed_gateway_size_q <= shared_limit(held_sum_t'(backed_sum) + link_gateway) -
           reserve_sum_t'(raise_step);
-      writeback_size_q <= shared_limit(held_sum_t'(backed_sum) + link_writeback) -
+      backed_writeback_size_q <= shared_limit(held_sum_t'(backed_sum) + link_writeback) -
           reserve_sum_t'(raise_step);
     end
   end
 
-  // Shared entries past the plain limit belong to the gateway reserve. The gateway limits follow
-  // the backed reserves, so that entries of a raise still held by other classes do not shut out
-  // the gateway.
+  // Shared entries past the plain limit belong to the gateway reserve. The committed limits hold for
+  // the gateway as for any agent, and the backed ones only within the reserve that it lacks, so that
+  // entries of a raise still held by other classes do not shut out the gateway.
   assign shared_room = shared_used < shared_size_q;
-  assign gateway_room = shared_used < gateway_size_q;
-  assign writeback_room = shared_used < writeback_size_q;
+  assign gateway_room = (shared_used < gateway_size_q) ||
+      (gw_general_open && (shared_used < backed_gateway_size_q));
+  assign writeback_room = (shared_used < writeback_size_q) ||
+      ((gw_need != '0) && (shared_used < backed_writeback_size_q));
   assign head_room = class_room[head.qos] ||
       (gateway ? (head_q.is_writeback ? writeback_room : gateway_room) : shared_room);
 
@@ -685,6 +735,7 @@ module fb_req_ingress
 
   assign admit_valid_o = admit_offer;
   assign admit_req_o = admit_req_q;
+  assign admit_mark_o = admit_mark_q;
 
   // Responses
   // A response leaves from a register, which the tracker empties when it takes the flit
@@ -804,6 +855,50 @@ module fb_req_ingress
       end
       if (grant_used && !(grant_entry && grant_class == head.qos && grant_agent == head.src)) begin
         granted_q[head.qos][head.src] <= granted_q[head.qos][head.src] - 1'b1;
+      end
+    end
+  end
+
+  // Gateway count
+  // A grant given before the link was enabled is not counted, so its resend adds an entry, and a
+  // count that misses such a grant only leaves the gateway more room.
+  logic gw_grant;
+  logic gw_admit_general;
+  logic gw_admit_writeback;
+  logic gw_release_general;
+  logic gw_release_writeback;
+  logic [NumClasses-1:0] gw_grant_used;  // a counted grant is used or reclaimed
+  occupancy_t gw_grant_used_count;
+
+  assign gw_grant = grant_entry && link_q && (grant_agent == gateway_q);
+  assign gw_admit_general = admit && gateway && !head_q.is_writeback;
+  assign gw_admit_writeback = admit && gateway && head_q.is_writeback;
+  assign gw_release_general = release_valid_i && release_mark_i.gateway && !release_mark_i.writeback;
+  assign gw_release_writeback = release_valid_i && release_mark_i.gateway && release_mark_i.writeback;
+
+  always_comb begin
+    gw_grant_used_count = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      gw_grant_used[c] = (gw_granted_q[c] != '0) &&
+          ((grant_used && gateway && (head.qos == class_t'(c))) ||
+           (reclaim[c] && link_q && (reclaim_agent_q == gateway_q)));
+      gw_grant_used_count = gw_grant_used_count + occupancy_t'(gw_grant_used[c]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gw_general_q <= '0;
+      gw_writeback_q <= '0;
+      gw_granted_q <= '0;
+    end else begin
+      gw_general_q <= gw_general_q + occupancy_t'(gw_admit_general) + occupancy_t'(gw_grant) -
+          occupancy_t'(gw_release_general) - gw_grant_used_count;
+      gw_writeback_q <= gw_writeback_q + occupancy_t'(gw_admit_writeback) -
+          occupancy_t'(gw_release_writeback);
+      for (int c = 0; c < NumClasses; c++) begin
+        gw_granted_q[c] <= gw_granted_q[c] + occupancy_t'(gw_grant && (grant_class == class_t'(c))) -
+            occupancy_t'(gw_grant_used[c]);
       end
     end
   end
@@ -1033,7 +1128,7 @@ module fb_req_ingress
     if (!rst_ni) begin
       link_settled_q <= 1'b0;
     end else begin
-      link_settled_q <= link_q && (link_settled_q || (shared_used <= writeback_size_q));
+      link_settled_q <= link_q && (link_settled_q || (shared_used <= backed_writeback_size_q));
     end
   end
 
@@ -1054,18 +1149,19 @@ module fb_req_ingress
         32'(raise[c]) <= 32'(reserve_q[c]) - 32'(backed_q[c]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         raise[c] != '0 |-> (!link_q && raise[c] <= overflow_q[c]) ||
-        32'(raise[c]) + 32'(shared_used) <= 32'(backed_shared_size_q));
+        32'(raise[c]) + 32'(raise_floor) <= 32'(backed_writeback_size_q));
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) link_rise |=> backed_q == '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(backed_shared_size_q) == 32'(shared_size_q) + 32'(pending_sum));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(writeback_size_q) + 32'(backed_total) + (link_q ? LinkSnoopEntries : 0) == TrkEntries);
+      32'(backed_writeback_size_q) + 32'(backed_total) + (link_q ? LinkSnoopEntries : 0) ==
+      TrkEntries);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !link_q |-> shared_used <= writeback_size_q);
+      !link_q |-> shared_used <= backed_writeback_size_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      link_settled_q |-> shared_used <= writeback_size_q);
+      link_settled_q |-> shared_used <= backed_writeback_size_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       link_settled_q |-> 32'(total_occupancy) <= 32'(request_entries_q));
 
@@ -1075,11 +1171,58 @@ module fb_req_ingress
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       32'(shared_size_q) <= 32'(backed_shared_size_q) &&
-      32'(backed_shared_size_q) <= 32'(gateway_size_q) &&
-      32'(gateway_size_q) <= 32'(writeback_size_q));
+      32'(backed_shared_size_q) <= 32'(backed_gateway_size_q) &&
+      32'(backed_gateway_size_q) <= 32'(backed_writeback_size_q));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !link_q |-> backed_shared_size_q == writeback_size_q && gateway_size_q == writeback_size_q &&
-      32'(request_entries_q) == TrkEntries);
+      32'(shared_size_q) <= 32'(gateway_size_q) && 32'(gateway_size_q) <= 32'(writeback_size_q) &&
+      32'(writeback_size_q) <= 32'(backed_writeback_size_q) &&
+      32'(writeback_size_q) + 32'(pending_sum) == 32'(backed_writeback_size_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !link_q |-> backed_shared_size_q == backed_writeback_size_q &&
+      backed_gateway_size_q == backed_writeback_size_q && shared_size_q == writeback_size_q &&
+      gateway_size_q == writeback_size_q && 32'(request_entries_q) == TrkEntries);
+
+  // Gateway count
+  // The gateway's entries and counted grants never pass the occupancy, and the marks that the
+  // tracker keeps match the gateway flag of the admitted request.
+  occupancy_t [NumClasses-1:0] gw_granted_all;  // every grant the gateway holds
+
+  always_comb begin
+    for (int c = 0; c < NumClasses; c++) begin
+      gw_granted_all[c] = occupancy_t'(granted_q[c][gateway_q]);
+    end
+  end
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_gateway_grant_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !link_q |-> gw_granted_q[c] == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        link_q |-> gw_granted_q[c] <= gw_granted_all[c]);
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !link_q |-> gw_general_q == '0 && gw_writeback_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(gw_general_q) + 32'(gw_writeback_q) <= 32'(total_occupancy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_valid_q |-> admit_mark_o.gateway == gateway &&
+      admit_mark_o.writeback == head_q.is_writeback);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i && release_mark_i.gateway && release_mark_i.writeback |-> gw_writeback_q != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_valid_i && release_mark_i.gateway && !release_mark_i.writeback |->
+      gw_general_q != '0);
+
+  // Past the committed limits a gateway request takes only an entry of the reserve that it lacks,
+  // so an entry that a raise waits for goes to the raise
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit && !resend && gateway && !head_q.is_writeback && !class_room[head.qos] &&
+      !(shared_used < gateway_size_q) |-> gw_general_open);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      admit && !resend && gateway && head_q.is_writeback && !class_room[head.qos] &&
+      !(shared_used < writeback_size_q) |-> gw_need != '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gw_grant && !class_room[grant_class] && !(shared_used < gateway_size_q) |-> gw_general_open);
 
   // Another agent's request takes a backed class entry or a shared entry within the plain limit,
   // never an entry of the gateway reserve
@@ -1098,6 +1241,15 @@ module fb_req_ingress
   c_reserve_raise_from_shared :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       (raise_step != '0) && (raise_step > raise_own));
+
+  c_reserve_raise_past_gateway :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      link_q && (raise_step != '0) && (shared_used >= backed_shared_size_q));
+
+  c_gateway_reserve_lacking :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      admit && gateway && !resend && !class_room[head.qos] && !(shared_used < gateway_size_q) &&
+      raise_found);
 
   c_gateway_reserve :
   cover property (@(posedge clk_i) disable iff (!rst_ni)

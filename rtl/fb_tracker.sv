@@ -16,11 +16,13 @@ module fb_tracker
   output logic free_o,
   input  logic admit_valid_i,
   input  req_info_t admit_req_i,
+  input  admit_mark_t admit_mark_i,  // kept by the entry for release_mark_o
   output slot_t alloc_slot_o,  // slot of the next admitted request
   output logic [NumPipes-1:0] admit_clear_o,  // request admitted in the previous cycle matched nothing
   input  logic [NumPipes-1:0] admit_taken_i,  // its pipe chose the lookup in the admission cycle
   output logic release_valid_o,
   output class_t release_class_o,
+  output admit_mark_t release_mark_o,
 
   // Hazard sources outside the tracker
   input  logic [BiEntries-1:0] bi_line_valid_i,
@@ -863,6 +865,32 @@ module fb_tracker
     for (int i = 0; i < N; i++) begin
       if (release_onehot_q[i]) begin
         release_class_o = entry[i].req.qos;
+      end
+    end
+  end
+
+  // Admission marks
+  // Each entry keeps the marks of the request it admitted, which the ingress counts back. A link
+  // snoop takes its entry without marks.
+  admit_mark_t [N-1:0] mark_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q <= '0;
+    end else begin
+      for (int i = 0; i < N; i++) begin
+        if (alloc_onehot[i]) begin
+          mark_q[i] <= admit ? admit_mark_i : '0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    release_mark_o = '0;
+    for (int i = 0; i < N; i++) begin
+      if (release_onehot_q[i]) begin
+        release_mark_o = mark_q[i];
       end
     end
   end

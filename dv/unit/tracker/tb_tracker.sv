@@ -23,6 +23,8 @@ module tb_tracker;
   logic [NumPipes-1:0] admit_taken_i;
   logic release_valid_o;
   class_t release_class_o;
+  admit_mark_t admit_mark_i;
+  admit_mark_t release_mark_o;
   logic [BiEntries-1:0] bi_line_valid_i;
   line_t [BiEntries-1:0] bi_line_i;
   logic bi_release_valid_i;
@@ -145,11 +147,13 @@ module tb_tracker;
     .free_o(free_o),
     .admit_valid_i(admit_valid_i),
     .admit_req_i(admit_req_i),
+    .admit_mark_i(admit_mark_i),
     .alloc_slot_o(alloc_slot_o),
     .admit_clear_o(admit_clear_o),
     .admit_taken_i(admit_taken_i),
     .release_valid_o(release_valid_o),
     .release_class_o(release_class_o),
+    .release_mark_o(release_mark_o),
     .bi_line_valid_i(bi_line_valid_i),
     .bi_line_i(bi_line_i),
     .bi_release_valid_i(bi_release_valid_i),
@@ -1635,6 +1639,7 @@ module tb_tracker;
     // Admission
     admit_valid_i = 1'b0;
     admit_req_i = '0;
+    admit_mark_i = '0;
     d_admit = null;
     if (adm_queue.size() != 0 && adm_at[0] <= next && chance(admit_pct) &&
         next > last_admit + longint'(admit_gap) && (!adm_queue[0].on_release || release_valid_o)) begin
@@ -5345,6 +5350,7 @@ module tb_tracker;
     cfg_i = cfg_default();
     admit_valid_i = 1'b0;
     admit_req_i = '0;
+    admit_mark_i = '0;
     admit_taken_i = '0;
     bi_line_valid_i = '0;
     bi_line_i = '0;
