@@ -60,7 +60,6 @@ module fb_req_ingress
   reserve_sum_t shared_size_q;  // entries outside every committed reserve
   reserve_sum_t gateway_size_q;  // shared entries open to a gateway request, committed reserves
   reserve_sum_t writeback_size_q;  // shared entries open to a gateway write-back, committed reserves
-  occupancy_t gw_reserve_q;  // GW_RESERVE while the link is enabled, else 0
   occupancy_t request_entries_q;  // tracker entries open to requests
   logic link_q;
   agent_t gateway_q;
@@ -107,7 +106,6 @@ module fb_req_ingress
       shared_size_q <= reserve_sum_t'(TrkEntries);
       gateway_size_q <= reserve_sum_t'(TrkEntries);
       writeback_size_q <= reserve_sum_t'(TrkEntries);
-      gw_reserve_q <= '0;
       request_entries_q <= occupancy_t'(TrkEntries);
       link_q <= 1'b0;
       gateway_q <= '0;
@@ -121,7 +119,6 @@ module fb_req_ingress
       shared_size_q <= shared_limit(held_sum_t'(reserve_sum) + link_plain);
       gateway_size_q <= shared_limit(held_sum_t'(reserve_sum) + link_gateway);
       writeback_size_q <= shared_limit(held_sum_t'(reserve_sum) + link_writeback);
-      gw_reserve_q <= cfg_i.link.enable ? occupancy_t'(cfg_i.link.gw_reserve) : '0;
       request_entries_q <= cfg_i.link.enable ? occupancy_t'(TrkEntries - LinkSnoopEntries) :
           occupancy_t'(TrkEntries);
       link_q <= cfg_i.link.enable;
@@ -409,7 +406,7 @@ module fb_req_ingress
   class_t raise_class;
   occupancy_t raise_gap;  // committed reserve less the backed one
   occupancy_t raise_own;  // overflow of the class, taken at no cost
-  reserve_sum_t raise_floor;  // shared count that the free entries for a raise lie above
+  reserve_sum_t raise_top;  // top of the entries that a raise may take
   occupancy_t raise_free;
   occupancy_t raise_take;
   occupancy_t raise_step;
@@ -425,10 +422,8 @@ module fb_req_ingress
   occupancy_t gw_general_q;  // gateway requests other than write-backs, and grants
   occupancy_t gw_writeback_q;  // gateway write-backs
   occupancy_t [NumClasses-1:0] gw_granted_q;  // gateway grants given with the link enabled
-  occupancy_t gw_general_cap;
-  occupancy_t gw_held;  // entries of the reserve that the gateway fills
-  occupancy_t gw_need;  // entries of the reserve that the gateway lacks
-  logic gw_general_open;
+  occupancy_t gw_need_q;  // entries of the reserve that the gateway lacks
+  logic gw_general_open_q;  // a gateway request other than a write-back stays within the reserve
 
   always_comb begin
     shared_used = '0;
@@ -439,15 +434,6 @@ module fb_req_ingress
       class_room[c] = occupancy_q[c] < backed_q[c];
     end
   end
-
-  always_comb begin
-    gw_general_cap = (gw_general_q < gw_reserve_q - 1'b1) ? gw_general_q : gw_reserve_q - 1'b1;
-    gw_held = ((gw_general_cap + gw_writeback_q) < gw_reserve_q) ? gw_general_cap + gw_writeback_q :
-        gw_reserve_q;
-    gw_need = link_q ? gw_reserve_q - gw_held : '0;
-  end
-
-  assign gw_general_open = (gw_need != '0) && (gw_general_q < gw_reserve_q - 1'b1);
 
   assign link_rise = cfg_i.link.enable && !link_q;
 
@@ -469,11 +455,11 @@ module fb_req_ingress
 
   // Raise step
   // The lowest class with a raise pending is picked from flops. Its step takes the larger of its own
-  // overflow and the free entries above the floor, and a commit in this cycle holds the step back.
-  // The floor is the shared count with the entries that the gateway still lacks on top, and at
-  // least the committed write-back limit, the top of the entries open to a request once every raise
-  // is in force. At most one entry is taken by a request or a grant in the same cycle, and only
-  // below the committed limits or within the gateway's lack, so the step never takes it twice.
+  // overflow and the free entries below the backed write-back limit less the entries that the
+  // gateway still lacks, and a commit in this cycle holds the step back. At most one entry is taken
+  // by a request or a grant in the same cycle, and only below the committed limits or within the
+  // gateway's lack, so the step never takes it twice. Below the committed write-back limit the
+  // free entries are at least the pending reserves, so the class's gap alone bounds the step.
   always_comb begin
     raise_found = 1'b0;
     raise_class = '0;
@@ -488,10 +474,8 @@ module fb_req_ingress
 
   assign raise_gap = reserve_q[raise_class] - backed_q[raise_class];
   assign raise_own = link_q ? '0 : overflow_q[raise_class];
-  assign raise_floor = ((shared_used + reserve_sum_t'(gw_need)) > writeback_size_q) ?
-      shared_used + reserve_sum_t'(gw_need) : writeback_size_q;
-  assign raise_free = (raise_floor < backed_writeback_size_q) ?
-      occupancy_t'(backed_writeback_size_q - raise_floor) : '0;
+  assign raise_top = backed_writeback_size_q - reserve_sum_t'(gw_need_q);
+  assign raise_free = (shared_used < raise_top) ? occupancy_t'(raise_top - shared_used) : '0;
   assign raise_take = (raise_own > raise_free) ? raise_own : raise_free;
   assign raise_step = (!raise_found || reserve_commit) ? '0 :
       (raise_take < raise_gap) ? raise_take : raise_gap;
@@ -526,9 +510,9 @@ module fb_req_ingress
   // entries of a raise still held by other classes do not shut out the gateway.
   assign shared_room = shared_used < shared_size_q;
   assign gateway_room = (shared_used < gateway_size_q) ||
-      (gw_general_open && (shared_used < backed_gateway_size_q));
+      (gw_general_open_q && (shared_used < backed_gateway_size_q));
   assign writeback_room = (shared_used < writeback_size_q) ||
-      ((gw_need != '0) && (shared_used < backed_writeback_size_q));
+      ((gw_need_q != '0) && (shared_used < backed_writeback_size_q));
   assign head_room = class_room[head.qos] ||
       (gateway ? (head_q.is_writeback ? writeback_room : gateway_room) : shared_room);
 
@@ -861,8 +845,14 @@ module fb_req_ingress
 
   // Gateway count
   // A grant given before the link was enabled is not counted, so its resend adds an entry, and a
-  // count that misses such a grant only leaves the gateway more room.
+  // count that misses such a grant only leaves the gateway more room. The lack and the open flag
+  // are formed from the next counts and kept in registers, which keeps them out of the raise step.
   logic gw_grant;
+  occupancy_t gw_general_next;
+  occupancy_t gw_writeback_next;
+  occupancy_t gw_reserve_next;
+  occupancy_t gw_general_cap;
+  occupancy_t gw_held;  // entries of the reserve that the gateway fills
   logic gw_admit_general;
   logic gw_admit_writeback;
   logic gw_release_general;
@@ -886,16 +876,31 @@ module fb_req_ingress
     end
   end
 
+  always_comb begin
+    gw_general_next = gw_general_q + occupancy_t'(gw_admit_general) + occupancy_t'(gw_grant) -
+        occupancy_t'(gw_release_general) - gw_grant_used_count;
+    gw_writeback_next = gw_writeback_q + occupancy_t'(gw_admit_writeback) -
+        occupancy_t'(gw_release_writeback);
+    gw_reserve_next = cfg_i.link.enable ? occupancy_t'(cfg_i.link.gw_reserve) : '0;
+    gw_general_cap = (gw_general_next < gw_reserve_next - 1'b1) ? gw_general_next :
+        gw_reserve_next - 1'b1;
+    gw_held = ((gw_general_cap + gw_writeback_next) < gw_reserve_next) ?
+        gw_general_cap + gw_writeback_next : gw_reserve_next;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gw_general_q <= '0;
       gw_writeback_q <= '0;
       gw_granted_q <= '0;
+      gw_need_q <= '0;
+      gw_general_open_q <= 1'b0;
     end else begin
-      gw_general_q <= gw_general_q + occupancy_t'(gw_admit_general) + occupancy_t'(gw_grant) -
-          occupancy_t'(gw_release_general) - gw_grant_used_count;
-      gw_writeback_q <= gw_writeback_q + occupancy_t'(gw_admit_writeback) -
-          occupancy_t'(gw_release_writeback);
+      gw_general_q <= gw_general_next;
+      gw_writeback_q <= gw_writeback_next;
+      gw_need_q <= cfg_i.link.enable ? gw_reserve_next - gw_held : '0;
+      gw_general_open_q <= cfg_i.link.enable && (gw_held != gw_reserve_next) &&
+          (gw_general_next < gw_reserve_next - 1'b1);
       for (int c = 0; c < NumClasses; c++) begin
         gw_granted_q[c] <= gw_granted_q[c] + occupancy_t'(gw_grant && (grant_class == class_t'(c))) -
             occupancy_t'(gw_grant_used[c]);
@@ -1149,7 +1154,7 @@ module fb_req_ingress
         32'(raise[c]) <= 32'(reserve_q[c]) - 32'(backed_q[c]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         raise[c] != '0 |-> (!link_q && raise[c] <= overflow_q[c]) ||
-        32'(raise[c]) + 32'(raise_floor) <= 32'(backed_writeback_size_q));
+        32'(raise[c]) + 32'(shared_used) + 32'(gw_need_q) <= 32'(backed_writeback_size_q));
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) link_rise |=> backed_q == '0);
@@ -1217,12 +1222,12 @@ module fb_req_ingress
   // so an entry that a raise waits for goes to the raise
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       admit && !resend && gateway && !head_q.is_writeback && !class_room[head.qos] &&
-      !(shared_used < gateway_size_q) |-> gw_general_open);
+      !(shared_used < gateway_size_q) |-> gw_general_open_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       admit && !resend && gateway && head_q.is_writeback && !class_room[head.qos] &&
-      !(shared_used < writeback_size_q) |-> gw_need != '0);
+      !(shared_used < writeback_size_q) |-> gw_need_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gw_grant && !class_room[grant_class] && !(shared_used < gateway_size_q) |-> gw_general_open);
+      gw_grant && !class_room[grant_class] && !(shared_used < gateway_size_q) |-> gw_general_open_q);
 
   // Another agent's request takes a backed class entry or a shared entry within the plain limit,
   // never an entry of the gateway reserve
