@@ -691,18 +691,23 @@ class fb_agent;
     endcase
   endfunction
 
+  // Data of the WriteUnique held longest since its CompDBID
+  function bit release_oldest_write();
+    txn_t txn;
+    if (held_writes.size() == 0) return 1'b0;
+    txn = held_writes.pop_front();
+    model_check(fbm_write_data(id, int'(txn), pending[txn].wdata, pending[txn].wbe));
+    send_line_be(DAT_WRITE_DATA, '0, txn, held_write_slot[txn], ST_I, ST_I, pending[txn].wdata, pending[txn].wbe,
+                 1'b0);
+    held_write_slot.delete(txn);
+    writes++;
+    close(txn);
+    return 1'b1;
+  endfunction
+
   // Data of every WriteUnique held since its CompDBID, in the order of the CompDBIDs
   function void release_writes();
-    txn_t txn;
-    while (held_writes.size() != 0) begin
-      txn = held_writes.pop_front();
-      model_check(fbm_write_data(id, int'(txn), pending[txn].wdata, pending[txn].wbe));
-      send_line_be(DAT_WRITE_DATA, '0, txn, held_write_slot[txn], ST_I, ST_I, pending[txn].wdata, pending[txn].wbe,
-                   1'b0);
-      held_write_slot.delete(txn);
-      writes++;
-      close(txn);
-    end
+    while (release_oldest_write()) ;
     hold_write_data = 1'b0;
   endfunction
 

@@ -3,6 +3,16 @@ class fb_tests_share extends fb_tests_link;
   localparam int unsigned OpenEntries = TrkEntries - LinkSnoopEntries - 4;  // with GW_RESERVE 4
   localparam int unsigned LateWrites = 8;
 
+  // GATEWAY BUSY SETTINGS
+  localparam int unsigned LateReserve = 8;
+  localparam int LateFirstAgent = 4;  // class-0 writers 4 to 11
+  localparam int unsigned GatewayWrites = 112;
+  localparam int unsigned GatewayDataGap = 12;  // cycles between two released writes
+  localparam int unsigned GatewayWaiting = 16;
+  localparam longint unsigned LateBound = 300;
+  localparam longint unsigned LateGiveUp = 3000;
+  localparam longint unsigned CloseLimit = 5000;
+
   // PIPE LOAD SETTINGS
   localparam int unsigned LoadSets = 8;
   localparam int unsigned LoadInFlight = 40;
@@ -26,6 +36,13 @@ class fb_tests_share extends fb_tests_link;
   longint unsigned retry_cycle[int];
   longint unsigned dbid_cycle[int];
   longint unsigned back_invalidate_cycle[line_t];  // last SNP_CLEAN_INVALID of each line
+  longint unsigned credit_grant_cycle[int];  // first RSP_CREDIT_GRANT, by agent and class
+  int unsigned dbid_count[NumAgents];
+
+  // Gateway writes
+  bit gateway_run = 1'b0;
+  bit gateway_stopped = 1'b0;
+  int unsigned gateway_next = 0;
 
   // Pipe load
   miss_t load_open[$];
@@ -50,6 +67,8 @@ class fb_tests_share extends fb_tests_link;
       "top_share_reserve_raise": reserve_raise();
       "top_share_gateway_raise": gateway_raise(1'b0);
       "top_share_gateway_raise_own": gateway_raise(1'b1);
+      "top_share_raise_gateway_busy": gateway_busy(1'b0);
+      "top_share_enable_gateway_busy": gateway_busy(1'b1);
       "top_share_pipe1_miss": pipe_miss(1);
       "top_share_pipe0_miss": pipe_miss(0);
       "top_share_pipe1_offline": pipe_offline(1);
@@ -65,8 +84,13 @@ class fb_tests_share extends fb_tests_link;
         #2;
         if (vif.rsp_out_valid) begin
           int key = int'(vif.rsp_out_flit.tgt) * 256 + int'(vif.rsp_out_flit.txn_id);
+          int class_key = int'(vif.rsp_out_flit.tgt) * int'(NumClasses) + int'(vif.rsp_out_flit.qos);
           if (vif.rsp_out_flit.opcode == RSP_RETRY_ACK && !retry_cycle.exists(key)) retry_cycle[key] = now;
           if (vif.rsp_out_flit.opcode == RSP_COMP_DBID && !dbid_cycle.exists(key)) dbid_cycle[key] = now;
+          if (vif.rsp_out_flit.opcode == RSP_COMP_DBID) dbid_count[vif.rsp_out_flit.tgt]++;
+          if (vif.rsp_out_flit.opcode == RSP_CREDIT_GRANT && !credit_grant_cycle.exists(class_key)) begin
+            credit_grant_cycle[class_key] = now;
+          end
         end
         if (vif.snp_valid && vif.snp_flit.opcode == SNP_CLEAN_INVALID) back_invalidate_cycle[vif.snp_flit.line] = now;
       end
@@ -259,6 +283,206 @@ class fb_tests_share extends fb_tests_link;
     foreach (late_lines[idx]) begin
       expect_true(!env.agents[idx].line_txn.exists(late_lines[idx]),
                   $sformatf("class-0 write of agent %0d did not finish after the data was released", idx));
+    end
+    env.flush_and_check();
+    env.report();
+  endtask
+
+  // CLASS RESERVATION RAISED WHILE THE GATEWAY KEEPS ITS ENTRIES BUSY
+  // The gateway's class-3 writes hold back their data and take every entry open to them. A class-0 reservation of 8
+  // is then committed, or it was committed first and the link is enabled now. From then on the gateway frees one
+  // entry every 12 cycles and keeps 16 writes waiting for room, so the class-0 writes of agents 4 to 11 meet a steady
+  // stream of gateway requests.
+  function line_t gateway_line(int unsigned idx);
+    return make_line(100 + idx, 800 + idx);
+  endfunction
+
+  // Writes that have not got RSP_COMP_DBID, retried ones included
+  function int unsigned writes_waiting(int agent);
+    return env.agents[agent].pending.num() - env.agents[agent].held_writes.size();
+  endfunction
+
+  function int unsigned writes_retried(int agent);
+    fb_agent writer = env.agents[agent];
+    int unsigned count = 0;
+    foreach (writer.pending[txn]) if (writer.pending[txn].retried) count++;
+    return count;
+  endfunction
+
+  function bit lines_closed(int agent, ref line_t lines[$]);
+    foreach (lines[idx]) if (env.agents[agent].line_txn.exists(lines[idx])) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function string cycle_text(bit seen, longint unsigned cycle, longint unsigned close);
+    if (!seen) return "none";
+    if (close == 0) return $sformatf("cycle %0d", cycle);
+    return $sformatf("cycle %0d (%0d from the close)", cycle, longint'(cycle) - longint'(close));
+  endfunction
+
+  function void send_gateway_write(int gateway);
+    if (!env.agents[gateway].write_unique(gateway_line(gateway_next), 1'b1, pattern(3000 + gateway_next), '1)) begin
+      tb_fail($sformatf("the gateway could not send WriteUniqueFull %0d", gateway_next));
+    end
+    gateway_next++;
+  endfunction
+
+  task automatic run_gateway(int gateway);
+    fork
+      begin
+        int unsigned tick = 0;
+        while (gateway_run) begin
+          env.cycles(1);
+          tick++;
+          if (tick % GatewayDataGap == 0) void'(env.agents[gateway].release_oldest_write());
+          if (gateway_run && writes_waiting(gateway) < GatewayWaiting) send_gateway_write(gateway);
+        end
+        gateway_stopped = 1'b1;
+      end
+    join_none
+  endtask
+
+  task automatic gateway_busy(bit late_enable);
+    int gateway = int'(NumAgents) - 2;
+    fb_agent writer = env.agents[gateway];
+    int unsigned admitted_want = late_enable ? TrkEntries - LateReserve : TrkEntries - LinkSnoopEntries - 1;
+    string change = late_enable ? "the enable" : "the commit";
+    logic [ApbDataW-1:0] reserve = ApbDataW'(LateReserve);
+    line_t before_lines[$];
+    line_t late_lines[$];
+    int late_agents[$];
+    int late_keys[$];
+    int unsigned gateway_dbids;
+    int unsigned on_time = 0;
+    int unsigned granted = 0;
+    int unsigned admitted = 0;
+    int unsigned retried = 0;
+    longint unsigned changed;
+    longint unsigned closed = 0;
+    longint unsigned limit;
+
+    link_id = int'(NumAgents) - 1;
+    gateway_id = gateway;
+    gw_reserve = 4;
+    if (late_enable) begin
+      start();
+      reg_write(RegCfgReserve, reserve);
+      commit_and_wait(200, "class 0 reservation of 8 with the link disabled");
+      expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE after the raise");
+    end else begin
+      link_setup();
+    end
+
+    // Class-3 writes of the gateway take every entry open to them
+    writer.fixed_qos = 3;
+    writer.hold_write_data = 1'b1;
+    for (int idx = 0; idx < int'(GatewayWrites); idx++) begin
+      send_gateway_write(gateway);
+      env.cycles(2);
+    end
+    limit = now + 3000;
+    while (writer.held_writes.size() + writes_retried(gateway) < GatewayWrites) begin
+      if (now > limit) begin
+        tb_fail($sformatf("%0d of %0d gateway writes answered within 3,000 cycles",
+                          writer.held_writes.size() + writes_retried(gateway), GatewayWrites));
+      end
+      env.cycles(1);
+    end
+    env.cycles(20);
+    expect_true(writer.held_writes.size() == admitted_want,
+                $sformatf("%0d gateway writes got RSP_COMP_DBID, expected %0d", writer.held_writes.size(),
+                          admitted_want));
+    $display("INFO: %0d gateway writes hold their entries and %0d wait in retry by cycle %0d",
+             writer.held_writes.size(), writes_retried(gateway), now);
+    foreach (writer.held_writes[idx]) begin
+      before_lines.push_back(writer.pending[writer.held_writes[idx]].line);
+    end
+
+    gateway_dbids = dbid_count[gateway];
+    changed = now;
+    if (late_enable) begin
+      link_setup();
+    end else begin
+      reg_write(RegCfgReserve, reserve);
+      commit_and_wait(200, "class 0 reservation of 8 with the gateway's entries taken");
+      expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE after the raise");
+    end
+    $display("INFO: %s committed from cycle %0d to cycle %0d", late_enable ? "link enable" : "class 0 reservation of 8",
+             changed, now);
+
+    // Class-0 writes, three cycles apart
+    env.cycles(3);
+    retry_cycle.delete();
+    dbid_cycle.delete();
+    credit_grant_cycle.delete();
+    for (int idx = 0; idx < int'(LateWrites); idx++) begin
+      int agent = LateFirstAgent + idx;
+      line_t line = make_line(40 + idx, 900 + idx);
+      env.agents[agent].fixed_qos = 0;
+      if (!env.agents[agent].write_unique(line, 1'b1, pattern(1000 + idx), '1)) begin
+        tb_fail($sformatf("agent %0d could not send its class-0 WriteUniqueFull", agent));
+      end
+      late_agents.push_back(agent);
+      late_lines.push_back(line);
+      late_keys.push_back(agent * 256 + int'(env.agents[agent].line_txn[line]));
+      env.cycles(3);
+    end
+    limit = now + 100;
+    foreach (late_keys[idx]) begin
+      while (!retry_cycle.exists(late_keys[idx]) && !dbid_cycle.exists(late_keys[idx]) && now < limit) env.cycles(1);
+      if (retry_cycle.exists(late_keys[idx])) retried++;
+    end
+    expect_true(retried == LateWrites, $sformatf("%0d of %0d class-0 writes got RSP_RETRY_ACK", retried, LateWrites));
+
+    gateway_run = 1'b1;
+    run_gateway(gateway);
+
+    // Until the class-0 writes and a later gateway write are admitted, or the bound after the close
+    forever begin
+      bit late_done = 1'b1;
+      env.cycles(1);
+      if (closed == 0 && lines_closed(gateway, before_lines)) begin
+        closed = now;
+        $display("INFO: the last write admitted before %s closed at cycle %0d", change, closed);
+      end
+      foreach (late_keys[idx]) if (!dbid_cycle.exists(late_keys[idx])) late_done = 1'b0;
+      if (closed != 0 && late_done && dbid_count[gateway] > gateway_dbids) break;
+      if (closed != 0 && now - closed >= LateGiveUp) break;
+      if (closed == 0 && now - changed > CloseLimit) begin
+        tb_fail($sformatf("gateway writes admitted before %s not closed within %0d cycles", change, CloseLimit));
+      end
+    end
+
+    foreach (late_keys[idx]) begin
+      int grant_key = late_agents[idx] * int'(NumClasses);
+      bit grant_seen = credit_grant_cycle.exists(grant_key);
+      bit dbid_seen = dbid_cycle.exists(late_keys[idx]);
+      longint unsigned grant_at = grant_seen ? credit_grant_cycle[grant_key] : 0;
+      longint unsigned dbid_at = dbid_seen ? dbid_cycle[late_keys[idx]] : 0;
+      if (grant_seen) granted++;
+      if (dbid_seen) admitted++;
+      if (grant_seen && dbid_seen && grant_at <= closed + LateBound && dbid_at <= closed + LateBound) on_time++;
+      $display("INFO: class-0 write of agent %0d: RSP_RETRY_ACK %s, RSP_CREDIT_GRANT %s, RSP_COMP_DBID %s",
+               late_agents[idx], cycle_text(1'b1, retry_cycle[late_keys[idx]], closed),
+               cycle_text(grant_seen, grant_at, closed), cycle_text(dbid_seen, dbid_at, closed));
+    end
+    $display("INFO: %0d gateway writes admitted after %s by cycle %0d", dbid_count[gateway] - gateway_dbids, change,
+             now);
+    if (on_time != LateWrites) begin
+      tb_fail($sformatf("%0d of %0d class-0 writes got RSP_CREDIT_GRANT and RSP_COMP_DBID within %0d cycles of cycle %0d, when the last write admitted before %s closed (%0d granted, %0d admitted by cycle %0d)",
+                        on_time, LateWrites, LateBound, closed, change, granted, admitted, now));
+    end
+    expect_true(dbid_count[gateway] > gateway_dbids,
+                $sformatf("no gateway write admitted after %s got RSP_COMP_DBID by cycle %0d", change, now));
+
+    // Released data lets every transaction finish
+    gateway_run = 1'b0;
+    while (!gateway_stopped) env.cycles(1);
+    foreach (env.agents[idx]) env.agents[idx].release_writes();
+    env.wait_quiet();
+    foreach (late_lines[idx]) begin
+      expect_true(!env.agents[late_agents[idx]].line_txn.exists(late_lines[idx]),
+                  $sformatf("class-0 write of agent %0d did not finish", late_agents[idx]));
     end
     env.flush_and_check();
     env.report();
