@@ -308,7 +308,7 @@ module fb_req_ingress
   // The map decode and the gateway compare are registered the same way, so the map and the link
   // settings also act from the second cycle after a commit. The remote flag of the admitted request
   // rides in admit_req_q like the stash enable bit, and the marks that the tracker entry keeps for
-  // the gateway count ride in admit_mark_q. The refusal and gateway flags that admission
+  // the gateway count in admit_mark_q. The refusal and gateway flags that admission
   // reads are kept for the loaded and for the kept request in registers of their own and selected
   // after them, because a select in front of the registers lets synthesis share one decode behind
   // the late head_load.
@@ -372,7 +372,7 @@ module fb_req_ingress
   // ==========================================================================
 
   // The occupancy of a class, entries held plus grants not yet used, is kept in a register of its
-  // own, which keeps the sum out of the room compare.
+  // own, which keeps the sum out of the room compare. The gateway's are counted apart.
   occupancy_t [NumClasses-1:0] used_q;  // tracker entries held
   occupancy_t [NumClasses-1:0] reserved_q;  // credit grants not yet used
   occupancy_t [NumClasses-1:0] occupancy_q;
@@ -387,12 +387,11 @@ module fb_req_ingress
   // Backed reserves
   // A reserve is open to its class only as far as free entries back it, because entries of other
   // classes held at a commit stay with their transactions. A lowered reserve applies with the
-  // commit. A raised one grows in steps, one class a cycle, taken from the class's own overflow
-  // while the link is disabled, or else from the free entries outside every backed reserve. Plain
-  // shared admissions keep to the committed reserves, so they leave the entries that a raise waits
-  // for. With the link enabled a raise always waits for free entries, because the class's overflow
-  // may hold gateway requests. Enabling the link closes every reserve, which then grows again,
-  // because entries held at the commit may sit in the link-snoop entries or the gateway reserve.
+  // commit. A raised one grows in steps, one class a cycle, taken from the class's own overflow or
+  // from the free entries outside every backed reserve. Plain shared admissions keep to the
+  // committed reserves, so they leave the entries that a raise waits for. Enabling the link closes
+  // every reserve, which then grows again, because entries held at the commit may sit in the
+  // link-snoop entries or the gateway reserve.
   occupancy_t [NumClasses-1:0] backed_q;  // reserve backed by free entries, at most reserve_q
   reserve_sum_t backed_shared_size_q;  // entries outside every backed reserve
   reserve_sum_t backed_gateway_size_q;  // shared entries open to a gateway request, backed reserves
@@ -406,30 +405,35 @@ module fb_req_ingress
   class_t raise_class;
   occupancy_t raise_gap;  // committed reserve less the backed one
   occupancy_t raise_own;  // overflow of the class, taken at no cost
-  reserve_sum_t raise_top;  // top of the entries that a raise may take
+  reserve_sum_t raise_top;  // top of the free entries that a raise may take
   occupancy_t raise_free;
   occupancy_t raise_take;
   occupancy_t raise_step;
   occupancy_t [NumClasses-1:0] raise;
 
-  // Gateway reserve while a raise waits
-  // The gateway keeps GW_RESERVE entries at all times, counting its requests in entries and its
-  // grants not yet used, of which one is open only to its write-backs. The entries of a waiting
-  // raise lie between the committed and the backed limits. The gateway takes them only while it
-  // holds less than its reserve, and a raise step leaves free what the gateway still lacks. Past
-  // its reserve the gateway keeps to the committed limits, so every other entry that frees goes to
-  // the raise. The entry marks tell the gateway's requests apart when they free.
-  occupancy_t gw_general_q;  // gateway requests other than write-backs, and grants
-  occupancy_t gw_writeback_q;  // gateway write-backs
+  // Gateway occupancy
+  // While the link is enabled, the gateway's requests in entries and its grants not yet used are
+  // counted apart from every class, so a class reserve never holds them and every gateway entry
+  // lies in the shared entries or the gateway reserve. The gateway keeps GW_RESERVE entries at all
+  // times, the last of them only for a write-back, and a write-back entry while it holds no
+  // write-back. Only then may it go past the committed limits, up to the backed ones. A raise step
+  // leaves those entries free and takes every other entry that frees, so a gateway past its reserve
+  // never takes an entry that a raise waits for. The tracker entry keeps the marks of its request,
+  // which tell the gateway's entries and write-backs apart when they free.
+  reserve_sum_t class_shared;  // overflow of the classes
+  occupancy_t gw_used_q;  // gateway entries and counted grants
+  occupancy_t gw_writeback_q;  // gateway write-backs in entries
   occupancy_t [NumClasses-1:0] gw_granted_q;  // gateway grants given with the link enabled
-  occupancy_t gw_need_q;  // entries of the reserve that the gateway lacks
-  logic gw_general_open_q;  // a gateway request other than a write-back stays within the reserve
+  occupancy_t gw_excess_q;  // gateway entries past its reserve
+  logic gw_general_open_q;  // below the reserve less the write-back entry
+  logic gw_writeback_open_q;  // below the reserve, or no write-back held
 
   always_comb begin
-    shared_used = '0;
+    class_shared = '0;
     for (int c = 0; c < NumClasses; c++) begin
-      shared_used = shared_used + reserve_sum_t'(overflow_q[c]);
+      class_shared = class_shared + reserve_sum_t'(overflow_q[c]);
     end
+    shared_used = class_shared + reserve_sum_t'(gw_used_q);
     for (int c = 0; c < NumClasses; c++) begin
       class_room[c] = occupancy_q[c] < backed_q[c];
     end
@@ -455,11 +459,10 @@ module fb_req_ingress
 
   // Raise step
   // The lowest class with a raise pending is picked from flops. Its step takes the larger of its own
-  // overflow and the free entries below the backed write-back limit less the entries that the
-  // gateway still lacks, and a commit in this cycle holds the step back. At most one entry is taken
-  // by a request or a grant in the same cycle, and only below the committed limits or within the
-  // gateway's lack, so the step never takes it twice. Below the committed write-back limit the
-  // free entries are at least the pending reserves, so the class's gap alone bounds the step.
+  // overflow and the free entries outside every backed reserve, with the gateway's entries up to its
+  // reserve counted above them, and a commit in this cycle holds the step back. At most one entry is
+  // taken by a request or a grant in the same cycle, and only below the committed limits or within
+  // the gateway reserve, so the step never takes it twice.
   always_comb begin
     raise_found = 1'b0;
     raise_class = '0;
@@ -473,9 +476,9 @@ module fb_req_ingress
   end
 
   assign raise_gap = reserve_q[raise_class] - backed_q[raise_class];
-  assign raise_own = link_q ? '0 : overflow_q[raise_class];
-  assign raise_top = backed_writeback_size_q - reserve_sum_t'(gw_need_q);
-  assign raise_free = (shared_used < raise_top) ? occupancy_t'(raise_top - shared_used) : '0;
+  assign raise_own = overflow_q[raise_class];
+  assign raise_top = backed_shared_size_q - reserve_sum_t'(gw_excess_q);
+  assign raise_free = (class_shared < raise_top) ? occupancy_t'(raise_top - class_shared) : '0;
   assign raise_take = (raise_own > raise_free) ? raise_own : raise_free;
   assign raise_step = (!raise_found || reserve_commit) ? '0 :
       (raise_take < raise_gap) ? raise_take : raise_gap;
@@ -506,15 +509,16 @@ module fb_req_ingress
   end
 
   // Shared entries past the plain limit belong to the gateway reserve. The committed limits hold for
-  // the gateway as for any agent, and the backed ones only within the reserve that it lacks, so that
-  // entries of a raise still held by other classes do not shut out the gateway.
+  // the gateway as for any agent, and the backed ones only below its reserve, so that entries of a
+  // raise still held by other classes do not shut out the gateway. A gateway request takes no class
+  // reserve.
   assign shared_room = shared_used < shared_size_q;
   assign gateway_room = (shared_used < gateway_size_q) ||
       (gw_general_open_q && (shared_used < backed_gateway_size_q));
   assign writeback_room = (shared_used < writeback_size_q) ||
-      ((gw_need_q != '0) && (shared_used < backed_writeback_size_q));
-  assign head_room = class_room[head.qos] ||
-      (gateway ? (head_q.is_writeback ? writeback_room : gateway_room) : shared_room);
+      (gw_writeback_open_q && (shared_used < backed_writeback_size_q));
+  assign head_room = gateway ? (head_q.is_writeback ? writeback_room : gateway_room) :
+      (class_room[head.qos] || shared_room);
 
   // ==========================================================================
   // CREDIT GRANTS
@@ -569,10 +573,10 @@ module fb_req_ingress
     for (int c = 0; c < NumClasses; c++) begin
       cand_gateway[c] = link_q && (cand_agent_q[c] == gateway_q);
       cand_ready[c] = cand_valid_q[c] && waiting[c][cand_agent_q[c]] &&
-          (class_room[c] || (cand_gateway[c] ? gateway_room : shared_room) ||
+          ((cand_gateway[c] ? gateway_room : (class_room[c] || shared_room)) ||
            retired[cand_agent_q[c]]);
       gateway_ready[c] = gateway_waiting[c] &&
-          (class_room[c] || gateway_room || retired[gateway_q]);
+          (gateway_room || retired[gateway_q]);
       class_ready[c] = cand_ready[c] || gateway_ready[c];
       cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) ||
           (grant_fire && class_grant[c] && cand_ready[c]);
@@ -771,16 +775,79 @@ module fb_req_ingress
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_flit_o = rsp_flit_q;
 
+  // Gateway count
+  // A grant given to the gateway agent before the link was enabled stays with its class, and so
+  // does its resend's grant. The open flags and the excess are formed from the next count and kept
+  // in registers, which keeps them out of the raise step.
+  logic gw_grant;
+  logic gw_grant_used;  // the gateway's resend or refusal uses a counted grant
+  logic [NumClasses-1:0] gw_reclaim;  // a counted grant is reclaimed
+  logic gw_release;
+  logic gw_release_writeback;
+  logic gw_writeback_none;  // no write-back held in the next cycle
+  occupancy_t gw_reclaim_count;
+  occupancy_t gw_used_next;
+  occupancy_t gw_writeback_next;
+  occupancy_t gw_reserve_next;
+
+  assign gw_grant = grant_entry && link_q && (grant_agent == gateway_q);
+  assign gw_grant_used = grant_used && gateway && (gw_granted_q[head.qos] != '0);
+  assign gw_release = release_valid_i && release_mark_i.gateway;
+  assign gw_release_writeback = gw_release && release_mark_i.writeback;
+
+  always_comb begin
+    gw_reclaim_count = '0;
+    for (int c = 0; c < NumClasses; c++) begin
+      gw_reclaim[c] = reclaim[c] && link_q && (reclaim_agent_q == gateway_q) &&
+          (gw_granted_q[c] != '0);
+      gw_reclaim_count = gw_reclaim_count + occupancy_t'(gw_reclaim[c]);
+    end
+    gw_used_next = gw_used_q + occupancy_t'(admit && gateway) + occupancy_t'(gw_grant) -
+        occupancy_t'(gw_grant_used) - occupancy_t'(gw_release) - gw_reclaim_count;
+    gw_writeback_next = gw_writeback_q + occupancy_t'(admit && gateway && head_q.is_writeback) -
+        occupancy_t'(gw_release_writeback);
+    gw_writeback_none = cfg_i.link.enable && (gw_writeback_next == '0);
+    gw_reserve_next = cfg_i.link.enable ? occupancy_t'(cfg_i.link.gw_reserve) : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gw_used_q <= '0;
+      gw_writeback_q <= '0;
+      gw_granted_q <= '0;
+      gw_excess_q <= '0;
+      gw_general_open_q <= 1'b0;
+      gw_writeback_open_q <= 1'b0;
+    end else begin
+      gw_used_q <= gw_used_next;
+      gw_writeback_q <= gw_writeback_next;
+      gw_excess_q <= ((gw_used_next + occupancy_t'(gw_writeback_none)) > gw_reserve_next) ?
+          gw_used_next + occupancy_t'(gw_writeback_none) - gw_reserve_next : '0;
+      gw_general_open_q <= (gw_used_next + 1'b1) < gw_reserve_next;
+      gw_writeback_open_q <= (gw_used_next < gw_reserve_next) || gw_writeback_none;
+      for (int c = 0; c < NumClasses; c++) begin
+        gw_granted_q[c] <= gw_granted_q[c] + occupancy_t'(gw_grant && (grant_class == class_t'(c))) -
+            occupancy_t'(gw_grant_used && (head.qos == class_t'(c))) - occupancy_t'(gw_reclaim[c]);
+      end
+    end
+  end
+
   // Occupancy and retry bookkeeping
   // The overflow is registered with the occupancy. It is taken from the occupancy less the backed
   // reserve, formed from flops and the configuration ahead of the counter steps, which come late
   // and so pass through one small adder only. The difference is biased by ExcessBias to keep it
-  // unsigned, and the reserve is the one that backed_q holds in the next cycle.
+  // unsigned, and the reserve is the one that backed_q holds in the next cycle. The gateway's
+  // requests and counted grants stay out of the classes.
   localparam int unsigned ExcessW = OccupancyW + 1;
   localparam logic [ExcessW-1:0] ExcessBias = ExcessW'(1) << OccupancyW;
 
   typedef logic [ExcessW-1:0] excess_t;
 
+  logic [NumClasses-1:0] class_admit;
+  logic [NumClasses-1:0] class_release;
+  logic [NumClasses-1:0] class_grant_entry;
+  logic [NumClasses-1:0] class_grant_used;
+  logic [NumClasses-1:0] class_reclaim;
   logic [NumClasses-1:0][1:0] class_up;
   logic [NumClasses-1:0][2:0] class_down;
   excess_t [NumClasses-1:0] excess;
@@ -789,10 +856,14 @@ module fb_req_ingress
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      class_up[c] = {admit && (head.qos == class_t'(c)),
-                     grant_entry && (grant_class == class_t'(c))};
-      class_down[c] = {release_valid_i && (release_class_i == class_t'(c)),
-                       grant_used && (head.qos == class_t'(c)), reclaim[c]};
+      class_admit[c] = admit && !gateway && (head.qos == class_t'(c));
+      class_release[c] = release_valid_i && !release_mark_i.gateway &&
+          (release_class_i == class_t'(c));
+      class_grant_entry[c] = grant_entry && !gw_grant && (grant_class == class_t'(c));
+      class_grant_used[c] = grant_used && !gw_grant_used && (head.qos == class_t'(c));
+      class_reclaim[c] = reclaim[c] && !gw_reclaim[c];
+      class_up[c] = {class_admit[c], class_grant_entry[c]};
+      class_down[c] = {class_release[c], class_grant_used[c], class_reclaim[c]};
       excess[c] = ExcessBias + excess_t'(occupancy_q[c]) - excess_t'(backed_cap[c]);
       excess_next[c] = excess[c] + excess_t'(class_up[c][1]) + excess_t'(class_up[c][0]) -
           excess_t'(class_down[c][2]) - excess_t'(class_down[c][1]) - excess_t'(class_down[c][0]) -
@@ -813,10 +884,9 @@ module fb_req_ingress
     end else begin
       used_total_q <= used_total_q + occupancy_t'(admit) - occupancy_t'(release_valid_i);
       for (int c = 0; c < NumClasses; c++) begin
-        used_q[c] <= used_q[c] + occupancy_t'(admit && (head.qos == class_t'(c))) -
-            occupancy_t'(release_valid_i && (release_class_i == class_t'(c)));
-        reserved_q[c] <= reserved_q[c] + occupancy_t'(grant_entry && (grant_class == class_t'(c))) -
-            occupancy_t'(grant_used && (head.qos == class_t'(c))) - occupancy_t'(reclaim[c]);
+        used_q[c] <= used_q[c] + occupancy_t'(class_admit[c]) - occupancy_t'(class_release[c]);
+        reserved_q[c] <= reserved_q[c] + occupancy_t'(class_grant_entry[c]) -
+            occupancy_t'(class_grant_used[c]) - occupancy_t'(class_reclaim[c]);
         occupancy_q[c] <= occupancy_q[c] + occupancy_t'(class_up[c][1]) +
             occupancy_t'(class_up[c][0]) -
             occupancy_t'(class_down[c][2]) - occupancy_t'(class_down[c][1]) -
@@ -839,71 +909,6 @@ module fb_req_ingress
       end
       if (grant_used && !(grant_entry && grant_class == head.qos && grant_agent == head.src)) begin
         granted_q[head.qos][head.src] <= granted_q[head.qos][head.src] - 1'b1;
-      end
-    end
-  end
-
-  // Gateway count
-  // A grant given before the link was enabled is not counted, so its resend adds an entry, and a
-  // count that misses such a grant only leaves the gateway more room. The lack and the open flag
-  // are formed from the next counts and kept in registers, which keeps them out of the raise step.
-  logic gw_grant;
-  occupancy_t gw_general_next;
-  occupancy_t gw_writeback_next;
-  occupancy_t gw_reserve_next;
-  occupancy_t gw_general_cap;
-  occupancy_t gw_held;  // entries of the reserve that the gateway fills
-  logic gw_admit_general;
-  logic gw_admit_writeback;
-  logic gw_release_general;
-  logic gw_release_writeback;
-  logic [NumClasses-1:0] gw_grant_used;  // a counted grant is used or reclaimed
-  occupancy_t gw_grant_used_count;
-
-  assign gw_grant = grant_entry && link_q && (grant_agent == gateway_q);
-  assign gw_admit_general = admit && gateway && !head_q.is_writeback;
-  assign gw_admit_writeback = admit && gateway && head_q.is_writeback;
-  assign gw_release_general = release_valid_i && release_mark_i.gateway && !release_mark_i.writeback;
-  assign gw_release_writeback = release_valid_i && release_mark_i.gateway && release_mark_i.writeback;
-
-  always_comb begin
-    gw_grant_used_count = '0;
-    for (int c = 0; c < NumClasses; c++) begin
-      gw_grant_used[c] = (gw_granted_q[c] != '0) &&
-          ((grant_used && gateway && (head.qos == class_t'(c))) ||
-           (reclaim[c] && link_q && (reclaim_agent_q == gateway_q)));
-      gw_grant_used_count = gw_grant_used_count + occupancy_t'(gw_grant_used[c]);
-    end
-  end
-
-  always_comb begin
-    gw_general_next = gw_general_q + occupancy_t'(gw_admit_general) + occupancy_t'(gw_grant) -
-        occupancy_t'(gw_release_general) - gw_grant_used_count;
-    gw_writeback_next = gw_writeback_q + occupancy_t'(gw_admit_writeback) -
-        occupancy_t'(gw_release_writeback);
-    gw_reserve_next = cfg_i.link.enable ? occupancy_t'(cfg_i.link.gw_reserve) : '0;
-    gw_general_cap = (gw_general_next < gw_reserve_next - 1'b1) ? gw_general_next :
-        gw_reserve_next - 1'b1;
-    gw_held = ((gw_general_cap + gw_writeback_next) < gw_reserve_next) ?
-        gw_general_cap + gw_writeback_next : gw_reserve_next;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gw_general_q <= '0;
-      gw_writeback_q <= '0;
-      gw_granted_q <= '0;
-      gw_need_q <= '0;
-      gw_general_open_q <= 1'b0;
-    end else begin
-      gw_general_q <= gw_general_next;
-      gw_writeback_q <= gw_writeback_next;
-      gw_need_q <= cfg_i.link.enable ? gw_reserve_next - gw_held : '0;
-      gw_general_open_q <= cfg_i.link.enable && (gw_held != gw_reserve_next) &&
-          (gw_general_next < gw_reserve_next - 1'b1);
-      for (int c = 0; c < NumClasses; c++) begin
-        gw_granted_q[c] <= gw_granted_q[c] + occupancy_t'(gw_grant && (grant_class == class_t'(c))) -
-            occupancy_t'(gw_grant_used[c]);
       end
     end
   end
@@ -1007,11 +1012,11 @@ module fb_req_ingress
   logic [NumClasses-1:0][31:0] granted_sum;
 
   always_comb begin
-    total_occupancy = '0;
-    used_sum = '0;
+    total_occupancy = (OccupancyW + 2)'(gw_used_q);
+    used_sum = (OccupancyW + 2)'(gw_used_q);
     for (int c = 0; c < NumClasses; c++) begin
       total_occupancy = total_occupancy + (OccupancyW + 2)'(occupancy_q[c]);
-      used_sum = used_sum + (OccupancyW + 2)'(used_q[c]);
+      used_sum = used_sum + (OccupancyW + 2)'(used_q[c]) - (OccupancyW + 2)'(gw_granted_q[c]);
       granted_sum[c] = '0;
       for (int a = 0; a < NumAgents; a++) begin
         granted_sum[c] = granted_sum[c] + 32'(granted_q[c][a]);
@@ -1020,7 +1025,8 @@ module fb_req_ingress
   end
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_grant_check
-    assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(reserved_q[c]) == granted_sum[c]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        32'(reserved_q[c]) + 32'(gw_granted_q[c]) == granted_sum[c]);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(occupancy_q[c]) == 32'(used_q[c]) + 32'(reserved_q[c]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1056,7 +1062,7 @@ module fb_req_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       grant_fire |-> retired[grant_agent] || !reclaim_q[grant_agent]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_valid_i |-> used_q[release_class_i] != '0);
+      release_valid_i && !release_mark_i.gateway |-> used_q[release_class_i] != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({req_valid_i, rsp_ready_i}));
 
   // Admitted request and stash fields
@@ -1153,8 +1159,8 @@ module fb_req_ingress
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         32'(raise[c]) <= 32'(reserve_q[c]) - 32'(backed_q[c]));
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        raise[c] != '0 |-> (!link_q && raise[c] <= overflow_q[c]) ||
-        32'(raise[c]) + 32'(shared_used) + 32'(gw_need_q) <= 32'(backed_writeback_size_q));
+        raise[c] != '0 |-> (raise[c] <= overflow_q[c]) ||
+        32'(raise[c]) + 32'(class_shared) + 32'(gw_excess_q) <= 32'(backed_shared_size_q));
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) link_rise |=> backed_q == '0);
@@ -1188,46 +1194,43 @@ module fb_req_ingress
       gateway_size_q == writeback_size_q && 32'(request_entries_q) == TrkEntries);
 
   // Gateway count
-  // The gateway's entries and counted grants never pass the occupancy, and the marks that the
-  // tracker keeps match the gateway flag of the admitted request.
-  occupancy_t [NumClasses-1:0] gw_granted_all;  // every grant the gateway holds
+  // Counted grants are grants the gateway holds, and the gateway mark of the admitted request
+  // matches the gateway flag. Past the committed limits the gateway takes an entry only below its
+  // reserve, so an entry that a raise waits for goes to the raise.
+  occupancy_t gw_reserve_past;  // GW_RESERVE of the cycle before while the link was enabled
 
-  always_comb begin
-    for (int c = 0; c < NumClasses; c++) begin
-      gw_granted_all[c] = occupancy_t'(granted_q[c][gateway_q]);
-    end
+  always_ff @(posedge clk_i) begin
+    gw_reserve_past <= cfg_i.link.enable ? occupancy_t'(cfg_i.link.gw_reserve) : '0;
   end
 
   for (genvar c = 0; c < NumClasses; c++) begin : g_gateway_grant_check
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !link_q |-> gw_granted_q[c] == '0);
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        link_q |-> gw_granted_q[c] <= gw_granted_all[c]);
+        link_q |-> 32'(gw_granted_q[c]) <= 32'(granted_q[c][gateway_q]));
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !link_q |-> gw_general_q == '0 && gw_writeback_q == '0);
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      32'(gw_general_q) + 32'(gw_writeback_q) <= 32'(total_occupancy));
+      !link_q |-> gw_used_q == '0 && gw_writeback_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gw_writeback_q <= gw_used_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       head_valid_q |-> admit_mark_o.gateway == gateway &&
       admit_mark_o.writeback == head_q.is_writeback);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_valid_i && release_mark_i.gateway && release_mark_i.writeback |-> gw_writeback_q != '0);
+      gw_release |-> gw_used_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      release_valid_i && release_mark_i.gateway && !release_mark_i.writeback |->
-      gw_general_q != '0);
-
-  // Past the committed limits a gateway request takes only an entry of the reserve that it lacks,
-  // so an entry that a raise waits for goes to the raise
+      gw_release_writeback |-> gw_writeback_q != '0);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      admit && !resend && gateway && !head_q.is_writeback && !class_room[head.qos] &&
-      !(shared_used < gateway_size_q) |-> gw_general_open_q);
+      gw_excess_q == ((gw_used_q + (link_q && gw_writeback_q == '0) > gw_reserve_past) ?
+      gw_used_q + (link_q && gw_writeback_q == '0) - gw_reserve_past : '0));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      admit && !resend && gateway && head_q.is_writeback && !class_room[head.qos] &&
-      !(shared_used < writeback_size_q) |-> gw_need_q != '0);
+      admit && !resend && gateway && !head_q.is_writeback && !(shared_used < gateway_size_q) |->
+      gw_general_open_q);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      gw_grant && !class_room[grant_class] && !(shared_used < gateway_size_q) |-> gw_general_open_q);
+      admit && !resend && gateway && head_q.is_writeback && !(shared_used < writeback_size_q) |->
+      gw_writeback_open_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      gw_grant && !(shared_used < gateway_size_q) |-> gw_general_open_q);
 
   // Another agent's request takes a backed class entry or a shared entry within the plain limit,
   // never an entry of the gateway reserve
@@ -1237,7 +1240,7 @@ module fb_req_ingress
       grant_entry && !(link_q && grant_agent == gateway_q) |->
       class_room[grant_class] || shared_room);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      grant_entry && link_q && grant_agent == gateway_q |-> class_room[grant_class] || gateway_room);
+      grant_entry && link_q && grant_agent == gateway_q |-> gateway_room);
 
   c_reserve_raise_waits :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1253,16 +1256,15 @@ module fb_req_ingress
 
   c_gateway_reserve_lacking :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      admit && gateway && !resend && !class_room[head.qos] && !(shared_used < gateway_size_q) &&
-      raise_found);
+      admit && gateway && !resend && !(shared_used < gateway_size_q) && raise_found);
 
   c_gateway_reserve :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      admit && gateway && !resend && !class_room[head.qos] && !shared_room);
+      admit && gateway && !resend && !shared_room);
 
   c_gateway_writeback_entry :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      admit && gateway && !resend && !class_room[head.qos] && !gateway_room);
+      admit && gateway && !resend && !gateway_room);
 
   c_gateway_past_candidate :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
