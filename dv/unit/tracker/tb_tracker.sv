@@ -317,6 +317,7 @@ module tb_tracker;
   // Releases of a class that could not yet be tied to one transaction, because several of the
   // class were complete when the entry was freed
   int unsigned open_releases[int];
+  admit_mark_t open_marks[int][$];  // release_mark_o of each open release
 
   // Sweep progress as the pipes report it
   typedef struct {
@@ -384,6 +385,7 @@ module tb_tracker;
   logic [NumPipes-1:0] s_admit_clear;
   logic s_release_valid;
   class_t s_release_class;
+  admit_mark_t s_release_mark;
   logic [NumPipes-1:0] s_hi_valid, s_hi_ready, s_lo_valid, s_lo_ready;
   pipe_op_t [NumPipes-1:0] s_hi_op, s_lo_op;
   set_t [NumPipes-1:0] s_busy_set;  // set asked in the cycle before, answered now
@@ -419,6 +421,7 @@ module tb_tracker;
     s_admit_clear = admit_clear_o;
     s_release_valid = release_valid_o;
     s_release_class = release_class_o;
+    s_release_mark = release_mark_o;
     s_hi_valid = pipe_hi_valid_o;
     s_hi_ready = pipe_hi_ready_i;
     s_lo_valid = pipe_lo_valid_o;
@@ -482,6 +485,34 @@ module tb_tracker;
     return $sformatf("txn %0d (%s from %0d, line %h, class %0d, slot %0d, %s)", txn.id,
                      txn.req.opcode.name(), txn.req.src, txn.req.line, txn.req.qos, txn.slot,
                      txn.plan.name());
+  endfunction
+
+  // Marks given with a request, a fixed function of it so that neighbouring entries differ
+  function automatic admit_mark_t mark_for(req_info_t req);
+    admit_mark_t mark;
+    mark.gateway = req.txn_id[0];
+    mark.writeback = req.opcode inside {REQ_EVICT_CLEAN, REQ_EVICT_DIRTY, REQ_WRITE_CLEAN};
+    return mark;
+  endfunction
+
+  function automatic string mark_text(admit_mark_t mark);
+    return $sformatf("gateway %0b writeback %0b", mark.gateway, mark.writeback);
+  endfunction
+
+  function automatic string marks_text(admit_mark_t marks[$]);
+    string text = "";
+    foreach (marks[index]) text = {text, (index == 0) ? "" : ", ", mark_text(marks[index])};
+    return (text == "") ? "none" : text;
+  endfunction
+
+  // Each mark value is freed no more often than the entries that may have freed carry it
+  function automatic logic marks_fit(admit_mark_t freed[$], admit_mark_t held[$]);
+    int count[1 << $bits(admit_mark_t)];
+    foreach (count[value]) count[value] = 0;
+    foreach (held[index]) count[int'(held[index])]++;
+    foreach (freed[index]) count[int'(freed[index])]--;
+    foreach (count[value]) if (count[value] < 0) return 1'b0;
+    return 1'b1;
   endfunction
 
   function automatic int unsigned rand_delay(int unsigned low, int unsigned high);
@@ -1436,9 +1467,10 @@ module tb_tracker;
   endfunction
 
   // RELEASES
-  // release_valid_o names only a class, and finished entries are freed in free order. A release is
-  // tied to a transaction once only one complete transaction of the class can be meant, or once
-  // the freed slot is given to a new request.
+  // release_valid_o names only a class and the marks of the entry, and finished entries are freed in
+  // free order. A release is tied to a transaction once only one complete transaction of the class
+  // can be meant, or once the freed slot is given to a new request. Until then its marks must match
+  // those of a complete transaction of the class that no other open release has taken.
   function automatic void mark_released(txn_c txn);
     txn.released = 1'b1;
     txn.release_edge = now;
@@ -1467,6 +1499,22 @@ module tb_tracker;
     if (open_releases[cls] < candidates.size()) return;
     foreach (candidates[index]) mark_released(candidates[index]);
     open_releases[cls] = 0;
+    open_marks[cls] = {};
+  endfunction
+
+  // The marks of the open releases must come from complete transactions of the class
+  function automatic void check_release_marks(int cls);
+    admit_mark_t held[$];
+    string text = "";
+    foreach (live[index]) begin
+      if (live[index].complete && live[index].req.qos == cls) begin
+        held.push_back(live[index].mark);
+        text = {text, (text == "") ? "" : "; ", txn_text(live[index]), " with ", mark_text(live[index].mark)};
+      end
+    end
+    if (marks_fit(open_marks[cls], held)) return;
+    fail($sformatf("entry of class %0d freed with marks %s, which no complete transaction of the class left to free carries. Open releases of the class carry %s. Complete transactions of the class: %s",
+                   cls, mark_text(s_release_mark), marks_text(open_marks[cls]), (text == "") ? "none" : text));
   endfunction
 
   function automatic void take_release();
@@ -1497,6 +1545,8 @@ module tb_tracker;
       return;
     end
     open_releases[cls]++;
+    open_marks[cls].push_back(s_release_mark);
+    check_release_marks(cls);
     settle_releases(cls);
   endfunction
 
@@ -1504,6 +1554,7 @@ module tb_tracker;
   function automatic void settle_slot(int slot);
     txn_c old;
     int cls;
+    int found[$];
     if (!slot_owner.exists(slot) || slot_owner[slot] == null || slot_owner[slot].released) return;
     old = slot_owner[slot];
     cls = int'(old.req.qos);
@@ -1512,6 +1563,12 @@ module tb_tracker;
       fail($sformatf("slot %0d given to a new request while %s was never freed", slot, txn_text(old)));
       return;
     end
+    found = open_marks[cls].find_first_index(item) with (item == old.mark);
+    if (found.size() == 0)
+      fail($sformatf("slot %0d given to a new request, so %s with %s was freed, but no open release of class %0d carried those marks (%s)",
+                     slot, txn_text(old), mark_text(old.mark), cls, marks_text(open_marks[cls])));
+    else
+      open_marks[cls].delete(found[0]);
     mark_released(old);
     open_releases[cls]--;
     settle_releases(cls);
@@ -1643,8 +1700,10 @@ module tb_tracker;
     d_admit = null;
     if (adm_queue.size() != 0 && adm_at[0] <= next && chance(admit_pct) &&
         next > last_admit + longint'(admit_gap) && (!adm_queue[0].on_release || release_valid_o)) begin
+      adm_queue[0].mark = mark_for(adm_queue[0].req);
       admit_valid_i = 1'b1;
       admit_req_i = adm_queue[0].req;
+      admit_mark_i = adm_queue[0].mark;
       d_admit = adm_queue[0];
     end
 
@@ -2797,6 +2856,49 @@ module tb_tracker;
   err_event_t link_errs[$];
   slot_t bi_givens[$];
 
+  // Marks of the entries the directed cases admitted, by slot, and of the releases not yet tied to
+  // one of them, by class. A release is tied to an entry when its slot is given again, or when the
+  // class has as many releases as entries.
+  typedef struct {
+    int cls;
+    admit_mark_t mark;
+  } held_mark_t;
+  held_mark_t held_marks[int];
+  admit_mark_t freed_marks[int][$];
+
+  function automatic void direct_release(int cls, admit_mark_t mark);
+    admit_mark_t held[$];
+    int slots[$];
+    if (!freed_marks.exists(cls)) freed_marks[cls] = {};
+    freed_marks[cls].push_back(mark);
+    foreach (held_marks[slot]) begin
+      if (held_marks[slot].cls == cls) begin
+        held.push_back(held_marks[slot].mark);
+        slots.push_back(slot);
+      end
+    end
+    if (!marks_fit(freed_marks[cls], held))
+      fail($sformatf("stash case %s: entry of class %0d freed with marks %s, but the admitted entries of the class carry %s and the releases not yet tied to one carry %s",
+                     stash_case, cls, mark_text(mark), marks_text(held), marks_text(freed_marks[cls])));
+    if (freed_marks[cls].size() < held.size()) return;
+    foreach (slots[index]) held_marks.delete(slots[index]);
+    freed_marks[cls] = {};
+  endfunction
+
+  function automatic void direct_admit(int slot, int cls, admit_mark_t mark);
+    if (held_marks.exists(slot)) begin
+      held_mark_t old = held_marks[slot];
+      int found[$];
+      if (freed_marks.exists(old.cls)) found = freed_marks[old.cls].find_first_index(item) with (item == old.mark);
+      if (found.size() == 0)
+        fail($sformatf("stash case %s: slot %0d given again, but no release of class %0d carried the marks %s of its last entry",
+                       stash_case, slot, old.cls, mark_text(old.mark)));
+      else
+        freed_marks[old.cls].delete(found[0]);
+    end
+    held_marks[slot] = '{cls, mark};
+  endfunction
+
   always @(posedge clk_i) begin
     if (stash_watch) begin
       for (int p = 0; p < NumPipes; p++) begin
@@ -2810,7 +2912,11 @@ module tb_tracker;
       if (mem_cancel_valid_o) stash_cancels.push_back(mem_cancel_slot_o);
       if (atom_cmd_valid_o) stash_atoms.push_back(atom_cmd_slot_o);
       if (err_o.valid) stash_errs.push_back(err_o);
-      if (release_valid_o) stash_releases++;
+      if (release_valid_o) begin
+        stash_releases++;
+        direct_release(int'(release_class_o), release_mark_o);
+      end
+      if (admit_valid_i && free_o) direct_admit(int'(alloc_slot_o), int'(admit_req_i.qos), admit_mark_i);
       if (perf_o[PERF_STASH_DROP]) stash_drops++;
       if (link_req_valid_o && link_req_ready_i) link_reqs.push_back('{link_req_slot_o, link_req_o});
       if (link_answer_valid_o && link_answer_ready_i) link_answers.push_back(link_answer_o);
@@ -2824,6 +2930,7 @@ module tb_tracker;
     repeat (count) begin
       @(negedge clk_i);
       admit_valid_i = 1'b0;
+      admit_mark_i = '0;
       pipe_result_valid_i = '0;
       pipe_result_i = '0;
       snp_done_valid_i = 1'b0;
@@ -2897,6 +3004,7 @@ module tb_tracker;
     while (!free_o) stash_cycles(1);
     admit_valid_i = 1'b1;
     admit_req_i = req;
+    admit_mark_i = mark_for(req);
     slot = alloc_slot_o;
     stash_cycles(1);
   endtask

@@ -31,6 +31,7 @@ package tracker_tb_pkg;
   class txn_c;
     int unsigned id;
     req_info_t req;
+    admit_mark_t mark;  // driven on admit_mark_i with the request
     plan_e plan;
     replay_e replays[$];  // replays the pipe gives before a real answer
     dir_state_e replay_state = DIR_I;  // prior state the replays carry, DIR_I for a miss
