@@ -276,5 +276,6 @@ package fb_tb_pkg;
   `include "fb_tests_lsnp.svh"
   `include "fb_tests_rules.svh"
   `include "fb_tests_share.svh"
+  `include "fb_tests_reserve.svh"
 
 endpackage

@@ -13,6 +13,7 @@ typedef class fb_tests_link;
 typedef class fb_tests_lsnp;
 typedef class fb_tests_rules;
 typedef class fb_tests_share;
+typedef class fb_tests_reserve;
 
 class fb_tests;
   fb_env env;
@@ -110,6 +111,7 @@ class fb_tests;
         else if (name.len() > 8 && name.substr(0, 7) == "top_map_") run_map(name);
         else if (name.len() > 9 && name.substr(0, 8) == "top_lsnp_") run_lsnp(name);
         else if (name.len() > 9 && name.substr(0, 8) == "top_rule_") run_rules(name);
+        else if (name.len() > 12 && name.substr(0, 11) == "top_reserve_") run_reserve(name);
         else if (name.len() > 10 && name.substr(0, 9) == "top_share_") run_share(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_stash_mix_") run_stash_mix(name);
@@ -195,6 +197,11 @@ class fb_tests;
   task automatic run_share(string name);
     fb_tests_share share = new(env);
     share.run_share(name);
+  endtask
+
+  task automatic run_reserve(string name);
+    fb_tests_reserve reserve = new(env);
+    reserve.run_reserve(name);
   endtask
 
   virtual task automatic race_test(string name);
