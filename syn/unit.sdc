@@ -112,12 +112,17 @@ if {[llength $config_inputs]} {
 # ADMITTED REQUEST
 # fb_req_ingress drives admit_req_o straight from the register at the head of its queue, so it is
 # given 80 percent, and fb_tracker, which writes the request into its free entries, and fb_sf_pipe,
-# which chooses its lookup at P0 in the same cycle, read it at 30 percent.
+# which chooses its lookup at P0 in the same cycle, read it at 30 percent. The marks that the
+# tracker entry keeps with the request (admit_mark_o) leave a register of their own the same way.
 if {$unit eq "fb_req_ingress"} {
-  set_output_delay -max [expr {$clk_period * 0.8}] -clock $border_clock [ports_of {admit_req_o*}]
+  set_output_delay -max [expr {$clk_period * 0.8}] -clock $border_clock \
+    [ports_of {admit_req_o* admit_mark_o*}]
 }
 if {$unit in {fb_tracker fb_sf_pipe}} {
   set_input_delay -max [expr {$clk_period * 0.3}] -clock $border_clock [ports_of {admit_req_i*}]
+}
+if {$unit eq "fb_tracker"} {
+  set_input_delay -max [expr {$clk_period * 0.3}] -clock $border_clock [ports_of {admit_mark_i*}]
 }
 
 # INPUTS OF THE P0 CHOICE
@@ -130,14 +135,17 @@ if {$unit in {fb_tracker fb_sf_pipe}} {
 # border. The admitted request's valid (admit_valid_i) keeps the default and is taken last.
 # fb_backinv also drives the lines of its entries (line_o) from the entry registers, which every
 # tracker entry compares with its own line, so the tracker reads them (bi_line_i) at 30 percent.
+# fb_req_ingress drives its retry, grant and error responses from a register, so the tracker reads
+# them (ing_rsp_valid_i, ing_rsp_flit_i) at 30 percent as well.
 set registered_outputs {
   fb_tracker {free_o alloc_slot_o*}
   fb_backinv {sweep_valid_o* sweep_op_o* line_o*}
+  fb_req_ingress {rsp_valid_o rsp_flit_o*}
 }
 set registered_inputs {
   fb_sf_pipe {admit_free_i admit_slot_i* sweep_valid_i* sweep_op_i*}
   fb_req_ingress {trk_free_i}
-  fb_tracker {bi_line_i*}
+  fb_tracker {bi_line_i* ing_rsp_valid_i ing_rsp_flit_i*}
 }
 if {[dict exists $registered_outputs $unit]} {
   set_output_delay -max [expr {$clk_period * 0.8}] -clock $border_clock \
