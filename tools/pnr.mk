@@ -17,6 +17,10 @@ PNR_REPORT = python3 tools/pnr_report.py --dir $(PNR_DIR) --build $(SYNTH_BUILD)
 # unit got 63 ps in 10 levels (366 to 429 ps). The option is laypnr's own, so it is set here and
 # passed to the flow as its CTS_ARGS, which replaces the flow's arguments.
 PNR_CTS_ARGS_fb_sf_pipe := -sink_clustering_enable -repair_clock_nets -max_skew 75
+# fb_tracker takes the same limit. A border input's early arrival comes from the earliest register,
+# so a wide spread of latencies pads inputs such as ing_rsp_valid_i with hold buffer chains long
+# enough to break their setup at WC.
+PNR_CTS_ARGS_fb_tracker := -sink_clustering_enable -repair_clock_nets -max_skew 75
 
 # UNIT-BORDER CLOCK
 # After the tree is built, syn/hold.tcl and syn/signoff.tcl move the border port delays of
