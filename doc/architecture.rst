@@ -350,11 +350,21 @@ reservations, one cycle behind ``fb_cfg``, and keeps the occupancy of each
 class (entries held plus unused grants) and its overflow past the class
 reserve in registers, so the room check only adds the overflows. The reserve
 that the room check uses is the backed reserve, which follows a lowered
-reservation at once and a raised one as free entries allow, one class a cycle.
-The gateway limits are formed from the backed reserves and the plain shared
-limit from the committed ones. Retries, credit grants and refusals leave the
+reservation at once and a raised one as free entries allow, one class a cycle,
+lowest class first. The plain shared limit and the gateway limits are formed
+from the committed reserves. Retries, credit grants and refusals leave the
 ingress from a register, one cycle after the decision, and the RSP out merge of
 the tracker answers them with a ready built from its own flops.
+
+The gateway can also go up to the limits of the backed reserves, but only while
+it holds less than its reserve, and a raise step leaves free the entries that
+the gateway lacks. For this the ingress counts the gateway's requests in tracker entries
+and its unused grants given while the link is enabled. Each tracker entry keeps
+two marks of its request, gateway and write-back, from ``admit_mark_o`` and
+returns them on ``release_mark_o`` with ``release_valid_o``, so the count sees
+which freed entries were the gateway's. A link snoop's entry has no marks. What
+the gateway lacks is registered from the next counts, so it does not lengthen
+the path through the raise step.
 
 A speculative read claims the read register of the tracker's memory port in
 its admission cycle, ahead of any demand read. The hazard compare only drops
@@ -556,7 +566,8 @@ Reconfiguration points:
    * - Class reservations
      - admission decisions from the second cycle after the commit
      - at once for a lowered reservation, and for a raised one once free
-       entries back it
+       entries back it, at the latest when the transactions admitted before
+       the commit have closed
    * - Way disable
      - allocation mask at once, the way still hits until drained
      - drain sweep and its back-invalidations done, ``way_drained_o`` set
@@ -943,14 +954,15 @@ the AR. Remote lines never reach AXI.
      - Map decode into ``req_info_t.remote`` while the link is enabled, the
        disabled-link refusal, the LINK_MAP refusal of a gateway request for a
        remote line, the gateway reserve and the four link-snoop entries in the
-       admission limits, and REQ credits for the entries open to requests.
+       admission limits, the count of the gateway's entries and grants, and
+       REQ credits for the entries open to requests.
    * - fb_tracker
      - Link requests from one register per cycle (``fb_trk_link``), link-snoop
        admission and ordering (``fb_trk_lsnp``), the passing rule, the lookup
        again with ``link_answered``, link CompAck after the local CompAck,
        socket write-backs, forwarded requests with their answers passed
-       through, and link snoop answers. The link-snoop fields sit in every
-       entry.
+       through, and link snoop answers. The link-snoop fields and the
+       admission marks sit in every entry.
    * - fb_sf_pipe
      - Socket state with SCU, the socket view at P3 (``fb_sf_link_view``), the
        link-first request, the pass after the answer, socket eviction, link

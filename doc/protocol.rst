@@ -1930,10 +1930,11 @@ A back-invalidation of a remote line holds its entry until its socket eviction
 is answered, so an allocation that needs a back-invalidation entry can wait for
 the other home. One entry of the gateway reserve is therefore kept for the
 gateway's EvictClean, EvictDirty and WriteClean, so a socket eviction is always
-admitted at the remote home. A commit that raises the class reservations keeps
-the reserve and this entry for the gateway, because a raised reservation opens
-to its class only as entries become free. Two more rules keep a socket eviction
-from waiting for a way or a back-invalidation entry of either slice.
+admitted at the remote home. While a raised class reservation waits for free
+entries, the gateway still keeps its reserve and this entry, because it may go
+past the committed limits to make up its reserve and a raise leaves free what
+it lacks (register notes, Address map and link). Two more rules keep a socket
+eviction from waiting for a way or a back-invalidation entry of either slice.
 
 * At the home, while the transaction at the head of a line's chain has missed
   outside a tag-lost set and replays for want of a way or a back-invalidation
@@ -2086,8 +2087,10 @@ Retry and errors
   RSP_RETRY_ACK (``tgt`` = ``src``, ``txn_id``, ``qos``) and admits nothing.
   A class reservation is room only as far as free entries back it. After a
   commit that raises it, or that enables the link, while other transactions
-  hold the entries, requests of the class are retried until those
-  transactions have closed.
+  hold the entries, requests of the class are retried until entries free for
+  the raise, at the latest until those transactions have closed, whatever the
+  gateway sends. The gateway keeps its own reserve meanwhile (register notes,
+  Address map and link).
   Later it sends RSP_CREDIT_GRANT (``tgt``, ``qos``) to the agents it retried in
   that class, in round-robin order, each time with an entry reserved. The agent
   resends one retried request of that class with ``allow_retry`` clear, which

@@ -487,22 +487,43 @@ gateway. A fresh gateway request waits only behind retried gateway requests of
 its class, and a fresh EvictClean, EvictDirty or WriteClean of the gateway
 waits behind none.
 
-Entries held when the link is enabled stay with their transactions. The
-link-snoop entries and the gateway reserve are therefore free only once the
-transactions admitted before the commit have closed, and software should
-enable the link before the agents send requests. The same holds for a later
-commit that raises the class reservations.
+Entries held when the link is enabled stay with their transactions, so the
+link-snoop entries and the gateway reserve can stay taken until the
+transactions admitted before the commit have closed. Software should therefore
+enable the link before the agents send requests. A later commit that raises a
+class reservation likewise leaves the entries that other classes hold with
+their transactions.
 
 In that time no request is admitted past the entries open to requests, and a
 request of another agent never takes an entry of the gateway reserve. A class
 reservation counts as room only as far as free entries back it, and a request
-that finds no room is retried. A raised reservation grows in steps, one class a
-cycle. With the link disabled a step takes the entries that the class already
+that finds no room is retried. The shared limits of plain requests and of the
+gateway are formed from the committed reservations, so new admissions leave
+the entries that a raised reservation waits for. Only the gateway goes past
+these limits, and only to make up its reserve (below).
+
+A reservation waits for free entries after a commit that raises it, and every
+reservation does after the commit that enables the link, which closes them
+all. A waiting reservation grows in steps, one class a cycle, lowest class
+first. With the link disabled a step takes the entries that the class already
 holds past its reservation, or the free shared entries. With the link enabled
-it takes only free shared entries, and the commit that enables the link closes
-every reservation, which then grows back the same way. The gateway reserve and
-its write-back entry are counted against the backed reservations, so the
-gateway keeps them while a raise waits.
+a step takes the free entries outside the backed reservations and the
+link-snoop entries, less the entries that the gateway still lacks of its
+reserve. Apart from those, every entry that frees outside the backed
+reservations goes to the waiting raise.
+
+The gateway keeps its reserve at all times. The reserve is GW_RESERVE entries,
+counted over the gateway's requests that hold tracker entries and its unused
+credit grants given while the link is enabled. Requests other than EvictClean,
+EvictDirty and WriteClean fill at most GW_RESERVE - 1 of them. Only while the
+gateway holds less than its reserve can it take entries past the committed
+limits, up to the limits of the backed reservations. Beyond its reserve it
+keeps to the committed limits, which are those of any other agent with the
+reserve added.
+
+A raised reservation is therefore in force at the latest once the transactions
+admitted before the commit have closed, whatever the gateway sends. It is
+usually in force much earlier, as soon as enough entries have freed.
 
 Error log
 ~~~~~~~~~

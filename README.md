@@ -256,12 +256,18 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
 - Forwarding is not closed. No mutant rows were drawn over the new lines, and the
   forwarding figures (64 agents streaming read misses to remote lines, the four targets
   with a quarter of the traffic remote) were not measured.
-- A raised class reservation opens to its class only as free entries back it. With the
-  link enabled it grows only from free shared entries, so a gateway that keeps its
-  entries busy delays it until its own transactions close. RESERVE_PENDING clears one
-  cycle after the commit, so software cannot see when a raise is in force. The commit
-  that enables the link closes every reservation for a few cycles, even with the
-  tracker idle, and waiting raises are served lowest class first.
+- A raised class reservation opens to its class as entries free, at the latest once
+  the transactions admitted before the commit have closed, whatever the gateway sends
+  (register notes, Address map and link). It has these weaknesses:
+  - RESERVE_PENDING clears one cycle after the commit, so software cannot see when a
+    raise is in force.
+  - The commit that enables the link closes every reservation for a few cycles, even
+    with the tracker idle.
+  - Waiting raises are served lowest class first, so the entries that free go to the
+    lowest waiting class until its raise is in force.
+  - A credit grant that the gateway agent got before the link was enabled is not
+    counted in its reserve, so while a raise waits the gateway has that many more
+    entries. This is found by reading, and no test makes it.
 - `fb_home_slice` hides a back-invalidation entry that a link snoop may pass from the
   lookups of both pipes, not only from the snoop's own lookup. No other lookup of the
   line can be in flight then, by reading, not proven.
