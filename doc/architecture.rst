@@ -356,15 +356,17 @@ from the committed reserves. Retries, credit grants and refusals leave the
 ingress from a register, one cycle after the decision, and the RSP out merge of
 the tracker answers them with a ready built from its own flops.
 
-The gateway can also go up to the limits of the backed reserves, but only while
-it holds less than its reserve, and a raise step leaves free the entries that
-the gateway lacks. For this the ingress counts the gateway's requests in tracker entries
-and its unused grants given while the link is enabled. Each tracker entry keeps
-two marks of its request, gateway and write-back, from ``admit_mark_o`` and
-returns them on ``release_mark_o`` with ``release_valid_o``, so the count sees
-which freed entries were the gateway's. A link snoop's entry has no marks. What
-the gateway lacks is registered from the next counts, so it does not lengthen
-the path through the raise step.
+While the link is enabled, the ingress counts the gateway's requests in tracker
+entries and its unused grants given since the enable apart from every class, so
+no class reserve holds them. The gateway can go up to the limits of the backed
+reserves only while it holds less than its reserve, or to take a write-back
+while it holds none, and a raise step leaves those entries free. Each tracker
+entry keeps two marks of its request, gateway and write-back, from
+``admit_mark_o`` and returns them on ``release_mark_o`` with
+``release_valid_o``, so the count sees which freed entries were the gateway's
+and which of them were write-backs. A link snoop's entry has no marks. The
+gateway's excess over its reserve and its two open flags are registered from
+the next count, so they do not lengthen the path through the raise step.
 
 A speculative read claims the read register of the tracker's memory port in
 its admission cycle, ahead of any demand read. The hazard compare only drops

@@ -473,8 +473,9 @@ While the link is enabled, the tracker entries are shared out as follows.
   of them only by its EvictClean, EvictDirty and WriteClean. A request for a
   remote line never takes one of them, because the gateway's requests are all
   for local lines.
-* Each class keeps its reservation from CFG_RESERVE. A gateway request may
-  also take any entry of its class, the shared entries included.
+* Each class keeps its reservation from CFG_RESERVE for the requests of the
+  other agents. A gateway request never takes a class reservation. It takes the
+  shared entries and the gateway reserve, and is counted apart from every class.
 * The shared entries are the rest. A commit whose class reservations, link-snoop
   entries and GW_RESERVE add up to more than the tracker entries is rejected
   (REJECT_CAUSE [10]).
@@ -505,9 +506,8 @@ these limits, and only to make up its reserve (below).
 A reservation waits for free entries after a commit that raises it, and every
 reservation does after the commit that enables the link, which closes them
 all. A waiting reservation grows in steps, one class a cycle, lowest class
-first. With the link disabled a step takes the entries that the class already
-holds past its reservation, or the free shared entries. With the link enabled
-a step takes the free entries outside the backed reservations and the
+first. A step takes the entries that the class already holds past its
+reservation, or the free entries outside the backed reservations and the
 link-snoop entries, less the entries that the gateway still lacks of its
 reserve. Apart from those, every entry that frees outside the backed
 reservations goes to the waiting raise.
@@ -515,11 +515,14 @@ reservations goes to the waiting raise.
 The gateway keeps its reserve at all times. The reserve is GW_RESERVE entries,
 counted over the gateway's requests that hold tracker entries and its unused
 credit grants given while the link is enabled. Requests other than EvictClean,
-EvictDirty and WriteClean fill at most GW_RESERVE - 1 of them. Only while the
-gateway holds less than its reserve can it take entries past the committed
-limits, up to the limits of the backed reservations. Beyond its reserve it
-keeps to the committed limits, which are those of any other agent with the
-reserve added.
+EvictDirty and WriteClean fill at most GW_RESERVE - 1 of them, and while the
+gateway holds no write-back one entry is kept for its next EvictClean,
+EvictDirty or WriteClean, however many other entries it holds. Only within
+these bounds can the gateway take entries past the committed limits, up to the
+limits of the backed reservations. Beyond them it keeps to the committed
+limits, which are the shared entries with the reserve added. A credit grant
+that the gateway agent got before the link was enabled stays with its class,
+and the resend that uses it is counted as a gateway request from then on.
 
 A raised reservation is therefore in force at the latest once the transactions
 admitted before the commit have closed, whatever the gateway sends. It is

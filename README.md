@@ -265,9 +265,6 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
     with the tracker idle.
   - Waiting raises are served lowest class first, so the entries that free go to the
     lowest waiting class until its raise is in force.
-  - A credit grant that the gateway agent got before the link was enabled is not
-    counted in its reserve, so while a raise waits the gateway has that many more
-    entries. This is found by reading, and no test makes it.
 - `fb_home_slice` hides a back-invalidation entry that a link snoop may pass from the
   lookups of both pipes, not only from the snoop's own lookup. No other lookup of the
   line can be in flight then, by reading, not proven.
