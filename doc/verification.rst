@@ -1537,6 +1537,35 @@ before the rule it checks was met in the design.
      - With the link enabled and every entry open to requests held, a raise of
        class 0 gives other agents' writes RSP_RETRY_ACK and never a gateway entry,
        and the gateway's EvictClean is answered within 300 cycles.
+   * - top_share_raise_gateway_busy, top_share_enable_gateway_busy
+     - The gateway keeps every entry open to it busy with class-3 writes, sends
+       the data of its oldest write every 12 cycles and a new write whenever
+       fewer than 16 wait. After a class-0 raise of 8, or after the link enable
+       with class 0 reserved before it, eight class-0 writes of other agents get
+       RSP_CREDIT_GRANT and RSP_COMP_DBID within 300 cycles of the close of the
+       last write admitted before the commit, and the gateway still gets entries.
+   * - top_reserve_raise_gateway_reserve, top_reserve_raise_gateway_first
+     - Other agents' writes hold every entry open to them and class 0 is raised.
+       The gateway, holding nothing, gets three writes and an EvictClean within
+       300 cycles, and a fourth write is retried. While the fillers close and the
+       gateway keeps sending, the class-0 writes are admitted within 300 cycles
+       of the last filler closing, and within 100 cycles of the eighth.
+   * - top_reserve_raise_gateway_evicts
+     - The gateway holds its entries with writes and sends a WriteClean or
+       EvictClean every 16 cycles while a class-0 raise waits. Class 0 is admitted
+       within 300 cycles of the last earlier write closing, and every write-back
+       is answered within 300 cycles.
+   * - top_reserve_enable_idle, top_reserve_enable_busy
+     - Reservations committed before the link enable are back in force within 40
+       cycles of the enable on an idle tracker, and within 300 cycles of the last
+       earlier write closing on a full one. ACT_RESERVE reads back as committed.
+   * - top_reserve_raise_two_classes
+     - Classes 0 and 2 raised together while everything is held and class-3
+       writes stream in are served in class order, class 0 first.
+   * - top_reserve_raise_random
+     - Random traffic of every agent and the gateway, with held write data, the
+       link enabled under traffic and random raises and lowers. End checks pass
+       and every retried request is granted within 2,000 cycles.
    * - top_share_pipe1_miss, top_share_pipe1_offline
      - While misses of even sets keep the back-invalidation entries busy, a miss
        of an odd set is served within four times the mean pipe-0 miss latency
