@@ -3087,15 +3087,11 @@ Layout with the proxy
 Every unit that the proxy or the later mends changed was laid out again in both builds with
 ``make pnr-unit``, each from the commit below, whose RTL of that unit, constraints and layout
 settings are those of the sources as they stand (``git diff`` of the unit's files, ``syn/`` and
-``tools/`` from that commit on). Every layout but that of ``fb_tracker`` in the Large build met
-every check: every net routed, no router DRC violation, no negative setup, hold, recovery or
-removal slack at WC or BC, the routed netlist equal to the RTL, no path through the unit without a
-register, and no fault of the registered-output check in ``fb_cfg``, ``fb_req_ingress``,
-``fb_tracker`` and ``fb_backinv``. ``fb_tracker`` Large misses setup at WC by 110.5 ps at the RSP
-credit counter of its output stage (``u_out.u_rsp.credits_q``), from ``ing_rsp_valid_i``. Hold
-repair put about 15 buffers in series on that path, because the unit's clock tree over 373,000
-cells spans a wide range of register latencies and a border input's earliest arrival is taken from
-the earliest register. ``fb_mem_if``, which
+``tools/`` from that commit on). Every layout met every check: every net routed, no router DRC
+violation, no negative setup, hold, recovery or removal slack at WC or BC, the routed netlist equal
+to the RTL, no path through the unit without a register, and no fault of the registered-output
+check in ``fb_cfg``, ``fb_req_ingress``, ``fb_tracker`` and ``fb_backinv``. ``fb_tracker`` Large
+meets setup at WC by only 0.5 ps. ``fb_mem_if``, which
 neither the proxy nor the mends changed, keeps its layout under Results of make pnr. Slacks are in
 ps.
 
@@ -3214,24 +3210,24 @@ ps.
      - +15.4
    * - ``fb_req_ingress``
      - Large
-     - ``2f4f560``
-     - 40,232
-     - 8,216
-     - 54,035
-     - +66.8
-     - +325.4
-     - +85.7
-     - +18.6
+     - ``2c08cba``
+     - 41,449
+     - 7,957
+     - 55,117
+     - +58.4
+     - +322.5
+     - +78.9
+     - +18.2
    * - ``fb_req_ingress``
      - Small
-     - ``2f4f560``
-     - 15,033
-     - 3,688
-     - 20,500
-     - +121.2
-     - +333.5
-     - +65.9
-     - +17.0
+     - ``2c08cba``
+     - 14,404
+     - 5,636
+     - 21,866
+     - +69.2
+     - +324.8
+     - +86.4
+     - +18.2
    * - ``fb_sf_pipe``
      - Large
      - ``096547d``
@@ -3274,36 +3270,40 @@ ps.
      - +14.5
    * - ``fb_tracker``
      - Large
-     - ``d849cd4``
-     - 271,226
-     - 23,697
-     - 373,127
-     - -110.5
-     - +287.9
-     - +65.3
-     - +16.0
+     - ``2c08cba``
+     - 272,195
+     - 22,851
+     - 363,877
+     - +0.5
+     - +273.1
+     - +52.9
+     - +12.6
    * - ``fb_tracker``
      - Small
-     - ``d849cd4``
-     - 131,067
-     - 10,615
-     - 172,337
-     - +38.9
-     - +312.3
-     - +84.7
-     - +18.7
+     - ``2c08cba``
+     - 131,475
+     - 9,493
+     - 173,552
+     - +69.5
+     - +290.6
+     - +71.4
+     - +17.8
 
 The layouts took these changes of the constraints and settings:
 
 - The link port of ``fb_link``, ``link_remote_ready_i`` of ``fb_cfg`` and ``link_out_credit_i`` of
   ``fb_databuf`` take the slice budgets (see Port budgets).
 - The back-invalidation entry lines (``line_o`` of ``fb_backinv``) leave its entry registers and
-  take 80 percent, and the tracker reads them (``bi_line_i``) at 30 percent. The first layout of
-  ``fb_tracker`` in the Large build, with the default 55 percent there, missed setup at WC by
-  61.0 ps from ``bi_line_i`` through the back-invalidation compare into an entry register. The
+  take 80 percent, and the tracker reads them (``bi_line_i``) at 30 percent. The
   registered-output check covers the lines.
 - ``fb_backinv`` has about 2,940 pins, more than a core at 45 percent takes on every second track,
   so its pins take every track (``PLACE_PINS_ARGS`` in ``syn/config.mk``).
+- The retry, grant and error responses of ``fb_req_ingress`` (``rsp_valid_o``, ``rsp_flit_o``) and
+  the marks of the admitted request (``admit_mark_o``) leave registers and take 80 percent, and the
+  tracker reads them at 30 percent. The registered-output check covers them.
+- The clock tree of ``fb_tracker`` takes the skew limit of ``fb_sf_pipe`` (75 ps, ``tools/pnr.mk``).
+  Without it the tree over about 370,000 cells spans a wide range of register latencies, and every
+  border input, whose early arrival is taken from the earliest register, gets hold buffers.
 
 ``make synth-units`` on ``d849cd4`` met the clock in every unit of both builds, with no path
 through a unit without a register and no fault of the registered-output check, from 0 ps

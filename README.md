@@ -88,9 +88,8 @@ proven bound, although every one of the random tests completed while its traffic
 ran (Known issues).
 
 Every unit of both builds, `fb_link` included, was laid out from the RTL as it stands
-(`doc/timing.rst`, Layout with the proxy). Every layout but one met every check under
-the unit-border clock, with its routed netlist equal to its RTL. `fb_tracker` in the
-Large build misses setup at WC by 110.5 ps (Known issues). `fb_mem_if`, which has not changed
+(`doc/timing.rst`, Layout with the proxy). Every layout met every check under the
+unit-border clock, with its routed netlist equal to its RTL. `fb_mem_if`, which has not changed
 since, keeps its earlier layout. No ECO or metal change was made, so no such script is
 kept. The netlist of `make synth` passes `make gate-test` in both builds.
 
@@ -179,7 +178,7 @@ RTL of each unit is that of these sources.
 | Link model copies without a rule (link first, grant cap, link-snoop pool, monitor clear, passing of an EvictClean, StoreExcl re-check) | each fails | each failed | `make model-bites` |
 | Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +42 ps (728,108 cells), Small +62 ps (391,436 cells) | `make synth` |
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from 0 ps (`fb_snoop` Small) to +93 ps (`fb_mem_if` Small), no such path, no fault of the registered-output check | `make synth-units` |
-| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | every unit of the slice and `fb_link` met every check in each build but `fb_tracker` Large, which misses setup at WC by 110.5 ps, missed (Known issues). The least setup slack of the others at WC is +38.9 ps (`fb_tracker` Small) | `make pnr-unit UNIT=name` for each unit |
+| Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | every unit of the slice and `fb_link` met every check in each build. The least setup slack at WC is +0.5 ps (`fb_tracker` Large) | `make pnr-unit UNIT=name` for each unit |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output, the link port's included, known in every cycle after reset | `make gate-test` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.2% lines, 98.3% branches, 107 of 108 cover points (link_uncorrectable_waiting listed), 470 tests merged (the 7 tests that failed as listed are left out) | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
@@ -243,16 +242,12 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   broadcasts at the pass after the answer, where the protocol notes broadcast first,
   then send the socket eviction and proceed with socket I (protocol notes, Decisions).
   No test makes a tag-lost remote set.
-- The layout of `fb_tracker` in the Large build misses setup at WC by 110.5 ps (`make
-  pnr-unit UNIT=fb_tracker` on `d849cd4`), at the RSP credit counter of its output stage
-  from `ing_rsp_valid_i`, a unit-border input, where hold repair put about 15 buffers in
-  series on the path. Its clock tree over 373,000 cells spans a wide range of latencies,
-  and a border input's earliest arrival is taken from the earliest register. The first
-  of the two layouts, on the RTL before the remote M grant mend and with the
-  back-invalidation lines at the default budget, missed by 61.0 ps from `bi_line_i`,
-  and the lines now leave registers of `fb_backinv` at 80 percent. Every other check of
-  the unit is met, and the Small build meets every check. A skew limit on its clock tree,
-  as the SF pipe has, was not tried.
+- The layout of `fb_tracker` in the Large build meets setup at WC by only 0.5 ps (`make
+  pnr-unit UNIT=fb_tracker` on `2c08cba`), so a small change of the unit can break it. Its
+  worst paths start at the link snoop input (`lsnp_i`), which leaves a queue read port of
+  `fb_link` and so keeps the default budget.
+- No test takes the gateway agent offline while it holds credit grants, so the count of
+  its reclaimed grants is not exercised (mutant M76 survives, listed).
 - Forwarding is not closed. No mutant rows were drawn over the new lines, and the
   forwarding figures (64 agents streaming read misses to remote lines, the four targets
   with a quarter of the traffic remote) were not measured.
