@@ -3307,12 +3307,13 @@ The layouts took these changes of the constraints and settings:
 
 ``make synth-units`` on ``d849cd4`` met the clock in every unit of both builds, with no path
 through a unit without a register and no fault of the registered-output check, from 0 ps
-(``fb_snoop`` Small) and +3 ps (``fb_databuf`` Large, ``fb_req_ingress`` Small) to +93 ps
-(``fb_mem_if`` Small). ``make synth`` on ``d849cd4`` met the clock in both builds, Large +42 ps (728,108 cells) and Small
-+62 ps (391,436 cells), with -284 ps and -269 ps of netlist slack on ideal clocks without repair.
-``make gate-test`` on these netlists passed in both builds (top_rs_basic, 892 cycles, and
-top_latency_small, 886 cycles), with every listed control output, the link port's included, known
-in every cycle after reset.
+(``fb_snoop`` Small) and +3 ps (``fb_databuf`` Large) to +93 ps (``fb_mem_if`` Small).
+``fb_req_ingress`` and ``fb_tracker`` changed since, and their synthesis in the layout runs of
+``2c08cba`` met the same checks. ``make synth`` on ``2c08cba`` met the clock in both builds,
+Large +61 ps (731,469 cells) and Small +106 ps (390,549 cells), with -376 ps and -237 ps of netlist
+slack on ideal clocks without repair. ``make gate-test`` on these netlists passed in both builds
+(top_rs_basic, 892 cycles, and top_latency_small, 886 cycles), with every listed control output,
+the link port's included, known in every cycle after reset.
 
 Open issues
 -----------
