@@ -1911,14 +1911,14 @@ remote home's SNP output, which its own agents share.
 
 At the home, requests of the gateway agent are admitted into tracker entries
 reserved for them (at least two, set in the link configuration), which
-transactions of remote lines never take. Gateway requests may also take any
-other entry of their class. A transaction for the other socket never waits for
-this socket's link, while a transaction of a remote line waits for the other
-home, so without the reserve two linked slices full of remote transactions
-would wait for each other. The four link-snoop entries are taken by link snoops
-only. A link request refused with RSP_RETRY_ACK waits in its tracker or
-back-invalidation entry for a credit grant of its class and is resent with
-``allow_retry`` clear.
+transactions of remote lines never take. They also take the shared entries,
+never a class reservation (register notes, Address map and link). A transaction
+for the other socket never waits for this socket's link, while a transaction of
+a remote line waits for the other home, so without the reserve two linked
+slices full of remote transactions would wait for each other. The four
+link-snoop entries are taken by link snoops only. A link request refused with
+RSP_RETRY_ACK waits in its tracker or back-invalidation entry for a credit
+grant of its class and is resent with ``allow_retry`` clear.
 
 The home serves the gateway by the tables as they stand. A ReadUnique or
 ReadOnce from the gateway may come from a requester that the entry covers,
