@@ -35,6 +35,7 @@ module fb_cfg
   input  logic sweep_done_i,
   input  agent_mask_t agent_busy_i,
   input  logic init_done_i,
+  input  logic reserve_raise_i,  // a raised class reserve waits for free entries
 
   // Way power
   output way_mask_t way_drained_o,

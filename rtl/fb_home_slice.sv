@@ -153,6 +153,7 @@ module fb_home_slice
 
   // INGRESS TO TRACKER
   logic trk_free;
+  logic reserve_raise;  // to the configuration block
   logic admit_valid;
   req_info_t admit_req;
   slot_t alloc_slot;
@@ -441,6 +442,7 @@ module fb_home_slice
     .sweep_done_i     (sweep_done),
     .agent_busy_i     (agent_busy),
     .init_done_i      (init_done),
+    .reserve_raise_i  (reserve_raise),
     .way_drained_o    (way_drained_o),
     .way_power_good_i (way_power_good_i),
     .err_i            (err),
@@ -476,6 +478,7 @@ module fb_home_slice
     .rsp_valid_o     (ing_rsp_valid),
     .rsp_flit_o      (ing_rsp_flit),
     .rsp_ready_i     (ing_rsp_ready),
+    .reserve_raise_o (reserve_raise),
     .err_o           (err[0]),
     .link_err_o      (link_err),
     .perf_o          (perf[0])

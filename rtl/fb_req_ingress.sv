@@ -30,6 +30,10 @@ module fb_req_ingress
   output rsp_flit_t rsp_flit_o,
   input  logic rsp_ready_i,
 
+  // Reservation status, high from the second cycle after cfg_i shows a commit while a raised
+  // class reserve is not yet backed by free entries
+  output logic reserve_raise_o,
+
   output err_event_t err_o,
   output err_event_t link_err_o,  // refusals of remote lines, error source 8
   output perf_vec_t perf_o
@@ -488,6 +492,18 @@ module fb_req_ingress
       raise[c] = (raise_class == class_t'(c)) ? raise_step : '0;
     end
   end
+
+  logic reserve_raise_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_raise_q <= 1'b0;
+    end else begin
+      reserve_raise_q <= raise_found;
+    end
+  end
+
+  assign reserve_raise_o = reserve_raise_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
