@@ -67,6 +67,7 @@ module fb_req_ingress
   occupancy_t request_entries_q;  // tracker entries open to requests
   logic link_q;
   agent_t gateway_q;
+  agent_mask_t gateway_mask_q;  // the gateway agent while the link is enabled
   logic init_done_q;
   reserve_sum_t reserve_sum;
 
@@ -113,6 +114,7 @@ module fb_req_ingress
       request_entries_q <= occupancy_t'(TrkEntries);
       link_q <= 1'b0;
       gateway_q <= '0;
+      gateway_mask_q <= '0;
       init_done_q <= 1'b0;
     end else begin
       online_q <= cfg_i.agent_online;
@@ -127,6 +129,7 @@ module fb_req_ingress
           occupancy_t'(TrkEntries);
       link_q <= cfg_i.link.enable;
       gateway_q <= cfg_i.link.gateway_id;
+      gateway_mask_q <= cfg_i.link.enable ? agent_mask_t'(1) << cfg_i.link.gateway_id : '0;
       init_done_q <= init_done_i;
     end
   end
@@ -545,6 +548,7 @@ module fb_req_ingress
   // the resend is refused. An agent whose old grants are still being reclaimed gets no other grant.
   agent_mask_t retired;  // offline operation completed
   agent_mask_t [NumClasses-1:0] waiting;
+  agent_mask_t [NumClasses-1:0] agent_waiting;  // waiting agents other than the gateway
   logic [NumClasses-1:0] class_waiting;
   logic [NumClasses-1:0] gateway_waiting;
   logic [NumClasses-1:0] gateway_ready;
@@ -565,7 +569,8 @@ module fb_req_ingress
       for (int a = 0; a < NumAgents; a++) begin
         waiting[c][a] = (retried_q[c][a] != '0) && (retired[a] || !reclaim_q[a]);
       end
-      class_waiting[c] = |waiting[c];
+      agent_waiting[c] = waiting[c] & ~gateway_mask_q;
+      class_waiting[c] = |agent_waiting[c];
       gateway_waiting[c] = link_q && waiting[c][gateway_q];
     end
   end
@@ -574,28 +579,29 @@ module fb_req_ingress
   // the agent search out of the response and counter paths. The agent arbiter moves on when its
   // candidate is granted or no longer waits, so a class that loses its room keeps its place in the
   // round-robin order.
-  // A candidate that has no room would also hold back the gateway, whose reserve must not wait for
-  // the entries of other agents. The gateway is therefore granted past such a candidate when it has
-  // room of its own, and the candidate keeps its place. A gateway grant never takes the write-back
+  // While the link is enabled the gateway is never a candidate and does not make its class wait,
+  // because its room is not the class's room. A gateway without room would otherwise hold the
+  // candidate register and retry the fresh requests of its class while the class reserve is free.
+  // Its retried requests are granted on a path of their own, past a candidate without room, and the
+  // candidate keeps its place. A candidate chosen before the link was enabled, or before the agent
+  // became the gateway, stops waiting and is replaced. A gateway grant never takes the write-back
   // entry, because the resend may be any of its retried requests.
   logic [NumClasses-1:0] cand_valid_q;
   agent_t [NumClasses-1:0] cand_agent_q;
-  logic [NumClasses-1:0] cand_gateway;
+  logic [NumClasses-1:0] cand_live;  // the candidate still waits
   logic [NumClasses-1:0] cand_ready;
   logic [NumClasses-1:0] cand_load;
   agent_t [NumClasses-1:0] pick_agent;
 
   always_comb begin
     for (int c = 0; c < NumClasses; c++) begin
-      cand_gateway[c] = link_q && (cand_agent_q[c] == gateway_q);
-      cand_ready[c] = cand_valid_q[c] && waiting[c][cand_agent_q[c]] &&
-          ((cand_gateway[c] ? gateway_room : (class_room[c] || shared_room)) ||
-           retired[cand_agent_q[c]]);
+      cand_live[c] = cand_valid_q[c] && agent_waiting[c][cand_agent_q[c]];
+      cand_ready[c] = cand_live[c] &&
+          (class_room[c] || shared_room || retired[cand_agent_q[c]]);
       gateway_ready[c] = gateway_waiting[c] &&
           (gateway_room || retired[gateway_q]);
       class_ready[c] = cand_ready[c] || gateway_ready[c];
-      cand_load[c] = !(cand_valid_q[c] && waiting[c][cand_agent_q[c]]) ||
-          (grant_fire && class_grant[c] && cand_ready[c]);
+      cand_load[c] = !cand_live[c] || (grant_fire && class_grant[c] && cand_ready[c]);
       agent_advance[c] = cand_load[c] && class_waiting[c];
     end
   end
@@ -618,7 +624,7 @@ module fb_req_ingress
     ) u_agent_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (waiting[c]),
+      .req_i    (agent_waiting[c]),
       .gnt_o    (agent_grant[c]),
       .advance_i(agent_advance[c])
     );
@@ -717,8 +723,9 @@ module fb_req_ingress
   logic rsp_open;
 
   // A gateway request waits only for grants of its own, because other agents of its class may be
-  // waiting for entries that its reserve keeps apart. A gateway write-back does not wait at all,
-  // because no grant can give it the write-back entry.
+  // waiting for entries that its reserve keeps apart, and the other requests of the class never wait
+  // for a gateway grant. A gateway write-back does not wait at all, because no grant can give it the
+  // write-back entry.
   assign fresh = head_valid && !head_error && !resend;
   assign fresh_room = head_room &&
       !(gateway ? (gateway_waiting[head.qos] && !head_q.is_writeback) : class_waiting[head.qos]);
@@ -1248,6 +1255,35 @@ module fb_req_ingress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       gw_grant && !(shared_used < gateway_size_q) |-> gw_general_open_q);
 
+  // Gateway apart from the class candidates
+  // The gateway is decoded here from link_q and gateway_q, apart from the mask register that the
+  // arbiters use.
+  agent_mask_t gateway_decoded;
+
+  assign gateway_decoded = link_q ? agent_mask_t'(1) << gateway_q : '0;
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) gateway_mask_q == gateway_decoded);
+
+  for (genvar c = 0; c < NumClasses; c++) begin : g_gateway_candidate_check
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (agent_grant[c] & gateway_decoded) == '0);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        link_q && $past(link_q) && $stable(gateway_q) && cand_valid_q[c] |->
+        cand_agent_q[c] != gateway_q);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        class_waiting[c] == |(waiting[c] & ~gateway_decoded));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        cand_live[c] && (class_room[c] || shared_room) |-> cand_ready[c]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        grant_fire && class_grant[c] && cand_ready[c] |-> grant_agent == cand_agent_q[c]);
+  end
+
+  // A fresh request of another agent with room is admitted or waits for a grant, and is never
+  // retried because the gateway waits in its class
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fresh && !gateway && head_room && !grant_candidate &&
+      ((waiting[head.qos] & ~gateway_decoded) == '0) |-> fresh_offer);
+
   // Another agent's request takes a backed class entry or a shared entry within the plain limit,
   // never an entry of the gateway reserve
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1286,8 +1322,12 @@ module fb_req_ingress
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       grant_fire && (grant_agent == gateway_q) && !cand_ready[grant_class]);
 
+  c_class_past_gateway :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      admit && !gateway && !resend && gateway_waiting[head.qos]);
+
   c_gateway_fresh_past_waiting :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      admit && gateway && !resend && class_waiting[head.qos]);
+      admit && gateway && !resend && (|waiting[head.qos]));
 
 endmodule
