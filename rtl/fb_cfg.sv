@@ -203,7 +203,7 @@ module fb_cfg
   way_mask_t sweep_init_q;
   agent_mask_t sweep_offline_q;
   logic pend_mig_q;
-  logic pend_reserve_q;
+  logic pend_reserve_q;  // a raised class reserve not yet backed
 
   logic status_done_q;
   logic status_rejected_q;
@@ -261,7 +261,10 @@ module fb_cfg
   assign map_read          = map_word(shadow_q.map[map_index].enable, shadow_q.map[map_index].base,
                                       shadow_q.map[map_index].size, map_size_register);
 
-  assign busy = (|pend_drain_q) || (|pend_init_q) || (|pend_offline_q) || sweep_active_q;
+  logic sweep_left;
+
+  assign sweep_left = (|pend_drain_q) || (|pend_init_q) || (|pend_offline_q) || sweep_active_q;
+  assign busy       = sweep_left || pend_reserve_q;
 
   // Read mux and address check
   always_comb begin
@@ -551,6 +554,24 @@ module fb_cfg
   assign agents_off = active_q.agent_online & ~shadow_q.agent_online;
   assign agents_on  = ~active_q.agent_online & shadow_q.agent_online;
 
+  // Reservation raise
+  // Enabling the link closes every class reserve in the ingress, so it counts as a raise of each
+  // non-zero reservation.
+  logic reserve_up;
+  logic reserve_any;
+  logic commit_raise;
+
+  always_comb begin
+    reserve_up  = 1'b0;
+    reserve_any = 1'b0;
+    for (int c = 0; c < NumClasses; c++) begin
+      reserve_up  = reserve_up || (shadow_q.class_reserve[c] > active_q.class_reserve[c]);
+      reserve_any = reserve_any || (shadow_q.class_reserve[c] != '0);
+    end
+  end
+
+  assign commit_raise = reserve_up || (shadow_q.link.enable && !active_q.link.enable && reserve_any);
+
   // The offline sweep cannot find an agent's lines in a tag-lost set, so no agent may leave the
   // snoop set once a set is tag-lost.
   assign reject_cause[0] = busy;
@@ -608,6 +629,39 @@ module fb_cfg
   assign sweep_finish = sweep_active_q && (sweep_done_i || sweep_walked_q) &&
                         ((agent_busy_i & sweep_offline_q) == '0);
 
+  // Raise wait
+  // reserve_raise_i leaves a register of the ingress, which takes cfg_o one cycle after it
+  // changes, so it shows the commit from the third cycle after it on. Until then it may still
+  // be low from before the commit, so the check waits.
+  localparam int unsigned ReserveSettle = 2;
+  logic [1:0] reserve_settle_q;
+  logic reserve_finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_settle_q <= '0;
+    end else if (commit_accept && commit_raise) begin
+      reserve_settle_q <= 2'(ReserveSettle);
+    end else if (reserve_settle_q != '0) begin
+      reserve_settle_q <= reserve_settle_q - 1'b1;
+    end
+  end
+
+  assign reserve_finish = pend_reserve_q && (reserve_settle_q == '0) && !reserve_raise_i;
+
+  // Commit end
+  // The sweeps and a raise wait apart, and the commit ends with whichever finishes last.
+  logic sweep_last;
+  logic commit_now;  // accepted and complete in the same cycle
+  logic commit_end;
+
+  assign sweep_last = sweep_finish && (pend_drain_q == '0) && (pend_init_q == '0) &&
+                      (pend_offline_q == '0);
+  assign commit_now = commit_accept && (ways_off == '0) && (ways_on == '0) && (agents_off == '0) &&
+                      !commit_raise;
+  assign commit_end = (sweep_last || reserve_finish) && (!sweep_left || sweep_last) &&
+                      (!pend_reserve_q || reserve_finish);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q          <= cfg_default();
@@ -635,7 +689,6 @@ module fb_cfg
     end else begin
       sweep_cmd_valid_o <= 1'b0;
       pend_mig_q        <= 1'b0;
-      pend_reserve_q    <= 1'b0;
 
       // Sweep finished
       if (sweep_done_i && !sweep_finish) begin
@@ -652,9 +705,14 @@ module fb_cfg
         sweep_drain_q   <= '0;
         sweep_init_q    <= '0;
         sweep_offline_q <= '0;
-        if (pend_drain_q == '0 && pend_init_q == '0 && pend_offline_q == '0) begin
-          status_done_q <= 1'b1;
-        end
+      end
+
+      // Raise backed, commit finished
+      if (reserve_finish) begin
+        pend_reserve_q <= 1'b0;
+      end
+      if (commit_end) begin
+        status_done_q <= 1'b1;
       end
 
       // Sweep start
@@ -688,10 +746,10 @@ module fb_cfg
         pend_offline_q    <= agents_off;
         pend_mig_q        <= (shadow_q.migratory_enable != active_q.migratory_enable) ||
                              (shadow_q.migratory_threshold != active_q.migratory_threshold);
-        pend_reserve_q    <= shadow_q.class_reserve != active_q.class_reserve;
+        pend_reserve_q    <= commit_raise;
         status_rejected_q <= 1'b0;
         reject_cause_q    <= '0;
-        status_done_q     <= (ways_off == '0) && (ways_on == '0) && (agents_off == '0);
+        status_done_q     <= commit_now;
         link_locked_q     <= link_locked_q || shadow_q.link.enable;
       end
     end
@@ -794,9 +852,7 @@ module fb_cfg
   logic [IrqW-1:0] irq_clear;
   logic commit_complete;
 
-  assign commit_complete = (commit_accept && ways_off == '0 && ways_on == '0 && agents_off == '0) ||
-                           (sweep_finish && pend_drain_q == '0 && pend_init_q == '0 &&
-                            pend_offline_q == '0);
+  assign commit_complete = commit_now || commit_end;
 
   assign irq_enable_word = apply_strobe(ApbDataW'(irq_enable_q), pwdata_i, pstrb_i);
 
@@ -984,5 +1040,17 @@ module fb_cfg
                      !perf_clear[e] |=>
                      perf_count_q[e] == $past(perf_count_q[e] + ApbDataW'($countones(sources))));
   end
+
+  // Commit status, one completion per accepted commit
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pend_reserve_q |-> busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(status_done_q && busy));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !pend_reserve_q |-> !reserve_raise_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_accept && !commit_raise |=> !pend_reserve_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_complete |-> commit_accept || busy);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_complete |=> !busy && status_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   commit_accept && !commit_complete |=> busy && !status_done_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) busy && !commit_complete |=> busy);
 
 endmodule

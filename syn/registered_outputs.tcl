@@ -8,7 +8,7 @@
 # returns the count of broken bits.
 set registered_outputs {
   fb_cfg {cfg_o* way_live_o* way_alloc_o* agent_snoopable_o* agent_evict_ok_o*}
-  fb_req_ingress {admit_req_o* admit_mark_o* rsp_valid_o rsp_flit_o*}
+  fb_req_ingress {admit_req_o* admit_mark_o* rsp_valid_o rsp_flit_o* reserve_raise_o}
   fb_tracker {free_o alloc_slot_o*}
   fb_backinv {sweep_valid_o* sweep_op_o* line_o*}
 }

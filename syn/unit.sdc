@@ -136,16 +136,19 @@ if {$unit eq "fb_tracker"} {
 # fb_backinv also drives the lines of its entries (line_o) from the entry registers, which every
 # tracker entry compares with its own line, so the tracker reads them (bi_line_i) at 30 percent.
 # fb_req_ingress drives its retry, grant and error responses from a register, so the tracker reads
-# them (ing_rsp_valid_i, ing_rsp_flit_i) at 30 percent as well.
+# them (ing_rsp_valid_i, ing_rsp_flit_i) at 30 percent as well. Its flag of a raised class reserve
+# not yet backed (reserve_raise_o) leaves a register too, and fb_cfg reads it (reserve_raise_i) at
+# 30 percent.
 set registered_outputs {
   fb_tracker {free_o alloc_slot_o*}
   fb_backinv {sweep_valid_o* sweep_op_o* line_o*}
-  fb_req_ingress {rsp_valid_o rsp_flit_o*}
+  fb_req_ingress {rsp_valid_o rsp_flit_o* reserve_raise_o}
 }
 set registered_inputs {
   fb_sf_pipe {admit_free_i admit_slot_i* sweep_valid_i* sweep_op_i*}
   fb_req_ingress {trk_free_i}
   fb_tracker {bi_line_i* ing_rsp_valid_i ing_rsp_flit_i*}
+  fb_cfg {reserve_raise_i}
 }
 if {[dict exists $registered_outputs $unit]} {
   set_output_delay -max [expr {$clk_period * 0.8}] -clock $border_clock \
