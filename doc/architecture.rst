@@ -366,7 +366,16 @@ entry keeps two marks of its request, gateway and write-back, from
 ``release_valid_o``, so the count sees which freed entries were the gateway's
 and which of them were write-backs. A link snoop's entry has no marks. The
 gateway's excess over its reserve and its two open flags are registered from
-the next count, so they do not lengthen the path through the raise step.
+the next count, so they do not lengthen the path through the raise step. The
+gateway is never a class candidate for a grant and never makes the fresh
+requests of its class wait, so a gateway request without room holds back no
+other agent. Its retried requests are granted on a path of their own.
+
+The ingress tells ``fb_cfg`` from a register (``reserve_raise_o``) while any
+class reserve is still below its committed reservation. The flag shows a
+commit from the third cycle after the commit cycle, so ``fb_cfg`` waits two
+cycles before it reads the flag, and keeps a commit that raises a reservation
+in flight until the flag is low.
 
 A speculative read claims the read register of the tracker's memory port in
 its admission cycle, ahead of any demand read. The hazard compare only drops
@@ -569,7 +578,7 @@ Reconfiguration points:
      - admission decisions from the second cycle after the commit
      - at once for a lowered reservation, and for a raised one once free
        entries back it, at the latest when the transactions admitted before
-       the commit have closed
+       the commit have closed (STATUS.RESERVE_PENDING until then)
    * - Way disable
      - allocation mask at once, the way still hits until drained
      - drain sweep and its back-invalidations done, ``way_drained_o`` set

@@ -299,8 +299,10 @@ An accepted commit copies the whole shadow configuration into the active copy,
 which the units see from the next cycle. The migratory fields, the reservations,
 the speculation enable, the sweep share and the stash enables take effect at
 once. A raised class reservation then opens to its class only as far as free
-entries back it (Address map and link). A stash enable bit acts when a stash is admitted, from the second cycle
-after the commit on, and a stash already admitted keeps the bit it saw. The
+entries back it (Address map and link), and the commit stays in flight until
+they do (STATUS.RESERVE_PENDING). A stash enable bit acts when a stash is
+admitted, from the second cycle after the commit on, and a stash already
+admitted keeps the bit it saw. The
 stash enables are never a reason to reject a commit, and a bit may be set for
 an agent that is offline. Each way and agent change then proceeds as follows.
 
@@ -359,7 +361,8 @@ is accepted meanwhile.
    * - DONE
      - [2]
      - The last accepted commit has finished. Cleared when a commit with a way
-       or agent-offline change is accepted.
+       or agent-offline change, or with a raised class reservation, is
+       accepted.
    * - REJECTED
      - [3]
      - The last commit write was rejected. Cleared by the next accepted commit.
@@ -374,7 +377,13 @@ is accepted meanwhile.
      - A migratory change is being applied (one cycle after the commit).
    * - RESERVE_PENDING
      - [7]
-     - A reservation change is being applied (one cycle after the commit).
+     - A raised class reservation waits for free entries to back it. Set by
+       an accepted commit that raises a class reservation, or that enables the
+       link while a class reservation is non-zero, and cleared once free
+       entries back every class reservation. With the entries free it clears
+       in the fifth cycle after the commit write, one cycle later for each
+       further class raised. A commit that only lowers reservations does not
+       set it.
    * - REJECT_CAUSE
      - [11:8]
      - Causes of the last rejection: [8] busy, [9] no way enabled,
@@ -482,7 +491,10 @@ While the link is enabled, the tracker entries are shared out as follows.
 
 A retried request of the gateway gets its credit grant once the gateway has
 room, also while other agents of its class wait for room ahead of it, and those
-agents keep their place in the round-robin order. Such a grant never takes the
+agents keep their place in the round-robin order. A gateway request that waits
+for room never holds back the other agents of its class. They are granted and
+admitted by the room of the class while it waits, because the gateway is never
+one of the class's candidates for a grant. Such a grant never takes the
 write-back entry, because the resend may be any retried request of the
 gateway. A fresh gateway request waits only behind retried gateway requests of
 its class, and a fresh EvictClean, EvictDirty or WriteClean of the gateway
@@ -526,7 +538,11 @@ and the resend that uses it is counted as a gateway request from then on.
 
 A raised reservation is therefore in force at the latest once the transactions
 admitted before the commit have closed, whatever the gateway sends. It is
-usually in force much earlier, as soon as enough entries have freed.
+usually in force much earlier, as soon as enough entries have freed. Until
+every raised reservation is in force, the commit is in flight (STATUS.BUSY and
+RESERVE_PENDING) and a further commit is rejected. The commit that enables the
+link is in flight in the same way while any class reservation is non-zero,
+because it closes them all.
 
 Error log
 ~~~~~~~~~

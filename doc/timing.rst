@@ -165,6 +165,14 @@ the end, in front of the PA registers and the macro pin registers.
      - 80 %
      - ``bi_line_i`` (``fb_tracker``)
      - 30 %
+   * - ``admit_mark_o``, ``rsp_valid_o``, ``rsp_flit_o`` (``fb_req_ingress``)
+     - 80 %
+     - ``admit_mark_i``, ``ing_rsp_valid_i``, ``ing_rsp_flit_i`` (``fb_tracker``)
+     - 30 %
+   * - ``reserve_raise_o`` (``fb_req_ingress``)
+     - 80 %
+     - ``reserve_raise_i`` (``fb_cfg``)
+     - 30 %
 
 Such a pair holds only while every bit of the outputs leaves a register with at most one buffer on
 the way. The ASAP7 registers with reset have only an inverted output, so the inverter that restores

@@ -253,13 +253,18 @@ with their reason, in `dv/tests/known_issues.txt`. Beyond that list:
   with a quarter of the traffic remote) were not measured.
 - A raised class reservation opens to its class as entries free, at the latest once
   the transactions admitted before the commit have closed, whatever the gateway sends
-  (register notes, Address map and link). It has these weaknesses:
-  - RESERVE_PENDING clears one cycle after the commit, so software cannot see when a
-    raise is in force.
+  (register notes, Address map and link). The commit stays in flight until then
+  (STATUS.RESERVE_PENDING). It has these weaknesses:
   - The commit that enables the link closes every reservation for a few cycles, even
-    with the tracker idle.
+    with the tracker idle, and is in flight meanwhile.
   - Waiting raises are served lowest class first, so the entries that free go to the
     lowest waiting class until its raise is in force.
+  - A raise that waits cannot be withdrawn, because every later commit is rejected
+    until it is in force. A transaction that never closes keeps it waiting.
+- A retried gateway request is granted on a path of its own, and a class grant goes to
+  the class's own candidate when both are ready. Past its reserve, the gateway
+  therefore competes for the shared entries only when no other agent of its class is
+  ready. Its reserve keeps it from starving. Found by reading, no test measures it.
 - `fb_home_slice` hides a back-invalidation entry that a link snoop may pass from the
   lookups of both pipes, not only from the snoop's own lookup. No other lookup of the
   line can be in flight then, by reading, not proven.
