@@ -68,10 +68,12 @@ class fb_cover_watch;
   localparam logic [ApbAddrW-1:0] AddrWayEnable = 12'h010;
   localparam logic [ApbAddrW-1:0] AddrOnline0 = 12'h014;
   localparam logic [ApbAddrW-1:0] AddrOnline1 = 12'h018;
+  localparam logic [ApbAddrW-1:0] AddrReserve = 12'h020;
   localparam logic [ApbAddrW-1:0] AddrStash0 = 12'h024;
   localparam logic [ApbAddrW-1:0] AddrStash1 = 12'h028;
   localparam logic [ApbAddrW-1:0] AddrCommit = 12'h030;
   localparam logic [ApbAddrW-1:0] AddrStatus = 12'h034;
+  localparam logic [ApbAddrW-1:0] AddrLink = 12'h0C0;
   localparam logic [ApbAddrW-1:0] AddrMapBase = 12'h200;  // CFG_MAP_BASEn at +8n, CFG_MAP_SIZEn at +8n+4
   localparam longint unsigned RoundGap = 500;  // cycles after which a slot's snoops start a new round
   localparam int unsigned DropQuiet = 20;  // quiet cycles before a stash never offered counts as dropped
@@ -92,7 +94,12 @@ class fb_cover_watch;
   logic [63:0] active_online = '1;
   way_mask_t shadow_ways = '1;
   way_mask_t active_ways = '1;
-  bit sweep_busy = 1'b0;
+  logic [ApbDataW-1:0] shadow_reserve = '0;
+  logic [ApbDataW-1:0] active_reserve = '0;
+  bit shadow_link = 1'b0;
+  bit active_link = 1'b0;
+  bit commit_busy = 1'b0;  // a commit in flight, until a STATUS read shows BUSY clear
+  bit sweep_busy = 1'b0;  // a way or agent change of that commit
   bit drain_busy = 1'b0;
   bit upgrade_lines[line_t];
   way_mask_t drained_before = '0;
@@ -188,6 +195,11 @@ class fb_cover_watch;
     active_online = '1;
     shadow_ways = '1;
     active_ways = '1;
+    shadow_reserve = '0;
+    active_reserve = '0;
+    shadow_link = 1'b0;
+    active_link = 1'b0;
+    commit_busy = 1'b0;
     sweep_busy = 1'b0;
     drain_busy = 1'b0;
     drained_before = '0;
@@ -278,10 +290,12 @@ class fb_cover_watch;
   endfunction
 
   // CONFIGURATION
+  // A write answered with PSLVERR, such as one to CFG_LINK or the map while the link is locked, changes nothing
   function void watch_apb();
     if (!(vif.psel && vif.penable && vif.pready)) return;
     if (!vif.pwrite) begin
       if (vif.paddr == AddrStatus && !vif.prdata[1]) begin
+        commit_busy = 1'b0;
         sweep_busy = 1'b0;
         drain_busy = 1'b0;
         upgrade_lines.delete();
@@ -289,13 +303,16 @@ class fb_cover_watch;
       end
       return;
     end
+    if (vif.pslverr) return;
     case (vif.paddr)
       AddrWayEnable: shadow_ways = way_mask_t'(vif.pwdata);
       AddrOnline0: shadow_online[31:0] = vif.pwdata;
       AddrOnline1: shadow_online[63:32] = vif.pwdata;
+      AddrReserve: shadow_reserve = vif.pwdata;
       AddrStash0: shadow_stash[31:0] = vif.pwdata;
       AddrStash1: shadow_stash[63:32] = vif.pwdata;
-      AddrCommit: if (vif.pwdata[0] && !sweep_busy && shadow_ways != '0) commit();
+      AddrLink: shadow_link = vif.pwdata[0];
+      AddrCommit: if (vif.pwdata[0] && !commit_busy && shadow_ways != '0) commit();
       default: begin
         if (vif.paddr >= AddrMapBase && vif.paddr < AddrMapBase + 8 * NumMapRanges && vif.paddr[1:0] == 2'b00) begin
           shadow_map[(vif.paddr - AddrMapBase) / 4] = vif.pwdata;
@@ -304,10 +321,14 @@ class fb_cover_watch;
     endcase
   endfunction
 
+  // A way or agent-offline change stays in flight for its sweep. A raised class reservation, or a link enable with
+  // any class reservation set, stays in flight until free entries back it. Other commits complete at once.
   function void commit();
     way_mask_t disabled = active_ways & ~shadow_ways;
     way_mask_t enabled = shadow_ways & ~active_ways;
     logic [63:0] leaving = active_online & ~shadow_online;
+    bit raise = shadow_link && !active_link && shadow_reserve[30:0] != '0;
+    for (int qos = 0; qos < 4; qos++) if (shadow_reserve[8*qos+:7] > active_reserve[8*qos+:7]) raise = 1'b1;
     if (disabled != '0) begin
       drain_busy = 1'b1;
       for (int agent = 0; agent < int'(env.knobs.agents); agent++) begin
@@ -321,11 +342,14 @@ class fb_cover_watch;
       if (leaving[agent] && monitor_armed[agent]) hit(CovOfflineMonitorArmed);
       if (leaving[agent]) going_offline[agent] = 1'b1;
     end
-    sweep_busy = 1'b1;
+    sweep_busy = disabled != '0 || enabled != '0 || leaving != '0;
+    commit_busy = sweep_busy || raise;
     active_ways = shadow_ways;
     active_online = shadow_online;
     active_stash = shadow_stash;
     active_map = shadow_map;
+    active_reserve = shadow_reserve;
+    active_link = shadow_link;
   endfunction
 
   // REQUESTS

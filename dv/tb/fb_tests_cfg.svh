@@ -391,11 +391,9 @@ class fb_tests_cfg extends fb_tests_mutants2;
       control[5:4] = 2'(1 + round % 3);
       reserve = {8'(round % 4), 8'(2 * (round % 3)), 8'(round), 8'(3)};
       reg_write(RegCfgControl, control);
-      reg_write(RegCfgReserve, reserve);
       clear_errors();
-      commit_and_wait(200, $sformatf("retune round %0d", round));
+      commit_reservations(reserve, $sformatf("retune round %0d", round));
       expect_reg(RegActControl, 32'h0000_0f33, control, "ACT_CONTROL after the commit");
-      expect_reg(RegActReserve, 32'h7f7f_7f7f, reserve, "ACT_RESERVE after the commit");
       expect_reg(RegIrqStatus, 32'h2, 32'h2, "IRQ_STATUS COMMIT_DONE");
       expect_true(vif.irq, "irq_o low with COMMIT_DONE set and enabled");
     end

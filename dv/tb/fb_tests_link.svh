@@ -63,8 +63,9 @@ class fb_tests_link extends fb_tests_map;
   endfunction
 
   // Range 0 remote, the link ids and reserve written, and the link enabled by one commit, which locks them. The
-  // remote home then opens the link, and every LSNP, LRSP in and LDAT in credit must come back.
-  task automatic link_setup();
+  // remote home then opens the link, and every LSNP, LRSP in and LDAT in credit must come back. With a class
+  // reservation set the commit is a raise (commit_map).
+  task automatic link_setup(bit raise = 1'b0, bit raise_waits = 1'b0);
     longint unsigned limit;
     start();
     set_range(0, RemoteBaseUnit, RemoteUnits, 1'b1);
@@ -72,7 +73,7 @@ class fb_tests_link extends fb_tests_map;
     env.remote.link_id = agent_t'(link_id);
     fbm_link_enable(1);
     fbm_link_gateway(gateway_id);
-    commit_map("link enable");
+    commit_map("link enable", raise, raise_waits);
     expect_reg(RegActLink, 32'h1, 32'h1, "ACT_LINK.ENABLE after the commit that enables the link");
     env.remote.enabled = 1'b1;
     limit = now + 2000;

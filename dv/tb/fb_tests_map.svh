@@ -115,14 +115,19 @@ class fb_tests_map extends fb_tests_closure;
   endtask
 
   // The model lets either map apply from just before the commit write until four cycles after it. The tests that
-  // need the exact boundary judge each request by the cycle of its REQ flit.
-  task automatic commit_map(string what);
+  // need the exact boundary judge each request by the cycle of its REQ flit. A commit that raises a reservation, or
+  // enables the link while one is set, is waited for as a raise, and with raise_waits it must still be waiting.
+  task automatic commit_map(string what, bit raise = 1'b0, bit raise_waits = 1'b0);
     longint unsigned cycles;
+    if (raise) clear_commit_done();
     fbm_map_commit();
-    commit_expect(1'b1, what);
+    if (raise) raise_commit(what);
+    else commit_expect(1'b1, what);
     env.cycles(4);
     fbm_map_settle();
-    wait_commit(400, what, cycles);
+    if (!raise) wait_commit(400, what, cycles);
+    else if (raise_waits) expect_raise_waiting(what);
+    else wait_raise(what);
   endtask
 
   // REQ flits wait until every REQ buffer of the slice is free, so that each request is taken clearly before or

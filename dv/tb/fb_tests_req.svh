@@ -28,6 +28,13 @@ class fb_tests_req extends fb_tests;
   localparam int unsigned StRejected = 3;
   localparam int unsigned StWayPending = 4;
   localparam int unsigned StAgentPending = 5;
+  localparam int unsigned StMigratoryPending = 6;
+  localparam int unsigned StReservePending = 7;
+  localparam int unsigned StRejectBusy = 8;
+  localparam int unsigned IrqCommitDone = 1;
+
+  localparam longint unsigned CloseSlack = 300;  // cycles past the memory latency from the last earlier close to DONE
+  localparam longint unsigned CloseLimit = 100000;
 
   localparam int unsigned PerfMigGrant = 11;
   localparam int unsigned PerfMigDecay = 12;
@@ -84,12 +91,24 @@ class fb_tests_req extends fb_tests;
     if (accepted != want_accepted) tb_fail($sformatf("%s: commit %s", what, accepted ? "accepted" : "rejected"));
   endtask
 
+  // IDLE is the inverse of BUSY, and a commit in flight shows what it waits for and not DONE
+  function void check_status(logic [ApbDataW-1:0] status, string what);
+    if (status[StIdle] == status[StBusy]) tb_fail($sformatf("%s: STATUS 0x%08h has IDLE %0b and BUSY %0b", what, status,
+                                                            status[StIdle], status[StBusy]));
+    if (status[StBusy] && status[StDone]) tb_fail($sformatf("%s: STATUS 0x%08h has DONE set while BUSY", what, status));
+    if (status[StBusy] && !(status[StWayPending] || status[StAgentPending] || status[StMigratoryPending] ||
+                            status[StReservePending])) begin
+      tb_fail($sformatf("%s: STATUS 0x%08h is BUSY with no change pending", what, status));
+    end
+  endfunction
+
   // Poll STATUS until done
   task automatic wait_commit(longint unsigned limit, string what, output longint unsigned cycles);
     logic [ApbDataW-1:0] status;
     longint unsigned begin_cycle = now;
     do begin
       reg_read(RegStatus, status);
+      check_status(status, what);
       if (now - begin_cycle > limit) begin
         tb_fail($sformatf("%s: commit not done after %0d cycles (STATUS 0x%08h)", what, limit, status));
       end
@@ -101,6 +120,140 @@ class fb_tests_req extends fb_tests;
     longint unsigned cycles;
     commit_expect(1'b1, what);
     wait_commit(limit, what, cycles);
+  endtask
+
+  // RAISED RESERVATIONS
+  // A commit that raises a class reservation, or enables the link while one is set, stays in flight until free
+  // entries back every raised reservation. It must be in force at the latest once the transactions admitted before
+  // the commit have closed. The testbench sees them as the agent transactions open at the commit, and an entry can
+  // stay taken for a memory write after its agent is done, so the bound adds the memory latency.
+  typedef struct {
+    int agent;
+    txn_t txn;
+    longint unsigned sent;
+  } open_txn_t;
+
+  open_txn_t raise_earlier[$];
+  longint unsigned raise_commit_cycle = 0;
+
+  function void note_open_transactions();
+    raise_earlier.delete();
+    foreach (env.agents[agent]) begin
+      foreach (env.agents[agent].pending[txn]) raise_earlier.push_back('{agent, txn, env.agents[agent].pending[txn].sent});
+    end
+  endfunction
+
+  function bit earlier_closed();
+    foreach (raise_earlier[idx]) begin
+      fb_agent source = env.agents[raise_earlier[idx].agent];
+      if (source.pending.exists(raise_earlier[idx].txn) && source.pending[raise_earlier[idx].txn].sent == raise_earlier[idx].sent) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic clear_commit_done();
+    reg_write(RegIrqStatus, 32'h1 << IrqCommitDone);
+  endtask
+
+  // The commit write of a raise. STATUS then shows the raise either in flight or already in force.
+  task automatic raise_commit(string what);
+    logic [ApbDataW-1:0] status;
+    reg_write(RegCommit, 32'h1);
+    raise_commit_cycle = now;
+    note_open_transactions();
+    reg_read(RegStatus, status);
+    if (status[StRejected]) tb_fail($sformatf("%s: commit rejected (STATUS 0x%08h)", what, status));
+    check_status(status, what);
+    if (status[StBusy] && !status[StReservePending]) begin
+      tb_fail($sformatf("%s: STATUS 0x%08h is BUSY after a raise without RESERVE_PENDING", what, status));
+    end
+  endtask
+
+  // Until the raise is in force STATUS shows BUSY and RESERVE_PENDING and COMMIT_DONE stays clear. With no deadline
+  // the raise must be in force by CloseSlack cycles past the memory latency after the earlier transactions closed.
+  task automatic wait_raise(string what, longint unsigned deadline = 0);
+    logic [ApbDataW-1:0] status;
+    logic [ApbDataW-1:0] irq;
+    longint unsigned closed = 0;
+    forever begin
+      reg_read(RegIrqStatus, irq);
+      reg_read(RegStatus, status);
+      check_status(status, what);
+      if (!status[StBusy]) break;
+      if (!status[StReservePending]) tb_fail($sformatf("%s: STATUS 0x%08h is BUSY without RESERVE_PENDING", what, status));
+      if (irq[IrqCommitDone]) tb_fail($sformatf("%s: IRQ_STATUS.COMMIT_DONE set before STATUS 0x%08h", what, status));
+      if (deadline == 0 && closed == 0 && earlier_closed()) closed = now;
+      if (deadline == 0 && closed == 0 && now - raise_commit_cycle > CloseLimit) begin
+        tb_fail($sformatf("%s: transactions open at the commit not closed %0d cycles later", what, CloseLimit));
+      end
+      if (deadline == 0 && closed != 0 && now > closed + knobs.mem_lat_max + CloseSlack) begin
+        tb_fail($sformatf("%s: raise not in force %0d cycles after the transactions open at the commit closed (cycle %0d, STATUS 0x%08h)",
+                          what, now - closed, closed, status));
+      end
+      if (deadline != 0 && now > deadline) begin
+        tb_fail($sformatf("%s: raise not in force by cycle %0d (STATUS 0x%08h)", what, deadline, status));
+      end
+    end
+    if (!status[StDone] || status[StReservePending]) tb_fail($sformatf("%s: STATUS 0x%08h after the raise", what, status));
+    expect_reg(RegIrqStatus, 32'h1 << IrqCommitDone, 32'h1 << IrqCommitDone, {what, ": IRQ_STATUS.COMMIT_DONE"});
+    $display("INFO: %s in force %0d cycles after the commit", what, now - raise_commit_cycle);
+  endtask
+
+  task automatic commit_raise(string what);
+    clear_commit_done();
+    raise_commit(what);
+    wait_raise(what);
+  endtask
+
+  // The raise cannot be backed yet
+  task automatic expect_raise_waiting(string what);
+    logic [ApbDataW-1:0] status;
+    logic [ApbDataW-1:0] mask = (32'h1 << StIdle) | (32'h1 << StBusy) | (32'h1 << StDone) | (32'h1 << StReservePending);
+    logic [ApbDataW-1:0] want = (32'h1 << StBusy) | (32'h1 << StReservePending);
+    expect_reg(RegIrqStatus, 32'h1 << IrqCommitDone, 32'h0, {what, ": IRQ_STATUS.COMMIT_DONE while the raise waits"});
+    reg_read(RegStatus, status);
+    if ((status & mask) != want) begin
+      tb_fail($sformatf("%s: STATUS 0x%08h while the raise waits, expected BUSY and RESERVE_PENDING with IDLE and DONE clear",
+                        what, status));
+    end
+  endtask
+
+  // A commit of other reservations while the raise waits is rejected as busy and changes nothing
+  task automatic expect_commit_busy(logic [ApbDataW-1:0] reserve, string what);
+    logic [ApbDataW-1:0] status;
+    reg_write(RegCfgReserve, '0);
+    reg_write(RegCommit, 32'h1);
+    reg_read(RegStatus, status);
+    if (!status[StRejected] || status[11:8] != 4'b0001 || !status[StBusy] || !status[StReservePending] || status[StDone]) begin
+      tb_fail($sformatf("%s: STATUS 0x%08h after a commit while the raise waits, expected REJECTED with cause busy only",
+                        what, status));
+    end
+    expect_reg(RegActReserve, '1, reserve, {what, ": ACT_RESERVE after the commit rejected as busy"});
+    reg_write(RegCfgReserve, reserve);
+  endtask
+
+  // A commit that only lowers reservations completes at once
+  task automatic commit_lower(string what);
+    logic [ApbDataW-1:0] status;
+    reg_write(RegCommit, 32'h1);
+    reg_read(RegStatus, status);
+    if (status[StRejected] || status[StBusy] || !status[StIdle] || !status[StDone] || status[StReservePending]) begin
+      tb_fail($sformatf("%s: STATUS 0x%08h right after a commit that only lowers reservations", what, status));
+    end
+  endtask
+
+  // Commits new reservations, raised or lowered against the active copy
+  task automatic commit_reservations(logic [ApbDataW-1:0] reserve, string what);
+    logic [ApbDataW-1:0] active;
+    bit raise = 1'b0;
+    reg_read(RegActReserve, active);
+    for (int qos = 0; qos < 4; qos++) if (reserve[8*qos+:7] > active[8*qos+:7]) raise = 1'b1;
+    reg_write(RegCfgReserve, reserve);
+    if (raise) commit_raise(what);
+    else commit_lower(what);
+    expect_reg(RegActReserve, 32'h7f7f_7f7f, reserve, {what, ": ACT_RESERVE"});
   endtask
 
   task automatic set_control(bit migratory, int unsigned threshold);

@@ -250,11 +250,20 @@ class fb_tests_reserve extends fb_tests_share;
     link_setup();
   endtask
 
-  task automatic raise_class0(int unsigned value, string what);
+  // With waits set every entry that could back the raise is held, so the commit must stay in flight
+  task automatic raise_class0(int unsigned value, string what, bit waits);
     logic [ApbDataW-1:0] reserve = reserve_value(value, 0, 0, 0);
     reg_write(RegCfgReserve, reserve);
-    commit_and_wait(200, what);
-    expect_reg(RegActReserve, '1, reserve, {what, ": ACT_RESERVE"});
+    if (waits) begin
+      clear_commit_done();
+      raise_commit(what);
+      expect_reg(RegActReserve, '1, reserve, {what, ": ACT_RESERVE"});
+      expect_raise_waiting(what);
+      expect_commit_busy(reserve, what);
+    end else begin
+      commit_raise(what);
+      expect_reg(RegActReserve, '1, reserve, {what, ": ACT_RESERVE"});
+    end
   endtask
 
   // Class-0 writes of agents 0 up to 7, three cycles apart
@@ -327,8 +336,8 @@ class fb_tests_reserve extends fb_tests_share;
     expect_state(gateway_id, shared_line, ST_S);
 
     fill_open_entries(fillers);
-    raise_class0(Raise, "class-0 raise with every open entry held");
-    commit_cycle = now;
+    raise_class0(Raise, "class-0 raise with every open entry held", 1'b1);
+    commit_cycle = raise_commit_cycle;
     send_late_writes(late);
 
     // Gateway reserve while the raise waits
@@ -364,6 +373,7 @@ class fb_tests_reserve extends fb_tests_share;
     expect_true(admitted(late) == 0, $sformatf("%0d class-0 writes were admitted before any entry freed", admitted(late)));
     expect_true(retried(late) == late.size(), $sformatf("%0d of %0d class-0 writes got RSP_RETRY_ACK", retried(late),
                                                        late.size()));
+    expect_raise_waiting("class-0 raise with the gateway's reserve taken");
 
     // The gateway streams while the fillers close one by one
     gateway.release_writes();
@@ -376,6 +386,7 @@ class fb_tests_reserve extends fb_tests_share;
     join_none
     if (first) expect_raise_first(late, fillers, release_start, stream_before);
     else expect_raise_late(late, fillers, release_start, commit_cycle, stream_before);
+    wait_raise("class-0 raise once the class-0 writes were admitted", now + RaiseLag);
 
     stop_stream();
     foreach (env.agents[idx]) env.agents[idx].release_writes();
@@ -468,9 +479,10 @@ class fb_tests_reserve extends fb_tests_share;
     wait_held(1, gateway_id, gateway_held, 3000, "gateway writes");
     $display("INFO: %0d gateway writes hold every entry open to requests and the gateway's general entries", gateway_held);
 
-    raise_class0(Raise, "class-0 raise with the gateway holding every entry");
-    commit_cycle = now;
+    raise_class0(Raise, "class-0 raise with the gateway holding every entry", 1'b1);
+    commit_cycle = raise_commit_cycle;
     send_late_writes(late);
+    expect_raise_waiting("class-0 raise with the gateway holding every entry, class-0 writes sent");
 
     // Write-backs of the gateway
     evicting = 1'b1;
@@ -520,6 +532,7 @@ class fb_tests_reserve extends fb_tests_share;
       tb_fail($sformatf("%0d of %0d class-0 writes were not admitted within %0d cycles after the last gateway write admitted before the raise closed",
                         late.size() - admitted(late), late.size(), RaiseBound));
     end
+    wait_raise("class-0 raise under gateway write-backs once the class-0 writes were admitted", now + RaiseLag);
     while (gateway.held_writes.size() != 0) env.cycles(1);
     env.cycles(int'(EvictBound));
     evicting = 1'b0;
@@ -609,14 +622,17 @@ class fb_tests_reserve extends fb_tests_share;
   task automatic commit_with_fill(int unsigned share[NumClasses], string what, ref write_t flood[$],
                                   ref write_t reserved[$]);
     logic [ApbDataW-1:0] status;
+    clear_commit_done();
     foreach (env.agents[idx]) env.agents[idx].retry_wait_max = 0;
     env.fabric.hold_req = 1'b1;
     fill_class(3, share[3] + FloodExtra, flood);
     for (int qos = 0; qos < 3; qos++) fill_class(qos, share[qos], reserved);
     reg_write(RegCommit, 32'h1);
+    raise_commit_cycle = now;
     env.fabric.hold_req = 1'b0;
     reg_read(RegStatus, status);
     if (status[StRejected]) tb_fail($sformatf("%s: commit rejected", what));
+    check_status(status, what);
   endtask
 
   task automatic check_fill(int unsigned share[NumClasses], string what, write_t flood[$], write_t reserved[$]);
@@ -633,7 +649,6 @@ class fb_tests_reserve extends fb_tests_share;
     write_t in_reserve[$];
     logic [ApbDataW-1:0] reserve;
     longint unsigned limit;
-    longint unsigned commit_cycles;
     int unsigned left = OpenEntries;
 
     link_id = int'(NumAgents) - 1;
@@ -650,7 +665,7 @@ class fb_tests_reserve extends fb_tests_share;
     start();
     reserve = reserve_value(share[0], share[1], share[2], share[3]);
     reg_write(RegCfgReserve, reserve);
-    commit_and_wait(200, "class reservations with the link disabled");
+    commit_raise("class reservations with the link disabled");
     expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE before the link is enabled");
     env.cycles(50);
 
@@ -671,7 +686,7 @@ class fb_tests_reserve extends fb_tests_share;
     join_none
     env.cycles(4);
     fbm_map_settle();
-    wait_commit(400, "link enable with the tracker idle", commit_cycles);
+    wait_raise("link enable with the tracker idle", raise_commit_cycle + AdmitBound);
     expect_reg(RegActLink, 32'h1, 32'h1, "ACT_LINK.ENABLE after the commit that enables the link");
     expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE after the commit that enables the link");
     env.remote.enabled = 1'b1;
@@ -706,6 +721,7 @@ class fb_tests_reserve extends fb_tests_share;
       end
     join_none
     expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE after the new split");
+    wait_raise("a new split with the tracker idle", raise_commit_cycle + AdmitBound);
     while (!filled) env.cycles(1);
 
     foreach (env.agents[idx]) env.agents[idx].release_writes();
@@ -740,7 +756,7 @@ class fb_tests_reserve extends fb_tests_share;
     gateway = gateway_id;
     count = gateway - int'(FirstFiller);
     start();
-    raise_class0(Raise, "class-0 reservation with the link disabled");
+    raise_class0(Raise, "class-0 reservation with the link disabled", 1'b0);
 
     for (int agent = int'(FirstFiller); agent < gateway; agent++) begin
       env.agents[agent].fixed_qos = 3;
@@ -752,12 +768,14 @@ class fb_tests_reserve extends fb_tests_share;
     wait_held(count, int'(FirstFiller), int'(TrkEntries - Raise), 3000, "class-3 fill with the link disabled");
     $display("INFO: %0d class-3 writes hold every entry outside the class-0 reservation", fillers.size());
 
-    link_setup();
+    link_setup(1'b1, 1'b1);
     expect_reg(RegActReserve, '1, reserve_value(Raise, 0, 0, 0), "ACT_RESERVE after the link enable");
+    expect_commit_busy(reserve_value(Raise, 0, 0, 0), "link enable with every entry held");
     send_late_writes(late);
     env.cycles(100);
     expect_true(admitted(late) == 0, $sformatf("%0d class-0 writes were admitted after the link enable with every entry held",
                                                admitted(late)));
+    expect_raise_waiting("link enable with every entry held, class-0 writes sent");
 
     release_start = now;
     fork
@@ -771,6 +789,7 @@ class fb_tests_reserve extends fb_tests_share;
       tb_fail($sformatf("%0d of %0d class-0 writes were not admitted within %0d cycles after the last write admitted before the link enable closed",
                         late.size() - admitted(late), late.size(), RaiseBound));
     end
+    wait_raise("link enable once the class-0 writes were admitted", now + RaiseLag);
 
     foreach (env.agents[idx]) env.agents[idx].release_writes();
     env.wait_quiet();
@@ -797,9 +816,12 @@ class fb_tests_reserve extends fb_tests_share;
     gateway_setup();
     fill_open_entries(fillers);
     reg_write(RegCfgReserve, reserve);
-    commit_and_wait(200, "classes 0 and 2 raised with every open entry held");
+    clear_commit_done();
+    raise_commit("classes 0 and 2 raised with every open entry held");
     expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE after the raise of classes 0 and 2");
-    commit_cycle = now;
+    expect_raise_waiting("classes 0 and 2 raised with every open entry held");
+    expect_commit_busy(reserve, "classes 0 and 2 raised with every open entry held");
+    commit_cycle = raise_commit_cycle;
 
     for (int idx = 0; idx < int'(PairRaise); idx++) begin
       env.agents[idx].fixed_qos = 0;
@@ -823,6 +845,7 @@ class fb_tests_reserve extends fb_tests_share;
     env.cycles(100);
     expect_true(admitted(low) + admitted(high) + admitted(class3_writes) == 0,
                 "a write sent after the commit was admitted before any entry freed");
+    expect_raise_waiting("classes 0 and 2 raised, writes sent");
 
     release_start = now;
     fork
@@ -838,6 +861,7 @@ class fb_tests_reserve extends fb_tests_share;
                           admitted(low), low.size(), admitted(high), high.size(), limit - release_start,
                           2 * PairRaise + 8, PairSpacing));
     expect_true(last_admitted(low) < first_admitted(high), "a class-2 write was admitted before every class-0 write");
+    wait_raise("classes 0 and 2 raised, once their writes were admitted", now + RaiseLag);
     limit += (2 * PairRaise + 8) * PairSpacing;
     while (admitted(class3_writes) == 0 && now < limit) env.cycles(1);
     expect_true(admitted(class3_writes) != 0, "no class-3 write sent after the commit was admitted once both raises were served");
@@ -910,7 +934,7 @@ class fb_tests_reserve extends fb_tests_share;
     env.remote.link_id = agent_t'(link_id);
     fbm_link_enable(1);
     fbm_link_gateway(gateway_id);
-    commit_map("link enable under traffic");
+    commit_map("link enable under traffic", 1'b1);
     expect_reg(RegActLink, 32'h1, 32'h1, "ACT_LINK.ENABLE after the commit that enables the link");
     env.remote.enabled = 1'b1;
     limit = now + 2000;
@@ -922,10 +946,7 @@ class fb_tests_reserve extends fb_tests_share;
   endtask
 
   task automatic commit_reserve(int unsigned values[NumClasses], string what);
-    logic [ApbDataW-1:0] reserve = reserve_value(values[0], values[1], values[2], values[3]);
-    reg_write(RegCfgReserve, reserve);
-    commit_and_wait(200, what);
-    expect_reg(RegActReserve, '1, reserve, {what, ": ACT_RESERVE"});
+    commit_reservations(reserve_value(values[0], values[1], values[2], values[3]), what);
   endtask
 
   task automatic raise_random();

@@ -2,6 +2,7 @@ class fb_tests_share extends fb_tests_link;
   localparam int unsigned RaisedReserve = TrkEntries * 30 / 100;  // 28 Large, 14 Small
   localparam int unsigned OpenEntries = TrkEntries - LinkSnoopEntries - 4;  // with GW_RESERVE 4
   localparam int unsigned LateWrites = 8;
+  localparam longint unsigned RaiseLag = 20;  // cycles from the admission that needs the whole raise to DONE
 
   // GATEWAY BUSY SETTINGS
   localparam int unsigned LateReserve = 8;
@@ -143,13 +144,10 @@ class fb_tests_share extends fb_tests_link;
     for (int round = 0; round < 4; round++) begin
       retries_before = total_retries();
       reserve = ApbDataW'(RaisedReserve);
-      reg_write(RegCfgReserve, reserve);
-      commit_and_wait(200, $sformatf("round %0d: class 0 reservation %0d", round, RaisedReserve));
-      expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE after the raise");
-      $display("INFO: round %0d: class 0 reservation %0d active by cycle %0d", round, RaisedReserve, now);
+      commit_reservations(reserve, $sformatf("round %0d: class 0 reservation %0d", round, RaisedReserve));
+      $display("INFO: round %0d: class 0 reservation %0d in force by cycle %0d", round, RaisedReserve, now);
       env.cycles(300);
-      reg_write(RegCfgReserve, '0);
-      commit_and_wait(200, $sformatf("round %0d: class 0 reservation cleared", round));
+      commit_reservations('0, $sformatf("round %0d: class 0 reservation cleared", round));
       env.cycles(300);
       $display("INFO: round %0d: %0d retries, %0d requests in flight", round, total_retries() - retries_before,
                in_flight());
@@ -230,10 +228,14 @@ class fb_tests_share extends fb_tests_link;
       $display("INFO: the gateway's three writes hold the general entries of its reserve");
     end
 
+    // No entry can back the raise until the writes close
     reserve = ApbDataW'(8);
     reg_write(RegCfgReserve, reserve);
-    commit_and_wait(200, "class 0 reservation of 8 with every open entry held");
+    clear_commit_done();
+    raise_commit("class 0 reservation of 8 with every open entry held");
     expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE after the raise");
+    expect_raise_waiting("class 0 reservation of 8 with every open entry held");
+    expect_commit_busy(reserve, "class 0 reservation of 8 with every open entry held");
 
     // Eight class-0 writes, three cycles apart
     retry_cycle.delete();
@@ -276,10 +278,12 @@ class fb_tests_share extends fb_tests_link;
     expect_true(unanswered == 0, $sformatf("%0d class-0 writes got neither RSP_RETRY_ACK nor an entry", unanswered));
     expect_true(evict_done != 0 && evict_done - evict_sent <= 300,
                 "the gateway's EvictClean was not answered within 300 cycles");
+    expect_raise_waiting("class 0 reservation of 8 after the gateway's EvictClean");
 
     // Released data lets every transaction finish, and the retried writes get their grants
     foreach (env.agents[idx]) env.agents[idx].release_writes();
     env.wait_quiet();
+    wait_raise("class 0 reservation of 8 once every write closed", now + RaiseLag);
     foreach (late_lines[idx]) begin
       expect_true(!env.agents[idx].line_txn.exists(late_lines[idx]),
                   $sformatf("class-0 write of agent %0d did not finish after the data was released", idx));
@@ -367,7 +371,7 @@ class fb_tests_share extends fb_tests_link;
     if (late_enable) begin
       start();
       reg_write(RegCfgReserve, reserve);
-      commit_and_wait(200, "class 0 reservation of 8 with the link disabled");
+      commit_raise("class 0 reservation of 8 with the link disabled");
       expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE after the raise");
     end else begin
       link_setup();
@@ -400,13 +404,18 @@ class fb_tests_share extends fb_tests_link;
 
     gateway_dbids = dbid_count[gateway];
     changed = now;
+
+    // The gateway frees nothing yet, so the raise waits
     if (late_enable) begin
-      link_setup();
+      link_setup(1'b1, 1'b1);
     end else begin
       reg_write(RegCfgReserve, reserve);
-      commit_and_wait(200, "class 0 reservation of 8 with the gateway's entries taken");
+      clear_commit_done();
+      raise_commit("class 0 reservation of 8 with the gateway's entries taken");
       expect_reg(RegActReserve, '1, reserve, "ACT_RESERVE after the raise");
+      expect_raise_waiting("class 0 reservation of 8 with the gateway's entries taken");
     end
+    expect_commit_busy(reserve, {change, " with the gateway's entries taken"});
     $display("INFO: %s committed from cycle %0d to cycle %0d", late_enable ? "link enable" : "class 0 reservation of 8",
              changed, now);
 
@@ -474,6 +483,7 @@ class fb_tests_share extends fb_tests_link;
     end
     expect_true(dbid_count[gateway] > gateway_dbids,
                 $sformatf("no gateway write admitted after %s got RSP_COMP_DBID by cycle %0d", change, now));
+    wait_raise({"class 0 reservation of 8 after ", change}, now + RaiseLag);
 
     // Released data lets every transaction finish
     gateway_run = 1'b0;
