@@ -12,9 +12,10 @@ class fb_tests_status extends fb_tests_reserve;
   localparam int unsigned ReleaseGap = 12;
   localparam int unsigned SettleCycles = 60;  // from the last class-0 REQ to the STATUS read
   localparam int unsigned IdleBound = 50;  // commit write to IDLE and DONE with the tracker idle
-  localparam int unsigned StatusBound = 50;  // close of the Raise-th released write to IDLE and DONE
+  localparam int unsigned StatusBound = 50;  // last data flit of the Raise-th released write to IDLE and DONE
 
   int release_agent = 0;
+  longint unsigned data_sent[int];  // last write data flit of each agent and txn
 
   function new(fb_env env);
     super.new(env);
@@ -25,6 +26,7 @@ class fb_tests_status extends fb_tests_reserve;
     watch_responses();
     watch_requests();
     watch_writes();
+    watch_data();
     case (name)
       "top_status_raise_waits": raise_waits();
       "top_status_lower_at_once": lower_at_once();
@@ -33,7 +35,31 @@ class fb_tests_status extends fb_tests_reserve;
     endcase
   endtask
 
+  // WATCHERS
+  task automatic watch_data();
+    fork
+      forever begin
+        @(negedge vif.clk);
+        #2;
+        if (vif.dat_in_valid && vif.dat_in_flit.opcode == DAT_WRITE_DATA && vif.dat_in_flit.flit_idx == 1'(FlitsPerLine - 1)) begin
+          data_sent[int'(vif.dat_in_flit.src) * 256 + int'(vif.dat_in_flit.txn_id)] = now;
+        end
+      end
+    join_none
+  endtask
+
   // HELPERS
+  // A WriteUniqueFull has its completion with RSP_COMP_DBID, so its entry can free once its data is in
+  function longint unsigned nth_freed(write_t list[$], longint unsigned since, int n);
+    longint unsigned times[$];
+    foreach (list[idx]) begin
+      if (data_sent.exists(list[idx].key) && data_sent[list[idx].key] >= since) times.push_back(data_sent[list[idx].key]);
+    end
+    if (times.size() < n) return 0;
+    times.sort();
+    return times[n-1];
+  endfunction
+
   function bit is_waiting(logic [ApbDataW-1:0] status);
     return (status & StateMask) == StateWaiting;
   endfunction
@@ -130,7 +156,7 @@ class fb_tests_status extends fb_tests_reserve;
 
   // One held write every ReleaseGap cycles, with IRQ_STATUS and STATUS read after each. Until Raise writes have been
   // released at most Raise - 1 entries can be free, so the commit must still be in flight. It must have finished
-  // StatusBound cycles after the Raise-th released write closed, and must stay finished.
+  // StatusBound cycles after the last data flit of the Raise-th released write, and must stay finished.
   task automatic release_and_watch(write_t fillers[$], int first, int last, string what);
     logic [ApbDataW-1:0] status;
     logic [ApbDataW-1:0] irq;
@@ -146,7 +172,7 @@ class fb_tests_status extends fb_tests_reserve;
       longint unsigned step = now;
       if (release_next(first, last)) released++;
       read_state(irq, status);
-      if (backed == 0) backed = nth_closed(fillers, release_start, Raise);
+      if (backed == 0) backed = nth_freed(fillers, release_start, Raise);
 
       if (done_at != 0) begin
         if (!is_finished(status)) begin
@@ -172,15 +198,15 @@ class fb_tests_status extends fb_tests_reserve;
                             what, irq, status));
         end
         if (backed != 0 && now > backed + StatusBound) begin
-          tb_fail($sformatf("%s: STATUS 0x%08h %0d cycles after the %0dth released write closed, expected IDLE and DONE within %0d",
+          tb_fail($sformatf("%s: STATUS 0x%08h %0d cycles after the data of the %0dth released write, expected IDLE and DONE within %0d",
                             what, status, now - backed, Raise, StatusBound));
         end
-        if (now > limit) tb_fail($sformatf("%s: fewer than %0d released writes closed within %0d cycles", what, Raise, CloseBound));
+        if (now > limit) tb_fail($sformatf("%s: the data of fewer than %0d released writes left within %0d cycles", what, Raise, CloseBound));
       end
       while (now < step + ReleaseGap) env.cycles(1);
     end
 
-    $display("INFO: %s: the %0dth released write closed %0d cycles after the first release, STATUS showed the commit finished %0d cycles after that, with %0d writes released",
+    $display("INFO: %s: the data of the %0dth released write left %0d cycles after the first release, STATUS showed the commit finished %0d cycles after that, with %0d writes released",
              what, Raise, backed - release_start, longint'(done_at) - longint'(backed), released_at_done);
   endtask
 
