@@ -278,5 +278,6 @@ package fb_tb_pkg;
   `include "fb_tests_share.svh"
   `include "fb_tests_reserve.svh"
   `include "fb_tests_admit.svh"
+  `include "fb_tests_status.svh"
 
 endpackage
