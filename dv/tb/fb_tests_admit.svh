@@ -131,7 +131,7 @@ class fb_tests_admit extends fb_tests_reserve;
     gateway_id = int'(NumAgents) - 2;
     gw_reserve = GatewayReserve;
     start();
-    raise_class0(Raise, "class-0 reservation with the link disabled");
+    raise_class0(Raise, "class-0 reservation with the link disabled", 1'b0);
     link_setup();
     expect_reg(RegActReserve, '1, reserve_value(Raise, 0, 0, 0), "ACT_RESERVE after the link enable");
     gateway = env.agents[gateway_id];
