@@ -579,6 +579,11 @@ Reconfiguration points:
      - at once for a lowered reservation, and for a raised one once free
        entries back it, at the latest when the transactions admitted before
        the commit have closed (STATUS.RESERVE_PENDING until then)
+   * - Link enable
+     - admission from the second cycle after the commit, every class
+       reservation closed and grown again as for a raise
+     - once free entries back every class reservation (STATUS.RESERVE_PENDING
+       until then), at once when none is set
    * - Way disable
      - allocation mask at once, the way still hits until drained
      - drain sweep and its back-invalidations done, ``way_drained_o`` set

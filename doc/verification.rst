@@ -1506,7 +1506,16 @@ Completion order, migratory grantees and shared entries
 
 These directed tests check rules of the protocol, interface and register notes at
 the ports. Every test has a ``_small`` line, and each of them failed on the RTL
-before the rule it checks was met in the design.
+before the rule it checks was met in the design, except top_status_lower_at_once,
+which checks a rule that the design met before.
+
+A commit that raises a class reservation, or enables the link while one is set,
+is checked as a raise by the commit helpers of every test. Until the raise is in
+force every STATUS read shows BUSY and RESERVE_PENDING with IDLE and DONE clear,
+and IRQ_STATUS.COMMIT_DONE stays clear. Under traffic the raise must be in force
+within 300 cycles plus the memory latency after every agent transaction open at
+the commit has closed. A commit that only lowers reservations shows DONE at the
+first read.
 
 .. list-table::
    :header-rows: 1
@@ -1536,7 +1545,10 @@ before the rule it checks was met in the design.
    * - top_share_gateway_raise, top_share_gateway_raise_own
      - With the link enabled and every entry open to requests held, a raise of
        class 0 gives other agents' writes RSP_RETRY_ACK and never a gateway entry,
-       and the gateway's EvictClean is answered within 300 cycles.
+       and the gateway's EvictClean is answered within 300 cycles. The raise
+       stays BUSY with RESERVE_PENDING while the writes hold their data, a second
+       commit is rejected as busy with ACT_RESERVE unchanged, and STATUS shows
+       DONE once the data is released.
    * - top_share_raise_gateway_busy, top_share_enable_gateway_busy
      - The gateway keeps every entry open to it busy with class-3 writes, sends
        the data of its oldest write every 12 cycles and a new write whenever
@@ -1544,12 +1556,18 @@ before the rule it checks was met in the design.
        with class 0 reserved before it, eight class-0 writes of other agents get
        RSP_CREDIT_GRANT and RSP_COMP_DBID within 300 cycles of the close of the
        last write admitted before the commit, and the gateway still gets entries.
+       The raise, or the link enable, stays BUSY with RESERVE_PENDING and rejects
+       a further commit as busy until entries free, and shows DONE within 20
+       cycles once the eight class-0 writes are admitted.
    * - top_reserve_raise_gateway_reserve, top_reserve_raise_gateway_first
      - Other agents' writes hold every entry open to them and class 0 is raised.
        The gateway, holding nothing, gets three writes and an EvictClean within
        300 cycles, and a fourth write is retried. While the fillers close and the
        gateway keeps sending, the class-0 writes are admitted within 300 cycles
-       of the last filler closing, and within 100 cycles of the eighth.
+       of the last filler closing, and within 100 cycles of the eighth. The
+       raise waits with BUSY and RESERVE_PENDING and rejects a further commit as
+       busy while every entry is held, and shows DONE within 20 cycles once the
+       class-0 writes are admitted.
    * - top_reserve_raise_gateway_evicts
      - The gateway holds its entries with writes and sends a WriteClean or
        EvictClean every 16 cycles while a class-0 raise waits. Class 0 is admitted
@@ -1559,9 +1577,38 @@ before the rule it checks was met in the design.
      - Reservations committed before the link enable are back in force within 40
        cycles of the enable on an idle tracker, and within 300 cycles of the last
        earlier write closing on a full one. ACT_RESERVE reads back as committed.
+       On the idle tracker the enable and the later split show DONE within 40
+       cycles of the commit. On the full one the enable stays BUSY with
+       RESERVE_PENDING until the class-0 writes are admitted.
    * - top_reserve_raise_two_classes
      - Classes 0 and 2 raised together while everything is held and class-3
        writes stream in are served in class order, class 0 first.
+   * - top_admit_gateway_class
+     - Class 0 reserves 8 entries, the link is enabled with GW_RESERVE 4, and
+       class-3 writes with held data take every shared entry. The gateway's six
+       class-0 writes fill its reserve and three are retried. Nine class-0 writes
+       of agents 0 to 7 must then get eight entries within 100 cycles of the last
+       RSP_RETRY_ACK, and the ninth is retried.
+   * - top_admit_gateway_class_both
+     - The same, after which the gateway's held data leaves one write every 40
+       cycles. In every cycle class 0 keeps its eight entries, the ninth write
+       stays out and the gateway has no more entries than it freed, and every
+       transaction closes.
+   * - top_status_raise_waits
+     - Every tracker entry is held by class-3 writes and class 0 is raised to 8.
+       STATUS reads BUSY and RESERVE_PENDING with IDLE and DONE clear, and a
+       second commit is rejected as busy with ACT_RESERVE unchanged and
+       IRQ_STATUS.COMMIT_DONE clear, until eight held writes have sent their
+       data. One write is released every 12 cycles, and STATUS must show IDLE,
+       DONE and COMMIT_DONE within 50 cycles of the eighth write's last data flit.
+   * - top_status_lower_at_once
+     - With the tracker full, a commit that lowers class 0 from 8 to 2 reads IDLE
+       and DONE at the first STATUS read, and a further commit is accepted.
+   * - top_status_link_enable
+     - Class 0 is set to 8 on an idle tracker and the tracker is then filled. The
+       commit that enables the link stays BUSY with RESERVE_PENDING and rejects a
+       second commit until eight held writes have sent their data, and then
+       shows IDLE and DONE within 50 cycles.
    * - top_reserve_raise_random
      - Random traffic of every agent and the gateway, with held write data, the
        link enabled under traffic and random raises and lowers. End checks pass
@@ -2098,9 +2145,10 @@ covergroup on REQ counts every request type.
 Some definitions are looser than the scenario they stand for, because the
 ports do not show the SF way or the tracker state. A victim round and a
 broadcast are told apart by the number of agents snooped, and a sweep is taken
-to run from an accepted commit until a STATUS read shows BUSY clear. The two
-WriteClean points with data are told apart by the writer's state in the cycle
-of the answer, which the writer may already have taken (M to E, O to S).
+to run from an accepted commit with a way or agent-offline change until a STATUS
+read shows BUSY clear. The two WriteClean points with data are told apart by
+the writer's state in the cycle of the answer, which the writer may already
+have taken (M to E, O to S).
 
 A stash counts as dropped when it was never offered, either once an offer
 shows that a younger stash of its line was served, or once the testbench has
