@@ -3158,24 +3158,24 @@ ps.
      - +16.8
    * - ``fb_cfg``
      - Large
-     - ``b38cf38``
-     - 14,129
-     - 7,111
-     - 24,589
-     - +92.2
-     - +337.5
-     - +84.0
-     - +14.6
+     - ``3f7dd18``
+     - 14,195
+     - 7,062
+     - 24,621
+     - +101.6
+     - +328.7
+     - +72.9
+     - +17.2
    * - ``fb_cfg``
      - Small
-     - ``b38cf38``
-     - 11,913
-     - 5,239
-     - 19,991
-     - +73.0
-     - +341.3
-     - +74.3
-     - +17.1
+     - ``3f7dd18``
+     - 11,928
+     - 5,751
+     - 20,469
+     - +75.2
+     - +341.8
+     - +77.3
+     - +16.8
    * - ``fb_databuf``
      - Large
      - ``b38cf38``
@@ -3218,24 +3218,24 @@ ps.
      - +15.4
    * - ``fb_req_ingress``
      - Large
-     - ``2c08cba``
-     - 41,449
-     - 7,957
-     - 55,117
-     - +58.4
-     - +322.5
-     - +78.9
-     - +18.2
+     - ``3f7dd18``
+     - 41,672
+     - 7,472
+     - 54,377
+     - +56.4
+     - +316.3
+     - +90.1
+     - +18.5
    * - ``fb_req_ingress``
      - Small
-     - ``2c08cba``
-     - 14,404
-     - 5,636
-     - 21,866
-     - +69.2
-     - +324.8
-     - +86.4
-     - +18.2
+     - ``3f7dd18``
+     - 14,467
+     - 4,586
+     - 20,854
+     - +129.1
+     - +335.4
+     - +72.8
+     - +17.2
    * - ``fb_sf_pipe``
      - Large
      - ``096547d``
@@ -3309,6 +3309,9 @@ The layouts took these changes of the constraints and settings:
 - The retry, grant and error responses of ``fb_req_ingress`` (``rsp_valid_o``, ``rsp_flit_o``) and
   the marks of the admitted request (``admit_mark_o``) leave registers and take 80 percent, and the
   tracker reads them at 30 percent. The registered-output check covers them.
+- The flag of a raised class reservation not yet backed (``reserve_raise_o`` of ``fb_req_ingress``)
+  leaves a register and takes 80 percent, and ``fb_cfg`` reads it at 30 percent. The
+  registered-output check covers it.
 - The clock tree of ``fb_tracker`` takes the skew limit of ``fb_sf_pipe`` (75 ps, ``tools/pnr.mk``).
   Without it the tree over about 370,000 cells spans a wide range of register latencies, and every
   border input, whose early arrival is taken from the earliest register, gets hold buffers.
@@ -3316,10 +3319,11 @@ The layouts took these changes of the constraints and settings:
 ``make synth-units`` on ``d849cd4`` met the clock in every unit of both builds, with no path
 through a unit without a register and no fault of the registered-output check, from 0 ps
 (``fb_snoop`` Small) and +3 ps (``fb_databuf`` Large) to +93 ps (``fb_mem_if`` Small).
-``fb_req_ingress`` and ``fb_tracker`` changed since, and their synthesis in the layout runs of
-``2c08cba`` met the same checks. ``make synth`` on ``2c08cba`` met the clock in both builds,
-Large +61 ps (731,469 cells) and Small +106 ps (390,549 cells), with -376 ps and -237 ps of netlist
-slack on ideal clocks without repair. ``make gate-test`` on these netlists passed in both builds
+``fb_cfg``, ``fb_req_ingress`` and ``fb_tracker`` changed since, and their synthesis in the
+layout runs of ``2c08cba`` (``fb_tracker``) and ``3f7dd18`` (the other two) met the same checks.
+``make synth`` on ``3f7dd18`` met the clock in both builds, Large +101 ps (728,940 cells) and
+Small +105 ps (390,969 cells), with -260 ps and -234 ps of netlist slack on ideal clocks without
+repair. ``make gate-test`` on these netlists passed in both builds
 (top_rs_basic, 892 cycles, and top_latency_small, 886 cycles), with every listed control output,
 the link port's included, known in every cycle after reset.
 

@@ -176,7 +176,7 @@ RTL of each unit is that of these sources.
 | SF pipe model copy that offers from the first pass | fails | failed (a stale pass carried an offer) | `make model-bites` |
 | Link model: proxy with 2 agents and a 1-way SF, remote home with 1 agent, 1 line, at most 7 requests | no error | 1,572,846 states in 49 s, no error | `make model` |
 | Link model copies without a rule (link first, grant cap, link-snoop pool, monitor clear, passing of an EvictClean, StoreExcl re-check) | each fails | each failed | `make model-bites` |
-| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +61 ps (731,469 cells), Small +106 ps (390,549 cells) | `make synth` |
+| Whole slice at 2.6 ns, ASAP7 slow corner (synthesis estimate) | no negative slack | Large +101 ps (728,940 cells), Small +105 ps (390,969 cells) | `make synth` |
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from 0 ps (`fb_snoop` Small) to +93 ps (`fb_mem_if` Small), no such path, no fault of the registered-output check | `make synth-units` |
 | Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | every unit of the slice and `fb_link` met every check in each build. The least setup slack at WC is +0.5 ps (`fb_tracker` Large) | `make pnr-unit UNIT=name` for each unit |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output, the link port's included, known in every cycle after reset | `make gate-test` |
