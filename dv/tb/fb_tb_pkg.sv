@@ -277,5 +277,6 @@ package fb_tb_pkg;
   `include "fb_tests_rules.svh"
   `include "fb_tests_share.svh"
   `include "fb_tests_reserve.svh"
+  `include "fb_tests_commit.svh"
 
 endpackage

@@ -14,6 +14,7 @@ typedef class fb_tests_lsnp;
 typedef class fb_tests_rules;
 typedef class fb_tests_share;
 typedef class fb_tests_reserve;
+typedef class fb_tests_commit;
 
 class fb_tests;
   fb_env env;
@@ -112,6 +113,7 @@ class fb_tests;
         else if (name.len() > 9 && name.substr(0, 8) == "top_lsnp_") run_lsnp(name);
         else if (name.len() > 9 && name.substr(0, 8) == "top_rule_") run_rules(name);
         else if (name.len() > 12 && name.substr(0, 11) == "top_reserve_") run_reserve(name);
+        else if (name.len() > 11 && name.substr(0, 10) == "top_commit_") begin fb_tests_commit commit = new(env); commit.run_commit(name); end
         else if (name.len() > 10 && name.substr(0, 9) == "top_share_") run_share(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_stash_mix_") run_stash_mix(name);
