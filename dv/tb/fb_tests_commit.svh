@@ -53,6 +53,7 @@ class fb_tests_commit extends fb_tests_reserve;
   int writes_owed[line_t];
   longint unsigned owed_since[line_t];
   int unsigned owed_dropped = 0;
+  longint unsigned owed_longest = 0;
   line_t snoop_line[int];
   int snoops_open[line_t];
 
@@ -94,10 +95,11 @@ class fb_tests_commit extends fb_tests_reserve;
   int unsigned skipped_commit = 0;
   int unsigned skipped_backing = 0;
   int unsigned skipped_old = 0;
-  int unsigned tightest = 1000;  // smallest headroom of a judged retry
+  int closest = 1000;  // fewest entries open past the reservation at a judged retry
 
   // Stimulus
   bit frozen = 1'b0;
+  bit squeezing = 1'b0;  // the gateway holds the data of its writes
   bit writers_run = 1'b0;
   int unsigned writes_sent = 0;
   int unsigned commits_accepted = 0;
@@ -110,9 +112,11 @@ class fb_tests_commit extends fb_tests_reserve;
   longint unsigned retry_thawed[int];
   longint unsigned retry_seen[int];
   longint unsigned thawed_wait_max = 0;
+  longint unsigned grant_thawed[NumAgents][NumClasses];
   longint unsigned raise_longest = 0;
   line_t local_lines[$];
   line_t remote_lines[$];
+  int unsigned base[NumClasses];
 
   function new(fb_env env);
     super.new(env);
@@ -200,6 +204,7 @@ class fb_tests_commit extends fb_tests_reserve;
     int serial;
     if (rsp.opcode == RSP_CREDIT_GRANT) begin
       grants_unused[rsp.tgt][rsp.qos]++;
+      grant_thawed[rsp.tgt][rsp.qos] = thawed;
       return;
     end
     serial = find(int'(rsp.tgt), int'(rsp.txn_id));
@@ -307,7 +312,11 @@ class fb_tests_commit extends fb_tests_reserve;
     end
     if (vif.awvalid && vif.awready) begin
       line = paddr_line(vif.awaddr);
-      if (writes_owed.exists(line) && writes_owed[line] != 0) writes_owed[line]--;
+      if (writes_owed.exists(line) && writes_owed[line] != 0) begin
+        if (now - owed_since[line] > owed_longest) owed_longest = now - owed_since[line];
+        writes_owed[line]--;
+        owed_since[line] = now;
+      end
       if (writes_ahead != 0) begin
         writes_ahead--;
       end else begin
@@ -433,7 +442,7 @@ class fb_tests_commit extends fb_tests_reserve;
         if (history[cycle % HistoryDepth][item.qos] > most) most = history[cycle % HistoryDepth][item.qos];
       end
       judged++;
-      if (int'(backed[item.qos]) - most < int'(tightest)) tightest = int'(backed[item.qos]) - most;
+      if (most - int'(backed[item.qos]) < closest) closest = most - int'(backed[item.qos]);
       if (most < int'(backed[item.qos])) begin
         tb_fail($sformatf("agent %0d txn %0d class %0d: REQ flit at cycle %0d retried at cycle %0d, while class %0d held at most %0d of its %0d reserved entries (backed since cycle %0d) up to cycle %0d, at the retry %s",
                           item.agent, item.txn, item.qos, item.sent, item.retried, item.qos, most, backed[item.qos],
@@ -560,7 +569,8 @@ class fb_tests_commit extends fb_tests_reserve;
     int proven_avail;
     foreach (values[qos]) if (values[qos] > active[qos]) lowered_only = 1'b0;
 
-    reg_write(RegIrqStatus, IrqCommitDone | IrqCommitRejected);
+    // COMMIT_DONE of an open raise is still to be seen
+    reg_write(RegIrqStatus, raise_open ? IrqCommitRejected : IrqCommitDone | IrqCommitRejected);
     reg_write(RegCfgReserve, word);
     proof_all = 1'b1;
     written = now;
@@ -574,6 +584,8 @@ class fb_tests_commit extends fb_tests_reserve;
     accepted = !status[StRejected];
     if (proven) proofs_at_commit++;
     if (oversized) oversized_sent++;
+    $display("INFO: cycle %0d: %s: %0d/%0d/%0d/%0d %s, STATUS %s", written, what, values[0], values[1], values[2],
+             values[3], accepted ? "accepted" : "rejected", status_text(status));
 
     // Rejections
     if (proven && accepted) begin
@@ -647,7 +659,7 @@ class fb_tests_commit extends fb_tests_reserve;
       else if (pick < 70) values[qos] = active[qos] + fb_rand::range(1, step);
       else values[qos] = fb_rand::range(MinReserve, active[qos] > MinReserve ? active[qos] : MinReserve);
     end
-    while (total(values) > limit) begin
+    while (total(values) > limit - limit / 3) begin
       int qos = fb_rand::below(NumClasses);
       if (values[qos] > MinReserve) values[qos]--;
     end
@@ -697,7 +709,7 @@ class fb_tests_commit extends fb_tests_reserve;
     return sum;
   endfunction
 
-  // The data of every write stays held deadline the tracker is about full, a raise is committed that the held entries
+  // The data of every write stays held until the tracker is about full, a raise is committed that the held entries
   // cannot back, a second commit is tried, and the data then leaves again
   task automatic sharp_raise(int round);
     int unsigned values[NumClasses];
@@ -718,7 +730,40 @@ class fb_tests_commit extends fb_tests_reserve;
     commit_reserve_random(values, $sformatf("round %0d commit behind the sharp raise", round));
     wait_polling(fb_rand::range(50, 300));
     frozen = 1'b0;
+
+    // Back to the base once the raise is done
+    while (raise_open && now < deadline + FreezeMax + 4 * HoldMax) wait_polling(PollInterval);
+    commit_reserve_random(base, $sformatf("round %0d back to the base", round));
   endtask
+
+  // The gateway keeps the data of its writes and sends more of them, so it runs out of room and waits for grants
+  // while the other agents go on
+  task automatic gateway_squeeze(int round);
+    fb_agent gateway = env.agents[gateway_id];
+    int unsigned keep = gateway.max_outstanding;
+    int unsigned values[NumClasses];
+    longint unsigned deadline;
+
+    // Wide class reservations leave little to share, so the classes keep room that the gateway runs past
+    foreach (values[qos]) values[qos] = fb_rand::range(reserve_limit() / 8, reserve_limit() / 5);
+    commit_reserve_random(values, $sformatf("round %0d wide reservations", round));
+    squeezing = 1'b1;
+    gateway.max_outstanding = OpenEntries;
+    wait_polling(fb_rand::range(300, 800));
+    $display("INFO: round %0d: the gateway holds %0d writes and has %0d requests waiting for a grant (cycle %0d)", round,
+             gateway.held_writes.size(), gateway_waiting(), now);
+    gateway.max_outstanding = keep;
+    squeezing = 1'b0;
+    deadline = now + FreezeMax + 4 * HoldMax;
+    while (raise_open && now < deadline) wait_polling(PollInterval);
+    commit_reserve_random(base, $sformatf("round %0d back to the base", round));
+  endtask
+
+  function int gateway_waiting();
+    int count = 0;
+    foreach (tracked[serial]) if (tracked[serial].gateway && tracked[serial].phase == PhaseRetried) count++;
+    return count;
+  endfunction
 
   // STIMULUS
   task automatic run_writers(int unsigned writes, int unsigned permille, int unsigned gateway_permille);
@@ -726,10 +771,11 @@ class fb_tests_commit extends fb_tests_reserve;
     fork
       while (writers_run && writes_sent < writes) begin
         int agent = int'(fb_rand::below(knobs.agents));
-        bit gateway = link_on && fb_rand::below(1000) < gateway_permille;
+        bit gateway = link_on && fb_rand::below(1000) < (squeezing ? 4 * gateway_permille : gateway_permille);
+        int gateway_limit = squeezing ? int'(OpenEntries) : int'(OpenEntries) / 4;
         if (gateway) agent = gateway_id;
         if ((gateway || (fb_rand::below(1000) < permille && !is_gateway(agent))) &&
-            env.agents[agent].pending.num() < (gateway ? int'(OpenEntries) / 4 : 4)) begin
+            env.agents[agent].pending.num() < (gateway ? gateway_limit : 4)) begin
           line_t line = make_line(WriteTag + writes_sent / 64, 600 + writes_sent % 64);
           if (env.agents[agent].write_unique(line, 1'b1, pattern(7000 + writes_sent), '1)) writes_sent++;
         end
@@ -745,6 +791,7 @@ class fb_tests_commit extends fb_tests_reserve;
         if (!frozen) begin
           foreach (env.agents[agent]) begin
             txn_t due[$];
+            if (squeezing && is_gateway(agent)) continue;
             foreach (env.agents[agent].held_writes[idx]) begin
               int key = agent * 256 + int'(env.agents[agent].held_writes[idx]);
               if (!release_at.exists(key)) release_at[key] = now + fb_rand::range(HoldMin, HoldMax);
@@ -761,12 +808,14 @@ class fb_tests_commit extends fb_tests_reserve;
     join_none
   endtask
 
-  // Waits for a grant are counted in cycles with the data released, because a frozen tracker frees nothing
+  // Waits for a grant are counted in cycles with the data released, because a frozen tracker frees nothing. The agent
+  // picks which of its retried requests of the class a grant resends, so the wait of an agent and class runs from the
+  // later of its oldest waiting retry and its last grant of that class.
   task automatic watch_thawed_retries();
     fork
       forever begin
         env.cycles(1);
-        if (!frozen) thawed++;
+        if (!frozen && !squeezing) thawed++;
         if (now % 10 != 0) continue;
         foreach (env.agents[agent]) begin
           foreach (env.agents[agent].retry_since[txn]) begin
@@ -777,18 +826,27 @@ class fb_tests_commit extends fb_tests_reserve;
               retry_seen[key] = env.agents[agent].retry_since[txn];
               retry_thawed[key] = thawed;
             end
-            waited = thawed - retry_thawed[key];
+            waited = thawed - (retry_thawed[key] > grant_thawed[agent][env.agents[agent].pending[txn].qos] ?
+                               retry_thawed[key] : grant_thawed[agent][env.agents[agent].pending[txn].qos]);
             if (waited > thawed_wait_max) thawed_wait_max = waited;
             if (waited > retry_bound) begin
-              tb_fail($sformatf("agent %0d txn %0d (%s, class %0d) retried at cycle %0d has had no credit grant for %0d cycles with the data released",
-                                agent, txn, env.agents[agent].pending[txn].op.name(), env.agents[agent].pending[txn].qos,
-                                env.agents[agent].retry_since[txn], retry_bound));
+              int qos = int'(env.agents[agent].pending[txn].qos);
+              tb_fail($sformatf("agent %0d txn %0d (%s, class %0d) retried at cycle %0d: the agent has had no credit grant of the class for %0d cycles with the data released, class %0d reserves %0d, %0d of its transactions may hold entries, %0d surely do, %0d of its requests wait for a grant",
+                                agent, txn, env.agents[agent].pending[txn].op.name(), qos,
+                                env.agents[agent].retry_since[txn], retry_bound, qos, active[qos], open_count[qos],
+                                held_count[qos], waiting(qos)));
             end
           end
         end
       end
     join_none
   endtask
+
+  function int waiting(int qos);
+    int count = 0;
+    foreach (tracked[serial]) if (tracked[serial].qos == qos && tracked[serial].phase == PhaseRetried) count++;
+    return count;
+  endfunction
 
   function bit traffic_left();
     if (writes_sent < knobs.ops / 2 && writers_run) return 1'b1;
@@ -829,8 +887,8 @@ class fb_tests_commit extends fb_tests_reserve;
     foreach (remote_lines[idx]) mixed.push_back(remote_lines[idx]);
 
     // Base reservations
-    foreach (values[qos]) values[qos] = fb_rand::range(MinReserve, IsLarge ? 10 : 5);
-    commit_reserve_random(values, "base reservations");
+    foreach (base[qos]) base[qos] = fb_rand::range(MinReserve, IsLarge ? 10 : 5);
+    commit_reserve_random(base, "base reservations");
     wait_polling(PollInterval);
     if (raise_open) tb_fail("the base reservations of an idle tracker are not complete");
 
@@ -864,6 +922,8 @@ class fb_tests_commit extends fb_tests_reserve;
       end else if (pick < sharp_pct + 47) begin
         oversized_values(values);
         commit_reserve_random(values, $sformatf("round %0d oversized", rounds));
+      end else if (pick < sharp_pct + 67 && link_on) begin
+        gateway_squeeze(rounds);
       end
       wait_polling(fb_rand::range(PollInterval, 6 * PollInterval));
       rounds++;
@@ -887,10 +947,10 @@ class fb_tests_commit extends fb_tests_reserve;
     $display("INFO: %0d rounds, %0d commits accepted, %0d rejected (%0d oversized), %0d raises complete, the longest %0d cycles",
              rounds, commits_accepted, commits_rejected, oversized_sent, raises_done, raise_longest);
     $display("INFO: raises without room proven at %0d commits and %0d STATUS reads", proofs_at_commit, proofs_at_status);
-    $display("INFO: %0d retries of non-gateway requests judged, the tightest %0d entries short of the class reservation, %0d skipped near a commit, %0d before the backing, %0d too old",
-             judged, tightest, skipped_commit, skipped_backing, skipped_old);
-    $display("INFO: %0d writes sent, %0d memory writes owed by a line given up after %0d cycles, %0d retries, the longest wait for a grant %0d cycles with the data released (bound %0d)",
-             writes_sent, owed_dropped, WriteWait, total_retries(), thawed_wait_max, retry_bound);
+    $display("INFO: %0d retries of non-gateway requests judged, the closest with %0d entries open past the class reservation, %0d skipped near a commit, %0d before the backing, %0d too old",
+             judged, closest, skipped_commit, skipped_backing, skipped_old);
+    $display("INFO: %0d writes sent, %0d memory writes owed by a line given up after %0d cycles, the longest wait for an owed AW %0d cycles, %0d retries, the longest wait for a grant %0d cycles with the data released (bound %0d)",
+             writes_sent, owed_dropped, WriteWait, owed_longest, total_retries(), thawed_wait_max, retry_bound);
     env.report();
   endtask
 endclass
