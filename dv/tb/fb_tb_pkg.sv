@@ -279,5 +279,6 @@ package fb_tb_pkg;
   `include "fb_tests_reserve.svh"
   `include "fb_tests_admit.svh"
   `include "fb_tests_status.svh"
+  `include "fb_tests_commit.svh"
 
 endpackage

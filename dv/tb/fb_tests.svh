@@ -16,6 +16,7 @@ typedef class fb_tests_share;
 typedef class fb_tests_reserve;
 typedef class fb_tests_admit;
 typedef class fb_tests_status;
+typedef class fb_tests_commit;
 
 class fb_tests;
   fb_env env;
@@ -116,6 +117,7 @@ class fb_tests;
         else if (name.len() > 12 && name.substr(0, 11) == "top_reserve_") run_reserve(name);
         else if (name.len() > 10 && name.substr(0, 9) == "top_admit_") run_admit(name);
         else if (name.len() > 11 && name.substr(0, 10) == "top_status_") run_status(name);
+        else if (name.len() > 11 && name.substr(0, 10) == "top_commit_") run_commit(name);
         else if (name.len() > 10 && name.substr(0, 9) == "top_share_") run_share(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_drain_move") run_move(name);
         else if (name.len() > 14 && name.substr(0, 13) == "top_stash_mix_") run_stash_mix(name);
@@ -216,6 +218,11 @@ class fb_tests;
   task automatic run_status(string name);
     fb_tests_status status = new(env);
     status.run_status(name);
+  endtask
+
+  task automatic run_commit(string name);
+    fb_tests_commit commit = new(env);
+    commit.run_commit(name);
   endtask
 
   virtual task automatic race_test(string name);
