@@ -1613,6 +1613,17 @@ first read.
      - Random traffic of every agent and the gateway, with held write data, the
        link enabled under traffic and random raises and lowers. End checks pass
        and every retried request is granted within 2,000 cycles.
+   * - top_commit_reserve_random, top_commit_reserve_random_link
+     - Raised, lowered, mixed and oversized class reservations are committed
+       while every agent runs mixed traffic with held write data. In the
+       ``_link`` lines the gateway also runs out of room while the classes still
+       have room. From the transactions that may and that surely hold entries,
+       counted per class at the ports, a commit or STATUS read while a raise
+       cannot be backed must show busy (BUSY and RESERVE_PENDING, or a rejection
+       with REJECT_CAUSE busy). A raise completes within 20 cycles of the
+       transactions open at its commit freeing, and a request of a backed class
+       from another agent than the gateway is never retried while its class
+       holds fewer entries than it reserves. Seeds 1 to 6 were run by hand.
    * - top_share_pipe1_miss, top_share_pipe1_offline
      - While misses of even sets keep the back-invalidation entries busy, a miss
        of an odd set is served within four times the mean pipe-0 miss latency
