@@ -182,7 +182,7 @@ RTL of each unit is that of these sources.
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output, the link port's included, known in every cycle after reset | `make gate-test` |
 | Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.2% lines, 98.3% branches, 109 of 110 cover points (link_uncorrectable_waiting listed), 488 tests merged (the 7 tests that failed as listed are left out) | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
-| Mutants | every row killed, at most two waived | 65 rows: 61 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading, M76 (the count of reclaimed gateway grants) survives and is listed. Four rows left the table because the proxy rewrote their lines (M34, M43, M66, M68), and no rows were drawn over the proxy's lines | `make mutants` |
+| Mutants | every row killed, at most two waived | 72 rows: 68 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading, M76 (the count of reclaimed gateway grants) survives and is listed. Four rows left the table because the proxy rewrote their lines (M34, M43, M66, M68) and one because the gateway was taken out of the class candidates (M23), no rows were drawn over the proxy's lines, and eight (M80 to M87) over the gateway and reservation-status lines of the ingress and the configuration block | `make mutants` |
 
 Stashing figures (no targets), `make test` (top_stash_stream), one I/O agent stashing
 to eight targets:
