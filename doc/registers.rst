@@ -296,15 +296,15 @@ online included, are not affected. After a tag loss an agent can therefore be
 taken offline only after a reset.
 
 An accepted commit copies the whole shadow configuration into the active copy,
-which the units see from the next cycle. The migratory fields, the reservations,
-the speculation enable, the sweep share and the stash enables take effect at
-once. A raised class reservation then opens to its class only as far as free
-entries back it (Address map and link), and the commit stays in flight until
-they do (STATUS.RESERVE_PENDING). A stash enable bit acts when a stash is
-admitted, from the second cycle after the commit on, and a stash already
-admitted keeps the bit it saw. The
-stash enables are never a reason to reject a commit, and a bit may be set for
-an agent that is offline. Each way and agent change then proceeds as follows.
+which the units see from the next cycle. The migratory fields, the
+reservations, the speculation enable, the sweep share and the stash enables
+take effect at once. A raised class reservation then opens to its class only as
+far as free entries back it (Address map and link), and the commit stays in
+flight until they do (STATUS.RESERVE_PENDING). A stash enable bit acts when a
+stash is admitted, from the second cycle after the commit on, and a stash
+already admitted keeps the bit it saw. The stash enables are never a reason to
+reject a commit, and a bit may be set for an agent that is offline. Each way
+and agent change then proceeds as follows.
 
 .. list-table::
    :header-rows: 1
@@ -491,14 +491,14 @@ While the link is enabled, the tracker entries are shared out as follows.
 
 A retried request of the gateway gets its credit grant once the gateway has
 room, also while other agents of its class wait for room ahead of it, and those
-agents keep their place in the round-robin order. A gateway request that waits
-for room never holds back the other agents of its class. They are granted and
-admitted by the room of the class while it waits, because the gateway is never
-one of the class's candidates for a grant. Such a grant never takes the
+agents keep their place in the round-robin order. Such a grant never takes the
 write-back entry, because the resend may be any retried request of the
 gateway. A fresh gateway request waits only behind retried gateway requests of
 its class, and a fresh EvictClean, EvictDirty or WriteClean of the gateway
-waits behind none.
+waits behind none. A gateway request that waits for room never holds back the
+other agents of its class. They are granted and admitted by the room of the
+class while it waits, because the gateway is never one of the class's
+candidates for a grant.
 
 Entries held when the link is enabled stay with their transactions, so the
 link-snoop entries and the gateway reserve can stay taken until the
