@@ -147,8 +147,8 @@ its target.
 
 Figures of `make test` in the simulator (seed 1, Large build unless named), `make
 coverage`, `make mutants`, `make formal`, `make lint` and `make elab` as `bash .ci/run`
-ran them on a clean clone of commit `7afc7f4` with an empty HOME (2,950 s on 8 cores
-that synthesis runs shared for part of the time). Every target passed. Later commits
+ran them on a clean clone of commit `3f92720` with an empty HOME (3,581 s on 8 cores
+that another test run shared for part of the time). Every target passed. Later commits
 change documents only. `make model` and `make model-bites` are from the
 message model of `4aa6e37` and `28a55a2` (the pipe and link models are unchanged since
 the stashing closure). `make synth`, `make synth-units`, `make gate-test` and the unit
@@ -169,7 +169,7 @@ RTL of each unit is that of these sources.
 | Disabling one of 16 ways, light random traffic | within 6,000 cycles at 70% of undisturbed throughput | 1,748 cycles at 97.1% | `make test` (top_way_disable) |
 | Lock handoff among 8 agents, detector on | at least 30% fewer messages per handoff | 50.0% fewer (both builds), 41.0% fewer with stashes in the traffic (both builds) | `make test` (top_mig_lock_handoff, top_stash_mix_mig_lock_handoff and their Small lines) |
 | Read-mostly workload, detector on | at most 2% more messages | 0.04% fewer, 0.00% with stashes in the traffic | `make test` (top_mig_read_mostly, top_stash_mix_mig_read_mostly) |
-| Tests | every test passes | 489 passed, 0 failed, and the 6 tests listed as known issues failed as listed (3 with stashes in the target mix, the remote-miss latency in both builds, top_lsnp_ecc_waiting) | `make test` |
+| Tests | every test passes | 503 passed, 0 failed, and the 6 tests listed as known issues failed as listed (3 with stashes in the target mix, the remote-miss latency in both builds, top_lsnp_ecc_waiting) | `make test` |
 | Protocol model, 3 agents, 2 lines, 1-way SF, one stash per run, offer from its own pass, WriteClean and the early answer | no error | 565,506 states in 120 s on a loaded machine, no error | `make model` |
 | Protocol model copies without a rule (offer before the other answers, drop after the offline commit, E grant recorded as a sharer, a WriteClean writer that keeps its dirty state or goes from O to E, an early answer behind a miss that waits for its own line) | each fails | each failed | `make model-bites` |
 | SF pipe model, P0 to P7 with PA, at most 2 open transactions, a way drain by sweep, stale lookups and a stash on one line | no error | 1,477,027 states in 162 s on a loaded machine (104 s at a lighter load), no error | `make model` |
@@ -180,7 +180,7 @@ RTL of each unit is that of these sources.
 | Each unit alone at 2.6 ns under budgets that add up across every border (synthesis estimate) | no negative slack, no path through a unit without a register | every unit met in both builds, from 0 ps (`fb_snoop` Small) to +93 ps (`fb_mem_if` Small), no such path, no fault of the registered-output check | `make synth-units` |
 | Each unit laid out at 2.6 ns, WC and BC corners, both builds | every net routed, no DRC, no negative setup, hold, recovery or removal slack, netlist equal to RTL | every unit of the slice and `fb_link` met every check in each build. The least setup slack at WC is +0.5 ps (`fb_tracker` Large) | `make pnr-unit UNIT=name` for each unit |
 | Whole-slice netlist in the simulator | one top-level test passes, every control output known after reset from X | top_rs_basic passes on the Large netlist and top_latency_small on the Small netlist, every listed control output, the link port's included, known in every cycle after reset | `make gate-test` |
-| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.2% lines, 98.3% branches, 109 of 110 cover points (link_uncorrectable_waiting listed), 488 tests merged (the 7 tests that failed as listed are left out) | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 90% each, every cover point hit | 99.2% lines, 98.3% branches, 110 of 111 cover points (link_uncorrectable_waiting listed), 502 tests merged (the 7 tests that failed as listed are left out) | `make coverage` |
 | Formal proofs, and the same properties in the simulator | every proof passes | every proof and both builds' property wrappers passed | `make formal` |
 | Mutants | every row killed, at most two waived | 72 rows: 68 killed, M58 proved equivalent by eqy, M24 and M30 waived as equivalent by reading, M76 (the count of reclaimed gateway grants) survives and is listed. Four rows left the table because the proxy rewrote their lines (M34, M43, M66, M68) and one because the gateway was taken out of the class candidates (M23), no rows were drawn over the proxy's lines, and eight (M80 to M87) over the gateway and reservation-status lines of the ingress and the configuration block | `make mutants` |
 
